@@ -1,0 +1,308 @@
+Glenelg-MSS interface specification
+===================================
+
+Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor. Twelve AXI4 subordinate ports reach four memory partitions. Each partition holds 2 MiB of SRAM, split at run time between radar-cube scratchpad and a 16-way sectored write-back cache over the partition's own DRAM channel. Reserved ports read and write the scratchpad at an exact latency, driven by a per-partition slot table that is re-anchored at every chirp start. This document specifies what is seen at the block's ports and registers. It is the reference for the RTL and for the transaction-level model of the testbench.
+
+Clocking, reset and builds
+--------------------------
+
+The block has one clock (``clk``, 400 MHz) and one synchronous active-low reset (``rst_n``). Every output is driven from a register or from reset-known logic. The DRAM PHY adapter shares ``rst_n``.
+
+Two builds are shipped. Their sizes come from the package ``glg_pkg`` and the define ``GLG_REDUCED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - full build
+     - reduced build
+   * - AXI ports (``NUM_PORTS``)
+     - 12
+     - 4
+   * - partitions and DRAM channels (``NUM_PARTS``)
+     - 4
+     - 2
+   * - SRAM per partition
+     - 2 MiB (16 ways x 1,024 sets x 128 B)
+     - 32 KiB (16 ways x 16 sets x 128 B)
+   * - rows per quadrant (``ROWS``)
+     - 16,384
+     - 256
+   * - DRAM per channel
+     - 2 GiB
+     - 64 MiB
+   * - DRAM linear window
+     - 8 GiB
+     - 128 MiB
+
+After ``rst_n`` is released, each partition zero-fills its SRAM with whole-row writes (one row per quadrant per cycle, ``ROWS`` cycles) and invalidates every tag. No AXI port raises AWREADY, WREADY or ARREADY before every partition has finished, and no transfer is accepted while ``rst_n`` is low. The APB port is usable from the first cycle after reset. Initialization logs no error. The status register shows when initialization is done.
+
+A reset clears all control state: queues, reorder buffers, outstanding transactions, the active and shadow register sets (to their reset values), counters and error logs. SRAM contents after reset are zero. DRAM contents are kept by the DRAM device, and the DRAM scheduler precharges every bank and restarts refresh before its first activate. Transactions in flight at reset are lost, and the initiators must be reset with the block.
+
+Ports
+-----
+
+Per-port AXI signals are packed arrays indexed by port number (``s_axi_awaddr[p]`` is port p's AWADDR). Per-channel DRAM signals are indexed by channel number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width per port or channel
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock, synchronous active-low reset
+   * - ``s_axi_aw*``: valid, ready, id, addr, len, size, burst, cache, user
+     - in (ready out)
+     - id 8, addr 40, len 8, size 3, burst 2, cache 4, user 4
+     - write address; AWUSER is the atomic opcode
+   * - ``s_axi_w*``: valid, ready, data, strb, last
+     - in (ready out)
+     - data 256, strb 32
+     - write data
+   * - ``s_axi_b*``: valid, ready, id, resp, user
+     - out (ready in)
+     - id 8, resp 2, user 64
+     - write response; BUSER is the atomic's old value
+   * - ``s_axi_ar*``: valid, ready, id, addr, len, size, burst, cache
+     - in (ready out)
+     - as AW
+     - read address
+   * - ``s_axi_r*``: valid, ready, id, data, resp, last, user
+     - out (ready in)
+     - data 256, resp 2, user 1
+     - read data; RUSER[0] is the poison flag
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``
+     - in
+     - paddr 16, pwdata 32, pstrb 4
+     - APB4 requester signals
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - prdata 32
+     - APB4 completer signals
+   * - ``chirp_start``, ``frame_start``
+     - in
+     - 1
+     - one-cycle pulses from the radar timing engine
+   * - ``time_now``
+     - in
+     - 64
+     - time from the radar timing engine, captured at each pulse
+   * - ``dram_row_valid``, ``dram_row_cmd``, ``dram_row_bank``, ``dram_row_addr``
+     - out
+     - cmd 2, bank 4, row 16 (11 reduced)
+     - row command (0 ACT, 1 PRE, 2 per-bank REF)
+   * - ``dram_col_valid``, ``dram_col_write``, ``dram_col_ap``, ``dram_col_bank``, ``dram_col_addr``
+     - out
+     - bank 4, addr 6
+     - column command (RD or WR, with auto-precharge when ``ap``)
+   * - ``dram_wvalid``, ``dram_wdata``, ``dram_wmask``, ``dram_wpoison``
+     - out
+     - data 256, mask 32
+     - write data, WL cycles after its WR
+   * - ``dram_rvalid``, ``dram_rdata``, ``dram_rerr``
+     - in
+     - data 256
+     - read data, RL cycles after its RD, with error flag
+   * - ``irq_error``, ``irq_deadline``
+     - out
+     - 1
+     - level interrupts
+
+The AXI ports have no AxLOCK, AxPROT, AxQOS or AxREGION signals. Exclusive accesses are therefore performed as normal accesses and answered OKAY. AxCACHE bits 3 and 2 select allocation for DRAM space: an access with either bit set allocates on a miss, otherwise it is non-allocating. The other AxCACHE bits are ignored.
+
+Address map
+-----------
+
+Addresses are 40 bits. A sector is 32 bytes, and every AXI beat belongs to one sector. The windows below are decoded per beat. An address that falls in no window, or in a part of a window that the rules below exclude, is answered DECERR without reaching a partition.
+
+.. list-table::
+   :header-rows: 1
+
+   * - window
+     - base
+     - size
+     - target
+   * - DRAM linear
+     - 0x00_0000_0000
+     - 8 GiB (128 MiB reduced)
+     - all channels, interleaved every 2 KiB
+   * - scratchpad k
+     - 0x10_0000_0000 + k x 0x20_0000
+     - 2 MiB
+     - partition k, below its scratchpad size
+   * - SRAM cube k, order o
+     - 0x20_0000_0000 + (4k + o) x 0x4000_0000
+     - 1 GiB
+     - partition k scratchpad, cube layout k
+   * - DRAM cube k, order o
+     - 0x30_0000_0000 + (4k + o) x 0x4000_0000
+     - 1 GiB
+     - cube k in DRAM tiles, then as DRAM linear
+
+Window indices k at or above ``NUM_PARTS`` and order 3 are DECERR.
+
+DRAM linear
+~~~~~~~~~~~
+
+Let x = addr[L-1:11] be the index of the 2 KiB chunk, with L = 33 (27 reduced) and c = log2(``NUM_PARTS``). The channel is the XOR of all c-bit groups of x, starting at bit 0 (the last group is zero-extended). The channel-local sector address is ``dsec = {x >> c, addr[10:5]}``. Each chunk therefore lies whole in one channel, and consecutive chunks rotate over the channels. The partition that owns a channel caches its addresses.
+
+Scratchpad
+~~~~~~~~~~
+
+The scratchpad of partition k is its ways 0 to S-1, where S is the split (an even number of ways from 0 to 16). Its rows are 0 to S x ``SETS`` - 1. Scratchpad sector n (window offset >> 5) is valid when n < 4 x S x ``SETS``, lies in row n >> 2 and in quadrant n[1:0] XOR row[1:0]. Other sectors of the window are DECERR.
+
+Cube layout
+~~~~~~~~~~~
+
+The cube layout of partition k sets the range bins B (128 to 1,024, a power of two), chirps C (64 to 512, a power of two), virtual channels V (1 to 256, any value), the element size E (4 or 8 bytes), a block of the cube held in the scratchpad, the base row, the DRAM base and the DRAM tile shape. A range sector holds 32 bytes of range bins, so there are R = B x E / 32 range sectors (16 to 256). Sector coordinates are (r, c, v) with r < R, c < C and v < V.
+
+A cube window address holds the sector coordinates as bit fields above the 5-bit byte offset, innermost first. The field widths are log2 R, log2 C and ceil(log2 V) (zero for V = 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - order o
+     - name
+     - fields from bit 5 upward
+   * - 0
+     - range-major
+     - r, v, c
+   * - 1
+     - chirp-major
+     - c, r, v
+   * - 2
+     - channel-major
+     - v, r, c
+
+Address bits above the three fields (up to bit 29) must be zero, and each coordinate must lie inside the cube. A sweep of the cube in any order is therefore a plain INCR burst in that order's window.
+
+SRAM cube. The scratchpad holds a block of the cube, given by a start and an extent on each axis: r0 and RN = 2^j (4 to 256 range sectors), c0 and CN, v0 and VN. A coordinate outside the block is DECERR. Relative to the block, with r' = r - r0, c' = c - c0 and v' = v - v0, the dense index is n = (c' x VN + v') x RN + r'. The sector lies in row ``base_row + (n >> 2)``, which must be below the scratchpad size (S x ``SETS`` rows), or the access is DECERR. Its quadrant is
+
+   quad = n[1:0] XOR c'[1:0] XOR v'[1:0]
+
+This skew puts every aligned group of four sectors along the range or chirp axis in four different quadrants, and also along the channel axis when VN is a multiple of four. The skew and the reserved booking window are checked together by the reference model (see Reserved class).
+
+DRAM cube. The tile shape gives power-of-two extents 2^tr, 2^tc and 2^tv in range, chirp and channel, with tr + tc + tv = 6, so a tile is 64 sectors, one 2 KiB DRAM row. With RT = R >> tr and VT = ceil(V / 2^tv), the tile index is T = ((c >> tc) x VT + (v >> tv)) x RT + (r >> tr), and the offset in the tile is u = ((c mod 2^tc) x 2^tv + (v mod 2^tv)) x 2^tr + (r mod 2^tr). The sector's DRAM linear address is ``dram_base + T x 2048 + u x 32``, which is then decoded as DRAM linear. An address beyond the DRAM linear window is DECERR.
+
+Mode binding. Every beat of a burst decodes with the modes (split and cube layout) that were active at the burst's address handshake, even when a frame start applies new modes while the burst is in progress. A burst must complete within one frame period.
+
+Transactions
+------------
+
+Every AXI burst type is supported: INCR, WRAP and FIXED, with narrow and unaligned transfers, AxLEN up to 255 and no 4 KiB boundary check. The port splits each burst into one sector request per beat. Write beats use WSTRB as given. Sectors of one burst can go to different partitions or windows, and each is decoded alone. A read beat's RRESP is its own sector's response. A write's BRESP is DECERR if any beat was DECERR, else SLVERR if any beat was SLVERR, else OKAY.
+
+Each port holds up to 64 read sectors and 64 write sectors in flight. R and B return transactions in AXI order within an ID. Transactions with different IDs may complete out of order. The beats of one read burst are never interleaved with another burst's beats. A port accepts at most one sector per cycle in each direction, so it moves 32 bytes a cycle each way.
+
+Atomics
+~~~~~~~
+
+A write with a nonzero AWUSER is an atomic. It must be a single beat (AWLEN 0) of 4 or 8 bytes (AWSIZE 2 or 3), naturally aligned, and address a scratchpad, SRAM cube, DRAM linear or DRAM cube window. Its operand is in the addressed byte lanes of WDATA. Compare-and-swap compares memory with the addressed lanes and, when they are equal, stores the lanes 16 bytes above (wrapping in the sector). WSTRB is ignored. The B response returns the old value on BUSER, zero-extended for 4-byte atomics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - AWUSER
+     - operation
+   * - 0
+     - plain write
+   * - 1
+     - add (modulo 2^32 or 2^64)
+   * - 2, 3
+     - signed min, signed max
+   * - 4, 5
+     - unsigned min, unsigned max
+   * - 6
+     - swap
+   * - 7
+     - compare-and-swap
+   * - 8 to 15
+     - malformed
+
+A malformed atomic (bad opcode, length, size or alignment) gets SLVERR and has no effect. An atomic to a granule holding poison gets SLVERR and leaves it poisoned.
+
+Ordering
+--------
+
+Requests to one sector are performed in the order in which they reach its partition, whatever path they take (atomics and partial writes included). Requests from one port to one sector reach the partition in issue order. Between ports, the order at one sector is the crossbar's arbitration order and is free. The reference model therefore accepts, for a read racing writes from other ports, any value that some serialization consistent with each port's issue order produces. Atomics to one word from several ports all take effect, in some order, and each returns the value before its own operation.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - response
+     - interrupt
+   * - unmapped address, coordinate outside the layout or block
+     - DECERR
+     - error
+   * - reserved misuse, malformed atomic
+     - SLVERR, no effect
+     - error
+   * - single-bit ECC error (access or scrub)
+     - data corrected, counted
+     - error, maskable
+   * - double-bit ECC error or DRAM read error
+     - SLVERR with RUSER[0] set, on time
+     - error
+   * - partial write or atomic to a poisoned granule
+     - SLVERR, granule unchanged
+     - error
+   * - reserved conflict cycle, late reserved response, no grant
+     - response as late as it must be
+     - deadline
+   * - byte count of a stream over its per-chirp quota
+     - none
+     - deadline
+
+SRAM data is protected per 32-bit granule by a (39,32) SECDED code. A double-bit error is kept as poison wherever the data moves: an RMW or scrub that reads it writes the granule back with the poison code, and a full-granule write clears it. DRAM write data carries a poison flag per sector, and the DRAM returns it as its read error flag.
+
+Reserved class
+--------------
+
+A port is reserved or best-effort, by a shadowed register. A reserved port may address only the scratchpad and SRAM cube windows, and its reads and writes have an exact latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cycle
+   * - AR handshake of a reserved read
+     - t
+   * - first R beat valid (RVALID high)
+     - t + 16
+   * - beat k valid, RREADY held high
+     - t + 16 + k
+   * - last W handshake of a reserved write
+     - t
+   * - B valid
+     - t + 12
+
+A reserved port raises ARREADY only in a cycle in which sector 0 of the waiting burst can be booked, so the handshake cycle t is chosen by the block, and the latency is counted from it. Sector k of a read is booked at t + k. AWs are accepted ahead of their data, and WREADY is low until the next beat can be booked. Each sector is performed in the bank on one bank cycle in the window t + 3 to t + 11 of its booking cycle t (9 cycles).
+
+A reserved request that is not allowed is answered at exactly the reserved latency without touching a bank: DECERR for an address that is unmapped or outside the layout or block, SLVERR for DRAM space, an atomic, a row in hand-over, or a partition whose active table gives the port no rotating slot. A write beat whose strobes cover part of a 32-bit granule writes its whole granules, leaves the partial ones unchanged and gets SLVERR.
+
+A later sector that finds no grant in its window is a reserved conflict. It is booked on the first granted bank cycle, its beat and those after it are late, each conflict cycle is counted, and the deadline interrupt is raised. A sector that finds no grant within one table period (L x D bank cycles) after its window is answered SLVERR. A reserved port that holds RREADY or BREADY low delays its own later responses, each late cycle is counted, and the deadline interrupt is raised. Nothing else can delay a reserved response.
+
+Slot table
+~~~~~~~~~~
+
+Bank cycles count from the first cycle after reset (bank cycle 0). Each partition has a slot table of 64 entries, a length L (1 to 64) and a slot duration D (1 to 256 cycles). Entry e names, for each of four rotating slots v, no owner or one reserved port. Rotating slot v of bank cycle b is physical quadrant (v + b) mod 4. The rotation phase counts from reset and is never re-anchored, so a port owning one rotating slot gets one quadrant a cycle and every quadrant once in four cycles.
+
+The slot index advances every D bank cycles and wraps after entry L - 1. A chirp start or frame start pulse at the block's input in cycle t re-anchors the index so that entry 0 begins on bank cycle t + 16. Bank cycles before t + 16 keep the old index. A frame start also applies armed shadow sets, and a new slot table, length and duration take effect on bank cycle t + 16 exactly. A pulse that arrives while an earlier re-anchor is pending (less than 16 cycles before) replaces it. After reset, entry 0 begins on bank cycle 0.
+
+A best-effort access never touches a quadrant on a bank cycle that has an owner, whether or not the owner uses it. A port books its reserved sectors only on bank cycles of its own grants, at most one read and one write per bank cycle, and a read and a write on the same bank cycle only in different quadrants. A port can therefore move at most as many reserved sectors per cycle in a partition as it owns rotating slots there. A table that owns every slot of every entry of a partition stalls that partition's best-effort traffic, fills, write-backs and scrub for as long as it is active. A status bit flags such a table.
+
+Best-effort class
+-----------------
+
+Best-effort requests are arbitrated round-robin among the ports at each partition lane (one lane per quadrant for scratchpad and SRAM cube sectors, and one for DRAM space). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later, ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. This is legal because it comes from another port.
+
+.. include:: registers.rst
+
+.. include:: dram.rst

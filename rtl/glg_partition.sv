@@ -1,0 +1,129 @@
+module glg_partition
+  import glg_pkg::*;
+#(
+    parameter int PART = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    glg_cfg_if.unit cfg,
+    input logic chirp_start,
+    input logic frame_start,
+
+    // best-effort lanes and responses
+    glg_sreq_if.dst sp_lane[QUADS],
+    glg_sreq_if.dst dram_lane,
+    glg_rrsp_if.src sp_rrsp[QUADS],
+    glg_wrsp_if.src sp_wrsp[QUADS],
+    glg_rrsp_if.src dram_rrsp,
+    glg_wrsp_if.src dram_wrsp,
+
+    // reserved lanes and returns
+    glg_rsv_lane_if.dst rsv_lane[QUADS],
+    glg_rsv_rsp_if.src rsv_rsp[QUADS],
+
+    // grant broadcast
+    output grant_t grant,
+    output logic [NUM_PORTS-1:0] owns_any,
+    output logic full_table,
+
+    // dram channel
+    glg_dram_if.ctrl phy,
+
+    output event_t evt,
+    output logic init_done
+);
+
+  grant_t local_grant;
+  event_t bank_evt;
+  event_t cache_evt;
+  logic bank_init_done;
+  logic cache_init_done;
+  logic [QUADS-1:0] int_rd_valid;
+  bank_rd_t [QUADS-1:0] int_rd;
+  logic [QUADS-1:0] int_ack_valid;
+  bank_ack_t [QUADS-1:0] int_ack;
+
+  glg_bank_if bank_bus ();
+  glg_dreq_if dreq ();
+  glg_sreq_if cache_req[QUADS] ();
+
+  glg_slot_sched #(
+      .PART(PART)
+  ) u_slot_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .chirp_start(chirp_start),
+      .frame_start(frame_start),
+      .grant(grant),
+      .owns_any(owns_any),
+      .local_grant(local_grant),
+      .full_table(full_table)
+  );
+
+  glg_be_arb u_be_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane(sp_lane),
+      .cache_req(cache_req),
+      .rsv(rsv_lane),
+      .rsv_rsp(rsv_rsp),
+      .local_grant(local_grant),
+      .bank(bank_bus),
+      .rrsp(sp_rrsp),
+      .wrsp(sp_wrsp),
+      .int_rd_valid(int_rd_valid),
+      .int_rd(int_rd),
+      .int_ack_valid(int_ack_valid),
+      .int_ack(int_ack)
+  );
+
+  glg_bank #(
+      .PART(PART)
+  ) u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .bus(bank_bus),
+      .evt(bank_evt)
+  );
+
+  glg_cache #(
+      .PART(PART)
+  ) u_cache (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .lane(dram_lane),
+      .bank_req(cache_req),
+      .int_rd_valid(int_rd_valid),
+      .int_rd(int_rd),
+      .int_ack_valid(int_ack_valid),
+      .int_ack(int_ack),
+      .rrsp(dram_rrsp),
+      .wrsp(dram_wrsp),
+      .dram(dreq),
+      .evt(cache_evt),
+      .init_done(cache_init_done)
+  );
+
+  glg_dram_sched #(
+      .PART(PART)
+  ) u_dram_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .req(dreq),
+      .phy(phy)
+  );
+
+  // event merge, bank address first
+  always_comb begin
+    evt = bank_evt | cache_evt;
+    evt.addr = (bank_evt.ecc_single || bank_evt.ecc_double) ? bank_evt.addr : cache_evt.addr;
+  end
+
+  assign init_done = bank_init_done && cache_init_done;
+  assign bank_init_done = bank_bus.init_done;
+
+endmodule
