@@ -1,0 +1,415 @@
+Registers
+---------
+
+The registers sit behind the APB4 port. Software writes the run-time modes of each partition and the port classes into shadow sets, arms them, and the next frame start makes them active. The block also captures the time of every chirp start and frame start, counts the bytes of every stream against a per-chirp quota, holds the DRAM timing set of every channel, and logs errors and deadline events. The C header ``sw/glg_mss_regs.h`` gives every offset, field, reset value and access type below, for both builds.
+
+APB4 transfers
+~~~~~~~~~~~~~~
+
+Every transfer has one wait state. After the setup cycle, the first access cycle has PREADY low and the second has PREADY high with PRDATA and PSLVERR. A write takes effect at the end of the first access cycle, so the new value drives the block from the second access cycle on. PADDR is a byte address and PADDR[1:0] are ignored. PSTRB selects the byte lanes a write changes, also for W1C and W1S registers. A write to a WC counter clears the whole counter whatever PSTRB is. The port is usable from the first cycle after reset.
+
+A transfer gets PSLVERR, and a write then has no effect, in these cases:
+
+* the address is not a register of the build (a read returns zero);
+* a write to a read-only register;
+* a SPLIT, CUBE0 or CUBE3 value outside its legal range (below);
+* a write to a TIMING register while its channel is enabled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - access type
+     - read
+     - write
+   * - RO
+     - value
+     - PSLVERR, no effect
+   * - RW
+     - value
+     - sets the field
+   * - W1C
+     - value
+     - a one clears the bit, a zero has no effect
+   * - W1S
+     - value
+     - a one sets the bit, a zero has no effect
+   * - WC
+     - value
+     - clears the counter
+
+Reserved bits read as zero and ignore writes. Counters saturate at 0xFFFF_FFFF. When a hardware event and a write meet on one register in the same cycle, the event wins: a W1C bit stays set, and a WC counter restarts from the count it adds in that cycle.
+
+Map
+~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - range
+     - contents
+   * - 0x0000 to 0x00FF
+     - global registers
+   * - 0x0200 + 0x20 x p
+     - port p (p < ``NUM_PORTS``)
+   * - 0x0400 + 0x20 x c
+     - DRAM channel c (c < ``NUM_PARTS``)
+   * - 0x2000 + 0x800 x k
+     - partition k shadow set (k < ``NUM_PARTS``)
+   * - 0x2400 + 0x800 x k
+     - partition k active set, read-only
+
+Any other address is unmapped.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x474C_4701
+     - VERSION [7:0], CODE [31:8]
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - NUM_PORTS [7:0], NUM_PARTS [15:8], SETS [31:16]
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - INIT_DONE [0], FULL_TABLE [8 + k]
+   * - 0x00C
+     - ARM
+     - W1S
+     - 0
+     - PART [k], PORT [16]
+   * - 0x010
+     - SCRUB_INTERVAL
+     - RW
+     - 0x1000
+     - CYCLES [23:0]
+   * - 0x014
+     - ECC_CTRL
+     - RW
+     - 0
+     - SINGLE_MASK [0]
+   * - 0x018
+     - CLASS
+     - RW
+     - 0
+     - RESERVED [p], ACCEL [16 + p] (shadow)
+   * - 0x01C
+     - CLASS_ACTIVE
+     - RO
+     - 0
+     - RESERVED [p], ACCEL [16 + p]
+   * - 0x020
+     - CHIRP_TIME_LO
+     - RO
+     - 0
+     - TIME [31:0]
+   * - 0x024
+     - CHIRP_TIME_HI
+     - RO
+     - 0
+     - TIME [63:32]
+   * - 0x028
+     - FRAME_TIME_LO
+     - RO
+     - 0
+     - TIME [31:0]
+   * - 0x02C
+     - FRAME_TIME_HI
+     - RO
+     - 0
+     - TIME [63:32]
+   * - 0x030
+     - CHIRP_COUNT
+     - RO
+     - 0
+     - COUNT [31:0]
+   * - 0x040
+     - ERR_STATUS
+     - W1C
+     - 0
+     - DECERR [0], SLVERR [1], ECC_SINGLE [2], ECC_DOUBLE [3], DRAM_ERR [4]
+   * - 0x044
+     - ERR_IRQ_EN
+     - RW
+     - 0
+     - as ERR_STATUS
+   * - 0x048
+     - ERR_ADDR_LO
+     - RO
+     - 0
+     - ADDR [31:0]
+   * - 0x04C
+     - ERR_ADDR_HI
+     - RO
+     - 0
+     - ADDR [39:32] in [7:0], SOURCE [20:16]
+   * - 0x050
+     - ERR_COUNT_DECERR
+     - WC
+     - 0
+     - COUNT [31:0]
+   * - 0x054
+     - ERR_COUNT_SLVERR
+     - WC
+     - 0
+     - COUNT [31:0]
+   * - 0x058
+     - ERR_COUNT_ECC_SINGLE
+     - WC
+     - 0
+     - COUNT [31:0]
+   * - 0x05C
+     - ERR_COUNT_ECC_DOUBLE
+     - WC
+     - 0
+     - COUNT [31:0]
+   * - 0x060
+     - ERR_COUNT_DRAM_ERR
+     - WC
+     - 0
+     - COUNT [31:0]
+   * - 0x080
+     - DL_STATUS
+     - W1C
+     - 0
+     - RSV_CONFLICT [0], RSV_LATE [1], RSV_NOGRANT [2], QUOTA [3]
+   * - 0x084
+     - DL_IRQ_EN
+     - RW
+     - 0
+     - as DL_STATUS
+   * - 0x088
+     - QUOTA_STATUS
+     - W1C
+     - 0
+     - RD [p], WR [16 + p]
+
+BUILD reads 0x0400_040C in the full build and 0x0010_0204 in the reduced build. STATUS follows its inputs: INIT_DONE is set once every partition has finished its zero-fill, and FULL_TABLE bit k is set while the active slot table of partition k owns every slot of every entry. ECC_CTRL.SINGLE_MASK keeps single-bit ECC events out of the error interrupt. They are still logged and counted. SCRUB_INTERVAL is the number of cycles between two scrub accesses of a partition, and zero stops scrub.
+
+Port registers
+~~~~~~~~~~~~~~
+
+Offsets are from 0x0200 + 0x20 x p.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x00
+     - RD_QUOTA
+     - RW
+     - 0
+     - BYTES [31:0], zero for no quota
+   * - 0x04
+     - WR_QUOTA
+     - RW
+     - 0
+     - BYTES [31:0], zero for no quota
+   * - 0x08
+     - RD_BYTES
+     - RO
+     - 0
+     - BYTES [31:0] read in this chirp
+   * - 0x0C
+     - WR_BYTES
+     - RO
+     - 0
+     - BYTES [31:0] written in this chirp
+   * - 0x10
+     - CONFLICT_COUNT
+     - WC
+     - 0
+     - CYCLES [31:0] of reserved conflict
+   * - 0x14
+     - LATE_COUNT
+     - WC
+     - 0
+     - CYCLES [31:0] of late reserved response
+
+DRAM channel registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+Offsets are from 0x0400 + 0x20 x c. Every timing field counts cycles of the block clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x00
+     - CTRL
+     - RW
+     - 0x0000_0001
+     - ENABLE [0]
+   * - 0x04
+     - TIMING0
+     - RW
+     - 0x1911_0808
+     - T_RCD [7:0], T_RP [15:8], T_RAS [23:16], T_RC [31:24]
+   * - 0x08
+     - TIMING1
+     - RW
+     - 0x0108_0302
+     - T_RRD_S [7:0], T_RRD_L [15:8], T_FAW [23:16], T_CCD_S [31:24]
+   * - 0x0C
+     - TIMING2
+     - RW
+     - 0x0805_0302
+     - T_CCD_L [7:0], T_WTR_S [15:8], T_WTR_L [23:16], T_RTW [31:24]
+   * - 0x10
+     - TIMING3
+     - RW
+     - 0x050A_030E
+     - T_WR [7:0], T_RTP [15:8], RL [23:16], WL [31:24]
+   * - 0x14
+     - TIMING4
+     - RW
+     - 0x4008_0024
+     - T_RFCPB [9:0], REF_POSTPONE [19:16], AGE_CAP [31:24]
+   * - 0x18
+     - TIMING5
+     - RW
+     - 0x0818_0186
+     - T_REFIPB [15:0], WR_HIGH [21:16], WR_LOW [29:24]
+
+The reset values are a legal LPDDR5-class set (tRCD 8, tRP 8, tRAS 17, tRC 25, tRRD_S 2, tRRD_L 3, tFAW 8, tCCD_S 1, tCCD_L 2, tWTR_S 3, tWTR_L 5, tRTW 8, tWR 14, tRTP 3, RL 10, WL 5, tRFCpb 36, tREFIpb 390, refresh postponement 8, age cap 64, write watermarks 24 and 8), and every channel is enabled at reset, so the block works out of reset without programming. A TIMING register can only be written while ENABLE is 0. CTRL is always writable, and the new values drive the channel from the second access cycle of the write.
+
+Partition registers
+~~~~~~~~~~~~~~~~~~~
+
+Offsets are from 0x2000 + 0x800 x k. Each register below is a shadow register. Its active copy, with the same fields and reset value, is read-only at the offset plus 0x400.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - reset
+     - fields
+   * - 0x000
+     - SPLIT
+     - 0x0000_0010
+     - WAYS [7:0]
+   * - 0x004
+     - CUBE0
+     - 0x0000_0467
+     - BINS_LOG2 [3:0], CHIRPS_LOG2 [7:4], CHANS [16:8], ELEM8 [20]
+   * - 0x008
+     - CUBE1
+     - 0x0000_0400
+     - BLK_R0 [7:0], BLK_RN_LOG2 [11:8], BLK_C0 [24:16]
+   * - 0x00C
+     - CUBE2
+     - 0x0000_0040
+     - BLK_CN [9:0], BLK_V0 [23:16]
+   * - 0x010
+     - CUBE3
+     - 0x0033_0004
+     - BLK_VN [8:0], TILE_R_LOG2 [18:16], TILE_C_LOG2 [22:20], TILE_V_LOG2 [26:24]
+   * - 0x014
+     - BASE_ROW
+     - 0
+     - ROW [13:0] full build, [7:0] reduced build
+   * - 0x018
+     - DRAM_BASE_LO
+     - 0
+     - ADDR [31:11] in place
+   * - 0x01C
+     - DRAM_BASE_HI
+     - 0
+     - ADDR [39:32] in [7:0]
+   * - 0x020
+     - SLOT_CTRL
+     - 0x0000_003F
+     - LEN_M1 [5:0], DUR_M1 [15:8]
+   * - 0x024
+     - WAY_MASK
+     - 0xFF00_00FF
+     - CPU [15:0], ACC [31:16]
+   * - 0x028
+     - WAY_RATIO
+     - 0x0060_2000
+     - ENABLE [0], THR_LOW [15:8], THR_HIGH [23:16]
+   * - 0x02C
+     - WAY_INTERVAL
+     - 0x0000_0400
+     - LOOKUPS [15:0]
+   * - 0x100 + 4 x e
+     - SLOT[e], e < 64
+     - 0
+     - PORTv [8v+3:8v], VALIDv [8v+7] for rotating slot v = 0 to 3
+
+The shadow registers are RW and the active copies RO. A write is checked on the value it leaves in the register (after PSTRB is applied), and rejected with PSLVERR when:
+
+* SPLIT.WAYS is odd or above 16;
+* CUBE0.BINS_LOG2 is outside 7 to 10, CUBE0.CHIRPS_LOG2 outside 6 to 9, or CUBE0.CHANS outside 1 to 256;
+* the three TILE fields of CUBE3 do not add up to 6.
+
+The fields map to the cube layout of the interface specification: range bins 2^BINS_LOG2, chirps 2^CHIRPS_LOG2, virtual channels CHANS, element size 8 bytes when ELEM8 is set and 4 bytes otherwise, block start and extent r0 = BLK_R0 and RN = 2^BLK_RN_LOG2 in range sectors, c0 = BLK_C0 and CN = BLK_CN in chirps, v0 = BLK_V0 and VN = BLK_VN in channels, and tile extents 2^TILE_R_LOG2, 2^TILE_C_LOG2 and 2^TILE_V_LOG2. The slot table length is L = LEN_M1 + 1 and the slot duration D = DUR_M1 + 1 cycles. A valid slot names one port. A valid slot naming a port number the build does not have is owned by no port, and best effort still may not use it.
+
+The reset value of every set is usable as it is: the whole partition is scratchpad (split 16), the cube is 128 bins by 64 chirps by 4 channels of 4-byte elements held whole from row 0 with 8 x 8 x 1 DRAM tiles at DRAM address 0, the slot table is empty with L = 64 and D = 1, every port is best-effort and CPU class, and the way policy uses the fixed masks 0x00FF (CPU) and 0xFF00 (accelerator) with thresholds 32 and 96 and an interval of 1,024 lookups.
+
+Shadow sets and frame start
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each partition has one shadow set (its partition registers and slot table) and the port classes form one global shadow set (CLASS). Writing a shadow register never changes the block's behaviour. Software writes the set, then arms it by writing a one to its ARM bit. ARM reads back the sets still armed.
+
+A frame start copies every armed set into its active set in one cycle and clears its ARM bit. A set that is not armed is left as it is, so a set half written at frame start is never applied. With ``frame_start`` high at the block's input in cycle t, the old active values are seen up to cycle t + 1 and the new ones from cycle t + 2. A shadow write or an ARM write whose first access cycle is t or earlier is part of that frame start. One whose first access cycle is t + 1 or later waits for the next frame start, and an ARM bit set in cycle t + 1 stays armed.
+
+At every frame start the block also keeps, for each partition, the set that was active before it (used by the ports to decode a burst with the modes active at its address handshake), and toggles a frame parity bit.
+
+Time capture and chirp count
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block samples ``time_now`` in the cycle in which ``chirp_start`` or ``frame_start`` is high at its input and holds it in CHIRP_TIME or FRAME_TIME, readable from two cycles later. CHIRP_COUNT counts chirp starts since the last frame start. A chirp start in the same cycle as a frame start is the first chirp of the new frame, so the count becomes 1.
+
+Reading a LO word copies its HI word into a holding register, and reading the HI word returns the holding register. A LO read followed by a HI read therefore returns one capture, even if a new pulse arrives between the two reads.
+
+Stream byte counters and quotas
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port has a read stream and a write stream. RD_BYTES and WR_BYTES count the bytes the port moves in each direction and restart at every chirp start. Bytes moved up to the cycle of a chirp start pulse at the block's input count towards the old chirp, and bytes moved from the next cycle on towards the new one. A counter includes the bytes of a cycle from the next cycle on.
+
+A stream is over quota when its quota is not zero and its counter is above the quota. In the cycle a stream becomes over quota, its QUOTA_STATUS bit and DL_STATUS.QUOTA are set, so both read as set from two cycles after the bytes that crossed the quota. A stream becomes over quota at most once per chirp unless its quota is lowered.
+
+Errors
+~~~~~~
+
+Every port and every partition reports at most one event per cycle, with a bit per class and the address of the access. ERR_STATUS sets the bit of every class reported, readable from the next cycle. Each ERR_COUNT register adds the number of ports and partitions reporting its class in a cycle, readable two cycles later.
+
+The first error address is logged when an event arrives while every ERR_STATUS bit is clear, counting a clearing write in the same cycle as already done. ERR_ADDR holds the 40-bit address and SOURCE tells where it came from (port p as p, partition k as 16 + k). When several sources report in that cycle, the lowest port wins, and ports win over partitions. The log then holds until ERR_STATUS is all clear again.
+
+Deadline events
+~~~~~~~~~~~~~~~
+
+DL_STATUS sets RSV_CONFLICT, RSV_LATE and RSV_NOGRANT when any port or partition reports that class, readable from the next cycle, and QUOTA as described for quotas. CONFLICT_COUNT and LATE_COUNT of port p count the cycles in which port p reports a reserved conflict or a late reserved response.
+
+Interrupts
+~~~~~~~~~~
+
+Both interrupts are level outputs, registered, and follow the status and enable registers by one cycle:
+
+* ``irq_error`` is high when a bit of ERR_STATUS and the same bit of ERR_IRQ_EN are both set, except that ECC_SINGLE does not count while ECC_CTRL.SINGLE_MASK is set;
+* ``irq_deadline`` is high when a bit of DL_STATUS and the same bit of DL_IRQ_EN are both set.
+
+A reset clears every status, count, log, enable and shadow or active set to its reset value and lowers both interrupts.

@@ -1,0 +1,117 @@
+module glg_regs_chk
+  import glg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // apb4
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [15:0] paddr,
+    input logic [31:0] prdata,
+    input logic pready,
+    input logic pslverr,
+
+    // shadow and active sets
+    input logic frame_start,
+    input logic [NUM_PARTS-1:0] arm_part,
+    input logic [NUM_PARTS-1:0] arm_part_set,
+    input logic arm_port,
+    input logic arm_port_set,
+    input part_cfg_t [NUM_PARTS-1:0] part_active,
+    input slot_entry_t [NUM_PARTS-1:0][SLOT_ENTRIES-1:0] part_slots,
+    input port_cfg_t [NUM_PORTS-1:0] class_active,
+    input logic frame_parity,
+    input logic [NUM_PARTS-1:0] dram_enable,
+    input dram_timing_t [NUM_PARTS-1:0] dram_timing
+);
+
+  localparam int MAX_SPLIT = 16;
+
+  // requester rules
+  a_penable_in_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ));
+
+  // completer response
+  a_pready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+
+  a_one_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(
+      psel && penable && !pready
+  ));
+
+  a_pslverr_with_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  a_error_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) pready && pslverr |-> prdata == '0);
+
+  // frame start
+  a_arm_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |=> arm_part == $past(
+      arm_part_set
+  ) && arm_port == $past(
+      arm_port_set
+  ));
+
+  a_active_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !frame_start |=> $stable(
+      part_active
+  ) && $stable(
+      part_slots
+  ) && $stable(
+      class_active
+  ));
+
+  a_parity_toggles :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> frame_parity == ($past(
+      frame_parity
+  ) ^ $past(
+      frame_start
+  )));
+
+  for (genvar k = 0; k < NUM_PARTS; k++) begin : g_part
+    a_split_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !part_active[k].split[0] && part_active[k].split <= 5'(MAX_SPLIT));
+
+    a_timing_frozen :
+    assert property (@(posedge clk) disable iff (!rst_n) dram_enable[k] |=> $stable(
+        dram_timing[k]
+    ));
+  end
+
+endmodule
+
+bind glg_regs glg_regs_chk u_regs_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .frame_start(frame_start),
+    .arm_part(arm_part),
+    .arm_part_set(arm_part_set),
+    .arm_port(arm_port),
+    .arm_port_set(arm_port_set),
+    .part_active(part_active),
+    .part_slots(part_slots),
+    .class_active(class_active),
+    .frame_parity(frame_parity),
+    .dram_enable(dram_enable),
+    .dram_timing(dram_timing)
+);
