@@ -9,4 +9,666 @@ module glg_dram_sched
     glg_dreq_if.sched req,
     glg_dram_if.ctrl phy
 );
+
+  localparam int ENTRIES = 32;
+  localparam int IDX_W = $clog2(ENTRIES);
+  localparam int WL_SLOTS = 32;
+  localparam int FWD_DEPTH = 8;
+  localparam int FWD_W = DRAM_TAG_W + 1 + DATA_W;
+  localparam int TAG_DEPTH = 32;
+
+  typedef logic [DRAM_BANKS-1:0] bank_vec_t;
+
+  // configuration, frozen while the channel is enabled
+  dram_timing_t timing;
+  logic enable;
+  logic [9:0] wr_to_pre;
+  logic [9:0] wr_to_rd_s;
+  logic [9:0] wr_to_rd_l;
+  logic [9:0] settle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable <= 1'b0;
+      timing <= '0;
+      wr_to_pre <= '0;
+      wr_to_rd_s <= '0;
+      wr_to_rd_l <= '0;
+      settle <= '0;
+    end else begin
+      enable <= cfg.dram_enable[PART];
+      timing <= cfg.dram_timing[PART];
+      wr_to_pre <= 10'(timing.wl) + 10'(timing.t_wr) + 10'd1;
+      wr_to_rd_s <= 10'(timing.wl) + 10'(timing.t_wtr_s) + 10'd1;
+      wr_to_rd_l <= 10'(timing.wl) + 10'(timing.t_wtr_l) + 10'd1;
+      settle <= (wr_to_pre > 10'(timing.t_ras)) ? wr_to_pre : 10'(timing.t_ras);
+    end
+  end
+
+  // bank state
+  bank_vec_t open;
+  logic [DRAM_BANKS-1:0][DRAM_ROW_W-1:0] open_row;
+  bank_vec_t act_ok;
+  bank_vec_t pre_ok;
+  bank_vec_t rcd_ok;
+  logic [3:0] rrd_ok;
+  logic faw_ok;
+  logic [3:0] ccd_ok;
+  logic [3:0] rd_ok;
+  logic wr_ok;
+
+  logic row_issue;
+  dram_row_t row_cmd;
+  logic col_issue;
+  dram_col_t col_cmd;
+
+  glg_dram_bank u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .timing(timing),
+      .wr_to_pre(wr_to_pre),
+      .wr_to_rd_s(wr_to_rd_s),
+      .wr_to_rd_l(wr_to_rd_l),
+      .row_issue(row_issue),
+      .row_cmd(row_cmd),
+      .col_issue(col_issue),
+      .col_cmd(col_cmd),
+      .open(open),
+      .open_row(open_row),
+      .act_ok(act_ok),
+      .pre_ok(pre_ok),
+      .rcd_ok(rcd_ok),
+      .rrd_ok(rrd_ok),
+      .faw_ok(faw_ok),
+      .ccd_ok(ccd_ok),
+      .rd_ok(rd_ok),
+      .wr_ok(wr_ok)
+  );
+
+  // refresh rotation and start-up
+  logic init_pre;
+  logic [DRAM_BANK_W-1:0] init_bank;
+  logic running;
+  logic [DRAM_BANK_W-1:0] ref_bank;
+  logic ref_due;
+  logic ref_force;
+  logic ref_issue;
+
+  glg_dram_refresh u_refresh (
+      .clk(clk),
+      .rst_n(rst_n),
+      .timing(timing),
+      .enable(enable),
+      .settle(settle),
+      .ref_issue(ref_issue),
+      .init_pre(init_pre),
+      .init_bank(init_bank),
+      .running(running),
+      .ref_bank(ref_bank),
+      .ref_due(ref_due),
+      .ref_force(ref_force)
+  );
+
+  // input register
+  logic in_valid;
+  dreq_t in_req;
+  logic accept;
+  logic in_read;
+  logic in_write;
+
+  // queues
+  logic [IDX_W-1:0] rq_free_idx_unused;
+  logic [IDX_W:0] rq_used;
+  logic rq_alloc;
+  logic [ENTRIES-1:0] rq_match;
+  logic [IDX_W-1:0] rq_youngest;
+  logic [ENTRIES-1:0] rq_queued;
+  logic rq_issue;
+  logic rq_release;
+  logic [IDX_W-1:0] rq_release_idx;
+  logic rq_col_valid;
+  logic [IDX_W-1:0] rq_col_idx;
+  logic [DRAM_BANK_W-1:0] rq_col_bank;
+  logic [DRAM_COL_W-1:0] rq_col_col;
+  logic [DRAM_TAG_W-1:0] rq_col_tag;
+  logic rq_act_valid;
+  logic [DRAM_BANK_W-1:0] rq_act_bank;
+  logic [DRAM_ROW_W-1:0] rq_act_row;
+  logic rq_pre_valid;
+  logic [DRAM_BANK_W-1:0] rq_pre_bank;
+  bank_vec_t rq_hit_any;
+  bank_vec_t rq_hit_two;
+  bank_vec_t rq_demand;
+  logic rq_any_ready;
+  logic [IDX_W:0] rq_queued_count_unused;
+  logic rq_aged_valid;
+  logic rq_aged_conflict;
+  logic [DRAM_BANK_W-1:0] rq_aged_bank;
+
+  logic [IDX_W-1:0] wq_free_idx;
+  logic [IDX_W:0] wq_used;
+  logic wq_alloc;
+  logic [ENTRIES-1:0] wq_match;
+  logic [IDX_W-1:0] wq_youngest;
+  logic wq_youngest_full;
+  logic wq_youngest_poison;
+  logic [ENTRIES-1:0] wq_promote;
+  logic [ENTRIES-1:0] wq_queued;
+  logic wq_issue;
+  logic wq_release;
+  logic [IDX_W-1:0] wq_release_idx;
+  logic [STRB_W-1:0] wq_data_mask;
+  logic wq_data_poison;
+  logic wq_col_valid;
+  logic [IDX_W-1:0] wq_col_idx;
+  logic [DRAM_BANK_W-1:0] wq_col_bank;
+  logic [DRAM_COL_W-1:0] wq_col_col;
+  logic rq_any_promoted_unused;
+  logic [STRB_W-1:0] rq_data_mask_unused;
+  logic rq_data_poison_unused;
+  logic rq_youngest_full_unused;
+  logic rq_youngest_poison_unused;
+  logic [DRAM_TAG_W-1:0] wq_col_tag_unused;
+  logic wq_act_valid;
+  logic [DRAM_BANK_W-1:0] wq_act_bank;
+  logic [DRAM_ROW_W-1:0] wq_act_row;
+  logic wq_pre_valid;
+  logic [DRAM_BANK_W-1:0] wq_pre_bank;
+  bank_vec_t wq_hit_any;
+  bank_vec_t wq_hit_two;
+  bank_vec_t wq_demand;
+  logic wq_any_ready;
+  logic wq_any_promoted;
+  logic [IDX_W:0] wq_queued_count;
+  logic wq_aged_valid;
+  logic wq_aged_conflict;
+  logic [DRAM_BANK_W-1:0] wq_aged_bank;
+
+  // forwarded reads
+  logic fwd_hit;
+  logic fwd_pend;
+  logic [DRAM_TAG_W-1:0] fwd_pend_tag;
+  logic fwd_pend_poison;
+  logic [DATA_W-1:0] fwd_data;
+  logic fwd_empty;
+  logic fwd_pop;
+  logic [FWD_W-1:0] fwd_head;
+  logic [$clog2(FWD_DEPTH+1)-1:0] fwd_count;
+
+  // read tags in flight; the empty flag is read by the bound checker only
+  logic tag_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tag_empty;
+  logic fwd_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DRAM_TAG_W-1:0] tag_head;
+  logic [$clog2(TAG_DEPTH+1)-1:0] tag_count_unused;
+
+  // accept while both queues and the forward buffer have room for
+  // everything already in the input register
+  always_comb begin
+    req.req_ready = enable
+        && (rq_used + (IDX_W + 1)'(in_valid)) < (IDX_W + 1)'(ENTRIES)
+        && (wq_used + (IDX_W + 1)'(in_valid)) < (IDX_W + 1)'(ENTRIES)
+        && fwd_count <= ($clog2(FWD_DEPTH + 1))'(FWD_DEPTH - 3);
+  end
+  assign accept = req.req_valid && req.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) in_req <= req.req;
+  end
+
+  assign in_read = in_valid && !in_req.write;
+  assign in_write = in_valid && in_req.write;
+
+  // a read of a sector with a queued full write is answered from it; a
+  // partial write is promoted and the read waits for it
+  assign fwd_hit = in_read && (|wq_match) && wq_youngest_full;
+  assign rq_alloc = in_read && !fwd_hit;
+  assign wq_alloc = in_write;
+  assign wq_promote = rq_alloc ? wq_match : '0;
+
+  // mode
+  logic drain;
+  logic write_mode;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain <= 1'b0;
+    end else if (wq_queued_count >= (IDX_W + 1)'(timing.wr_high)) begin
+      drain <= 1'b1;
+    end else if (wq_queued_count <= (IDX_W + 1)'(timing.wr_low)) begin
+      drain <= 1'b0;
+    end
+  end
+
+  assign write_mode = (drain && wq_any_ready) || wq_any_promoted || (!rq_any_ready && wq_any_ready);
+
+  // bank masks
+  bank_vec_t ref_hold;
+  bank_vec_t aged_hold;
+  bank_vec_t recent_act;
+  bank_vec_t group_act_ok;
+  bank_vec_t bank_col_ok;
+  bank_vec_t bank_act_ok;
+  bank_vec_t bank_pre_ok;
+  bank_vec_t rq_pre_force;
+  bank_vec_t wq_pre_force;
+  logic [3:0] rd_group_ok;
+  logic [3:0] wr_group_ok;
+
+  always_comb begin
+    ref_hold = ref_force ? bank_vec_t'(1) << ref_bank : '0;
+    aged_hold = '0;
+    rq_pre_force = '0;
+    wq_pre_force = '0;
+    if (!write_mode && rq_aged_valid && rq_aged_conflict) begin
+      aged_hold[rq_aged_bank] = 1'b1;
+      rq_pre_force[rq_aged_bank] = 1'b1;
+    end
+    if (write_mode && wq_aged_valid && wq_aged_conflict) begin
+      aged_hold[wq_aged_bank] = 1'b1;
+      wq_pre_force[wq_aged_bank] = 1'b1;
+    end
+    for (int b = 0; b < DRAM_BANKS; b++) group_act_ok[b] = rrd_ok[b/4] && faw_ok;
+    bank_col_ok = rcd_ok & ~ref_hold & ~aged_hold;
+    bank_act_ok = act_ok & group_act_ok & ~ref_hold & {DRAM_BANKS{running}};
+    bank_pre_ok = pre_ok & open & ~recent_act & ~ref_hold;
+    rd_group_ok = ccd_ok & rd_ok & {4{!tag_full}};
+    wr_group_ok = ccd_ok & {4{wr_ok}};
+  end
+
+  glg_dram_queue #(
+      .WRITE(1'b0)
+  ) u_read_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .age_cap(timing.age_cap),
+      .free_idx(rq_free_idx_unused),
+      .used(rq_used),
+      .alloc(rq_alloc),
+      .alloc_dsec(in_req.dsec),
+      .alloc_tag(in_req.tag),
+      .alloc_blocked(|wq_match),
+      .alloc_block_idx(wq_youngest),
+      .alloc_mask('0),
+      .alloc_poison(1'b0),
+      .cam_dsec(in_req.dsec),
+      .cam_match(rq_match),
+      .cam_youngest(rq_youngest),
+      .cam_youngest_full(rq_youngest_full_unused),
+      .cam_youngest_poison(rq_youngest_poison_unused),
+      .promote('0),
+      .other_queued(wq_queued),
+      .queued(rq_queued),
+      .issue(rq_issue),
+      .issue_idx(rq_col_idx),
+      .release_en(rq_release),
+      .release_idx(rq_release_idx),
+      .data_idx('0),
+      .data_mask(rq_data_mask_unused),
+      .data_poison(rq_data_poison_unused),
+      .open(open),
+      .open_row(open_row),
+      .bank_col_ok(bank_col_ok),
+      .group_col_ok(rd_group_ok),
+      .bank_act_ok(bank_act_ok),
+      .bank_pre_ok(bank_pre_ok),
+      .pre_force(rq_pre_force),
+      .col_valid(rq_col_valid),
+      .col_idx(rq_col_idx),
+      .col_bank(rq_col_bank),
+      .col_col(rq_col_col),
+      .col_tag(rq_col_tag),
+      .act_valid(rq_act_valid),
+      .act_bank(rq_act_bank),
+      .act_row(rq_act_row),
+      .pre_valid(rq_pre_valid),
+      .pre_bank(rq_pre_bank),
+      .bank_hit_any(rq_hit_any),
+      .bank_hit_two(rq_hit_two),
+      .bank_demand(rq_demand),
+      .any_ready(rq_any_ready),
+      .any_promoted(rq_any_promoted_unused),
+      .queued_count(rq_queued_count_unused),
+      .aged_valid(rq_aged_valid),
+      .aged_conflict(rq_aged_conflict),
+      .aged_bank(rq_aged_bank)
+  );
+
+  // write data pipeline slot at the head of the wl delay line
+  logic [WL_SLOTS-1:0] wpipe_valid;
+  logic [IDX_W-1:0] wpipe_idx[WL_SLOTS];
+
+  assign wq_release = wpipe_valid[0];
+  assign wq_release_idx = wpipe_idx[0];
+
+  glg_dram_queue #(
+      .WRITE(1'b1)
+  ) u_write_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .age_cap(timing.age_cap),
+      .free_idx(wq_free_idx),
+      .used(wq_used),
+      .alloc(wq_alloc),
+      .alloc_dsec(in_req.dsec),
+      .alloc_tag(in_req.tag),
+      .alloc_blocked(|rq_match),
+      .alloc_block_idx(rq_youngest),
+      .alloc_mask(in_req.mask),
+      .alloc_poison(in_req.poison),
+      .cam_dsec(in_req.dsec),
+      .cam_match(wq_match),
+      .cam_youngest(wq_youngest),
+      .cam_youngest_full(wq_youngest_full),
+      .cam_youngest_poison(wq_youngest_poison),
+      .promote(wq_promote),
+      .other_queued(rq_queued),
+      .queued(wq_queued),
+      .issue(wq_issue),
+      .issue_idx(wq_col_idx),
+      .release_en(wq_release),
+      .release_idx(wq_release_idx),
+      .data_idx(wpipe_idx[0]),
+      .data_mask(wq_data_mask),
+      .data_poison(wq_data_poison),
+      .open(open),
+      .open_row(open_row),
+      .bank_col_ok(bank_col_ok),
+      .group_col_ok(wr_group_ok),
+      .bank_act_ok(bank_act_ok),
+      .bank_pre_ok(bank_pre_ok),
+      .pre_force(wq_pre_force),
+      .col_valid(wq_col_valid),
+      .col_idx(wq_col_idx),
+      .col_bank(wq_col_bank),
+      .col_col(wq_col_col),
+      .col_tag(wq_col_tag_unused),
+      .act_valid(wq_act_valid),
+      .act_bank(wq_act_bank),
+      .act_row(wq_act_row),
+      .pre_valid(wq_pre_valid),
+      .pre_bank(wq_pre_bank),
+      .bank_hit_any(wq_hit_any),
+      .bank_hit_two(wq_hit_two),
+      .bank_demand(wq_demand),
+      .any_ready(wq_any_ready),
+      .any_promoted(wq_any_promoted),
+      .queued_count(wq_queued_count),
+      .aged_valid(wq_aged_valid),
+      .aged_conflict(wq_aged_conflict),
+      .aged_bank(wq_aged_bank)
+  );
+
+  // requests too recent to have a hit bit yet
+  logic [2:0] recent_valid;
+  logic [2:0][DRAM_BANK_W-1:0] recent_bank;
+  logic [2:0][DRAM_ROW_W-1:0] recent_row;
+  logic fresh_valid;
+  logic [DRAM_BANK_W-1:0] fresh_bank;
+  logic [DRAM_ROW_W-1:0] fresh_row;
+
+  localparam int ROW_LSB = DRAM_COL_W + DRAM_BANK_W;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_valid <= 1'b0;
+    end else begin
+      fresh_valid <= in_valid && !fwd_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fresh_bank <= in_req.dsec[DRAM_COL_W+:DRAM_BANK_W] ^ in_req.dsec[ROW_LSB+:DRAM_BANK_W];
+    fresh_row  <= in_req.dsec[DSEC_W-1:ROW_LSB];
+  end
+
+  always_comb begin
+    recent_valid = {fresh_valid, in_valid, accept};
+    recent_bank = {
+      fresh_bank,
+      in_req.dsec[DRAM_COL_W+:DRAM_BANK_W] ^ in_req.dsec[ROW_LSB+:DRAM_BANK_W],
+      req.req.dsec[DRAM_COL_W+:DRAM_BANK_W] ^ req.req.dsec[ROW_LSB+:DRAM_BANK_W]
+    };
+    recent_row = {fresh_row, in_req.dsec[DSEC_W-1:ROW_LSB], req.req.dsec[DSEC_W-1:ROW_LSB]};
+  end
+
+  // column command: one queue per cycle, chosen by the mode
+  logic col_pick;
+  logic [DRAM_BANK_W-1:0] col_bank;
+  logic keep_open;
+  logic recent_hit;
+
+  always_comb begin
+    col_pick   = enable && (write_mode ? wq_col_valid : rq_col_valid);
+    col_bank   = write_mode ? wq_col_bank : rq_col_bank;
+
+    // keep the row open only for another queued hit to it
+    recent_hit = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      if (recent_valid[k] && recent_bank[k] == col_bank && recent_row[k] == open_row[col_bank]) begin
+        recent_hit = 1'b1;
+      end
+    end
+    keep_open = recent_hit || (write_mode ? (wq_hit_two[col_bank] || rq_hit_any[col_bank])
+        : (rq_hit_two[col_bank] || wq_hit_any[col_bank]));
+
+    col_issue = col_pick;
+    col_cmd.write = write_mode;
+    col_cmd.auto_pre = !keep_open;
+    col_cmd.bank = col_bank;
+    col_cmd.col = write_mode ? wq_col_col : rq_col_col;
+  end
+
+  assign rq_issue = col_issue && !write_mode;
+  assign wq_issue = col_issue && write_mode;
+
+  // row command: start-up precharge, refresh, then the queue in mode
+  logic ref_ready;
+  logic ref_needs_pre;
+  logic [1:0] ref_group;
+
+  always_comb begin
+    ref_group = ref_bank[3:2];
+    ref_ready = act_ok[ref_bank] && rrd_ok[ref_group] && faw_ok;
+    ref_needs_pre = ref_force && open[ref_bank] && pre_ok[ref_bank] && !recent_act[ref_bank];
+
+    row_issue = 1'b0;
+    row_cmd = '0;
+    if (!enable) begin
+      row_issue = 1'b0;
+    end else if (init_pre) begin
+      row_issue = 1'b1;
+      row_cmd.cmd = ROW_PRE;
+      row_cmd.bank = init_bank;
+    end else if (ref_needs_pre) begin
+      row_issue = 1'b1;
+      row_cmd.cmd = ROW_PRE;
+      row_cmd.bank = ref_bank;
+    end else if (ref_due && ref_ready && (ref_force || !(rq_demand[ref_bank] || wq_demand[ref_bank]))) begin
+      row_issue = 1'b1;
+      row_cmd.cmd = ROW_REF;
+      row_cmd.bank = ref_bank;
+    end else if (write_mode ? wq_act_valid : rq_act_valid) begin
+      row_issue = 1'b1;
+      row_cmd.cmd = ROW_ACT;
+      row_cmd.bank = write_mode ? wq_act_bank : rq_act_bank;
+      row_cmd.row = write_mode ? wq_act_row : rq_act_row;
+    end else if (write_mode ? wq_pre_valid : rq_pre_valid) begin
+      row_issue = 1'b1;
+      row_cmd.cmd = ROW_PRE;
+      row_cmd.bank = write_mode ? wq_pre_bank : rq_pre_bank;
+    end
+  end
+
+  assign ref_issue = row_issue && row_cmd.cmd == ROW_REF;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recent_act <= '0;
+      rq_release <= 1'b0;
+    end else begin
+      recent_act <= (row_issue && row_cmd.cmd == ROW_ACT) ? bank_vec_t'(1) << row_cmd.bank : '0;
+      rq_release <= rq_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rq_issue) rq_release_idx <= rq_col_idx;
+  end
+
+  // command pins
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phy.row_valid <= 1'b0;
+      phy.col_valid <= 1'b0;
+    end else begin
+      phy.row_valid <= row_issue;
+      phy.col_valid <= col_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    phy.row <= row_cmd;
+    phy.col <= col_cmd;
+  end
+
+  // write data: the delay line reads the data buffer wl - 1 cycles after
+  // the pick, so the data reaches the pins wl cycles after the command
+  logic [$clog2(WL_SLOTS)-1:0] wpipe_slot;
+  logic wdata_stage;
+  logic [STRB_W-1:0] wmask_stage;
+  logic wpoison_stage;
+  logic [DATA_W-1:0] wbuf_data;
+
+  assign wpipe_slot = $clog2(WL_SLOTS)'(timing.wl - 8'd2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wpipe_valid <= '0;
+      wdata_stage <= 1'b0;
+      phy.wdata_valid <= 1'b0;
+    end else begin
+      wpipe_valid <= wpipe_valid >> 1;
+      if (wq_issue) wpipe_valid[wpipe_slot] <= 1'b1;
+      wdata_stage <= wpipe_valid[0];
+      phy.wdata_valid <= wdata_stage;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < WL_SLOTS - 1; s++) wpipe_idx[s] <= wpipe_idx[s+1];
+    wpipe_idx[WL_SLOTS-1] <= '0;
+    if (wq_issue) wpipe_idx[wpipe_slot] <= wq_col_idx;
+    wmask_stage <= wq_data_mask;
+    wpoison_stage <= wq_data_poison;
+    phy.wdata <= wbuf_data;
+    phy.wmask <= wmask_stage;
+    phy.wpoison <= wpoison_stage;
+  end
+
+  glg_sram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(DATA_W)
+  ) u_write_data (
+      .clk(clk),
+      .wr_en(wq_alloc),
+      .wr_addr(wq_free_idx),
+      .wr_data(in_req.data),
+      .rd_en(wpipe_valid[0]),
+      .rd_addr(wpipe_idx[0]),
+      .rd_data(wbuf_data)
+  );
+
+  // second copy for forwarding, so a forward never waits on the write path
+  glg_sram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(DATA_W)
+  ) u_forward_data (
+      .clk(clk),
+      .wr_en(wq_alloc),
+      .wr_addr(wq_free_idx),
+      .wr_data(in_req.data),
+      .rd_en(fwd_hit),
+      .rd_addr(wq_youngest),
+      .rd_data(fwd_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_pend <= 1'b0;
+    end else begin
+      fwd_pend <= fwd_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fwd_hit) begin
+      fwd_pend_tag <= in_req.tag;
+      fwd_pend_poison <= wq_youngest_poison;
+    end
+  end
+
+  glg_fifo #(
+      .WIDTH(FWD_W),
+      .DEPTH(FWD_DEPTH)
+  ) u_forward_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(fwd_pend),
+      .push_data({fwd_pend_tag, fwd_pend_poison, fwd_data}),
+      .full(fwd_full),
+      .pop(fwd_pop),
+      .pop_data(fwd_head),
+      .empty(fwd_empty),
+      .count(fwd_count)
+  );
+
+  glg_fifo #(
+      .WIDTH(DRAM_TAG_W),
+      .DEPTH(TAG_DEPTH)
+  ) u_tag_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(rq_issue),
+      .push_data(rq_col_tag),
+      .full(tag_full),
+      .pop(phy.rdata_valid),
+      .pop_data(tag_head),
+      .empty(tag_empty),
+      .count(tag_count_unused)
+  );
+
+  // responses: dram data first, forwarded data in the gaps
+  assign fwd_pop = !phy.rdata_valid && !fwd_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req.rsp_valid <= 1'b0;
+    end else begin
+      req.rsp_valid <= phy.rdata_valid || fwd_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phy.rdata_valid) begin
+      req.rsp.tag  <= tag_head;
+      req.rsp.err  <= phy.rerr;
+      req.rsp.data <= phy.rdata;
+    end else begin
+      req.rsp.tag  <= fwd_head[FWD_W-1-:DRAM_TAG_W];
+      req.rsp.err  <= fwd_head[DATA_W];
+      req.rsp.data <= fwd_head[DATA_W-1:0];
+    end
+  end
+
 endmodule

@@ -1,0 +1,261 @@
+DRAM channel
+------------
+
+Each partition drives one DRAM channel through its scheduler (glg_dram_sched). The scheduler holds a 32-entry read queue and a 32-entry write queue of 32-byte sectors, tracks 16 banks in four bank groups, and issues at most one row command and one column command per cycle. A column command moves one sector, so one column command per cycle is the full 12.8 GB/s of the channel.
+
+Requests
+~~~~~~~~
+
+The partition hands the scheduler sector requests (``dreq_t``) with a valid and ready handshake. ``dsec`` is the channel-local sector address, ``mask`` has one bit per byte, and ``poison`` marks the write data as poisoned. The scheduler accepts a request only while the channel is enabled, and never while it is in reset. A write is posted: it has no response and is complete for ordering once accepted. A read is answered by one response (``drsp_t``) carrying its ``tag``, the data and an error flag. Responses have no backpressure, because the requester holds a credit for every read it issues, and they return in any order.
+
+Requests to one sector take effect in acceptance order. A read returns the bytes of every write to that sector accepted before it and of none accepted after it. A read that finds a queued write to its sector covering all 32 bytes is answered from that write's data without a DRAM access. Otherwise the queued writes to that sector are promoted and issue next, and the read waits until the last of them has issued. A write to a sector with a queued read waits until that read has issued. Requests to different sectors are performed in any order.
+
+The read error flag is set when the sector was last written with poison, or when the DRAM reports a read error.
+
+Address decode
+~~~~~~~~~~~~~~
+
+A channel-local sector address is split as follows. The bank bits are XORed with the low row bits, so consecutive 2 KiB tiles and the same tile index in consecutive rows fall in different banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - column (sector in the 2 KiB row)
+     - ``dsec[5:0]``
+   * - bank
+     - ``dsec[9:6] ^ dsec[13:10]``
+   * - bank group
+     - ``bank[3:2]``
+   * - row
+     - ``dsec[DSEC_W-1:10]``
+
+Channel pins
+~~~~~~~~~~~~
+
+All pins are driven from registers and sampled on the rising edge of ``clk``. Latencies below count rising edges between the edge that samples a command and the edge that samples its data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pin
+     - direction
+     - meaning
+   * - ``dram_row_valid``, ``dram_row_cmd``, ``dram_row_bank``, ``dram_row_addr``
+     - out
+     - row command: ACT (0) with a row, PRE (1) or per-bank REF (2)
+   * - ``dram_col_valid``, ``dram_col_write``, ``dram_col_ap``, ``dram_col_bank``, ``dram_col_addr``
+     - out
+     - column command: RD or WR of one sector, with auto-precharge when ``dram_col_ap`` is set
+   * - ``dram_wvalid``, ``dram_wdata``, ``dram_wmask``, ``dram_wpoison``
+     - out
+     - write data, exactly ``wl`` cycles after its WR
+   * - ``dram_rvalid``, ``dram_rdata``, ``dram_rerr``
+     - in
+     - read data, exactly ``rl`` cycles after its RD
+
+A row command and a column command can issue in the same cycle, always to different banks. The PHY adapter shares ``rst_n`` with the block. A command issued before a reset may have lost its write data.
+
+Timing registers
+~~~~~~~~~~~~~~~~
+
+Each channel has a timing set (``dram_timing_t``) and an enable bit. The set is written while the channel is disabled. While disabled, the scheduler accepts no request and issues no command. All values are in cycles of ``clk``. The rules below are exactly those the DRAM model checks, with "after X" meaning the number of cycles from the command X.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - rule
+   * - ``t_rcd``
+     - RD or WR to a bank at least ``t_rcd`` after its ACT
+   * - ``t_rp``
+     - ACT or REF to a bank at least ``t_rp`` after its precharge (PRE, or the start of an auto-precharge)
+   * - ``t_ras``
+     - PRE to a bank at least ``t_ras`` after its ACT; an auto-precharge starts no earlier
+   * - ``t_rc``
+     - ACT to a bank at least ``t_rc`` after its previous ACT
+   * - ``t_rrd_s``, ``t_rrd_l``
+     - ACT or REF at least ``t_rrd_s`` after an ACT or REF to another bank group, ``t_rrd_l`` within one bank group
+   * - ``t_faw``
+     - at most four ACT or REF commands in any ``t_faw`` consecutive cycles
+   * - ``t_ccd_s``, ``t_ccd_l``
+     - column command at least ``t_ccd_s`` after a column command to another bank group, ``t_ccd_l`` within one bank group
+   * - ``t_wtr_s``, ``t_wtr_l``
+     - RD at least ``wl + 1 + t_wtr_s`` after a WR to another bank group, ``wl + 1 + t_wtr_l`` within one bank group
+   * - ``t_rtw``
+     - WR at least ``t_rtw`` after any RD; it must be at least ``rl - wl + 1`` so that data never collide
+   * - ``t_wr``
+     - precharge of a bank at least ``wl + 1 + t_wr`` after its WR
+   * - ``t_rtp``
+     - precharge of a bank at least ``t_rtp`` after its RD
+   * - ``rl``
+     - read latency, at least 1
+   * - ``wl``
+     - write latency, 2 to 33
+   * - ``t_rfcpb``
+     - ACT or REF to a bank at least ``t_rfcpb`` after its REF
+   * - ``t_refipb``
+     - one per-bank refresh falls due every ``t_refipb`` cycles, rotating over banks 0 to 15
+   * - ``ref_postpone``
+     - number of due refreshes that may wait while requests are pending
+   * - ``age_cap``
+     - age in cycles after which a request is served ahead of row hits
+   * - ``wr_high``, ``wr_low``
+     - write queue occupancy that starts and ends a write drain
+
+An auto-precharge starts on the first cycle an explicit PRE would have been legal, that is at the later of ACT + ``t_ras`` and RD + ``t_rtp`` (or WR + ``wl`` + 1 + ``t_wr``).
+
+Scheduling
+~~~~~~~~~~
+
+The scheduler is in read mode or write mode. It is in write mode while a write drain runs and a queued write can issue, while a promoted write can issue, or when no queued read can issue. A drain starts when the write queue holds ``wr_high`` writes and ends when it holds ``wr_low``. Reads waiting on a promoted write are not counted as reads that can issue, so a lone partial write below the watermark is never held behind its own read.
+
+In each mode, the column command goes to the oldest request of that mode's queue whose row is open and whose timing is met (row hit first, then oldest). A promoted write goes before any other write. The column command carries an auto-precharge when no other queued or just-accepted request hits its row, so random traffic costs one row command per sector. The row command, in priority order, is the start-up precharge, a refresh precharge or REF, the ACT of the oldest request of the current mode whose bank is closed, and a PRE for the oldest request whose bank is open at another row and has no queued hit of the current mode.
+
+A request older than ``age_cap`` goes first: when the oldest such request of the current mode needs another row of an open bank, column commands to that bank stop and the bank is precharged even if hits are queued. The age cap should be set well above the queue latency (more than four times the 32-entry queue depth in cycles), because an aged request that keeps changing the row of a busy bank costs a row cycle per switch.
+
+The choice among 32 entries is pipelined. Row hit bits are computed one cycle after the bank state, timing counters keep one ready flag per bank and bank group, and the pick is an age-matrix priority over 32 ready bits. A command issued in one cycle is seen by every ready bit of the next.
+
+Refresh
+~~~~~~~
+
+One REFpb falls due every ``t_refipb`` cycles, in bank order 0 to 15, so every bank is refreshed once per 16 x ``t_refipb`` cycles. A due refresh is issued at once when no queued request targets its bank. Otherwise it may wait until ``ref_postpone`` more refreshes have fallen due. It is then forced: new ACTs and column commands to that bank stop, the bank is precharged, and the REF issues as soon as its timing allows. The DRAM model requires each bank to be refreshed within (17 + ``ref_postpone``) x ``t_refipb`` cycles of its previous refresh.
+
+After reset, once the channel is enabled, the scheduler waits for the longer of ``t_ras`` and ``wl + 1 + t_wr`` cycles, precharges banks 0 to 15 in order, refreshes every bank once, and only then issues its first ACT. Refresh timing restarts at that point. Requests are accepted from the first enabled cycle and wait in the queues.
+
+Timing sets
+~~~~~~~~~~~
+
+Two timing sets are used for verification, both for a 16 Gb LPDDR5-6400 x16 channel in bank-group mode with BL16 (tCK 1.25 ns, 32 bytes per burst). At 6400 MT/s one burst takes 2.5 ns, one cycle of the 400 MHz clock. Nanosecond values from the LPDDR5 specification (JESD209-5) are rounded up to whole 2.5 ns cycles. Write-to-read and write recovery terms are converted with ``wl`` and the burst included. Set B is the same part at a case temperature of 85 to 105 C, with the core timings derated by 1.875 ns and the refresh interval halved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - set A
+     - set B
+     - source (set A)
+   * - ``t_rcd``, ``t_rp``
+     - 8, 8
+     - 9, 9
+     - 18.75 ns (15 nCK)
+   * - ``t_ras``, ``t_rc``
+     - 17, 25
+     - 18, 26
+     - 42.5 ns, 61.25 ns
+   * - ``t_rrd_s``, ``t_rrd_l``
+     - 2, 2
+     - 3, 3
+     - 5 ns
+   * - ``t_faw``
+     - 8
+     - 8
+     - 20 ns
+   * - ``t_ccd_s``, ``t_ccd_l``
+     - 1, 2
+     - 1, 2
+     - 2 and 4 nCK
+   * - ``t_wtr_s``, ``t_wtr_l``
+     - 2, 6
+     - 2, 6
+     - WL + BL/n + tWTR (16 and 23 nCK)
+   * - ``t_rtw``
+     - 7
+     - 7
+     - RL + BL/n + 2 - WL (14 nCK)
+   * - ``t_wr``, ``t_rtp``
+     - 14, 3
+     - 14, 3
+     - 35 ns, 7.5 ns
+   * - ``rl``, ``wl``
+     - 9, 5
+     - 9, 5
+     - 17 and 9 nCK
+   * - ``t_rfcpb``
+     - 56
+     - 56
+     - 140 ns
+   * - ``t_refipb``
+     - 97
+     - 48
+     - 3.9 us / 16 banks
+   * - ``ref_postpone``, ``age_cap``
+     - 8, 160
+     - 8, 160
+     -
+   * - ``wr_high``, ``wr_low``
+     - 24, 8
+     - 24, 8
+     -
+
+Utilization ceilings
+~~~~~~~~~~~~~~~~~~~~
+
+Data-bus utilization is the fraction of cycles with read or write data on the bus. A random sector read needs its own ACT. ACT and REF share the ``t_rrd`` and ``t_faw`` limits, so random reads are bounded by the activate rate minus one activate slot per refresh. In set A, ``t_rrd_s`` = 2 and ``t_faw`` = 8 both allow 0.5 activates per cycle, and refresh takes 1/97 of a slot per cycle, so the ceiling is 49.0%. In set B, ``t_rrd_s`` = 3 allows 0.333 per cycle and refresh takes 1/48, so the ceiling is 31.2%. The 50% random-read target is therefore above the ceiling of both sets.
+
+Sequential sectors within a row need no activate, and one column command per cycle is possible as long as successive commands alternate between bank groups, because ``t_ccd_l`` = 2. Streams that all sit in one bank group are capped at 50%. Per-bank refresh keeps each bank busy for ``t_rfcpb`` / (16 x ``t_refipb``) of the time (3.6% in set A, 7.3% in set B), and other streams can use the bus meanwhile.
+
+Measured utilization
+~~~~~~~~~~~~~~~~~~~~
+
+Measured in the unit testbench over 20,000 cycles after a 2,000-cycle warm-up (8,000 cycles per placement for the tiled streams), with the request queue kept full by one in-order requester.
+
+.. list-table::
+   :header-rows: 1
+
+   * - traffic
+     - set A
+     - set B
+     - target
+   * - four tiled read streams, four placements
+     - 80.3, 97.1, 85.4, 55.1%
+     - 75.0, 93.4, 80.8, 55.9%
+     - 85%
+   * - channel-major sweep in 8 x 2 x 4 tiles, two streams
+     - 90.4%
+     - 99.7%
+     - 85%
+   * - random sector reads
+     - 46.9%
+     - 30.8%
+     - 50%
+
+Tiled streams whose tiles share a bank at different rows, or fall into one bank group, lose most of the difference. The requester is in order, so one stalled stream fills the queue and holds back the others.
+
+DRAM model
+~~~~~~~~~~
+
+The testbench DRAM model (glg_dram_model) connects to the pins of one channel and takes the same timing set as the scheduler. It keeps the contents of every written sector with a poison bit, returns read data exactly ``rl`` cycles after RD with the poison bit (or an injected error) as ``dram_rerr``, and takes write data exactly ``wl`` cycles after WR under the byte mask, storing the write's poison flag. A sector never written reads as zero. A reset clears the bank state and the pending data transfers but keeps the contents. The first command to each bank after reset must be a PRE.
+
+Every rule of the timing table, every command to a bank in the wrong state, every missed refresh deadline and every misplaced write data beat is counted in ``violations`` and reported with ``$error``. ``first_violation`` keeps the code of the first one. ``data_cycles`` counts cycles with data on the bus, and ``cycle_count`` counts clock cycles. A row command that does not match the row the scheduler meant cannot be seen at the pins, so the testbench catches it by comparing read data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - violation
+   * - 1
+     - command to a bank before its first precharge after reset
+   * - 2, 3
+     - ACT or REF to an open bank
+   * - 4
+     - RD or WR to a closed bank
+   * - 5 to 8
+     - ``t_rcd``, ``t_rp``, ``t_ras``, ``t_rc``
+   * - 9, 10, 11
+     - ``t_rrd_s``, ``t_rrd_l``, ``t_faw``
+   * - 12, 13
+     - ``t_ccd_s``, ``t_ccd_l``
+   * - 14, 15, 16
+     - ``t_wtr_s``, ``t_wtr_l``, ``t_rtw``
+   * - 17, 18, 19
+     - ``t_wr``, ``t_rtp``, ``t_rfcpb``
+   * - 20
+     - bank not refreshed within its deadline
+   * - 21, 22
+     - write data missing, or present without a WR
+   * - 23
+     - read and write data on the bus in one cycle
+
+A backdoor lets the testbench reach the contents directly. On a rising edge, ``bd_op`` = 1 writes ``bd_data`` and ``bd_poison`` to sector ``bd_dsec`` and clears its read error, 2 sets a read error on the sector and 3 clears it, and ``bd_clear`` erases all contents. ``bd_rdata``, ``bd_rpoison`` and ``bd_rerr`` show the sector at ``bd_dsec`` one cycle later. A write through the pins also clears the read error of its sector. The top-level testbench ties ``bd_op`` and ``bd_clear`` to zero when it does not use them.

@@ -1,0 +1,612 @@
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, ClockCycles
+
+DATA_BYTES = 32
+FULL_MASK = (1 << DATA_BYTES) - 1
+DSEC_W = 21
+ROW_SHIFT = 10
+BANKS = 16
+
+ROW_ACT, ROW_PRE, ROW_REF = 0, 1, 2
+
+# field order and widths of dram_timing_t, most significant first
+TIMING_FIELDS = [
+    ("t_rcd", 8), ("t_rp", 8), ("t_ras", 8), ("t_rc", 8), ("t_rrd_s", 8), ("t_rrd_l", 8),
+    ("t_faw", 8), ("t_ccd_s", 8), ("t_ccd_l", 8), ("t_wtr_s", 8), ("t_wtr_l", 8),
+    ("t_rtw", 8), ("t_wr", 8), ("t_rtp", 8), ("rl", 8), ("wl", 8), ("t_rfcpb", 10),
+    ("t_refipb", 16), ("ref_postpone", 4), ("age_cap", 8), ("wr_high", 6), ("wr_low", 6),
+]
+
+# LPDDR5-6400, 16 Gb per channel, up to 85 C, at 2.5 ns per cycle
+SET_A = dict(
+    t_rcd=8, t_rp=8, t_ras=17, t_rc=25, t_rrd_s=2, t_rrd_l=2, t_faw=8, t_ccd_s=1, t_ccd_l=2,
+    t_wtr_s=2, t_wtr_l=6, t_rtw=7, t_wr=14, t_rtp=3, rl=9, wl=5, t_rfcpb=56, t_refipb=97,
+    ref_postpone=8, age_cap=160, wr_high=24, wr_low=8,
+)
+
+# the same part from 85 C to 105 C: derated core timings and twice the refresh rate
+SET_B = dict(SET_A, t_rcd=9, t_rp=9, t_ras=18, t_rc=26, t_rrd_s=3, t_rrd_l=3, t_refipb=48)
+
+TILED_TARGET = 0.85
+RANDOM_TARGET = 0.50
+
+
+def pack_timing(timing):
+    word = 0
+    for name, width in TIMING_FIELDS:
+        value = timing[name]
+        assert 0 <= value < (1 << width), name
+        word = (word << width) | value
+    return word
+
+
+def bank_of(dsec):
+    return ((dsec >> 6) ^ (dsec >> ROW_SHIFT)) & 0xF
+
+
+def merge(old, data, mask):
+    for byte in range(DATA_BYTES):
+        if (mask >> byte) & 1:
+            lane = 0xFF << (8 * byte)
+            old = (old & ~lane) | (data & lane)
+    return old
+
+
+class MemoryModel:
+    """Contents as the requester expects them, updated in acceptance order."""
+
+    def __init__(self):
+        self.data = {}
+        self.poison = {}
+        self.error = {}
+
+    def write(self, dsec, data, mask, poison):
+        self.data[dsec] = merge(self.data.get(dsec, 0), data, mask)
+        self.poison[dsec] = poison
+        self.error[dsec] = False
+
+    def read(self, dsec):
+        err = self.poison.get(dsec, False) or self.error.get(dsec, False)
+        return self.data.get(dsec, 0), err
+
+
+class Request:
+    def __init__(self, write, dsec, data=0, mask=FULL_MASK, poison=False):
+        self.write = write
+        self.dsec = dsec
+        self.data = data
+        self.mask = mask
+        self.poison = poison
+        self.tag = 0
+        self.accepted_at = None
+        self.done_at = None
+        self.expected = None
+
+
+class Env:
+    def __init__(self, dut, timing, seed):
+        self.dut = dut
+        self.timing = timing
+        self.rng = random.Random(seed)
+        self.model = MemoryModel()
+        self.pending = deque()
+        self.free_tags = deque(range(256))
+        self.outstanding = {}
+        self.cycle = 0
+        self.errors = []
+        self.reads_done = 0
+        self.reads_accepted = 0
+        self.writes_accepted = 0
+        self.commands = []
+        self.record = False
+        self.rd_commands = 0
+        self.keep_full = None
+
+    async def start(self, reset_cycles=8):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
+        dut.rst_n.value = 0
+        dut.enable.value = 0
+        dut.timing.value = pack_timing(self.timing)
+        dut.req_valid.value = 0
+        dut.req_write.value = 0
+        dut.req_dsec.value = 0
+        dut.req_tag.value = 0
+        dut.req_mask.value = 0
+        dut.req_poison.value = 0
+        dut.req_data.value = 0
+        dut.bd_op.value = 0
+        dut.bd_dsec.value = 0
+        dut.bd_data.value = 0
+        dut.bd_poison.value = 0
+        dut.bd_clear.value = 1
+        await ClockCycles(dut.clk, reset_cycles)
+        dut.bd_clear.value = 0
+        dut.rst_n.value = 1
+        dut.enable.value = 1
+        cocotb.start_soon(self._drive())
+        cocotb.start_soon(self._monitor())
+
+    async def restart(self, timing, seed):
+        """Reset the block and clear the dram contents, with a new timing set."""
+        dut = self.dut
+        self.timing = timing
+        self.rng = random.Random(seed)
+        self.model = MemoryModel()
+        self.pending.clear()
+        dut.rst_n.value = 0
+        dut.enable.value = 0
+        dut.bd_clear.value = 1
+        await ClockCycles(dut.clk, 8)
+        dut.timing.value = pack_timing(timing)
+        dut.bd_clear.value = 0
+        self.free_tags.extend(self.outstanding)
+        self.outstanding.clear()
+        await ClockCycles(dut.clk, 4)
+        dut.rst_n.value = 1
+        dut.enable.value = 1
+
+    # requests
+    def push(self, request):
+        self.pending.append(request)
+
+    async def _drive(self):
+        dut = self.dut
+        current = None
+        while True:
+            await RisingEdge(dut.clk)
+            if current is None and self.pending:
+                if not self.pending[0].write and not self.free_tags:
+                    pass
+                else:
+                    current = self.pending.popleft()
+                    if not current.write:
+                        current.tag = self.free_tags.popleft()
+            if current is not None:
+                dut.req_valid.value = 1
+                dut.req_write.value = int(current.write)
+                dut.req_dsec.value = current.dsec
+                dut.req_tag.value = current.tag
+                dut.req_mask.value = current.mask
+                dut.req_poison.value = int(current.poison)
+                dut.req_data.value = current.data
+            else:
+                dut.req_valid.value = 0
+            await ReadOnly()
+            if current is not None and int(dut.rst_n.value) and int(dut.req_ready.value):
+                self._accept(current)
+                current = None
+
+    def _accept(self, request):
+        request.accepted_at = self.cycle
+        if request.write:
+            self.writes_accepted += 1
+            self.model.write(request.dsec, request.data, request.mask, request.poison)
+        else:
+            self.reads_accepted += 1
+            request.expected = self.model.read(request.dsec)
+            self.outstanding[request.tag] = request
+
+    async def _monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                continue
+            if self.record:
+                if int(dut.dram_row_valid.value):
+                    self.commands.append((self.cycle, "row", int(dut.dram_row_cmd.value),
+                                          int(dut.dram_row_bank.value)))
+                if int(dut.dram_col_valid.value):
+                    self.commands.append((self.cycle, "col", int(dut.dram_col_write.value),
+                                          int(dut.dram_col_bank.value)))
+            if int(dut.dram_col_valid.value) and not int(dut.dram_col_write.value):
+                self.rd_commands += 1
+            if int(dut.rsp_valid.value):
+                tag = int(dut.rsp_tag.value)
+                request = self.outstanding.pop(tag, None)
+                if request is None:
+                    self.errors.append(f"cycle {self.cycle}: response with unknown tag {tag}")
+                    continue
+                data = int(dut.rsp_data.value)
+                err = bool(int(dut.rsp_err.value))
+                want_data, want_err = request.expected
+                if err != want_err or (data != want_data and not want_err) or \
+                        (want_err and data != want_data):
+                    self.errors.append(
+                        f"cycle {self.cycle}: read of {request.dsec:#x} returned "
+                        f"{data:#x} err {err}, expected {want_data:#x} err {want_err}")
+                request.done_at = self.cycle
+                self.reads_done += 1
+                self.free_tags.append(tag)
+
+    # backdoor
+    async def preload(self, dsec, data, poison=False):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.bd_op.value = 1
+        dut.bd_dsec.value = dsec
+        dut.bd_data.value = data
+        dut.bd_poison.value = int(poison)
+        await RisingEdge(dut.clk)
+        dut.bd_op.value = 0
+        self.model.data[dsec] = data
+        self.model.poison[dsec] = poison
+        self.model.error[dsec] = False
+
+    async def set_read_error(self, dsec):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.bd_op.value = 2
+        dut.bd_dsec.value = dsec
+        await RisingEdge(dut.clk)
+        dut.bd_op.value = 0
+        self.model.error[dsec] = True
+
+    async def backdoor_read(self, dsec):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.bd_dsec.value = dsec
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        return int(dut.bd_rdata.value), bool(int(dut.bd_rpoison.value))
+
+    # waiting
+    async def drain(self, limit=20000):
+        for _ in range(limit):
+            if not self.pending and not self.outstanding:
+                break
+            await RisingEdge(self.dut.clk)
+        assert not self.pending and not self.outstanding, \
+            f"{len(self.pending)} requests not accepted and {len(self.outstanding)} reads " \
+            f"without a response after {limit} cycles"
+        # let posted writes reach the dram
+        await ClockCycles(self.dut.clk, 400)
+
+    def check(self):
+        violations = int(self.dut.violations.value)
+        first = int(self.dut.first_violation.value)
+        assert not self.errors, "\n".join(self.errors[:10])
+        assert violations == 0, f"dram model counted {violations} violations, first code {first}"
+
+    def random_request(self, dsecs, write_share, partial_share=0.5, poison_share=0.0):
+        dsec = self.rng.choice(dsecs) if isinstance(dsecs, list) else self.rng.randrange(dsecs)
+        if self.rng.random() < write_share:
+            mask = FULL_MASK
+            if self.rng.random() < partial_share:
+                mask = self.rng.getrandbits(DATA_BYTES) or 1
+            return Request(True, dsec, self.rng.getrandbits(256), mask,
+                           self.rng.random() < poison_share)
+        return Request(False, dsec)
+
+
+def hot_sectors(rng, count, rows=12):
+    """Sectors spread over a few rows of every bank, so requests meet often."""
+    sectors = set()
+    while len(sectors) < count:
+        row = rng.randrange(rows)
+        sectors.add((row << ROW_SHIFT) | rng.randrange(1 << ROW_SHIFT))
+    return sorted(sectors)
+
+
+async def feed(env, make_request, cycles, depth=40):
+    """Keep the request queue of the driver topped up for a number of cycles."""
+    for _ in range(cycles):
+        while len(env.pending) < depth:
+            env.push(make_request())
+        await RisingEdge(env.dut.clk)
+
+
+@cocotb.test()
+async def test_random_read_write(dut):
+    """Random reads and writes with full and partial masks on a small set of sectors."""
+    env = Env(dut, SET_A, seed=1)
+    await env.start()
+    sectors = hot_sectors(env.rng, 300)
+    for _ in range(6000):
+        env.push(env.random_request(sectors, write_share=0.5, poison_share=0.05))
+    await env.drain(limit=60000)
+    env.check()
+    assert env.reads_done == env.reads_accepted
+
+
+@cocotb.test()
+async def test_read_after_write(dut):
+    """Full writes are forwarded, partial writes are promoted, and a lone write never blocks."""
+    env = Env(dut, SET_A, seed=2)
+    await env.start()
+    await ClockCycles(dut.clk, 200)
+
+    # full write then read: answered from the queue, no read on the channel
+    base_reads = env.rd_commands
+    env.push(Request(True, 0x1234, 0xABCDEF, FULL_MASK))
+    env.push(Request(False, 0x1234))
+    await env.drain()
+    assert env.rd_commands == base_reads, "full-sector write was not forwarded"
+
+    # partial write then read: the write goes first, the read sees the merge
+    await env.preload(0x2345, (1 << 256) - 1)
+    env.push(Request(True, 0x2345, 0, 0x0000FFFF))
+    env.push(Request(False, 0x2345))
+    await env.drain()
+    assert env.rd_commands == base_reads + 1
+
+    # a lone partial write below the watermark while reads saturate the queue
+    rng = env.rng
+    target = 0x3456
+    env.push(Request(True, target, rng.getrandbits(256), 0xF0F0F0F0))
+    victim = Request(False, target)
+    env.push(victim)
+    await feed(env, lambda: Request(False, rng.randrange(1 << DSEC_W)), 3000)
+    await env.drain()
+    assert victim.done_at is not None
+    latency = victim.done_at - victim.accepted_at
+    assert latency < 400, f"read behind a promoted write took {latency} cycles"
+
+    # same with a full write: forwarded under saturated reads
+    target = 0x4567
+    env.push(Request(True, target, rng.getrandbits(256), FULL_MASK))
+    victim = Request(False, target)
+    env.push(victim)
+    await feed(env, lambda: Request(False, rng.randrange(1 << DSEC_W)), 1000)
+    await env.drain()
+    latency = victim.done_at - victim.accepted_at
+    assert latency < 100, f"forwarded read took {latency} cycles"
+
+    # write, read, write, read of one sector in a row keep their order
+    for _ in range(200):
+        dsec = rng.choice([0x5000, 0x5001, 0x5400])
+        env.push(env.random_request([dsec], write_share=0.6))
+    await env.drain()
+    env.check()
+
+
+@cocotb.test()
+async def test_refresh_saturated(dut):
+    """Saturated queues on a few banks never push a refresh past its deadline."""
+    env = Env(dut, SET_B, seed=3)
+    await env.start()
+    env.record = True
+    rng = env.rng
+    # two banks only, so postponement runs out and refresh is forced
+    sectors = [s for s in hot_sectors(rng, 4000, rows=64) if bank_of(s) in (0, 5)]
+    window = (BANKS + SET_B["ref_postpone"] + 1) * SET_B["t_refipb"]
+    await feed(env, lambda: env.random_request(sectors, write_share=0.4), 6 * window)
+    await env.drain()
+    env.check()
+    refreshes = [c for c in env.commands if c[1] == "row" and c[2] == ROW_REF]
+    per_bank = [sum(1 for c in refreshes if c[3] == b) for b in range(BANKS)]
+    cycles = env.commands[-1][0] - env.commands[0][0]
+    expected = cycles // (BANKS * SET_B["t_refipb"])
+    assert min(per_bank) >= expected - 1, f"refreshes per bank {per_bank}, expected {expected}"
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset in mid-traffic: precharge all, refresh all, then traffic, with contents kept."""
+    env = Env(dut, SET_A, seed=5)
+    await env.start()
+    rng = env.rng
+    sectors = hot_sectors(rng, 200)
+    for trial in range(3):
+        await feed(env, lambda: env.random_request(sectors, write_share=0.5), 1500 + 97 * trial)
+
+        # reset for a few cycles; queued requests are lost
+        dut.rst_n.value = 0
+        env.pending.clear()
+        await ClockCycles(dut.clk, 1 + trial)
+        env.free_tags.extend(env.outstanding)
+        env.outstanding.clear()
+        env.commands = []
+        env.record = True
+
+        # the dram keeps its contents, so the expected contents are read back
+        for dsec in sectors:
+            data, poison = await env.backdoor_read(dsec)
+            env.model.data[dsec] = data
+            env.model.poison[dsec] = poison
+            env.model.error[dsec] = False
+
+        # an access in the first cycle after reset
+        env.push(Request(False, sectors[0]))
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await feed(env, lambda: env.random_request(sectors, write_share=0.5), 1500)
+        env.record = False
+
+        rows = [c for c in env.commands if c[1] == "row"]
+        first_act = next(i for i, c in enumerate(rows) if c[2] == ROW_ACT)
+        head = rows[:first_act]
+        pres = [c[3] for c in head if c[2] == ROW_PRE]
+        refs = [c[3] for c in head if c[2] == ROW_REF]
+        assert pres[:BANKS] == list(range(BANKS)), f"precharges after reset {pres}"
+        assert sorted(refs) == list(range(BANKS)), f"refreshes before first ACT {refs}"
+        first_col = min(i for i, c in enumerate(env.commands) if c[1] == "col")
+        assert env.commands[first_col][0] > rows[first_act][0]
+    await env.drain()
+    env.check()
+
+
+@cocotb.test()
+async def test_poison(dut):
+    """Poison travels with write data and returns as the read error flag."""
+    env = Env(dut, SET_A, seed=6)
+    await env.start()
+    await ClockCycles(dut.clk, 200)
+    rng = env.rng
+
+    # forwarded, then read from the dram after the write drained
+    env.push(Request(True, 0x100, rng.getrandbits(256), FULL_MASK, poison=True))
+    env.push(Request(False, 0x100))
+    await env.drain()
+    env.push(Request(False, 0x100))
+    await env.drain()
+    data, poison = await env.backdoor_read(0x100)
+    assert poison, "poison flag not stored with the sector"
+
+    # a clean full write clears it
+    env.push(Request(True, 0x100, rng.getrandbits(256), FULL_MASK, poison=False))
+    await env.drain()
+    env.push(Request(False, 0x100))
+    await env.drain()
+
+    # injected read error on a preloaded sector
+    await env.preload(0x777, rng.getrandbits(256))
+    await env.set_read_error(0x777)
+    env.push(Request(False, 0x777))
+    await env.drain()
+    env.check()
+
+
+@cocotb.test()
+async def test_age_cap(dut):
+    """A read to another row of a busy bank is served within the age cap."""
+    timing = dict(SET_A, age_cap=64)
+    env = Env(dut, timing, seed=7)
+    await env.start()
+    await ClockCycles(dut.clk, 200)
+    hot_row = 3 << ROW_SHIFT
+    other_row = (7 << ROW_SHIFT) | (bank_of(hot_row) ^ 7) << 6
+    assert bank_of(other_row) == bank_of(hot_row)
+    column = [0]
+
+    def hit():
+        column[0] = (column[0] + 1) % 64
+        return Request(False, hot_row | column[0])
+
+    await feed(env, hit, 300)
+    victim = Request(False, other_row | 5)
+    env.push(victim)
+    await feed(env, hit, 1500)
+    await env.drain()
+    env.check()
+    latency = victim.done_at - victim.accepted_at
+    assert latency <= timing["age_cap"] + 80, f"conflicting read waited {latency} cycles"
+
+
+async def measure(env, make_request, warmup, window):
+    await feed(env, make_request, warmup)
+    start_cycles = int(env.dut.cycle_count.value)
+    start_data = int(env.dut.data_cycles.value)
+    await feed(env, make_request, window)
+    cycles = int(env.dut.cycle_count.value) - start_cycles
+    data = int(env.dut.data_cycles.value) - start_data
+    await env.drain()
+    env.check()
+    return data / cycles
+
+
+def tiled_streams(rng, streams=4):
+    """Several streams, each reading whole 2 KiB tiles in sector order from its own base."""
+    bases = [rng.randrange(1 << (DSEC_W - 6)) << 6 for _ in range(streams)]
+    position = [0] * streams
+    turn = [0]
+
+    def make():
+        s = turn[0]
+        turn[0] = (turn[0] + 1) % streams
+        dsec = (bases[s] + position[s]) % (1 << DSEC_W)
+        position[s] += 1
+        return Request(False, dsec)
+
+    return make
+
+
+def channel_major(rng, streams=2, channels=32):
+    """Channel-major sweep of a cube in 8 x 2 x 4 tiles: each step visits 8 tiles."""
+    tiles_v = channels // 4
+    ranges = 64
+    tiles_r = ranges // 8
+    bases = [rng.randrange(1 << (DSEC_W - 12)) << 12 for _ in range(streams)]
+    state = [[0, 0, 0] for _ in range(streams)]
+    turn = [0]
+
+    def make():
+        s = turn[0]
+        turn[0] = (turn[0] + 1) % streams
+        r, c, v = state[s]
+        tile = ((c >> 1) * tiles_v + (v >> 2)) * tiles_r + (r >> 3)
+        offset = ((c & 1) * 4 + (v & 3)) * 8 + (r & 7)
+        dsec = (bases[s] + tile * 64 + offset) % (1 << DSEC_W)
+        v += 1
+        if v == channels:
+            v = 0
+            r += 1
+            if r == ranges:
+                r = 0
+                c += 1
+        state[s] = [r, c, v]
+        return Request(False, dsec)
+
+    return make
+
+
+async def utilization(dut, timing, name, pattern, target, seed, window=20000):
+    env = Env(dut, timing, seed)
+    await env.start()
+    make = pattern(env.rng)
+    share = await measure(env, make, warmup=2000, window=window)
+    dut._log.info("%s: data-bus utilization %.1f%% (target %.0f%%)", name, 100 * share,
+                  100 * target)
+    return share
+
+
+async def placements(dut, timing, name, seeds):
+    """Tiled streams at several random placements; every placement must meet the target."""
+    env = Env(dut, timing, seeds[0])
+    await env.start()
+    shares = []
+    for seed in seeds:
+        await env.restart(timing, seed)
+        share = await measure(env, tiled_streams(env.rng), warmup=2000, window=8000)
+        dut._log.info("%s, placement %d: data-bus utilization %.1f%% (target %.0f%%)", name, seed,
+                      100 * share, 100 * TILED_TARGET)
+        shares.append(share)
+    low = min(shares)
+    assert low >= TILED_TARGET, f"{name}: lowest utilization {low:.3f} below {TILED_TARGET}"
+
+
+async def gated(dut, timing, name, pattern, target, seed):
+    share = await utilization(dut, timing, name, pattern, target, seed)
+    assert share >= target, f"{name}: utilization {share:.3f} below {target}"
+
+
+@cocotb.test()
+async def test_util_tiled_a(dut):
+    await placements(dut, SET_A, "tiled streams, set A", (11, 12, 13, 14))
+
+
+@cocotb.test()
+async def test_util_tiled_b(dut):
+    await placements(dut, SET_B, "tiled streams, set B", (11, 12, 13, 14))
+
+
+@cocotb.test()
+async def test_util_channel_major_a(dut):
+    await gated(dut, SET_A, "channel-major 8x2x4, set A", channel_major, TILED_TARGET, 13)
+
+
+@cocotb.test()
+async def test_util_channel_major_b(dut):
+    await gated(dut, SET_B, "channel-major 8x2x4, set B", channel_major, TILED_TARGET, 14)
+
+
+def random_reads(rng):
+    return lambda: Request(False, rng.randrange(1 << DSEC_W))
+
+
+@cocotb.test()
+async def test_util_random_a(dut):
+    await gated(dut, SET_A, "random reads, set A", random_reads, RANDOM_TARGET, 15)
+
+
+@cocotb.test()
+async def test_util_random_b(dut):
+    await gated(dut, SET_B, "random reads, set B", random_reads, RANDOM_TARGET, 16)

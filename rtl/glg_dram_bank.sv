@@ -1,0 +1,204 @@
+module glg_dram_bank
+  import glg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // the timing set is passed whole, and the refresh and latency fields are used elsewhere
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dram_timing_t timing,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [9:0] wr_to_pre,
+    input logic [9:0] wr_to_rd_s,
+    input logic [9:0] wr_to_rd_l,
+
+    // commands issued this cycle
+    input logic row_issue,
+    input dram_row_t row_cmd,
+    input logic col_issue,
+    // the column address does not change bank state
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dram_col_t col_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // bank state
+    output logic [DRAM_BANKS-1:0] open,
+    output logic [DRAM_BANKS-1:0][DRAM_ROW_W-1:0] open_row,
+    output logic [DRAM_BANKS-1:0] act_ok,
+    output logic [DRAM_BANKS-1:0] pre_ok,
+    output logic [DRAM_BANKS-1:0] rcd_ok,
+
+    // channel and bank-group state
+    output logic [3:0] rrd_ok,
+    output logic faw_ok,
+    output logic [3:0] ccd_ok,
+    output logic [3:0] rd_ok,
+    output logic wr_ok
+);
+
+  localparam int CNT_W = 10;
+  localparam int GROUPS = 4;
+  localparam int FAW_SLOTS = 4;
+
+  typedef logic [CNT_W-1:0] count_t;
+
+  function automatic count_t later(count_t current, count_t delay);
+    count_t loaded;
+    loaded = (delay == '0) ? '0 : delay - 1'b1;
+    return (loaded > current) ? loaded : current;
+  endfunction
+
+  function automatic count_t tick(count_t current);
+    return (current == '0) ? '0 : current - 1'b1;
+  endfunction
+
+  count_t act_count[DRAM_BANKS];
+  count_t pre_count[DRAM_BANKS];
+  count_t rcd_count[DRAM_BANKS];
+  logic [DRAM_BANKS-1:0] ap_pending;
+  count_t rrd_count[GROUPS];
+  count_t faw_count[FAW_SLOTS];
+  count_t ccd_count[GROUPS];
+  count_t wtr_count[GROUPS];
+  count_t rtw_count;
+
+  logic act_like;
+  logic [1:0] row_group;
+  logic [1:0] col_group;
+  logic [FAW_SLOTS-1:0] faw_free;
+  logic [FAW_SLOTS-1:0] faw_take;
+
+  assign act_like  = row_issue && (row_cmd.cmd == ROW_ACT || row_cmd.cmd == ROW_REF);
+  assign row_group = row_cmd.bank[3:2];
+  assign col_group = col_cmd.bank[3:2];
+
+  // per-bank timers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open <= '0;
+      ap_pending <= '0;
+      for (int b = 0; b < DRAM_BANKS; b++) begin
+        act_count[b] <= '0;
+        pre_count[b] <= '0;
+        rcd_count[b] <= '0;
+        open_row[b]  <= '0;
+      end
+    end else begin
+      for (int b = 0; b < DRAM_BANKS; b++) begin
+        count_t act_next;
+        count_t pre_next;
+        count_t rcd_next;
+        act_next = tick(act_count[b]);
+        pre_next = tick(pre_count[b]);
+        rcd_next = tick(rcd_count[b]);
+
+        // auto-precharge starts on the first cycle a precharge would be legal
+        if (ap_pending[b] && pre_count[b] == '0) begin
+          ap_pending[b] <= 1'b0;
+          act_next = later(act_next, count_t'(timing.t_rp));
+        end
+
+        if (row_issue && row_cmd.bank == 4'(b)) begin
+          unique case (row_cmd.cmd)
+            ROW_ACT: begin
+              open[b] <= 1'b1;
+              open_row[b] <= row_cmd.row;
+              act_next = later(act_next, count_t'(timing.t_rc));
+              pre_next = later(pre_next, count_t'(timing.t_ras));
+              rcd_next = later(rcd_next, count_t'(timing.t_rcd));
+            end
+            ROW_PRE: begin
+              open[b] <= 1'b0;
+              act_next = later(act_next, count_t'(timing.t_rp));
+            end
+            ROW_REF: begin
+              act_next = later(act_next, timing.t_rfcpb);
+            end
+            default: ;
+          endcase
+        end
+
+        if (col_issue && col_cmd.bank == 4'(b)) begin
+          if (col_cmd.write) pre_next = later(pre_next, wr_to_pre);
+          else pre_next = later(pre_next, count_t'(timing.t_rtp));
+          if (col_cmd.auto_pre) begin
+            open[b] <= 1'b0;
+            ap_pending[b] <= 1'b1;
+          end
+        end
+
+        act_count[b] <= act_next;
+        pre_count[b] <= pre_next;
+        rcd_count[b] <= rcd_next;
+      end
+    end
+  end
+
+  // activate window slots
+  always_comb begin
+    for (int s = 0; s < FAW_SLOTS; s++) faw_free[s] = faw_count[s] == '0;
+    faw_take = '0;
+    for (int s = FAW_SLOTS - 1; s >= 0; s--) begin
+      if (faw_free[s]) faw_take = FAW_SLOTS'(1) << s;
+    end
+  end
+
+  // channel timers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        rrd_count[g] <= '0;
+        ccd_count[g] <= '0;
+        wtr_count[g] <= '0;
+      end
+      for (int s = 0; s < FAW_SLOTS; s++) faw_count[s] <= '0;
+      rtw_count <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        count_t rrd_next;
+        count_t ccd_next;
+        count_t wtr_next;
+        rrd_next = tick(rrd_count[g]);
+        ccd_next = tick(ccd_count[g]);
+        wtr_next = tick(wtr_count[g]);
+        if (act_like) begin
+          rrd_next = later(
+              rrd_next, (row_group == 2'(g)) ? count_t'(timing.t_rrd_l) : count_t'(timing.t_rrd_s));
+        end
+        if (col_issue) begin
+          ccd_next = later(
+              ccd_next, (col_group == 2'(g)) ? count_t'(timing.t_ccd_l) : count_t'(timing.t_ccd_s));
+          if (col_cmd.write) begin
+            wtr_next = later(wtr_next, (col_group == 2'(g)) ? wr_to_rd_l : wr_to_rd_s);
+          end
+        end
+        rrd_count[g] <= rrd_next;
+        ccd_count[g] <= ccd_next;
+        wtr_count[g] <= wtr_next;
+      end
+
+      for (int s = 0; s < FAW_SLOTS; s++) begin
+        if (act_like && faw_take[s]) faw_count[s] <= later('0, count_t'(timing.t_faw));
+        else faw_count[s] <= tick(faw_count[s]);
+      end
+
+      if (col_issue && !col_cmd.write) rtw_count <= later(tick(rtw_count), count_t'(timing.t_rtw));
+      else rtw_count <= tick(rtw_count);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < DRAM_BANKS; b++) begin
+      act_ok[b] = act_count[b] == '0 && !ap_pending[b] && !open[b];
+      pre_ok[b] = pre_count[b] == '0;
+      rcd_ok[b] = rcd_count[b] == '0;
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      rrd_ok[g] = rrd_count[g] == '0;
+      ccd_ok[g] = ccd_count[g] == '0;
+      rd_ok[g]  = wtr_count[g] == '0;
+    end
+    faw_ok = |faw_free;
+    wr_ok  = rtw_count == '0;
+  end
+
+endmodule

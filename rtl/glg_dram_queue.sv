@@ -1,0 +1,281 @@
+module glg_dram_queue
+  import glg_pkg::*;
+#(
+    parameter  bit WRITE   = 1'b0,
+    localparam int ENTRIES = 32,
+    localparam int IDX_W   = $clog2(ENTRIES)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [7:0] age_cap,
+
+    // allocation
+    output logic [IDX_W-1:0] free_idx,
+    output logic [IDX_W:0] used,
+    input logic alloc,
+    input logic [DSEC_W-1:0] alloc_dsec,
+    input logic [DRAM_TAG_W-1:0] alloc_tag,
+    input logic alloc_blocked,
+    input logic [IDX_W-1:0] alloc_block_idx,
+    input logic [STRB_W-1:0] alloc_mask,
+    input logic alloc_poison,
+
+    // sector match
+    input logic [DSEC_W-1:0] cam_dsec,
+    output logic [ENTRIES-1:0] cam_match,
+    output logic [IDX_W-1:0] cam_youngest,
+    output logic cam_youngest_full,
+    output logic cam_youngest_poison,
+    input logic [ENTRIES-1:0] promote,
+
+    // the other queue, for dependency release
+    input  logic [ENTRIES-1:0] other_queued,
+    output logic [ENTRIES-1:0] queued,
+
+    // issue and release
+    input logic issue,
+    input logic [IDX_W-1:0] issue_idx,
+    input logic release_en,
+    input logic [IDX_W-1:0] release_idx,
+    input logic [IDX_W-1:0] data_idx,
+    output logic [STRB_W-1:0] data_mask,
+    output logic data_poison,
+
+    // bank state
+    input logic [DRAM_BANKS-1:0] open,
+    input logic [DRAM_BANKS-1:0][DRAM_ROW_W-1:0] open_row,
+    input logic [DRAM_BANKS-1:0] bank_col_ok,
+    input logic [3:0] group_col_ok,
+    input logic [DRAM_BANKS-1:0] bank_act_ok,
+    input logic [DRAM_BANKS-1:0] bank_pre_ok,
+    input logic [DRAM_BANKS-1:0] pre_force,
+
+    // picks
+    output logic col_valid,
+    output logic [IDX_W-1:0] col_idx,
+    output logic [DRAM_BANK_W-1:0] col_bank,
+    output logic [DRAM_COL_W-1:0] col_col,
+    output logic [DRAM_TAG_W-1:0] col_tag,
+    output logic act_valid,
+    output logic [DRAM_BANK_W-1:0] act_bank,
+    output logic [DRAM_ROW_W-1:0] act_row,
+    output logic pre_valid,
+    output logic [DRAM_BANK_W-1:0] pre_bank,
+
+    // summaries
+    output logic [DRAM_BANKS-1:0] bank_hit_any,
+    output logic [DRAM_BANKS-1:0] bank_hit_two,
+    output logic [DRAM_BANKS-1:0] bank_demand,
+    output logic any_ready,
+    output logic any_promoted,
+    output logic [IDX_W:0] queued_count,
+    output logic aged_valid,
+    output logic aged_conflict,
+    output logic [DRAM_BANK_W-1:0] aged_bank
+);
+
+  typedef logic [ENTRIES-1:0] vec_t;
+
+  // entry state
+  vec_t valid;
+  vec_t blocked;
+  vec_t promoted;
+  vec_t hit;
+  vec_t aged;
+  vec_t older[ENTRIES];
+  logic [DSEC_W-1:0] dsec[ENTRIES];
+  logic [DRAM_BANK_W-1:0] bank[ENTRIES];
+  logic [DRAM_TAG_W-1:0] tag[ENTRIES];
+  logic [IDX_W-1:0] block_idx[ENTRIES];
+  logic [7:0] age[ENTRIES];
+  logic [STRB_W-1:0] mask[ENTRIES];
+  vec_t poison;
+
+  localparam int ROW_LSB = DRAM_COL_W + DRAM_BANK_W;
+
+  function automatic logic [IDX_W-1:0] encode(vec_t onehot);
+    logic [IDX_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (onehot[i]) index = index | IDX_W'(i);
+    end
+    return index;
+  endfunction
+
+  // oldest candidate, by the age matrix
+  function automatic vec_t pick_oldest(vec_t candidates, vec_t age_rows[ENTRIES]);
+    vec_t chosen;
+    for (int i = 0; i < ENTRIES; i++) chosen[i] = candidates[i] && !(|(candidates & age_rows[i]));
+    return chosen;
+  endfunction
+
+  vec_t younger[ENTRIES];
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = 0; j < ENTRIES; j++) younger[i][j] = older[j][i];
+    end
+  end
+
+  // free slot
+  always_comb begin
+    free_idx = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (!valid[i]) free_idx = IDX_W'(i);
+    end
+  end
+
+  always_comb begin
+    used = '0;
+    queued_count = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      used = used + (IDX_W + 1)'(valid[i]);
+      queued_count = queued_count + (IDX_W + 1)'(queued[i]);
+    end
+  end
+
+  // sector match against queued entries
+  vec_t youngest_match;
+  logic [IDX_W-1:0] youngest_idx;
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) cam_match[i] = queued[i] && dsec[i] == cam_dsec;
+    youngest_match = pick_oldest(cam_match, younger);
+    youngest_idx   = encode(youngest_match);
+  end
+  assign cam_youngest = youngest_idx;
+  assign cam_youngest_full = &mask[youngest_idx];
+  assign cam_youngest_poison = poison[youngest_idx];
+
+  assign data_mask = mask[data_idx];
+  assign data_poison = poison[data_idx];
+
+  // entry update
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+      queued <= '0;
+      blocked <= '0;
+      promoted <= '0;
+      aged <= '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        older[i] <= '0;
+        age[i]   <= '0;
+      end
+    end else begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        age[i] <= (age[i] == 8'hff) ? age[i] : age[i] + 1'b1;
+        aged[i] <= age[i] >= age_cap;
+        older[i][free_idx] <= !alloc && older[i][free_idx];
+
+        // a dependency ends once its entry has left the other queue
+        if (blocked[i] && !other_queued[block_idx[i]]) blocked[i] <= 1'b0;
+        if (WRITE && promote[i]) promoted[i] <= 1'b1;
+      end
+
+      if (issue) begin
+        queued[issue_idx]   <= 1'b0;
+        promoted[issue_idx] <= 1'b0;
+      end
+      if (release_en) valid[release_idx] <= 1'b0;
+
+      if (alloc) begin
+        valid[free_idx] <= 1'b1;
+        queued[free_idx] <= 1'b1;
+        blocked[free_idx] <= alloc_blocked;
+        promoted[free_idx] <= 1'b0;
+        age[free_idx] <= '0;
+        aged[free_idx] <= 1'b0;
+        older[free_idx] <= queued;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      dsec[free_idx] <= alloc_dsec;
+      bank[free_idx] <= alloc_dsec[DRAM_COL_W+:DRAM_BANK_W] ^ alloc_dsec[ROW_LSB+:DRAM_BANK_W];
+      tag[free_idx] <= alloc_tag;
+      block_idx[free_idx] <= alloc_block_idx;
+      mask[free_idx] <= WRITE ? alloc_mask : '0;
+      poison[free_idx] <= WRITE && alloc_poison;
+    end
+  end
+
+  // row hits, one cycle behind the bank state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hit <= '0;
+    end else begin
+      for (int i = 0; i < ENTRIES; i++)
+      hit[i] <= open[bank[i]] && open_row[bank[i]] == dsec[i][DSEC_W-1:ROW_LSB];
+
+      // the slot still holds the previous sector this cycle
+      if (alloc) hit[free_idx] <= 1'b0;
+    end
+  end
+
+  // per-bank summaries
+  vec_t live;
+  assign live = queued & ~blocked;
+  always_comb begin
+    bank_hit_any = '0;
+    bank_hit_two = '0;
+    bank_demand  = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (queued[i] && hit[i]) begin
+        bank_hit_two[bank[i]] = bank_hit_two[bank[i]] | bank_hit_any[bank[i]];
+        bank_hit_any[bank[i]] = 1'b1;
+      end
+      if (queued[i]) bank_demand[bank[i]] = 1'b1;
+    end
+  end
+
+  assign any_ready = |live;
+  assign any_promoted = |(live & promoted);
+
+  // candidates
+  vec_t col_cand;
+  vec_t act_cand;
+  vec_t pre_cand;
+  vec_t col_pick;
+  vec_t act_pick;
+  vec_t pre_pick;
+  vec_t aged_pick;
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      col_cand[i] = live[i] && hit[i] && open[bank[i]] && bank_col_ok[bank[i]]
+          && group_col_ok[bank[i][3:2]];
+      act_cand[i] = live[i] && bank_act_ok[bank[i]];
+      pre_cand[i] = live[i] && !hit[i] && open[bank[i]] && bank_pre_ok[bank[i]]
+          && (!bank_hit_any[bank[i]] || pre_force[bank[i]]);
+    end
+    if (|(col_cand & promoted)) col_cand = col_cand & promoted;
+    if (|(act_cand & promoted)) act_cand = act_cand & promoted;
+    col_pick  = pick_oldest(col_cand, older);
+    act_pick  = pick_oldest(act_cand, older);
+    pre_pick  = pick_oldest(pre_cand, older);
+
+    // a promoted write outranks age, so the two never fight over one bank
+    aged_pick = pick_oldest(live & (any_promoted ? promoted : aged), older);
+  end
+
+  logic [IDX_W-1:0] act_idx;
+  logic [IDX_W-1:0] pre_idx;
+  logic [IDX_W-1:0] aged_idx;
+  assign col_valid = |col_pick;
+  assign col_idx = encode(col_pick);
+  assign col_bank = bank[col_idx];
+  assign col_col = dsec[col_idx][DRAM_COL_W-1:0];
+  assign col_tag = tag[col_idx];
+  assign act_valid = |act_pick;
+  assign act_idx = encode(act_pick);
+  assign act_bank = bank[act_idx];
+  assign act_row = dsec[act_idx][DSEC_W-1:ROW_LSB];
+  assign pre_valid = |pre_pick;
+  assign pre_idx = encode(pre_pick);
+  assign pre_bank = bank[pre_idx];
+  assign aged_valid = |aged_pick;
+  assign aged_idx = encode(aged_pick);
+  assign aged_bank = bank[aged_idx];
+  assign aged_conflict = open[aged_bank] && !hit[aged_idx];
+
+endmodule

@@ -1,0 +1,105 @@
+module glg_dram_sched_chk
+  import glg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic running,
+    input logic req_ready,
+    input logic row_issue,
+    // addresses are checked by the dram model, only command and bank here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dram_row_t row_cmd,
+    input logic col_issue,
+    input dram_col_t col_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [DRAM_BANKS-1:0] open,
+    input logic [DRAM_BANKS-1:0] act_ok,
+    input logic [DRAM_BANKS-1:0] pre_ok,
+    input logic [DRAM_BANKS-1:0] rcd_ok,
+    input logic init_pre,
+    input logic rq_issue,
+    input logic tag_full,
+    input logic rdata_valid,
+    input logic tag_empty,
+    input logic fwd_pend,
+    input logic fwd_full,
+    input logic rq_alloc,
+    input logic wq_alloc,
+    input logic [5:0] rq_used,
+    input logic [5:0] wq_used,
+    input logic wq_issue,
+    input logic [7:0] wl
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // nothing moves while the channel is disabled
+  a_ready_enabled :
+  assert property (req_ready |-> enable);
+  a_row_enabled :
+  assert property (row_issue |-> enable);
+  a_col_enabled :
+  assert property (col_issue |-> enable);
+
+  // bank state rules
+  a_col_open :
+  assert property (col_issue |-> open[col_cmd.bank] && rcd_ok[col_cmd.bank]);
+  a_act_closed :
+  assert property (row_issue && row_cmd.cmd == ROW_ACT |-> running && act_ok[row_cmd.bank]);
+  a_ref_closed :
+  assert property (row_issue && row_cmd.cmd == ROW_REF |-> act_ok[row_cmd.bank]);
+  a_pre_legal :
+  assert property (row_issue && row_cmd.cmd == ROW_PRE && !init_pre
+                   |-> open[row_cmd.bank] && pre_ok[row_cmd.bank]);
+  a_pre_col_apart :
+  assert property (row_issue && col_issue && row_cmd.cmd == ROW_PRE |-> row_cmd.bank != col_cmd.bank);
+  a_no_col_before_run :
+  assert property (!running |-> !col_issue);
+
+  // buffers
+  a_tag_room :
+  assert property (rq_issue |-> !tag_full);
+  a_tag_known :
+  assert property (rdata_valid |-> !tag_empty);
+  a_forward_room :
+  assert property (fwd_pend |-> !fwd_full);
+  a_read_room :
+  assert property (rq_alloc |-> rq_used < 6'd32);
+  a_write_room :
+  assert property (wq_alloc |-> wq_used < 6'd32);
+  a_write_latency :
+  assert property (wq_issue |-> wl >= 8'd2 && wl <= 8'd33);
+
+endmodule
+
+bind glg_dram_sched glg_dram_sched_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(enable),
+    .running(running),
+    .req_ready(req.req_ready),
+    .row_issue(row_issue),
+    .row_cmd(row_cmd),
+    .col_issue(col_issue),
+    .col_cmd(col_cmd),
+    .open(open),
+    .act_ok(act_ok),
+    .pre_ok(pre_ok),
+    .rcd_ok(rcd_ok),
+    .init_pre(init_pre),
+    .rq_issue(rq_issue),
+    .tag_full(tag_full),
+    .rdata_valid(phy.rdata_valid),
+    .tag_empty(tag_empty),
+    .fwd_pend(fwd_pend),
+    .fwd_full(fwd_full),
+    .rq_alloc(rq_alloc),
+    .wq_alloc(wq_alloc),
+    .rq_used(rq_used),
+    .wq_used(wq_used),
+    .wq_issue(wq_issue),
+    .wl(timing.wl)
+);
