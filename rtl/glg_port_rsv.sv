@@ -68,10 +68,278 @@ module glg_port_rsv
     // reserved sectors
     glg_rsv_port_if.src rsv_rd,
     glg_rsv_port_if.src rsv_wr,
-    glg_rsv_rsp_if.dst rsv_rsp,
+    glg_rsv_rsp_if.dst  rsv_rsp,
 
     // status
     output event_t evt,
-    output logic idle
+    output logic   idle
 );
+  import glg_rsv_pkg::*;
+
+  logic rd_head_valid;
+  rsv_sector_t rd_head;
+  logic rd_head_open;
+  logic rd_busy;
+  logic rd_room;
+  logic rd_offer;
+  logic rd_can;
+  logic rd_take;
+  logic [1:0] rd_resp;
+  logic rd_conflict;
+  logic rd_nogrant;
+  logic [SLOT_W-1:0] rd_slot;
+  logic rd_late;
+  logic [SADDR_W-1:0] rd_late_saddr;
+  logic rd_ret_busy;
+  logic rd_ret_expect;
+  logic rd_load_fault;
+  logic rsp_valid;
+
+  logic wr_head_valid;
+  rsv_sector_t wr_head;
+  logic wr_busy;
+  logic wr_room;
+  logic b_room;
+  logic wr_can;
+  logic wr_take;
+  logic [1:0] wr_resp;
+  logic wr_conflict;
+  logic wr_nogrant;
+  logic [1:0] wr_acc;
+  logic [1:0] wr_burst_resp;
+  logic wr_late;
+  logic [SADDR_W-1:0] wr_late_saddr;
+  logic wr_ret_busy;
+
+  logic book_busy;
+  logic rel_rd_valid;
+  logic [PART_W-1:0] rel_rd_part;
+  logic [QUAD_W-1:0] rel_rd_quad;
+  logic [ROW_W-1:0] rel_rd_row;
+  logic [SLOT_W-1:0] rel_rd_slot;
+  logic rel_wr_valid;
+  logic [PART_W-1:0] rel_wr_part;
+  logic [QUAD_W-1:0] rel_wr_quad;
+  rsv_wpay_t rel_wr_pay;
+
+  event_t evt_next;
+
+  // read sectors, decoded ahead of the address handshake
+  glg_rsv_rd_front u_rd_front (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(enable),
+      .frame_parity(cfg.frame_parity),
+      .arvalid(arvalid),
+      .arid(arid),
+      .araddr(araddr),
+      .arlen(arlen),
+      .arsize(arsize),
+      .arburst(arburst),
+      .map_valid(map_rd_valid),
+      .map_addr(map_rd_addr),
+      .map_epoch(map_rd_epoch),
+      .map_out_valid(map_rd_out_valid),
+      .map_out(map_rd_out),
+      .head_valid(rd_head_valid),
+      .head(rd_head),
+      .head_open(rd_head_open),
+      .take(rd_take),
+      .busy(rd_busy)
+  );
+
+  // write beats, decoded from the address queue
+  glg_rsv_wr_front u_wr_front (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(enable),
+      .frame_parity(cfg.frame_parity),
+      .awvalid(awvalid),
+      .awready(awready),
+      .awid(awid),
+      .awaddr(awaddr),
+      .awlen(awlen),
+      .awsize(awsize),
+      .awburst(awburst),
+      .awuser(awuser),
+      .map_valid(map_wr_valid),
+      .map_addr(map_wr_addr),
+      .map_epoch(map_wr_epoch),
+      .map_out_valid(map_wr_out_valid),
+      .map_out(map_wr_out),
+      .head_valid(wr_head_valid),
+      .head(wr_head),
+      .take(wr_take),
+      .busy(wr_busy)
+  );
+
+  // enable only gates new addresses, accepted bursts always complete
+  assign rd_offer = !rd_head.beat.first || (arvalid && rd_head_open);
+  assign arready  = enable && rd_head_valid && rd_head.beat.first && rd_head_open && rd_can;
+  assign wr_room  = !wr_head.beat.last || b_room;
+  assign wready   = wr_can;
+
+  glg_rsv_book #(
+      .PORT(PORT)
+  ) u_book (
+      .clk(clk),
+      .rst_n(rst_n),
+      .part_cfg(cfg.part),
+      .grant(grant),
+      .owns_any(owns_any),
+      .rd_valid(rd_head_valid),
+      .rd_head(rd_head),
+      .rd_room(rd_room),
+      .rd_offer(rd_offer),
+      .rd_open(!rd_head.beat.first || rd_head_open),
+      .rd_slot(rd_slot),
+      .rd_can(rd_can),
+      .rd_take(rd_take),
+      .rd_resp(rd_resp),
+      .rd_conflict(rd_conflict),
+      .rd_nogrant(rd_nogrant),
+      .wr_valid(wr_head_valid),
+      .wr_head(wr_head),
+      .wr_room(wr_room),
+      .wr_offer(wvalid),
+      .wdata(wdata),
+      .wstrb(wstrb),
+      .wr_can(wr_can),
+      .wr_take(wr_take),
+      .wr_resp(wr_resp),
+      .wr_conflict(wr_conflict),
+      .wr_nogrant(wr_nogrant),
+      .rel_rd_valid(rel_rd_valid),
+      .rel_rd_part(rel_rd_part),
+      .rel_rd_quad(rel_rd_quad),
+      .rel_rd_row(rel_rd_row),
+      .rel_rd_slot(rel_rd_slot),
+      .rel_wr_valid(rel_wr_valid),
+      .rel_wr_part(rel_wr_part),
+      .rel_wr_quad(rel_wr_quad),
+      .rel_wr_pay(rel_wr_pay),
+      .busy(book_busy)
+  );
+
+  assign rsp_valid = rsv_rsp.valid;
+
+  // reserved sector release
+  assign rsv_rd.valid = rel_rd_valid;
+  assign rsv_rd.part = rel_rd_part;
+  assign rsv_rd.quad = rel_rd_quad;
+  assign rsv_rd.req.write = 1'b0;
+  assign rsv_rd.req.port = PORT_W'($unsigned(PORT));
+  assign rsv_rd.req.row = rel_rd_row;
+  assign rsv_rd.req.gmask = '0;
+  assign rsv_rd.req.data = '0;
+
+  assign rsv_wr.valid = rel_wr_valid;
+  assign rsv_wr.part = rel_wr_part;
+  assign rsv_wr.quad = rel_wr_quad;
+  assign rsv_wr.req.write = 1'b1;
+  assign rsv_wr.req.port = PORT_W'($unsigned(PORT));
+  assign rsv_wr.req.row = rel_wr_pay.row;
+  assign rsv_wr.req.gmask = rel_wr_pay.gmask;
+  assign rsv_wr.req.data = rel_wr_pay.data;
+
+  // read return and r channel
+  glg_rsv_rd_ret u_rd_ret (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(rd_take),
+      .take_bank(rd_resp == RESP_OKAY),
+      .take_resp(rd_resp),
+      .take_id(rd_head.beat.id),
+      .take_last(rd_head.beat.last),
+      .take_saddr(rd_head.beat.saddr),
+      .alloc_slot(rd_slot),
+      .room(rd_room),
+      .rel_valid(rel_rd_valid),
+      .rel_slot(rel_rd_slot),
+      .rsp_valid(rsv_rsp.valid),
+      .rsp_poison(rsv_rsp.rsp.poison),
+      .rsp_data(rsv_rsp.rsp.data),
+      .rvalid(rvalid),
+      .rready(rready),
+      .rid(rid),
+      .rdata(rdata),
+      .rresp(rresp),
+      .rlast(rlast),
+      .ruser(ruser),
+      .late(rd_late),
+      .late_saddr(rd_late_saddr),
+      .busy(rd_ret_busy),
+      .ret_expect(rd_ret_expect),
+      .load_fault(rd_load_fault)
+  );
+
+  // burst response, the worst beat wins
+  always_comb begin
+    wr_burst_resp = wr_head.beat.first ? wr_resp : wr_acc;
+    if (wr_resp > wr_burst_resp) begin
+      wr_burst_resp = wr_resp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_acc <= RESP_OKAY;
+    end else if (wr_take) begin
+      wr_acc <= wr_burst_resp;
+    end
+  end
+
+  glg_rsv_wr_ret u_wr_ret (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take_last(wr_take && wr_head.beat.last),
+      .take_id(wr_head.beat.id),
+      .take_resp(wr_burst_resp),
+      .take_saddr(wr_head.beat.saddr),
+      .room(b_room),
+      .bvalid(bvalid),
+      .bready(bready),
+      .bid(bid),
+      .bresp(bresp),
+      .late(wr_late),
+      .late_saddr(wr_late_saddr),
+      .busy(wr_ret_busy)
+  );
+
+  // events
+  always_comb begin
+    evt_next = '0;
+    evt_next.decerr = (rd_take && rd_resp == RESP_DECERR) || (wr_take && wr_resp == RESP_DECERR);
+    evt_next.slverr = (rd_take && rd_resp == RESP_SLVERR && !rd_nogrant) ||
+        (wr_take && wr_resp == RESP_SLVERR && !wr_nogrant);
+    evt_next.rsv_conflict = rd_conflict || wr_conflict;
+    evt_next.rsv_nogrant = rd_nogrant || wr_nogrant;
+    evt_next.rsv_late = rd_late || wr_late;
+    if (rd_conflict || (rd_take && rd_resp != RESP_OKAY)) begin
+      evt_next.addr = {rd_head.beat.saddr, SECTOR_LOG2'(0)};
+    end else if (wr_conflict || (wr_take && wr_resp != RESP_OKAY)) begin
+      evt_next.addr = {wr_head.beat.saddr, SECTOR_LOG2'(0)};
+    end else if (rd_late) begin
+      evt_next.addr = {rd_late_saddr, SECTOR_LOG2'(0)};
+    end else if (wr_late) begin
+      evt_next.addr = {wr_late_saddr, SECTOR_LOG2'(0)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt <= '0;
+    end else begin
+      evt <= evt_next;
+    end
+  end
+
+  assign idle = !rd_busy && !rd_ret_busy && !wr_busy && !wr_ret_busy && !book_busy;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // wlast follows awlen and is checked by the bound checker
+  logic unused_in;
+  assign unused_in = wlast ^ rd_ret_expect ^ rd_load_fault ^ rsp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule

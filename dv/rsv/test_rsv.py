@@ -1,0 +1,835 @@
+"""Cycle-exact testbench of the reserved engine (glg_port_rsv)."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from rsv_model import (
+    BOOK_MIN,
+    BURST_FIXED,
+    BURST_INCR,
+    BURST_WRAP,
+    GRANT_AHEAD,
+    REQ_LEAD,
+    RSP_LAG,
+    BookingModel,
+    Build,
+    Burst,
+    Memory,
+    Sector,
+    SlotModel,
+    beat_addrs,
+    decode,
+)
+
+PORT = 1
+OTHER = 2
+FULL_STRB = (1 << 32) - 1
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.build = Build(len(dut.owns_any), len(dut.rsv_rd_row))
+        self.slots = SlotModel(self.build.num_parts, PORT)
+        self.model = BookingModel(self.build, self.slots, dut._log)
+        self.bank_mem = Memory()
+        self.poison = set()
+        self.cycle = 0
+        self.in_reset = True
+        self.enable = 1
+        self.frame_parity = 0
+        self.rready_prob = 1.0
+        self.bready_prob = 1.0
+        self.ar_gap = 0.0
+        self.ar_withdraw = 0.0
+        self.w_gap = 0.0
+        self.aw_gap = 0.0
+        self.reset_state()
+        self.measured_first = []
+        self.measured_b = []
+        self.late_events = set()
+        self.conflict_events = set()
+        self.nogrant_events = set()
+        self.decerr_events = set()
+        self.slverr_events = set()
+        self.evt_addr = {}
+        self.model_late = set()
+        self.r_count = 0
+        self.b_count = 0
+        self.phantoms = 0
+        self.released_reads = 0
+        self.released_writes = 0
+
+    def reset_state(self):
+        self.ar_queue = deque()
+        self.aw_queue = deque()
+        self.w_queue = deque()
+        self.ar_cur = None
+        self.ar_presented = None
+        self.ar_since = 0
+        self.aw_cur = None
+        self.w_cur = None
+        self.w_sector_queue = deque()
+        self.rsp_due = {}
+        self.bank_rd = {}
+        self.bank_wr = {}
+        self.r_showing = False
+        self.r_last_hs = -10
+        self.b_showing = False
+        self.b_last_hs = -10
+        self.r_shown_at = None
+        self.rready = 1
+        self.bready = 1
+        self.ar_handshakes = {}
+
+    # stimulus
+    def read(self, ident, addr, length, size=5, burst=BURST_INCR):
+        self.ar_queue.append(Burst(ident, addr, length, size, burst))
+
+    def write(self, ident, addr, length, size=5, burst=BURST_INCR, atomic=0, strb=None, data=None):
+        beats = length + 1
+        data = data or [self.rng.getrandbits(256) for _ in range(beats)]
+        strb = strb or [FULL_STRB] * beats
+        b = Burst(ident, addr, length, size, burst, atomic, data, strb)
+        self.aw_queue.append(b)
+        for i, a in enumerate(beat_addrs(addr, length, size, burst)):
+            self.w_queue.append((b, i))
+            self.w_sector_queue.append(Sector(b, i, a, self.build))
+
+    def busy(self):
+        m = self.model
+        return bool(
+            self.ar_queue or self.aw_queue or self.w_queue or self.ar_cur or self.aw_cur or self.w_cur
+            or m.r_beats or m.b_resps or m.rd_pending or m.rd_book or m.wr_book
+        )
+
+    # clock and reset
+    async def start(self, cycles=4):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        await self.reset(cycles)
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        self.in_reset = True
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            dut.rst_n.value = 0
+            self.drive_idle()
+            self.cycle += 1
+        self.model.reset()
+        self.model.poison = self.poison
+        self.reset_state()
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.in_reset = False
+        self.cycle += 1
+        self.model.grant_from = self.cycle + GRANT_AHEAD
+        self.drive_cycle()
+        await ReadOnly()
+        self.sample_cycle()
+
+    def drive_idle(self):
+        dut = self.dut
+        for name in ("arvalid", "awvalid", "wvalid", "rsv_rsp_valid"):
+            getattr(dut, name).value = 0
+        dut.rready.value = 1
+        dut.bready.value = 1
+        self.enable_driven = self.enable
+        dut.enable.value = self.enable
+        dut.frame_parity.value = self.frame_parity
+        self.drive_modes()
+        dut.grant_flat.value = 0
+        dut.owns_any.value = 0
+        for d in ("rd", "wr"):
+            getattr(dut, f"map_{d}_dec_decerr").value = 0
+            getattr(dut, f"map_{d}_dec_dram").value = 0
+            getattr(dut, f"map_{d}_dec_part").value = 0
+            getattr(dut, f"map_{d}_dec_quad").value = 0
+            getattr(dut, f"map_{d}_dec_row").value = 0
+        dut.rsv_rsp_poison.value = 0
+        dut.rsv_rsp_data.value = 0
+
+    def drive_modes(self):
+        dut = self.dut
+        lens = 0
+        durs = 0
+        for k in range(self.build.num_parts):
+            lens |= (self.slots.length[k] - 1) << (6 * k)
+            durs |= (self.slots.duration[k] - 1) << (8 * k)
+        dut.slot_len_m1.value = lens
+        dut.slot_dur_m1.value = durs
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit=20000):
+        for _ in range(limit):
+            if not self.busy():
+                break
+            await self.step()
+        for _ in range(30):
+            await self.step()
+        assert not self.busy(), "traffic did not drain"
+
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        self.drive_cycle()
+        await ReadOnly()
+        self.sample_cycle()
+
+    # drive phase, at the falling edge
+    def drive_cycle(self):
+        dut = self.dut
+        c = self.cycle
+        self.enable_driven = self.enable
+        dut.enable.value = self.enable
+        dut.frame_parity.value = self.frame_parity
+        self.drive_modes()
+        dut.grant_flat.value = self.slots.grant_word(c + GRANT_AHEAD)
+        owns = 0
+        for k in range(self.build.num_parts):
+            if self.slots.owns_any(k):
+                owns |= 1 << k
+        dut.owns_any.value = owns
+
+        for d in ("rd", "wr"):
+            if int(getattr(dut, f"map_{d}_pre_valid").value):
+                addr = getattr(dut, f"map_{d}_pre_addr").value.to_unsigned()
+                decerr, dram, part, quad, row = decode(self.build, addr)
+            else:
+                decerr, dram, part, quad, row = (0, 0, 0, 0, 0)
+            getattr(dut, f"map_{d}_dec_decerr").value = decerr
+            getattr(dut, f"map_{d}_dec_dram").value = dram
+            getattr(dut, f"map_{d}_dec_part").value = part
+            getattr(dut, f"map_{d}_dec_quad").value = quad
+            getattr(dut, f"map_{d}_dec_row").value = row
+
+        rsp = self.rsp_due.pop(c, None)
+        if rsp is not None:
+            dut.rsv_rsp_valid.value = 1
+            dut.rsv_rsp_data.value = rsp[0]
+            dut.rsv_rsp_poison.value = rsp[1]
+        else:
+            dut.rsv_rsp_valid.value = 0
+
+        rng = self.rng
+        if self.ar_cur is not None and rng.random() < self.ar_withdraw:
+            # the port withdraws a waiting address while it drains or its tracker is full
+            self.ar_queue.appendleft(self.ar_cur)
+            self.ar_cur = None
+        elif self.ar_cur is None and self.ar_queue and rng.random() >= self.ar_gap:
+            self.ar_cur = self.ar_queue.popleft()
+            self.ar_since = c
+        if self.ar_cur is not None:
+            b = self.ar_cur
+            self.ar_presented = b
+            dut.arvalid.value = 1
+            dut.arid.value = b.ident
+            dut.araddr.value = b.addr
+            dut.arlen.value = b.length
+            dut.arsize.value = b.size
+            dut.arburst.value = b.kind
+        else:
+            dut.arvalid.value = 0
+
+        if self.aw_cur is None and self.aw_queue and rng.random() >= self.aw_gap:
+            self.aw_cur = self.aw_queue.popleft()
+        if self.aw_cur is not None:
+            b = self.aw_cur
+            dut.awvalid.value = 1
+            dut.awid.value = b.ident
+            dut.awaddr.value = b.addr
+            dut.awlen.value = b.length
+            dut.awsize.value = b.size
+            dut.awburst.value = b.kind
+            dut.awuser.value = b.atomic
+        else:
+            dut.awvalid.value = 0
+
+        if self.w_cur is None and self.w_queue and rng.random() >= self.w_gap:
+            self.w_cur = self.w_queue.popleft()
+        if self.w_cur is not None:
+            b, i = self.w_cur
+            dut.wvalid.value = 1
+            dut.wdata.value = b.data[i]
+            dut.wstrb.value = b.strb[i]
+            dut.wlast.value = int(i == b.length)
+        else:
+            dut.wvalid.value = 0
+
+        self.rready = int(rng.random() < self.rready_prob)
+        self.bready = int(rng.random() < self.bready_prob)
+        dut.rready.value = self.rready
+        dut.bready.value = self.bready
+
+    # sample phase, read-only
+    def sample_cycle(self):
+        dut = self.dut
+        c = self.cycle
+        m = self.model
+        if self.in_reset:
+            return
+
+        # bank cycle c, released at c - 2
+        rd = self.bank_rd.pop(c, None)
+        if rd is not None:
+            key = rd
+            self.rsp_due[c + RSP_LAG] = (self.bank_mem.read(key), int(key in self.poison))
+        wr = self.bank_wr.pop(c, None)
+        if wr is not None:
+            key, gmask, data = wr
+            self.bank_mem.write(key, gmask, data)
+        m.bank_cycle(c)
+
+        arvalid = int(dut.arvalid.value)
+        arready = int(dut.arready.value)
+        wvalid = int(dut.wvalid.value)
+        wready = int(dut.wready.value)
+        awvalid = int(dut.awvalid.value)
+        awready = int(dut.awready.value)
+        rvalid = int(dut.rvalid.value)
+        bvalid = int(dut.bvalid.value)
+
+        if not self.enable_driven and (arready or awready):
+            m.error(f"cycle {c}: address accepted while the engine is disabled")
+
+        if arready and not arvalid and self.ar_presented is not None:
+            # the engine offered a handshake for an address that was withdrawn
+            m.phantom_read(c, self.ar_presented)
+            self.phantoms += 1
+        ar_burst = None
+        if arvalid and arready:
+            ar_burst = self.ar_cur
+            self.ar_handshakes[id(ar_burst)] = c
+            self.ar_cur = None
+        m.read_cycle(c, ar_burst, self.ar_since)
+
+        if awvalid and awready:
+            self.aw_cur = None
+
+        w_sector = self.w_sector_queue[0] if self.w_sector_queue else None
+        w_taken = bool(wvalid and wready)
+        wdata = wstrb = 0
+        if w_taken:
+            b, i = self.w_cur
+            wdata, wstrb = b.data[i], b.strb[i]
+            self.w_cur = None
+            self.w_sector_queue.popleft()
+            if i == b.length:
+                self.last_w_hs = c
+        m.write_cycle(c, w_sector, bool(wvalid), w_taken, wdata, wstrb)
+        m.end_cycle()
+
+        self.check_releases(c)
+        self.check_r(c, rvalid)
+        self.check_b(c, bvalid)
+        self.sample_events(c)
+
+    def check_releases(self, c):
+        dut = self.dut
+        m = self.model
+        bank = c + REQ_LEAD
+        if int(dut.rsv_rd_valid.value):
+            part = int(dut.rsv_rd_part.value)
+            quad = int(dut.rsv_rd_quad.value)
+            row = int(dut.rsv_rd_row.value)
+            self.released_reads += 1
+            if int(dut.rsv_rd_write.value) or int(dut.rsv_rd_port.value) != PORT:
+                m.error(f"cycle {c}: read release with wrong kind or port")
+            if not self.slots.own(part, quad, bank):
+                m.error(f"cycle {c}: read released on bank cycle {bank} not granted (part {part} quad {quad})")
+            if bank in self.bank_wr and self.bank_wr[bank][0][:2] == (part, quad):
+                m.error(f"cycle {c}: read and write on one quadrant in bank cycle {bank}")
+            want = m.rd_book.get(bank)
+            if want is None or want[:3] != (part, quad, row):
+                m.error(f"cycle {c}: read release {part}/{quad}/{row} at bank {bank}, model has {want and want[:3]}")
+            self.bank_rd[bank] = (part, quad, row)
+        elif bank in m.rd_book:
+            m.error(f"cycle {c}: model read booked on bank {bank} not released")
+        if int(dut.rsv_wr_valid.value):
+            part = int(dut.rsv_wr_part.value)
+            quad = int(dut.rsv_wr_quad.value)
+            row = int(dut.rsv_wr_row.value)
+            gmask = int(dut.rsv_wr_gmask.value)
+            data = dut.rsv_wr_data.value.to_unsigned()
+            self.released_writes += 1
+            if not int(dut.rsv_wr_write.value) or int(dut.rsv_wr_port.value) != PORT:
+                m.error(f"cycle {c}: write release with wrong kind or port")
+            if not self.slots.own(part, quad, bank):
+                m.error(f"cycle {c}: write released on bank cycle {bank} not granted (part {part} quad {quad})")
+            if bank in self.bank_rd and self.bank_rd[bank][:2] == (part, quad):
+                m.error(f"cycle {c}: read and write on one quadrant in bank cycle {bank}")
+            want = m.wr_book.get(bank)
+            got = (part, quad, row, gmask, data)
+            if want is None or want != got:
+                m.error(f"cycle {c}: write release at bank {bank} differs from the model")
+            self.bank_wr[bank] = ((part, quad, row), gmask, data)
+        elif bank in m.wr_book:
+            m.error(f"cycle {c}: model write booked on bank {bank} not released")
+
+    def check_r(self, c, rvalid):
+        dut = self.dut
+        m = self.model
+        if rvalid:
+            if not m.r_beats:
+                m.error(f"cycle {c}: R beat with nothing outstanding")
+                return
+            beat = m.r_beats[0]
+            if not self.r_showing:
+                expect = max(beat["due"], self.r_last_hs + 1)
+                if c != expect:
+                    m.error(f"cycle {c}: R beat {beat['addr']:#x} shown, expected cycle {expect}")
+                for cyc in range(beat["due"], c):
+                    self.model_late.add(cyc)
+                self.r_showing = True
+                got = (
+                    int(dut.rid.value),
+                    int(dut.rlast.value),
+                    int(dut.rresp.value),
+                    int(dut.ruser.value),
+                    dut.rdata.value.to_unsigned(),
+                )
+                want = (beat["id"], int(beat["last"]), beat["resp"], beat["user"], beat["data"])
+                if got != want:
+                    m.error(
+                        f"cycle {c}: R beat {beat['addr']:#x} id/last/resp/user "
+                        f"{got[:4]} expected {want[:4]}, data match {got[4] == want[4]}"
+                    )
+                if beat["sector"].first and beat["due"] == c:
+                    self.measured_first.append(c - (beat["due"] - 16))
+            if self.rready:
+                m.r_beats.popleft()
+                m.slots_used -= 1
+                self.r_last_hs = c
+                self.r_showing = False
+                self.r_count += 1
+        elif m.r_beats:
+            beat = m.r_beats[0]
+            if c >= max(beat["due"], self.r_last_hs + 1):
+                if beat.get("missing") is None:
+                    beat["missing"] = c
+                    m.error(f"cycle {c}: R beat {beat['addr']:#x} due at {beat['due']} not shown")
+
+    def check_b(self, c, bvalid):
+        dut = self.dut
+        m = self.model
+        if bvalid:
+            if not m.b_resps:
+                m.error(f"cycle {c}: B with nothing outstanding")
+                return
+            resp = m.b_resps[0]
+            if not self.b_showing:
+                expect = max(resp["due"], self.b_last_hs + 1)
+                if c != expect:
+                    m.error(f"cycle {c}: B shown, expected cycle {expect}")
+                for cyc in range(resp["due"], c):
+                    self.model_late.add(cyc)
+                m.b_loaded += 1
+                self.b_showing = True
+                got = (int(dut.bid.value), int(dut.bresp.value))
+                if got != (resp["id"], resp["resp"]):
+                    m.error(f"cycle {c}: B id/resp {got} expected {(resp['id'], resp['resp'])}")
+                if resp["due"] == c:
+                    self.measured_b.append(12)
+            if self.bready:
+                m.b_resps.popleft()
+                self.b_last_hs = c
+                self.b_showing = False
+                self.b_count += 1
+        elif m.b_resps:
+            resp = m.b_resps[0]
+            if c >= max(resp["due"], self.b_last_hs + 1) and resp.get("missing") is None:
+                resp["missing"] = c
+                m.error(f"cycle {c}: B due at {resp['due']} not shown")
+
+    def sample_events(self, c):
+        dut = self.dut
+        # events are registered, so they describe cycle c - 1
+        if int(dut.evt_rsv_late.value):
+            self.late_events.add(c - 1)
+        if int(dut.evt_rsv_conflict.value):
+            self.conflict_events.add(c - 1)
+            self.evt_addr[c - 1] = dut.evt_addr.value.to_unsigned()
+        if int(dut.evt_rsv_nogrant.value):
+            self.nogrant_events.add(c - 1)
+        if int(dut.evt_decerr.value):
+            self.decerr_events.add(c - 1)
+        if int(dut.evt_slverr.value):
+            self.slverr_events.add(c - 1)
+
+    def check_events(self):
+        m = self.model
+
+        def compare(name, got, want):
+            if got != want:
+                extra = sorted(got - want)[:5]
+                missing = sorted(want - got)[:5]
+                m.error(f"{name} events differ: {len(got)} seen, {len(want)} expected, extra {extra}, missing {missing}")
+
+        compare("rsv_late", self.late_events, self.model_late)
+        compare("rsv_conflict", self.conflict_events, m.conflicts)
+        compare("rsv_nogrant", self.nogrant_events, m.nogrants)
+        compare("decerr", self.decerr_events, m.decerrs)
+        compare("slverr", self.slverr_events, m.slverrs)
+        for cyc, addr in self.evt_addr.items():
+            want = m.rd_event_addr.get(cyc)
+            if want is not None and want != addr:
+                m.error(f"cycle {cyc}: event address {addr:#x} expected {want:#x}")
+                break
+
+    def finish(self):
+        self.check_events()
+        m = self.model
+        self.dut._log.info(
+            f"{self.cycle} cycles, {self.r_count} R beats, {self.b_count} B, "
+            f"{self.released_reads} bank reads, {self.released_writes} bank writes, "
+            f"conflict cycles {len(m.conflicts)}, late cycles {len(self.model_late)}, "
+            f"nogrant {len(m.nogrants)}, max booking lag read {m.max_read_lag} write {m.max_write_lag}, "
+            f"first beats on time {len(self.measured_first)}, B on time {len(self.measured_b)}, "
+            f"withdrawn ready addresses {self.phantoms}"
+        )
+        assert not m.errors, f"{len(m.errors)} errors, first: {m.errors[0]}"
+
+
+async def toggle_parity(bench, period):
+    while True:
+        for _ in range(period):
+            await FallingEdge(bench.dut.clk)
+        bench.frame_parity ^= 1
+
+
+async def toggle_enable(bench, prob, hold):
+    while True:
+        await FallingEdge(bench.dut.clk)
+        if bench.rng.random() < prob:
+            bench.enable = 0
+            for _ in range(bench.rng.randrange(1, hold + 1)):
+                await FallingEdge(bench.dut.clk)
+            bench.enable = 1
+
+
+# tables
+def one_slot_table(slots, part, slot=1, length=64, duration=4):
+    entries = []
+    for _ in range(length):
+        owners = [OTHER if v != slot else PORT for v in range(4)]
+        owners[(slot + 2) % 4] = None
+        entries.append(owners)
+    slots.set_table(part, length, duration, entries)
+
+
+def two_slot_table(slots, part, length=64, duration=4):
+    entries = [[PORT, PORT, OTHER, None] for _ in range(length)]
+    slots.set_table(part, length, duration, entries)
+
+
+def no_slot_table(slots, part, length=4, duration=4):
+    entries = [[OTHER, None, OTHER, None] for _ in range(length)]
+    slots.set_table(part, length, duration, entries)
+
+
+def random_id(rng):
+    return rng.randrange(256)
+
+
+def sweep_reads(bench, part, start, count, burst_len):
+    sector = start
+    while count > 0:
+        length = min(burst_len, count)
+        bench.read(random_id(bench.rng), bench.build.scratch_addr(part, sector), length - 1)
+        sector = (sector + length) % bench.build.scratch_sectors()
+        count -= length
+
+
+def sweep_writes(bench, part, start, count, burst_len):
+    sector = start
+    while count > 0:
+        length = min(burst_len, count)
+        bench.write(random_id(bench.rng), bench.build.scratch_addr(part, sector), length - 1)
+        sector = (sector + length) % bench.build.scratch_sectors()
+        count -= length
+
+
+@cocotb.test()
+async def test_read_sweep_exact(dut):
+    """Read sweeps over both partitions with one rotating slot each: every beat exactly on time."""
+    bench = Bench(dut, 11)
+    for k in range(bench.build.num_parts):
+        one_slot_table(bench.slots, k, slot=(1 + k) % 4)
+    await bench.start()
+    for k in range(bench.build.num_parts):
+        for burst_len in (1, 2, 4, 16, 64):
+            sweep_reads(bench, k, bench.rng.randrange(1024), 256, burst_len)
+    await bench.drain()
+    bench.finish()
+    assert not bench.model.conflicts, "a sequential sweep must not conflict"
+    assert bench.measured_first and set(bench.measured_first) == {16}
+
+
+@cocotb.test()
+async def test_write_sweep_exact(dut):
+    """Write sweeps with one rotating slot per partition: B exactly 12 cycles after the last beat."""
+    bench = Bench(dut, 12)
+    for k in range(bench.build.num_parts):
+        one_slot_table(bench.slots, k, slot=(2 + k) % 4)
+    await bench.start()
+    for k in range(bench.build.num_parts):
+        for burst_len in (1, 3, 8, 32):
+            sweep_writes(bench, k, bench.rng.randrange(1024), 128, burst_len)
+    await bench.drain()
+    for k in range(bench.build.num_parts):
+        sweep_reads(bench, k, 0, 1024, 64)
+    await bench.drain()
+    bench.finish()
+    assert not bench.model.conflicts
+    assert bench.b_count > 0 and len(bench.measured_b) == bench.b_count
+
+
+async def read_write_one_partition(dut, seed, two_slots):
+    bench = Bench(dut, seed)
+    if two_slots:
+        two_slot_table(bench.slots, 0)
+    else:
+        one_slot_table(bench.slots, 0, slot=1)
+    no_slot_table(bench.slots, 1)
+    await bench.start()
+    for _ in range(8):
+        sweep_reads(bench, 0, bench.rng.randrange(512), 64, 16)
+        sweep_writes(bench, 0, 512 + bench.rng.randrange(256), 64, 16)
+    await bench.drain()
+    bench.finish()
+    return bench
+
+
+@cocotb.test()
+async def test_rw_one_slot(dut):
+    """One port reads and writes one partition through a single rotating slot."""
+    bench = await read_write_one_partition(dut, 21, False)
+    assert bench.released_reads and bench.released_writes
+
+
+@cocotb.test()
+async def test_rw_two_slots(dut):
+    """The same traffic through two rotating slots runs full duplex."""
+    bench = await read_write_one_partition(dut, 22, True)
+    assert bench.released_reads and bench.released_writes
+
+
+@cocotb.test()
+async def test_random_long(dut):
+    """Long random reads and writes with gaps, errors, poison, mode flips and enable drops, one slot per partition."""
+    bench = Bench(dut, 31)
+    rng = bench.rng
+    for k in range(bench.build.num_parts):
+        one_slot_table(bench.slots, k, slot=rng.randrange(4))
+    bench.ar_gap = 0.2
+    bench.ar_withdraw = 0.1
+    bench.aw_gap = 0.2
+    bench.w_gap = 0.1
+    sectors = bench.build.scratch_sectors()
+    for _ in range(20):
+        k = rng.randrange(bench.build.num_parts)
+        bench.poison.add((k, rng.randrange(4), rng.randrange(sectors // 4)))
+    await bench.start()
+    cocotb.start_soon(toggle_parity(bench, 300))
+    cocotb.start_soon(toggle_enable(bench, 0.02, 6))
+    for _ in range(1200):
+        k = rng.randrange(bench.build.num_parts)
+        choice = rng.random()
+        length = rng.choice([0, 0, 1, 3, 7, 15, rng.randrange(32)])
+        size = 5 if rng.random() < 0.8 else rng.randrange(6)
+        kind = rng.choice([BURST_INCR] * 6 + [BURST_WRAP, BURST_FIXED])
+        if kind == BURST_WRAP:
+            length = rng.choice([1, 3, 7, 15])
+        addr = bench.build.scratch_addr(k, rng.randrange(sectors))
+        if kind == BURST_WRAP:
+            addr &= ~((1 << size) - 1)
+        else:
+            addr += rng.randrange(32) if size < 5 else 0
+        if choice < 0.04:
+            addr = 0x40_0000_0000 + rng.randrange(1 << 20) * 32
+        elif choice < 0.07:
+            addr = rng.randrange(1 << 20) * 32
+        if rng.random() < 0.5:
+            bench.read(random_id(rng), addr, length, size, kind)
+        else:
+            beats = length + 1
+            strb = [FULL_STRB if rng.random() < 0.85 else rng.getrandbits(32) for _ in range(beats)]
+            atomic = rng.randrange(1, 8) if rng.random() < 0.03 else 0
+            bench.write(random_id(rng), addr, length, size, kind, atomic=atomic, strb=strb)
+    await bench.drain(60000)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_errors_exact(dut):
+    """DECERR, DRAM space, atomics, partial granules and unowned partitions at the reserved latency."""
+    bench = Bench(dut, 41)
+    one_slot_table(bench.slots, 0, slot=0)
+    no_slot_table(bench.slots, 1)
+    bench.slots.entries[1] = [[OTHER, None, None, None] for _ in range(64)]
+    await bench.start()
+    good = bench.build.scratch_addr(0, 100)
+    unowned = bench.build.scratch_addr(1, 100)
+    unmapped = 0x40_0000_0000
+    beyond = bench.build.scratch_addr(0, bench.build.scratch_sectors()) + 0x1000
+    dram = 0x1000
+    for addr in (good, unowned, unmapped, beyond, dram):
+        bench.read(1, addr, 0)
+        bench.read(2, addr, 3)
+        bench.write(3, addr, 0)
+        bench.write(4, addr, 2)
+    bench.write(5, good, 0, atomic=1)
+    bench.write(6, good, 0, size=3, atomic=7)
+    bench.write(7, good, 1, strb=[FULL_STRB, 0x0000_00F7])
+    bench.write(8, good, 0, strb=[0x0F0F_F0F0])
+    bench.write(9, good, 0, strb=[0])
+    bench.read(10, good, 1)
+    await bench.drain()
+    bench.finish()
+    m = bench.model
+    assert m.decerrs and m.slverrs
+
+
+@cocotb.test()
+async def test_backpressure_late(dut):
+    """RREADY and BREADY held low: later responses slip, and every late cycle is counted."""
+    bench = Bench(dut, 51)
+    for k in range(bench.build.num_parts):
+        one_slot_table(bench.slots, k, slot=3)
+    bench.rready_prob = 0.6
+    bench.bready_prob = 0.5
+    await bench.start()
+    for _ in range(6):
+        sweep_reads(bench, 0, bench.rng.randrange(1024), 96, 32)
+        sweep_writes(bench, 1, bench.rng.randrange(1024), 48, 8)
+    await bench.drain()
+    bench.finish()
+    assert bench.model_late, "backpressure must make responses late"
+
+
+@cocotb.test()
+async def test_starved_conflicts(dut):
+    """A table that grants the port only part of the time: conflicts are booked late and counted."""
+    bench = Bench(dut, 61)
+    entries = [[PORT, OTHER, None, None]] + [[OTHER, None, OTHER, None]] * 3
+    bench.slots.set_table(0, 4, 6, entries)
+    one_slot_table(bench.slots, 1, slot=2)
+    await bench.start()
+    for _ in range(4):
+        sweep_reads(bench, 0, bench.rng.randrange(1024), 64, 16)
+        sweep_writes(bench, 0, bench.rng.randrange(1024), 32, 8)
+    await bench.drain()
+    bench.finish()
+    assert bench.model.conflicts, "the starved table must cause conflicts"
+
+
+@cocotb.test()
+async def test_nogrant_slverr(dut):
+    """Quadrants the table never grants are answered SLVERR after one table period."""
+    bench = Bench(dut, 71)
+    entries = [[PORT, OTHER, None, None], [OTHER, None, None, None]]
+    bench.slots.set_table(0, 2, 2, entries)
+    one_slot_table(bench.slots, 1, slot=0)
+    await bench.start()
+    quads = {}
+    for n in range(64):
+        quads.setdefault(decode(bench.build, bench.build.scratch_addr(0, n))[3], []).append(n)
+    good = quads[0][0]
+    for n in quads[2][:3] + quads[3][:2]:
+        bench.read(1, bench.build.scratch_addr(0, good), 0)
+        bench.read(2, bench.build.scratch_addr(0, n), 0)
+    bench.read(3, bench.build.scratch_addr(0, 0), 7)
+    bench.write(4, bench.build.scratch_addr(0, 0), 7)
+    await bench.drain()
+    bench.finish()
+    assert bench.model.nogrants, "unserved quadrants must time out"
+
+
+async def chirp_run(bench, spacing):
+    next_chirp = bench.cycle + 20
+    chirps = 0
+    while bench.busy():
+        if bench.cycle >= next_chirp:
+            bench.slots.chirp(bench.cycle + GRANT_AHEAD)
+            next_chirp += spacing[chirps % len(spacing)]
+            chirps += 1
+        await bench.step()
+    await bench.drain()
+    return chirps
+
+
+@cocotb.test()
+async def test_chirp_reanchor(dut):
+    """Chirp starts at every phase: a port owning one rotating slot everywhere stays on time."""
+    bench = Bench(dut, 81)
+    for k in range(bench.build.num_parts):
+        entries = [[PORT if v == 1 else (OTHER if (e + v) % 3 else None) for v in range(4)] for e in range(16)]
+        bench.slots.set_table(k, 16, 3, entries)
+    await bench.start()
+    sweep_reads(bench, 0, 0, 512, 32)
+    sweep_writes(bench, 1, 600, 256, 16)
+    chirps = await chirp_run(bench, [37, 41, 42, 43, 50])
+    sweep_reads(bench, 1, 0, 512, 32)
+    sweep_writes(bench, 0, 600, 256, 16)
+    chirps += await chirp_run(bench, [29, 30, 31, 32, 33])
+    assert chirps > 10 and not bench.model.conflicts
+
+    # the owned slot moves between entries, so re-anchors shift grants
+    for k in range(bench.build.num_parts):
+        entries = [[PORT if v == (1 if e % 2 else 3) else None for v in range(4)] for e in range(8)]
+        bench.slots.set_table(k, 8, 5, entries)
+    sweep_reads(bench, 0, 0, 256, 16)
+    sweep_writes(bench, 1, 300, 128, 16)
+    await chirp_run(bench, [13, 22, 35])
+    bench.finish()
+
+
+@cocotb.test()
+async def test_enable_and_reset(dut):
+    """Disabled engine accepts nothing; reset in mid-traffic, then an access right after reset."""
+    bench = Bench(dut, 91)
+    for k in range(bench.build.num_parts):
+        one_slot_table(bench.slots, k, slot=0)
+    bench.enable = 0
+    await bench.start()
+    bench.read(1, bench.build.scratch_addr(0, 5), 3)
+    bench.write(2, bench.build.scratch_addr(1, 9), 1)
+    await bench.run(40)
+    assert bench.ar_cur is not None and bench.aw_cur is not None, "disabled engine took a request"
+    bench.enable = 1
+    await bench.drain()
+    sweep_reads(bench, 0, 0, 128, 16)
+    sweep_writes(bench, 1, 0, 64, 8)
+    await bench.run(37)
+    await bench.reset(3)
+    bench.read(3, bench.build.scratch_addr(1, 3), 4)
+    bench.write(4, bench.build.scratch_addr(0, 3), 2)
+    await bench.drain()
+    bench.frame_parity = 1
+    sweep_reads(bench, 1, 7, 40, 10)
+    await bench.drain()
+
+    # an address withdrawn while it waits for a grant, as the port does when it drains
+    entries = [[PORT, None, None, None]] + [[None] * 4] * 7
+    bench.slots.set_table(0, 8, 8, entries)
+    for _ in range(80):
+        await bench.step()
+        if bench.slots.index(0, bench.cycle + BOOK_MIN + 1) == 1:
+            break
+    bench.read(5, bench.build.scratch_addr(0, 17), 3)
+    await bench.run(6)
+    assert bench.ar_cur is not None, "the read was accepted without a grant"
+    bench.ar_cur = None
+    await bench.run(2)
+    bench.read(6, bench.build.scratch_addr(0, 40), 2)
+    bench.frame_parity = 0
+    await bench.drain()
+    bench.finish()

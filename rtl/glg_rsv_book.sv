@@ -1,0 +1,342 @@
+module glg_rsv_book
+  import glg_pkg::*;
+  import glg_rsv_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input part_cfg_t [NUM_PARTS-1:0] part_cfg,
+    input grant_t [NUM_PARTS-1:0] grant,
+    input logic [NUM_PARTS-1:0] owns_any,
+
+    // read sector at the head of its queue
+    input logic rd_valid,
+    input rsv_sector_t rd_head,
+    input logic rd_room,
+    input logic rd_offer,
+    input logic rd_open,
+    input logic [SLOT_W-1:0] rd_slot,
+    output logic rd_can,
+    output logic rd_take,
+    output logic [1:0] rd_resp,
+    output logic rd_conflict,
+    output logic rd_nogrant,
+
+    // write beat at the head of its queue
+    input logic wr_valid,
+    input rsv_sector_t wr_head,
+    input logic wr_room,
+    input logic wr_offer,
+    input logic [DATA_W-1:0] wdata,
+    input logic [STRB_W-1:0] wstrb,
+    output logic wr_can,
+    output logic wr_take,
+    output logic [1:0] wr_resp,
+    output logic wr_conflict,
+    output logic wr_nogrant,
+
+    // release, two cycles ahead of the bank cycle
+    output logic rel_rd_valid,
+    output logic [PART_W-1:0] rel_rd_part,
+    output logic [QUAD_W-1:0] rel_rd_quad,
+    output logic [ROW_W-1:0] rel_rd_row,
+    output logic [SLOT_W-1:0] rel_rd_slot,
+    output logic rel_wr_valid,
+    output logic [PART_W-1:0] rel_wr_part,
+    output logic [QUAD_W-1:0] rel_wr_quad,
+    output rsv_wpay_t rel_wr_pay,
+
+    output logic busy
+);
+
+  // offsets of the booking window and of the grants held, from the current cycle
+  localparam int WMIN = RSV_BOOK_MIN;
+  localparam int WN = RSV_BOOK_MAX - RSV_BOOK_MIN + 1;
+  localparam int GN = GRANT_AHEAD - RSV_BOOK_MIN;
+  localparam int SEL_W = $clog2(WN);
+  localparam int PIDX_W = NUM_PARTS > 1 ? $clog2(NUM_PARTS) : 1;
+
+  typedef struct packed {
+    logic [PART_W-1:0] part;
+    logic [QUAD_W-1:0] quad;
+    logic [ROW_W-1:0]  row;
+    logic [SLOT_W-1:0] slot;
+  } rd_pay_t;
+
+  typedef struct packed {
+    logic [PART_W-1:0] part;
+    logic [QUAD_W-1:0] quad;
+  } wr_pay_t;
+
+  typedef struct packed {
+    logic valid;
+    rd_pay_t pay;
+  } rd_book_t;
+
+  typedef struct packed {
+    logic valid;
+    wr_pay_t pay;
+  } wr_book_t;
+
+  if (GN < WN) begin : g_window_check
+    $error("grants arrive too late for the booking window");
+  end
+
+  logic [NUM_PARTS-1:0][QUADS-1:0][GN-1:0] mine;
+  rd_book_t rd_book[WN-1];
+  wr_book_t wr_book[WN-1];
+  rd_book_t rd_view[WN];
+  wr_book_t wr_view[WN];
+  rsv_wpay_t wpay[WPAY_ENTRIES];
+  logic [WPAY_W-1:0] cycle;
+  logic [WPAY_W-1:0] release_index;
+  logic [WPAY_W-1:0] book_index;
+  logic [NUM_PARTS-1:0][PERIOD_W-1:0] period;
+  logic [PERIOD_W-1:0] rd_wait;
+  logic [PERIOD_W-1:0] wr_wait;
+
+  logic [WN-1:0] rd_cand;
+  logic [WN-1:0] wr_cand;
+  logic [SEL_W-1:0] rd_sel;
+  logic [SEL_W-1:0] wr_sel;
+  logic rd_found;
+  logic wr_found;
+  logic rd_needs;
+  logic wr_needs;
+  logic rd_timeout;
+  logic wr_timeout;
+  logic rd_book_now;
+  logic rd_would_book;
+  logic wr_book_now;
+  rd_pay_t rd_new;
+  wr_pay_t wr_new;
+  rsv_wpay_t wr_new_pay;
+  logic [GRANULES-1:0] gmask;
+  logic [GRANULES-1:0] gpartial;
+  logic [PIDX_W-1:0] rd_pidx;
+  logic [PIDX_W-1:0] wr_pidx;
+
+  // the decode never names a partition beyond the build
+  assign rd_pidx = rd_head.part[PIDX_W-1:0];
+  assign wr_pidx = wr_head.part[PIDX_W-1:0];
+
+  // own grants, one bank cycle entering per cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mine <= '0;
+    end else begin
+      for (int k = 0; k < NUM_PARTS; k++) begin
+        for (int q = 0; q < QUADS; q++) begin
+          mine[k][q] <= {
+            grant[k].valid[q] && grant[k].owner[q] == PORT_W'($unsigned(PORT)), mine[k][q][GN-1:1]
+          };
+        end
+      end
+    end
+  end
+
+  // table period per partition
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      period <= '0;
+    end else begin
+      for (int k = 0; k < NUM_PARTS; k++) begin
+        period[k] <= (PERIOD_W'(part_cfg[k].slot_len_m1) + 1'b1) *
+            (PERIOD_W'(part_cfg[k].slot_dur_m1) + 1'b1);
+      end
+    end
+  end
+
+  // bookings seen over the whole window, the newest offset always free
+  always_comb begin
+    for (int i = 0; i < WN - 1; i++) begin
+      rd_view[i] = rd_book[i];
+      wr_view[i] = wr_book[i];
+    end
+    rd_view[WN-1] = '0;
+    wr_view[WN-1] = '0;
+  end
+
+  // read candidates
+  assign rd_needs = !rd_head.decerr && !rd_head.dram && owns_any[rd_pidx];
+
+  always_comb begin
+    for (int i = 0; i < WN; i++) begin
+      rd_cand[i] = mine[rd_pidx][rd_head.quad][i] && !rd_view[i].valid &&
+          !(wr_view[i].valid && wr_view[i].pay.part == rd_head.part &&
+            wr_view[i].pay.quad == rd_head.quad);
+    end
+    rd_found = |rd_cand;
+    rd_sel   = '0;
+    for (int i = WN - 1; i >= 0; i--) begin
+      if (rd_cand[i]) begin
+        rd_sel = SEL_W'($unsigned(i));
+      end
+    end
+  end
+
+  assign rd_timeout = rd_wait >= period[rd_pidx];
+  assign rd_can = rd_valid && rd_room && (!rd_needs || rd_found || rd_timeout);
+  assign rd_take = rd_can && rd_offer;
+  assign rd_book_now = rd_take && rd_needs && rd_found;
+  assign rd_would_book = rd_valid && rd_room && rd_open && rd_needs && rd_found;
+  assign rd_nogrant = rd_take && rd_needs && !rd_found;
+  assign rd_conflict = rd_valid && rd_room && rd_offer && rd_needs && !rd_found &&
+      !rd_timeout && !rd_head.beat.first;
+
+  always_comb begin
+    if (rd_head.decerr) begin
+      rd_resp = RESP_DECERR;
+    end else if (!rd_needs || !rd_found) begin
+      rd_resp = RESP_SLVERR;
+    end else begin
+      rd_resp = RESP_OKAY;
+    end
+  end
+
+  // write candidates, after the read that can book in this cycle
+  assign wr_needs = !wr_head.decerr && !wr_head.dram && !wr_head.beat.atomic && owns_any[wr_pidx];
+
+  always_comb begin
+    for (int i = 0; i < WN; i++) begin
+      wr_cand[i] = mine[wr_pidx][wr_head.quad][i] && !wr_view[i].valid &&
+          !(rd_view[i].valid && rd_view[i].pay.part == wr_head.part &&
+            rd_view[i].pay.quad == wr_head.quad) &&
+          !(rd_would_book && rd_sel == SEL_W'($unsigned(i)) && rd_head.part == wr_head.part &&
+          rd_head.quad == wr_head.quad);
+    end
+    wr_found = |wr_cand;
+    wr_sel   = '0;
+    for (int i = WN - 1; i >= 0; i--) begin
+      if (wr_cand[i]) begin
+        wr_sel = SEL_W'($unsigned(i));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < GRANULES; g++) begin
+      gmask[g] = &wstrb[4*g+:4];
+      gpartial[g] = |wstrb[4*g+:4] && !gmask[g];
+    end
+  end
+
+  assign wr_timeout = wr_wait >= period[wr_pidx];
+  assign wr_can = wr_valid && wr_room && (!wr_needs || wr_found || wr_timeout);
+  assign wr_take = wr_can && wr_offer;
+  assign wr_book_now = wr_take && wr_needs && wr_found;
+  assign wr_nogrant = wr_take && wr_needs && !wr_found;
+  assign wr_conflict = wr_valid && wr_room && wr_offer && wr_needs && !wr_found &&
+      !wr_timeout && !wr_head.beat.first;
+
+  always_comb begin
+    if (wr_head.decerr) begin
+      wr_resp = RESP_DECERR;
+    end else if (!wr_needs || !wr_found || |gpartial) begin
+      wr_resp = RESP_SLVERR;
+    end else begin
+      wr_resp = RESP_OKAY;
+    end
+  end
+
+  // waiting for a grant, one table period at most
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_wait <= '0;
+      wr_wait <= '0;
+    end else begin
+      if (rd_take || !rd_valid) begin
+        rd_wait <= '0;
+      end else if (rd_valid && rd_room && rd_offer && rd_needs && !rd_found && !rd_timeout) begin
+        rd_wait <= rd_wait + 1'b1;
+      end
+
+      if (wr_take || !wr_valid) begin
+        wr_wait <= '0;
+      end else if (wr_valid && wr_room && wr_offer && wr_needs && !wr_found && !wr_timeout) begin
+        wr_wait <= wr_wait + 1'b1;
+      end
+    end
+  end
+
+  // booked maps, shifted one bank cycle per cycle
+  always_comb begin
+    rd_new.part = rd_head.part;
+    rd_new.quad = rd_head.quad;
+    rd_new.row = rd_head.row;
+    rd_new.slot = rd_slot;
+    wr_new.part = wr_head.part;
+    wr_new.quad = wr_head.quad;
+    wr_new_pay.row = wr_head.row;
+    wr_new_pay.gmask = gmask;
+    wr_new_pay.data = wdata;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < WN - 1; i++) begin
+        rd_book[i].valid <= 1'b0;
+        wr_book[i].valid <= 1'b0;
+      end
+      rel_rd_valid <= 1'b0;
+      rel_wr_valid <= 1'b0;
+      cycle <= '0;
+    end else begin
+      for (int i = 0; i < WN - 1; i++) begin
+        rd_book[i].valid <= (rd_book_now && rd_sel == SEL_W'($unsigned(
+            i + 1
+        ))) || rd_view[i+1].valid;
+        wr_book[i].valid <= (wr_book_now && wr_sel == SEL_W'($unsigned(
+            i + 1
+        ))) || wr_view[i+1].valid;
+      end
+      rel_rd_valid <= (rd_book_now && rd_sel == '0) || rd_view[0].valid;
+      rel_wr_valid <= (wr_book_now && wr_sel == '0) || wr_view[0].valid;
+      cycle <= cycle + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < WN - 1; i++) begin
+      rd_book[i].pay <= (rd_book_now && rd_sel == SEL_W'($unsigned(
+          i + 1
+      ))) ? rd_new : rd_view[i+1].pay;
+      wr_book[i].pay <= (wr_book_now && wr_sel == SEL_W'($unsigned(
+          i + 1
+      ))) ? wr_new : wr_view[i+1].pay;
+    end
+
+    if (rd_book_now && rd_sel == '0) begin
+      {rel_rd_part, rel_rd_quad, rel_rd_row, rel_rd_slot} <= rd_new;
+    end else begin
+      {rel_rd_part, rel_rd_quad, rel_rd_row, rel_rd_slot} <= rd_view[0].pay;
+    end
+
+    if (wr_book_now && wr_sel == '0) begin
+      {rel_wr_part, rel_wr_quad} <= wr_new;
+      rel_wr_pay <= wr_new_pay;
+    end else begin
+      {rel_wr_part, rel_wr_quad} <= wr_view[0].pay;
+      rel_wr_pay <= wpay[release_index];
+    end
+  end
+
+  // write payload by bank cycle
+  assign release_index = cycle + WPAY_W'($unsigned(WMIN));
+  assign book_index = release_index + WPAY_W'({1'b0, wr_sel});
+
+  always_ff @(posedge clk) begin
+    if (wr_book_now) begin
+      wpay[book_index] <= wr_new_pay;
+    end
+  end
+
+  always_comb begin
+    busy = rel_rd_valid || rel_wr_valid;
+    for (int i = 0; i < WN - 1; i++) begin
+      busy = busy || rd_book[i].valid || wr_book[i].valid;
+    end
+  end
+
+endmodule
