@@ -292,7 +292,7 @@ Offsets are from 0x0400 + 0x20 x c. Every timing field counts cycles of the bloc
      - 0x0818_0186
      - T_REFIPB [15:0], WR_HIGH [21:16], WR_LOW [29:24]
 
-The reset values are a legal LPDDR5-class set (tRCD 8, tRP 8, tRAS 17, tRC 25, tRRD_S 2, tRRD_L 3, tFAW 8, tCCD_S 1, tCCD_L 2, tWTR_S 3, tWTR_L 5, tRTW 8, tWR 14, tRTP 3, RL 10, WL 5, tRFCpb 36, tREFIpb 390, refresh postponement 8, age cap 64, write watermarks 24 and 8), and every channel is enabled at reset, so the block works out of reset without programming. A TIMING register can only be written while ENABLE is 0. CTRL is always writable, and the new values drive the channel from the second access cycle of the write.
+The reset values are timing set A of the DRAM section, and every channel is enabled at reset, so the block works out of reset without programming. A TIMING register can only be written while ENABLE is 0. CTRL is always writable, and the new values drive the channel from the second access cycle of the write.
 
 Partition registers
 ~~~~~~~~~~~~~~~~~~~
