@@ -289,6 +289,10 @@ A reserved request that is not allowed is answered at exactly the reserved laten
 
 A later sector that finds no grant in its window is a reserved conflict. It is booked on the first granted bank cycle, its beat and those after it are late, each conflict cycle is counted, and the deadline interrupt is raised. A sector that finds no grant within one table period (L x D bank cycles) after its window is answered SLVERR. A reserved port that holds RREADY or BREADY low delays its own later responses, each late cycle is counted, and the deadline interrupt is raised. Nothing else can delay a reserved response.
 
+Conflicts are counted on sectors after the first. Waiting for sector 0 of a read, or for the first W beat of a write, is not a conflict, because the latency counts from that handshake. A sector that has waited one table period without a grant pulses the no-grant event instead of a conflict, and the period counts only the cycles in which the sector was offered and found no free grant. A late cycle is a cycle in which an R or B beat whose due cycle has come is not on the bus. A reserved read of a poisoned granule returns SLVERR with RUSER[0] set, on time. A reserved port buffers up to 32 read beats and 16 write responses. While RREADY or BREADY is held low and these fill, booking of further sectors stops, and the slip counts as late.
+
+When a read and a write of one port book in the same cycle, the read chooses first. A port that becomes best-effort stops accepting reserved addresses, but every reserved burst already accepted completes.
+
 Slot table
 ~~~~~~~~~~
 
