@@ -13,4 +13,120 @@ module glg_slot_sched
     output grant_t local_grant,
     output logic full_table
 );
+
+  // the table is read one cycle before the grant register shows its bank cycle
+  localparam int READ_LEAD = GRANT_LEAD + 1;
+  localparam logic [QUAD_W-1:0] PHASE_RESET = QUAD_W'(READ_LEAD % QUADS);
+  localparam int LOCAL_DELAY = GRANT_LEAD - LOCAL_LEAD;
+
+  logic [SLOT_IDX_W-1:0] len_m1;
+  logic [SLOT_DUR_W-1:0] dur_m1;
+  slot_entry_t [SLOT_ENTRIES-1:0] table_now;
+
+  assign len_m1 = cfg.part[PART].slot_len_m1;
+  assign dur_m1 = cfg.part[PART].slot_dur_m1;
+  assign table_now = cfg.slots[PART];
+
+  // slot index and phase of bank cycle now + READ_LEAD
+  logic [SLOT_IDX_W-1:0] slot_index;
+  logic [SLOT_DUR_W-1:0] slot_count;
+  logic [QUAD_W-1:0] phase;
+  logic anchor;
+
+  // A pulse seen here in cycle t starts entry 0 on bank cycle t + SLOT_LOOKAHEAD - 1, which
+  // the index registers hold from the next cycle. A later pulse does not cancel it, because the
+  // owners of that bank cycle go out to the ports before the later pulse arrives.
+  assign anchor = chirp_start || frame_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_index <= '0;
+      slot_count <= '0;
+      phase <= PHASE_RESET;
+    end else begin
+      phase <= phase + 1'b1;
+      if (anchor) begin
+        slot_index <= '0;
+        slot_count <= '0;
+      end else if (slot_count >= dur_m1) begin
+        slot_count <= '0;
+        slot_index <= (slot_index >= len_m1) ? '0 : slot_index + 1'b1;
+      end else begin
+        slot_count <= slot_count + 1'b1;
+      end
+    end
+  end
+
+  // rotating slot v of bank cycle b is physical quadrant (v + b) mod 4
+  slot_entry_t entry;
+  logic [QUADS-1:0][QUADS-1:0] rotate;
+  grant_t grant_next;
+
+  assign entry = table_now[slot_index];
+
+  always_comb begin
+    grant_next = '0;
+    for (int q = 0; q < QUADS; q++) begin
+      for (int v = 0; v < QUADS; v++) begin
+        rotate[q][v] = QUAD_W'(v) + phase == QUAD_W'(q);
+        if (rotate[q][v]) begin
+          grant_next.valid[q] = entry.valid[v];
+          grant_next.owner[q] = entry.owner[v];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant <= '0;
+    end else begin
+      grant <= grant_next;
+    end
+  end
+
+  // partition-local copy for the bank arbiter
+  grant_t [LOCAL_DELAY-1:0] grant_delay;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_delay <= '0;
+    end else begin
+      grant_delay <= {grant_delay[LOCAL_DELAY-2:0], grant};
+    end
+  end
+
+  assign local_grant = grant_delay[LOCAL_DELAY-1];
+
+  // table summary over entries 0 to L-1
+  logic [NUM_PORTS-1:0] owns_next;
+  logic full_next;
+
+  always_comb begin
+    owns_next = '0;
+    full_next = 1'b1;
+    for (int e = 0; e < SLOT_ENTRIES; e++) begin
+      if (SLOT_IDX_W'(e) <= len_m1) begin
+        full_next = full_next && (&table_now[e].valid);
+        for (int v = 0; v < QUADS; v++) begin
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (table_now[e].valid[v] && table_now[e].owner[v] == PORT_W'(p)) begin
+              owns_next[p] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owns_any   <= '0;
+      full_table <= 1'b0;
+    end else begin
+      owns_any   <= owns_next;
+      full_table <= full_next;
+    end
+  end
+
 endmodule

@@ -28,4 +28,209 @@ module glg_xbar
     output grant_t [NUM_PARTS-1:0] port_grant,
     output logic [NUM_PARTS-1:0][NUM_PORTS-1:0] port_owns
 );
+
+  // scratchpad lanes first, then one dram lane per partition
+  localparam int SP_LANES = NUM_PARTS * QUADS;
+  localparam int LANES = SP_LANES + NUM_PARTS;
+  localparam int LANE_W = $clog2(LANES);
+
+  // port side, flattened
+  logic [NUM_PORTS-1:0] req_valid;
+  logic [NUM_PORTS-1:0] req_ready;
+  sreq_t [NUM_PORTS-1:0] req;
+  logic [NUM_PORTS-1:0][LANE_W-1:0] req_lane;
+  logic [NUM_PORTS-1:0] rrsp_valid;
+  logic [NUM_PORTS-1:0] rrsp_ready;
+  rrsp_t [NUM_PORTS-1:0] rrsp;
+  logic [NUM_PORTS-1:0] wrsp_valid;
+  logic [NUM_PORTS-1:0] wrsp_ready;
+  wrsp_t [NUM_PORTS-1:0] wrsp;
+  logic [NUM_PORTS-1:0] rsv_rd_valid;
+  logic [NUM_PORTS-1:0][PART_W-1:0] rsv_rd_part;
+  logic [NUM_PORTS-1:0][QUAD_W-1:0] rsv_rd_quad;
+  rsv_req_t [NUM_PORTS-1:0] rsv_rd_req;
+  logic [NUM_PORTS-1:0] rsv_wr_valid;
+  logic [NUM_PORTS-1:0][PART_W-1:0] rsv_wr_part;
+  logic [NUM_PORTS-1:0][QUAD_W-1:0] rsv_wr_quad;
+  rsv_req_t [NUM_PORTS-1:0] rsv_wr_req;
+  logic [NUM_PORTS-1:0] rsv_ret_valid;
+  rsv_rsp_t [NUM_PORTS-1:0] rsv_ret;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign req_valid[p] = port_req[p].valid;
+    assign req[p] = port_req[p].req;
+    assign port_req[p].ready = req_ready[p];
+    assign req_lane[p] = port_req[p].req.dram ?
+        LANE_W'(SP_LANES) + LANE_W'(port_req[p].req.part) :
+        LANE_W'({port_req[p].req.part, port_req[p].req.quad});
+
+    assign port_rrsp[p].valid = rrsp_valid[p];
+    assign port_rrsp[p].rsp = rrsp[p];
+    assign rrsp_ready[p] = port_rrsp[p].ready;
+    assign port_wrsp[p].valid = wrsp_valid[p];
+    assign port_wrsp[p].rsp = wrsp[p];
+    assign wrsp_ready[p] = port_wrsp[p].ready;
+
+    assign rsv_rd_valid[p] = port_rsv_rd[p].valid;
+    assign rsv_rd_part[p] = port_rsv_rd[p].part;
+    assign rsv_rd_quad[p] = port_rsv_rd[p].quad;
+    assign rsv_rd_req[p] = port_rsv_rd[p].req;
+    assign rsv_wr_valid[p] = port_rsv_wr[p].valid;
+    assign rsv_wr_part[p] = port_rsv_wr[p].part;
+    assign rsv_wr_quad[p] = port_rsv_wr[p].quad;
+    assign rsv_wr_req[p] = port_rsv_wr[p].req;
+
+    assign port_rsv_rsp[p].valid = rsv_ret_valid[p];
+    assign port_rsv_rsp[p].rsp = rsv_ret[p];
+  end
+
+  // partition side, flattened
+  logic [LANES-1:0] lane_valid;
+  logic [LANES-1:0] lane_ready;
+  sreq_t [LANES-1:0] lane_req;
+  logic [LANES-1:0] src_rrsp_valid;
+  logic [LANES-1:0] src_rrsp_ready;
+  rrsp_t [LANES-1:0] src_rrsp;
+  logic [LANES-1:0][PORT_W-1:0] src_rrsp_port;
+  logic [LANES-1:0] src_wrsp_valid;
+  logic [LANES-1:0] src_wrsp_ready;
+  wrsp_t [LANES-1:0] src_wrsp;
+  logic [LANES-1:0][PORT_W-1:0] src_wrsp_port;
+  logic [SP_LANES-1:0] rsv_lane_valid;
+  rsv_req_t [SP_LANES-1:0] rsv_lane_req;
+  logic [SP_LANES-1:0] rsv_src_valid;
+  rsv_rsp_t [SP_LANES-1:0] rsv_src;
+
+  for (genvar l = 0; l < SP_LANES; l++) begin : g_sp
+    assign sp_lane[l].valid = lane_valid[l];
+    assign sp_lane[l].req = lane_req[l];
+    assign lane_ready[l] = sp_lane[l].ready;
+
+    assign src_rrsp_valid[l] = sp_rrsp[l].valid;
+    assign src_rrsp[l] = sp_rrsp[l].rsp;
+    assign sp_rrsp[l].ready = src_rrsp_ready[l];
+    assign src_wrsp_valid[l] = sp_wrsp[l].valid;
+    assign src_wrsp[l] = sp_wrsp[l].rsp;
+    assign sp_wrsp[l].ready = src_wrsp_ready[l];
+
+    assign rsv_lane[l].valid = rsv_lane_valid[l];
+    assign rsv_lane[l].req = rsv_lane_req[l];
+    assign rsv_src_valid[l] = rsv_rsp[l].valid;
+    assign rsv_src[l] = rsv_rsp[l].rsp;
+  end
+
+  for (genvar k = 0; k < NUM_PARTS; k++) begin : g_dram
+    assign dram_lane[k].valid = lane_valid[SP_LANES+k];
+    assign dram_lane[k].req = lane_req[SP_LANES+k];
+    assign lane_ready[SP_LANES+k] = dram_lane[k].ready;
+
+    assign src_rrsp_valid[SP_LANES+k] = dram_rrsp[k].valid;
+    assign src_rrsp[SP_LANES+k] = dram_rrsp[k].rsp;
+    assign dram_rrsp[k].ready = src_rrsp_ready[SP_LANES+k];
+    assign src_wrsp_valid[SP_LANES+k] = dram_wrsp[k].valid;
+    assign src_wrsp[SP_LANES+k] = dram_wrsp[k].rsp;
+    assign dram_wrsp[k].ready = src_wrsp_ready[SP_LANES+k];
+  end
+
+  for (genvar s = 0; s < LANES; s++) begin : g_src
+    assign src_rrsp_port[s] = src_rrsp[s].port;
+    assign src_wrsp_port[s] = src_wrsp[s].port;
+  end
+
+  // best-effort requests
+  glg_xbar_req #(
+      .PORTS(NUM_PORTS),
+      .LANES(LANES),
+      .WIDTH($bits(sreq_t))
+  ) u_req (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(req_valid),
+      .in_ready(req_ready),
+      .in_lane(req_lane),
+      .in_data(req),
+      .out_valid(lane_valid),
+      .out_ready(lane_ready),
+      .out_data(lane_req)
+  );
+
+  // read and write responses
+  glg_xbar_rsp #(
+      .SRCS (LANES),
+      .PORTS(NUM_PORTS),
+      .WIDTH($bits(rrsp_t))
+  ) u_rrsp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .src_valid(src_rrsp_valid),
+      .src_ready(src_rrsp_ready),
+      .src_port(src_rrsp_port),
+      .src_data(src_rrsp),
+      .out_valid(rrsp_valid),
+      .out_data(rrsp)
+  );
+
+  glg_xbar_rsp #(
+      .SRCS (LANES),
+      .PORTS(NUM_PORTS),
+      .WIDTH($bits(wrsp_t))
+  ) u_wrsp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .src_valid(src_wrsp_valid),
+      .src_ready(src_wrsp_ready),
+      .src_port(src_wrsp_port),
+      .src_data(src_wrsp),
+      .out_valid(wrsp_valid),
+      .out_data(wrsp)
+  );
+
+  // reserved lanes and return pipes
+  glg_xbar_rsv #(
+      .PORTS(NUM_PORTS),
+      .LANES(SP_LANES)
+  ) u_rsv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_valid(rsv_rd_valid),
+      .rd_part(rsv_rd_part),
+      .rd_quad(rsv_rd_quad),
+      .rd_req(rsv_rd_req),
+      .wr_valid(rsv_wr_valid),
+      .wr_part(rsv_wr_part),
+      .wr_quad(rsv_wr_quad),
+      .wr_req(rsv_wr_req),
+      .lane_valid(rsv_lane_valid),
+      .lane_req(rsv_lane_req),
+      .ret_valid(rsv_src_valid),
+      .ret_rsp(rsv_src),
+      .port_valid(rsv_ret_valid),
+      .port_rsp(rsv_ret)
+  );
+
+  // ports always accept responses, which the checker asserts
+  logic unused_ready;
+  assign unused_ready = ^{rrsp_ready, wrsp_ready};
+
+  // grant broadcast
+  grant_t [GRANT_PIPE-1:0][NUM_PARTS-1:0] grant_pipe;
+  logic [GRANT_PIPE-1:0][NUM_PARTS-1:0][NUM_PORTS-1:0] owns_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_pipe <= '0;
+      owns_pipe  <= '0;
+    end else begin
+      grant_pipe[0] <= part_grant;
+      owns_pipe[0]  <= part_owns;
+      for (int i = 1; i < GRANT_PIPE; i++) begin
+        grant_pipe[i] <= grant_pipe[i-1];
+        owns_pipe[i]  <= owns_pipe[i-1];
+      end
+    end
+  end
+
+  assign port_grant = grant_pipe[GRANT_PIPE-1];
+  assign port_owns  = owns_pipe[GRANT_PIPE-1];
+
 endmodule

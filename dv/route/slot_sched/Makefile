@@ -1,0 +1,30 @@
+SIM ?= verilator
+TOPLEVEL_LANG = verilog
+BUILD ?= reduced
+
+ROOT := $(realpath $(CURDIR)/../../..)
+RTL := $(ROOT)/rtl
+
+VERILOG_SOURCES = \
+	$(RTL)/glg_pkg.sv \
+	$(RTL)/glg_cfg_if.sv \
+	$(RTL)/glg_slot_sched.sv \
+	$(RTL)/glg_slot_sched_chk.sv \
+	$(CURDIR)/tb_slot_sched.sv
+
+COCOTB_TOPLEVEL = tb_slot_sched
+COCOTB_TEST_MODULES = test_slot_sched
+SIM_BUILD = $(ROOT)/build/route/slot_sched_$(BUILD)
+COCOTB_RESULTS_FILE = $(SIM_BUILD)/results.xml
+
+ifeq ($(BUILD),reduced)
+COMPILE_ARGS += +define+GLG_REDUCED
+endif
+EXTRA_ARGS += --assert
+BUILD_ARGS += -j 2
+
+export COCOTB_RANDOM_SEED ?= 1
+export GLG_BUILD := $(BUILD)
+export PYTHONPATH := $(CURDIR)/..:$(PYTHONPATH)
+
+include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -1,0 +1,263 @@
+import bisect
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from route_common import build, pack_array, start
+
+QUADS = 4
+PORT_W = 4
+ENTRIES = 64
+ANCHOR = 16
+GRANT_LEAD = 13
+LOCAL_LEAD = 2
+EMPTY = (None,) * QUADS
+
+
+class Schedule:
+    """Owners of every bank cycle from the slot table section of the specification.
+
+    A pulse at the pins in cycle t starts entry 0 on bank cycle t + 16. Each
+    pulse keeps its own anchor; a later pulse takes over from its own anchor
+    on. A frame start that applies a new table does so from the same bank
+    cycle. After reset entry 0 begins on bank cycle 0 with the reset table.
+    """
+
+    def __init__(self, table, length, duration):
+        self.starts = [0]
+        self.tables = [(table, length, duration)]
+        self.cfg_cycles = [0]
+        self.cfg_tables = [(table, length, duration)]
+
+    def pulse(self, cycle, new=None):
+        start = cycle + ANCHOR
+        current = new if new is not None else self.tables[-1]
+        assert start >= self.starts[-1]
+        self.starts.append(start)
+        self.tables.append(current)
+        if new is not None:
+            self.cfg_cycles.append(cycle + 2)
+            self.cfg_tables.append(new)
+
+    def owners(self, bank_cycle):
+        i = bisect.bisect_right(self.starts, bank_cycle) - 1
+        table, length, duration = self.tables[i]
+        index = ((bank_cycle - self.starts[i]) // duration) % length
+        entry = table[index]
+        return tuple(entry[(q - bank_cycle) % QUADS] for q in range(QUADS))
+
+    def active(self, cycle):
+        return self.cfg_tables[bisect.bisect_right(self.cfg_cycles, cycle) - 1]
+
+
+def summary(ports, active):
+    table, length, _ = active
+    owns = 0
+    full = 1
+    for e in range(length):
+        for owner in table[e]:
+            if owner is None:
+                full = 0
+            elif owner < ports:
+                owns |= 1 << owner
+    return owns, full
+
+
+def pack_entry(entry):
+    valid, owner = 0, 0
+    for v, o in enumerate(entry):
+        if o is not None:
+            valid |= 1 << v
+            owner |= o << (PORT_W * v)
+    return (valid << (PORT_W * QUADS)) | owner
+
+
+def decode(valid, owner):
+    return tuple(((owner >> (PORT_W * q)) & 0xF) if (valid >> q) & 1 else None for q in range(QUADS))
+
+
+def random_table(rng, ports, density=None):
+    density = rng.choice([0.2, 0.5, 0.8, 1.0]) if density is None else density
+    table = []
+    for _ in range(ENTRIES):
+        table.append(tuple(
+            (rng.randrange(16) if rng.random() < 0.1 else rng.randrange(ports))
+            if rng.random() < density else None for _ in range(QUADS)))
+    return table
+
+
+def latin_table(ports, length):
+    """Entry e gives port i rotating slot (i + e) mod 4."""
+    table = []
+    for e in range(length):
+        row = [None] * QUADS
+        for i in range(min(ports, QUADS)):
+            row[(i + e) % QUADS] = i
+        table.append(tuple(row))
+    return table + [EMPTY] * (ENTRIES - length)
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.b = build()
+        assert int(dut.num_ports.value) == self.b.ports
+        self.reset_model()
+        self.checked = 0
+        self.granted = 0
+        dut.chirp_pin.value = 0
+        dut.frame_pin.value = 0
+        dut.apply.value = 0
+        dut.shadow_slots.value = 0
+        dut.shadow_len_m1.value = 0
+        dut.shadow_dur_m1.value = 0
+
+    def reset_model(self):
+        self.model = Schedule([EMPTY] * ENTRIES, 64, 1)
+        self.cycle = 0
+
+    def check(self):
+        dut, y = self.dut, self.cycle
+        want = self.model.owners(y + GRANT_LEAD) if y >= 1 else EMPTY
+        got = decode(int(dut.grant_valid.value), int(dut.grant_owner.value))
+        assert got == want, f"cycle {y}: grant for bank cycle {y + GRANT_LEAD} is {got}, expected {want}"
+        want_local = self.model.owners(y + LOCAL_LEAD) if y >= GRANT_LEAD - LOCAL_LEAD else EMPTY
+        got_local = decode(int(dut.local_valid.value), int(dut.local_owner.value))
+        assert got_local == want_local, f"cycle {y}: local grant {got_local}, expected {want_local}"
+        owns, full = summary(self.b.ports, self.model.active(y - 1)) if y >= 1 else (0, 0)
+        assert int(dut.owns_any.value) == owns, f"cycle {y}: owns_any {int(dut.owns_any.value):#x}, expected {owns:#x}"
+        assert int(dut.full_table.value) == full, f"cycle {y}: full_table"
+        self.checked += 1
+        self.granted += sum(o is not None for o in got)
+
+    async def step(self, chirp=False, frame=None):
+        """Check this cycle's outputs, then drive the pins for it.
+
+        frame is None for no frame start, False for a frame start with nothing
+        armed, or a (table, length, duration) tuple to apply.
+        """
+        self.check()
+        dut = self.dut
+        dut.chirp_pin.value = int(chirp)
+        dut.frame_pin.value = int(frame is not None)
+        dut.apply.value = 0
+        if frame:
+            table, length, duration = frame
+            dut.shadow_slots.value = pack_array([pack_entry(e) for e in table], 2 * QUADS + PORT_W * QUADS - QUADS)
+            dut.shadow_len_m1.value = length - 1
+            dut.shadow_dur_m1.value = duration - 1
+            dut.apply.value = 1
+        if chirp or frame is not None:
+            self.model.pulse(self.cycle, frame if frame else None)
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+
+def random_frame(rng, ports):
+    length = rng.choice([1, 2, 3, 4, 5, 7, 16, 64, rng.randint(1, 64)])
+    duration = rng.choice([1, 1, 2, 3, 4, 5, 16, rng.randint(1, 256)])
+    return (random_table(rng, ports), length, duration)
+
+
+@cocotb.test()
+async def random_schedule(dut):
+    """Random tables, lengths, durations, chirp spacings and table switches."""
+    rng = random.Random(21)
+    bench = Bench(dut)
+    await start(dut)
+    await bench.step(frame=random_frame(rng, bench.b.ports))
+    spacings = [1, 2, 3, 4, 5, 6, 7, 9, 13, 15, 16, 17, 31, 64]
+    while bench.cycle < 30000:
+        gap = rng.choice(spacings + [rng.randint(1, 300)])
+        await bench.idle(gap - 1)
+        what = rng.random()
+        if what < 0.15:
+            await bench.step(frame=random_frame(rng, bench.b.ports))
+        elif what < 0.2:
+            await bench.step(frame=False)
+        elif what < 0.25:
+            await bench.step(chirp=True, frame=random_frame(rng, bench.b.ports))
+        else:
+            await bench.step(chirp=True)
+    await bench.idle(40)
+    dut._log.info(f"checked {bench.checked} cycles, {bench.granted} granted quadrant cycles")
+    assert bench.granted > 10000
+
+
+@cocotb.test()
+async def chirp_phases(dut):
+    """Four-port Latin tables with chirp starts at every phase and spacings of 1, 2 and 3 mod 4."""
+    rng = random.Random(22)
+    bench = Bench(dut)
+    await start(dut)
+    for duration in (1, 2, 3, 5):
+        for length in (1, 4, 6):
+            await bench.step(frame=(latin_table(bench.b.ports, length), length, duration))
+            await bench.idle(20)
+            for phase in range(4):
+                for spacing in (4 * rng.randint(1, 8) + 1, 4 * rng.randint(1, 8) + 2,
+                                4 * rng.randint(1, 8) + 3, 4 * rng.randint(1, 8)):
+                    await bench.idle(phase)
+                    await bench.step(chirp=True)
+                    await bench.idle(spacing - 1)
+                    await bench.step(chirp=True)
+            await bench.idle(30)
+
+
+@cocotb.test()
+async def early_chirp_mid_slot(dut):
+    """Long slots cut short by chirp starts that come early, mid-slot, and back to back."""
+    rng = random.Random(23)
+    bench = Bench(dut)
+    await start(dut)
+    await bench.step(frame=(random_table(rng, bench.b.ports, 1.0), 8, 40))
+    await bench.idle(100)
+    for spacing in (1, 1, 2, 3, 7, 15, 16, 17, 20, 39, 41, 100, 333):
+        await bench.step(chirp=True)
+        await bench.idle(spacing - 1)
+    # frame start and chirp start in the same cycle, then a frame start during the anchor delay
+    await bench.step(chirp=True, frame=(random_table(rng, bench.b.ports, 0.7), 3, 7))
+    await bench.idle(5)
+    await bench.step(frame=(random_table(rng, bench.b.ports, 0.9), 64, 1))
+    await bench.idle(3)
+    await bench.step(frame=False)
+    await bench.idle(200)
+
+
+@cocotb.test()
+async def full_table_flag(dut):
+    """The flag and owner summary follow the active table and its length."""
+    rng = random.Random(24)
+    bench = Bench(dut)
+    await start(dut)
+    full = [tuple(rng.randrange(bench.b.ports) for _ in range(QUADS)) for _ in range(ENTRIES)]
+    holes = list(full)
+    holes[10] = (None, 1, 2, 3)
+    for frame in ((full, 64, 1), (holes, 10, 2), (holes, 11, 2), (holes, 64, 1), ([EMPTY] * 64, 1, 1)):
+        await bench.step(frame=frame)
+        await bench.idle(30)
+
+
+@cocotb.test()
+async def reset_mid_schedule(dut):
+    """A reset in the middle of a busy table clears the grants, and the first frame start after it works."""
+    rng = random.Random(25)
+    bench = Bench(dut)
+    await start(dut)
+    await bench.step(frame=(random_table(rng, bench.b.ports, 1.0), 5, 3))
+    await bench.idle(60)
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    for _ in range(2):
+        await FallingEdge(dut.clk)
+        assert int(dut.grant_valid.value) == 0 and int(dut.local_valid.value) == 0
+        assert int(dut.owns_any.value) == 0 and int(dut.full_table.value) == 0
+    dut.rst_n.value = 1
+    bench.reset_model()
+    await bench.step(frame=(random_table(rng, bench.b.ports, 1.0), 6, 2))
+    await bench.idle(100)

@@ -1,0 +1,407 @@
+import random
+from collections import defaultdict, deque
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from route_common import build, pack_array, start
+
+QUADS = 4
+ID_BITS = 32
+
+
+def field(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+def put(value, lsb, width, x):
+    mask = ((1 << width) - 1) << lsb
+    return (value & ~mask) | ((x << lsb) & mask)
+
+
+class Layout:
+    """Bit positions of the package structs for this build."""
+
+    def __init__(self, b):
+        dsec_w = b.dram_chan_log2 - 5
+        self.row_w = b.row_w
+        # sreq_t, least significant field first
+        lsb = 256 + 32 + dsec_w + b.row_w
+        self.req_quad = lsb
+        self.req_part = lsb + 2
+        self.req_dram = lsb + 6
+        self.req_w = lsb + 2 + 2 + 1 + 1 + 1 + 1 + 4 + 2 + 6 + 4 + 1
+        self.rrsp_port = 256 + 1 + 1 + 6
+        self.rrsp_w = self.rrsp_port + 4
+        self.wrsp_port = 64 + 1 + 6
+        self.wrsp_w = self.wrsp_port + 4
+        self.rsv_req_w = 256 + 8 + b.row_w + 4 + 1
+        self.rsv_rsp_port = 256 + 1
+        self.rsv_rsp_w = self.rsv_rsp_port + 4
+        self.grant_w = 4 * 4 + 4
+
+
+def split(value, count, width):
+    return [field(value, i * width, width) for i in range(count)]
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.b = build()
+        self.rng = random.Random(seed)
+        self.lay = Layout(self.b)
+        assert int(dut.num_ports.value) == self.b.ports
+        assert int(dut.num_parts.value) == self.b.parts
+        self.ports = self.b.ports
+        self.parts = self.b.parts
+        self.sp_lanes = self.parts * QUADS
+        self.lanes = self.sp_lanes + self.parts
+        self.next_id = 1
+        self.cycle = 0
+        self.clear()
+        self.stats = defaultdict(int)
+        # traffic knobs
+        self.req_rate = 0.7
+        self.lane_ready_rate = 0.7
+        self.rsp_rate = 0.5
+        self.rsv_rate = 0.5
+        self.target = None
+        self.issue = True
+
+    def clear(self):
+        p, n = self.ports, self.lanes
+        self.head = [None] * p
+        self.expect_lane = defaultdict(deque)
+        self.rrsp_src = [deque() for _ in range(n)]
+        self.wrsp_src = [deque() for _ in range(n)]
+        self.rrsp_due = {}
+        self.wrsp_due = {}
+        self.rsv_lane_due = {}
+        self.rsv_ret_due = [{}, {}]
+        self.grant_due = None
+        self.accepted = defaultdict(int)
+
+    def new_id(self):
+        self.next_id += 1
+        return self.next_id
+
+    def lane_of(self, req):
+        lay = self.lay
+        part = field(req, lay.req_part, 2)
+        if field(req, lay.req_dram, 1):
+            return self.sp_lanes + part
+        return part * QUADS + field(req, lay.req_quad, 2)
+
+    def new_request(self, port):
+        lay, rng = self.lay, self.rng
+        req = rng.getrandbits(lay.req_w)
+        if self.target is not None:
+            lane = self.target(port)
+        else:
+            lane = rng.randrange(self.lanes)
+        if lane >= self.sp_lanes:
+            req = put(req, lay.req_dram, 1, 1)
+            req = put(req, lay.req_part, 2, lane - self.sp_lanes)
+        else:
+            req = put(req, lay.req_dram, 1, 0)
+            req = put(req, lay.req_part, 2, lane // QUADS)
+            req = put(req, lay.req_quad, 2, lane % QUADS)
+        req = put(req, 0, ID_BITS, self.new_id())
+        assert self.lane_of(req) == lane
+        return req
+
+    def new_response(self, port_lsb, width):
+        value = self.rng.getrandbits(width)
+        port = self.rng.randrange(self.ports)
+        value = put(value, port_lsb, 4, port)
+        return put(value, 0, ID_BITS, self.new_id()), port
+
+    def read(self, name, count, width):
+        return split(int(getattr(self.dut, name).value), count, width)
+
+    def check_outputs(self):
+        """Outputs of this cycle against what earlier cycles put in."""
+        lay, dut = self.lay, self.dut
+        # response crossbars: popped last cycle, at the port now
+        for name, width, due in (("rrsp", lay.rrsp_w, self.rrsp_due), ("wrsp", lay.wrsp_w, self.wrsp_due)):
+            valid = int(getattr(dut, name + "_valid").value)
+            data = self.read(name, self.ports, width)
+            for p in range(self.ports):
+                want = due.pop(p, None)
+                got = data[p] if (valid >> p) & 1 else None
+                assert got == want, f"cycle {self.cycle}: port {p} {name} {got} expected {want}"
+                if want is not None:
+                    self.stats[name] += 1
+        assert not self.rrsp_due and not self.wrsp_due
+        # reserved lanes: one register stage
+        valid = int(dut.rsv_lane_valid.value)
+        data = self.read("rsv_lane_req", self.sp_lanes, lay.rsv_req_w)
+        for lane in range(self.sp_lanes):
+            want = self.rsv_lane_due.get(lane)
+            got = data[lane] if (valid >> lane) & 1 else None
+            assert got == want, f"cycle {self.cycle}: reserved lane {lane} {got} expected {want}"
+            self.stats["rsv_req"] += want is not None
+        # reserved returns: two register stages
+        due = self.rsv_ret_due.pop(0)
+        self.rsv_ret_due.append({})
+        valid = int(dut.rsv_ret_valid.value)
+        data = self.read("rsv_ret", self.ports, lay.rsv_rsp_w)
+        for p in range(self.ports):
+            want = due.get(p)
+            got = data[p] if (valid >> p) & 1 else None
+            assert got == want, f"cycle {self.cycle}: reserved return port {p} {got} expected {want}"
+            self.stats["rsv_ret"] += want is not None
+        # grant broadcast: one register stage
+        grant = (int(dut.port_grant.value), int(dut.port_owns.value))
+        if self.grant_due is not None:
+            assert grant == self.grant_due, f"cycle {self.cycle}: grant broadcast"
+        else:
+            assert grant == (0, 0)
+
+    def take_lanes(self):
+        """Drive lane ready and score what the lanes hand over this cycle."""
+        dut = self.dut
+        ready = 0
+        for lane in range(self.lanes):
+            if self.rng.random() < self.lane_ready_rate:
+                ready |= 1 << lane
+        dut.sp_ready.value = ready & ((1 << self.sp_lanes) - 1)
+        dut.dram_ready.value = ready >> self.sp_lanes
+        valid = int(dut.sp_valid.value) | (int(dut.dram_valid.value) << self.sp_lanes)
+        data = self.read("sp_req", self.sp_lanes, self.lay.req_w) + self.read("dram_req", self.parts, self.lay.req_w)
+        for lane in range(self.lanes):
+            if (valid >> lane) & 1 and (ready >> lane) & 1:
+                req = data[lane]
+                ident = field(req, 0, ID_BITS)
+                port = self.id_port[ident]
+                queue = self.expect_lane[(port, lane)]
+                assert queue, f"cycle {self.cycle}: lane {lane} got request {ident:#x} of port {port} twice or wrongly"
+                want = queue.popleft()
+                assert req == want, f"cycle {self.cycle}: lane {lane} request {ident:#x} out of order or changed"
+                self.stats["req"] += 1
+
+    def drive_ports(self):
+        dut = self.dut
+        ready = int(dut.req_ready.value)
+        valid = 0
+        for p in range(self.ports):
+            if self.head[p] is None and self.issue and self.rng.random() < self.req_rate:
+                self.head[p] = self.new_request(p)
+                self.id_port[field(self.head[p], 0, ID_BITS)] = p
+            if self.head[p] is not None:
+                valid |= 1 << p
+        dut.req_valid.value = valid
+        dut.req.value = pack_array([h or 0 for h in self.head], self.lay.req_w)
+        for p in range(self.ports):
+            if (valid >> p) & 1 and (ready >> p) & 1:
+                req = self.head[p]
+                self.expect_lane[(p, self.lane_of(req))].append(req)
+                self.accepted[p] += 1
+                self.head[p] = None
+
+    def drive_sources(self):
+        dut, lay, n = self.dut, self.lay, self.lanes
+        for name, srcs, lsb, width in (("rrsp", self.rrsp_src, lay.rrsp_port, lay.rrsp_w),
+                                       ("wrsp", self.wrsp_src, lay.wrsp_port, lay.wrsp_w)):
+            valid, data = 0, []
+            for s in range(n):
+                if not srcs[s] and self.issue and self.rng.random() < self.rsp_rate:
+                    srcs[s].append(self.new_response(lsb, width))
+                if srcs[s]:
+                    valid |= 1 << s
+                data.append(srcs[s][0][0] if srcs[s] else 0)
+            getattr(dut, f"sp_{name}_valid").value = valid & ((1 << self.sp_lanes) - 1)
+            getattr(dut, f"sp_{name}").value = pack_array(data[: self.sp_lanes], width)
+            getattr(dut, f"dram_{name}_valid").value = valid >> self.sp_lanes
+            getattr(dut, f"dram_{name}").value = pack_array(data[self.sp_lanes:], width)
+
+    def pop_sources(self):
+        """After the inputs settle, see which sources the crossbar popped."""
+        dut = self.dut
+        for name, srcs, due in (("rrsp", self.rrsp_src, self.rrsp_due), ("wrsp", self.wrsp_src, self.wrsp_due)):
+            ready = int(getattr(dut, f"sp_{name}_ready").value)
+            ready |= int(getattr(dut, f"dram_{name}_ready").value) << self.sp_lanes
+            for s in range(self.lanes):
+                if (ready >> s) & 1:
+                    assert srcs[s], f"cycle {self.cycle}: {name} source {s} popped while empty"
+                    value, port = srcs[s].popleft()
+                    assert port not in due, f"cycle {self.cycle}: two {name} for port {port}"
+                    due[port] = value
+
+    def drive_reserved(self):
+        dut, lay, rng = self.dut, self.lay, self.rng
+        free = list(range(self.sp_lanes))
+        rng.shuffle(free)
+        self.rsv_lane_due = {}
+        fields = {}
+        for kind in ("rd", "wr"):
+            valid, part, quad, reqs = 0, 0, 0, []
+            for p in range(self.ports):
+                req = 0
+                if free and self.issue and rng.random() < self.rsv_rate:
+                    lane = free.pop()
+                    req = put(rng.getrandbits(lay.rsv_req_w), 0, ID_BITS, self.new_id())
+                    valid |= 1 << p
+                    part |= (lane // QUADS) << (2 * p)
+                    quad |= (lane % QUADS) << (2 * p)
+                    self.rsv_lane_due[lane] = req
+                reqs.append(req)
+            fields[kind] = (valid, part, quad, reqs)
+        for kind, (valid, part, quad, reqs) in fields.items():
+            getattr(dut, f"rsv_{kind}_valid").value = valid
+            getattr(dut, f"rsv_{kind}_part").value = part
+            getattr(dut, f"rsv_{kind}_quad").value = quad
+            getattr(dut, f"rsv_{kind}_req").value = pack_array(reqs, lay.rsv_req_w)
+        # returns from the quadrants, at most one per port
+        ports = list(range(self.ports))
+        rng.shuffle(ports)
+        valid, data = 0, []
+        for lane in range(self.sp_lanes):
+            value = 0
+            if ports and self.issue and rng.random() < self.rsv_rate:
+                port = ports.pop()
+                value = put(rng.getrandbits(lay.rsv_rsp_w), lay.rsv_rsp_port, 4, port)
+                value = put(value, 0, ID_BITS, self.new_id())
+                valid |= 1 << lane
+                self.rsv_ret_due[1][port] = value
+            data.append(value)
+        dut.rsv_rsp_valid.value = valid
+        dut.rsv_rsp.value = pack_array(data, lay.rsv_rsp_w)
+        # grants
+        grant = rng.getrandbits(lay.grant_w * self.parts)
+        owns = rng.getrandbits(self.ports * self.parts)
+        dut.part_grant.value = grant
+        dut.part_owns.value = owns
+        self.grant_due = (grant, owns)
+
+    async def step(self):
+        self.check_outputs()
+        self.take_lanes()
+        self.drive_ports()
+        self.drive_sources()
+        self.drive_reserved()
+        await ReadOnly()
+        self.pop_sources()
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+
+    def outstanding(self):
+        return (sum(len(q) for q in self.expect_lane.values()) + sum(h is not None for h in self.head)
+                + sum(len(q) for q in self.rrsp_src) + sum(len(q) for q in self.wrsp_src))
+
+    async def drain(self, limit=2000):
+        self.issue = False
+        self.lane_ready_rate = 1.0
+        for _ in range(limit):
+            await self.step()
+            if self.outstanding() == 0:
+                break
+        for _ in range(4):
+            await self.step()
+        assert self.outstanding() == 0, f"{self.outstanding()} requests or responses never delivered"
+
+
+async def setup(dut, seed):
+    bench = Bench(dut, seed)
+    bench.id_port = {}
+    dut.req_valid.value = 0
+    dut.sp_ready.value = 0
+    dut.dram_ready.value = 0
+    for name in ("sp_rrsp_valid", "sp_wrsp_valid", "dram_rrsp_valid", "dram_wrsp_valid",
+                 "rsv_rd_valid", "rsv_wr_valid", "rsv_rsp_valid", "part_grant", "part_owns"):
+        getattr(dut, name).value = 0
+    await start(dut)
+    return bench
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """All ports to all lanes under random lane backpressure, in light and heavy phases."""
+    bench = await setup(dut, 31)
+    for ready_rate, req_rate, cycles in ((0.9, 0.9, 1500), (0.2, 0.9, 1500), (0.6, 0.5, 1500),
+                                         (0.0, 1.0, 100), (1.0, 1.0, 1500)):
+        bench.lane_ready_rate = ready_rate
+        bench.req_rate = req_rate
+        for _ in range(cycles):
+            await bench.step()
+    await bench.drain()
+    dut._log.info(f"delivered {dict(bench.stats)}")
+    assert bench.stats["req"] > 2000 and bench.stats["rrsp"] > 2000 and bench.stats["rsv_ret"] > 2000
+
+
+@cocotb.test()
+async def full_rate(dut):
+    """Ports on different lanes each move one request a cycle."""
+    bench = await setup(dut, 32)
+    bench.lane_ready_rate = 1.0
+    bench.req_rate = 1.0
+    bench.target = lambda p: p % bench.lanes
+    cycles = 400
+    for _ in range(cycles):
+        await bench.step()
+    for p in range(bench.ports):
+        assert bench.accepted[p] >= cycles - 4, f"port {p} moved {bench.accepted[p]} in {cycles} cycles"
+    await bench.drain()
+
+
+@cocotb.test()
+async def hot_lane(dut):
+    """Every port on one lane: the lane stays busy and round robin shares it evenly."""
+    bench = await setup(dut, 33)
+    bench.lane_ready_rate = 1.0
+    bench.req_rate = 1.0
+    hot = bench.rng.randrange(bench.lanes)
+    bench.target = lambda p: hot
+    cycles = 40 * bench.ports
+    for _ in range(cycles):
+        await bench.step()
+    counts = [bench.accepted[p] for p in range(bench.ports)]
+    dut._log.info(f"lane {hot} shares {counts}")
+    assert max(counts) - min(counts) <= 2, f"unfair shares {counts}"
+    assert sum(counts) >= cycles - 8, "lane idle while requests wait"
+    await bench.drain()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset under load drops everything in flight, and traffic restarts in the first cycle after it."""
+    bench = await setup(dut, 34)
+    bench.lane_ready_rate = 0.3
+    for _ in range(300):
+        await bench.step()
+    dut.rst_n.value = 0
+    dut.req_valid.value = 0
+    for name in ("sp_rrsp_valid", "sp_wrsp_valid", "dram_rrsp_valid", "dram_wrsp_valid",
+                 "rsv_rd_valid", "rsv_wr_valid", "rsv_rsp_valid"):
+        getattr(dut, name).value = 0
+    await FallingEdge(dut.clk)
+    for _ in range(2):
+        await FallingEdge(dut.clk)
+        for name in ("sp_valid", "dram_valid", "rrsp_valid", "wrsp_valid", "rsv_lane_valid", "rsv_ret_valid",
+                     "port_grant", "port_owns"):
+            assert int(getattr(dut, name).value) == 0, f"{name} valid in reset"
+        assert int(dut.req_ready.value) == (1 << bench.ports) - 1
+    dut.rst_n.value = 1
+    bench.clear()
+    bench.rsv_ret_due = [{}, {}]
+    bench.lane_ready_rate = 0.7
+    for _ in range(1000):
+        await bench.step()
+    await bench.drain()
+
+
+@cocotb.test()
+async def stalled_lane_loads(dut):
+    """A lane output register fills while the partition holds ready low."""
+    bench = await setup(dut, 35)
+    bench.lane_ready_rate = 0.0
+    bench.req_rate = 1.0
+    bench.rsp_rate = 0.0
+    bench.target = lambda p: p % bench.lanes
+    for _ in range(4):
+        await bench.step()
+    valid = int(dut.sp_valid.value) | (int(dut.dram_valid.value) << bench.sp_lanes)
+    for p in range(min(bench.ports, bench.lanes)):
+        assert (valid >> p) & 1, f"lane {p} empty after four stalled cycles"
+    await bench.drain()

@@ -1,0 +1,188 @@
+module glg_xbar_chk
+  import glg_pkg::*;
+#(
+    localparam int SP_LANES = NUM_PARTS * QUADS,
+    localparam int LANES = SP_LANES + NUM_PARTS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // port side
+    input logic [NUM_PORTS-1:0] req_valid,
+    input logic [NUM_PORTS-1:0] req_ready,
+    input sreq_t [NUM_PORTS-1:0] req,
+    input logic [NUM_PORTS-1:0] rrsp_ready,
+    input logic [NUM_PORTS-1:0] wrsp_ready,
+    input logic [NUM_PORTS-1:0] rsv_rd_valid,
+    input logic [NUM_PORTS-1:0][PART_W-1:0] rsv_rd_part,
+    input logic [NUM_PORTS-1:0][QUAD_W-1:0] rsv_rd_quad,
+    input logic [NUM_PORTS-1:0] rsv_wr_valid,
+    input logic [NUM_PORTS-1:0][PART_W-1:0] rsv_wr_part,
+    input logic [NUM_PORTS-1:0][QUAD_W-1:0] rsv_wr_quad,
+    input logic [NUM_PORTS-1:0] rsv_ret_valid,
+
+    // partition side
+    input logic [LANES-1:0] lane_valid,
+    input logic [LANES-1:0] lane_ready,
+    input sreq_t [LANES-1:0] lane_req,
+    input logic [LANES-1:0] src_rrsp_valid,
+    input logic [LANES-1:0] src_rrsp_ready,
+    input rrsp_t [LANES-1:0] src_rrsp,
+    input logic [LANES-1:0] src_wrsp_valid,
+    input logic [LANES-1:0] src_wrsp_ready,
+    input wrsp_t [LANES-1:0] src_wrsp,
+    input logic [SP_LANES-1:0] rsv_lane_valid,
+    input logic [SP_LANES-1:0] rsv_src_valid,
+    input rsv_rsp_t [SP_LANES-1:0] rsv_src
+);
+
+  localparam int RET_STAGES = 2;
+
+  // ports accept every response
+  a_rrsp_always_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rrsp_ready == '1);
+
+  a_wrsp_always_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) wrsp_ready == '1);
+
+  // port request streams
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_req_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[p] && !req_ready[p] |=> req_valid[p] && $stable(
+        req[p]
+    ));
+
+    a_req_partition :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[p] |-> 32'(req[p].part) < NUM_PARTS);
+
+    a_rsv_rd_partition :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsv_rd_valid[p] |-> 32'(rsv_rd_part[p]) < NUM_PARTS);
+
+    a_rsv_wr_partition :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsv_wr_valid[p] |-> 32'(rsv_wr_part[p]) < NUM_PARTS);
+
+    // one reserved return per port and cycle, delivered two cycles later
+    logic [SP_LANES-1:0] ret_hit;
+
+    always_comb begin
+      for (int l = 0; l < SP_LANES; l++) begin
+        ret_hit[l] = rsv_src_valid[l] && (rsv_src[l].port == PORT_W'(p));
+      end
+    end
+
+    a_one_return_per_port :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ret_hit));
+
+    logic [RET_STAGES-1:0] ret_seen;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) ret_seen <= '0;
+      else ret_seen <= {ret_seen[RET_STAGES-2:0], ret_hit != '0};
+    end
+
+    a_return_latency :
+    assert property (@(posedge clk) disable iff (!rst_n) rsv_ret_valid[p] == ret_seen[RET_STAGES-1]);
+  end
+
+  // lane outputs hold under backpressure
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    a_lane_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_valid[l] && !lane_ready[l] |=> lane_valid[l] && $stable(
+        lane_req[l]
+    ));
+  end
+
+  // response sources: popped only when valid, held until popped, addressed to a port
+  for (genvar s = 0; s < LANES; s++) begin : g_src
+    a_rrsp_pop_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) src_rrsp_ready[s] |-> src_rrsp_valid[s]);
+
+    a_wrsp_pop_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) src_wrsp_ready[s] |-> src_wrsp_valid[s]);
+
+    a_rrsp_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        src_rrsp_valid[s] && !src_rrsp_ready[s] |=> src_rrsp_valid[s] && $stable(
+        src_rrsp[s]
+    ));
+
+    a_wrsp_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        src_wrsp_valid[s] && !src_wrsp_ready[s] |=> src_wrsp_valid[s] && $stable(
+        src_wrsp[s]
+    ));
+
+    a_rrsp_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        src_rrsp_valid[s] |-> 32'(src_rrsp[s].port) < NUM_PORTS);
+
+    a_wrsp_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        src_wrsp_valid[s] |-> 32'(src_wrsp[s].port) < NUM_PORTS);
+  end
+
+  // one reserved request per lane and cycle, delivered one cycle later
+  for (genvar l = 0; l < SP_LANES; l++) begin : g_rsv_lane
+    localparam logic [PART_W-1:0] LANE_PART = PART_W'(l / QUADS);
+    localparam logic [QUAD_W-1:0] LANE_QUAD = QUAD_W'(l % QUADS);
+
+    logic [2*NUM_PORTS-1:0] hit;
+
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        hit[2*p] = rsv_rd_valid[p] && (rsv_rd_part[p] == LANE_PART)
+            && (rsv_rd_quad[p] == LANE_QUAD);
+        hit[2*p+1] = rsv_wr_valid[p] && (rsv_wr_part[p] == LANE_PART)
+            && (rsv_wr_quad[p] == LANE_QUAD);
+      end
+    end
+
+    a_one_request_per_lane :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit));
+
+    logic hit_seen;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) hit_seen <= 1'b0;
+      else hit_seen <= hit != '0;
+    end
+
+    a_lane_latency :
+    assert property (@(posedge clk) disable iff (!rst_n) rsv_lane_valid[l] == hit_seen);
+  end
+
+endmodule
+
+bind glg_xbar glg_xbar_chk u_xbar_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_valid(req_valid),
+    .req_ready(req_ready),
+    .req(req),
+    .rrsp_ready(rrsp_ready),
+    .wrsp_ready(wrsp_ready),
+    .rsv_rd_valid(rsv_rd_valid),
+    .rsv_rd_part(rsv_rd_part),
+    .rsv_rd_quad(rsv_rd_quad),
+    .rsv_wr_valid(rsv_wr_valid),
+    .rsv_wr_part(rsv_wr_part),
+    .rsv_wr_quad(rsv_wr_quad),
+    .rsv_ret_valid(rsv_ret_valid),
+    .lane_valid(lane_valid),
+    .lane_ready(lane_ready),
+    .lane_req(lane_req),
+    .src_rrsp_valid(src_rrsp_valid),
+    .src_rrsp_ready(src_rrsp_ready),
+    .src_rrsp(src_rrsp),
+    .src_wrsp_valid(src_wrsp_valid),
+    .src_wrsp_ready(src_wrsp_ready),
+    .src_wrsp(src_wrsp),
+    .rsv_lane_valid(rsv_lane_valid),
+    .rsv_src_valid(rsv_src_valid),
+    .rsv_src(rsv_src)
+);

@@ -1,0 +1,70 @@
+module glg_xbar_rsp
+  import glg_pkg::*;
+#(
+    parameter int SRCS  = PART_RSP_SRCS * NUM_PARTS,
+    parameter int PORTS = NUM_PORTS,
+    parameter int WIDTH = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // partition sources, each addressed to one port
+    input logic [SRCS-1:0] src_valid,
+    output logic [SRCS-1:0] src_ready,
+    input logic [SRCS-1:0][PORT_W-1:0] src_port,
+    input logic [SRCS-1:0][WIDTH-1:0] src_data,
+
+    // ports, which always accept
+    output logic [PORTS-1:0] out_valid,
+    output logic [PORTS-1:0][WIDTH-1:0] out_data
+);
+
+  logic [PORTS-1:0][SRCS-1:0] port_req;
+  logic [PORTS-1:0][SRCS-1:0] port_gnt;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    for (genvar s = 0; s < SRCS; s++) begin : g_req
+      assign port_req[p][s] = src_valid[s] && (src_port[s] == PORT_W'(p));
+    end
+
+    glg_rr_arb #(
+        .N(SRCS)
+    ) u_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req(port_req[p]),
+        .gnt(port_gnt[p]),
+        .advance(1'b1)
+    );
+
+    logic [WIDTH-1:0] winner;
+
+    always_comb begin
+      winner = '0;
+      for (int s = 0; s < SRCS; s++) begin
+        winner |= port_gnt[p][s] ? src_data[s] : '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        out_valid[p] <= 1'b0;
+      end else begin
+        out_valid[p] <= port_req[p] != '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      out_data[p] <= winner;
+    end
+  end
+
+  // a source is popped only by the port that chose it
+  always_comb begin
+    src_ready = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      src_ready |= port_gnt[p];
+    end
+  end
+
+endmodule
