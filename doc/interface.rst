@@ -186,7 +186,7 @@ SRAM cube. The scratchpad holds a block of the cube, given by a start and an ext
 
 The range bits enter the skew swapped. With the plain form (n[1:0] XOR c'[1:0] XOR v'[1:0]) a channel-major sweep of two channels demands one quadrant four times in eight cycles at every chirp boundary and needs a booking window of 11 cycles. With the swapped form, four ports sweeping their own blocks in any order, over every supported layout and every block extent, book every sector at most 8 cycles after the earliest bank cycle of its window, one cycle inside the 9-cycle window. The analysis is run by ``dv/analysis/booking_lag.py`` on the reference model's booking algorithm. It holds for tables in which each sweeping port keeps the same rotating slot in every entry. Tables whose entries move a port between rotating slots shift its quadrant phase and are not conflict-free for sweeps.
 
-DRAM cube. The tile shape gives power-of-two extents 2^tr, 2^tc and 2^tv in range, chirp and channel, with tr + tc + tv = 6, so a tile is 64 sectors, one 2 KiB DRAM row. With RT = R >> tr and VT = ceil(V / 2^tv), the tile index is T = ((c >> tc) x VT + (v >> tv)) x RT + (r >> tr), and the offset in the tile is u = ((c mod 2^tc) x 2^tv + (v mod 2^tv)) x 2^tr + (r mod 2^tr). The sector's DRAM linear address is ``dram_base + T x 2048 + u x 32``, which is then decoded as DRAM linear. An address beyond the DRAM linear window is DECERR.
+DRAM cube. The tile shape gives power-of-two extents 2^tr, 2^tc and 2^tv in range, chirp and channel, with tr + tc + tv = 6, so a tile is 64 sectors, one 2 KiB DRAM row. With RT = R >> tr and VT = ceil(V / 2^tv), the tile index is T = ((c >> tc) x VT + (v >> tv)) x RT + (r >> tr), and the offset in the tile is u = ((c mod 2^tc) x 2^tv + (v mod 2^tv)) x 2^tr + (r mod 2^tr). The sector's DRAM linear address is ``dram_base + T x 2048 + u x 32``, which is then decoded as DRAM linear. An address beyond the DRAM linear window is DECERR. A tile extent larger than the cube on its axis is not supported: the registers do not reject it, and such a cube aliases in DRAM.
 
 Mode binding. Every beat of a burst decodes with the modes (split and cube layout) that were active at the burst's address handshake, even when a frame start applies new modes while the burst is in progress. A burst must complete within one frame period.
 
@@ -298,7 +298,7 @@ Slot table
 
 Bank cycles count from the first cycle after reset (bank cycle 0). Each partition has a slot table of 64 entries, a length L (1 to 64) and a slot duration D (1 to 256 cycles). Entry e names, for each of four rotating slots v, no owner or one reserved port. Rotating slot v of bank cycle b is physical quadrant (v + b) mod 4. The rotation phase counts from reset and is never re-anchored, so a port owning one rotating slot gets one quadrant a cycle and every quadrant once in four cycles.
 
-The slot index advances every D bank cycles and wraps after entry L - 1. A chirp start or frame start pulse at the block's input in cycle t re-anchors the index so that entry 0 begins on bank cycle t + 16. Bank cycles before t + 16 keep the old index. A frame start also applies armed shadow sets, and a new slot table, length and duration take effect on bank cycle t + 16 exactly. A pulse that arrives while an earlier re-anchor is pending (less than 16 cycles before) replaces it. After reset, entry 0 begins on bank cycle 0.
+The slot index advances every D bank cycles and wraps after entry L - 1. A chirp start or frame start pulse at the block's input in cycle t re-anchors the index so that entry 0 begins on bank cycle t + 16. Bank cycles before t + 16 keep the old index. A frame start also applies armed shadow sets, and a new slot table, length and duration take effect on bank cycle t + 16 exactly. A later pulse never cancels an earlier one, so bank cycle x follows the latest pulse t with t + 16 <= x. After reset, entry 0 begins on bank cycle 0, and since the reset table is empty no bank cycle has an owner until a frame start applies a table.
 
 A best-effort access never touches a quadrant on a bank cycle that has an owner, whether or not the owner uses it. A port books its reserved sectors only on bank cycles of its own grants, at most one read and one write per bank cycle, and a read and a write on the same bank cycle only in different quadrants. A port can therefore move at most as many reserved sectors per cycle in a partition as it owns rotating slots there. A table that owns every slot of every entry of a partition stalls that partition's best-effort traffic, fills, write-backs and scrub for as long as it is active. A status bit flags such a table.
 

@@ -24,7 +24,7 @@ CN_MAX = 512
 VN_MAX = 256
 
 # skews whose terms use only the low two coordinate bits repeat every 4 steps
-SKEW_PERIOD = {"spec": 4, "rswap": 4, "vswap": 4, "cvswap": 4, "vfold": 16}
+SKEW_PERIOD = {"spec": 4, "plain": 4, "vswap": 4, "cvswap": 4, "vfold": 16}
 
 
 def coords(order, i1, i2, i3):
