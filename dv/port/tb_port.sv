@@ -1,0 +1,218 @@
+module tb_port
+  import glg_pkg::*;
+#(
+    parameter int PORT = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // modes
+    input logic cfg_reserved,
+    input logic cfg_accel,
+    input logic cfg_frame_parity,
+    input logic [NUM_PARTS-1:0][4:0] cfg_split,
+
+    // axi4 subordinate
+    input logic s_axi_awvalid,
+    output logic s_axi_awready,
+    input logic [ID_W-1:0] s_axi_awid,
+    input logic [ADDR_W-1:0] s_axi_awaddr,
+    input logic [7:0] s_axi_awlen,
+    input logic [2:0] s_axi_awsize,
+    input logic [1:0] s_axi_awburst,
+    input logic [3:0] s_axi_awcache,
+    input logic [AWUSER_W-1:0] s_axi_awuser,
+    input logic s_axi_wvalid,
+    output logic s_axi_wready,
+    input logic [DATA_W-1:0] s_axi_wdata,
+    input logic [STRB_W-1:0] s_axi_wstrb,
+    input logic s_axi_wlast,
+    output logic s_axi_bvalid,
+    input logic s_axi_bready,
+    output logic [ID_W-1:0] s_axi_bid,
+    output logic [1:0] s_axi_bresp,
+    output logic [BUSER_W-1:0] s_axi_buser,
+    input logic s_axi_arvalid,
+    output logic s_axi_arready,
+    input logic [ID_W-1:0] s_axi_arid,
+    input logic [ADDR_W-1:0] s_axi_araddr,
+    input logic [7:0] s_axi_arlen,
+    input logic [2:0] s_axi_arsize,
+    input logic [1:0] s_axi_arburst,
+    input logic [3:0] s_axi_arcache,
+    output logic s_axi_rvalid,
+    input logic s_axi_rready,
+    output logic [ID_W-1:0] s_axi_rid,
+    output logic [DATA_W-1:0] s_axi_rdata,
+    output logic [1:0] s_axi_rresp,
+    output logic s_axi_rlast,
+    output logic [RUSER_W-1:0] s_axi_ruser,
+
+    // sector requests
+    output logic req_valid,
+    input logic req_ready,
+    output logic req_internal,
+    output logic [PORT_W-1:0] req_port,
+    output logic [TAG_W-1:0] req_tag,
+    output logic [1:0] req_kind,
+    output logic [AWUSER_W-1:0] req_amo,
+    output logic req_amo_dword,
+    output logic req_dram,
+    output logic req_alloc,
+    output logic req_accel,
+    output logic [PART_W-1:0] req_part,
+    output logic [QUAD_W-1:0] req_quad,
+    output logic [ROW_W-1:0] req_row,
+    output logic [DSEC_W-1:0] req_dsec,
+    output logic [STRB_W-1:0] req_strb,
+    output logic [DATA_W-1:0] req_data,
+
+    // sector responses
+    input logic rrsp_valid,
+    output logic rrsp_ready,
+    input logic [TAG_W-1:0] rrsp_tag,
+    input logic rrsp_err,
+    input logic rrsp_poison,
+    input logic [DATA_W-1:0] rrsp_data,
+    input logic wrsp_valid,
+    output logic wrsp_ready,
+    input logic [TAG_W-1:0] wrsp_tag,
+    input logic wrsp_err,
+    input logic [BUSER_W-1:0] wrsp_old,
+
+    // status
+    output logic evt_decerr,
+    output logic evt_slverr,
+    output logic [ADDR_W-1:0] evt_addr,
+    output logic [5:0] rd_bytes,
+    output logic [5:0] wr_bytes
+);
+
+  glg_cfg_if cfg ();
+  glg_sreq_if req ();
+  glg_rrsp_if rrsp ();
+  glg_wrsp_if wrsp ();
+  glg_rsv_port_if rsv_rd ();
+  glg_rsv_port_if rsv_wr ();
+  glg_rsv_rsp_if rsv_rsp ();
+  event_t evt;
+  part_cfg_t [NUM_PARTS-1:0] part;
+
+  // modes: scratchpad split only, cube layouts left at zero
+  always_comb begin
+    for (int k = 0; k < NUM_PARTS; k++) begin
+      part[k] = '0;
+      part[k].split = cfg_split[k];
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.port[p].reserved = (p == PORT) && cfg_reserved;
+      cfg.port[p].accel = (p == PORT) && cfg_accel;
+    end
+  end
+
+  assign cfg.part = part;
+  assign cfg.part_prev = part;
+  assign cfg.slots = '0;
+  assign cfg.frame_parity = cfg_frame_parity;
+  assign cfg.dram_enable = '0;
+  assign cfg.dram_timing = '0;
+  assign cfg.scrub_interval = '0;
+  assign cfg.ecc_single_mask = 1'b0;
+
+  glg_axi_port #(
+      .PORT(PORT)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awvalid(s_axi_awvalid),
+      .awready(s_axi_awready),
+      .awid(s_axi_awid),
+      .awaddr(s_axi_awaddr),
+      .awlen(s_axi_awlen),
+      .awsize(s_axi_awsize),
+      .awburst(s_axi_awburst),
+      .awcache(s_axi_awcache),
+      .awuser(s_axi_awuser),
+      .wvalid(s_axi_wvalid),
+      .wready(s_axi_wready),
+      .wdata(s_axi_wdata),
+      .wstrb(s_axi_wstrb),
+      .wlast(s_axi_wlast),
+      .bvalid(s_axi_bvalid),
+      .bready(s_axi_bready),
+      .bid(s_axi_bid),
+      .bresp(s_axi_bresp),
+      .buser(s_axi_buser),
+      .arvalid(s_axi_arvalid),
+      .arready(s_axi_arready),
+      .arid(s_axi_arid),
+      .araddr(s_axi_araddr),
+      .arlen(s_axi_arlen),
+      .arsize(s_axi_arsize),
+      .arburst(s_axi_arburst),
+      .arcache(s_axi_arcache),
+      .rvalid(s_axi_rvalid),
+      .rready(s_axi_rready),
+      .rid(s_axi_rid),
+      .rdata(s_axi_rdata),
+      .rresp(s_axi_rresp),
+      .rlast(s_axi_rlast),
+      .ruser(s_axi_ruser),
+      .cfg(cfg),
+      .grant('0),
+      .owns_any('0),
+      .init_done(init_done),
+      .req(req),
+      .rrsp(rrsp),
+      .wrsp(wrsp),
+      .rsv_rd(rsv_rd),
+      .rsv_wr(rsv_wr),
+      .rsv_rsp(rsv_rsp),
+      .evt(evt),
+      .rd_bytes(rd_bytes),
+      .wr_bytes(wr_bytes)
+  );
+
+  // partition side, flat
+  assign req_valid = req.valid;
+  assign req.ready = req_ready;
+  assign req_internal = req.req.internal;
+  assign req_port = req.req.port;
+  assign req_tag = req.req.tag;
+  assign req_kind = req.req.kind;
+  assign req_amo = req.req.amo;
+  assign req_amo_dword = req.req.amo_dword;
+  assign req_dram = req.req.dram;
+  assign req_alloc = req.req.alloc;
+  assign req_accel = req.req.accel;
+  assign req_part = req.req.part;
+  assign req_quad = req.req.quad;
+  assign req_row = req.req.row;
+  assign req_dsec = req.req.dsec;
+  assign req_strb = req.req.strb;
+  assign req_data = req.req.data;
+
+  assign rrsp.valid = rrsp_valid;
+  assign rrsp_ready = rrsp.ready;
+  assign rrsp.rsp.port = PORT_W'(PORT);
+  assign rrsp.rsp.tag = rrsp_tag;
+  assign rrsp.rsp.err = rrsp_err;
+  assign rrsp.rsp.poison = rrsp_poison;
+  assign rrsp.rsp.data = rrsp_data;
+  assign wrsp.valid = wrsp_valid;
+  assign wrsp_ready = wrsp.ready;
+  assign wrsp.rsp.port = PORT_W'(PORT);
+  assign wrsp.rsp.tag = wrsp_tag;
+  assign wrsp.rsp.err = wrsp_err;
+  assign wrsp.rsp.old = wrsp_old;
+
+  // no reserved traffic in this bench
+  assign rsv_rsp.valid = 1'b0;
+  assign rsv_rsp.rsp = '0;
+
+  assign evt_decerr = evt.decerr;
+  assign evt_slverr = evt.slverr;
+  assign evt_addr = evt.addr;
+
+endmodule

@@ -1,0 +1,343 @@
+module glg_axi_port_chk
+  import glg_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    input logic awvalid,
+    input logic awready,
+    input logic [ID_W-1:0] awid,
+    input logic [ADDR_W-1:0] awaddr,
+    input logic [7:0] awlen,
+    input logic [2:0] awsize,
+    input logic [1:0] awburst,
+    input logic [AWUSER_W-1:0] awuser,
+    input logic wvalid,
+    input logic wready,
+    input logic [DATA_W-1:0] wdata,
+    input logic [STRB_W-1:0] wstrb,
+    input logic wlast,
+    input logic bvalid,
+    input logic bready,
+    input logic [ID_W-1:0] bid,
+    input logic [1:0] bresp,
+    input logic [BUSER_W-1:0] buser,
+    input logic arvalid,
+    input logic arready,
+    input logic [ID_W-1:0] arid,
+    input logic [ADDR_W-1:0] araddr,
+    input logic [7:0] arlen,
+    input logic [2:0] arsize,
+    input logic [1:0] arburst,
+    input logic rvalid,
+    input logic rready,
+    input logic [ID_W-1:0] rid,
+    input logic [DATA_W-1:0] rdata,
+    input logic [1:0] rresp,
+    input logic rlast,
+    input logic [RUSER_W-1:0] ruser,
+
+    // sector side
+    input logic req_valid,
+    input logic req_ready,
+    input sreq_t req,
+    input logic rrsp_valid,
+    input logic rrsp_ready,
+    input logic [PORT_W-1:0] rrsp_port,
+    input logic [TAG_W-1:0] rrsp_tag,
+    input logic wrsp_valid,
+    input logic wrsp_ready,
+    input logic [PORT_W-1:0] wrsp_port,
+    input logic [TAG_W-1:0] wrsp_tag,
+
+    // decoders
+    input logic map_rd_in_valid,
+    input logic map_rd_out_valid,
+    input logic map_wr_in_valid,
+    input logic map_wr_out_valid,
+
+    // internal queues and lists
+    input logic rd_mapq_overflow,
+    input logic wr_mapq_overflow,
+    input logic rob_out_overflow,
+    input logic rob_double_free,
+    input logic wslot_double_free,
+    input logic rd_order_double_free,
+    input logic wr_order_double_free
+);
+
+  localparam int IDS = 1 << ID_W;
+
+  logic ar_fire;
+  logic aw_fire;
+  logic w_fire;
+  logic r_fire;
+  logic b_fire;
+  logic req_fire;
+  logic req_read;
+
+  assign ar_fire  = arvalid && arready;
+  assign aw_fire  = awvalid && awready;
+  assign w_fire   = wvalid && wready;
+  assign r_fire   = rvalid && rready;
+  assign b_fire   = bvalid && bready;
+  assign req_fire = req_valid && req_ready;
+  assign req_read = req.kind == REQ_READ;
+
+  // read bursts per id, and the burst being returned
+  int unsigned rd_len_q[IDS][$];
+  int unsigned wr_count[IDS];
+  int unsigned wr_beats_owed;
+  logic r_in_burst;
+  logic [ID_W-1:0] r_cur_id;
+  int unsigned r_beat;
+  int unsigned r_len;
+  int unsigned r_cur_len;
+  logic r_known;
+  logic r_same_id;
+  logic r_last_ok;
+  logic b_known;
+
+  always_comb begin
+    r_known = r_in_burst || rd_len_q[rid].size() != 0;
+    r_same_id = !r_in_burst || rid == r_cur_id;
+    r_len = r_in_burst ? r_cur_len : (rd_len_q[rid].size() != 0 ? rd_len_q[rid][0] : 0);
+    r_last_ok = rlast == ((r_in_burst ? r_beat : 0) == r_len);
+    b_known = wr_count[bid] != 0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < IDS; i++) begin
+        rd_len_q[i].delete();
+        wr_count[i] <= 0;
+      end
+      r_in_burst <= 1'b0;
+      r_cur_id <= '0;
+      r_beat <= 0;
+      r_cur_len <= 0;
+      wr_beats_owed <= 0;
+    end else begin
+      if (ar_fire) begin
+        rd_len_q[arid].push_back(int'(arlen));
+      end
+      if (r_fire && r_known) begin
+        if (!r_in_burst) begin
+          void'(rd_len_q[rid].pop_front());
+          r_cur_id <= rid;
+          r_cur_len <= r_len;
+          r_beat <= 1;
+          r_in_burst <= !rlast;
+        end else begin
+          r_beat <= r_beat + 1;
+          r_in_burst <= !rlast;
+        end
+      end
+      if (aw_fire && !(b_fire && bid == awid)) begin
+        wr_count[awid] <= wr_count[awid] + 1;
+      end else if (b_fire && b_known && !(aw_fire && bid == awid)) begin
+        wr_count[bid] <= wr_count[bid] - 1;
+      end
+      if (b_fire && b_known && aw_fire && bid != awid) begin
+        wr_count[bid] <= wr_count[bid] - 1;
+      end
+      wr_beats_owed <= wr_beats_owed + (aw_fire ? int'(awlen) + 1 : 0) - (w_fire ? 1 : 0);
+    end
+  end
+
+  // outstanding sector tags
+  logic [OUTSTANDING-1:0] rd_tag_busy;
+  logic [OUTSTANDING-1:0] wr_tag_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_tag_busy <= '0;
+      wr_tag_busy <= '0;
+    end else begin
+      if (req_fire && req_read) begin
+        rd_tag_busy[req.tag] <= 1'b1;
+      end
+      if (rrsp_valid) begin
+        rd_tag_busy[rrsp_tag] <= 1'b0;
+      end
+      if (req_fire && !req_read) begin
+        wr_tag_busy[req.tag] <= 1'b1;
+      end
+      if (wrsp_valid) begin
+        wr_tag_busy[wrsp_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // decoder latency
+  logic [CUBE_MAP_LAT-1:0] map_rd_pipe;
+  logic [CUBE_MAP_LAT-1:0] map_wr_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      map_rd_pipe <= '0;
+      map_wr_pipe <= '0;
+    end else begin
+      map_rd_pipe <= {map_rd_pipe[CUBE_MAP_LAT-2:0], map_rd_in_valid};
+      map_wr_pipe <= {map_wr_pipe[CUBE_MAP_LAT-2:0], map_wr_in_valid};
+    end
+  end
+
+  // subordinate channels hold their payload until taken
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      {rid, rdata, rresp, rlast, ruser}
+  ));
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+      {bid, bresp, buser}
+  ));
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !req_ready |=> req_valid && $stable(
+      req
+  ));
+  a_out_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {awready, wready, arready, bvalid, rvalid, req_valid}
+  ));
+
+  // manager channels, checked so that a bench fault is not taken for a design fault
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen, awsize, awburst, awuser}
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ));
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      {arid, araddr, arlen, arsize, arburst}
+  ));
+
+  // nothing is taken before the partitions are ready
+  a_no_early_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      init_done
+  ) |-> !awready && !wready && !arready);
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> wr_beats_owed != 0);
+
+  // responses only for requests, in order per id, bursts never interleaved
+  a_r_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> r_known);
+  a_r_no_interleave :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> r_same_id);
+  a_r_length :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && r_known |-> r_last_ok);
+  a_b_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> b_known);
+
+  // sector tags are unique while in flight and come back once
+  a_req_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> req.port == PORT_W'(PORT) && !req.internal);
+  a_rd_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_fire && req_read |-> !rd_tag_busy[req.tag]);
+  a_wr_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_fire && !req_read |-> !wr_tag_busy[req.tag]);
+  a_rrsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rrsp_valid |-> rd_tag_busy[rrsp_tag] && rrsp_port == PORT_W'(PORT) && rrsp_ready);
+  a_wrsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrsp_valid |-> wr_tag_busy[wrsp_tag] && wrsp_port == PORT_W'(PORT) && wrsp_ready);
+
+  // decoders have a fixed latency and no stall
+  a_map_rd_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    map_rd_out_valid == map_rd_pipe[CUBE_MAP_LAT-1]);
+  a_map_wr_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    map_wr_out_valid == map_wr_pipe[CUBE_MAP_LAT-1]);
+
+  // queues never overflow and lists never take an index twice
+  a_rd_mapq :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_mapq_overflow);
+  a_wr_mapq :
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_mapq_overflow);
+  a_rob_out :
+  assert property (@(posedge clk) disable iff (!rst_n) !rob_out_overflow);
+  a_rob_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !rob_double_free);
+  a_wslot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !wslot_double_free);
+  a_rd_order_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_order_double_free);
+  a_wr_order_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_order_double_free);
+
+endmodule
+
+bind glg_axi_port glg_axi_port_chk #(
+    .PORT(PORT)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .awvalid(awvalid),
+    .awready(awready),
+    .awid(awid),
+    .awaddr(awaddr),
+    .awlen(awlen),
+    .awsize(awsize),
+    .awburst(awburst),
+    .awuser(awuser),
+    .wvalid(wvalid),
+    .wready(wready),
+    .wdata(wdata),
+    .wstrb(wstrb),
+    .wlast(wlast),
+    .bvalid(bvalid),
+    .bready(bready),
+    .bid(bid),
+    .bresp(bresp),
+    .buser(buser),
+    .arvalid(arvalid),
+    .arready(arready),
+    .arid(arid),
+    .araddr(araddr),
+    .arlen(arlen),
+    .arsize(arsize),
+    .arburst(arburst),
+    .rvalid(rvalid),
+    .rready(rready),
+    .rid(rid),
+    .rdata(rdata),
+    .rresp(rresp),
+    .rlast(rlast),
+    .ruser(ruser),
+    .req_valid(req.valid),
+    .req_ready(req.ready),
+    .req(req.req),
+    .rrsp_valid(rrsp.valid),
+    .rrsp_ready(rrsp.ready),
+    .rrsp_port(rrsp.rsp.port),
+    .rrsp_tag(rrsp.rsp.tag),
+    .wrsp_valid(wrsp.valid),
+    .wrsp_ready(wrsp.ready),
+    .wrsp_port(wrsp.rsp.port),
+    .wrsp_tag(wrsp.rsp.tag),
+    .map_rd_in_valid(u_map_rd.in_valid),
+    .map_rd_out_valid(u_map_rd.out_valid),
+    .map_wr_in_valid(u_map_wr.in_valid),
+    .map_wr_out_valid(u_map_wr.out_valid),
+    .rd_mapq_overflow(u_be.u_rd.u_mapq.push && u_be.u_rd.u_mapq.full),
+    .wr_mapq_overflow(u_be.u_wr.u_mapq.push && u_be.u_wr.u_mapq.full),
+    .rob_out_overflow(u_be.u_rd.u_rob.u_out.push && u_be.u_rd.u_rob.u_out.full),
+    .rob_double_free(u_be.u_rd.u_rob.u_free.give && u_be.u_rd.u_rob.u_free.all_free),
+    .wslot_double_free(u_be.u_wr.u_free.give && u_be.u_wr.u_free.all_free),
+    .rd_order_double_free(u_be.u_rd.u_order.u_free.give && u_be.u_rd.u_order.u_free.all_free),
+    .wr_order_double_free(u_be.u_wr.u_order.u_free.give && u_be.u_wr.u_order.u_free.all_free)
+);

@@ -1,0 +1,340 @@
+module glg_port_be
+  import glg_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic epoch,
+    input logic accel,
+
+    // write address
+    input logic awvalid,
+    output logic awready,
+    input logic [ID_W-1:0] awid,
+    input logic [ADDR_W-1:0] awaddr,
+    input logic [7:0] awlen,
+    input logic [2:0] awsize,
+    input logic [1:0] awburst,
+    input logic [3:0] awcache,
+    input logic [AWUSER_W-1:0] awuser,
+
+    // write data
+    input logic wvalid,
+    output logic wready,
+    input logic [DATA_W-1:0] wdata,
+    input logic [STRB_W-1:0] wstrb,
+
+    // write response
+    output logic bvalid,
+    input logic bready,
+    output logic [ID_W-1:0] bid,
+    output logic [1:0] bresp,
+    output logic [BUSER_W-1:0] buser,
+
+    // read address
+    input logic arvalid,
+    output logic arready,
+    input logic [ID_W-1:0] arid,
+    input logic [ADDR_W-1:0] araddr,
+    input logic [7:0] arlen,
+    input logic [2:0] arsize,
+    input logic [1:0] arburst,
+    input logic [3:0] arcache,
+
+    // read data
+    output logic rvalid,
+    input logic rready,
+    output logic [ID_W-1:0] rid,
+    output logic [DATA_W-1:0] rdata,
+    output logic [1:0] rresp,
+    output logic rlast,
+    output logic [RUSER_W-1:0] ruser,
+    output logic [5:0] rbytes,
+
+    // address decode
+    output logic map_rd_valid,
+    output logic [ADDR_W-1:0] map_rd_addr,
+    output logic map_rd_epoch,
+    input map_t map_rd_out,
+    output logic map_wr_valid,
+    output logic [ADDR_W-1:0] map_wr_addr,
+    output logic map_wr_epoch,
+    input map_t map_wr_out,
+
+    // sectors
+    output logic  req_valid,
+    input  logic  req_ready,
+    output sreq_t req,
+    input  logic  rrsp_valid,
+    input  rrsp_t rrsp,
+    input  logic  wrsp_valid,
+    input  wrsp_t wrsp,
+
+    output event_t evt,
+    output logic   idle
+);
+
+  localparam int OWED_W = 12;
+  localparam int W_DEPTH = 8;
+
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    logic [ADDR_W-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [3:0] cache;
+    logic [AWUSER_W-1:0] user;
+    logic epoch;
+  } addr_beat_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+  } data_beat_t;
+
+  addr_beat_t ar_in;
+  addr_beat_t ar_q;
+  addr_beat_t aw_in;
+  addr_beat_t aw_q;
+  data_beat_t w_in;
+  data_beat_t w_q;
+  logic ar_q_valid;
+  logic ar_q_ready;
+  logic aw_q_valid;
+  logic aw_q_ready;
+  logic w_q_valid;
+  logic w_q_ready;
+  logic w_full;
+  logic w_empty;
+  logic [$clog2(W_DEPTH+1)-1:0] unused_w_count;
+  logic w_open;
+  logic [OWED_W-1:0] owed;
+  logic [OWED_W-1:0] owed_next;
+
+  logic rd_cand_valid;
+  sreq_t rd_cand;
+  logic rd_take;
+  logic wr_cand_valid;
+  sreq_t wr_cand;
+  logic wr_take;
+  logic req_in_ready;
+  logic read_first;
+  logic rd_evt_decerr;
+  logic [ADDR_W-1:0] rd_evt_addr;
+  logic wr_evt_decerr;
+  logic wr_evt_slverr;
+  logic [ADDR_W-1:0] wr_evt_addr;
+  logic rd_idle;
+  logic wr_idle;
+  logic [AWUSER_W-1:0] unused_ar_user;
+
+  // address skid buffers, epoch taken at the handshake
+  always_comb begin
+    ar_in = '0;
+    ar_in.id = arid;
+    ar_in.addr = araddr;
+    ar_in.len = arlen;
+    ar_in.size = arsize;
+    ar_in.burst = arburst;
+    ar_in.cache = arcache;
+    ar_in.epoch = epoch;
+    aw_in.id = awid;
+    aw_in.addr = awaddr;
+    aw_in.len = awlen;
+    aw_in.size = awsize;
+    aw_in.burst = awburst;
+    aw_in.cache = awcache;
+    aw_in.user = awuser;
+    aw_in.epoch = epoch;
+    w_in.data = wdata;
+    w_in.strb = wstrb;
+  end
+
+  glg_port_skid #(
+      .WIDTH($bits(addr_beat_t))
+  ) u_ar_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(arvalid),
+      .in_ready(arready),
+      .in_data(ar_in),
+      .out_valid(ar_q_valid),
+      .out_ready(ar_q_ready),
+      .out_data(ar_q)
+  );
+
+  assign unused_ar_user = ar_q.user;
+
+  glg_port_skid #(
+      .WIDTH($bits(addr_beat_t))
+  ) u_aw_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(awvalid),
+      .in_ready(awready),
+      .in_data(aw_in),
+      .out_valid(aw_q_valid),
+      .out_ready(aw_q_ready),
+      .out_data(aw_q)
+  );
+
+  // write data is taken only for bursts whose address was accepted
+  assign owed_next = owed + ((awvalid && awready) ? OWED_W'(awlen) + 1'b1 : '0)
+      - OWED_W'(wvalid && wready);
+  assign wready = !w_full && w_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed   <= '0;
+      w_open <= 1'b0;
+    end else begin
+      owed   <= owed_next;
+      w_open <= owed_next != '0;
+    end
+  end
+
+  // deep enough to cover address decode when AW arrives with its first W beat
+  glg_fifo #(
+      .WIDTH($bits(data_beat_t)),
+      .DEPTH(W_DEPTH)
+  ) u_w_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(wvalid && wready),
+      .push_data(w_in),
+      .full(w_full),
+      .pop(w_q_ready),
+      .pop_data(w_q),
+      .empty(w_empty),
+      .count(unused_w_count)
+  );
+
+  assign w_q_valid = !w_empty;
+
+  glg_port_rd #(
+      .PORT(PORT)
+  ) u_rd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ar_valid(ar_q_valid),
+      .ar_ready(ar_q_ready),
+      .ar_id(ar_q.id),
+      .ar_addr(ar_q.addr),
+      .ar_len(ar_q.len),
+      .ar_size(ar_q.size),
+      .ar_burst(ar_q.burst),
+      .ar_cache(ar_q.cache),
+      .ar_epoch(ar_q.epoch),
+      .map_valid(map_rd_valid),
+      .map_addr(map_rd_addr),
+      .map_epoch(map_rd_epoch),
+      .map_out(map_rd_out),
+      .accel(accel),
+      .cand_valid(rd_cand_valid),
+      .cand(rd_cand),
+      .cand_take(rd_take),
+      .rsp_valid(rrsp_valid),
+      .rsp(rrsp),
+      .rvalid(rvalid),
+      .rready(rready),
+      .rid(rid),
+      .rdata(rdata),
+      .rresp(rresp),
+      .rlast(rlast),
+      .ruser(ruser),
+      .rbytes(rbytes),
+      .evt_decerr(rd_evt_decerr),
+      .evt_addr(rd_evt_addr),
+      .idle(rd_idle)
+  );
+
+  glg_port_wr #(
+      .PORT(PORT)
+  ) u_wr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_valid(aw_q_valid),
+      .aw_ready(aw_q_ready),
+      .aw_id(aw_q.id),
+      .aw_addr(aw_q.addr),
+      .aw_len(aw_q.len),
+      .aw_size(aw_q.size),
+      .aw_burst(aw_q.burst),
+      .aw_cache(aw_q.cache),
+      .aw_user(aw_q.user),
+      .aw_epoch(aw_q.epoch),
+      .w_valid(w_q_valid),
+      .w_ready(w_q_ready),
+      .w_data(w_q.data),
+      .w_strb(w_q.strb),
+      .map_valid(map_wr_valid),
+      .map_addr(map_wr_addr),
+      .map_epoch(map_wr_epoch),
+      .map_out(map_wr_out),
+      .accel(accel),
+      .cand_valid(wr_cand_valid),
+      .cand(wr_cand),
+      .cand_take(wr_take),
+      .rsp_valid(wrsp_valid),
+      .rsp(wrsp),
+      .bvalid(bvalid),
+      .bready(bready),
+      .bid(bid),
+      .bresp(bresp),
+      .buser(buser),
+      .evt_block(rd_evt_decerr),
+      .evt_decerr(wr_evt_decerr),
+      .evt_slverr(wr_evt_slverr),
+      .evt_addr(wr_evt_addr),
+      .idle(wr_idle)
+  );
+
+  // reads and writes alternate on the sector request channel
+  assign rd_take = rd_cand_valid && req_in_ready && (read_first || !wr_cand_valid);
+  assign wr_take = wr_cand_valid && req_in_ready && !rd_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_first <= 1'b1;
+    end else if (rd_take) begin
+      read_first <= 1'b0;
+    end else if (wr_take) begin
+      read_first <= 1'b1;
+    end
+  end
+
+  glg_port_skid #(
+      .WIDTH($bits(sreq_t))
+  ) u_req_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rd_take || wr_take),
+      .in_ready(req_in_ready),
+      .in_data(rd_take ? rd_cand : wr_cand),
+      .out_valid(req_valid),
+      .out_ready(req_ready),
+      .out_data(req)
+  );
+
+  // error events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt <= '0;
+    end else begin
+      evt <= '0;
+      evt.decerr <= rd_evt_decerr || wr_evt_decerr;
+      evt.slverr <= wr_evt_slverr;
+      if (rd_evt_decerr) begin
+        evt.addr <= rd_evt_addr;
+      end else if (wr_evt_decerr || wr_evt_slverr) begin
+        evt.addr <= wr_evt_addr;
+      end
+    end
+  end
+
+  assign idle = !ar_q_valid && !aw_q_valid && !w_q_valid && owed == '0 && rd_idle &&
+      wr_idle && !req_valid;
+
+endmodule

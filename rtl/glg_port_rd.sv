@@ -1,0 +1,306 @@
+module glg_port_rd
+  import glg_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // accepted read address
+    input logic ar_valid,
+    output logic ar_ready,
+    input logic [ID_W-1:0] ar_id,
+    input logic [ADDR_W-1:0] ar_addr,
+    input logic [7:0] ar_len,
+    input logic [2:0] ar_size,
+    input logic [1:0] ar_burst,
+    input logic [3:0] ar_cache,
+    input logic ar_epoch,
+
+    // address decode
+    output logic map_valid,
+    output logic [ADDR_W-1:0] map_addr,
+    output logic map_epoch,
+    input map_t map_out,
+
+    // sector request
+    input  logic  accel,
+    output logic  cand_valid,
+    output sreq_t cand,
+    input  logic  cand_take,
+
+    // sector responses
+    input logic  rsp_valid,
+    input rrsp_t rsp,
+
+    // read data channel
+    output logic rvalid,
+    input logic rready,
+    output logic [ID_W-1:0] rid,
+    output logic [DATA_W-1:0] rdata,
+    output logic [1:0] rresp,
+    output logic rlast,
+    output logic [RUSER_W-1:0] ruser,
+    output logic [5:0] rbytes,
+
+    // decode errors
+    output logic evt_decerr,
+    output logic [ADDR_W-1:0] evt_addr,
+
+    output logic idle
+);
+
+  localparam int BURSTS = OUTSTANDING;
+  localparam int BURST_W = $clog2(BURSTS);
+  localparam int unsigned MAPQ_DEPTH = 8;
+  localparam int MAPQ_COUNT_W = $clog2(MAPQ_DEPTH + 1);
+
+  typedef struct packed {
+    logic [BURST_W-1:0] burst;
+    logic first;
+    logic last;
+    logic [5:0] bytes;
+    logic alloc;
+    logic [ADDR_W-1:0] addr;
+  } beat_meta_t;
+
+  typedef struct packed {
+    beat_meta_t meta;
+    map_t map;
+  } mapped_t;
+
+  // burst intake
+  logic gen_load_ready;
+  logic gen_valid;
+  logic gen_take;
+  logic [ADDR_W-1:0] gen_addr;
+  logic gen_first;
+  logic gen_last;
+  logic [5:0] gen_bytes;
+  logic order_alloc_ready;
+  logic [BURST_W-1:0] order_alloc_idx;
+  logic load_fire;
+  logic [BURST_W-1:0] cur_burst;
+  logic cur_alloc;
+  logic cur_epoch;
+
+  // decode pipe
+  logic [MAPQ_COUNT_W-1:0] credit;
+  logic [CUBE_MAP_LAT-1:0] pipe_valid;
+  beat_meta_t pipe_meta[CUBE_MAP_LAT];
+  beat_meta_t gen_meta;
+  mapped_t push_entry;
+  mapped_t head;
+  logic head_valid;
+  logic mapq_empty;
+  logic pop;
+  logic local_fire;
+  logic unused_mapq_full;
+  logic [MAPQ_COUNT_W-1:0] unused_mapq_count;
+  logic [1:0] unused_ar_cache;
+  logic [PORT_W-1:0] unused_rsp_port;
+
+  // slots and ordering
+  logic rob_alloc_ready;
+  logic [TAG_W-1:0] rob_slot;
+  logic first_fill;
+  logic [BURST_W-1:0] first_fill_burst;
+  logic [BURSTS-1:0] first_ready;
+  logic [BURSTS-1:0][TAG_W-1:0] first_slot;
+  logic sel_valid;
+  logic sel_ready;
+  logic [BURST_W-1:0] sel_idx;
+  logic [ID_W-1:0] sel_id;
+  logic order_idle;
+  logic rob_idle;
+
+  assign load_fire = ar_valid && gen_load_ready && order_alloc_ready;
+  assign ar_ready = gen_load_ready && order_alloc_ready;
+  assign unused_ar_cache = ar_cache[1:0];
+  assign unused_rsp_port = rsp.port;
+
+  glg_port_burst u_gen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(load_fire),
+      .load_addr(ar_addr),
+      .load_len(ar_len),
+      .load_size(ar_size),
+      .load_burst(ar_burst),
+      .load_ready(gen_load_ready),
+      .beat_valid(gen_valid),
+      .beat_take(gen_take),
+      .beat_addr(gen_addr),
+      .beat_first(gen_first),
+      .beat_last(gen_last),
+      .beat_bytes(gen_bytes)
+  );
+
+  glg_port_order #(
+      .N(BURSTS)
+  ) u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc(load_fire),
+      .alloc_id(ar_id),
+      .alloc_ready(order_alloc_ready),
+      .alloc_idx(order_alloc_idx),
+      .done(first_ready),
+      .sel_valid(sel_valid),
+      .sel_ready(sel_ready),
+      .sel_idx(sel_idx),
+      .sel_id(sel_id),
+      .idle(order_idle)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_burst <= '0;
+      cur_alloc <= 1'b0;
+      cur_epoch <= 1'b0;
+    end else if (load_fire) begin
+      cur_burst <= order_alloc_idx;
+      cur_alloc <= |ar_cache[3:2];
+      cur_epoch <= ar_epoch;
+    end
+  end
+
+  // beats enter the decoder only with room reserved behind it
+  assign gen_take  = gen_valid && credit != '0;
+  assign map_valid = gen_take;
+  assign map_addr  = gen_addr;
+  assign map_epoch = cur_epoch;
+
+  always_comb begin
+    gen_meta.burst = cur_burst;
+    gen_meta.first = gen_first;
+    gen_meta.last  = gen_last;
+    gen_meta.bytes = gen_bytes;
+    gen_meta.alloc = cur_alloc;
+    gen_meta.addr  = gen_addr;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit <= MAPQ_COUNT_W'(MAPQ_DEPTH);
+    end else begin
+      credit <= credit - MAPQ_COUNT_W'(gen_take) + MAPQ_COUNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_valid <= '0;
+      for (int i = 0; i < CUBE_MAP_LAT; i++) begin
+        pipe_meta[i] <= '0;
+      end
+    end else begin
+      pipe_valid   <= {pipe_valid[CUBE_MAP_LAT-2:0], gen_take};
+      pipe_meta[0] <= gen_meta;
+      for (int i = 1; i < CUBE_MAP_LAT; i++) begin
+        pipe_meta[i] <= pipe_meta[i-1];
+      end
+    end
+  end
+
+  assign push_entry.meta = pipe_meta[CUBE_MAP_LAT-1];
+  assign push_entry.map  = map_out;
+
+  glg_fifo #(
+      .WIDTH($bits(mapped_t)),
+      .DEPTH(MAPQ_DEPTH)
+  ) u_mapq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(pipe_valid[CUBE_MAP_LAT-1]),
+      .push_data(push_entry),
+      .full(unused_mapq_full),
+      .pop(pop),
+      .pop_data(head),
+      .empty(mapq_empty),
+      .count(unused_mapq_count)
+  );
+
+  // issue, or complete a decode error in place
+  assign head_valid = !mapq_empty;
+  assign local_fire = head_valid && head.map.decerr && rob_alloc_ready;
+  assign cand_valid = head_valid && !head.map.decerr && rob_alloc_ready;
+  assign pop = local_fire || (cand_valid && cand_take);
+  assign evt_decerr = local_fire;
+  assign evt_addr = head.meta.addr;
+
+  always_comb begin
+    cand = '0;
+    cand.internal = 1'b0;
+    cand.port = PORT_W'(PORT);
+    cand.tag = rob_slot;
+    cand.kind = REQ_READ;
+    cand.amo = AMO_NONE;
+    cand.dram = head.map.dram;
+    cand.alloc = head.meta.alloc;
+    cand.accel = accel;
+    cand.part = head.map.part;
+    cand.quad = head.map.quad;
+    cand.row = head.map.row;
+    cand.dsec = head.map.dsec;
+  end
+
+  glg_port_rob #(
+      .BURSTS(BURSTS)
+  ) u_rob (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc(pop),
+      .alloc_ready(rob_alloc_ready),
+      .alloc_slot(rob_slot),
+      .alloc_first(head.meta.first),
+      .alloc_last(head.meta.last),
+      .alloc_bytes(head.meta.bytes),
+      .alloc_burst(head.meta.burst),
+      .alloc_decerr(head.map.decerr),
+      .rsp_valid(rsp_valid),
+      .rsp_tag(rsp.tag),
+      .rsp_err(rsp.err),
+      .rsp_poison(rsp.poison),
+      .rsp_data(rsp.data),
+      .first_fill(first_fill),
+      .first_fill_burst(first_fill_burst),
+      .next_valid(sel_valid),
+      .next_ready(sel_ready),
+      .next_id(sel_id),
+      .next_slot(first_slot[sel_idx]),
+      .rvalid(rvalid),
+      .rready(rready),
+      .rid(rid),
+      .rdata(rdata),
+      .rresp(rresp),
+      .rlast(rlast),
+      .ruser(ruser),
+      .rbytes(rbytes),
+      .idle(rob_idle)
+  );
+
+  // first beat of each burst
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_ready <= '0;
+      first_slot  <= '0;
+    end else begin
+      if (load_fire) begin
+        first_ready[order_alloc_idx] <= 1'b0;
+      end
+      if (pop && head.meta.first) begin
+        first_slot[head.meta.burst] <= rob_slot;
+        if (head.map.decerr) begin
+          first_ready[head.meta.burst] <= 1'b1;
+        end
+      end
+      if (first_fill) begin
+        first_ready[first_fill_burst] <= 1'b1;
+      end
+    end
+  end
+
+  assign idle = !gen_valid && credit == MAPQ_COUNT_W'(MAPQ_DEPTH) && order_idle && rob_idle;
+
+endmodule

@@ -1,0 +1,315 @@
+module glg_port_rob
+  import glg_pkg::*;
+#(
+    parameter  int BURSTS  = 64,
+    localparam int BURST_W = $clog2(BURSTS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // slot allocation, one beat per cycle in issue order
+    input logic alloc,
+    output logic alloc_ready,
+    output logic [TAG_W-1:0] alloc_slot,
+    input logic alloc_first,
+    input logic alloc_last,
+    input logic [5:0] alloc_bytes,
+    input logic [BURST_W-1:0] alloc_burst,
+    input logic alloc_decerr,
+
+    // sector responses
+    input logic rsp_valid,
+    input logic [TAG_W-1:0] rsp_tag,
+    input logic rsp_err,
+    input logic rsp_poison,
+    input logic [DATA_W-1:0] rsp_data,
+
+    // first beat of a burst has its data
+    output logic first_fill,
+    output logic [BURST_W-1:0] first_fill_burst,
+
+    // next burst to return
+    input logic next_valid,
+    output logic next_ready,
+    input logic [ID_W-1:0] next_id,
+    input logic [TAG_W-1:0] next_slot,
+
+    // read data channel
+    output logic rvalid,
+    input logic rready,
+    output logic [ID_W-1:0] rid,
+    output logic [DATA_W-1:0] rdata,
+    output logic [1:0] rresp,
+    output logic rlast,
+    output logic [RUSER_W-1:0] ruser,
+    output logic [5:0] rbytes,
+
+    output logic idle
+);
+
+  localparam int SLOTS = OUTSTANDING;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    logic [DATA_W-1:0] data;
+    logic [1:0] resp;
+    logic last;
+    logic poison;
+    logic [5:0] bytes;
+  } beat_t;
+
+  // slot state
+  logic [SLOTS-1:0] filled;
+  logic [SLOTS-1:0] last;
+  logic [SLOTS-1:0] has_next;
+  logic [SLOTS-1:0] is_first;
+  logic [SLOTS-1:0] poison;
+  logic [SLOTS-1:0][TAG_W-1:0] next;
+  logic [SLOTS-1:0][1:0] resp;
+  logic [SLOTS-1:0][5:0] bytes;
+  logic [SLOTS-1:0][BURST_W-1:0] burst_of;
+  logic [TAG_W-1:0] tail;
+
+  logic alloc_fire;
+  logic free_valid;
+  logic [TAG_W-1:0] free_slot;
+  logic slots_all_free;
+  logic [TAG_W:0] unused_free_count;
+  logic unused_out_full;
+
+  // burst being returned, and the one after it
+  logic cur_valid;
+  logic cur_wait;
+  logic [ID_W-1:0] cur_id;
+  logic [TAG_W-1:0] cur_head;
+  logic nb_valid;
+  logic [ID_W-1:0] nb_id;
+  logic [TAG_W-1:0] nb_slot;
+  logic nb_take;
+
+  logic head_filled;
+  logic head_last;
+  logic head_has_next;
+  logic [TAG_W-1:0] head_next;
+  logic credit_ok;
+  logic can_read;
+  logic advance_wait;
+
+  // read pipe
+  logic p1_valid;
+  logic [ID_W-1:0] p1_id;
+  logic [1:0] p1_resp;
+  logic p1_last;
+  logic p1_poison;
+  logic [5:0] p1_bytes;
+  logic [DATA_W-1:0] ram_data;
+  beat_t push_beat;
+  beat_t pop_beat;
+  logic out_empty;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic out_load;
+
+  glg_port_freelist #(
+      .N(SLOTS)
+  ) u_free (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(alloc_fire),
+      .avail(alloc_ready),
+      .head(alloc_slot),
+      .give(free_valid),
+      .give_idx(free_slot),
+      .count(unused_free_count),
+      .all_free(slots_all_free)
+  );
+
+  assign alloc_fire = alloc && alloc_ready;
+
+  // slot bookkeeping
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      filled <= '0;
+      last <= '0;
+      has_next <= '0;
+      is_first <= '0;
+      poison <= '0;
+      next <= '0;
+      resp <= '0;
+      bytes <= '0;
+      burst_of <= '0;
+      tail <= '0;
+    end else begin
+      if (alloc_fire) begin
+        filled[alloc_slot] <= alloc_decerr;
+        last[alloc_slot] <= alloc_last;
+        has_next[alloc_slot] <= 1'b0;
+        is_first[alloc_slot] <= alloc_first;
+        poison[alloc_slot] <= 1'b0;
+        resp[alloc_slot] <= alloc_decerr ? RESP_DECERR : RESP_OKAY;
+        bytes[alloc_slot] <= alloc_bytes;
+        burst_of[alloc_slot] <= alloc_burst;
+        tail <= alloc_slot;
+        if (!alloc_first) begin
+          next[tail] <= alloc_slot;
+          has_next[tail] <= 1'b1;
+        end
+      end
+      if (rsp_valid) begin
+        filled[rsp_tag] <= 1'b1;
+        resp[rsp_tag]   <= rsp_err ? RESP_SLVERR : RESP_OKAY;
+        poison[rsp_tag] <= rsp_poison;
+      end
+      if (can_read) begin
+        filled[cur_head] <= 1'b0;
+      end
+    end
+  end
+
+  assign first_fill = rsp_valid && is_first[rsp_tag];
+  assign first_fill_burst = burst_of[rsp_tag];
+
+  glg_sram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(DATA_W)
+  ) u_data (
+      .clk(clk),
+      .wr_en(rsp_valid),
+      .wr_addr(rsp_tag),
+      .wr_data(rsp_data),
+      .rd_en(can_read),
+      .rd_addr(cur_head),
+      .rd_data(ram_data)
+  );
+
+  // walk the slots of the current burst
+  assign head_filled = filled[cur_head];
+  assign head_last = last[cur_head];
+  assign head_has_next = has_next[cur_head];
+  assign head_next = next[cur_head];
+  assign credit_ok = (out_count + OUT_COUNT_W'(p1_valid)) < OUT_COUNT_W'(OUT_DEPTH);
+  assign can_read = cur_valid && !cur_wait && head_filled && credit_ok;
+  assign advance_wait = cur_valid && cur_wait && head_has_next;
+  assign nb_take = nb_valid && ((can_read && head_last) || !cur_valid);
+  assign next_ready = !nb_valid || nb_take;
+
+  // a slot is released once the walk has moved past it
+  assign free_valid = (can_read && (head_last || head_has_next)) || advance_wait;
+  assign free_slot = cur_head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_valid <= 1'b0;
+      cur_wait <= 1'b0;
+      cur_id <= '0;
+      cur_head <= '0;
+    end else if (can_read) begin
+      if (head_last) begin
+        cur_valid <= nb_valid;
+        cur_wait <= 1'b0;
+        cur_id <= nb_id;
+        cur_head <= nb_slot;
+      end else if (head_has_next) begin
+        cur_head <= head_next;
+      end else begin
+        cur_wait <= 1'b1;
+      end
+    end else if (advance_wait) begin
+      cur_head <= head_next;
+      cur_wait <= 1'b0;
+    end else if (!cur_valid) begin
+      cur_valid <= nb_valid;
+      cur_wait <= 1'b0;
+      cur_id <= nb_id;
+      cur_head <= nb_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nb_valid <= 1'b0;
+      nb_id <= '0;
+      nb_slot <= '0;
+    end else if (next_valid && next_ready) begin
+      nb_valid <= 1'b1;
+      nb_id <= next_id;
+      nb_slot <= next_slot;
+    end else if (nb_take) begin
+      nb_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+      p1_id <= '0;
+      p1_resp <= '0;
+      p1_last <= 1'b0;
+      p1_poison <= 1'b0;
+      p1_bytes <= '0;
+    end else begin
+      p1_valid <= can_read;
+      if (can_read) begin
+        p1_id <= cur_id;
+        p1_resp <= resp[cur_head];
+        p1_last <= head_last;
+        p1_poison <= poison[cur_head];
+        p1_bytes <= bytes[cur_head];
+      end
+    end
+  end
+
+  // decode errors return zero data
+  always_comb begin
+    push_beat.id = p1_id;
+    push_beat.data = (p1_resp == RESP_DECERR) ? '0 : ram_data;
+    push_beat.resp = p1_resp;
+    push_beat.last = p1_last;
+    push_beat.poison = p1_poison;
+    push_beat.bytes = p1_bytes;
+  end
+
+  glg_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(p1_valid),
+      .push_data(push_beat),
+      .full(unused_out_full),
+      .pop(out_load),
+      .pop_data(pop_beat),
+      .empty(out_empty),
+      .count(out_count)
+  );
+
+  // registered read channel
+  assign out_load = (!rvalid || rready) && !out_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid <= 1'b0;
+      rid <= '0;
+      rdata <= '0;
+      rresp <= '0;
+      rlast <= 1'b0;
+      ruser <= '0;
+      rbytes <= '0;
+    end else if (!rvalid || rready) begin
+      rvalid <= !out_empty;
+      if (!out_empty) begin
+        rid <= pop_beat.id;
+        rdata <= pop_beat.data;
+        rresp <= pop_beat.resp;
+        rlast <= pop_beat.last;
+        ruser <= pop_beat.poison;
+        rbytes <= pop_beat.bytes;
+      end
+    end
+  end
+
+  assign idle = slots_all_free && !cur_valid && !nb_valid && !p1_valid && out_empty && !rvalid;
+
+endmodule

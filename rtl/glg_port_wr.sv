@@ -1,0 +1,434 @@
+module glg_port_wr
+  import glg_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // accepted write address
+    input logic aw_valid,
+    output logic aw_ready,
+    input logic [ID_W-1:0] aw_id,
+    input logic [ADDR_W-1:0] aw_addr,
+    input logic [7:0] aw_len,
+    input logic [2:0] aw_size,
+    input logic [1:0] aw_burst,
+    input logic [3:0] aw_cache,
+    input logic [AWUSER_W-1:0] aw_user,
+    input logic aw_epoch,
+
+    // accepted write data
+    input logic w_valid,
+    output logic w_ready,
+    input logic [DATA_W-1:0] w_data,
+    input logic [STRB_W-1:0] w_strb,
+
+    // address decode
+    output logic map_valid,
+    output logic [ADDR_W-1:0] map_addr,
+    output logic map_epoch,
+    input map_t map_out,
+
+    // sector request
+    input  logic  accel,
+    output logic  cand_valid,
+    output sreq_t cand,
+    input  logic  cand_take,
+
+    // write acknowledgements
+    input logic  rsp_valid,
+    input wrsp_t rsp,
+
+    // write response channel
+    output logic bvalid,
+    input logic bready,
+    output logic [ID_W-1:0] bid,
+    output logic [1:0] bresp,
+    output logic [BUSER_W-1:0] buser,
+
+    // beat errors, held back while evt_block is high
+    input logic evt_block,
+    output logic evt_decerr,
+    output logic evt_slverr,
+    output logic [ADDR_W-1:0] evt_addr,
+
+    output logic idle
+);
+
+  localparam int unsigned BURSTS = OUTSTANDING;
+  localparam int BURST_W = $clog2(BURSTS);
+  localparam int SLOTS = OUTSTANDING;
+  localparam int PENDING_W = $clog2(SLOTS + 1);
+  localparam int unsigned MAPQ_DEPTH = 8;
+  localparam int MAPQ_COUNT_W = $clog2(MAPQ_DEPTH + 1);
+
+  typedef struct packed {
+    logic [BURST_W-1:0] burst;
+    logic last;
+    logic alloc;
+    logic atomic;
+    logic bad;
+    amo_op_e amo;
+    logic dword;
+    logic [ADDR_W-1:0] addr;
+  } beat_meta_t;
+
+  typedef struct packed {
+    beat_meta_t meta;
+    map_t map;
+  } mapped_t;
+
+  // burst intake
+  logic gen_load_ready;
+  logic gen_valid;
+  logic gen_take;
+  logic [ADDR_W-1:0] gen_addr;
+  logic gen_last;
+  logic order_alloc_ready;
+  logic [BURST_W-1:0] order_alloc_idx;
+  logic load_fire;
+  logic load_atomic;
+  logic load_aligned;
+  logic load_bad;
+  logic [BURST_W-1:0] cur_burst;
+  logic cur_alloc;
+  logic cur_epoch;
+  logic cur_atomic;
+  logic cur_bad;
+  amo_op_e cur_amo;
+  logic cur_dword;
+
+  // decode pipe
+  logic [MAPQ_COUNT_W-1:0] credit;
+  logic [CUBE_MAP_LAT-1:0] pipe_valid;
+  beat_meta_t pipe_meta[CUBE_MAP_LAT];
+  beat_meta_t gen_meta;
+  mapped_t push_entry;
+  mapped_t head;
+  logic head_valid;
+  logic mapq_empty;
+  logic head_local;
+  logic local_fire;
+  logic issue;
+  logic pop;
+  logic [STRB_W-1:0] amo_lanes;
+  logic unused_first;
+  logic [5:0] unused_bytes;
+  logic unused_mapq_full;
+  logic [MAPQ_COUNT_W-1:0] unused_mapq_count;
+  logic [TAG_W:0] unused_slot_count;
+  logic [1:0] unused_aw_cache;
+  logic [PORT_W-1:0] unused_rsp_port;
+
+  // write slots and bursts
+  logic slot_avail;
+  logic [TAG_W-1:0] slot;
+  logic slots_all_free;
+  logic [SLOTS-1:0][BURST_W-1:0] slot_burst;
+  logic [BURST_W-1:0] rsp_burst;
+  logic [BURSTS-1:0][PENDING_W-1:0] pending;
+  logic [BURSTS-1:0] issued_all;
+  logic [BURSTS-1:0] any_decerr;
+  logic [BURSTS-1:0] any_slverr;
+  logic [BURSTS-1:0] is_atomic;
+  logic [BURSTS-1:0] done;
+
+  // response order
+  logic sel_valid;
+  logic sel_ready;
+  logic sel_fire;
+  logic [BURST_W-1:0] sel_idx;
+  logic [ID_W-1:0] sel_id;
+  logic order_idle;
+  logic s1_valid;
+  logic s1_move;
+  logic [ID_W-1:0] s1_id;
+  logic [1:0] s1_resp;
+  logic s1_atomic;
+  logic [BUSER_W-1:0] old_data;
+
+  // atomic checks
+  assign load_atomic = aw_user != AMO_NONE;
+  assign load_aligned = (aw_size == 3'd2) ? aw_addr[1:0] == '0 : aw_addr[2:0] == '0;
+  assign load_bad = load_atomic &&
+      !(aw_user <= AMO_CAS && aw_len == '0 &&
+        (aw_size == 3'd2 || aw_size == 3'd3) && load_aligned);
+
+  assign load_fire = aw_valid && gen_load_ready && order_alloc_ready;
+  assign aw_ready = gen_load_ready && order_alloc_ready;
+  assign unused_aw_cache = aw_cache[1:0];
+  assign unused_rsp_port = rsp.port;
+
+  glg_port_burst u_gen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(load_fire),
+      .load_addr(aw_addr),
+      .load_len(aw_len),
+      .load_size(aw_size),
+      .load_burst(aw_burst),
+      .load_ready(gen_load_ready),
+      .beat_valid(gen_valid),
+      .beat_take(gen_take),
+      .beat_addr(gen_addr),
+      .beat_first(unused_first),
+      .beat_last(gen_last),
+      .beat_bytes(unused_bytes)
+  );
+
+  glg_port_order #(
+      .N(BURSTS)
+  ) u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc(load_fire),
+      .alloc_id(aw_id),
+      .alloc_ready(order_alloc_ready),
+      .alloc_idx(order_alloc_idx),
+      .done(done),
+      .sel_valid(sel_valid),
+      .sel_ready(sel_ready),
+      .sel_idx(sel_idx),
+      .sel_id(sel_id),
+      .idle(order_idle)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_burst <= '0;
+      cur_alloc <= 1'b0;
+      cur_epoch <= 1'b0;
+      cur_atomic <= 1'b0;
+      cur_bad <= 1'b0;
+      cur_amo <= AMO_NONE;
+      cur_dword <= 1'b0;
+    end else if (load_fire) begin
+      cur_burst <= order_alloc_idx;
+      cur_alloc <= |aw_cache[3:2];
+      cur_epoch <= aw_epoch;
+      cur_atomic <= load_atomic && !load_bad;
+      cur_bad <= load_bad;
+      cur_amo <= amo_op_e'(aw_user);
+      cur_dword <= aw_size == 3'd3;
+    end
+  end
+
+  // beats enter the decoder only with room reserved behind it
+  assign gen_take  = gen_valid && credit != '0;
+  assign map_valid = gen_take;
+  assign map_addr  = gen_addr;
+  assign map_epoch = cur_epoch;
+
+  always_comb begin
+    gen_meta.burst = cur_burst;
+    gen_meta.last = gen_last;
+    gen_meta.alloc = cur_alloc;
+    gen_meta.atomic = cur_atomic;
+    gen_meta.bad = cur_bad;
+    gen_meta.amo = cur_amo;
+    gen_meta.dword = cur_dword;
+    gen_meta.addr = gen_addr;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit <= MAPQ_COUNT_W'(MAPQ_DEPTH);
+    end else begin
+      credit <= credit - MAPQ_COUNT_W'(gen_take) + MAPQ_COUNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_valid <= '0;
+      for (int i = 0; i < CUBE_MAP_LAT; i++) begin
+        pipe_meta[i] <= '0;
+      end
+    end else begin
+      pipe_valid   <= {pipe_valid[CUBE_MAP_LAT-2:0], gen_take};
+      pipe_meta[0] <= gen_meta;
+      for (int i = 1; i < CUBE_MAP_LAT; i++) begin
+        pipe_meta[i] <= pipe_meta[i-1];
+      end
+    end
+  end
+
+  assign push_entry.meta = pipe_meta[CUBE_MAP_LAT-1];
+  assign push_entry.map  = map_out;
+
+  glg_fifo #(
+      .WIDTH($bits(mapped_t)),
+      .DEPTH(MAPQ_DEPTH)
+  ) u_mapq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(pipe_valid[CUBE_MAP_LAT-1]),
+      .push_data(push_entry),
+      .full(unused_mapq_full),
+      .pop(pop),
+      .pop_data(head),
+      .empty(mapq_empty),
+      .count(unused_mapq_count)
+  );
+
+  // pair each decoded beat with its data
+  assign head_valid = !mapq_empty;
+  assign head_local = head.map.decerr || head.meta.bad;
+  assign local_fire = head_valid && w_valid && head_local && !evt_block;
+  assign cand_valid = head_valid && w_valid && !head_local && slot_avail;
+  assign issue = cand_valid && cand_take;
+  assign pop = local_fire || issue;
+  assign w_ready = pop;
+
+  assign evt_decerr = local_fire && head.map.decerr;
+  assign evt_slverr = local_fire && !head.map.decerr;
+  assign evt_addr = head.meta.addr;
+
+  // an atomic names its operand by the strobes of its addressed lanes
+  assign amo_lanes = head.meta.dword ?
+      STRB_W'(8'hff) << {head.meta.addr[SECTOR_LOG2-1:3], 3'b000} :
+      STRB_W'(4'hf) << {head.meta.addr[SECTOR_LOG2-1:2], 2'b00};
+
+  always_comb begin
+    cand = '0;
+    cand.internal = 1'b0;
+    cand.port = PORT_W'(PORT);
+    cand.tag = slot;
+    cand.kind = head.meta.atomic ? REQ_ATOMIC : REQ_WRITE;
+    cand.amo = head.meta.atomic ? head.meta.amo : AMO_NONE;
+    cand.amo_dword = head.meta.atomic && head.meta.dword;
+    cand.dram = head.map.dram;
+    cand.alloc = head.meta.alloc;
+    cand.accel = accel;
+    cand.part = head.map.part;
+    cand.quad = head.map.quad;
+    cand.row = head.map.row;
+    cand.dsec = head.map.dsec;
+    cand.strb = head.meta.atomic ? amo_lanes : w_strb;
+    cand.data = w_data;
+  end
+
+  glg_port_freelist #(
+      .N(SLOTS)
+  ) u_free (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(issue),
+      .avail(slot_avail),
+      .head(slot),
+      .give(rsp_valid),
+      .give_idx(rsp.tag),
+      .count(unused_slot_count),
+      .all_free(slots_all_free)
+  );
+
+  assign rsp_burst = slot_burst[rsp.tag];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_burst <= '0;
+    end else if (issue) begin
+      slot_burst[slot] <= head.meta.burst;
+    end
+  end
+
+  // burst completion
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= '0;
+      issued_all <= '0;
+      any_decerr <= '0;
+      any_slverr <= '0;
+      is_atomic <= '0;
+    end else begin
+      for (int unsigned i = 0; i < BURSTS; i++) begin
+        pending[i] <= pending[i] + PENDING_W'(issue && head.meta.burst == BURST_W'(i))
+            - PENDING_W'(rsp_valid && rsp_burst == BURST_W'(i));
+      end
+      if (pop) begin
+        if (head.meta.last) begin
+          issued_all[head.meta.burst] <= 1'b1;
+        end
+        if (local_fire && head.map.decerr) begin
+          any_decerr[head.meta.burst] <= 1'b1;
+        end
+        if (local_fire && !head.map.decerr) begin
+          any_slverr[head.meta.burst] <= 1'b1;
+        end
+      end
+      if (rsp_valid && rsp.err) begin
+        any_slverr[rsp_burst] <= 1'b1;
+      end
+      if (load_fire) begin
+        pending[order_alloc_idx] <= '0;
+        issued_all[order_alloc_idx] <= 1'b0;
+        any_decerr[order_alloc_idx] <= 1'b0;
+        any_slverr[order_alloc_idx] <= 1'b0;
+        is_atomic[order_alloc_idx] <= load_atomic && !load_bad;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < BURSTS; i++) begin
+      done[i] = issued_all[i] && pending[i] == '0;
+    end
+  end
+
+  // old values of atomics, read when the response is chosen
+  glg_sram_1r1w #(
+      .DEPTH(BURSTS),
+      .WIDTH(BUSER_W)
+  ) u_old (
+      .clk(clk),
+      .wr_en(rsp_valid),
+      .wr_addr(rsp_burst),
+      .wr_data(rsp.old),
+      .rd_en(sel_fire),
+      .rd_addr(sel_idx),
+      .rd_data(old_data)
+  );
+
+  // response pipe and registered write response channel
+  assign s1_move   = !bvalid || bready;
+  assign sel_ready = !s1_valid || s1_move;
+  assign sel_fire  = sel_valid && sel_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_id <= '0;
+      s1_resp <= '0;
+      s1_atomic <= 1'b0;
+    end else if (sel_ready) begin
+      s1_valid <= sel_valid;
+      if (sel_valid) begin
+        s1_id <= sel_id;
+        s1_resp <= any_decerr[sel_idx] ? RESP_DECERR :
+            any_slverr[sel_idx] ? RESP_SLVERR : RESP_OKAY;
+        s1_atomic <= is_atomic[sel_idx];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bvalid <= 1'b0;
+      bid <= '0;
+      bresp <= '0;
+      buser <= '0;
+    end else if (s1_move) begin
+      bvalid <= s1_valid;
+      if (s1_valid) begin
+        bid   <= s1_id;
+        bresp <= s1_resp;
+        buser <= s1_atomic ? old_data : '0;
+      end
+    end
+  end
+
+  assign idle = !gen_valid && credit == MAPQ_COUNT_W'(MAPQ_DEPTH) && order_idle &&
+      slots_all_free && !s1_valid && !bvalid;
+
+endmodule
