@@ -195,7 +195,7 @@ Transactions
 
 Every AXI burst type is supported: INCR, WRAP and FIXED, with narrow and unaligned transfers, AxLEN up to 255 and no 4 KiB boundary check. The port splits each burst into one sector request per beat. Write beats use WSTRB as given. Sectors of one burst can go to different partitions or windows, and each is decoded alone. A read beat's RRESP is its own sector's response. A write's BRESP is DECERR if any beat was DECERR, else SLVERR if any beat was SLVERR, else OKAY.
 
-Each port holds up to 64 read sectors and 64 write sectors in flight. R and B return transactions in AXI order within an ID. Transactions with different IDs may complete out of order. The beats of one read burst are never interleaved with another burst's beats. A port accepts at most one sector per cycle in each direction, so it moves 32 bytes a cycle each way.
+A port raises WREADY only for beats of a burst whose AW handshake has completed. An AxSIZE above 5 is treated as 5. Each port holds up to 64 read sectors and 64 write sectors in flight. R and B return transactions in AXI order within an ID. Transactions with different IDs may complete out of order. The beats of one read burst are never interleaved with another burst's beats. A port accepts at most one sector per cycle in each direction, so it moves 32 bytes a cycle each way.
 
 Atomics
 ~~~~~~~
@@ -222,7 +222,7 @@ A write with a nonzero AWUSER is an atomic. It must be a single beat (AWLEN 0) o
    * - 8 to 15
      - malformed
 
-A malformed atomic (bad opcode, length, size or alignment) gets SLVERR and has no effect. An atomic to a granule holding poison gets SLVERR and leaves it poisoned.
+A malformed atomic (bad opcode, length, size or alignment) takes its W beats, never reaches a partition, has no effect and gets SLVERR (DECERR if its address does not decode). An atomic to a granule holding poison gets SLVERR and leaves it poisoned.
 
 Ordering
 --------

@@ -388,7 +388,7 @@ Reading a LO word copies its HI word into a holding register, and reading the HI
 Stream byte counters and quotas
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each port has a read stream and a write stream. RD_BYTES and WR_BYTES count the bytes the port moves in each direction and restart at every chirp start. Bytes moved up to the cycle of a chirp start pulse at the block's input count towards the old chirp, and bytes moved from the next cycle on towards the new one. A counter includes the bytes of a cycle from the next cycle on.
+Each port has a read stream and a write stream. RD_BYTES and WR_BYTES count the bytes the port moves in each direction and restart at every chirp start. Bytes moved up to the cycle of a chirp start pulse at the block's input count towards the old chirp, and bytes moved from the next cycle on towards the new one. A counter includes the bytes of a cycle from the next cycle on. A read beat counts 2^ARSIZE bytes less the beat address modulo 2^ARSIZE, so only the first beat of an unaligned INCR or WRAP burst counts fewer, and every beat of an unaligned FIXED burst does. A write beat counts the bytes with WSTRB set.
 
 A stream is over quota when its quota is not zero and its counter is above the quota. In the cycle a stream becomes over quota, its QUOTA_STATUS bit and DL_STATUS.QUOTA are set, so both read as set from two cycles after the bytes that crossed the quota. A stream becomes over quota at most once per chirp unless its quota is lowered.
 
