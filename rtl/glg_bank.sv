@@ -9,4 +9,177 @@ module glg_bank
     glg_bank_if.bank bus,
     output event_t evt
 );
+
+  localparam int INTERVAL_W = 24;
+
+  // zero-fill after reset
+  logic init_busy;
+  logic [ROW_W-1:0] init_row;
+  logic init_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_busy <= 1'b1;
+      init_row  <= '0;
+      init_done <= 1'b0;
+    end else begin
+      if (init_busy) begin
+        init_row <= init_row + 1'b1;
+        if (init_row == ROW_W'(ROWS - 1)) begin
+          init_busy <= 1'b0;
+        end
+      end
+      init_done <= !init_busy;
+    end
+  end
+
+  assign bus.init_done = init_done;
+
+  // scrub pacing, one access per quadrant per interval
+  logic [INTERVAL_W-1:0] scrub_count;
+  logic scrub_tick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_count <= '0;
+      scrub_tick  <= 1'b0;
+    end else if (!init_done || cfg.scrub_interval == '0) begin
+      scrub_count <= '0;
+      scrub_tick  <= 1'b0;
+    end else begin
+      scrub_tick  <= scrub_count == '0;
+      scrub_count <= (scrub_count >= cfg.scrub_interval - 1'b1) ? '0 : scrub_count + 1'b1;
+    end
+  end
+
+  // quadrants
+  logic [QUADS-1:0] amo_load;
+  amo_op_e [QUADS-1:0] amo_op;
+  logic [QUADS-1:0] amo_dword;
+  logic [QUADS-1:0][SECTOR_LOG2-1:0] amo_offset;
+  logic [QUADS-1:0][DATA_W-1:0] amo_wdata;
+  logic [QUADS-1:0][DATA_W-1:0] amo_old_sector;
+  logic [QUADS-1:0][DATA_W-1:0] amo_new_sector;
+  logic [QUADS-1:0][BUSER_W-1:0] amo_old_value;
+  logic [QUADS-1:0] amo_malformed;
+  logic [QUADS-1:0] quad_evt_valid;
+  logic [QUADS-1:0] quad_evt_single;
+  logic [QUADS-1:0] quad_evt_double;
+  logic [QUADS-1:0][ADDR_W-1:0] quad_evt_addr;
+
+  for (genvar q = 0; q < QUADS; q++) begin : g_quad
+    glg_bank_quad #(
+        .PART(PART),
+        .QUAD(q)
+    ) u_quad (
+        .clk(clk),
+        .rst_n(rst_n),
+        .init_busy(init_busy),
+        .init_row(init_row),
+        .scrub_tick(scrub_tick),
+        .cmd_valid(bus.cmd_valid[q]),
+        .cmd(bus.cmd[q]),
+        .rsv_valid(bus.rsv_valid[q]),
+        .rsv(bus.rsv[q]),
+        .rd_valid(bus.rd_valid[q]),
+        .rd(bus.rd[q]),
+        .ack_valid(bus.ack_valid[q]),
+        .ack(bus.ack[q]),
+        .rsv_rd_valid(bus.rsv_rd_valid[q]),
+        .rsv_rd(bus.rsv_rd[q]),
+        .rmw_busy(bus.rmw_busy[q]),
+        .rmw_row(bus.rmw_row[q]),
+        .rmw_wr_ready(bus.rmw_wr_ready[q]),
+        .scrub_valid(bus.scrub_valid[q]),
+        .scrub_row(bus.scrub_row[q]),
+        .amo_load(amo_load[q]),
+        .amo_op(amo_op[q]),
+        .amo_dword(amo_dword[q]),
+        .amo_offset(amo_offset[q]),
+        .amo_wdata(amo_wdata[q]),
+        .amo_old_sector(amo_old_sector[q]),
+        .amo_new_sector(amo_new_sector[q]),
+        .amo_old_value(amo_old_value[q]),
+        .amo_malformed(amo_malformed[q]),
+        .evt_valid(quad_evt_valid[q]),
+        .evt_single(quad_evt_single[q]),
+        .evt_double(quad_evt_double[q]),
+        .evt_addr(quad_evt_addr[q])
+    );
+  end
+
+  glg_aou u_aou (
+      .clk(clk),
+      .load(amo_load),
+      .op(amo_op),
+      .dword(amo_dword),
+      .offset(amo_offset),
+      .wdata(amo_wdata),
+      .old_sector(amo_old_sector),
+      .new_sector(amo_new_sector),
+      .old_value(amo_old_value),
+      .malformed(amo_malformed)
+  );
+
+  // event merge; each quadrant holds one pending event, sent round-robin
+  logic [QUADS-1:0] pend_valid;
+  logic [QUADS-1:0] pend_single;
+  logic [QUADS-1:0] pend_double;
+  logic [QUADS-1:0][ADDR_W-1:0] pend_addr;
+  logic [QUAD_W-1:0] evt_ptr;
+  logic [QUAD_W-1:0] send_quad;
+  logic send;
+
+  always_comb begin
+    send = 1'b0;
+    send_quad = evt_ptr;
+    for (int i = QUADS - 1; i >= 0; i--) begin
+      if (pend_valid[evt_ptr+QUAD_W'(i)]) begin
+        send = 1'b1;
+        send_quad = evt_ptr + QUAD_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid <= '0;
+      pend_single <= '0;
+      pend_double <= '0;
+      evt_ptr <= '0;
+      evt <= '0;
+    end else begin
+      for (int q = 0; q < QUADS; q++) begin
+        if (quad_evt_valid[q]) begin
+          // a second event behind an unsent one merges into it
+          if (pend_valid[q] && !(send && send_quad == QUAD_W'(q))) begin
+            pend_single[q] <= pend_single[q] || quad_evt_single[q];
+            pend_double[q] <= pend_double[q] || quad_evt_double[q];
+          end else begin
+            pend_valid[q]  <= 1'b1;
+            pend_single[q] <= quad_evt_single[q];
+            pend_double[q] <= quad_evt_double[q];
+          end
+        end else if (send && send_quad == QUAD_W'(q)) begin
+          pend_valid[q] <= 1'b0;
+        end
+      end
+      if (send) begin
+        evt_ptr <= send_quad + 1'b1;
+      end
+      evt <= '0;
+      evt.ecc_single <= send && pend_single[send_quad];
+      evt.ecc_double <= send && pend_double[send_quad];
+      evt.addr <= send ? pend_addr[send_quad] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < QUADS; q++) begin
+      if (quad_evt_valid[q] && !(pend_valid[q] && !(send && send_quad == QUAD_W'(q)))) begin
+        pend_addr[q] <= quad_evt_addr[q];
+      end
+    end
+  end
+
 endmodule

@@ -13,7 +13,10 @@ module glg_be_arb
     glg_rsv_rsp_if.src rsv_rsp[QUADS],
 
     // owners of bank cycle now + LOCAL_LEAD
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only whether a quadrant has an owner matters here, not which port
     input grant_t local_grant,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // data array
     glg_bank_if.arb bank,
@@ -26,4 +29,71 @@ module glg_be_arb
     output logic [QUADS-1:0] int_ack_valid,
     output bank_ack_t [QUADS-1:0] int_ack
 );
+
+  for (genvar q = 0; q < QUADS; q++) begin : g_quad
+    logic  lane_valid;
+    logic  lane_ready;
+    sreq_t lane_req;
+    logic  cache_valid;
+    logic  cache_ready;
+    sreq_t cache_sreq;
+    logic  rrsp_valid;
+    logic  rrsp_ready;
+    rrsp_t rrsp_data;
+    logic  wrsp_valid;
+    logic  wrsp_ready;
+    wrsp_t wrsp_data;
+
+    assign lane_valid = lane[q].valid;
+    assign lane_req = lane[q].req;
+    assign lane[q].ready = lane_ready;
+    assign cache_valid = cache_req[q].valid;
+    assign cache_sreq = cache_req[q].req;
+    assign cache_req[q].ready = cache_ready;
+    assign rrsp[q].valid = rrsp_valid;
+    assign rrsp[q].rsp = rrsp_data;
+    assign rrsp_ready = rrsp[q].ready;
+    assign wrsp[q].valid = wrsp_valid;
+    assign wrsp[q].rsp = wrsp_data;
+    assign wrsp_ready = wrsp[q].ready;
+
+    // reserved lanes pass straight through, already registered by the crossbar
+    assign bank.rsv_valid[q] = rsv[q].valid;
+    assign bank.rsv[q] = rsv[q].req;
+    assign rsv_rsp[q].valid = bank.rsv_rd_valid[q];
+    assign rsv_rsp[q].rsp = bank.rsv_rd[q];
+
+    glg_be_arb_quad u_quad (
+        .clk(clk),
+        .rst_n(rst_n),
+        .init_done(bank.init_done),
+        .owned(local_grant.valid[q]),
+        .lane_valid(lane_valid),
+        .lane_req(lane_req),
+        .lane_ready(lane_ready),
+        .cache_valid(cache_valid),
+        .cache_req(cache_sreq),
+        .cache_ready(cache_ready),
+        .cmd_valid(bank.cmd_valid[q]),
+        .cmd(bank.cmd[q]),
+        .rmw_wr_ready(bank.rmw_wr_ready[q]),
+        .scrub_valid(bank.scrub_valid[q]),
+        .scrub_row(bank.scrub_row[q]),
+        .rd_valid(bank.rd_valid[q]),
+        .rd(bank.rd[q]),
+        .ack_valid(bank.ack_valid[q]),
+        .ack(bank.ack[q]),
+        .rrsp_valid(rrsp_valid),
+        .rrsp(rrsp_data),
+        .rrsp_ready(rrsp_ready),
+        .wrsp_valid(wrsp_valid),
+        .wrsp(wrsp_data),
+        .wrsp_ready(wrsp_ready),
+        .int_rd_valid(int_rd_valid[q]),
+        .int_rd(int_rd[q]),
+        .int_ack_valid(int_ack_valid[q]),
+        .int_ack(int_ack[q])
+    );
+  end
+
 endmodule

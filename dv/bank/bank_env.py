@@ -1,0 +1,421 @@
+"""Cycle driver, monitor and scoreboard for the quadrant pipeline testbench."""
+
+import random
+from collections import deque
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from bank_model import (AMO_NONE, GRANULES, ArrayModel, Field, codeword)
+
+QUADS = 4
+PART = 1
+REQ_READ, REQ_WRITE, REQ_ATOMIC = 0, 1, 2
+BANK_READ, BANK_WRITE, BANK_RMW, BANK_RMW_WRITE = 0, 1, 2, 3
+BANK_W = 78
+CODE_W = 39
+RSP_LAG = 3
+
+
+def layouts(row_w, dsec_w):
+    src = [("internal", 1), ("port", 4), ("tag", 6)]
+    return {
+        "sreq": Field(src + [("kind", 2), ("amo", 4), ("amo_dword", 1), ("dram", 1),
+                             ("alloc", 1), ("accel", 1), ("part", 2), ("quad", 2),
+                             ("row", row_w), ("dsec", dsec_w), ("strb", 32), ("data", 256)]),
+        "rrsp": Field([("port", 4), ("tag", 6), ("err", 1), ("poison", 1), ("data", 256)]),
+        "wrsp": Field([("port", 4), ("tag", 6), ("err", 1), ("old", 64)]),
+        "rsv": Field([("write", 1), ("port", 4), ("row", row_w), ("gmask", 8), ("data", 256)]),
+        "rsv_rsp": Field([("port", 4), ("poison", 1), ("data", 256)]),
+        "cmd": Field([("op", 2)] + src + [("row", row_w), ("amo", 4), ("amo_dword", 1),
+                                          ("strb", 32), ("data", 256)]),
+        "rd": Field(src + [("poison", 1), ("data", 256)]),
+        "ack": Field(src + [("err", 1), ("old", 64)]),
+        "evt": Field([("decerr", 1), ("slverr", 1), ("ecc_single", 1), ("ecc_double", 1),
+                      ("dram_err", 1), ("rsv_conflict", 1), ("rsv_late", 1),
+                      ("rsv_nogrant", 1), ("addr", 40)]),
+    }
+
+
+def split(value, width, count):
+    mask = (1 << width) - 1
+    return [(value >> (width * i)) & mask for i in range(count)]
+
+
+def join(values, width):
+    return sum(v << (width * i) for i, v in enumerate(values))
+
+
+class BankEnv:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.row_w = len(dut.rsv_req) // QUADS - (1 + 4 + 8 + 256)
+        self.rows = 1 << self.row_w
+        dsec_w = len(dut.lane_req) // QUADS - (25 + self.row_w + 288)
+        self.lay = layouts(self.row_w, dsec_w)
+        self.model = ArrayModel(QUADS, self.rows, PART)
+        self.errors = []
+        self.flipped = {}
+        self.cycle = 0
+        self.tag = 0
+        # owner schedule: function of (quad, bank cycle)
+        self.owned = lambda q, b: False
+        self.rrsp_ready = lambda q, t: True
+        self.wrsp_ready = lambda q, t: True
+        self.clear()
+
+    def clear(self):
+        self.lane = [deque() for _ in range(QUADS)]
+        self.cache = [deque() for _ in range(QUADS)]
+        self.rsv_ops = [deque() for _ in range(QUADS)]
+        self.exp_rrsp = [deque() for _ in range(QUADS)]
+        self.exp_wrsp = [deque() for _ in range(QUADS)]
+        self.exp_int_rd = [deque() for _ in range(QUADS)]
+        self.exp_int_ack = [deque() for _ in range(QUADS)]
+        self.exp_rsv = {}
+        self.exp_bank_rd = {}
+        self.pending = [None] * QUADS
+        self.rmw_read_cycle = [None] * QUADS
+        self.rmw_spans = []
+        self.scrubs = [0] * QUADS
+        self.exp_events = []
+        self.seen_events = []
+        self.bank_ops = 0
+        self.rsv_done = 0
+        self.gate_wait = [0] * QUADS
+        self.drive_lane = [None] * QUADS
+        self.drive_cache = [None] * QUADS
+
+    def set_owned(self, fn):
+        # grants already broadcast stay as they were
+        old = self.owned
+        switch = self.cycle + 4
+        self.owned = lambda q, b: old(q, b) if b < switch else fn(q, b)
+
+    def check(self, cond, msg):
+        if not cond:
+            self.errors.append(f"cycle {self.cycle}: {msg}")
+            self.dut._log.error("cycle %d: %s", self.cycle, msg)
+
+    # stimulus
+    def next_tag(self):
+        self.tag = (self.tag + 1) % 64
+        return self.tag
+
+    def request(self, quad, kind, row, strb=0, data=0, amo=AMO_NONE, dword=0, port=None,
+                internal=0, cache=False):
+        req = dict(internal=internal, port=self.rng.randrange(16) if port is None else port,
+                   tag=self.next_tag(), kind=kind, amo=amo, amo_dword=dword, quad=quad,
+                   part=PART, row=row, strb=strb, data=data)
+        (self.cache if cache else self.lane)[quad].append(req)
+        return req
+
+    def read(self, quad, row, **kw):
+        return self.request(quad, REQ_READ, row, **kw)
+
+    def write(self, quad, row, strb, data, **kw):
+        return self.request(quad, REQ_WRITE, row, strb=strb, data=data, **kw)
+
+    def atomic(self, quad, row, amo, dword, offset, data, **kw):
+        size = 8 if dword else 4
+        strb = ((1 << size) - 1) << offset
+        return self.request(quad, REQ_ATOMIC, row, strb=strb & 0xFFFFFFFF, data=data, amo=amo,
+                            dword=dword, **kw)
+
+    def reserved(self, quad, row, write, gmask=0, data=0, port=3, after_rmw=False):
+        # after_rmw holds the access until an rmw of this quadrant has read its row
+        self.rsv_ops[quad].append(dict(write=write, port=port, row=row, gmask=gmask, data=data,
+                                       after_rmw=after_rmw))
+
+    # reset and initialization
+    async def start(self, scrub_interval=0):
+        dut = self.dut
+        cocotb_clock = Clock(dut.clk, 2, unit="ns")
+        import cocotb
+        cocotb.start_soon(cocotb_clock.start())
+        self.scrub_interval = scrub_interval
+        await self.reset()
+
+    async def reset(self, cycles=3):
+        dut = self.dut
+        dut.rst_n.value = 0
+        self.idle_inputs()
+        dut.scrub_interval.value = self.scrub_interval
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+        self.clear()
+        self.model.reset()
+        self.owned = lambda q, b: False
+        dut.rst_n.value = 1
+        self.init_cycles = 0
+        while True:
+            await FallingEdge(dut.clk)
+            self.init_cycles += 1
+            self.check(int(dut.evt.value) == 0, "event during zero-fill")
+            if int(dut.init_done.value):
+                break
+            self.check(self.init_cycles < self.rows + 16, "zero-fill does not finish")
+            if self.init_cycles >= self.rows + 16:
+                break
+        await RisingEdge(dut.clk)
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.lane_valid.value = 0
+        dut.cache_valid.value = 0
+        dut.rsv_valid.value = 0
+        dut.local_grant.value = 0
+        dut.rrsp_ready.value = 0xF
+        dut.wrsp_ready.value = 0xF
+        dut.lane_req.value = 0
+        dut.cache_req.value = 0
+        dut.rsv_req.value = 0
+
+    # one cycle: sample at the falling edge, drive after the rising edge
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.flipped = {}
+        t = self.cycle
+        self.sample(t)
+        await RisingEdge(dut.clk)
+        self.cycle += 1
+        self.drive(self.cycle)
+
+    def sample(self, t):
+        dut = self.dut
+        lay = self.lay
+        lane_ready = int(dut.lane_ready.value)
+        cache_ready = int(dut.cache_ready.value)
+        for q in range(QUADS):
+            if self.drive_lane[q] is not None and lane_ready >> q & 1:
+                self.lane[q].popleft()
+            if self.drive_cache[q] is not None and cache_ready >> q & 1:
+                self.cache[q].popleft()
+
+        # bank interface
+        cmd_valid = int(dut.mon_cmd_valid.value)
+        rsv_valid = int(dut.mon_rsv_valid.value)
+        cmds = split(int(dut.mon_cmd.value), lay["cmd"].width, QUADS)
+        rsvs = split(int(dut.rsv_req.value), lay["rsv"].width, QUADS)
+        for q in range(QUADS):
+            if rsv_valid >> q & 1:
+                self.check(self.owned(q, t + 1), f"q{q} reserved access on unowned cycle")
+                self.apply_rsv(q, t, lay["rsv"].unpack(rsvs[q]))
+            if cmd_valid >> q & 1:
+                self.check(not self.owned(q, t + 1), f"q{q} best-effort access on owned cycle")
+                self.apply_cmd(q, t, lay["cmd"].unpack(cmds[q]))
+
+        # bank results at b + 2
+        rd_valid = int(dut.mon_rd_valid.value)
+        for q in range(QUADS):
+            want = self.exp_bank_rd.pop((q, t), False)
+            self.check(bool(rd_valid >> q & 1) == want,
+                       f"q{q} bank read result valid={rd_valid >> q & 1}, expected {want}")
+
+        rsv_rsp_valid = int(dut.rsv_rsp_valid.value)
+        rsv_rsps = split(int(dut.rsv_rsp.value), lay["rsv_rsp"].width, QUADS)
+        for q in range(QUADS):
+            want = self.exp_rsv.pop((q, t), None)
+            got = rsv_rsp_valid >> q & 1
+            self.check(bool(got) == (want is not None), f"q{q} reserved return valid={got}")
+            if got and want is not None:
+                self.compare(f"q{q} reserved read", lay["rsv_rsp"].unpack(rsv_rsps[q]), want)
+
+        # port responses
+        for name, valid, ready_sig, exp, key in (
+                ("rrsp", dut.rrsp_valid, dut.rrsp_ready, self.exp_rrsp, "rrsp"),
+                ("wrsp", dut.wrsp_valid, dut.wrsp_ready, self.exp_wrsp, "wrsp")):
+            valid_v = int(valid.value)
+            ready_v = int(ready_sig.value)
+            values = split(int(getattr(dut, name).value), lay[key].width, QUADS)
+            for q in range(QUADS):
+                if valid_v >> q & 1 and ready_v >> q & 1:
+                    got = lay[key].unpack(values[q])
+                    if not exp[q]:
+                        self.check(False, f"q{q} unexpected {name} {got}")
+                    else:
+                        self.compare(f"q{q} {name}", got, exp[q].popleft())
+        for name, valid, exp, key in (("int_rd", dut.int_rd_valid, self.exp_int_rd, "rd"),
+                                      ("int_ack", dut.int_ack_valid, self.exp_int_ack, "ack")):
+            valid_v = int(valid.value)
+            values = split(int(getattr(dut, name).value), lay[key].width, QUADS)
+            for q in range(QUADS):
+                if valid_v >> q & 1:
+                    got = lay[key].unpack(values[q])
+                    if not exp[q]:
+                        self.check(False, f"q{q} unexpected {name} {got}")
+                    else:
+                        self.compare(f"q{q} {name}", got, exp[q].popleft())
+
+        evt = lay["evt"].unpack(int(dut.evt.value))
+        if evt["ecc_single"] or evt["ecc_double"]:
+            self.seen_events.append((evt["ecc_single"], evt["ecc_double"], evt["addr"]))
+            self.dut._log.debug("seen %d %s", t, self.seen_events[-1])
+        for field in ("decerr", "slverr", "dram_err", "rsv_conflict", "rsv_late", "rsv_nogrant"):
+            self.check(evt[field] == 0, f"bank raised {field}")
+
+    def compare(self, what, got, want):
+        for k, v in want.items():
+            if got.get(k) != v:
+                self.check(False, f"{what}: {k} = {got.get(k):#x}, expected {v:#x}")
+                return
+
+    def apply_rsv(self, q, t, rsv):
+        self.rsv_done += 1
+        if rsv["write"]:
+            self.model.write_granules(q, rsv["row"], rsv["gmask"], rsv["data"])
+        else:
+            data, poison, event = self.model.read(q, rsv["row"])
+            self.exp_rsv[(q, t + RSP_LAG)] = dict(port=rsv["port"], poison=int(poison), data=data)
+            if event:
+                self.exp_events.append(event)
+                self.dut._log.debug("exp rsv %d q%d %s", t, q, event)
+
+    def apply_cmd(self, q, t, cmd):
+        self.bank_ops += 1
+        src = dict(port=cmd["port"], tag=cmd["tag"])
+        internal = cmd["internal"]
+        op = cmd["op"]
+        if op == BANK_READ:
+            data, poison, event = self.model.read(q, cmd["row"])
+            if event:
+                self.exp_events.append(event)
+                self.dut._log.debug("exp read %d q%d %s", t, q, event)
+            self.exp_bank_rd[(q, t + RSP_LAG)] = True
+            if internal:
+                self.exp_int_rd[q].append(dict(internal=1, **src, poison=int(poison), data=data))
+            else:
+                self.exp_rrsp[q].append(dict(**src, err=int(poison), poison=int(poison),
+                                             data=data))
+        elif op == BANK_WRITE:
+            self.model.write_full(q, cmd["row"], cmd["strb"], cmd["data"])
+            self.expect_ack(q, internal, src, 0, 0)
+        elif op == BANK_RMW:
+            self.check(self.pending[q] is None, f"q{q} second rmw in flight")
+            _, _, event = self.model.read(q, cmd["row"])
+            if event:
+                self.exp_events.append(event)
+                self.dut._log.debug("exp rmw %d q%d %s", t, q, event)
+            self.pending[q] = cmd
+            self.rmw_read_cycle[q] = t
+        else:
+            pend = self.pending[q]
+            self.check(pend is not None, f"q{q} rmw write without rmw")
+            if pend is None:
+                return
+            self.pending[q] = None
+            self.rmw_spans.append(t - self.rmw_read_cycle[q])
+            err, old = self.model.rmw(q, pend["row"], pend["amo"], pend["amo_dword"], pend["strb"],
+                                      pend["data"])
+            scrub = pend["amo"] == AMO_NONE and pend["strb"] == 0
+            if scrub:
+                self.scrubs[q] += 1
+            else:
+                self.expect_ack(q, pend["internal"], dict(port=pend["port"], tag=pend["tag"]),
+                                int(err), old)
+
+    def expect_ack(self, q, internal, src, err, old):
+        if internal:
+            self.exp_int_ack[q].append(dict(internal=1, **src, err=err, old=old))
+        else:
+            self.exp_wrsp[q].append(dict(**src, err=err, old=old))
+
+    def drive(self, t):
+        dut = self.dut
+        lay = self.lay
+        lane_valid = cache_valid = rsv_valid = grant = 0
+        lane_words = [0] * QUADS
+        cache_words = [0] * QUADS
+        rsv_words = [0] * QUADS
+        for q in range(QUADS):
+            self.drive_lane[q] = self.lane[q][0] if self.lane[q] else None
+            if self.drive_lane[q] is not None:
+                lane_valid |= 1 << q
+                lane_words[q] = lay["sreq"].pack(**self.drive_lane[q])
+            self.drive_cache[q] = self.cache[q][0] if self.cache[q] else None
+            if self.drive_cache[q] is not None:
+                cache_valid |= 1 << q
+                cache_words[q] = lay["sreq"].pack(**self.drive_cache[q])
+            if self.owned(q, t + 2):
+                grant |= 1 << q
+            if self.rsv_ops[q] and self.rsv_ops[q][0]["after_rmw"]:
+                self.gate_wait[q] += 1
+            if (self.owned(q, t + 1) and self.rsv_ops[q]
+                    and (not self.rsv_ops[q][0]["after_rmw"] or self.pending[q] is not None
+                         or self.gate_wait[q] > 64)):
+                self.gate_wait[q] = 0
+                rsv_valid |= 1 << q
+                op = dict(self.rsv_ops[q].popleft())
+                del op["after_rmw"]
+                rsv_words[q] = lay["rsv"].pack(**op)
+        dut.lane_valid.value = lane_valid
+        dut.lane_req.value = join(lane_words, lay["sreq"].width)
+        dut.cache_valid.value = cache_valid
+        dut.cache_req.value = join(cache_words, lay["sreq"].width)
+        dut.rsv_valid.value = rsv_valid
+        dut.rsv_req.value = join(rsv_words, lay["rsv"].width)
+        dut.local_grant.value = grant << 16
+        dut.rrsp_ready.value = sum(int(bool(self.rrsp_ready(q, t))) << q for q in range(QUADS))
+        dut.wrsp_ready.value = sum(int(bool(self.wrsp_ready(q, t))) << q for q in range(QUADS))
+
+    def busy(self):
+        return (any(self.lane) or any(self.cache) or any(self.rsv_ops) or any(self.exp_rrsp)
+                or any(self.exp_wrsp) or any(self.exp_int_rd) or any(self.exp_int_ack)
+                or self.exp_rsv
+                or any(p is not None and not (p["amo"] == AMO_NONE and p["strb"] == 0)
+                       for p in self.pending))
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit=20000):
+        start = self.cycle
+        while self.busy():
+            await self.step()
+            if self.cycle - start > limit:
+                self.check(False, "traffic did not drain: lanes %s rrsp %s wrsp %s rsv %s pending %s busy %s scrub %s" % (
+                    [len(x) for x in self.lane], [len(x) for x in self.exp_rrsp],
+                    [len(x) for x in self.exp_wrsp], [len(x) for x in self.rsv_ops],
+                    [p is not None for p in self.pending], int(self.dut.mon_rmw_busy.value),
+                    int(self.dut.mon_scrub_valid.value)))
+                break
+        await self.run(8)
+
+    def check_events(self):
+        self.check(sorted(self.seen_events) == sorted(self.exp_events),
+                   f"ecc events {self.seen_events} expected {self.exp_events}")
+
+    # backdoor
+    def sram(self, quad, bank):
+        return self.dut.u_bank.g_quad[quad].u_quad.g_bank[bank].u_sram.mem
+
+    def stored(self, quad, row, granule):
+        word = int(self.sram(quad, granule // 2)[row].value)
+        return (word >> (CODE_W * (granule % 2))) & ((1 << CODE_W) - 1)
+
+    def flip(self, quad, row, granule, bits):
+        # writes land later in the time step, so two flips in one word must see each other
+        key = (quad, granule // 2, row)
+        handle = self.sram(quad, granule // 2)[row]
+        word = self.flipped.get(key, int(handle.value))
+        for b in bits:
+            word ^= 1 << (CODE_W * (granule % 2) + b)
+        handle.value = word
+        self.flipped[key] = word
+        gran = self.model.mem[quad][row][granule]
+        gran.flips += len(bits)
+
+    def expected_code(self, quad, row, granule):
+        gran = self.model.mem[quad][row][granule]
+        return codeword(gran.value, gran.pcode)
+
+    def finish(self):
+        self.check_events()
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+
+
+def granule_mask_strb(gmask):
+    return sum(0xF << (4 * g) for g in range(GRANULES) if gmask >> g & 1)

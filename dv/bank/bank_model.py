@@ -1,0 +1,189 @@
+"""Reference model of one partition's scratchpad array, written from the interface rules."""
+
+from itertools import combinations
+
+GRANULES = 8
+SECTOR_BYTES = 32
+SCRATCH_BASE = 0x10_0000_0000
+SCRATCH_WINDOW_LOG2 = 21
+
+AMO_NONE, AMO_ADD, AMO_SMIN, AMO_SMAX, AMO_UMIN, AMO_UMAX, AMO_SWAP, AMO_CAS = range(8)
+AMO_OPS = [AMO_ADD, AMO_SMIN, AMO_SMAX, AMO_UMIN, AMO_UMAX, AMO_SWAP, AMO_CAS]
+
+# hsiao (39,32): the 35 weight-3 columns in lexicographic order, three dropped
+_DROPPED = [(0, 1, 4), (2, 3, 5), (4, 5, 6)]
+COLUMNS = [c for c in combinations(range(7), 3) if c not in _DROPPED]
+CHECK_MASKS = [sum(1 << i for i, c in enumerate(COLUMNS) if r in c) for r in range(7)]
+POISON_CHECK = 0x7F
+
+
+def ecc_check(data):
+    return sum((bin(data & m).count("1") & 1) << r for r, m in enumerate(CHECK_MASKS))
+
+
+def codeword(data, poison=False):
+    if poison:
+        return POISON_CHECK << 32
+    return (ecc_check(data) << 32) | data
+
+
+class Field:
+    """Packed struct layout, most significant field first."""
+
+    def __init__(self, fields):
+        self.fields = fields
+        self.width = sum(w for _, w in fields)
+
+    def pack(self, **values):
+        out = 0
+        for name, width in self.fields:
+            out = (out << width) | (values.get(name, 0) & ((1 << width) - 1))
+        return out
+
+    def unpack(self, value):
+        out = {}
+        shift = self.width
+        for name, width in self.fields:
+            shift -= width
+            out[name] = (value >> shift) & ((1 << width) - 1)
+        return out
+
+
+class Granule:
+    __slots__ = ("value", "poisoned", "flips", "pcode")
+
+    def __init__(self, value=0):
+        self.value = value
+        self.poisoned = False
+        self.flips = 0
+        self.pcode = False
+
+    def state(self):
+        """Decode outcome of the stored word: (data, poisoned, single, fresh double)."""
+        if self.pcode and self.flips == 0:
+            return 0, True, False, False
+        if self.flips >= 2:
+            return 0, True, False, True
+        if self.flips == 1:
+            return self.value, False, True, False
+        return self.value, False, False, False
+
+    def rewrite(self):
+        # scrub or rmw fix: corrected data, or the poison code for a fresh double
+        if self.flips >= 2:
+            self.value = 0
+            self.poisoned = True
+            self.pcode = True
+        self.flips = 0
+
+
+def sign(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def amo_result(op, old, operand, swap, bits):
+    mask = (1 << bits) - 1
+    if op == AMO_ADD:
+        return (old + operand) & mask
+    if op == AMO_SMIN:
+        return old if sign(old, bits) < sign(operand, bits) else operand
+    if op == AMO_SMAX:
+        return operand if sign(old, bits) < sign(operand, bits) else old
+    if op == AMO_UMIN:
+        return min(old, operand)
+    if op == AMO_UMAX:
+        return max(old, operand)
+    if op == AMO_SWAP:
+        return operand
+    if op == AMO_CAS:
+        return swap if old == operand else old
+    raise ValueError(op)
+
+
+class ArrayModel:
+    def __init__(self, quads, rows, part):
+        self.quads = quads
+        self.rows = rows
+        self.part = part
+        self.reset()
+
+    def reset(self):
+        self.mem = [[[Granule() for _ in range(GRANULES)] for _ in range(self.rows)]
+                    for _ in range(self.quads)]
+
+    def address(self, quad, row, granule):
+        sector = (row << 2) | (quad ^ (row & 3))
+        return (SCRATCH_BASE + (self.part << SCRATCH_WINDOW_LOG2) + sector * SECTOR_BYTES
+                + 4 * granule)
+
+    def read(self, quad, row):
+        """Returns data, poison and the ecc event (single, double, address) or None."""
+        data = 0
+        poison = False
+        single = double = False
+        first = None
+        for g, gran in enumerate(self.mem[quad][row]):
+            value, poisoned, s, d = gran.state()
+            data |= value << (32 * g)
+            poison |= poisoned
+            if (s or d) and first is None:
+                first = g
+            single |= s
+            double |= d
+        event = (single, double, self.address(quad, row, first)) if first is not None else None
+        return data, poison, event
+
+    def write_granules(self, quad, row, gmask, data):
+        for g in range(GRANULES):
+            if gmask >> g & 1:
+                self.mem[quad][row][g] = Granule((data >> (32 * g)) & 0xFFFFFFFF)
+
+    def write_full(self, quad, row, strb, data):
+        gmask = sum(1 << g for g in range(GRANULES) if (strb >> (4 * g)) & 0xF == 0xF)
+        self.write_granules(quad, row, gmask, data)
+
+    def rmw(self, quad, row, amo, dword, strb, data):
+        """Performs a partial write, atomic or scrub. Returns (err, old)."""
+        grans = self.mem[quad][row]
+        err = False
+        old = 0
+        if amo == AMO_NONE:
+            touched = [(strb >> (4 * g)) & 0xF != 0 for g in range(GRANULES)]
+            full = [(strb >> (4 * g)) & 0xF == 0xF for g in range(GRANULES)]
+            err = any(touched[g] and not full[g] and grans[g].state()[1] for g in range(GRANULES))
+            modify = [t and not err for t in touched]
+            if not err:
+                for g in range(GRANULES):
+                    if not touched[g]:
+                        continue
+                    value = grans[g].state()[0]
+                    for b in range(4):
+                        if strb >> (4 * g + b) & 1:
+                            byte = (data >> (8 * (4 * g + b))) & 0xFF
+                            value = (value & ~(0xFF << (8 * b))) | (byte << (8 * b))
+                    grans[g] = Granule(value)
+        else:
+            size = 8 if dword else 4
+            offset = (strb & -strb).bit_length() - 1 if strb else 0
+            malformed = (amo not in AMO_OPS or strb == 0 or offset % size != 0
+                         or strb != ((1 << size) - 1) << offset)
+            first = offset // 4
+            operand_grans = list(range(first, first + size // 4)) if not malformed else []
+            err = malformed or any(grans[g].state()[1] for g in operand_grans)
+            modify = [g in operand_grans and not err for g in range(GRANULES)]
+            if not err:
+                bits = 8 * size
+                mask = (1 << bits) - 1
+                current = 0
+                for i, g in enumerate(operand_grans):
+                    current |= grans[g].state()[0] << (32 * i)
+                operand = (data >> (8 * offset)) & mask
+                swap = (data >> (8 * ((offset + 16) % 32))) & mask
+                result = amo_result(amo, current, operand, swap, bits)
+                old = current
+                for i, g in enumerate(operand_grans):
+                    grans[g] = Granule((result >> (32 * i)) & 0xFFFFFFFF)
+        for g in range(GRANULES):
+            if not modify[g]:
+                grans[g].rewrite()
+        return err, old

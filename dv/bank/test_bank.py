@@ -1,0 +1,446 @@
+import cocotb
+
+from bank_env import (BANK_W, QUADS, BankEnv, granule_mask_strb)
+from bank_model import (AMO_ADD, AMO_CAS, AMO_NONE, AMO_OPS, AMO_SMAX, AMO_SMIN, AMO_SWAP,
+                        AMO_UMAX, AMO_UMIN, GRANULES, POISON_CHECK, codeword)
+
+FULL = 0xFFFFFFFF
+
+
+def rand256(rng):
+    return rng.getrandbits(256)
+
+
+def three_owner(q, b):
+    # rotating slots 0..2 owned, slot 3 free
+    return (q - b) % 4 != 3
+
+
+def check_backdoor(env, quad, row):
+    for g in range(GRANULES):
+        got = env.stored(quad, row, g)
+        want = env.expected_code(quad, row, g)
+        env.check(got == want, f"q{quad} row {row} granule {g} stores {got:#x}, expected {want:#x}")
+
+
+async def read_back(env, rows, quads=range(QUADS)):
+    for q in quads:
+        for row in rows:
+            env.read(q, row)
+    await env.drain()
+
+
+def random_op(env, q, rows, internal_share=0.0):
+    rng = env.rng
+    row = rng.choice(rows)
+    cache = rng.random() < internal_share
+    internal = 1 if cache else 0
+    pick = rng.random()
+    if pick < 0.3:
+        env.read(q, row, internal=internal, cache=cache)
+    elif pick < 0.55:
+        gmask = rng.getrandbits(GRANULES)
+        env.write(q, row, granule_mask_strb(gmask), rand256(rng), internal=internal, cache=cache)
+    elif pick < 0.8:
+        env.write(q, row, rng.getrandbits(32), rand256(rng), internal=internal, cache=cache)
+    else:
+        dword = rng.randrange(2)
+        size = 8 if dword else 4
+        offset = size * rng.randrange(32 // size)
+        env.atomic(q, row, rng.choice(AMO_OPS), dword, offset, rand256(rng), internal=internal,
+                   cache=cache)
+
+
+@cocotb.test()
+async def zero_fill(dut):
+    """Zero-fill after reset, every word zero with clean check bits, reads clean."""
+    env = BankEnv(dut, 1)
+    await env.start()
+    env.check(env.init_cycles <= env.rows + 4, f"zero-fill took {env.init_cycles} cycles")
+    for q in range(QUADS):
+        for j in range(GRANULES // 2):
+            mem = env.sram(q, j)
+            for row in range(env.rows):
+                env.check(int(mem[row].value) == 0, f"q{q} bank {j} row {row} not zero")
+    await read_back(env, range(env.rows))
+    env.check(not env.seen_events, "ecc event after zero-fill")
+    env.finish()
+
+
+@cocotb.test()
+async def ecc_code(dut):
+    """Stored check bits follow the (39,32) equations for random full writes."""
+    env = BankEnv(dut, 2)
+    await env.start()
+    rows = list(range(0, env.rows, 7))
+    for q in range(QUADS):
+        for row in rows:
+            env.write(q, row, FULL, rand256(env.rng))
+    await env.drain()
+    for q in range(QUADS):
+        for row in rows:
+            check_backdoor(env, q, row)
+    await read_back(env, rows)
+    env.finish()
+
+
+@cocotb.test()
+async def atomics(dut):
+    """Every atomic opcode at 32 and 64 bits with random and edge operands."""
+    env = BankEnv(dut, 3)
+    await env.start()
+    rng = env.rng
+    edges32 = [0, 1, 0x7FFFFFFF, 0x80000000, FULL]
+    edges64 = [0, 1, (1 << 63) - 1, 1 << 63, (1 << 64) - 1]
+    for q in range(QUADS):
+        row = 10 + q
+        env.write(q, row, FULL, rand256(rng))
+        for op in AMO_OPS:
+            for dword in (0, 1):
+                size = 8 if dword else 4
+                edges = edges64 if dword else edges32
+                for i in range(6):
+                    offset = size * rng.randrange(32 // size)
+                    data = rand256(rng)
+                    if i < 2:
+                        env.write(q, row, ((1 << size) - 1) << offset,
+                                  rng.choice(edges) << (8 * offset))
+                        data &= ~(((1 << (8 * size)) - 1) << (8 * offset))
+                        data |= rng.choice(edges) << (8 * offset)
+                    if op == AMO_CAS and i % 2 == 0:
+                        # compare value equal to memory: read the model, not the design
+                        word = sum(env.model.mem[q][row][g].value << (32 * g) for g in range(8))
+                        current = (word >> (8 * offset)) & ((1 << (8 * size)) - 1)
+                        data &= ~(((1 << (8 * size)) - 1) << (8 * offset))
+                        data |= current << (8 * offset)
+                    env.atomic(q, row, op, dword, offset, data)
+                    await env.drain()
+                    env.read(q, row)
+        # malformed: bad opcode, misaligned, wrong strobe count
+        env.request(q, 2, row, strb=0xF << 2, data=rand256(rng), amo=AMO_ADD, dword=0)
+        env.request(q, 2, row, strb=0xFF << 4, data=rand256(rng), amo=AMO_ADD, dword=1)
+        env.request(q, 2, row, strb=0xFF, data=rand256(rng), amo=AMO_ADD, dword=0)
+        env.request(q, 2, row, strb=0xF, data=rand256(rng), amo=9, dword=0)
+        env.request(q, 2, row, strb=0xF, data=rand256(rng), amo=AMO_NONE, dword=0)
+        env.read(q, row)
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def rmw_ordering(dut):
+    """Same-source partial write then full write, atomic then store, store then atomic."""
+    env = BankEnv(dut, 4)
+    await env.start()
+    rng = env.rng
+    for rep in range(20):
+        for q in range(QUADS):
+            row = rng.randrange(4)
+            port = rng.randrange(16)
+            env.write(q, row, 0x3 << (4 * rng.randrange(8)), rand256(rng), port=port)
+            env.write(q, row, FULL, rand256(rng), port=port)
+            env.read(q, row, port=port)
+            env.atomic(q, row, AMO_ADD, 1, 8, rand256(rng), port=port)
+            env.write(q, row, 0xFF << 8, rand256(rng), port=port)
+            env.read(q, row, port=port)
+            env.write(q, row, 0xF0, rand256(rng), port=port)
+            env.atomic(q, row, rng.choice(AMO_OPS), 0, 4, rand256(rng), port=port)
+            env.atomic(q, row, AMO_SWAP, 0, 4, rand256(rng), port=port)
+            env.read(q, row, port=port)
+            # cache-side internal requests to the same row
+            env.write(q, row, 0x1, rand256(rng), internal=1, cache=True)
+            env.read(q, row, internal=1, cache=True)
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def reserved_absorb(dut):
+    """Reserved writes to a row with an RMW in flight are ordered before it."""
+    env = BankEnv(dut, 5)
+    await env.start()
+    rng = env.rng
+    for pattern in ("three", "two", "one", "random"):
+        if pattern == "three":
+            env.set_owned(three_owner)
+        elif pattern == "two":
+            env.set_owned(lambda q, b: (q - b) % 4 in (0, 1))
+        elif pattern == "one":
+            env.set_owned(lambda q, b: (q - b) % 4 == 0)
+        else:
+            table = [[rng.random() < 0.6 for _ in range(1024)] for _ in range(QUADS)]
+            env.set_owned(lambda q, b, table=table: table[q][b % 1024])
+        for rep in range(40):
+            for q in range(QUADS):
+                row = rng.randrange(3)
+                if rng.random() < 0.5:
+                    env.write(q, row, rng.getrandbits(32) | 1, rand256(rng))
+                else:
+                    dword = rng.randrange(2)
+                    size = 8 if dword else 4
+                    env.atomic(q, row, rng.choice(AMO_OPS), dword,
+                               size * rng.randrange(32 // size), rand256(rng))
+                for i in range(6):
+                    env.reserved(q, row, 1, rng.getrandbits(GRANULES) | 1, rand256(rng),
+                                 after_rmw=i == 0)
+                env.reserved(q, row, 0)
+                env.read(q, row)
+        await env.drain()
+    # reserved writes that clear poison ahead of a partial write or atomic to it
+    env.set_owned(three_owner)
+    for rep in range(30):
+        rows = [rng.randrange(3) for _ in range(QUADS)]
+        for q in range(QUADS):
+            env.write(q, rows[q], FULL, rand256(rng))
+        await env.drain()
+        for q in range(QUADS):
+            row = rows[q]
+            g = rng.randrange(GRANULES)
+            env.flip(q, row, g, rng.sample(range(39), 2))
+            # a second, untouched granule that the rmw rewrites unless a reserved write lands
+            h = (g + 1 + rng.randrange(GRANULES - 1)) % GRANULES
+            env.flip(q, row, h, rng.sample(range(39), 1 + rep % 2))
+            if rep % 2:
+                env.write(q, row, 0x3 << (4 * g), rand256(rng))
+            else:
+                env.atomic(q, row, rng.choice(AMO_OPS), 0, 4 * g, rand256(rng))
+            for i in range(3):
+                env.reserved(q, row, 1, rng.choice([1 << g, 1 << h, rng.getrandbits(8)]),
+                             rand256(rng), after_rmw=i == 0)
+            env.read(q, row)
+        await env.drain()
+    env.set_owned(lambda q, b: False)
+    await read_back(env, range(3))
+    env.finish()
+
+
+@cocotb.test()
+async def ecc_errors(dut):
+    """Single- and double-bit errors: correction, poison, err on partial writes, clearing."""
+    env = BankEnv(dut, 6)
+    await env.start()
+    rng = env.rng
+    q, row = 2, 33
+    env.write(q, row, FULL, rand256(rng))
+    await env.drain()
+
+    # single-bit error: corrected, one event, not rewritten by a read
+    env.flip(q, row, 3, [rng.randrange(39)])
+    env.read(q, row)
+    await env.drain()
+    env.check(len(env.seen_events) == 1 and env.seen_events[0][0] == 1,
+              f"single-bit event {env.seen_events}")
+
+    # double-bit error: poisoned read, event
+    env.flip(q, row, 5, [1, 36])
+    env.read(q, row)
+    await env.drain()
+
+    # partial write and atomic to the poisoned granule: err, memory unchanged
+    before = env.stored(q, row, 5)
+    env.write(q, row, 0x3 << 20, rand256(rng))
+    env.atomic(q, row, AMO_ADD, 0, 20, rand256(rng))
+    env.atomic(q, row, AMO_ADD, 1, 16, rand256(rng))
+    await env.drain()
+    env.check(env.stored(q, row, 5) == POISON_CHECK << 32,
+              "rmw did not turn the double-bit error into the poison code")
+    env.check(before != env.stored(q, row, 5), "raw double-bit word kept")
+    check_backdoor(env, q, row)
+
+    # the poison code reads poisoned with no further event
+    count = len(env.seen_events)
+    env.read(q, row)
+    env.reserved(q, row, 0)
+    env.set_owned(lambda qq, b: qq == q and b % 16 == 0)
+    await env.drain()
+    env.check(len(env.seen_events) == count, "poison code raised an event")
+
+    # partial write to a clean granule of the poisoned sector succeeds, poison stays
+    env.write(q, row, 0x1, rand256(rng))
+    env.read(q, row)
+    await env.drain()
+
+    # full-granule write clears poison
+    env.write(q, row, 0xF << 20, rand256(rng))
+    env.read(q, row)
+    env.atomic(q, row, AMO_ADD, 0, 20, rand256(rng))
+    await env.drain()
+    check_backdoor(env, q, row)
+
+    # double-bit error, then scrub, then reserved read: poisoned and on time
+    env.set_owned(lambda qq, b: False)
+    row2 = 40
+    env.write(1, row2, FULL, rand256(rng))
+    await env.drain()
+    env.flip(1, row2, 0, [0, 1])
+    env.flip(1, row2, 6, [38])
+    env.scrub_interval = 1
+    dut.scrub_interval.value = 1
+    while env.scrubs[1] < env.rows + 2:
+        await env.step()
+    env.scrub_interval = 0
+    dut.scrub_interval.value = 0
+    await env.drain()
+    check_backdoor(env, 1, row2)
+    env.set_owned(lambda qq, b: qq == 1 and b % 8 == 3)
+    env.reserved(1, row2, 0)
+    env.read(1, row2)
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def scrub_under_tables(dut):
+    """Scrub, partial writes and atomics finish under a three-owner table and long runs."""
+    env = BankEnv(dut, 7)
+    await env.start(scrub_interval=3)
+    rng = env.rng
+    singles = []
+    doubles = []
+    for q in range(QUADS):
+        for _ in range(6):
+            row = rng.randrange(env.rows)
+            g = rng.randrange(GRANULES)
+            if (q, row, g) in singles or (q, row, g) in doubles:
+                continue
+            if rng.random() < 0.5:
+                env.flip(q, row, g, [rng.randrange(39)])
+                singles.append((q, row, g))
+            else:
+                a, b = rng.sample(range(39), 2)
+                env.flip(q, row, g, [a, b])
+                doubles.append((q, row, g))
+    # three-owner table, then long reserved runs with a rare free cycle
+    env.set_owned(three_owner)
+    await env.run(200)
+    env.set_owned(lambda q, b: not (b % 64 == 17 + q))
+    for q in range(QUADS):
+        for _ in range(8):
+            env.write(q, rng.randrange(env.rows), 0x7, rand256(rng))
+            env.atomic(q, rng.randrange(env.rows), AMO_ADD, 1, 0, rand256(rng))
+    for q in range(QUADS):
+        for _ in range(40):
+            env.reserved(q, rng.randrange(env.rows), rng.randrange(2), 0xFF, rand256(rng))
+    await env.drain(limit=40000)
+    env.set_owned(three_owner)
+    while min(env.scrubs) < env.rows + 4:
+        await env.step()
+    env.scrub_interval = 0
+    dut.scrub_interval.value = 0
+    env.set_owned(lambda q, b: False)
+    await env.drain()
+    for q, row, g in singles + doubles:
+        got = env.stored(q, row, g)
+        want = env.expected_code(q, row, g)
+        env.check(got == want, f"q{q} row {row} granule {g} after scrub {got:#x} != {want:#x}")
+    dut._log.info("scrubs per quadrant %s, rmw spans %d..%d", env.scrubs, min(env.rmw_spans),
+                  max(env.rmw_spans))
+    env.finish()
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random reads, writes, partial writes and atomics with reserved traffic and backpressure."""
+    env = BankEnv(dut, 8)
+    await env.start(scrub_interval=50)
+    rng = env.rng
+    table = [[rng.random() < 0.3 for _ in range(997)] for _ in range(QUADS)]
+    env.set_owned(lambda q, b: table[q][b % 997])
+    env.rrsp_ready = lambda q, t: (t * 7 + q * 3) % 10 < 7
+    env.wrsp_ready = lambda q, t: (t * 5 + q) % 9 < 6
+    rows = list(range(8))
+    for _ in range(600):
+        for q in range(QUADS):
+            random_op(env, q, rows, internal_share=0.2)
+            if rng.random() < 0.3:
+                env.reserved(q, rng.choice(rows), rng.randrange(2), rng.getrandbits(8),
+                             rand256(rng))
+        await env.run(1)
+    await env.drain()
+    env.scrub_interval = 0
+    dut.scrub_interval.value = 0
+    env.set_owned(lambda q, b: False)
+    env.rrsp_ready = lambda q, t: True
+    env.wrsp_ready = lambda q, t: True
+    await read_back(env, rows)
+    for q in range(QUADS):
+        for row in rows:
+            check_backdoor(env, q, row)
+    env.finish()
+
+
+@cocotb.test()
+async def backpressure(dut):
+    """Response queues held full for a long time lose nothing."""
+    env = BankEnv(dut, 9)
+    await env.start()
+    rng = env.rng
+    # reads alone against a stopped read queue, then writes against a stopped ack queue
+    env.rrsp_ready = lambda q, t: t > 200
+    for q in range(QUADS):
+        for _ in range(40):
+            env.read(q, env.rng.randrange(16))
+    await env.drain()
+    stop = env.cycle + 200
+    env.wrsp_ready = lambda q, t: t > stop
+    for q in range(QUADS):
+        for _ in range(40):
+            env.write(q, env.rng.randrange(16), rng.getrandbits(32), rand256(rng))
+    await env.drain()
+    base = env.cycle
+    env.rrsp_ready = lambda q, t: t > base + 300 and t % 3 == 0
+    env.wrsp_ready = lambda q, t: t > base + 400 and t % 2 == 0
+    for _ in range(80):
+        for q in range(QUADS):
+            random_op(env, q, list(range(16)))
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset in mid-traffic, zero-fill again, then traffic from the first free cycle."""
+    env = BankEnv(dut, 10)
+    await env.start()
+    rng = env.rng
+    env.set_owned(three_owner)
+    for _ in range(100):
+        for q in range(QUADS):
+            random_op(env, q, list(range(8)))
+            env.reserved(q, rng.randrange(8), 1, 0xFF, rand256(rng))
+    await env.run(150)
+    env.set_owned(lambda q, b: False)
+    await env.reset()
+    # first cycle after init: a read must see zero
+    for q in range(QUADS):
+        env.read(q, 3)
+        env.write(q, 4, 0x3, rand256(rng))
+    await env.drain()
+    await read_back(env, range(8))
+    env.finish()
+
+
+@cocotb.test()
+async def throughput(dut):
+    """Four quadrants move four sectors a cycle with no reserved owners."""
+    env = BankEnv(dut, 11)
+    await env.start()
+    rng = env.rng
+    for q in range(QUADS):
+        for i in range(400):
+            if i % 2:
+                env.read(q, rng.randrange(env.rows))
+            else:
+                env.write(q, rng.randrange(env.rows), FULL, rand256(rng))
+    # keep the lanes fed: the model drives a request every cycle the lane is ready
+    start_ops = env.bank_ops
+    start = env.cycle
+    while any(env.lane):
+        await env.step()
+    cycles = env.cycle - start
+    rate = (env.bank_ops - start_ops) / cycles
+    dut._log.info("bank accesses %d in %d cycles: %.3f sectors per cycle",
+                  env.bank_ops - start_ops, cycles, rate)
+    env.check(rate >= 3.9, f"throughput {rate:.3f} sectors per cycle")
+    await env.drain()
+    env.finish()

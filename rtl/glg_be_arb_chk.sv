@@ -1,0 +1,121 @@
+module glg_be_arb_chk
+  import glg_pkg::*;
+#(
+    parameter int LANE_DEPTH = 4,
+    parameter int RSP_DEPTH = 8,
+    localparam int LANE_COUNT_W = $clog2(LANE_DEPTH + 1),
+    localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic owned,
+    input logic lane_valid,
+    input logic lane_ready,
+    input sreq_t lane_req,
+    input logic [LANE_COUNT_W-1:0] lane_count,
+    input logic cmd_valid,
+    input bank_op_e cmd_op,
+    input logic rmw_open,
+    input logic rmw_wr_ready,
+    input logic rrsp_push,
+    input logic rrsp_full,
+    input logic wrsp_push,
+    input logic wrsp_full,
+    input logic rrsp_valid,
+    input logic rrsp_ready,
+    input rrsp_t rrsp,
+    input logic wrsp_valid,
+    input logic wrsp_ready,
+    input wrsp_t wrsp,
+    input logic [RSP_COUNT_W-1:0] rrsp_count,
+    input logic [RSP_COUNT_W-1:0] wrsp_count,
+    input logic [RSP_COUNT_W-1:0] rd_inflight,
+    input logic [RSP_COUNT_W-1:0] wr_inflight
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // reserved cycles and initialization
+  owned_cycle_free :
+  assert property (owned |=> !cmd_valid);
+
+  no_cmd_before_init :
+  assert property (!init_done |=> !cmd_valid);
+
+  // rmw write only after the bank is ready for it
+  rmw_write_ready :
+  assert property (cmd_valid && cmd_op == BANK_RMW_WRITE |-> $past(
+      rmw_wr_ready
+  ) && $past(
+      rmw_open
+  ));
+
+  one_rmw_open :
+  assert property (cmd_valid && cmd_op == BANK_RMW |-> !$past(rmw_open));
+
+  // credits keep every response queue from overflowing
+  rrsp_no_overflow :
+  assert property (rrsp_push |-> !rrsp_full);
+
+  wrsp_no_overflow :
+  assert property (wrsp_push |-> !wrsp_full);
+
+  rd_credit_bound :
+  assert property (32'(rrsp_count) + 32'(rd_inflight) <= RSP_DEPTH);
+
+  wr_credit_bound :
+  assert property (32'(wrsp_count) + 32'(wr_inflight) <= RSP_DEPTH);
+
+  // handshakes
+  lane_ready_from_count :
+  assert property (lane_ready == (32'(lane_count) < LANE_DEPTH));
+
+  lane_hold :
+  assert property (lane_valid && !lane_ready |=> lane_valid && $stable(lane_req));
+
+  rrsp_hold :
+  assert property (rrsp_valid && !rrsp_ready |=> rrsp_valid && $stable(rrsp));
+
+  wrsp_hold :
+  assert property (wrsp_valid && !wrsp_ready |=> wrsp_valid && $stable(wrsp));
+
+  rmw_write_seen :
+  cover property (cmd_valid && cmd_op == BANK_RMW_WRITE);
+
+endmodule
+
+bind glg_be_arb_quad glg_be_arb_chk #(
+    .LANE_DEPTH(LANE_DEPTH),
+    .RSP_DEPTH (RSP_DEPTH)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .owned(owned),
+    .lane_valid(lane_valid),
+    .lane_ready(lane_ready),
+    .lane_req(lane_req),
+    .lane_count(lane_count),
+    .cmd_valid(cmd_valid),
+    .cmd_op(cmd.op),
+    .rmw_open(rmw_open),
+    .rmw_wr_ready(rmw_wr_ready),
+    .rrsp_push(rrsp_push),
+    .rrsp_full(rrsp_full),
+    .wrsp_push(wrsp_push),
+    .wrsp_full(wrsp_full),
+    .rrsp_valid(rrsp_valid),
+    .rrsp_ready(rrsp_ready),
+    .rrsp(rrsp),
+    .wrsp_valid(wrsp_valid),
+    .wrsp_ready(wrsp_ready),
+    .wrsp(wrsp),
+    .rrsp_count(rrsp_count),
+    .wrsp_count(wrsp_count),
+    .rd_inflight(rd_inflight),
+    .wr_inflight(wr_inflight)
+);
