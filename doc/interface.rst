@@ -260,7 +260,33 @@ Errors
      - none
      - deadline
 
-SRAM data is protected per 32-bit granule by a (39,32) SECDED code. A double-bit error is kept as poison wherever the data moves: an RMW or scrub that reads it writes the granule back with the poison code, and a full-granule write clears it. DRAM write data carries a poison flag per sector, and the DRAM returns it as its read error flag.
+SRAM data is protected per 32-bit granule by a (39,32) Hsiao SECDED code. Check bit cN is the XOR of the data bits in its row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check bit
+     - data bits
+   * - c0
+     - 0 to 13
+   * - c1
+     - 0 1 2 3 14 to 23
+   * - c2
+     - 0 4 5 6 7 14 15 16 17 24 to 28
+   * - c3
+     - 1 4 8 9 10 14 18 19 20 24 25 29 30 31
+   * - c4
+     - 5 8 11 12 15 18 21 22 24 26 27 29 30
+   * - c5
+     - 2 6 9 11 13 16 19 21 23 26 28 29 31
+   * - c6
+     - 3 7 10 12 13 17 20 22 23 25 27 28 30 31
+
+A zero syndrome means no error. A syndrome equal to the column of one data bit or one check bit is corrected. Any other syndrome is uncorrectable, and the granule reads as poisoned with zero data. A quadrant row is 4 banks of 78 bits. Bank j holds sector bytes 8j to 8j+7 as granule 2j in bits 38:0 and granule 2j+1 in bits 77:39, and each codeword holds data in bits 31:0 and check bits in bits 38:32.
+
+A double-bit error is kept as poison wherever the data moves. The poison code is zero data with all seven check bits set, which decodes as uncorrectable even with one more bit flipped. An RMW or scrub that reads an uncorrectable granule writes it back with the poison code, and a full-granule write clears it. Reading the poison code returns poisoned data but logs no new double-bit event. An RMW writes only the granules it changes, and also rewrites granules read with a single-bit error (corrected) or a fresh double-bit error (as poison). A partial write or atomic that gets SLVERR changes no data but still makes those rewrites. DRAM write data carries a poison flag per sector, and the DRAM returns it as its read error flag.
+
+Each quadrant scrubs one row every SCRUB_INTERVAL cycles, walking its rows with its own pointer. A scrub request that has waited more than 255 cycles goes ahead of other best-effort requests to its quadrant. An ECC event is logged with the address of the first granule in error (the scratchpad window address of its row and quadrant, plus four times the granule index). Each quadrant holds one pending event, and a second event before the first is reported is merged into it, so the counters can count one event for two.
 
 Reserved class
 --------------
@@ -305,7 +331,7 @@ A best-effort access never touches a quadrant on a bank cycle that has an owner,
 Best-effort class
 -----------------
 
-Best-effort requests are arbitrated round-robin among the ports at each partition lane (one lane per quadrant for scratchpad and SRAM cube sectors, and one for DRAM space). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later, ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. This is legal because it comes from another port.
+Best-effort requests are arbitrated round-robin among the ports at each partition lane (one lane per quadrant for scratchpad and SRAM cube sectors, and one for DRAM space). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later (G = 3 for partial writes and scrub, 4 for atomics), ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. This is legal because it comes from another port.
 
 .. include:: registers.rst
 

@@ -197,7 +197,7 @@ Global registers
      - 0
      - RD [p], WR [16 + p]
 
-BUILD reads 0x0400_040C in the full build and 0x0010_0204 in the reduced build. STATUS follows its inputs: INIT_DONE is set once every partition has finished its zero-fill, and FULL_TABLE bit k is set while the active slot table of partition k owns every slot of every entry. ECC_CTRL.SINGLE_MASK keeps single-bit ECC events out of the error interrupt. They are still logged and counted. SCRUB_INTERVAL is the number of cycles between two scrub accesses of a partition, and zero stops scrub.
+BUILD reads 0x0400_040C in the full build and 0x0010_0204 in the reduced build. STATUS follows its inputs: INIT_DONE is set once every partition has finished its zero-fill, and FULL_TABLE bit k is set while the active slot table of partition k owns every slot of every entry. ECC_CTRL.SINGLE_MASK keeps single-bit ECC events out of the error interrupt. They are still logged and counted. SCRUB_INTERVAL is the number of cycles between two scrub accesses of one quadrant, and zero stops scrub.
 
 Port registers
 ~~~~~~~~~~~~~~
