@@ -227,7 +227,7 @@ A malformed atomic (bad opcode, length, size or alignment) takes its W beats, ne
 Ordering
 --------
 
-Requests to one sector are performed in the order in which they reach its partition, whatever path they take (atomics and partial writes included). Requests from one port to one sector reach the partition in issue order. Between ports, the order at one sector is the crossbar's arbitration order and is free. The reference model therefore accepts, for a read racing writes from other ports, any value that some serialization consistent with each port's issue order produces. Atomics to one word from several ports all take effect, in some order, and each returns the value before its own operation.
+Requests to one sector are performed in the order in which they reach its partition, whatever path they take (atomics and partial writes included). A port sends its read sectors and its write and atomic sectors to the partitions as two separate request streams. Requests of one stream to one sector reach the partition in issue order, because they share one lane. Between a port's reads and its writes, the order at one sector is free until the write's B response, as in AXI. A read whose AR handshake follows the B handshake of a write returns that write's bytes, and a read issued earlier may return the sector as it was before or after the write. Between ports, the order at one sector is the crossbar's arbitration order and is free. The reference model therefore accepts, for a read racing writes from other ports or writes of its own port whose B response has not been given, any value that some serialization consistent with the issue order of each stream produces. Atomics to one word from several ports all take effect, in some order, and each returns the value before its own operation.
 
 Errors
 ------
@@ -331,7 +331,7 @@ A best-effort access never touches a quadrant on a bank cycle that has an owner,
 Best-effort class
 -----------------
 
-Best-effort requests are arbitrated round-robin among the ports at each partition lane (one lane per quadrant for scratchpad and SRAM cube sectors, and one for DRAM space). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later (G = 3 for partial writes and scrub, 4 for atomics), ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. This is legal because it comes from another port.
+Best-effort requests are arbitrated round-robin among the request streams at each partition lane, two per port (reads, and writes with atomics), (one lane per quadrant for scratchpad and SRAM cube sectors, and one for DRAM space). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later (G = 3 for partial writes and scrub, 4 for atomics), ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. This is legal because it comes from another port.
 
 .. include:: registers.rst
 

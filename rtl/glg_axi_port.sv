@@ -57,7 +57,8 @@ module glg_axi_port
     input logic init_done,
 
     // best-effort sectors
-    glg_sreq_if.src req,
+    glg_sreq_if.src rd_req,
+    glg_sreq_if.src wr_req,
     glg_rrsp_if.dst rrsp,
     glg_wrsp_if.dst wrsp,
 
@@ -223,9 +224,12 @@ module glg_axi_port
       .map_wr_addr(be_map_wr_addr),
       .map_wr_epoch(be_map_wr_epoch),
       .map_wr_out(map_wr_out),
-      .req_valid(req.valid),
-      .req_ready(req.ready),
-      .req(req.req),
+      .rd_req_valid(rd_req.valid),
+      .rd_req_ready(rd_req.ready),
+      .rd_req(rd_req.req),
+      .wr_req_valid(wr_req.valid),
+      .wr_req_ready(wr_req.ready),
+      .wr_req(wr_req.req),
       .rrsp_valid(rrsp.valid),
       .rrsp(rrsp.rsp),
       .wrsp_valid(wrsp.valid),

@@ -41,9 +41,12 @@ module glg_axi_port_chk
     input logic [RUSER_W-1:0] ruser,
 
     // sector side
-    input logic req_valid,
-    input logic req_ready,
-    input sreq_t req,
+    input logic rd_req_valid,
+    input logic rd_req_ready,
+    input sreq_t rd_req,
+    input logic wr_req_valid,
+    input logic wr_req_ready,
+    input sreq_t wr_req,
     input logic rrsp_valid,
     input logic rrsp_ready,
     input logic [PORT_W-1:0] rrsp_port,
@@ -76,16 +79,16 @@ module glg_axi_port_chk
   logic w_fire;
   logic r_fire;
   logic b_fire;
-  logic req_fire;
-  logic req_read;
+  logic rd_req_fire;
+  logic wr_req_fire;
 
-  assign ar_fire  = arvalid && arready;
-  assign aw_fire  = awvalid && awready;
-  assign w_fire   = wvalid && wready;
-  assign r_fire   = rvalid && rready;
-  assign b_fire   = bvalid && bready;
-  assign req_fire = req_valid && req_ready;
-  assign req_read = req.kind == REQ_READ;
+  assign ar_fire = arvalid && arready;
+  assign aw_fire = awvalid && awready;
+  assign w_fire = wvalid && wready;
+  assign r_fire = rvalid && rready;
+  assign b_fire = bvalid && bready;
+  assign rd_req_fire = rd_req_valid && rd_req_ready;
+  assign wr_req_fire = wr_req_valid && wr_req_ready;
 
   // read bursts per id, and the burst being returned
   int unsigned rd_len_q[IDS][$];
@@ -157,14 +160,14 @@ module glg_axi_port_chk
       rd_tag_busy <= '0;
       wr_tag_busy <= '0;
     end else begin
-      if (req_fire && req_read) begin
-        rd_tag_busy[req.tag] <= 1'b1;
+      if (rd_req_fire) begin
+        rd_tag_busy[rd_req.tag] <= 1'b1;
       end
       if (rrsp_valid) begin
         rd_tag_busy[rrsp_tag] <= 1'b0;
       end
-      if (req_fire && !req_read) begin
-        wr_tag_busy[req.tag] <= 1'b1;
+      if (wr_req_fire) begin
+        wr_tag_busy[wr_req.tag] <= 1'b1;
       end
       if (wrsp_valid) begin
         wr_tag_busy[wrsp_tag] <= 1'b0;
@@ -195,14 +198,19 @@ module glg_axi_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
       {bid, bresp, buser}
   ));
-  a_req_hold :
+  a_rd_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid && !req_ready |=> req_valid && $stable(
-      req
+    rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      rd_req
+  ));
+  a_wr_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
+      wr_req
   ));
   a_out_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {awready, wready, arready, bvalid, rvalid, req_valid}
+      {awready, wready, arready, bvalid, rvalid, rd_req_valid, wr_req_valid}
   ));
 
   // manager channels, checked so that a bench fault is not taken for a design fault
@@ -238,15 +246,23 @@ module glg_axi_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> b_known);
 
   // sector tags are unique while in flight and come back once
-  a_req_port :
+  a_rd_req_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid |-> req.port == PORT_W'(PORT) && !req.internal);
+    rd_req_valid |-> rd_req.port == PORT_W'(PORT) && !rd_req.internal);
+  a_wr_req_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_req_valid |-> wr_req.port == PORT_W'(PORT) && !wr_req.internal);
   a_rd_tag_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    req_fire && req_read |-> !rd_tag_busy[req.tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_fire |-> !rd_tag_busy[rd_req.tag]);
   a_wr_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_req_fire |-> !wr_tag_busy[wr_req.tag]);
+
+  // each stream carries one direction
+  a_rd_req_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> rd_req.kind == REQ_READ);
+  a_wr_req_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_fire && !req_read |-> !wr_tag_busy[req.tag]);
+    wr_req_valid |-> wr_req.kind inside {REQ_WRITE, REQ_ATOMIC});
   a_rrsp_known :
   assert property (@(posedge clk) disable iff (!rst_n)
     rrsp_valid |-> rd_tag_busy[rrsp_tag] && rrsp_port == PORT_W'(PORT) && rrsp_ready);
@@ -318,9 +334,12 @@ bind glg_axi_port glg_axi_port_chk #(
     .rresp(rresp),
     .rlast(rlast),
     .ruser(ruser),
-    .req_valid(req.valid),
-    .req_ready(req.ready),
-    .req(req.req),
+    .rd_req_valid(rd_req.valid),
+    .rd_req_ready(rd_req.ready),
+    .rd_req(rd_req.req),
+    .wr_req_valid(wr_req.valid),
+    .wr_req_ready(wr_req.ready),
+    .wr_req(wr_req.req),
     .rrsp_valid(rrsp.valid),
     .rrsp_ready(rrsp.ready),
     .rrsp_port(rrsp.rsp.port),

@@ -99,7 +99,8 @@ module glg_mss
   glg_cfg_if cfg ();
 
   // port side links
-  glg_sreq_if port_req[NUM_PORTS] ();
+  glg_sreq_if port_rd_req[NUM_PORTS] ();
+  glg_sreq_if port_wr_req[NUM_PORTS] ();
   glg_rrsp_if port_rrsp[NUM_PORTS] ();
   glg_wrsp_if port_wrsp[NUM_PORTS] ();
   glg_rsv_port_if port_rsv_rd[NUM_PORTS] ();
@@ -186,7 +187,8 @@ module glg_mss
         .grant(port_grant),
         .owns_any(port_owns_of[p]),
         .init_done(init_done),
-        .req(port_req[p]),
+        .rd_req(port_rd_req[p]),
+        .wr_req(port_wr_req[p]),
         .rrsp(port_rrsp[p]),
         .wrsp(port_wrsp[p]),
         .rsv_rd(port_rsv_rd[p]),
@@ -201,7 +203,8 @@ module glg_mss
   glg_xbar u_xbar (
       .clk(clk),
       .rst_n(rst_n),
-      .port_req(port_req),
+      .port_rd_req(port_rd_req),
+      .port_wr_req(port_wr_req),
       .port_rrsp(port_rrsp),
       .port_wrsp(port_wrsp),
       .port_rsv_rd(port_rsv_rd),

@@ -63,9 +63,12 @@ module glg_port_be
     input map_t map_wr_out,
 
     // sectors
-    output logic  req_valid,
-    input  logic  req_ready,
-    output sreq_t req,
+    output logic  rd_req_valid,
+    input  logic  rd_req_ready,
+    output sreq_t rd_req,
+    output logic  wr_req_valid,
+    input  logic  wr_req_ready,
+    output sreq_t wr_req,
     input  logic  rrsp_valid,
     input  rrsp_t rrsp,
     input  logic  wrsp_valid,
@@ -115,12 +118,10 @@ module glg_port_be
 
   logic rd_cand_valid;
   sreq_t rd_cand;
-  logic rd_take;
+  logic rd_room;
   logic wr_cand_valid;
   sreq_t wr_cand;
-  logic wr_take;
-  logic req_in_ready;
-  logic read_first;
+  logic wr_room;
   logic rd_evt_decerr;
   logic [ADDR_W-1:0] rd_evt_addr;
   logic wr_evt_decerr;
@@ -234,7 +235,7 @@ module glg_port_be
       .accel(accel),
       .cand_valid(rd_cand_valid),
       .cand(rd_cand),
-      .cand_take(rd_take),
+      .cand_take(rd_room),
       .rsp_valid(rrsp_valid),
       .rsp(rrsp),
       .rvalid(rvalid),
@@ -276,7 +277,7 @@ module glg_port_be
       .accel(accel),
       .cand_valid(wr_cand_valid),
       .cand(wr_cand),
-      .cand_take(wr_take),
+      .cand_take(wr_room),
       .rsp_valid(wrsp_valid),
       .rsp(wrsp),
       .bvalid(bvalid),
@@ -291,31 +292,31 @@ module glg_port_be
       .idle(wr_idle)
   );
 
-  // reads and writes alternate on the sector request channel
-  assign rd_take = rd_cand_valid && req_in_ready && (read_first || !wr_cand_valid);
-  assign wr_take = wr_cand_valid && req_in_ready && !rd_take;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_first <= 1'b1;
-    end else if (rd_take) begin
-      read_first <= 1'b0;
-    end else if (wr_take) begin
-      read_first <= 1'b1;
-    end
-  end
+  // one sector stream per direction
+  glg_port_skid #(
+      .WIDTH($bits(sreq_t))
+  ) u_rd_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rd_cand_valid),
+      .in_ready(rd_room),
+      .in_data(rd_cand),
+      .out_valid(rd_req_valid),
+      .out_ready(rd_req_ready),
+      .out_data(rd_req)
+  );
 
   glg_port_skid #(
       .WIDTH($bits(sreq_t))
-  ) u_req_skid (
+  ) u_wr_skid (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(rd_take || wr_take),
-      .in_ready(req_in_ready),
-      .in_data(rd_take ? rd_cand : wr_cand),
-      .out_valid(req_valid),
-      .out_ready(req_ready),
-      .out_data(req)
+      .in_valid(wr_cand_valid),
+      .in_ready(wr_room),
+      .in_data(wr_cand),
+      .out_valid(wr_req_valid),
+      .out_ready(wr_req_ready),
+      .out_data(wr_req)
   );
 
   // error events
@@ -335,6 +336,6 @@ module glg_port_be
   end
 
   assign idle = !ar_q_valid && !aw_q_valid && !w_q_valid && owed == '0 && rd_idle &&
-      wr_idle && !req_valid;
+      wr_idle && !rd_req_valid && !wr_req_valid;
 
 endmodule

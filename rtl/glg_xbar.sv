@@ -5,7 +5,8 @@ module glg_xbar
     input logic rst_n,
 
     // port side
-    glg_sreq_if.dst port_req[NUM_PORTS],
+    glg_sreq_if.dst port_rd_req[NUM_PORTS],
+    glg_sreq_if.dst port_wr_req[NUM_PORTS],
     glg_rrsp_if.src port_rrsp[NUM_PORTS],
     glg_wrsp_if.src port_wrsp[NUM_PORTS],
     glg_rsv_port_if.dst port_rsv_rd[NUM_PORTS],
@@ -34,11 +35,14 @@ module glg_xbar
   localparam int LANES = SP_LANES + NUM_PARTS;
   localparam int LANE_W = $clog2(LANES);
 
+  // read stream of port p at 2p, write stream at 2p + 1
+  localparam int STREAMS = 2 * NUM_PORTS;
+
   // port side, flattened
-  logic [NUM_PORTS-1:0] req_valid;
-  logic [NUM_PORTS-1:0] req_ready;
-  sreq_t [NUM_PORTS-1:0] req;
-  logic [NUM_PORTS-1:0][LANE_W-1:0] req_lane;
+  logic [STREAMS-1:0] req_valid;
+  logic [STREAMS-1:0] req_ready;
+  sreq_t [STREAMS-1:0] req;
+  logic [STREAMS-1:0][LANE_W-1:0] req_lane;
   logic [NUM_PORTS-1:0] rrsp_valid;
   logic [NUM_PORTS-1:0] rrsp_ready;
   rrsp_t [NUM_PORTS-1:0] rrsp;
@@ -57,12 +61,12 @@ module glg_xbar
   rsv_rsp_t [NUM_PORTS-1:0] rsv_ret;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign req_valid[p] = port_req[p].valid;
-    assign req[p] = port_req[p].req;
-    assign port_req[p].ready = req_ready[p];
-    assign req_lane[p] = port_req[p].req.dram ?
-        LANE_W'(SP_LANES) + LANE_W'(port_req[p].req.part) :
-        LANE_W'({port_req[p].req.part, port_req[p].req.quad});
+    assign req_valid[2*p] = port_rd_req[p].valid;
+    assign req[2*p] = port_rd_req[p].req;
+    assign port_rd_req[p].ready = req_ready[2*p];
+    assign req_valid[2*p+1] = port_wr_req[p].valid;
+    assign req[2*p+1] = port_wr_req[p].req;
+    assign port_wr_req[p].ready = req_ready[2*p+1];
 
     assign port_rrsp[p].valid = rrsp_valid[p];
     assign port_rrsp[p].rsp = rrsp[p];
@@ -132,6 +136,11 @@ module glg_xbar
     assign dram_wrsp[k].ready = src_wrsp_ready[SP_LANES+k];
   end
 
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+    assign req_lane[s] = req[s].dram ? LANE_W'(SP_LANES) + LANE_W'(req[s].part) :
+        LANE_W'({req[s].part, req[s].quad});
+  end
+
   for (genvar s = 0; s < LANES; s++) begin : g_src
     assign src_rrsp_port[s] = src_rrsp[s].port;
     assign src_wrsp_port[s] = src_wrsp[s].port;
@@ -139,9 +148,9 @@ module glg_xbar
 
   // best-effort requests
   glg_xbar_req #(
-      .PORTS(NUM_PORTS),
-      .LANES(LANES),
-      .WIDTH($bits(sreq_t))
+      .STREAMS(STREAMS),
+      .LANES  (LANES),
+      .WIDTH  ($bits(sreq_t))
   ) u_req (
       .clk(clk),
       .rst_n(rst_n),

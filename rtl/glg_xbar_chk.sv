@@ -2,15 +2,16 @@ module glg_xbar_chk
   import glg_pkg::*;
 #(
     localparam int SP_LANES = NUM_PARTS * QUADS,
-    localparam int LANES = SP_LANES + NUM_PARTS
+    localparam int LANES = SP_LANES + NUM_PARTS,
+    localparam int STREAMS = 2 * NUM_PORTS
 ) (
     input logic clk,
     input logic rst_n,
 
-    // port side
-    input logic [NUM_PORTS-1:0] req_valid,
-    input logic [NUM_PORTS-1:0] req_ready,
-    input sreq_t [NUM_PORTS-1:0] req,
+    // port side, read stream of port p at 2p and write stream at 2p + 1
+    input logic [STREAMS-1:0] req_valid,
+    input logic [STREAMS-1:0] req_ready,
+    input sreq_t [STREAMS-1:0] req,
     input logic [NUM_PORTS-1:0] rrsp_ready,
     input logic [NUM_PORTS-1:0] wrsp_ready,
     input logic [NUM_PORTS-1:0] rsv_rd_valid,
@@ -45,18 +46,30 @@ module glg_xbar_chk
   a_wrsp_always_ready :
   assert property (@(posedge clk) disable iff (!rst_n) wrsp_ready == '1);
 
-  // port request streams
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+  // request streams
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
     a_req_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid[p] && !req_ready[p] |=> req_valid[p] && $stable(
-        req[p]
+        req_valid[s] && !req_ready[s] |=> req_valid[s] && $stable(
+        req[s]
     ));
 
     a_req_partition :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid[p] |-> 32'(req[p].part) < NUM_PARTS);
+        req_valid[s] |-> 32'(req[s].part) < NUM_PARTS);
 
+    // responses are routed by the port field, and the direction picks the stream
+    a_req_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[s] |-> req[s].port == PORT_W'(s / 2) && !req[s].internal);
+
+    a_req_direction :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[s] |-> (req[s].kind == REQ_READ) == (s % 2 == 0));
+  end
+
+  // port side
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_rsv_rd_partition :
     assert property (@(posedge clk) disable iff (!rst_n)
         rsv_rd_valid[p] |-> 32'(rsv_rd_part[p]) < NUM_PARTS);

@@ -1,19 +1,19 @@
 module glg_xbar_req
   import glg_pkg::*;
 #(
-    parameter  int PORTS  = NUM_PORTS,
-    parameter  int LANES  = PART_LANES * NUM_PARTS,
-    parameter  int WIDTH  = $bits(sreq_t),
-    localparam int LANE_W = $clog2(LANES)
+    parameter  int STREAMS = 2 * NUM_PORTS,
+    parameter  int LANES   = PART_LANES * NUM_PARTS,
+    parameter  int WIDTH   = $bits(sreq_t),
+    localparam int LANE_W  = $clog2(LANES)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // port streams with their target lane
-    input logic [PORTS-1:0] in_valid,
-    output logic [PORTS-1:0] in_ready,
-    input logic [PORTS-1:0][LANE_W-1:0] in_lane,
-    input logic [PORTS-1:0][WIDTH-1:0] in_data,
+    // request streams with their target lane
+    input logic [STREAMS-1:0] in_valid,
+    output logic [STREAMS-1:0] in_ready,
+    input logic [STREAMS-1:0][LANE_W-1:0] in_lane,
+    input logic [STREAMS-1:0][WIDTH-1:0] in_data,
 
     // lanes
     output logic [LANES-1:0] out_valid,
@@ -24,13 +24,13 @@ module glg_xbar_req
   localparam int BUF_DEPTH = 2;
   localparam int BUF_COUNT_W = $clog2(BUF_DEPTH + 1);
 
-  // two-entry input buffers keep the port ready a register
-  logic [PORTS-1:0] head_valid;
-  logic [PORTS-1:0][LANE_W-1:0] head_lane;
-  logic [PORTS-1:0][WIDTH-1:0] head_data;
-  logic [PORTS-1:0] head_pop;
+  // two-entry input buffers keep the stream ready a register
+  logic [STREAMS-1:0] head_valid;
+  logic [STREAMS-1:0][LANE_W-1:0] head_lane;
+  logic [STREAMS-1:0][WIDTH-1:0] head_data;
+  logic [STREAMS-1:0] head_pop;
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_in
+  for (genvar s = 0; s < STREAMS; s++) begin : g_in
     logic full;
     logic empty;
     logic [BUF_COUNT_W-1:0] count;
@@ -41,36 +41,36 @@ module glg_xbar_req
     ) u_buf (
         .clk(clk),
         .rst_n(rst_n),
-        .push(in_valid[p]),
-        .push_data({in_lane[p], in_data[p]}),
+        .push(in_valid[s]),
+        .push_data({in_lane[s], in_data[s]}),
         .full(full),
-        .pop(head_pop[p]),
-        .pop_data({head_lane[p], head_data[p]}),
+        .pop(head_pop[s]),
+        .pop_data({head_lane[s], head_data[s]}),
         .empty(empty),
         .count(count)
     );
 
-    assign in_ready[p]   = !full;
-    assign head_valid[p] = !empty;
+    assign in_ready[s]   = !full;
+    assign head_valid[s] = !empty;
 
     logic unused_count;
     assign unused_count = ^count;
   end
 
-  // one winner per lane, head of line per port
-  logic [LANES-1:0][PORTS-1:0] lane_req;
-  logic [LANES-1:0][PORTS-1:0] lane_gnt;
+  // one winner per lane, head of line per stream
+  logic [LANES-1:0][STREAMS-1:0] lane_req;
+  logic [LANES-1:0][STREAMS-1:0] lane_gnt;
   logic [LANES-1:0] lane_load;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    for (genvar p = 0; p < PORTS; p++) begin : g_req
-      assign lane_req[l][p] = head_valid[p] && (head_lane[p] == LANE_W'(l));
+    for (genvar s = 0; s < STREAMS; s++) begin : g_req
+      assign lane_req[l][s] = head_valid[s] && (head_lane[s] == LANE_W'(l));
     end
 
     assign lane_load[l] = !out_valid[l] || out_ready[l];
 
     glg_rr_arb #(
-        .N(PORTS)
+        .N(STREAMS)
     ) u_arb (
         .clk(clk),
         .rst_n(rst_n),
@@ -83,8 +83,8 @@ module glg_xbar_req
 
     always_comb begin
       winner = '0;
-      for (int p = 0; p < PORTS; p++) begin
-        winner |= lane_gnt[l][p] ? head_data[p] : '0;
+      for (int s = 0; s < STREAMS; s++) begin
+        winner |= lane_gnt[l][s] ? head_data[s] : '0;
       end
     end
 

@@ -49,24 +49,42 @@ module tb_port
     output logic s_axi_rlast,
     output logic [RUSER_W-1:0] s_axi_ruser,
 
-    // sector requests
-    output logic req_valid,
-    input logic req_ready,
-    output logic req_internal,
-    output logic [PORT_W-1:0] req_port,
-    output logic [TAG_W-1:0] req_tag,
-    output logic [1:0] req_kind,
-    output logic [AWUSER_W-1:0] req_amo,
-    output logic req_amo_dword,
-    output logic req_dram,
-    output logic req_alloc,
-    output logic req_accel,
-    output logic [PART_W-1:0] req_part,
-    output logic [QUAD_W-1:0] req_quad,
-    output logic [ROW_W-1:0] req_row,
-    output logic [DSEC_W-1:0] req_dsec,
-    output logic [STRB_W-1:0] req_strb,
-    output logic [DATA_W-1:0] req_data,
+    // sector requests, one stream per direction
+    output logic rd_req_valid,
+    input logic rd_req_ready,
+    output logic rd_req_internal,
+    output logic [PORT_W-1:0] rd_req_port,
+    output logic [TAG_W-1:0] rd_req_tag,
+    output logic [1:0] rd_req_kind,
+    output logic [AWUSER_W-1:0] rd_req_amo,
+    output logic rd_req_amo_dword,
+    output logic rd_req_dram,
+    output logic rd_req_alloc,
+    output logic rd_req_accel,
+    output logic [PART_W-1:0] rd_req_part,
+    output logic [QUAD_W-1:0] rd_req_quad,
+    output logic [ROW_W-1:0] rd_req_row,
+    output logic [DSEC_W-1:0] rd_req_dsec,
+    output logic [STRB_W-1:0] rd_req_strb,
+    output logic [DATA_W-1:0] rd_req_data,
+
+    output logic wr_req_valid,
+    input logic wr_req_ready,
+    output logic wr_req_internal,
+    output logic [PORT_W-1:0] wr_req_port,
+    output logic [TAG_W-1:0] wr_req_tag,
+    output logic [1:0] wr_req_kind,
+    output logic [AWUSER_W-1:0] wr_req_amo,
+    output logic wr_req_amo_dword,
+    output logic wr_req_dram,
+    output logic wr_req_alloc,
+    output logic wr_req_accel,
+    output logic [PART_W-1:0] wr_req_part,
+    output logic [QUAD_W-1:0] wr_req_quad,
+    output logic [ROW_W-1:0] wr_req_row,
+    output logic [DSEC_W-1:0] wr_req_dsec,
+    output logic [STRB_W-1:0] wr_req_strb,
+    output logic [DATA_W-1:0] wr_req_data,
 
     // sector responses
     input logic rrsp_valid,
@@ -90,7 +108,8 @@ module tb_port
 );
 
   glg_cfg_if cfg ();
-  glg_sreq_if req ();
+  glg_sreq_if rd_req ();
+  glg_sreq_if wr_req ();
   glg_rrsp_if rrsp ();
   glg_wrsp_if wrsp ();
   glg_rsv_port_if rsv_rd ();
@@ -163,7 +182,8 @@ module tb_port
       .grant('0),
       .owns_any('0),
       .init_done(init_done),
-      .req(req),
+      .rd_req(rd_req),
+      .wr_req(wr_req),
       .rrsp(rrsp),
       .wrsp(wrsp),
       .rsv_rd(rsv_rd),
@@ -175,23 +195,41 @@ module tb_port
   );
 
   // partition side, flat
-  assign req_valid = req.valid;
-  assign req.ready = req_ready;
-  assign req_internal = req.req.internal;
-  assign req_port = req.req.port;
-  assign req_tag = req.req.tag;
-  assign req_kind = req.req.kind;
-  assign req_amo = req.req.amo;
-  assign req_amo_dword = req.req.amo_dword;
-  assign req_dram = req.req.dram;
-  assign req_alloc = req.req.alloc;
-  assign req_accel = req.req.accel;
-  assign req_part = req.req.part;
-  assign req_quad = req.req.quad;
-  assign req_row = req.req.row;
-  assign req_dsec = req.req.dsec;
-  assign req_strb = req.req.strb;
-  assign req_data = req.req.data;
+  assign rd_req_valid = rd_req.valid;
+  assign rd_req.ready = rd_req_ready;
+  assign rd_req_internal = rd_req.req.internal;
+  assign rd_req_port = rd_req.req.port;
+  assign rd_req_tag = rd_req.req.tag;
+  assign rd_req_kind = rd_req.req.kind;
+  assign rd_req_amo = rd_req.req.amo;
+  assign rd_req_amo_dword = rd_req.req.amo_dword;
+  assign rd_req_dram = rd_req.req.dram;
+  assign rd_req_alloc = rd_req.req.alloc;
+  assign rd_req_accel = rd_req.req.accel;
+  assign rd_req_part = rd_req.req.part;
+  assign rd_req_quad = rd_req.req.quad;
+  assign rd_req_row = rd_req.req.row;
+  assign rd_req_dsec = rd_req.req.dsec;
+  assign rd_req_strb = rd_req.req.strb;
+  assign rd_req_data = rd_req.req.data;
+
+  assign wr_req_valid = wr_req.valid;
+  assign wr_req.ready = wr_req_ready;
+  assign wr_req_internal = wr_req.req.internal;
+  assign wr_req_port = wr_req.req.port;
+  assign wr_req_tag = wr_req.req.tag;
+  assign wr_req_kind = wr_req.req.kind;
+  assign wr_req_amo = wr_req.req.amo;
+  assign wr_req_amo_dword = wr_req.req.amo_dword;
+  assign wr_req_dram = wr_req.req.dram;
+  assign wr_req_alloc = wr_req.req.alloc;
+  assign wr_req_accel = wr_req.req.accel;
+  assign wr_req_part = wr_req.req.part;
+  assign wr_req_quad = wr_req.req.quad;
+  assign wr_req_row = wr_req.req.row;
+  assign wr_req_dsec = wr_req.req.dsec;
+  assign wr_req_strb = wr_req.req.strb;
+  assign wr_req_data = wr_req.req.data;
 
   assign rrsp.valid = rrsp_valid;
   assign rrsp_ready = rrsp.ready;

@@ -185,6 +185,7 @@ class PortBench:
         self.b_count = 0
         self.req_count = {REQ_READ: 0, REQ_WRITE: 0, REQ_ATOMIC: 0}
         self.req_cycles = []
+        self.stream_cycles = {"rd": [], "wr": []}
         self.r_cycles = []
         self.errors = []
         self.cycle = 0
@@ -208,7 +209,8 @@ class PortBench:
         dut.cfg_accel.value = 0
         dut.cfg_frame_parity.value = 0
         dut.cfg_split.value = sum(s << (5 * k) for k, s in enumerate(self.split))
-        dut.req_ready.value = 0
+        dut.rd_req_ready.value = 0
+        dut.wr_req_ready.value = 0
         dut.rrsp_valid.value = 0
         dut.wrsp_valid.value = 0
         dut.rrsp_tag.value = 0
@@ -263,7 +265,8 @@ class PortBench:
             await RisingEdge(dut.clk)
             self.cycle += 1
             if not int(dut.rst_n.value):
-                dut.req_ready.value = 0
+                dut.rd_req_ready.value = 0
+                dut.wr_req_ready.value = 0
                 dut.rrsp_valid.value = 0
                 dut.wrsp_valid.value = 0
                 self.pending_rsp = []
@@ -308,8 +311,10 @@ class PortBench:
             self.r_beat_seen()
         if int(dut.s_axi_bvalid.value) and int(dut.s_axi_bready.value):
             self.b_seen()
-        if int(dut.req_valid.value) and int(dut.req_ready.value):
-            self.request()
+        for stream in ("rd", "wr"):
+            if int(getattr(dut, stream + "_req_valid").value) and \
+                    int(getattr(dut, stream + "_req_ready").value):
+                self.request(stream)
         if int(dut.evt_decerr.value) or int(dut.evt_slverr.value):
             self.evt_seen.append((int(dut.evt_decerr.value), int(dut.evt_slverr.value),
                                   int(dut.evt_addr.value)))
@@ -333,24 +338,32 @@ class PortBench:
                 strb = ((1 << nbytes) - 1) << (beat.addr % 32)
             self.wr_expect.append((burst, i, data, strb))
 
-    def request(self):
+    def request(self, stream):
         dut = self.dut
-        kind = int(dut.req_kind.value)
-        tag = int(dut.req_tag.value)
+
+        def field(name):
+            return int(getattr(dut, f"{stream}_req_{name}").value)
+
+        kind = field("kind")
+        tag = field("tag")
         self.req_count[kind] = self.req_count.get(kind, 0) + 1
         self.req_cycles.append(self.cycle)
-        if int(dut.req_port.value) != PORT or int(dut.req_internal.value):
+        self.stream_cycles[stream].append(self.cycle)
+        if field("port") != PORT or field("internal"):
             self.fail("request port or internal flag wrong")
-        if int(dut.req_accel.value) != int(dut.cfg_accel.value):
+        if field("accel") != int(dut.cfg_accel.value):
             self.fail("accel flag wrong")
+        if (kind == REQ_READ) != (stream == "rd"):
+            self.fail(f"sector of kind {kind} on the {stream} stream")
+            return
         if kind == REQ_READ:
             if not self.rd_expect:
                 self.fail("unexpected read sector")
                 return
             burst, i = self.rd_expect.popleft()
             beat = burst.beats[i]
-            self.check_loc(beat, "read")
-            if int(dut.req_alloc.value) != int((burst.cache >> 2) != 0):
+            self.check_loc(beat, "read", field)
+            if field("alloc") != int((burst.cache >> 2) != 0):
                 self.fail("read alloc bit wrong")
             if tag in self.rd_tags:
                 self.fail(f"read tag {tag} reused while in flight")
@@ -367,19 +380,18 @@ class PortBench:
                 return
             burst, i, data, strb = self.wr_expect.popleft()
             beat = burst.beats[i]
-            self.check_loc(beat, "write")
+            self.check_loc(beat, "write", field)
             want_kind = REQ_ATOMIC if burst.atomic else REQ_WRITE
             if kind != want_kind:
                 self.fail(f"write kind {kind}, expected {want_kind}")
-            if int(dut.req_strb.value) != strb or int(dut.req_data.value) != data:
+            if field("strb") != strb or field("data") != data:
                 self.fail(f"write beat {i} of 0x{burst.addr:x} has wrong data or strobes")
-            if int(dut.req_alloc.value) != int((burst.cache >> 2) != 0):
+            if field("alloc") != int((burst.cache >> 2) != 0):
                 self.fail("write alloc bit wrong")
             if burst.atomic:
-                if int(dut.req_amo.value) != burst.user or \
-                        int(dut.req_amo_dword.value) != int(burst.size == 3):
+                if field("amo") != burst.user or field("amo_dword") != int(burst.size == 3):
                     self.fail("atomic opcode or size wrong")
-            elif int(dut.req_amo.value) != 0:
+            elif field("amo") != 0:
                 self.fail("plain write carries an opcode")
             if tag in self.wr_tags:
                 self.fail(f"write tag {tag} reused while in flight")
@@ -395,15 +407,14 @@ class PortBench:
             burst.issued += 1
             self.schedule(("w", tag, err, old, burst))
 
-    def check_loc(self, beat, what):
-        dut = self.dut
+    def check_loc(self, beat, what, field):
         loc = beat.loc
-        dram = int(dut.req_dram.value)
-        part = int(dut.req_part.value)
+        dram = field("dram")
+        part = field("part")
         if loc[0] == 0:
-            got = (0, part, int(dut.req_dsec.value)) if dram else None
+            got = (0, part, field("dsec")) if dram else None
         else:
-            got = (1, part, int(dut.req_row.value), int(dut.req_quad.value)) if not dram else None
+            got = (1, part, field("row"), field("quad")) if not dram else None
         if got != loc:
             self.fail(f"{what} 0x{beat.addr:x} decoded to {got}, expected {loc}")
 
@@ -413,7 +424,8 @@ class PortBench:
 
     def drive(self):
         dut = self.dut
-        dut.req_ready.value = int(self.rng.random() < self.req_ready_rate)
+        dut.rd_req_ready.value = int(self.rng.random() < self.req_ready_rate)
+        dut.wr_req_ready.value = int(self.rng.random() < self.req_ready_rate)
         dut.rrsp_valid.value = 0
         dut.wrsp_valid.value = 0
         if self.hold:
@@ -794,6 +806,33 @@ async def test_throughput(dut):
         if direction == "read":
             rwin = bench.r_cycles[rstart + 32:-32]
             assert rwin[-1] - rwin[0] + 1 == len(rwin), "R channel has bubbles"
+    bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_mixed_throughput(dut):
+    """Reads and writes together move one read sector and one write sector every cycle."""
+    bench = await setup(dut, 11, req_ready_rate=1.0, min_delay=6, max_delay=6)
+    beats = 4
+    events = []
+    for n in range(256 // beats):
+        offset = (n * 0x100) % sp_limit()
+        events.append(read(bench, sp_addr(n % NUM_PARTS, offset), beats, arid=n % 3))
+        events.append(write(bench, sp_addr((n + 1) % NUM_PARTS, offset), beats, awid=n % 3))
+    await wait_all(events)
+    await bench.drain()
+    reads = bench.stream_cycles["rd"]
+    writes = bench.stream_cycles["wr"]
+    first = max(reads[0], writes[0]) + 32
+    last = min(reads[-1], writes[-1]) - 32
+    span = last - first + 1
+    read_count = sum(first <= c <= last for c in reads)
+    write_count = sum(first <= c <= last for c in writes)
+    dut._log.info("mixed: %d read and %d write sectors in %d cycles (%.2f and %.2f a cycle)",
+                  read_count, write_count, span, read_count / span, write_count / span)
+    assert span >= 128, f"reads and writes overlapped for only {span} cycles"
+    assert read_count == span and write_count == span, \
+        f"{read_count} reads and {write_count} writes in {span} cycles"
     bench.finish()
 
 

@@ -7,9 +7,12 @@ module tb_xbar
     input logic rst_n,
 
     // port side
-    input logic [NUM_PORTS-1:0] req_valid,
-    output logic [NUM_PORTS-1:0] req_ready,
-    input sreq_t [NUM_PORTS-1:0] req,
+    input logic [NUM_PORTS-1:0] rd_req_valid,
+    output logic [NUM_PORTS-1:0] rd_req_ready,
+    input sreq_t [NUM_PORTS-1:0] rd_req,
+    input logic [NUM_PORTS-1:0] wr_req_valid,
+    output logic [NUM_PORTS-1:0] wr_req_ready,
+    input sreq_t [NUM_PORTS-1:0] wr_req,
     output logic [NUM_PORTS-1:0] rrsp_valid,
     output rrsp_t [NUM_PORTS-1:0] rrsp,
     output logic [NUM_PORTS-1:0] wrsp_valid,
@@ -60,7 +63,8 @@ module tb_xbar
     output logic [7:0] num_parts
 );
 
-  glg_sreq_if port_req_if[NUM_PORTS] ();
+  glg_sreq_if port_rd_req_if[NUM_PORTS] ();
+  glg_sreq_if port_wr_req_if[NUM_PORTS] ();
   glg_rrsp_if port_rrsp_if[NUM_PORTS] ();
   glg_wrsp_if port_wrsp_if[NUM_PORTS] ();
   glg_rsv_port_if port_rsv_rd_if[NUM_PORTS] ();
@@ -76,9 +80,12 @@ module tb_xbar
   glg_rsv_rsp_if rsv_rsp_if[SP_LANES] ();
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign port_req_if[p].valid = req_valid[p];
-    assign port_req_if[p].req = req[p];
-    assign req_ready[p] = port_req_if[p].ready;
+    assign port_rd_req_if[p].valid = rd_req_valid[p];
+    assign port_rd_req_if[p].req = rd_req[p];
+    assign rd_req_ready[p] = port_rd_req_if[p].ready;
+    assign port_wr_req_if[p].valid = wr_req_valid[p];
+    assign port_wr_req_if[p].req = wr_req[p];
+    assign wr_req_ready[p] = port_wr_req_if[p].ready;
     assign rrsp_valid[p] = port_rrsp_if[p].valid;
     assign rrsp[p] = port_rrsp_if[p].rsp;
     assign port_rrsp_if[p].ready = 1'b1;
@@ -128,7 +135,8 @@ module tb_xbar
   glg_xbar u_dut (
       .clk(clk),
       .rst_n(rst_n),
-      .port_req(port_req_if),
+      .port_rd_req(port_rd_req_if),
+      .port_wr_req(port_wr_req_if),
       .port_rrsp(port_rrsp_if),
       .port_wrsp(port_wrsp_if),
       .port_rsv_rd(port_rsv_rd_if),

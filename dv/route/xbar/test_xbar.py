@@ -8,6 +8,8 @@ from route_common import build, pack_array, start
 
 QUADS = 4
 ID_BITS = 32
+REQ_READ = 0
+WRITE_KINDS = (1, 2)
 
 
 def field(value, lsb, width):
@@ -30,6 +32,9 @@ class Layout:
         self.req_quad = lsb
         self.req_part = lsb + 2
         self.req_dram = lsb + 6
+        self.req_kind = lsb + 12
+        self.req_port = lsb + 20
+        self.req_internal = lsb + 24
         self.req_w = lsb + 2 + 2 + 1 + 1 + 1 + 1 + 4 + 2 + 6 + 4 + 1
         self.rrsp_port = 256 + 1 + 1 + 6
         self.rrsp_w = self.rrsp_port + 4
@@ -55,6 +60,8 @@ class Bench:
         assert int(dut.num_parts.value) == self.b.parts
         self.ports = self.b.ports
         self.parts = self.b.parts
+        # read stream of port p at 2p, write stream at 2p + 1
+        self.streams = 2 * self.ports
         self.sp_lanes = self.parts * QUADS
         self.lanes = self.sp_lanes + self.parts
         self.next_id = 1
@@ -70,8 +77,8 @@ class Bench:
         self.issue = True
 
     def clear(self):
-        p, n = self.ports, self.lanes
-        self.head = [None] * p
+        n = self.lanes
+        self.head = [None] * self.streams
         self.expect_lane = defaultdict(deque)
         self.rrsp_src = [deque() for _ in range(n)]
         self.wrsp_src = [deque() for _ in range(n)]
@@ -93,11 +100,14 @@ class Bench:
             return self.sp_lanes + part
         return part * QUADS + field(req, lay.req_quad, 2)
 
-    def new_request(self, port):
+    def new_request(self, stream):
         lay, rng = self.lay, self.rng
         req = rng.getrandbits(lay.req_w)
+        req = put(req, lay.req_port, 4, stream // 2)
+        req = put(req, lay.req_internal, 1, 0)
+        req = put(req, lay.req_kind, 2, REQ_READ if stream % 2 == 0 else rng.choice(WRITE_KINDS))
         if self.target is not None:
-            lane = self.target(port)
+            lane = self.target(stream)
         else:
             lane = rng.randrange(self.lanes)
         if lane >= self.sp_lanes:
@@ -174,31 +184,38 @@ class Bench:
             if (valid >> lane) & 1 and (ready >> lane) & 1:
                 req = data[lane]
                 ident = field(req, 0, ID_BITS)
-                port = self.id_port[ident]
-                queue = self.expect_lane[(port, lane)]
-                assert queue, f"cycle {self.cycle}: lane {lane} got request {ident:#x} of port {port} twice or wrongly"
+                stream = self.id_stream[ident]
+                queue = self.expect_lane[(stream, lane)]
+                assert queue, f"cycle {self.cycle}: lane {lane} got request {ident:#x} of stream {stream} twice or wrongly"
                 want = queue.popleft()
                 assert req == want, f"cycle {self.cycle}: lane {lane} request {ident:#x} out of order or changed"
                 self.stats["req"] += 1
 
     def drive_ports(self):
         dut = self.dut
-        ready = int(dut.req_ready.value)
+        ready = 0
+        for d, name in enumerate(("rd", "wr")):
+            word = int(getattr(dut, name + "_req_ready").value)
+            for p in range(self.ports):
+                ready |= ((word >> p) & 1) << (2 * p + d)
         valid = 0
-        for p in range(self.ports):
-            if self.head[p] is None and self.issue and self.rng.random() < self.req_rate:
-                self.head[p] = self.new_request(p)
-                self.id_port[field(self.head[p], 0, ID_BITS)] = p
-            if self.head[p] is not None:
-                valid |= 1 << p
-        dut.req_valid.value = valid
-        dut.req.value = pack_array([h or 0 for h in self.head], self.lay.req_w)
-        for p in range(self.ports):
-            if (valid >> p) & 1 and (ready >> p) & 1:
-                req = self.head[p]
-                self.expect_lane[(p, self.lane_of(req))].append(req)
-                self.accepted[p] += 1
-                self.head[p] = None
+        for s in range(self.streams):
+            if self.head[s] is None and self.issue and self.rng.random() < self.req_rate:
+                self.head[s] = self.new_request(s)
+                self.id_stream[field(self.head[s], 0, ID_BITS)] = s
+            if self.head[s] is not None:
+                valid |= 1 << s
+        for d, name in enumerate(("rd", "wr")):
+            heads = self.head[d::2]
+            getattr(dut, name + "_req_valid").value = sum(
+                ((valid >> (2 * p + d)) & 1) << p for p in range(self.ports))
+            getattr(dut, name + "_req").value = pack_array([h or 0 for h in heads], self.lay.req_w)
+        for s in range(self.streams):
+            if (valid >> s) & 1 and (ready >> s) & 1:
+                req = self.head[s]
+                self.expect_lane[(s, self.lane_of(req))].append(req)
+                self.accepted[s] += 1
+                self.head[s] = None
 
     def drive_sources(self):
         dut, lay, n = self.dut, self.lay, self.lanes
@@ -304,8 +321,9 @@ class Bench:
 
 async def setup(dut, seed):
     bench = Bench(dut, seed)
-    bench.id_port = {}
-    dut.req_valid.value = 0
+    bench.id_stream = {}
+    dut.rd_req_valid.value = 0
+    dut.wr_req_valid.value = 0
     dut.sp_ready.value = 0
     dut.dram_ready.value = 0
     for name in ("sp_rrsp_valid", "sp_wrsp_valid", "dram_rrsp_valid", "dram_wrsp_valid",
@@ -332,34 +350,64 @@ async def random_traffic(dut):
 
 @cocotb.test()
 async def full_rate(dut):
-    """Ports on different lanes each move one request a cycle."""
+    """Every read and write stream moves one request a cycle, or an even share of a lane it shares."""
     bench = await setup(dut, 32)
     bench.lane_ready_rate = 1.0
     bench.req_rate = 1.0
-    bench.target = lambda p: p % bench.lanes
+    bench.target = lambda s: s % bench.lanes
+    sharers = defaultdict(int)
+    for s in range(bench.streams):
+        sharers[s % bench.lanes] += 1
     cycles = 400
     for _ in range(cycles):
         await bench.step()
+    for s in range(bench.streams):
+        share = cycles // sharers[s % bench.lanes]
+        assert bench.accepted[s] >= share - 4, f"stream {s} moved {bench.accepted[s]} in {cycles} cycles, share {share}"
     for p in range(bench.ports):
-        assert bench.accepted[p] >= cycles - 4, f"port {p} moved {bench.accepted[p]} in {cycles} cycles"
+        both = bench.accepted[2 * p] + bench.accepted[2 * p + 1]
+        dut._log.info(f"port {p}: {bench.accepted[2 * p]} reads and {bench.accepted[2 * p + 1]} writes in {cycles} cycles")
+        if sharers[(2 * p) % bench.lanes] == 1 and sharers[(2 * p + 1) % bench.lanes] == 1:
+            assert both >= 2 * cycles - 8, f"port {p} moved {both} requests in {cycles} cycles"
     await bench.drain()
 
 
 @cocotb.test()
 async def hot_lane(dut):
-    """Every port on one lane: the lane stays busy and round robin shares it evenly."""
+    """Every stream on one lane: the lane stays busy and round robin shares it evenly."""
     bench = await setup(dut, 33)
     bench.lane_ready_rate = 1.0
     bench.req_rate = 1.0
     hot = bench.rng.randrange(bench.lanes)
-    bench.target = lambda p: hot
-    cycles = 40 * bench.ports
+    bench.target = lambda s: hot
+    cycles = 40 * bench.streams
     for _ in range(cycles):
         await bench.step()
-    counts = [bench.accepted[p] for p in range(bench.ports)]
+    counts = [bench.accepted[s] for s in range(bench.streams)]
     dut._log.info(f"lane {hot} shares {counts}")
     assert max(counts) - min(counts) <= 2, f"unfair shares {counts}"
     assert sum(counts) >= cycles - 8, "lane idle while requests wait"
+    await bench.drain()
+
+
+@cocotb.test()
+async def shared_lane_mix(dut):
+    """A read and a write stream of one port and another port's writes share a lane under backpressure."""
+    bench = await setup(dut, 36)
+    bench.lane_ready_rate = 0.8
+    bench.req_rate = 1.0
+    hot = bench.rng.randrange(bench.lanes)
+    others = [lane for lane in range(bench.lanes) if lane != hot]
+    # both streams of port 0 and the write stream of port 1 contend, the rest use other lanes
+    contenders = (0, 1, 3)
+    bench.target = lambda s: hot if s in contenders else bench.rng.choice(others)
+    cycles = 1200
+    for _ in range(cycles):
+        await bench.step()
+    counts = [bench.accepted[s] for s in contenders]
+    dut._log.info(f"lane {hot} shares {counts} among streams {contenders}")
+    assert max(counts) - min(counts) <= 2, f"unfair shares {counts}"
+    assert sum(counts) >= cycles * 0.7, f"shared lane moved only {sum(counts)} in {cycles} cycles"
     await bench.drain()
 
 
@@ -371,7 +419,8 @@ async def reset_in_traffic(dut):
     for _ in range(300):
         await bench.step()
     dut.rst_n.value = 0
-    dut.req_valid.value = 0
+    dut.rd_req_valid.value = 0
+    dut.wr_req_valid.value = 0
     for name in ("sp_rrsp_valid", "sp_wrsp_valid", "dram_rrsp_valid", "dram_wrsp_valid",
                  "rsv_rd_valid", "rsv_wr_valid", "rsv_rsp_valid"):
         getattr(dut, name).value = 0
@@ -381,7 +430,8 @@ async def reset_in_traffic(dut):
         for name in ("sp_valid", "dram_valid", "rrsp_valid", "wrsp_valid", "rsv_lane_valid", "rsv_ret_valid",
                      "port_grant", "port_owns"):
             assert int(getattr(dut, name).value) == 0, f"{name} valid in reset"
-        assert int(dut.req_ready.value) == (1 << bench.ports) - 1
+        assert int(dut.rd_req_ready.value) == (1 << bench.ports) - 1
+        assert int(dut.wr_req_ready.value) == (1 << bench.ports) - 1
     dut.rst_n.value = 1
     bench.clear()
     bench.rsv_ret_due = [{}, {}]
@@ -398,10 +448,10 @@ async def stalled_lane_loads(dut):
     bench.lane_ready_rate = 0.0
     bench.req_rate = 1.0
     bench.rsp_rate = 0.0
-    bench.target = lambda p: p % bench.lanes
+    bench.target = lambda s: s % bench.lanes
     for _ in range(4):
         await bench.step()
     valid = int(dut.sp_valid.value) | (int(dut.dram_valid.value) << bench.sp_lanes)
-    for p in range(min(bench.ports, bench.lanes)):
-        assert (valid >> p) & 1, f"lane {p} empty after four stalled cycles"
+    for lane in range(min(bench.streams, bench.lanes)):
+        assert (valid >> lane) & 1, f"lane {lane} empty after four stalled cycles"
     await bench.drain()
