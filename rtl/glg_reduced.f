@@ -11,14 +11,50 @@ rtl/glg_dram_if.sv
 rtl/glg_bank_if.sv
 rtl/glg_cfg_if.sv
 rtl/glg_cube_map.sv
+rtl/glg_rsv_pkg.sv
+rtl/glg_rsv_agu.sv
+rtl/glg_rsv_dec_q.sv
+rtl/glg_rsv_rd_front.sv
+rtl/glg_rsv_wr_front.sv
+rtl/glg_rsv_book.sv
+rtl/glg_rsv_rd_ret.sv
+rtl/glg_rsv_wr_ret.sv
 rtl/glg_port_rsv.sv
 rtl/glg_axi_port.sv
+rtl/glg_rr_arb.sv
+rtl/glg_sram_1r1w.sv
+rtl/glg_port_skid.sv
+rtl/glg_port_freelist.sv
+rtl/glg_port_burst.sv
+rtl/glg_port_order.sv
+rtl/glg_port_rob.sv
+rtl/glg_port_rd.sv
+rtl/glg_port_wr.sv
+rtl/glg_port_be.sv
+rtl/glg_xbar_req.sv
+rtl/glg_xbar_rsp.sv
+rtl/glg_xbar_rsv.sv
 rtl/glg_xbar.sv
 rtl/glg_slot_sched.sv
+rtl/glg_fifo.sv
+rtl/glg_sram_1p.sv
+rtl/glg_ecc_enc.sv
+rtl/glg_ecc_dec.sv
+rtl/glg_amo_alu.sv
+rtl/glg_aou.sv
+rtl/glg_be_arb_quad.sv
 rtl/glg_be_arb.sv
+rtl/glg_bank_quad.sv
 rtl/glg_bank.sv
 rtl/glg_cache.sv
+rtl/glg_dram_bank.sv
+rtl/glg_dram_queue.sv
+rtl/glg_dram_refresh.sv
 rtl/glg_dram_sched.sv
 rtl/glg_partition.sv
+rtl/glg_regs_part.sv
+rtl/glg_regs_stream.sv
+rtl/glg_regs_dram.sv
+rtl/glg_regs_err.sv
 rtl/glg_regs.sv
 rtl/glg_mss.sv

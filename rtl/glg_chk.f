@@ -1,0 +1,9 @@
+rtl/glg_be_arb_chk.sv
+rtl/glg_bank_chk.sv
+rtl/glg_axi_port_chk.sv
+rtl/glg_dram_sched_chk.sv
+rtl/glg_cube_map_chk.sv
+rtl/glg_slot_sched_chk.sv
+rtl/glg_xbar_chk.sv
+rtl/glg_regs_chk.sv
+rtl/glg_port_rsv_chk.sv
