@@ -1,0 +1,221 @@
+Partition protocol models
+=========================
+
+The ordering and replay rules of a partition's cache side (tag lookup, MSHR entries and their targets, the write-back buffer, the DRAM read and write queues, atomics and the clean-and-invalidate walk) are checked with two Murphi models before their RTL is written. ``model/partition_msgs.m`` follows the messages between these units at the smallest size where requests collide. ``model/tag_pipe.m`` follows the tag pipeline cycle by cycle with all of its tables. Both are checked exhaustively with rumur (Debian package ``rumur``), and the rules below are the result. The RTL of ``glg_tag``, ``glg_mshr`` and the cache side of ``glg_aou``, and the tag-exact cache model of the testbench, follow them.
+
+``make -f model/model.mk model`` generates, compiles and runs both verifiers in ``build/model`` and fails if either finds an error, deadlock or liveness violation, or runs past five minutes. ``make -f model/model.mk model-variants`` turns on, one at a time, the alternative rules that the models rejected, and fails if any of them passes. The models run outside CI.
+
+Message model
+-------------
+
+The model holds one set of a partition with the following sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - size in the model
+   * - lines mapping to the set
+     - 3
+   * - ways
+     - 2
+   * - sectors per line (one quadrant each)
+     - 2
+   * - data of a sector
+     - two 1-bit granules
+   * - MSHR entries, targets per entry
+     - 2, 2
+   * - write-back entries
+     - 1
+   * - DRAM read queue, write queue
+     - 2, 1
+   * - quadrant queue depth
+     - 2
+   * - requests in one run
+     - 3
+
+A request is a read, a full-sector write, a write of one granule (a partial write) or an atomic add to the other granule, each allocating or non-allocating, to any sector of any line. It enters a single tag-pipeline register and is looked up there. A lookup that lacks a resource holds the register and every later request waits behind it. The write data is chosen at the lookup as the inverse of the current value of the granules written, so every lost or misplaced write changes a value that a later access sees. The DRAM channel may issue queued commands in any order, subject only to the rules for one sector given below, so every scheduler policy is covered. At any point a clean-and-invalidate walk of either way may start.
+
+The model checks these properties:
+
+* Data. Every read and every atomic returns the value that an oracle gives by applying all requests to the sector in lookup order. When all requests have completed, every sector valid in the cache holds the oracle value, every sector valid and clean also holds it in DRAM, and every other sector holds it in DRAM. Order within a sector needs no separate check, because every reordering of two conflicting accesses changes a value that is checked.
+* Ownership. At most one MSHR entry covers a line, a line is in at most one way, and an allocating entry always owns the way that holds its line.
+* Write-back. A dirty sector of an evicted line is written back exactly once, and the sectors owed are exactly those still held by the write-back buffer.
+* Walk. After the walk, the way holds no line and no MSHR entry owns it.
+* Messages. A fill, a victim read or a DRAM response that its receiver does not expect in its current state is an error.
+* Deadlock. Every state that is not the final idle state has an enabled rule. Every rule but the one of the final state does a step of a finite amount of work, so the state graph has no cycle and deadlock freedom also means that every request completes.
+
+Rules settled
+~~~~~~~~~~~~~
+
+The following rules are normative.
+
+1. A DRAM-space request takes its place in the order of its sector at its tag lookup. Every effect on a sector (hit, target in a fill buffer, write-back, DRAM access) takes place in lookup order.
+2. A write or atomic that hits sets the sector's dirty bit at its lookup and is queued to its quadrant. A victim read and a fill write are queued to the quadrant behind every access already queued there, so they take effect after every hit that was looked up before them.
+3. A request to a line with an MSHR entry joins the entry only if its sector is not valid in the cache. A request to a valid sector of that line is an ordinary hit while the miss is in flight. A joining request to a sector that the entry does not yet fetch adds that sector's fetch. An entry fetches exactly the sectors its targets touch (a full-sector write is fetched too), and its fill writes only those sectors into the way.
+4. When all fetched sectors have arrived, the targets take effect on the fill buffer in arrival order. Read targets are answered and atomic targets return their old values from it. The fill writes are then queued and the entry retires. Sectors written by a target become dirty.
+5. The victim is chosen at allocation by the replacement state (rule 5 of the tag pipeline) and is never a way that an MSHR entry owns or that is being walked. A dirty victim gets its write-back entry at the same moment, with victim reads for its dirty sectors. Allocation of a dirty victim stalls while the write-back buffer is full. A clean victim is dropped without a write-back entry.
+6. A request to a line held in the write-back buffer is an ordinary miss. An allocating request allocates an entry and evicts a victim of its own. For every sector that the write-back entry still holds, the fetch takes the write-back data, waiting for its victim read if needed, and never reads DRAM. The write-back entry is still written to DRAM.
+7. Every atomic that misses takes an MSHR entry, whether it allocates or not. A non-allocating read or write that misses also takes an entry when its line is in the write-back buffer. Any other non-allocating read or write that misses goes to the DRAM queues directly.
+8. When the line of a non-allocating request that takes an entry is in the cache, the entry is an ordinary one and fills the line's way, because no victim is needed. Otherwise the entry uses no way. After its targets have taken effect, each sector they changed is queued as a whole-sector DRAM write, and the entry is freed when all of them are queued. A lookup to the line of such an entry that has started these writes waits in the tag pipeline until the entry is free.
+9. A whole-sector DRAM write of a line in the write-back buffer is not queued before the write-back entry has queued that sector.
+10. A DRAM read (a fetch or a non-allocating read) of a sector with a queued write is answered from that write when the write covers the whole sector. Otherwise the write is promoted and the read waits until it has issued.
+11. A queued DRAM write is never issued ahead of an older queued read of the same sector.
+12. A write to a sector that already has a queued write is merged into that entry under its byte mask, so the write queue holds at most one write per sector.
+13. From its start, a clean-and-invalidate walk of a way stops allocation of new lines in the way. It waits until no MSHR entry owns the way, then evicts the line as in rule 5 and invalidates it. Until then, a miss to a missing sector of a line in the way that would take a new MSHR entry waits in the tag pipeline. Requests that hit, or that join an existing entry, proceed.
+
+What the message model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Runs with four requests did not finish within five minutes (more than 15 million states), so the model is limited to three requests. Sequences that need four or more requests to reach a state are not covered. A refetch of a line from the write-back buffer and a walk with misses in flight are still reached with three requests, because a walked way leaves a single way to allocate. The model also leaves out more than one set, more than one write-back entry (so the drain order of several entries for one line is not checked), reserved traffic and bank timing, the RMW busy window of a row (the quadrant queue executes one access at a time), poison and error responses, the AXI ports and their reorder buffers, and the class masks and ratio controller (every victim that rule 5 allows is explored, not only the replacement choice). Ports are not modelled separately: every interleaving of lookups is explored, which includes every arbitration order, and order within one port's stream is order at the lookup.
+
+Tag pipeline model
+------------------
+
+The tag pipeline of a set has three stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - read
+     - reads the tag row of the set (valid, tag, sector valid and dirty bits, replacement state) from the 1R1W tag memory; while the stage is held, the read is repeated every cycle
+   * - compare
+     - hit or miss, MSHR and write-back match, victim, stall decision
+   * - write
+     - writes the tag row and replacement state, allocates or joins the MSHR entry and allocates the write-back entry
+
+The model holds one set with 3 lines, 2 ways, 2 sectors, 2 MSHR entries of 2 targets each and 1 write-back entry. A lookup reads or writes one sector of any line. A run issues up to 5 lookups, one or none per cycle, and in any cycle an MSHR entry may retire (its fill is complete) and the write-back entry may drain. Every cycle is one step of the model, in which all three stages move together.
+
+The model checks each lookup when it reaches the write stage against the result of the same lookup performed alone on the tables as they are at that moment, that is, after every earlier lookup has been written. The decision (hit, join, sector miss, line miss, victim way, dirty eviction) must be equal, the resources it uses must be free, and the tag row it writes must be the one computed from the committed row. It also checks ownership (one MSHR entry per line, one way per line, an entry owns the way of its line) and liveness: from every state, a state in which every lookup has completed and every table is empty can be reached.
+
+Rules settled
+~~~~~~~~~~~~~
+
+The following rules are normative.
+
+1. The pipeline has three stages (read, compare, write) and takes one lookup a cycle. A lookup that cannot proceed holds the read and compare stages, and the write stage gets a bubble. A lookup stalls only on a full MSHR file, a full target list, a dirty victim while the write-back buffer is full, and a victim with a miss in flight (rule 5).
+2. The compare stage sees the tag row read by the read stage, replaced by the row in the last-write register when that register holds a write to the same set, and then by the row of the lookup in the write stage when it is in the same set. The last-write register holds the most recent tag write and keeps it until the next one. Because the tag memory returns old data when it is read and written in one cycle, both sources are needed. The MSHR and write-back tables are registers, and the compare stage sees them with the update of the lookup in the write stage applied.
+3. A sector's valid bit is written when the lookup that allocates or joins for it is written, and a write's dirty bit when the write is looked up. An MSHR entry masks the valid bits of the sectors it fetches, so a lookup hits such a sector only after the entry has retired. A fill therefore needs no tag write, and an entry retires by itself without a pipeline slot. If a fill had to write its valid bits through the pipeline, a lookup stalled on a full MSHR file or a full target list would hold the slot that the fill needs, and the partition would hang.
+4. An MSHR entry does not retire in a cycle in which a lookup that joins it leaves the compare stage or is in the write stage.
+5. The victim of a line miss is the replacement choice alone. If that way is owned by an MSHR entry, the lookup stalls until the entry retires, and no other way is taken. The fills and evictions of a class then depend only on the order of its lookups, never on fill timing, which is what the fixed-mask isolation target needs.
+
+Pipeline depth and bypass
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A three-stage pipeline is correct with the bypass of rule 2, and no shorter pipeline is needed. Without the last-write register, a lookup that reads the tags in the cycle in which the lookup two ahead of it writes them misses that write. Without the write-stage bypass, two back-to-back misses to one line both allocate.
+
+What the pipeline model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model has one set, so every bypass compare matches. It leaves out data, the quadrant queues and DRAM (all in the message model), non-allocating requests and atomics (handled like reads and writes at the lookup), class masks and the ratio controller (the replacement state is the LRU way of two), and the walk. Five lookups are the most that finish within five minutes.
+
+Results
+-------
+
+The figures below are from rumur 2025.02.02 with two threads on a shared host. Generating and compiling each verifier takes about a minute more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - states
+     - rules fired
+     - run time
+     - result
+   * - ``partition_msgs``
+     - 1,454,804
+     - 5,699,609
+     - 75 s
+     - no error
+   * - ``tag_pipe``
+     - 622,018
+     - 3,767,160
+     - 137 s
+     - no error
+
+Each rejected rule is kept in its model as a constant that is false by default. ``make -f model/model.mk model-variants`` sets each in turn and expects the error listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constant
+     - model
+     - rejected rule
+     - error found
+   * - ``JOIN_EVERY_SECTOR``
+     - ``partition_msgs``
+     - every request to a line with an MSHR entry joins it
+     - a target on the valid sector reads leftover fill-buffer data
+   * - ``SPLIT_NOALLOC_ATOMIC``
+     - ``partition_msgs``
+     - a non-allocating atomic miss is a DRAM read, then a DRAM write
+     - a later read of the sector returns the value before the atomic
+   * - ``FETCH_SKIPS_WRITEBACK``
+     - ``partition_msgs``
+     - a fetch of a line in the write-back buffer reads DRAM
+     - a read returns stale DRAM data
+   * - ``WRITE_PASSES_READ``
+     - ``partition_msgs``
+     - no order between a queued read and a newer queued write of one sector
+     - a read returns the newer write
+   * - ``DRAIN_PASSES_WRITEBACK``
+     - ``partition_msgs``
+     - a non-allocating entry queues its writes at once
+     - the older write-back overwrites the newer data in DRAM
+   * - ``NO_LAST_WRITE_BYPASS``
+     - ``tag_pipe``
+     - bypass from the write stage only
+     - a lookup finds an MSHR entry but not its line
+   * - ``NO_WRITE_STAGE_BYPASS``
+     - ``tag_pipe``
+     - no bypass of the lookup ahead
+     - a second miss to one line allocates again
+   * - ``RETIRE_IGNORES_PIPE``
+     - ``tag_pipe``
+     - an entry retires whenever its fill is complete
+     - a target joins an entry in the cycle it retires and is lost
+   * - ``RETIRE_IN_PIPE``
+     - ``tag_pipe``
+     - a fill writes its tag bits through the pipeline
+     - liveness violated: a lookup stalled on a full target list never completes
+
+Directed tests
+--------------
+
+Each counterexample is a directed test of the top-level testbench. Lines A, B and C map to one set of one partition and are DRAM space. Unless stated, accesses are allocating and come from CPU-class ports, and the test runs with and without random backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - expected
+   * - ``sector_hit_during_miss``
+     - Partial write to sector 0 of A and wait for its B response. Read sector 1 of A (a sector miss) and, before its fill returns, send from another port an atomic add and then a partial write to sector 0 of A, and after their B responses a read of sector 0. Delay the DRAM read data by 200 cycles.
+     - The atomic returns the value left by the first partial write, and the read of sector 0 returns the result of all three writes without waiting for the fill. The read of sector 1 returns DRAM data. When A is later evicted, DRAM receives the merged sector 0.
+   * - ``noalloc_atomic_race``
+     - Two ports each send a non-allocating 32-bit add of 1 to one word of A, A not cached, then one of them reads the word non-allocating. Repeat with 64-bit adds and with a swap followed by an add.
+     - The word ends 2 higher, the two old values differ by 1, and the read returns the final value. A is not allocated.
+   * - ``refetch_from_writeback``
+     - Full write to A. Miss on B and C so that A is evicted, then read A at once while the write-back is still queued (hold the DRAM write drain with a steady stream of reads to other sectors).
+     - The read returns the written data, never the old DRAM contents, and the DRAM model counts one write-back of each dirty sector of A.
+   * - ``read_then_write_dram``
+     - Non-allocating read of a sector of A, then a non-allocating full write of it from another port while the read is still queued behind row misses.
+     - The read returns the old data. DRAM ends with the written data.
+   * - ``noalloc_write_to_writeback``
+     - Full write to A, then evict A as above. While A's write-back is still queued, a non-allocating full write to the same sector, then a read of it.
+     - The read returns the non-allocating write's data, and after the drain DRAM holds that data, not the write-back's.
+   * - ``tag_bypass_back_to_back``
+     - On one port, one lookup a cycle: a miss to A, then a write miss to B and a read of B back to back. Then, with A and B evicted, a miss to A, a miss to B, one idle cycle, and reads of B and A back to back. Repeat with a write hit to the victim line right after the miss that evicts it.
+     - Each later access to a line with a miss in flight joins its MSHR entry (one DRAM read per sector in the DRAM model), the write hit to the victim line is written back, and the cache model predicts every hit and eviction.
+   * - ``join_at_retire``
+     - Miss to A, then a stream of reads to the same sector of A, one a cycle, timed so that one of them is looked up in the cycle the fill of A retires. Sweep the delay of the DRAM read data over 40 values.
+     - Every read returns A's data and gets exactly one response.
+   * - ``target_list_full``
+     - Nine reads to one missing sector of A, back to back, then 33 misses to distinct lines (more than the MSHR file holds), each with a DRAM delay of 200 cycles.
+     - Every request completes, and the watchdog stays silent.
+   * - ``victim_in_flight``
+     - With two ways in the CPU mask, miss to A and B, then miss to C while the fill of A, the LRU way, is outstanding. Run the same CPU sequence again with accelerator traffic to other lines.
+     - C waits for A's fill and evicts A. The CPU port's sequence of fills and evictions is the same in both runs.
