@@ -333,6 +333,24 @@ Best-effort class
 
 Each partition has one lane per quadrant for scratchpad and SRAM cube sectors, and one for DRAM space. Best-effort requests are arbitrated round-robin at each lane among the request streams, two per port (reads, and writes with atomics). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later (G = 3 for partial writes and scrub, 4 for atomics), ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. This is legal because it comes from another port.
 
+Cache
+-----
+
+The ways of a partition at or above the split are cache ways. Lines are 128 bytes in four 32-byte sectors, with a valid and a dirty bit per sector. A DRAM-space sector with channel-local address dsec belongs to line dsec >> 2 and is sector dsec[1:0] of it. The set is the low bits of the line, and the line's sector i lives in row {way, set}, quadrant i XOR set[1:0]. Each port has a way class (CPU or accelerator), and a class allocates only in its own cache ways. True LRU ranks are updated only by CPU-class lookups and tree PLRU bits only by accelerator-class lookups. The ratio controller is described in the architecture of the block and is not built in this release.
+
+Every DRAM-space request takes the partition's tag lookup, one a cycle, in arrival order. The outcome of each lookup follows these rules, which the protocol models settle (``doc/protocol.rst``).
+
+* A request to a sector valid in the cache is a hit, even while a miss to another sector of its line is in flight.
+* A request to a missing sector of a line with a miss in flight joins that miss. It allocates nothing, evicts nothing, and the missing sector is fetched. Up to eight requests join one miss, and they take effect on the fill in arrival order.
+* The victim of a line miss is its class's replacement choice, and the replacement state is updated at the lookup. If that way still has a miss in flight, the lookup waits, and no other way is chosen.
+* A request to a line in the write-back buffer is an ordinary miss that allocates and evicts, and its data is the data of the latest write.
+* A non-allocating read or write that misses leaves the cache unchanged and goes to DRAM. A write keeps its byte mask.
+* Every atomic that misses takes a miss entry, even when it cannot allocate a way. Its targets execute on the fetched sector in arrival order, and a non-allocating one writes the whole sector to DRAM before the entry is freed. Atomics to one DRAM word from several ports all take effect, in lookup order.
+* A DRAM read error fills the sector with the poison code, so every later read returns poisoned until the sector is overwritten.
+* Each dirty sector is written back exactly once per eviction or walk, as a full-sector write. Accesses to one sector reach DRAM in lookup order, except that a read is served from a queued full-sector write.
+
+With fixed disjoint masks, a CPU port's sequence of fills and evictions therefore depends only on its own lookups.
+
 .. include:: registers.rst
 
 .. include:: dram.rst
