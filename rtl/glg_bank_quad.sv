@@ -227,7 +227,7 @@ module glg_bank_quad
     end else begin
       a_row <= cmd.row;
       a_data <= cmd.data;
-      a_poison <= '0;
+      a_poison <= (in_write && cmd.poison) ? cmd_full : '0;
     end
     a_src  <= in_rmw_write ? ctx_src : cmd.src;
     a_port <= rsv.port;

@@ -68,6 +68,7 @@ module glg_be_arb_quad
       result.amo = (req.amo == AMO_NONE) ? amo_op_e'('1) : req.amo;
     end
     result.amo_dword = req.amo_dword;
+    result.poison = req.poison;
     result.strb = req.strb;
     result.data = req.data;
     if (req.kind == REQ_READ) begin

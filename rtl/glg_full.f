@@ -45,6 +45,14 @@ rtl/glg_be_arb_quad.sv
 rtl/glg_be_arb.sv
 rtl/glg_bank_quad.sv
 rtl/glg_bank.sv
+rtl/glg_cache_pkg.sv
+rtl/glg_cache_rspq.sv
+rtl/glg_cache_dram.sv
+rtl/glg_tag_repl.sv
+rtl/glg_mshr_wb.sv
+rtl/glg_tag.sv
+rtl/glg_mshr_apply.sv
+rtl/glg_mshr.sv
 rtl/glg_cache.sv
 rtl/glg_dram_bank.sv
 rtl/glg_dram_queue.sv

@@ -113,6 +113,7 @@ package glg_pkg;
 
   // best-effort sector request, port to partition
   typedef struct packed {
+    logic poison;
     logic internal;
     logic [PORT_W-1:0] port;
     logic [TAG_W-1:0] tag;
@@ -203,6 +204,7 @@ package glg_pkg;
 
   // best-effort bank command for one quadrant and bank cycle
   typedef struct packed {
+    logic poison;
     bank_op_e op;
     src_t src;
     logic [ROW_W-1:0] row;

@@ -20,14 +20,14 @@ RSP_LAG = 3
 def layouts(row_w, dsec_w):
     src = [("internal", 1), ("port", 4), ("tag", 6)]
     return {
-        "sreq": Field(src + [("kind", 2), ("amo", 4), ("amo_dword", 1), ("dram", 1),
+        "sreq": Field([("poison", 1)] + src + [("kind", 2), ("amo", 4), ("amo_dword", 1), ("dram", 1),
                              ("alloc", 1), ("accel", 1), ("part", 2), ("quad", 2),
                              ("row", row_w), ("dsec", dsec_w), ("strb", 32), ("data", 256)]),
         "rrsp": Field([("port", 4), ("tag", 6), ("err", 1), ("poison", 1), ("data", 256)]),
         "wrsp": Field([("port", 4), ("tag", 6), ("err", 1), ("old", 64)]),
         "rsv": Field([("write", 1), ("port", 4), ("row", row_w), ("gmask", 8), ("data", 256)]),
         "rsv_rsp": Field([("port", 4), ("poison", 1), ("data", 256)]),
-        "cmd": Field([("op", 2)] + src + [("row", row_w), ("amo", 4), ("amo_dword", 1),
+        "cmd": Field([("poison", 1), ("op", 2)] + src + [("row", row_w), ("amo", 4), ("amo_dword", 1),
                                           ("strb", 32), ("data", 256)]),
         "rd": Field(src + [("poison", 1), ("data", 256)]),
         "ack": Field(src + [("err", 1), ("old", 64)]),
@@ -52,7 +52,7 @@ class BankEnv:
         self.rng = random.Random(seed)
         self.row_w = len(dut.rsv_req) // QUADS - (1 + 4 + 8 + 256)
         self.rows = 1 << self.row_w
-        dsec_w = len(dut.lane_req) // QUADS - (25 + self.row_w + 288)
+        dsec_w = len(dut.lane_req) // QUADS - (26 + self.row_w + 288)
         self.lay = layouts(self.row_w, dsec_w)
         self.model = ArrayModel(QUADS, self.rows, PART)
         self.errors = []

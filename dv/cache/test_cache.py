@@ -1,0 +1,801 @@
+import os
+import random
+import sys
+from collections import defaultdict, deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+sys.path.insert(0, os.path.dirname(__file__))
+
+from cache_model import (  # noqa: E402
+    ATOMIC, FULL_STRB, READ, SETS, WAYS, WRITE, CachedModel, Request, UncachedModel,
+)
+
+PORTS = 4
+
+TAGS = 64
+QUADS = 4
+DSEC_W = 21
+RRSP_W = 268
+# sreq_t bit of accel, above data, strb, dsec, row, quad and part
+ACCEL_BIT = 256 + 32 + DSEC_W + 8 + 2 + 2
+SREQ_W = ACCEL_BIT + 1 + 1 + 1 + 1 + 4 + 2 + 6 + 4 + 1 + 1
+WRSP_W = 75
+
+TIMING_FIELDS = [
+    ("t_rcd", 8), ("t_rp", 8), ("t_ras", 8), ("t_rc", 8), ("t_rrd_s", 8), ("t_rrd_l", 8),
+    ("t_faw", 8), ("t_ccd_s", 8), ("t_ccd_l", 8), ("t_wtr_s", 8), ("t_wtr_l", 8),
+    ("t_rtw", 8), ("t_wr", 8), ("t_rtp", 8), ("rl", 8), ("wl", 8), ("t_rfcpb", 10),
+    ("t_refipb", 16), ("ref_postpone", 4), ("age_cap", 8), ("wr_high", 6), ("wr_low", 6),
+]
+
+SET_A = dict(
+    t_rcd=8, t_rp=8, t_ras=17, t_rc=25, t_rrd_s=2, t_rrd_l=2, t_faw=8, t_ccd_s=1, t_ccd_l=2,
+    t_wtr_s=2, t_wtr_l=6, t_rtw=7, t_wr=14, t_rtp=3, rl=9, wl=5, t_rfcpb=56, t_refipb=97,
+    ref_postpone=8, age_cap=160, wr_high=24, wr_low=8,
+)
+
+
+def pack_timing(timing):
+    word = 0
+    for name, width in TIMING_FIELDS:
+        word = (word << width) | timing[name]
+    return word
+
+
+def field(word, lsb, width):
+    return word >> lsb & ((1 << width) - 1)
+
+
+class Env:
+    def __init__(self, dut, seed, split=16, cpu_mask=0, acc_mask=0, ready_rate=0.7):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.split = split
+        self.cpu_mask = cpu_mask
+        self.acc_mask = acc_mask
+        self.ready_rate = ready_rate
+        if split < WAYS:
+            self.model = CachedModel(split, cpu_mask, acc_mask)
+        else:
+            self.model = UncachedModel()
+        self.writebacks = []
+        self.events = []
+        self.bank_hits = 0
+        self.pending = deque()
+        self.free = {(d, p): deque(range(TAGS)) for d in "rw" for p in range(PORTS)}
+        self.outstanding = {}
+        self.errors = []
+        self.accepted = []
+        self.completed = 0
+        self.dram_writes = defaultdict(int)
+        self.cycle = 0
+        self.in_reset = True
+        self.issue_rate = 1.0
+        self.mshr_full_seen = False
+        self.targets_full_seen = False
+
+    # setup
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
+        dut.rst_n.value = 0
+        dut.dram_enable.value = 0
+        dut.timing.value = pack_timing(SET_A)
+        dut.split.value = self.split
+        dut.cpu_mask.value = self.cpu_mask
+        dut.acc_mask.value = self.acc_mask
+        dut.in_valid.value = 0
+        for name in ("in_port", "in_tag", "in_kind", "in_amo", "in_dword", "in_alloc",
+                     "in_accel", "in_dsec", "in_strb", "in_data"):
+            getattr(dut, name).value = 0
+        dut.rrsp_ready.value = 0
+        dut.wrsp_ready.value = 0
+        dut.bd_op.value = 0
+        dut.bd_dsec.value = 0
+        dut.bd_data.value = 0
+        dut.bd_poison.value = 0
+        dut.bd_clear.value = 1
+        await ClockCycles(dut.clk, 8)
+        dut.bd_clear.value = 0
+        dut.rst_n.value = 1
+        dut.dram_enable.value = 1
+        cocotb.start_soon(self._drive())
+        cocotb.start_soon(self._monitor())
+        await self.wait_init()
+
+    async def wait_init(self):
+        dut = self.dut
+        for _ in range(2000):
+            await RisingEdge(dut.clk)
+            if int(dut.cache_init_done.value) and int(dut.bank_init_done.value):
+                break
+        else:
+            raise AssertionError("init_done never rose")
+        self.in_reset = False
+
+    def queue_last_alloc(self):
+        self.pending[-1].alloc = True
+
+    async def restart(self, seed):
+        """Reset with cleared dram contents and a fresh reference."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await RisingEdge(dut.clk)
+        self.in_reset = True
+        dut.bd_clear.value = 1
+        await ClockCycles(dut.clk, 8)
+        dut.bd_clear.value = 0
+        self.rng = random.Random(seed)
+        self.model = CachedModel(self.split, self.cpu_mask, self.acc_mask)
+        self.events = []
+        self.writebacks = []
+        self.completed = 0
+        dut.rst_n.value = 1
+        await self.wait_init()
+
+    async def reset(self, cycles=6):
+        """Reset in mid-traffic: in-flight requests are lost, dram contents kept."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await RisingEdge(dut.clk)
+        self.in_reset = True
+        await ClockCycles(dut.clk, cycles)
+        self.pending.clear()
+        for key in list(self.outstanding):
+            self.free[key[:2]].append(key[2])
+        self.outstanding.clear()
+        dut.rst_n.value = 1
+        await self.wait_init()
+
+    # requests
+    def tag_for(self, kind, port):
+        tags = self.free[("r" if kind == READ else "w", port)]
+        return tags.popleft() if tags else None
+
+    def push(self, req):
+        self.pending.append(req)
+
+    async def _drive(self):
+        dut = self.dut
+        current = None
+        while True:
+            await RisingEdge(dut.clk)
+            if self.in_reset:
+                current = None
+                dut.in_valid.value = 0
+                continue
+            if current is None and self.pending and self.rng.random() < self.issue_rate:
+                req = self.pending[0]
+                tag = self.tag_for(req.kind, req.port)
+                if tag is not None:
+                    req.tag = tag
+                    current = self.pending.popleft()
+            if current is not None:
+                dut.in_valid.value = 1
+                dut.in_port.value = current.port
+                dut.in_tag.value = current.tag
+                dut.in_kind.value = current.kind
+                dut.in_amo.value = current.amo
+                dut.in_dword.value = int(current.dword)
+                dut.in_alloc.value = int(current.alloc)
+                dut.in_accel.value = int(current.accel)
+                dut.in_dsec.value = current.dsec
+                dut.in_strb.value = current.strb
+                dut.in_data.value = current.data
+            else:
+                dut.in_valid.value = 0
+            await ReadOnly()
+            if current is not None and int(dut.rst_n.value) and int(dut.in_ready.value):
+                self.accept(current)
+                current = None
+
+    def accept(self, req):
+        req.expected = self.model.arrive(req)
+        req.accepted_at = self.cycle
+        self.outstanding[req.key()] = req
+        self.accepted.append(req)
+
+    def check_response(self, key, got):
+        req = self.outstanding.pop(key, None)
+        if req is None:
+            self.errors.append(f"cycle {self.cycle}: response with no request {key}")
+            return
+        if got != req.expected:
+            self.errors.append(f"cycle {self.cycle}: {req} returned {got}, "
+                               f"expected {req.expected}")
+        self.free[key[:2]].append(key[2])
+        self.completed += 1
+
+    async def _monitor(self):
+        dut = self.dut
+        rr = ww = 0
+        while True:
+            await RisingEdge(dut.clk)
+            dut.rrsp_ready.value = rr
+            dut.wrsp_ready.value = ww
+            await ReadOnly()
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                rr = ww = 0
+                continue
+            rvalid = int(dut.rrsp_valid.value)
+            wvalid = int(dut.wrsp_valid.value)
+            rword = int(dut.rrsp.value)
+            wword = int(dut.wrsp.value)
+            for s in range(QUADS + 1):
+                if rvalid >> s & 1 and rr >> s & 1:
+                    rsp = field(rword, s * RRSP_W, RRSP_W)
+                    port, tag = field(rsp, 264, 4), field(rsp, 258, 6)
+                    err, poison, data = field(rsp, 257, 1), field(rsp, 256, 1), field(rsp, 0, 256)
+                    if err != poison:
+                        self.errors.append(f"read {port}/{tag}: err {err} poison {poison}")
+                    self.check_response(("r", port, tag), ("r", data, bool(poison)))
+                if wvalid >> s & 1 and ww >> s & 1:
+                    rsp = field(wword, s * WRSP_W, WRSP_W)
+                    port, tag = field(rsp, 71, 4), field(rsp, 65, 6)
+                    self.check_response(("w", port, tag),
+                                        ("w", bool(field(rsp, 64, 1)), field(rsp, 0, 64)))
+            if int(dut.mon_dreq_fire.value) and int(dut.mon_dreq_write.value):
+                self.dram_writes[int(dut.mon_dreq_dsec.value)] += 1
+            fires = int(dut.mon_bank_fire.value)
+            if fires:
+                words = int(dut.mon_bank_req.value)
+                for q in range(QUADS):
+                    if fires >> q & 1 and not words >> (q * SREQ_W + SREQ_W - 2) & 1:
+                        self.bank_hits += 1
+            cache = dut.u_cache
+            if int(cache.u_wb.out_valid.value) and int(cache.u_wb.out_ready.value):
+                self.writebacks.append(int(cache.u_wb.out_req.value) >> (8 + 32 + 1 + 256)
+                                       & ((1 << DSEC_W) - 1))
+            if int(cache.do_line_miss.value):
+                line = int(cache.look_line.value)
+                victim = int(cache.victim.value)
+                evicted = None
+                if int(cache.victim_valid.value):
+                    evicted = int(cache.victim_line.value) * SETS + line % SETS
+                self.events.append((self.look_accel(), line, victim, evicted))
+            if int(dut.violations.value):
+                self.errors.append(f"dram model violation {int(dut.first_violation.value)}")
+            self.observe()
+            rr = sum(1 << s for s in range(QUADS + 1) if self.rng.random() < self.ready_rate)
+            ww = sum(1 << s for s in range(QUADS + 1) if self.rng.random() < self.ready_rate)
+
+    def look_accel(self):
+        return bool(int(self.dut.u_cache.u_tag.look_req.value) >> ACCEL_BIT & 1)
+
+    def observe(self):
+        mshr = self.dut.u_cache.u_mshr
+        try:
+            used = bin(int(mshr.valid.value)).count("1")
+            self.mshr_peak = max(getattr(self, "mshr_peak", 0), used)
+            if used == 32:
+                self.mshr_full_seen = True
+            if int(mshr.match.value) and int(mshr.match_full.value) and \
+                    int(self.dut.u_cache.look_valid.value):
+                self.targets_full_seen = True
+        except ValueError:
+            pass
+
+    async def drain(self, limit=40000):
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            if not self.pending and not self.outstanding:
+                await ClockCycles(self.dut.clk, 200)
+                return
+        raise AssertionError(f"{len(self.outstanding)} requests never completed, e.g. "
+                             f"{list(self.outstanding.values())[:4]}")
+
+    # dram backdoor
+    async def backdoor_read(self, dsec):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.bd_dsec.value = dsec
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        return (int(dut.bd_rdata.value), bool(int(dut.bd_rpoison.value)),
+                bool(int(dut.bd_rerr.value)))
+
+    async def preload(self, dsec, data, poison=False):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.bd_op.value = 1
+        dut.bd_dsec.value = dsec
+        dut.bd_data.value = data
+        dut.bd_poison.value = int(poison)
+        await RisingEdge(dut.clk)
+        dut.bd_op.value = 0
+        self.model.dram.data[dsec] = data
+        self.model.dram.poison[dsec] = poison
+        self.model.dram.error[dsec] = False
+
+    async def set_read_error(self, dsec):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.bd_op.value = 2
+        dut.bd_dsec.value = dsec
+        await RisingEdge(dut.clk)
+        dut.bd_op.value = 0
+        self.model.dram.error[dsec] = True
+
+    async def check_dram(self, dsecs):
+        dram = self.model.dram
+        for dsec in sorted(set(dsecs)):
+            data, poison, err = await self.backdoor_read(dsec)
+            want_bad = dram.bad(dsec)
+            if poison or err:
+                if not want_bad:
+                    self.errors.append(f"dram sector {dsec:#x} poisoned, expected clean")
+            elif want_bad:
+                self.errors.append(f"dram sector {dsec:#x} clean, expected poisoned")
+            elif data != dram.data.get(dsec, 0):
+                self.errors.append(f"dram sector {dsec:#x} holds {data:#x}, "
+                                   f"expected {dram.data.get(dsec, 0):#x}")
+
+    async def resync(self, dsecs):
+        """After a reset, take the contents of the touched sectors from the device."""
+        dram = self.model.dram
+        for dsec in sorted(set(dsecs)):
+            data, poison, err = await self.backdoor_read(dsec)
+            dram.data[dsec] = data
+            dram.poison[dsec] = poison
+            dram.error[dsec] = err
+
+    async def check_tags(self):
+        await ReadOnly()
+        mem = self.dut.u_cache.u_tag.u_tags.mem
+        for index in range(SETS):
+            word = int(mem[index].value)
+            want = self.model.sets[index]
+            for w in range(WAYS):
+                way = field(word, 24 * w, 24)
+                got = (bool(way >> 23), field(way, 8, 15) * SETS + index, field(way, 4, 4),
+                       field(way, 0, 4))
+                exp = (want.valid[w], want.line[w], want.sv[w], want.sd[w])
+                if got[0] != exp[0] or (exp[0] and got != exp):
+                    self.errors.append(f"set {index} way {w}: tag {got}, expected {exp}")
+            ranks = [field(word, 384 + 15 + 4 * w, 4) for w in range(WAYS)]
+            if ranks != want.rank or field(word, 384, 15) != want.plru:
+                self.errors.append(f"set {index}: replacement {ranks} {field(word, 384, 15):#x}, "
+                                   f"expected {want.rank} {want.plru:#x}")
+
+    def check_writebacks(self):
+        if sorted(self.writebacks) != sorted(self.model.writebacks):
+            self.errors.append(f"write-backs {len(self.writebacks)} differ from the "
+                               f"{len(self.model.writebacks)} expected")
+        if len(set(self.writebacks)) != len(self.writebacks) and \
+                sorted(self.writebacks) != sorted(self.model.writebacks):
+            self.errors.append("a dirty sector was written back twice")
+        if self.events != self.model.events:
+            first = next(i for i, (a, b) in enumerate(zip(self.events + [None] * 9999,
+                                                         self.model.events + [None] * 9999))
+                         if a != b)
+            self.errors.append(f"allocation {first}: {self.events[first:first + 1]}, expected "
+                               f"{self.model.events[first:first + 1]}")
+
+    async def check_cached_dram(self, dsecs):
+        dram = self.model.dram
+        for dsec in sorted(set(dsecs)):
+            line = dsec >> 2
+            tags = self.model.sets[line % SETS]
+            way = tags.find(line)
+            if way is not None and tags.sd[way] >> (dsec & 3) & 1:
+                continue
+            data, poison, err = await self.backdoor_read(dsec)
+            if (poison or err) != dram.bad(dsec) or \
+                    (not dram.bad(dsec) and data != dram.data.get(dsec, 0)):
+                self.errors.append(f"dram sector {dsec:#x} holds {data:#x} {poison} {err}")
+
+    def finish(self):
+        assert not self.errors, "\n".join(self.errors[:20])
+
+
+# request generators
+
+def rand_data(rng):
+    return rng.getrandbits(256)
+
+
+def rand_write(rng, port, dsec, partial_share=0.4):
+    if rng.random() < partial_share:
+        strb = rng.getrandbits(32) or 1
+    else:
+        strb = FULL_STRB
+    return Request(WRITE, port, 0, dsec, strb, rand_data(rng))
+
+
+def rand_atomic(rng, port, dsec, op=None, dword=None):
+    dword = rng.random() < 0.5 if dword is None else dword
+    size = 8 if dword else 4
+    offset = rng.randrange(0, 32, size)
+    strb = ((1 << size) - 1) << offset
+    op = rng.randint(1, 7) if op is None else op
+    data = rand_data(rng)
+    if op == 7 and rng.random() < 0.5:
+        data = 0
+    return Request(ATOMIC, port, 0, dsec, strb, data, amo=op, dword=dword)
+
+
+def rand_request(rng, dsecs, alloc_share=0.5, accel=None, mix=(0.45, 0.35, 0.2)):
+    dsec = rng.choice(dsecs)
+    port = rng.randrange(PORTS)
+    pick = rng.random()
+    if pick < mix[0]:
+        req = Request(READ, port, 0, dsec)
+    elif pick < mix[0] + mix[1]:
+        req = rand_write(rng, port, dsec)
+    else:
+        req = rand_atomic(rng, port, dsec)
+    req.alloc = rng.random() < alloc_share
+    req.accel = (port < 2) if accel is None else accel
+    return req
+
+
+def hot_sectors(rng, lines, spread=1 << 14):
+    bases = rng.sample(range(spread), lines)
+    return [base * 4 + s for base in bases for s in range(4)]
+
+
+# tests: no cache ways (split 16)
+
+@cocotb.test()
+async def test_uncached_directed(dut):
+    """Reads, full and partial writes and every atomic opcode, one at a time."""
+    env = Env(dut, 101)
+    await env.start()
+    rng = env.rng
+    dsecs = hot_sectors(rng, 3)
+    for dsec in dsecs:
+        await env.preload(dsec, rand_data(rng))
+    for dsec in dsecs:
+        for op in range(1, 8):
+            for dword in (False, True):
+                env.push(Request(READ, 0, 0, dsec))
+                env.push(rand_write(rng, 1, dsec))
+                env.push(rand_atomic(rng, 2, dsec, op=op, dword=dword))
+                env.push(Request(READ, 3, 0, dsec))
+                await env.drain()
+    await env.check_dram(dsecs)
+    env.finish()
+
+
+@cocotb.test()
+async def test_uncached_random(dut):
+    """Random reads, writes and atomics from four ports on a few hot lines."""
+    env = Env(dut, 202)
+    await env.start()
+    rng = env.rng
+    dsecs = hot_sectors(rng, 6) + hot_sectors(rng, 40)
+    for _ in range(3000):
+        hot = dsecs[:24] if rng.random() < 0.7 else dsecs
+        env.push(rand_request(rng, hot))
+    await env.drain()
+    await env.check_dram(dsecs)
+    assert env.completed == 3000
+    env.finish()
+
+
+@cocotb.test()
+async def test_atomic_pairs(dut):
+    """Two atomic adds to one dram word from two ports both take effect."""
+    env = Env(dut, 303)
+    await env.start()
+    rng = env.rng
+    dsecs = hot_sectors(rng, 4)
+    for round_ in range(60):
+        dsec = rng.choice(dsecs)
+        offset = 8 * rng.randrange(4)
+        for port in (0, 1):
+            req = Request(ATOMIC, port, 0, dsec, 0xFF << offset,
+                          (rng.getrandbits(16) + 1) << (8 * offset), amo=1, dword=True)
+            env.push(req)
+        if round_ % 10 == 9:
+            await env.drain()
+    await env.drain()
+    await env.check_dram(dsecs)
+    env.finish()
+
+
+@cocotb.test()
+async def test_mshr_limits(dut):
+    """Atomic misses to many lines fill the entry file, merged targets fill a list."""
+    env = Env(dut, 404)
+    await env.start()
+    rng = env.rng
+    lines = hot_sectors(rng, 160)
+    for i in range(0, len(lines), 4):
+        env.push(rand_atomic(rng, i // 4 % PORTS, lines[i]))
+    await env.drain()
+    line = hot_sectors(rng, 1)
+    env.push(rand_atomic(rng, 0, line[0]))
+    for k in range(12):
+        kind = rng.choice((READ, WRITE, ATOMIC))
+        dsec = rng.choice(line)
+        if kind == READ:
+            env.push(Request(READ, k % PORTS, 0, dsec))
+        elif kind == WRITE:
+            env.push(rand_write(rng, k % PORTS, dsec))
+        else:
+            env.push(rand_atomic(rng, k % PORTS, dsec))
+    await env.drain()
+    await env.check_dram(lines + line)
+    assert env.mshr_full_seen, f"the entry file never filled (peak {env.mshr_peak})"
+    assert env.targets_full_seen, "no target list filled"
+    env.finish()
+
+
+@cocotb.test()
+async def test_uncached_dram_error(dut):
+    """A dram read error returns poisoned, and an atomic keeps the sector poisoned."""
+    env = Env(dut, 505)
+    await env.start()
+    rng = env.rng
+    dsecs = hot_sectors(rng, 2)
+    for dsec in dsecs:
+        await env.preload(dsec, rand_data(rng))
+    bad = dsecs[1]
+    await env.set_read_error(bad)
+    env.push(Request(READ, 0, 0, bad))
+    await env.drain()
+    env.push(rand_atomic(rng, 1, bad, op=1))
+    env.push(Request(READ, 2, 0, bad))
+    await env.drain()
+    env.push(Request(READ, 3, 0, bad))
+    env.push(rand_atomic(rng, 0, dsecs[0], op=1))
+    env.push(Request(READ, 0, 0, dsecs[0]))
+    await env.drain()
+    env.push(Request(WRITE, 1, 0, bad, FULL_STRB, rand_data(rng)))
+    env.push(Request(READ, 2, 0, bad))
+    await env.drain()
+    await env.check_dram(dsecs)
+    env.finish()
+
+
+@cocotb.test()
+async def test_uncached_reset(dut):
+    """Reset in mid-traffic, then traffic from the first cycle after init."""
+    env = Env(dut, 606)
+    await env.start()
+    rng = env.rng
+    dsecs = hot_sectors(rng, 8)
+    for _ in range(400):
+        env.push(rand_request(rng, dsecs))
+    await ClockCycles(dut.clk, 150)
+    await env.reset()
+    await env.resync(dsecs)
+    env.errors.clear()
+    for _ in range(600):
+        env.push(rand_request(rng, dsecs))
+    await env.drain()
+    await env.check_dram(dsecs)
+    env.finish()
+
+
+# tests: cache ways
+
+CPU_MASK = 0x03F0
+ACC_MASK = 0xFC00
+
+
+def set_lines(rng, sets, per_set):
+    lines = []
+    for index in sets:
+        for k in rng.sample(range(1, 4000), per_set):
+            lines.append(k * SETS + index)
+    return lines
+
+
+def sectors_of(lines):
+    return [line * 4 + s for line in lines for s in range(4)]
+
+
+async def sweep_reads(env, dsecs):
+    for dsec in sorted(set(dsecs)):
+        env.push(Request(READ, 2, 0, dsec, alloc=False, accel=False))
+    await env.drain()
+
+
+async def cached_finish(env, dsecs):
+    await env.drain()
+    env.dut._log.info(f"{env.completed} requests, {len(env.events)} allocations, "
+                      f"{len(env.writebacks)} write-backs, {env.bank_hits} hits")
+    await env.check_tags()
+    env.check_writebacks()
+    await env.check_cached_dram(dsecs)
+    await sweep_reads(env, dsecs)
+    env.finish()
+
+
+@cocotb.test()
+async def test_cached_random(dut):
+    """Random traffic with evictions, merged misses, hits under misses and atomics."""
+    env = Env(dut, 707, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, (0, 1, 5), 14)
+    dsecs = sectors_of(lines)
+    for dsec in dsecs:
+        if rng.random() < 0.3:
+            await env.preload(dsec, rand_data(rng))
+    for _ in range(4000):
+        req = rand_request(rng, dsecs, alloc_share=0.7, mix=(0.45, 0.4, 0.15))
+        env.push(req)
+    await cached_finish(env, dsecs)
+
+
+@cocotb.test()
+async def test_cached_merge_limits(dut):
+    """Eight targets on one miss, a ninth waiting, hits to valid sectors meanwhile."""
+    env = Env(dut, 808, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, (3,), 4)
+    line = lines[0]
+    env.push(Request(READ, 2, 0, line * 4, alloc=True))
+    await env.drain()
+    # sector 0 valid; sector 1 misses and gathers targets, sector 0 hits meanwhile
+    env.push(rand_atomic(rng, 2, line * 4 + 1))
+    env.queue_last_alloc()
+    for k in range(10):
+        env.push(Request(READ, k % 4, 0, line * 4, alloc=True, accel=k % 4 < 2))
+        choice = rng.choice((READ, WRITE, ATOMIC))
+        if choice == READ:
+            req = Request(READ, k % 4, 0, line * 4 + 1)
+        elif choice == WRITE:
+            req = rand_write(rng, k % 4, line * 4 + 1)
+        else:
+            req = rand_atomic(rng, k % 4, line * 4 + 1)
+        req.alloc = True
+        req.accel = k % 4 < 2
+        env.push(req)
+    await cached_finish(env, sectors_of(lines))
+    assert env.targets_full_seen, "no target list filled"
+
+
+@cocotb.test()
+async def test_cached_writeback_reuse(dut):
+    """Dirty evictions, then the evicted line again at once (write-back buffer)."""
+    env = Env(dut, 909, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, (7,), 9)
+    for rounds in range(6):
+        for line in lines:
+            for s in range(4):
+                req = rand_write(rng, 2 + s % 2, line * 4 + s)
+                req.alloc = True
+                env.push(req)
+            env.push(Request(READ, 3, 0, lines[0] * 4 + rounds % 4, alloc=True))
+    await cached_finish(env, sectors_of(lines))
+
+
+@cocotb.test()
+async def test_cached_poison(dut):
+    """A dram read error fills poison; every later read of the sector is poisoned."""
+    env = Env(dut, 1010, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, (9,), 8)
+    bad = lines[0] * 4 + 2
+    await env.preload(bad, rand_data(rng))
+    await env.set_read_error(bad)
+    env.push(Request(READ, 2, 0, bad, alloc=True))
+    await env.drain()
+    env.push(Request(READ, 3, 0, bad, alloc=True))
+    env.push(rand_atomic(rng, 2, bad))
+    env.push(Request(WRITE, 2, 0, bad, 0x0F, rand_data(rng), alloc=True))
+    await env.drain()
+    env.push(Request(WRITE, 2, 0, lines[0] * 4, FULL_STRB, rand_data(rng), alloc=True))
+    await env.drain()
+    # evict the poisoned line, then read it back from dram
+    for line in lines[1:]:
+        env.push(Request(WRITE, 3, 0, line * 4, FULL_STRB, rand_data(rng), alloc=True))
+    await env.drain()
+    env.push(Request(READ, 2, 0, bad, alloc=True))
+    await cached_finish(env, sectors_of(lines))
+
+
+@cocotb.test()
+async def test_cpu_isolation(dut):
+    """With fixed masks, a cpu port's fills and evictions ignore accelerator traffic."""
+    env = Env(dut, 1111, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    runs = []
+    for with_acc in (False, True):
+        if runs:
+            await env.restart(1111)
+        rng = random.Random(1234)
+        cpu_lines = set_lines(rng, (2, 6), 10)
+        acc_lines = set_lines(random.Random(5), (2, 6), 10)
+        acc_lines = [line for line in acc_lines if line not in cpu_lines]
+        other = random.Random(99)
+        for _ in range(1500):
+            req = rand_request(rng, sectors_of(cpu_lines), alloc_share=0.8, accel=False)
+            req.port = 2 + req.port % 2
+            env.push(req)
+            if with_acc and other.random() < 0.7:
+                acc = rand_request(other, sectors_of(acc_lines), alloc_share=0.9, accel=True)
+                acc.port = acc.port % 2
+                env.push(acc)
+        await cached_finish(env, sectors_of(cpu_lines + acc_lines))
+        runs.append([e for e in env.events if not e[0]])
+    assert runs[0] == runs[1], "cpu fills and evictions changed with accelerator traffic"
+    assert len(runs[0]) > 50
+
+
+@cocotb.test()
+async def test_cached_ordering_cases(dut):
+    """Atomic miss then a same-ID store, and write hits queued ahead of their eviction."""
+    env = Env(dut, 1212, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, (4,), 12)
+    for round_ in range(8):
+        line = lines[round_ % 4]
+        word = 8 * rng.randrange(4)
+        atomic = Request(ATOMIC, 2, 0, line * 4 + 1, 0xFF << word, rand_data(rng), amo=1,
+                         dword=True, alloc=True)
+        store = Request(WRITE, 2, 0, line * 4 + 1, 0xFF << word, rand_data(rng), alloc=True)
+        env.push(atomic)
+        env.push(store)
+        env.push(Request(READ, 3, 0, line * 4 + 1, alloc=True))
+        env.push(Request(READ, 3, 0, line * 4 + 2, alloc=True))
+        env.push(rand_write(rng, 2, line * 4 + 2))
+    await env.drain()
+    # write hits to every cached line, then misses that evict them, then the victims again
+    for line in lines[:6]:
+        env.push(Request(WRITE, 3, 0, line * 4, FULL_STRB, rand_data(rng), alloc=True))
+    for line in lines[6:]:
+        env.push(Request(READ, 2, 0, line * 4 + 3, alloc=True))
+        env.push(Request(READ, 3, 0, lines[0] * 4, alloc=True))
+    for line in lines[:6]:
+        env.push(Request(READ, 2, 0, line * 4, alloc=True))
+    await cached_finish(env, sectors_of(lines))
+
+
+@cocotb.test()
+async def test_cached_atomics(dut):
+    """Atomics on hits, on misses, behind outstanding misses, and with no way to allocate."""
+    env = Env(dut, 1313, split=4, cpu_mask=CPU_MASK, acc_mask=0)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, (8, 9), 6)
+    dsecs = sectors_of(lines)
+    for _ in range(600):
+        dsec = rng.choice(dsecs)
+        port = rng.randrange(PORTS)
+        if rng.random() < 0.5:
+            req = rand_atomic(rng, port, dsec, op=rng.choice((1, 1, 6, 7)))
+        else:
+            req = Request(READ, port, 0, dsec)
+        req.accel = port < 2
+        req.alloc = rng.random() < 0.7
+        env.push(req)
+    await cached_finish(env, dsecs)
+
+
+@cocotb.test()
+async def test_cached_reset(dut):
+    """Reset in mid-traffic with lines cached, then traffic right after init."""
+    env = Env(dut, 1414, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, (10, 11), 10)
+    dsecs = sectors_of(lines)
+    for _ in range(800):
+        env.push(rand_request(rng, dsecs, alloc_share=0.8))
+    await ClockCycles(dut.clk, 400)
+    await env.reset()
+    env.model = CachedModel(env.split, env.cpu_mask, env.acc_mask)
+    env.events = []
+    env.writebacks = []
+    await env.resync(dsecs)
+    env.errors.clear()
+    for _ in range(800):
+        env.push(rand_request(rng, dsecs, alloc_share=0.8))
+    await cached_finish(env, dsecs)

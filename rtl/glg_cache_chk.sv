@@ -1,0 +1,110 @@
+module glg_cache_chk
+  import glg_pkg::*;
+  import glg_cache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic rrsp_push,
+    input logic rrsp_full,
+    input logic rrsp_valid,
+    input logic rrsp_ready,
+    input rrsp_t rrsp,
+    input logic wrsp_push,
+    input logic wrsp_full,
+    input logic wrsp_valid,
+    input logic wrsp_ready,
+    input wrsp_t wrsp,
+    input logic dram_push,
+    input logic dram_space,
+    input logic direct_read,
+    input logic slot_avail,
+    input logic dram_rd_push,
+    input logic dram_rd_slot_busy,
+    input logic [QUADS-1:0] quad_push,
+    input logic [QUADS-1:0] quad_full,
+    input logic [QUADS-1:0] bank_valid,
+    input logic [QUADS-1:0] bank_ready,
+    input logic wb_alloc,
+    input logic wb_free,
+    input logic line_miss,
+    input logic victim_owned,
+    input logic retire_done,
+    input logic advance
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); rrsp_room :
+  assert property (rrsp_push |-> !rrsp_full);
+
+  wrsp_room :
+  assert property (wrsp_push |-> !wrsp_full);
+
+  rrsp_held :
+  assert property (rrsp_valid && !rrsp_ready |=> rrsp_valid && $stable(rrsp));
+
+  wrsp_held :
+  assert property (wrsp_valid && !wrsp_ready |=> wrsp_valid && $stable(wrsp));
+
+  dram_queue_room :
+  assert property (dram_push |-> dram_space);
+
+  direct_slot_free :
+  assert property (dram_push && direct_read |-> slot_avail);
+
+  direct_response_expected :
+  assert property (dram_rd_push |-> dram_rd_slot_busy);
+
+  for (genvar q = 0; q < QUADS; q++) begin : g_quad
+    quad_room :
+    assert property (quad_push[q] |-> !quad_full[q]);
+
+    quad_held :
+    assert property (bank_valid[q] && !bank_ready[q] |=> bank_valid[q]);
+  end
+
+  writeback_room :
+  assert property (wb_alloc |-> wb_free && line_miss);
+
+  victim_not_filling :
+  assert property (line_miss |-> !victim_owned);
+
+  retire_between_lookups :
+  assert property (retire_done |-> !advance);
+
+  writeback_used :
+  cover property (wb_alloc);
+
+endmodule
+
+bind glg_cache glg_cache_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rrsp_push(u_rrsp.dram_push || u_rrsp.eng_push),
+    .rrsp_full(u_rrsp.full),
+    .rrsp_valid(rrsp.valid),
+    .rrsp_ready(rrsp.ready),
+    .rrsp(rrsp.rsp),
+    .wrsp_push(u_wrsp.dram_push || u_wrsp.eng_push),
+    .wrsp_full(u_wrsp.full),
+    .wrsp_valid(wrsp.valid),
+    .wrsp_ready(wrsp.ready),
+    .wrsp(wrsp.rsp),
+    .dram_push(dram_push),
+    .dram_space(dram_space),
+    .direct_read(do_read),
+    .slot_avail(slot_avail),
+    .dram_rd_push(dir_rd_push),
+    .dram_rd_slot_busy(u_dram.slot_busy[u_dram.rsp_slot]),
+    .quad_push(quad_push),
+    .quad_full(quad_full),
+    .bank_valid(~quad_empty),
+    .bank_ready(quad_pop),
+    .wb_alloc(wb_alloc),
+    .wb_free(wb_free),
+    .line_miss(do_line_miss),
+    .victim_owned(way_owned[victim]),
+    .retire_done(retire_done),
+    .advance(advance)
+);

@@ -1,0 +1,204 @@
+module glg_cache_dram
+  import glg_pkg::*;
+  import glg_cache_pkg::*;
+#(
+    parameter int PART = 0,
+    parameter int DEPTH = 4,
+    localparam int CHAN_W = $clog2(NUM_PARTS),
+    localparam int CHUNK_W = DSEC_W - DRAM_COL_W + CHAN_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // in-order requests from the tag pipeline
+    input logic push,
+    input logic push_direct_read,
+    input cache_dreq_t push_req,
+    output logic space,
+    output logic slot_avail,
+
+    // write-back of non-allocating entries, ahead of the queue
+    input  logic  eng_valid,
+    input  dreq_t eng_req,
+    output logic  eng_ready,
+    input  logic  wr_hold,
+
+    // write-back buffer, next in line
+    input  logic  wb_valid,
+    input  dreq_t wb_req,
+    output logic  wb_ready,
+
+    glg_dreq_if.client dram,
+
+    // responses toward the ports
+    output logic  rd_push,
+    output rrsp_t rd_rsp,
+    output logic  wr_push,
+    output wrsp_t wr_rsp,
+
+    // fetched sectors toward the mshr file
+    output logic fill_valid,
+    output logic [MSHR_W-1:0] fill_entry,
+    output logic [SEC_W-1:0] fill_sector,
+    output fill_sector_t fill_data,
+    input logic [LINE_W-1:0] fill_line,
+
+    output logic err_valid,
+    output logic [ADDR_W-1:0] err_addr
+);
+
+  // dram linear address of a channel sector, inverting the channel fold
+  function automatic logic [ADDR_W-1:0] linear_addr(logic [DSEC_W-1:0] sector);
+    logic [CHUNK_W-1:0] chunk;
+    logic [ CHAN_W-1:0] fold;
+    chunk = {sector[DSEC_W-1:DRAM_COL_W], CHAN_W'(0)};
+    fold  = CHAN_W'(PART);
+    for (int b = CHAN_W; b < CHUNK_W; b++) begin
+      fold[b%CHAN_W] ^= chunk[b];
+    end
+    chunk[CHAN_W-1:0] = fold;
+    return ADDR_W'({chunk, sector[DRAM_COL_W-1:0], SECTOR_LOG2'(0)});
+  endfunction
+
+  // direct read slots
+  logic [DIRECT_SLOTS-1:0] slot_busy;
+  logic [SLOT_W-1:0] slot_pick;
+  logic [DIRECT_SLOTS-1:0][PORT_W-1:0] slot_port;
+  logic [DIRECT_SLOTS-1:0][TAG_W-1:0] slot_tag;
+  logic [DIRECT_SLOTS-1:0][DSEC_W-1:0] slot_dsec;
+
+  always_comb begin
+    slot_pick = '0;
+    for (int s = DIRECT_SLOTS - 1; s >= 0; s--) begin
+      if (!slot_busy[s]) begin
+        slot_pick = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign slot_avail = slot_busy != '1;
+
+  // request queue
+  cache_dreq_t queue_in;
+  cache_dreq_t head;
+  logic queue_full;
+  logic queue_empty;
+  logic queue_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // fullness is enough here
+  logic [$clog2(DEPTH+1)-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    queue_in = push_req;
+    if (push_direct_read) begin
+      queue_in.dreq.tag = DRAM_TAG_W'(slot_pick);
+    end
+  end
+
+  glg_fifo #(
+      .WIDTH($bits(cache_dreq_t)),
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(push),
+      .push_data(queue_in),
+      .full(queue_full),
+      .pop(queue_pop),
+      .pop_data(head),
+      .empty(queue_empty),
+      .count(queue_count)
+  );
+
+  assign space = !queue_full;
+
+  // channel port: engine, then write-backs, then the queue; a queued write also waits
+  // while the engine acknowledges
+  logic head_ok;
+
+  assign head_ok = !queue_empty && !(head.dreq.write && wr_hold);
+  assign dram.req_valid = eng_valid || wb_valid || head_ok;
+  assign dram.req = eng_valid ? eng_req : wb_valid ? wb_req : head.dreq;
+  assign eng_ready = dram.req_ready;
+  assign wb_ready = dram.req_ready && !eng_valid;
+  assign queue_pop = !eng_valid && !wb_valid && head_ok && dram.req_ready;
+
+  assign wr_push = queue_pop && head.dreq.write;
+  assign wr_rsp.port = head.port;
+  assign wr_rsp.tag = head.ptag;
+  assign wr_rsp.err = 1'b0;
+  assign wr_rsp.old = '0;
+
+  // responses, registered once
+  logic rsp_valid;
+  drsp_t rsp;
+  logic rsp_fill;
+  logic [SLOT_W-1:0] rsp_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= dram.rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dram.rsp_valid) begin
+      rsp <= dram.rsp;
+    end
+  end
+
+  assign rsp_fill = rsp.tag[FILL_TAG_BIT];
+  assign rsp_slot = rsp.tag[SLOT_W-1:0];
+
+  assign rd_push = rsp_valid && !rsp_fill;
+  assign rd_rsp.port = slot_port[rsp_slot];
+  assign rd_rsp.tag = slot_tag[rsp_slot];
+  assign rd_rsp.err = rsp.err;
+  assign rd_rsp.poison = rsp.err;
+  assign rd_rsp.data = rsp.err ? '0 : rsp.data;
+
+  assign fill_valid = rsp_valid && rsp_fill;
+  assign fill_entry = rsp.tag[SEC_W+:MSHR_W];
+  assign fill_sector = rsp.tag[SEC_W-1:0];
+  assign fill_data.poison = rsp.err ? '1 : '0;
+  assign fill_data.data = rsp.err ? '0 : rsp.data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy <= '0;
+    end else begin
+      for (int s = 0; s < DIRECT_SLOTS; s++) begin
+        if (push && push_direct_read && slot_pick == SLOT_W'(s)) begin
+          slot_busy[s] <= 1'b1;
+        end else if (rd_push && rsp_slot == SLOT_W'(s)) begin
+          slot_busy[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push && push_direct_read) begin
+      slot_port[slot_pick] <= push_req.port;
+      slot_tag[slot_pick]  <= push_req.ptag;
+      slot_dsec[slot_pick] <= push_req.dreq.dsec;
+    end
+  end
+
+  // read error event
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid <= 1'b0;
+      err_addr  <= '0;
+    end else begin
+      err_valid <= rsp_valid && rsp.err;
+      if (rsp_valid && rsp.err) begin
+        err_addr <= linear_addr(rsp_fill ? {fill_line, fill_sector} : slot_dsec[rsp_slot]);
+      end
+    end
+  end
+
+endmodule

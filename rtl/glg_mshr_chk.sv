@@ -1,0 +1,124 @@
+module glg_mshr_chk
+  import glg_pkg::*;
+  import glg_cache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [MSHRS-1:0] valid,
+    input logic [MSHRS-1:0] busy,
+    input logic [MSHRS-1:0][LINE_W-1:0] line,
+    input logic [MSHRS-1:0][COUNT_W-1:0] count,
+    input logic [MSHRS-1:0][LINE_SECTORS-1:0] issued,
+    input logic open,
+    input logic join_entry,
+    input logic fetch,
+    input logic match,
+    input logic match_busy,
+    input logic match_full,
+    input logic match_need_fetch,
+    input logic free_avail,
+    input logic fill_valid,
+    input logic [MSHR_W-1:0] fill_entry,
+    input logic [SEC_W-1:0] fill_sector,
+    input logic pick,
+    input logic [MSHR_W-1:0] pick_idx,
+    input logic s2_fire,
+    input logic s2_last,
+    input logic [MSHR_W-1:0] s2_entry,
+    input logic rd_push,
+    input logic rd_ok,
+    input logic wr_push,
+    input logic wr_ok
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // one entry per line, a parallel compare of every pair
+  logic duplicate;
+  logic over_count;
+
+  always_comb begin
+    duplicate  = 1'b0;
+    over_count = 1'b0;
+    for (int e = 0; e < MSHRS; e++) begin
+      for (int f = e + 1; f < MSHRS; f++) begin
+        if (valid[e] && valid[f] && line[e] == line[f]) begin
+          duplicate = 1'b1;
+        end
+      end
+      if (valid[e] && count[e] > COUNT_W'(TARGETS)) begin
+        over_count = 1'b1;
+      end
+    end
+  end
+
+  one_entry_per_line :
+  assert property (!duplicate);
+
+  targets_bounded :
+  assert property (!over_count);
+
+  open_needs_free :
+  assert property (open |-> free_avail && !match && !join_entry);
+
+  join_needs_room :
+  assert property (join_entry |-> match && !match_busy && !match_full);
+
+  fetch_only_when_missing :
+  assert property (fetch |-> open || (join_entry && match_need_fetch));
+
+  fill_expected :
+  assert property (fill_valid |-> valid[fill_entry] && issued[fill_entry][fill_sector]);
+
+  pick_complete :
+  assert property (pick |-> valid[pick_idx] && !busy[pick_idx] && issued[pick_idx] == '0);
+
+  free_busy_entry :
+  assert property (s2_fire && s2_last |-> valid[s2_entry] && busy[s2_entry]);
+
+  read_credit :
+  assert property (rd_push |-> rd_ok);
+
+  write_credit :
+  assert property (wr_push |-> wr_ok);
+
+  file_full :
+  cover property (valid == '1);
+
+  list_full :
+  cover property (match && match_full);
+
+endmodule
+
+bind glg_mshr glg_mshr_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(valid),
+    .busy(busy),
+    .line(line),
+    .count(count),
+    .issued(issued),
+    .open(open),
+    .join_entry(join_entry),
+    .fetch(fetch),
+    .match(match),
+    .match_busy(match_busy),
+    .match_full(match_full),
+    .match_need_fetch(match_need_fetch),
+    .free_avail(free_avail),
+    .fill_valid(fill_valid),
+    .fill_entry(fill_entry),
+    .fill_sector(fill_sector),
+    .pick(pick),
+    .pick_idx(pick_idx),
+    .s2_fire(s2_fire),
+    .s2_last(s2_last),
+    .s2_entry(s2_entry),
+    .rd_push(rd_push),
+    .rd_ok(rd_ok),
+    .wr_push(wr_push),
+    .wr_ok(wr_ok)
+);

@@ -1,0 +1,131 @@
+module glg_mshr_wb
+  import glg_pkg::*;
+  import glg_cache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // entry created with the victim at allocation
+    input logic alloc,
+    input logic [LINE_W-1:0] alloc_line,
+    input logic [LINE_SECTORS-1:0] alloc_need,
+    output logic free_avail,
+    output logic [WB_W-1:0] free_idx,
+
+    // sectors of a line not yet handed to the dram scheduler
+    input logic [LINE_W-1:0] look_line,
+    input logic [SEC_W-1:0] look_sector,
+    output logic pending,
+
+    // victim reads coming back from the quadrants
+    input logic [QUADS-1:0] rd_valid,
+    input bank_rd_t [QUADS-1:0] rd,
+
+    // writes toward the dram scheduler
+    output logic  out_valid,
+    output dreq_t out_req,
+    input  logic  out_ready
+);
+
+  typedef logic [LINE_SECTORS-1:0] sec_mask_t;
+
+  logic [WBS-1:0] valid;
+  logic [WBS-1:0][LINE_W-1:0] line;
+  sec_mask_t [WBS-1:0] need;
+  sec_mask_t [WBS-1:0] have;
+  logic [WBS-1:0][LINE_SECTORS-1:0][DATA_W-1:0] data;
+  sec_mask_t [WBS-1:0] poison;
+
+  always_comb begin
+    free_idx = '0;
+    for (int e = WBS - 1; e >= 0; e--) begin
+      if (!valid[e]) begin
+        free_idx = WB_W'(e);
+      end
+    end
+  end
+
+  assign free_avail = valid != '1;
+
+  always_comb begin
+    pending = 1'b0;
+    for (int e = 0; e < WBS; e++) begin
+      if (valid[e] && line[e] == look_line && need[e][look_sector]) begin
+        pending = 1'b1;
+      end
+    end
+  end
+
+  // oldest-index first; every sector leaves once
+  logic [WB_W-1:0] out_entry;
+  logic [SEC_W-1:0] out_sector;
+  logic out_fire;
+
+  always_comb begin
+    out_valid  = 1'b0;
+    out_entry  = '0;
+    out_sector = '0;
+    for (int e = WBS - 1; e >= 0; e--) begin
+      for (int s = LINE_SECTORS - 1; s >= 0; s--) begin
+        if (valid[e] && need[e][s] && have[e][s]) begin
+          out_valid  = 1'b1;
+          out_entry  = WB_W'(e);
+          out_sector = SEC_W'(s);
+        end
+      end
+    end
+  end
+
+  assign out_fire = out_valid && out_ready;
+  assign out_req.write = 1'b1;
+  assign out_req.dsec = {line[out_entry], out_sector};
+  assign out_req.tag = '0;
+  assign out_req.mask = '1;
+  assign out_req.poison = poison[out_entry][out_sector];
+  assign out_req.data = data[out_entry][out_sector];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+      need  <= '0;
+      have  <= '0;
+    end else begin
+      for (int e = 0; e < WBS; e++) begin
+        if (alloc && free_idx == WB_W'(e)) begin
+          valid[e] <= 1'b1;
+          need[e]  <= alloc_need;
+          have[e]  <= '0;
+        end else begin
+          for (int s = 0; s < LINE_SECTORS; s++) begin
+            if (out_fire && out_entry == WB_W'(e) && out_sector == SEC_W'(s)) begin
+              need[e][s] <= 1'b0;
+              have[e][s] <= 1'b0;
+            end
+          end
+          for (int q = 0; q < QUADS; q++) begin
+            if (rd_valid[q] && rd[q].src.tag[SEC_W+:WB_W] == WB_W'(e)) begin
+              have[e][rd[q].src.tag[SEC_W-1:0]] <= 1'b1;
+            end
+          end
+          if (valid[e] && out_fire && out_entry == WB_W'(e)
+              && (need[e] & ~(sec_mask_t'(1) << out_sector)) == '0) begin
+            valid[e] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      line[free_idx] <= alloc_line;
+    end
+    for (int q = 0; q < QUADS; q++) begin
+      if (rd_valid[q]) begin
+        data[rd[q].src.tag[SEC_W+:WB_W]][rd[q].src.tag[SEC_W-1:0]]   <= rd[q].data;
+        poison[rd[q].src.tag[SEC_W+:WB_W]][rd[q].src.tag[SEC_W-1:0]] <= rd[q].poison;
+      end
+    end
+  end
+
+endmodule
