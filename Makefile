@@ -2,7 +2,7 @@
 
 SHELL := /bin/bash
 BUILD ?= build
-UNIT_TESTS := bank dram regs route port rsv
+UNIT_TESTS := bank dram regs route port rsv cache
 export TMPDIR ?= /tmp
 
 .PHONY: all lint test elab elab-reduced elab-full model synth pnr clean $(addprefix test-,$(UNIT_TESTS)) test-top
@@ -43,6 +43,37 @@ elab-reduced elab-full: elab-%:
 
 model:
 	$(MAKE) -f model/model.mk model
+
+# synth and pnr: the OpenROAD flow on ASAP7, run outside CI
+FLOW_CORES ?= 2
+SYN_WORK = $(abspath $(BUILD))/syn
+FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(FLOW_CORES)
+SYNTH_FLOW = $(FLOW) GLG_BUILD=full GLG_TOP=glg_mss WORK_HOME=$(SYN_WORK)/full
+SYNTH_RESULTS = $(SYN_WORK)/full/results/asap7/glg_mss_full/base
+SYNTH_REPORTS = $(SYN_WORK)/full/reports/asap7/glg_mss_full/base
+PNR_UNITS ?= slot_sched bank_quad
+
+synth:
+	$(SYNTH_FLOW) synth
+	python3 syn/unit_paths.py units --rtlil $(SYNTH_RESULTS)/1_1_yosys_canonicalize.rtlil \
+	  --out $(SYN_WORK)/units_full.tcl
+	GLG_UNITS_TCL=$(SYN_WORK)/units_full.tcl $(SYNTH_FLOW) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing
+	python3 syn/unit_paths.py report --rtlil $(SYNTH_RESULTS)/1_1_yosys_canonicalize.rtlil \
+	  --dir $(SYNTH_REPORTS)/units --out $(SYN_WORK)/glg_mss_full_unit_paths.rpt
+	cp $(SYNTH_REPORTS)/synth_stat.txt $(SYN_WORK)/glg_mss_full_stat.txt
+	cat $(SYNTH_REPORTS)/synth_timing_summary.rpt
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+# a unit with interface ports is laid out through its flat wrapper in rtl/syn
+PNR_TOP = $(if $(wildcard rtl/syn/glg_$(1)_flat.sv),GLG_TOP=glg_$(1)_flat \
+  GLG_EXTRA_FILES=$(CURDIR)/rtl/syn/glg_$(1)_flat.sv,GLG_TOP=glg_$(1))
+
+pnr-%:
+	$(FLOW) GLG_BUILD=reduced $(call PNR_TOP,$*) WORK_HOME=$(SYN_WORK)/pnr
+	$(FLOW) GLG_BUILD=reduced $(call PNR_TOP,$*) WORK_HOME=$(SYN_WORK)/pnr run \
+	  RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=signoff
 
 clean:
 	rm -rf $(BUILD)

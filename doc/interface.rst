@@ -351,6 +351,11 @@ Every DRAM-space request takes the partition's tag lookup, one a cycle, in arriv
 
 With fixed disjoint masks, a CPU port's sequence of fills and evictions therefore depends only on its own lookups.
 
+When the requester's class has no cache way (the split is 16, or its mask holds no cache way), an allocating request is handled as non-allocating. After reset the LRU rank of each way equals its index, so fills take the highest free way first. A non-allocating read or write to a missing sector of a line with a miss in flight joins that miss only if it already fetches that sector, and otherwise goes straight to DRAM. An allocating request to a line with a non-allocating miss in flight waits until that miss is done, and so does a request to a sector whose write-back has not yet been accepted by the DRAM scheduler.
+
+A DRAM-space write that uses no cache way is acknowledged when the DRAM scheduler accepts it. A DRAM read error on an uncached read returns SLVERR with RUSER[0] set and zero data. A sector written to DRAM with any poisoned granule carries the poison flag and reads back poisoned as a whole, and so does a cache fill whose buffer holds any poisoned granule.
+
+
 .. include:: registers.rst
 
 .. include:: dram.rst
