@@ -1,0 +1,6 @@
+from .params import Build, FULL, REDUCED
+from .slots import SlotTable, SlotSchedule, ReservedBooker, Booking
+from .cube import CubeLayout, skew_quad, SKEWS
+from .addrmap import AddressMap, PartitionMode, Target, OKAY, EXOKAY, SLVERR, DECERR
+from .model import GlgModel, burst_beats, merge_bresp, FIXED, INCR, WRAP
+from .atomics import amo_compute, amo_malformed, AMO_NAMES

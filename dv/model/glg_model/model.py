@@ -1,0 +1,192 @@
+from dataclasses import dataclass
+
+from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode, Target
+from .atomics import amo_compute, amo_malformed
+from .cube import DEFAULT_SKEW
+from .params import SECTOR_BYTES, SECTOR_LOG2
+
+GRANULES = SECTOR_BYTES // 4
+FIXED, INCR, WRAP = 0, 1, 2
+
+
+@dataclass
+class Beat:
+    addr: int
+    lanes: int
+
+    @property
+    def sector_addr(self):
+        return self.addr & ~(SECTOR_BYTES - 1)
+
+
+def burst_beats(addr, length, size, burst):
+    """Beat addresses and byte lanes of an AXI4 burst on the 32-byte bus."""
+    nbytes = 1 << size
+    count = length + 1
+    aligned = addr & ~(nbytes - 1)
+    beats = []
+    if burst == WRAP:
+        span = nbytes * count
+        boundary = addr - addr % span
+    cur = addr
+    for n in range(count):
+        if n == 0 or burst == FIXED:
+            lower = addr % SECTOR_BYTES
+            upper = (aligned % SECTOR_BYTES) + nbytes - 1
+            beat_addr = addr
+        else:
+            lower = cur % SECTOR_BYTES
+            upper = lower + nbytes - 1
+            beat_addr = cur
+        lanes = ((1 << (upper + 1)) - 1) & ~((1 << lower) - 1)
+        beats.append(Beat(beat_addr, lanes))
+        if burst != FIXED:
+            cur = (aligned if n == 0 else cur) + nbytes
+            if burst == WRAP and cur >= boundary + span:
+                cur = boundary
+    return beats
+
+
+def strb_to_bytes(strb):
+    return [j for j in range(SECTOR_BYTES) if strb >> j & 1]
+
+
+class Sector:
+    __slots__ = ("data", "poison", "known")
+
+    def __init__(self):
+        self.data = bytearray(SECTOR_BYTES)
+        self.poison = 0
+        self.known = True
+
+    def value(self):
+        return int.from_bytes(self.data, "little")
+
+
+@dataclass
+class ReadResult:
+    resp: int
+    data: int | None
+    poison: bool
+    target: Target
+
+    @property
+    def checkable(self):
+        return self.resp == OKAY and self.data is not None
+
+
+class GlgModel:
+    """Transaction-level reference model of the block.
+
+    SRAM is held per partition by row and quadrant, DRAM space per channel by
+    sector, each sector with a poison bit per 32-bit granule. DRAM space is
+    modelled by its contents only, with no cache state.
+    """
+
+    def __init__(self, build, skew=DEFAULT_SKEW):
+        self.build = build
+        self.amap = AddressMap(build, skew)
+        self.modes = [PartitionMode() for _ in range(build.parts)]
+        self.reserved = [False] * build.ports
+        self.mem = {}
+
+    # storage
+    def sector(self, key):
+        s = self.mem.get(key)
+        if s is None:
+            s = Sector()
+            self.mem[key] = s
+        return s
+
+    def reset(self):
+        """SRAM is zero-filled, and dirty cache lines are lost, so DRAM space is unknown."""
+        for key, s in list(self.mem.items()):
+            if key[0] == "sram":
+                del self.mem[key]
+            else:
+                s.known = False
+
+    def decode(self, port, addr, modes=None):
+        target = self.amap.decode(addr, modes or self.modes)
+        if target.ok and self.reserved[port] and target.dram:
+            return Target(SLVERR, dram=True, part=target.part, dsec=target.dsec, window=target.window)
+        return target
+
+    # best-effort and reserved accesses, one beat each
+    def read(self, port, addr, modes=None):
+        target = self.decode(port, addr, modes)
+        if not target.ok:
+            return ReadResult(target.resp, None, False, target)
+        s = self.sector(target.key)
+        if s.poison:
+            return ReadResult(SLVERR, None, True, target)
+        return ReadResult(OKAY, s.value() if s.known else None, False, target)
+
+    def write(self, port, addr, data, strb, modes=None):
+        target = self.decode(port, addr, modes)
+        if not target.ok:
+            return target.resp
+        s = self.sector(target.key)
+        resp = OKAY
+        raw = data.to_bytes(SECTOR_BYTES, "little")
+        for g in range(GRANULES):
+            mask = strb >> (4 * g) & 0xF
+            if mask == 0:
+                continue
+            if mask != 0xF:
+                if self.reserved[port] or s.poison >> g & 1:
+                    resp = SLVERR
+                    continue
+            for j in range(4 * g, 4 * g + 4):
+                if mask >> (j - 4 * g) & 1:
+                    s.data[j] = raw[j]
+            if mask == 0xF:
+                s.poison &= ~(1 << g)
+        return resp
+
+    def atomic(self, port, addr, op, length, size, data, modes=None):
+        """Returns (resp, old value or None)."""
+        target = self.decode(port, addr, modes)
+        if target.resp == DECERR:
+            return DECERR, None
+        if self.reserved[port] or not target.ok or amo_malformed(op, length, size, addr):
+            return SLVERR, None
+        s = self.sector(target.key)
+        nbytes = 1 << size
+        offset = addr % SECTOR_BYTES
+        granules = range(offset // 4, (offset + nbytes) // 4)
+        if any(s.poison >> g & 1 for g in granules):
+            return SLVERR, None
+        raw = data.to_bytes(SECTOR_BYTES, "little")
+        operand = int.from_bytes(raw[offset : offset + nbytes], "little")
+        swap_at = (offset + 16) % SECTOR_BYTES
+        swap_value = int.from_bytes(raw[swap_at : swap_at + nbytes], "little")
+        if not s.known:
+            return OKAY, None
+        old = int.from_bytes(s.data[offset : offset + nbytes], "little")
+        new = amo_compute(op, nbytes, old, operand, swap_value)
+        s.data[offset : offset + nbytes] = new.to_bytes(nbytes, "little")
+        return OKAY, old
+
+    # backdoor views for error injection
+    def poison_granules(self, target, granules):
+        self.sector(target.key).poison |= granules
+
+    def fill_known(self, target, value):
+        s = self.sector(target.key)
+        s.data[:] = value.to_bytes(SECTOR_BYTES, "little")
+        s.known = True
+        s.poison = 0
+
+
+def merge_bresp(resps):
+    """BRESP of a write burst from its beats' responses."""
+    if DECERR in resps:
+        return DECERR
+    if SLVERR in resps:
+        return SLVERR
+    return OKAY
+
+
+def sector_index(addr):
+    return addr >> SECTOR_LOG2

@@ -1,0 +1,53 @@
+from dataclasses import dataclass
+
+SECTOR_BYTES = 32
+SECTOR_LOG2 = 5
+QUADS = 4
+WAYS = 16
+LINE_SECTORS = 4
+ADDR_W = 40
+
+SCRATCH_BASE = 0x10_0000_0000
+SRAM_CUBE_BASE = 0x20_0000_0000
+DRAM_CUBE_BASE = 0x30_0000_0000
+SCRATCH_WINDOW = 0x20_0000
+CUBE_WINDOW = 0x4000_0000
+DRAM_TILE_LOG2 = 11
+
+# reserved class timing
+RSV_RD_LAT = 16
+RSV_WR_LAT = 12
+RSV_BOOK_MIN = 3
+RSV_BOOK_MAX = 11
+RSV_WINDOW = RSV_BOOK_MAX - RSV_BOOK_MIN + 1
+ANCHOR_DELAY = 16
+SLOT_ENTRIES = 64
+
+
+@dataclass(frozen=True)
+class Build:
+    name: str
+    ports: int
+    parts: int
+    sets: int
+    dram_chan_log2: int
+
+    @property
+    def rows(self):
+        return WAYS * self.sets
+
+    @property
+    def part_log2(self):
+        return (self.parts - 1).bit_length()
+
+    @property
+    def dram_linear_log2(self):
+        return self.dram_chan_log2 + self.part_log2
+
+    @property
+    def dsec_bits(self):
+        return self.dram_chan_log2 - SECTOR_LOG2
+
+
+FULL = Build("full", ports=12, parts=4, sets=1024, dram_chan_log2=31)
+REDUCED = Build("reduced", ports=4, parts=2, sets=16, dram_chan_log2=26)

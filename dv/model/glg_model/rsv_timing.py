@@ -1,0 +1,427 @@
+from collections import deque
+from dataclasses import dataclass, field
+
+from .addrmap import OKAY, SLVERR, Target
+from .model import burst_beats, merge_bresp
+from .params import QUADS, RSV_BOOK_MAX, RSV_BOOK_MIN, RSV_RD_LAT, RSV_WR_LAT, SLOT_ENTRIES
+from .slots import ReservedBooker, SlotSchedule, SlotTable
+
+# cycles from the last booking cycle of a sector's window to its R beat
+RD_TAIL = RSV_RD_LAT - RSV_BOOK_MAX
+
+
+def slot_word(owners):
+    """SLOT register value for the owners of rotating slots 0 to 3 (None for no owner)."""
+    word = 0
+    for v, owner in enumerate(owners):
+        if owner is not None:
+            word |= ((owner & 0xF) | 0x80) << (8 * v)
+    return word
+
+
+def table_entries(table):
+    return [slot_word(e) for e in table.entries[: table.length]]
+
+
+def fixed_table(owners, length=1, duration=1):
+    """Every entry gives the same owners."""
+    return SlotTable([tuple(owners)] * length, length, duration)
+
+
+class RsvSchedules:
+    """Active slot schedules of every partition, with re-anchors and table switches."""
+
+    def __init__(self, parts, tables=None):
+        empty = SlotTable([(None,) * QUADS], SLOT_ENTRIES, 1)
+        tables = tables or [empty] * parts
+        self.parts = [SlotSchedule(t) for t in tables]
+        self.active = list(tables)
+
+    def chirp(self, cycle):
+        for sched in self.parts:
+            sched.pulse(cycle)
+
+    def frame(self, cycle, new_tables):
+        """new_tables: {part: SlotTable} of the armed sets, applied at cycle + 16."""
+        for k, sched in enumerate(self.parts):
+            table = new_tables.get(k)
+            sched.pulse(cycle, table)
+            if table is not None:
+                self.active[k] = table
+
+
+class RsvBooker(ReservedBooker):
+    def earliest(self, cycle, part, quad, write=False):
+        """Bank cycle the sector would take if booked in this cycle, or None past the window."""
+        sched = self.schedules[part]
+        for b in range(cycle + RSV_BOOK_MIN, cycle + RSV_BOOK_MAX + 1):
+            if (
+                sched.owner(b, quad) == self.port
+                and (part, b, quad) not in self.quad_booked
+                and (b, write) not in self.dir_booked
+            ):
+                return b
+        return None
+
+
+@dataclass
+class RsvBeat:
+    """One expected R beat or B response."""
+
+    due: int
+    resp: int
+    data: int | None = None
+    lanes: int = 0
+    poison: bool = False
+    last: bool = True
+    txid: int = 0
+    tag: object = None
+    presented: int | None = None
+    present_at: int = 0
+    index: int = 0
+    loose: bool = False
+    nominal: int = 0
+
+
+@dataclass
+class SectorPlan:
+    target: Target
+    resp: int
+    data: int | None = None
+    lanes: int = 0
+    poison: bool = False
+    book: bool = False
+    loose: bool = False
+
+
+@dataclass
+class RsvBurst:
+    """A read or write burst as the driver issues it, with its decoded beats."""
+
+    addr: int
+    length: int
+    size: int = 5
+    burst: int = 1
+    txid: int = 0
+    user: int = 0
+    tag: object = None
+    beats: list = field(default_factory=list)  # SectorPlan per beat
+    wdata: list = field(default_factory=list)
+    wstrb: list = field(default_factory=list)
+    bresp: int = OKAY
+    handshake: int | None = None
+    valid_from: int | None = None
+    first_w: int | None = None
+    release: int = 0
+    slip: int = 0
+
+
+class RsvPortTiming:
+    """Lockstep timing reference of one reserved port.
+
+    The port has one read booking and one write booking per cycle, the read
+    first. A read burst is booked from its AR handshake t, sector k in cycle
+    t + k. A W beat is booked in its handshake cycle. A sector that is not
+    allowed (decode error, DRAM space, atomic, no slot in the partition) is
+    answered at the same latency without a booking.
+
+    read_lead and write_lead are the port's decode times (AR valid to the
+    first cycle it may be accepted, AW handshake to the first W beat), which
+    the specification leaves to the design. They only decide when a
+    handshake is required, never when one is allowed.
+    """
+
+    def __init__(self, port, model, schedules, read_lead=None, write_lead=None):
+        self.port = port
+        self.model = model
+        self.schedules = schedules
+        self.booker = RsvBooker(port, schedules.parts)
+        self.read_lead = read_lead
+        self.write_lead = write_lead
+        # a waiting AR is decoded again once the modes of a frame start are active
+        self.decode_epoch = 0
+        self.ar_queue = deque()
+        self.aw_queue = deque()
+        self.w_pending = deque()  # bursts whose AW has been accepted, W beats left
+        self.reading = None
+        self.read_next = 0
+        self.r_expect = deque()
+        self.b_expect = deque()
+        self.w_index = 0
+        self.errors = []
+        # conflict cycles: how far the conflicts of a burst push its last R beat back
+        self.conflicts = 0
+        self.conflict_sectors = 0
+        self.nogrants = 0
+        self.late_cycles = 0
+        self.bubbles = []
+        self.read_lags = []
+        self.write_lags = []
+        self.read_beats_done = 0
+        self.writes_done = 0
+        self.read_latencies = []
+        self.write_latencies = []
+
+    # issue
+    def decode_read(self, burst):
+        model = self.model
+        for beat in burst_beats(burst.addr, burst.length, burst.size, burst.burst):
+            res = model.read(self.port, beat.addr)
+            target = res.target
+            if target.ok and not self.has_slot(target.part):
+                burst.beats.append(SectorPlan(target, SLVERR))
+                continue
+            data = res.data if res.resp == OKAY else None
+            burst.beats.append(SectorPlan(target, res.resp, data, beat.lanes, res.poison, target.ok))
+        return burst
+
+    def decode_write(self, burst):
+        model = self.model
+        beats = burst_beats(burst.addr, burst.length, burst.size, burst.burst)
+        if not burst.wstrb:
+            burst.wstrb = [b.lanes for b in beats]
+        resps = []
+        if burst.user:
+            resp, _ = model.atomic(self.port, burst.addr, burst.user, burst.length, burst.size, burst.wdata[0])
+            burst.beats.append(SectorPlan(model.decode(self.port, burst.addr), resp))
+            resps.append(resp)
+        else:
+            for k, beat in enumerate(beats):
+                target = model.decode(self.port, beat.addr)
+                if target.ok and not self.has_slot(target.part):
+                    plan = SectorPlan(target, SLVERR)
+                else:
+                    # a partial-granule beat is answered SLVERR but still writes its whole granules
+                    resp = model.write(self.port, beat.addr, burst.wdata[k], burst.wstrb[k])
+                    plan = SectorPlan(target, resp, book=target.ok)
+                burst.beats.append(plan)
+                resps.append(plan.resp)
+        burst.bresp = merge_bresp(resps)
+        return burst
+
+    def has_slot(self, part):
+        return bool(self.schedules.active[part].slots_of(self.port))
+
+    def queue_read(self, burst):
+        self.ar_queue.append(self.decode_read(burst))
+
+    def queue_write(self, burst):
+        self.aw_queue.append(self.decode_write(burst))
+
+    def error(self, text):
+        self.errors.append("port %d: %s" % (self.port, text))
+
+    # booking
+    def _bookable(self, cycle, plan, write):
+        if not plan.book:
+            return True
+        return self.booker.earliest(cycle, plan.target.part, plan.target.quad, write) is not None
+
+    def _book(self, cycle, plan, write):
+        if not plan.book:
+            return None
+        booking = self.booker.book(cycle, plan.target.part, plan.target.quad, write)
+        if booking.nogrant:
+            # answered SLVERR once its table period has run out; the cycle is left open
+            plan.resp = SLVERR
+            plan.data = None
+            plan.loose = True
+            self.nogrants += 1
+            return None
+        if booking.late:
+            self.conflict_sectors += 1
+        (self.write_lags if write else self.read_lags).append(booking.lag)
+        return booking.bank_cycle
+
+    # one cycle
+    def step(self, cycle, arvalid, arready, awvalid, awready, wvalid, wready):
+        """Handshake checks of one cycle; returns the read and write bookings made."""
+        ar_hs = arvalid and arready
+        aw_hs = awvalid and awready
+        w_hs = wvalid and wready
+
+        # read booking
+        if arvalid and self.ar_queue and self.ar_queue[0].valid_from is None:
+            self.ar_queue[0].valid_from = cycle
+        if self.reading is not None:
+            burst = self.reading
+            k = self.read_next
+            bank = self._book(cycle, burst.beats[k], False)
+            due = burst.handshake + RSV_RD_LAT + k
+            if bank is not None:
+                due = max(due, bank + RD_TAIL)
+            self._expect_r(burst, k, due)
+            self.read_next += 1
+            if self.read_next > burst.length:
+                self.reading = None
+            if ar_hs:
+                self.error("AR handshake in cycle %d while sector %d of the previous burst books" % (cycle, k))
+        elif self.ar_queue:
+            burst = self.ar_queue[0]
+            ok = self._bookable(cycle, burst.beats[0], False)
+            required = (
+                ok
+                and burst.beats[0].book
+                and arvalid
+                and self.read_lead is not None
+                and cycle - max(burst.valid_from, self.decode_epoch) >= self.read_lead
+            )
+            if ar_hs:
+                if not ok:
+                    self.error("AR 0x%x accepted in cycle %d, where sector 0 cannot be booked" % (burst.addr, cycle))
+                self.ar_queue.popleft()
+                burst.handshake = cycle
+                bank = self._book(cycle, burst.beats[0], False)
+                due = cycle + RSV_RD_LAT
+                if bank is not None:
+                    due = max(due, bank + RD_TAIL)
+                self._expect_r(burst, 0, due)
+                if burst.length:
+                    self.reading = burst
+                    self.read_next = 1
+            elif required:
+                self.bubbles.append(("AR", cycle, burst.addr))
+        elif ar_hs:
+            self.error("AR handshake in cycle %d with nothing queued" % cycle)
+
+        # write address
+        if aw_hs:
+            if not self.aw_queue:
+                self.error("AW handshake in cycle %d with nothing queued" % cycle)
+            else:
+                burst = self.aw_queue.popleft()
+                burst.handshake = cycle
+                self.w_pending.append(burst)
+
+        # write booking
+        if self.w_pending and wvalid:
+            burst = self.w_pending[0]
+            k = self.w_index
+            plan = burst.beats[k if not burst.user else 0]
+            ok = self._bookable(cycle, plan, True)
+            decoded = burst.handshake is not None and (
+                k > 0 or (self.write_lead is not None and cycle - burst.handshake >= self.write_lead)
+            )
+            if w_hs:
+                if not ok:
+                    self.error("W beat %d of 0x%x accepted in cycle %d, where it cannot be booked" % (k, burst.addr, cycle))
+                self._book(cycle, plan, True)
+                if plan.loose and burst.bresp == OKAY:
+                    burst.bresp = SLVERR
+                if k == 0:
+                    burst.first_w = cycle
+                self.w_index += 1
+                if self.w_index > burst.length:
+                    self.w_pending.popleft()
+                    self.w_index = 0
+                    due = cycle + RSV_WR_LAT
+                    self.b_expect.append(RsvBeat(due, burst.bresp, txid=burst.txid, tag=burst, present_at=due, nominal=due))
+            elif ok and decoded and plan.book and self.write_lead is not None:
+                self.bubbles.append(("W", cycle, burst.addr))
+        elif w_hs:
+            if not self.aw_queue:
+                self.error("W handshake in cycle %d with no write queued" % cycle)
+            else:
+                self.error("W handshake in cycle %d before its AW" % cycle)
+
+    def _expect_r(self, burst, k, due):
+        plan = burst.beats[k]
+        if self.r_expect and due <= self.r_expect[-1].due:
+            due = self.r_expect[-1].due + 1
+        beat = RsvBeat(due, plan.resp, plan.data, plan.lanes, plan.poison, k == burst.length, burst.txid, burst, index=k)
+        beat.present_at = due
+        beat.loose = plan.loose
+        beat.nominal = burst.handshake + RSV_RD_LAT + k
+        self.r_expect.append(beat)
+        if k == 0:
+            burst.slip = due - beat.nominal
+        if k == burst.length:
+            self.conflicts += due - beat.nominal - burst.slip
+
+    # response checks, after step in the same cycle
+    def _present(self, queue, cycle, valid, what):
+        """Checks that the head of a response queue is first on the bus in its cycle; returns lateness."""
+        head = queue[0] if queue else None
+        if head is None:
+            if valid:
+                self.error("%s on the bus in cycle %d with nothing expected" % (what, cycle))
+            return False, None
+        late = False
+        if head.presented is None:
+            if valid:
+                head.presented = cycle
+                if head.loose and cycle >= head.present_at:
+                    pass
+                elif cycle != head.present_at:
+                    self.error("%s of 0x%x expected on the bus in cycle %d, seen first in cycle %d"
+                               % (what, head.tag.addr, head.present_at, cycle))
+            elif cycle >= head.present_at and not head.loose:
+                if cycle == head.present_at:
+                    self.error("%s of 0x%x is not on the bus in its cycle %d" % (what, head.tag.addr, cycle))
+            if head.presented is None and cycle >= head.due:
+                late = True
+        if head.presented is not None and len(queue) > 1 and queue[1].due <= cycle:
+            late = True
+        return late, head
+
+    def _accepted(self, queue, cycle):
+        beat = queue.popleft()
+        if queue:
+            queue[0].present_at = max(queue[0].present_at, cycle + 1)
+        return beat
+
+    def check_r(self, cycle, rvalid, rready, rdata, rresp, rlast, ruser, rid):
+        late, head = self._present(self.r_expect, cycle, rvalid, "R beat")
+        if rvalid and rready and head is not None:
+            self._accepted(self.r_expect, cycle)
+            self._check_r_beat(head, rdata, rresp, rlast, ruser, rid)
+            self.read_beats_done += 1
+            self.read_latencies.append(head.presented - head.tag.handshake - head.index)
+        if late:
+            self.late_cycles += 1
+        return late
+
+    def _check_r_beat(self, beat, rdata, rresp, rlast, ruser, rid):
+        burst = beat.tag
+        where = "read 0x%x beat due %d" % (burst.addr, beat.due)
+        if rid != burst.txid:
+            self.error("%s: RID %d, expected %d" % (where, rid, burst.txid))
+        if rlast != int(beat.last):
+            self.error("%s: RLAST %d" % (where, rlast))
+        if beat.poison:
+            if rresp != SLVERR or not ruser & 1:
+                self.error("%s: poisoned sector answered RRESP %d RUSER %d" % (where, rresp, ruser))
+            return
+        if ruser & 1:
+            self.error("%s: RUSER poison set on a clean sector" % where)
+        if rresp != beat.resp:
+            self.error("%s: RRESP %d, expected %d" % (where, rresp, beat.resp))
+            return
+        if beat.data is not None:
+            mask = 0
+            for j in range(32):
+                if beat.lanes >> j & 1:
+                    mask |= 0xFF << (8 * j)
+            if (rdata ^ beat.data) & mask:
+                self.error("%s: data 0x%064x, expected 0x%064x" % (where, rdata & mask, beat.data & mask))
+
+    def check_b(self, cycle, bvalid, bready, bresp, bid):
+        late, head = self._present(self.b_expect, cycle, bvalid, "B")
+        if bvalid and bready and head is not None:
+            self._accepted(self.b_expect, cycle)
+            burst = head.tag
+            if bresp != head.resp:
+                self.error("write 0x%x: BRESP %d, expected %d" % (burst.addr, bresp, head.resp))
+            if bid != burst.txid:
+                self.error("write 0x%x: BID %d, expected %d" % (burst.addr, bid, burst.txid))
+            self.writes_done += 1
+            self.write_latencies.append(head.presented - (head.due - RSV_WR_LAT))
+        if late:
+            self.late_cycles += 1
+        return late
+
+    def idle(self):
+        return not (self.ar_queue or self.aw_queue or self.w_pending or self.reading or self.r_expect or self.b_expect)
+
+    def forget_before(self, cycle):
+        self.booker.forget_before(cycle)
