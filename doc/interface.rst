@@ -193,14 +193,14 @@ Mode binding. Every beat of a burst decodes with the modes (split and cube layou
 Transactions
 ------------
 
-Every AXI burst type is supported: INCR, WRAP and FIXED, with narrow and unaligned transfers, AxLEN up to 255 and no 4 KiB boundary check. The port splits each burst into one sector request per beat. Write beats use WSTRB as given. Sectors of one burst can go to different partitions or windows, and each is decoded alone. A read beat's RRESP is its own sector's response. A write's BRESP is DECERR if any beat was DECERR, else SLVERR if any beat was SLVERR, else OKAY.
+Every AXI burst type is supported: INCR, WRAP and FIXED, with narrow and unaligned transfers, AxLEN up to 255 and no 4 KiB boundary check. The port splits each burst into one sector request per beat. Write beats use WSTRB as given. Sectors of one burst can go to different partitions or windows, and each is decoded alone. A read beat's RRESP is its own sector's response. A read beat whose sector holds any poisoned granule gets SLVERR with RUSER[0] set, even when its byte lanes avoid that granule. A write's BRESP is DECERR if any beat was DECERR, else SLVERR if any beat was SLVERR, else OKAY.
 
 A port raises WREADY only for beats of a burst whose AW handshake has completed. An AxSIZE above 5 is treated as 5. Each port holds up to 64 read sectors and 64 write sectors in flight. R and B return transactions in AXI order within an ID. Transactions with different IDs may complete out of order. The beats of one read burst are never interleaved with another burst's beats. A port accepts at most one sector per cycle in each direction, so it moves 32 bytes a cycle each way.
 
 Atomics
 ~~~~~~~
 
-A write with a nonzero AWUSER is an atomic. It must be a single beat (AWLEN 0) of 4 or 8 bytes (AWSIZE 2 or 3), naturally aligned, and address a scratchpad, SRAM cube, DRAM linear or DRAM cube window. Its operand is in the addressed byte lanes of WDATA. Compare-and-swap compares memory with the addressed lanes and, when they are equal, stores the lanes 16 bytes above (wrapping in the sector). WSTRB is ignored. The B response returns the old value on BUSER, zero-extended for 4-byte atomics.
+A write with a nonzero AWUSER is an atomic. It must be a single beat (AWLEN 0) of 4 or 8 bytes (AWSIZE 2 or 3), naturally aligned, and address a scratchpad, SRAM cube, DRAM linear or DRAM cube window. Its operand is in the addressed byte lanes of WDATA. Compare-and-swap compares memory with the addressed lanes and, when they are equal, stores the lanes 16 bytes above (wrapping in the sector). WSTRB is ignored. The B response returns the old value on BUSER, zero-extended for 4-byte atomics, and zero when the atomic gets an error.
 
 .. list-table::
    :header-rows: 1
@@ -251,7 +251,7 @@ Errors
      - SLVERR with RUSER[0] set, on time
      - error
    * - partial write or atomic to a poisoned granule
-     - SLVERR, granule unchanged
+     - SLVERR, the write changes nothing
      - error
    * - reserved conflict cycle, late reserved response, no grant
      - response as late as it must be
@@ -326,7 +326,7 @@ Bank cycles count from the first cycle after reset (bank cycle 0). Each partitio
 
 The slot index advances every D bank cycles and wraps after entry L - 1. A chirp start or frame start pulse at the block's input in cycle t re-anchors the index so that entry 0 begins on bank cycle t + 16. Bank cycles before t + 16 keep the old index. A frame start also applies armed shadow sets, and a new slot table, length and duration take effect on bank cycle t + 16 exactly. A later pulse never cancels an earlier one, so bank cycle x follows the latest pulse t with t + 16 <= x. After reset, entry 0 begins on bank cycle 0, and since the reset table is empty no bank cycle has an owner until a frame start applies a table.
 
-A best-effort access never touches a quadrant on a bank cycle that has an owner, whether or not the owner uses it. A port books its reserved sectors only on bank cycles of its own grants, at most one read and one write per bank cycle, and a read and a write on the same bank cycle only in different quadrants. A port can therefore move at most as many reserved sectors per cycle in a partition as it owns rotating slots there. A table that owns every slot of every entry of a partition stalls that partition's best-effort traffic, fills, write-backs and scrub for as long as it is active. A status bit flags such a table.
+A best-effort access never touches a quadrant on a bank cycle that has an owner, whether or not the owner uses it. A port books its reserved sectors only on bank cycles of its own grants, at most one read and one write per bank cycle over all partitions, and a read and a write on the same bank cycle only in different quadrants. A port can therefore move at most as many reserved sectors per cycle in a partition as it owns rotating slots there. A table that owns every slot of every entry of a partition stalls that partition's best-effort traffic, fills, write-backs and scrub for as long as it is active. A status bit flags such a table.
 
 Best-effort class
 -----------------
