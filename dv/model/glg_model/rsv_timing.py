@@ -235,7 +235,7 @@ class RsvPortTiming:
 
     # one cycle
     def step(self, cycle, arvalid, arready, awvalid, awready, wvalid, wready):
-        """Handshake checks of one cycle; returns the read and write bookings made."""
+        """Bookings and handshake checks of one cycle, from the levels seen on the port."""
         ar_hs = arvalid and arready
         aw_hs = awvalid and awready
         w_hs = wvalid and wready
@@ -297,7 +297,7 @@ class RsvPortTiming:
         if self.w_pending and wvalid:
             burst = self.w_pending[0]
             k = self.w_index
-            plan = burst.beats[k if not burst.user else 0]
+            plan = burst.beats[k]
             ok = self._bookable(cycle, plan, True)
             decoded = burst.handshake is not None and (
                 k > 0 or (self.write_lead is not None and cycle - burst.handshake >= self.write_lead)
@@ -315,7 +315,7 @@ class RsvPortTiming:
                     self.w_pending.popleft()
                     self.w_index = 0
                     due = cycle + RSV_WR_LAT
-                    self.b_expect.append(RsvBeat(due, burst.bresp, txid=burst.txid, tag=burst, present_at=due, nominal=due))
+                    self.b_expect.append(RsvBeat(due, burst.bresp, txid=burst.txid, tag=burst, present_at=due))
             elif ok and decoded and plan.book and self.write_lead is not None:
                 self.bubbles.append(("W", cycle, burst.addr))
         elif w_hs:
