@@ -5,7 +5,7 @@ BUILD ?= build
 UNIT_TESTS := bank dram regs route port rsv cache
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab elab-reduced elab-full model synth pnr clean $(addprefix test-,$(UNIT_TESTS)) test-top
+.PHONY: all lint test elab elab-reduced elab-full model synth pnr clean $(addprefix test-,$(UNIT_TESTS)) test-top test-top-rsv
 
 all: lint test elab
 
@@ -19,13 +19,16 @@ lint:
 	slang --error-limit 20 -Weverything -Wno-unused-but-set-variable -f rtl/glg_full.f -f rtl/glg_chk.f --top glg_mss
 
 # test: unit testbenches, then the top-level suite
-test: $(addprefix test-,$(UNIT_TESTS)) test-top
+test: $(addprefix test-,$(UNIT_TESTS)) test-top test-top-rsv
 
 $(addprefix test-,$(UNIT_TESTS)): test-%:
 	$(MAKE) -C dv/$*
 
 test-top:
 	$(MAKE) -C dv/top
+
+test-top-rsv:
+	$(MAKE) -C dv/top_rsv
 
 # elab: yosys reads the whole design and checks for latches, loops and bad nets.
 # An undriven net reaches the flattened netlist as an x constant, so any net

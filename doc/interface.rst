@@ -317,6 +317,8 @@ A later sector that finds no grant in its window is a reserved conflict. It is b
 
 Conflicts are counted on sectors after the first. Waiting for sector 0 of a read, or for the first W beat of a write, is not a conflict, because the latency counts from that handshake. A sector that has waited one table period without a grant pulses the no-grant event instead of a conflict, and the period counts only the cycles in which the sector was offered and found no free grant. A late cycle is a cycle in which an R or B beat whose due cycle has come is not on the bus. A reserved read of a poisoned granule returns SLVERR with RUSER[0] set, on time. A reserved port buffers up to 32 read beats and 16 write responses. While RREADY or BREADY is held low and these fill, booking of further sectors stops, and the slip counts as late.
 
+With conflicts or backpressure, beat k of a read is valid at the latest of t + 16 + k, b_k + 5 (b_k being sector k's bank cycle) and the cycle after beat k - 1 was taken. The conflict count of a read burst grows by the number of cycles its last beat is later than its first beat already was, and late cycles are counted against these conflict-shifted cycles, so a conflict alone is never late. A reserved AR waiting when a frame start applies new modes is decoded again with the new modes, and the cycle of its handshake is then chosen by the block as usual.
+
 When a read and a write of one port book in the same cycle, the read chooses first. A port that becomes best-effort stops accepting reserved addresses, but every reserved burst already accepted completes.
 
 Slot table
