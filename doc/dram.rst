@@ -15,7 +15,7 @@ The read error flag is set when the sector was last written with poison, or when
 Address decode
 ~~~~~~~~~~~~~~
 
-A channel-local sector address is split as follows. The bank bits are XORed with the low row bits, so consecutive 2 KiB tiles and the same tile index in consecutive rows fall in different banks.
+A channel-local sector address holds a column, a tile field and a row. The bank is an XOR hash of the tile field and every row bit: row bit k is XORed into bit k mod 4 of the tile field, and the two halves of the result are swapped so that its low half selects the bank group.
 
 .. list-table::
    :header-rows: 1
@@ -24,12 +24,18 @@ A channel-local sector address is split as follows. The bank bits are XORed with
      - value
    * - column (sector in the 2 KiB row)
      - ``dsec[5:0]``
-   * - bank
-     - ``dsec[9:6] ^ dsec[13:10]``
-   * - bank group
-     - ``bank[3:2]``
+   * - tile field
+     - ``dsec[9:6]``
    * - row
      - ``dsec[DSEC_W-1:10]``
+   * - hash ``h``
+     - ``dsec[9:6] ^ row[3:0] ^ row[7:4] ^ ...``, with the row zero-extended to a multiple of 4 bits
+   * - bank
+     - ``{h[1:0], h[3:2]}``
+   * - bank group
+     - ``bank[3:2]``, that is ``h[1:0]``
+
+The 16 tile fields of one row fall into the 16 banks. The 16 tiles of any aligned group at a power-of-two stride, in tiles or in rows, also fall into 16 different banks, because any four consecutive address bits above the column map onto the four hash bits. Consecutive tiles of a stream change bank group.
 
 Channel pins
 ~~~~~~~~~~~~
@@ -113,7 +119,7 @@ The scheduler is in read mode or write mode. It is in write mode while a write d
 
 In each mode, the column command goes to the oldest request of that mode's queue whose row is open and whose timing is met (row hit first, then oldest). A promoted write goes before any other write. The column command carries an auto-precharge when no other queued or just-accepted request hits its row, so random traffic costs one row command per sector. The row command, in priority order, is the start-up precharge, a refresh precharge or REF, the ACT of the oldest request of the current mode whose bank is closed, and a PRE for the oldest request whose bank is open at another row and has no queued hit of the current mode.
 
-A request older than ``age_cap`` goes first: when the oldest such request of the current mode needs another row of an open bank, column commands to that bank stop and the bank is precharged even if hits are queued. The age cap should be set well above the queue latency (more than four times the 32-entry queue depth in cycles), because an aged request that keeps changing the row of a busy bank costs a row cycle per switch.
+A request older than ``age_cap`` goes first: when the oldest such request of the current mode needs another row of an open bank, and no request of that mode older than ``age_cap`` hits the open row, column commands to that bank stop and the bank is precharged even if hits are queued. The aged hits of the open row are served before the switch, so two streams that have aged in one bank change rows once per batch of aged requests rather than once per column. The age cap should be set well above the queue latency (more than four times the 32-entry queue depth in cycles), because each switch costs a row cycle.
 
 The choice among 32 entries is pipelined. Row hit bits are computed one cycle after the bank state, timing counters keep one ready flag per bank and bank group, and the pick is an age-matrix priority over 32 ready bits. A command issued in one cycle is seen by every ready bit of the next.
 
@@ -194,34 +200,38 @@ Utilization ceilings
 
 Data-bus utilization is the fraction of cycles with read or write data on the bus. A random sector read needs its own ACT. ACT and REF share the ``t_rrd`` and ``t_faw`` limits, so random reads are bounded by the activate rate minus one activate slot per refresh. In set A, ``t_rrd_s`` = 2 and ``t_faw`` = 8 both allow 0.5 activates per cycle, and refresh takes 1/97 of a slot per cycle, so the ceiling is 49.0%. In set B, ``t_rrd_s`` = 3 allows 0.333 per cycle and refresh takes 1/48, so the ceiling is 31.2%. The 50% random-read target is therefore above the ceiling of both sets.
 
-Sequential sectors within a row need no activate, and one column command per cycle is possible as long as successive commands alternate between bank groups, because ``t_ccd_l`` = 2. Streams that all sit in one bank group are capped at 50%. Per-bank refresh keeps each bank busy for ``t_rfcpb`` / (16 x ``t_refipb``) of the time (3.6% in set A, 7.3% in set B), and other streams can use the bus meanwhile.
+Sequential sectors within a row need no activate, and one column command per cycle is possible as long as successive commands alternate between bank groups, because ``t_ccd_l`` = 2. Streams that all sit in one bank group are capped at 50%. The bank hash moves each stream to another bank group at every tile, which keeps such collisions short. Per-bank refresh keeps each bank busy for ``t_rfcpb`` / (16 x ``t_refipb``) of the time (3.6% in set A, 7.3% in set B), and other streams can use the bus meanwhile.
 
 Measured utilization
 ~~~~~~~~~~~~~~~~~~~~
 
-Measured in the unit testbench over 20,000 cycles after a 2,000-cycle warm-up (8,000 cycles per placement for the tiled streams), with the request queue kept full by one in-order requester.
+The figures below are measured by the unit testbench (``make -C dv/dram``) on the reduced build, in the test named in each row, after a 2,000-cycle warm-up. Stream traffic comes from one requester per stream, served round-robin. Each stream may have at most its share of the 32-entry read queue outstanding (8 reads for four streams, 16 for two), so a stream that waits on a busy bank never holds back the others. This stands for the partition, where the requests to a channel come from many ports through the cache. The tiled streams read whole 2 KiB tiles in sector order from four random bases, at four placements of 8,000 cycles each. The channel-major sweep reads two cubes in 8 x 2 x 4 tiles for 20,000 cycles. Random reads come from one requester that keeps the queue full, over 20,000 cycles.
 
 .. list-table::
    :header-rows: 1
 
    * - traffic
+     - test
      - set A
      - set B
      - target
    * - four tiled read streams, four placements
-     - 80.3, 97.1, 85.4, 55.1%
-     - 75.0, 93.4, 80.8, 55.9%
+     - ``test_util_tiled_a``, ``test_util_tiled_b``
+     - 98.7, 98.1, 98.9, 99.6%
+     - 94.8, 98.0, 98.0, 98.4%
      - 85%
    * - channel-major sweep in 8 x 2 x 4 tiles, two streams
-     - 90.4%
-     - 99.7%
+     - ``test_util_channel_major_a``, ``test_util_channel_major_b``
+     - 92.8%
+     - 87.7%
      - 85%
    * - random sector reads
-     - 46.9%
+     - ``test_util_random_a``, ``test_util_random_b``
+     - 47.2%
      - 30.8%
      - 50%
 
-Tiled streams whose tiles share a bank at different rows, or fall into one bank group, lose most of the difference. The requester is in order, so one stalled stream fills the queue and holds back the others.
+The random-read figures stay below the target, because it lies above the ceilings worked out above. Over 30 further placements the tiled streams measured at least 94.6% in set A and 93.3% in set B. The channel-major figure depends on the placement of the two cubes. The eight tiles that one step of a sweep visits occupy eight banks, and when both cubes map to the same eight banks every visit changes the row. Over ten other placements the sweep measured 85.5 to 99.6% in set A and 79.2 to 98.4% in set B, so it is below the target in set B for about half of the placements.
 
 DRAM model
 ~~~~~~~~~~

@@ -14,6 +14,7 @@ module glg_dram_queue
     output logic [IDX_W:0] used,
     input logic alloc,
     input logic [DSEC_W-1:0] alloc_dsec,
+    input logic [DRAM_BANK_W-1:0] alloc_bank,
     input logic [DRAM_TAG_W-1:0] alloc_tag,
     input logic alloc_blocked,
     input logic [IDX_W-1:0] alloc_block_idx,
@@ -192,7 +193,7 @@ module glg_dram_queue
   always_ff @(posedge clk) begin
     if (alloc) begin
       dsec[free_idx] <= alloc_dsec;
-      bank[free_idx] <= alloc_dsec[DRAM_COL_W+:DRAM_BANK_W] ^ alloc_dsec[ROW_LSB+:DRAM_BANK_W];
+      bank[free_idx] <= alloc_bank;
       tag[free_idx] <= alloc_tag;
       block_idx[free_idx] <= alloc_block_idx;
       mask[free_idx] <= WRITE ? alloc_mask : '0;
@@ -215,16 +216,19 @@ module glg_dram_queue
 
   // per-bank summaries
   vec_t live;
+  logic [DRAM_BANKS-1:0] bank_aged_hit;
   assign live = queued & ~blocked;
   always_comb begin
-    bank_hit_any = '0;
-    bank_hit_two = '0;
-    bank_demand  = '0;
+    bank_hit_any  = '0;
+    bank_hit_two  = '0;
+    bank_aged_hit = '0;
+    bank_demand   = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       if (queued[i] && hit[i]) begin
         bank_hit_two[bank[i]] = bank_hit_two[bank[i]] | bank_hit_any[bank[i]];
         bank_hit_any[bank[i]] = 1'b1;
       end
+      if (live[i] && aged[i] && hit[i]) bank_aged_hit[bank[i]] = 1'b1;
       if (queued[i]) bank_demand[bank[i]] = 1'b1;
     end
   end
@@ -276,6 +280,10 @@ module glg_dram_queue
   assign aged_valid = |aged_pick;
   assign aged_idx = encode(aged_pick);
   assign aged_bank = bank[aged_idx];
-  assign aged_conflict = open[aged_bank] && !hit[aged_idx];
+
+  // An aged request switches the row of its bank only once no aged request
+  // hits the open row. Otherwise two streams aged in one bank would swap rows
+  // after every column.
+  assign aged_conflict = open[aged_bank] && !hit[aged_idx] && !bank_aged_hit[aged_bank];
 
 endmodule

@@ -17,7 +17,18 @@ module glg_dram_sched
   localparam int FWD_W = DRAM_TAG_W + 1 + DATA_W;
   localparam int TAG_DEPTH = 32;
 
+  localparam int ROW_LSB = DRAM_COL_W + DRAM_BANK_W;
+
   typedef logic [DRAM_BANKS-1:0] bank_vec_t;
+
+  // bank hash: every row bit is folded into the bank, and the low tile bits
+  // pick the bank group, so consecutive tiles of a stream rotate over groups
+  function automatic logic [DRAM_BANK_W-1:0] bank_of(logic [DSEC_W-1:0] sector);
+    logic [DRAM_BANK_W-1:0] hash;
+    hash = sector[DRAM_COL_W+:DRAM_BANK_W];
+    for (int b = ROW_LSB; b < DSEC_W; b++) hash[(b-ROW_LSB)%DRAM_BANK_W] ^= sector[b];
+    return {hash[1:0], hash[3:2]};
+  endfunction
 
   // configuration, frozen while the channel is enabled
   dram_timing_t timing;
@@ -296,6 +307,7 @@ module glg_dram_sched
       .used(rq_used),
       .alloc(rq_alloc),
       .alloc_dsec(in_req.dsec),
+      .alloc_bank(bank_of(in_req.dsec)),
       .alloc_tag(in_req.tag),
       .alloc_blocked(|wq_match),
       .alloc_block_idx(wq_youngest),
@@ -361,6 +373,7 @@ module glg_dram_sched
       .used(wq_used),
       .alloc(wq_alloc),
       .alloc_dsec(in_req.dsec),
+      .alloc_bank(bank_of(in_req.dsec)),
       .alloc_tag(in_req.tag),
       .alloc_blocked(|rq_match),
       .alloc_block_idx(rq_youngest),
@@ -417,8 +430,6 @@ module glg_dram_sched
   logic [DRAM_BANK_W-1:0] fresh_bank;
   logic [DRAM_ROW_W-1:0] fresh_row;
 
-  localparam int ROW_LSB = DRAM_COL_W + DRAM_BANK_W;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fresh_valid <= 1'b0;
@@ -428,18 +439,14 @@ module glg_dram_sched
   end
 
   always_ff @(posedge clk) begin
-    fresh_bank <= in_req.dsec[DRAM_COL_W+:DRAM_BANK_W] ^ in_req.dsec[ROW_LSB+:DRAM_BANK_W];
+    fresh_bank <= bank_of(in_req.dsec);
     fresh_row  <= in_req.dsec[DSEC_W-1:ROW_LSB];
   end
 
   always_comb begin
     recent_valid = {fresh_valid, in_valid, accept};
-    recent_bank = {
-      fresh_bank,
-      in_req.dsec[DRAM_COL_W+:DRAM_BANK_W] ^ in_req.dsec[ROW_LSB+:DRAM_BANK_W],
-      req.req.dsec[DRAM_COL_W+:DRAM_BANK_W] ^ req.req.dsec[ROW_LSB+:DRAM_BANK_W]
-    };
-    recent_row = {fresh_row, in_req.dsec[DSEC_W-1:ROW_LSB], req.req.dsec[DSEC_W-1:ROW_LSB]};
+    recent_bank  = {fresh_bank, bank_of(in_req.dsec), bank_of(req.req.dsec)};
+    recent_row   = {fresh_row, in_req.dsec[DSEC_W-1:ROW_LSB], req.req.dsec[DSEC_W-1:ROW_LSB]};
   end
 
   // column command: one queue per cycle, chosen by the mode

@@ -136,9 +136,12 @@ module glg_dram_model
 
   function automatic logic [DSEC_W-1:0] sector_of(logic [DRAM_BANK_W-1:0] bank,
                                                   logic [DRAM_COL_W-1:0] col);
-    logic [DRAM_ROW_W-1:0] open_row;
+    logic [ DRAM_ROW_W-1:0] open_row;
+    logic [DRAM_BANK_W-1:0] tile;
     open_row = row[bank];
-    return {open_row, bank ^ open_row[DRAM_BANK_W-1:0], col};
+    tile = {bank[1:0], bank[3:2]};
+    for (int b = 0; b < DRAM_ROW_W; b++) tile[b%DRAM_BANK_W] ^= open_row[b];
+    return {open_row, tile, col};
   endfunction
 
   function automatic void check_after(longint since, longint gap, violation_e code, string what);

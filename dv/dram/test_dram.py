@@ -32,6 +32,9 @@ SET_A = dict(
 SET_B = dict(SET_A, t_rcd=9, t_rp=9, t_ras=18, t_rc=26, t_rrd_s=3, t_rrd_l=3, t_refipb=48)
 
 TILED_TARGET = 0.85
+
+# each stream of a utilization test may hold its share of the 32-entry read queue
+READ_QUEUE = 32
 RANDOM_TARGET = 0.50
 
 
@@ -45,7 +48,12 @@ def pack_timing(timing):
 
 
 def bank_of(dsec):
-    return ((dsec >> 6) ^ (dsec >> ROW_SHIFT)) & 0xF
+    hash = (dsec >> 6) & 0xF
+    row = dsec >> ROW_SHIFT
+    while row:
+        hash ^= row & 0xF
+        row >>= 4
+    return ((hash & 3) << 2) | (hash >> 2)
 
 
 def merge(old, data, mask):
@@ -82,6 +90,7 @@ class Request:
         self.mask = mask
         self.poison = poison
         self.tag = 0
+        self.stream = None
         self.accepted_at = None
         self.done_at = None
         self.expected = None
@@ -104,7 +113,8 @@ class Env:
         self.commands = []
         self.record = False
         self.rd_commands = 0
-        self.keep_full = None
+        self.streams = []
+        self.stream_turn = 0
 
     async def start(self, reset_cycles=8):
         dut = self.dut
@@ -159,6 +169,8 @@ class Env:
         current = None
         while True:
             await RisingEdge(dut.clk)
+            if current is None and self.streams and self.free_tags:
+                current = self._next_stream_request()
             if current is None and self.pending:
                 if not self.pending[0].write and not self.free_tags:
                     pass
@@ -181,8 +193,24 @@ class Env:
                 self._accept(current)
                 current = None
 
+    def _next_stream_request(self):
+        count = len(self.streams)
+        for step in range(count):
+            index = (self.stream_turn + step) % count
+            stream = self.streams[index]
+            if stream.outstanding < stream.limit:
+                self.stream_turn = (index + 1) % count
+                request = stream.make()
+                request.stream = stream
+                if not request.write:
+                    request.tag = self.free_tags.popleft()
+                return request
+        return None
+
     def _accept(self, request):
         request.accepted_at = self.cycle
+        if request.stream is not None and not request.write:
+            request.stream.outstanding += 1
         if request.write:
             self.writes_accepted += 1
             self.model.write(request.dsec, request.data, request.mask, request.poison)
@@ -223,6 +251,8 @@ class Env:
                         f"cycle {self.cycle}: read of {request.dsec:#x} returned "
                         f"{data:#x} err {err}, expected {want_data:#x} err {want_err}")
                 request.done_at = self.cycle
+                if request.stream is not None:
+                    request.stream.outstanding -= 1
                 self.reads_done += 1
                 self.free_tags.append(tag)
 
@@ -473,8 +503,8 @@ async def test_age_cap(dut):
     await env.start()
     await ClockCycles(dut.clk, 200)
     hot_row = 3 << ROW_SHIFT
-    other_row = (7 << ROW_SHIFT) | (bank_of(hot_row) ^ 7) << 6
-    assert bank_of(other_row) == bank_of(hot_row)
+    other_row = next(s for s in range(7 << ROW_SHIFT, 8 << ROW_SHIFT, 64)
+                     if bank_of(s) == bank_of(hot_row))
     column = [0]
 
     def hit():
@@ -503,20 +533,44 @@ async def measure(env, make_request, warmup, window):
     return data / cycles
 
 
+class Stream:
+    """One requester with its own outstanding-read budget."""
+
+    def __init__(self, make, limit):
+        self.make = make
+        self.limit = limit
+        self.outstanding = 0
+
+
 def tiled_streams(rng, streams=4):
     """Several streams, each reading whole 2 KiB tiles in sector order from its own base."""
     bases = [rng.randrange(1 << (DSEC_W - 6)) << 6 for _ in range(streams)]
-    position = [0] * streams
-    turn = [0]
 
-    def make():
-        s = turn[0]
-        turn[0] = (turn[0] + 1) % streams
-        dsec = (bases[s] + position[s]) % (1 << DSEC_W)
-        position[s] += 1
-        return Request(False, dsec)
+    def stream(base):
+        position = [0]
 
-    return make
+        def make():
+            dsec = (base + position[0]) % (1 << DSEC_W)
+            position[0] += 1
+            return Request(False, dsec)
+
+        return make
+
+    return [stream(base) for base in bases]
+
+
+async def measure_streams(env, makers, limit, warmup, window):
+    env.streams = [Stream(make, limit) for make in makers]
+    await ClockCycles(env.dut.clk, warmup)
+    start_cycles = int(env.dut.cycle_count.value)
+    start_data = int(env.dut.data_cycles.value)
+    await ClockCycles(env.dut.clk, window)
+    cycles = int(env.dut.cycle_count.value) - start_cycles
+    data = int(env.dut.data_cycles.value) - start_data
+    env.streams = []
+    await env.drain()
+    env.check()
+    return data / cycles
 
 
 def channel_major(rng, streams=2, channels=32):
@@ -525,27 +579,28 @@ def channel_major(rng, streams=2, channels=32):
     ranges = 64
     tiles_r = ranges // 8
     bases = [rng.randrange(1 << (DSEC_W - 12)) << 12 for _ in range(streams)]
-    state = [[0, 0, 0] for _ in range(streams)]
-    turn = [0]
 
-    def make():
-        s = turn[0]
-        turn[0] = (turn[0] + 1) % streams
-        r, c, v = state[s]
-        tile = ((c >> 1) * tiles_v + (v >> 2)) * tiles_r + (r >> 3)
-        offset = ((c & 1) * 4 + (v & 3)) * 8 + (r & 7)
-        dsec = (bases[s] + tile * 64 + offset) % (1 << DSEC_W)
-        v += 1
-        if v == channels:
-            v = 0
-            r += 1
-            if r == ranges:
-                r = 0
-                c += 1
-        state[s] = [r, c, v]
-        return Request(False, dsec)
+    def stream(base):
+        state = [0, 0, 0]
 
-    return make
+        def make():
+            r, c, v = state
+            tile = ((c >> 1) * tiles_v + (v >> 2)) * tiles_r + (r >> 3)
+            offset = ((c & 1) * 4 + (v & 3)) * 8 + (r & 7)
+            dsec = (base + tile * 64 + offset) % (1 << DSEC_W)
+            v += 1
+            if v == channels:
+                v = 0
+                r += 1
+                if r == ranges:
+                    r = 0
+                    c += 1
+            state[:] = [r, c, v]
+            return Request(False, dsec)
+
+        return make
+
+    return [stream(base) for base in bases]
 
 
 async def utilization(dut, timing, name, pattern, target, seed, window=20000):
@@ -558,14 +613,16 @@ async def utilization(dut, timing, name, pattern, target, seed, window=20000):
     return share
 
 
-async def placements(dut, timing, name, seeds):
-    """Tiled streams at several random placements; every placement must meet the target."""
+async def placements(dut, timing, name, pattern, seeds, window):
+    """Streams at several random placements; every placement must meet the target."""
     env = Env(dut, timing, seeds[0])
     await env.start()
     shares = []
     for seed in seeds:
         await env.restart(timing, seed)
-        share = await measure(env, tiled_streams(env.rng), warmup=2000, window=8000)
+        makers = pattern(env.rng)
+        share = await measure_streams(env, makers, READ_QUEUE // len(makers), warmup=2000,
+                                      window=window)
         dut._log.info("%s, placement %d: data-bus utilization %.1f%% (target %.0f%%)", name, seed,
                       100 * share, 100 * TILED_TARGET)
         shares.append(share)
@@ -580,22 +637,22 @@ async def gated(dut, timing, name, pattern, target, seed):
 
 @cocotb.test()
 async def test_util_tiled_a(dut):
-    await placements(dut, SET_A, "tiled streams, set A", (11, 12, 13, 14))
+    await placements(dut, SET_A, "tiled streams, set A", tiled_streams, (11, 12, 13, 14), 8000)
 
 
 @cocotb.test()
 async def test_util_tiled_b(dut):
-    await placements(dut, SET_B, "tiled streams, set B", (11, 12, 13, 14))
+    await placements(dut, SET_B, "tiled streams, set B", tiled_streams, (11, 12, 13, 14), 8000)
 
 
 @cocotb.test()
 async def test_util_channel_major_a(dut):
-    await gated(dut, SET_A, "channel-major 8x2x4, set A", channel_major, TILED_TARGET, 13)
+    await placements(dut, SET_A, "channel-major 8x2x4, set A", channel_major, (13,), 20000)
 
 
 @cocotb.test()
 async def test_util_channel_major_b(dut):
-    await gated(dut, SET_B, "channel-major 8x2x4, set B", channel_major, TILED_TARGET, 14)
+    await placements(dut, SET_B, "channel-major 8x2x4, set B", channel_major, (14,), 20000)
 
 
 def random_reads(rng):
