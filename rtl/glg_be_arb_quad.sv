@@ -12,6 +12,12 @@ module glg_be_arb_quad
     input logic init_done,
     input logic owned,
 
+    // rows of ways in hand-over are refused, and the requests queued before a
+    // split shrink are tracked until they have left for the bank
+    input logic [WAYS-1:0] handover_ways,
+    input logic drain_mark,
+    output logic drain_busy,
+
     // requests
     input  logic  lane_valid,
     input  sreq_t lane_req,
@@ -126,19 +132,46 @@ module glg_be_arb_quad
   rrsp_t rrsp_in;
   wrsp_t wrsp_in;
 
-  assign rrsp_push = rd_valid && !rd.src.internal;
-  assign wrsp_push = ack_valid && !ack.src.internal;
+  // refused requests wait for a cycle in which the bank returns nothing to their queue
+  logic refuse_valid;
+  logic refuse_read;
+  logic [PORT_W-1:0] refuse_port;
+  logic [TAG_W-1:0] refuse_tag;
+  logic refuse_rd_push;
+  logic refuse_wr_push;
+  logic bank_rd_push;
+  logic bank_wr_push;
 
-  assign rrsp_in.port = rd.src.port;
-  assign rrsp_in.tag = rd.src.tag;
-  assign rrsp_in.err = rd.poison;
-  assign rrsp_in.poison = rd.poison;
-  assign rrsp_in.data = rd.data;
+  assign bank_rd_push = rd_valid && !rd.src.internal;
+  assign bank_wr_push = ack_valid && !ack.src.internal;
+  assign refuse_rd_push = refuse_valid && refuse_read && !bank_rd_push;
+  assign refuse_wr_push = refuse_valid && !refuse_read && !bank_wr_push;
+  assign rrsp_push = bank_rd_push || refuse_rd_push;
+  assign wrsp_push = bank_wr_push || refuse_wr_push;
 
-  assign wrsp_in.port = ack.src.port;
-  assign wrsp_in.tag = ack.src.tag;
-  assign wrsp_in.err = ack.err;
-  assign wrsp_in.old = ack.old;
+  always_comb begin
+    rrsp_in.port = rd.src.port;
+    rrsp_in.tag = rd.src.tag;
+    rrsp_in.err = rd.poison;
+    rrsp_in.poison = rd.poison;
+    rrsp_in.data = rd.data;
+    wrsp_in.port = ack.src.port;
+    wrsp_in.tag = ack.src.tag;
+    wrsp_in.err = ack.err;
+    wrsp_in.old = ack.old;
+    if (refuse_rd_push) begin
+      rrsp_in = '0;
+      rrsp_in.port = refuse_port;
+      rrsp_in.tag = refuse_tag;
+      rrsp_in.err = 1'b1;
+    end
+    if (refuse_wr_push) begin
+      wrsp_in = '0;
+      wrsp_in.port = refuse_port;
+      wrsp_in.tag = refuse_tag;
+      wrsp_in.err = 1'b1;
+    end
+  end
 
   glg_fifo #(
       .WIDTH($bits(rrsp_t)),
@@ -192,16 +225,24 @@ module glg_be_arb_quad
 
 
 
-  // a request waits for its response credit and for an open rmw on its row
+  // a request waits for its response credit and for an open rmw on its row, and while a
+  // refusal waits, nothing else is issued that answers into its queue
   logic lane_credit;
   logic cache_credit;
+  logic lane_refused;
+  logic refuse_take;
+  logic cache_blocked;
 
   assign lane_credit = lane_cmd.src.internal || ((lane_cmd.op == BANK_READ) ? rd_credit : wr_credit);
   assign cache_credit = cache_cmd.src.internal
                      || ((cache_cmd.op == BANK_READ) ? rd_credit : wr_credit);
-  assign lane_ok = !lane_empty && lane_credit
+  assign lane_refused = handover_ways[lane_cmd.row[ROW_W-1-:WAY_W]];
+  assign refuse_take = !lane_empty && lane_refused && lane_credit && !refuse_valid;
+  assign cache_blocked = refuse_valid && !cache_cmd.src.internal
+                      && ((cache_cmd.op == BANK_READ) == refuse_read);
+  assign lane_ok = !lane_empty && !lane_refused && lane_credit && !refuse_valid
                 && !(rmw_open && (lane_cmd.op == BANK_RMW || lane_cmd.row == rmw_open_row));
-  assign cache_ok = cache_valid && cache_credit
+  assign cache_ok = cache_valid && cache_credit && !cache_blocked
                  && !(rmw_open && (cache_cmd.op == BANK_RMW || cache_cmd.row == rmw_open_row));
   assign scrub_ok = scrub_valid && !rmw_open;
 
@@ -256,7 +297,7 @@ module glg_be_arb_quad
   end
 
   assign pick_any = pick_rmw_write || pick_scrub || pick_lane || pick_cache;
-  assign lane_pop = pick_lane;
+  assign lane_pop = pick_lane || refuse_take;
   assign cache_ready = pick_cache;
 
   always_comb begin
@@ -299,10 +340,12 @@ module glg_be_arb_quad
       rd_inflight <= rd_inflight
                    + RSP_COUNT_W'((pick_lane || pick_cache) && !pick_cmd.src.internal
                                   && pick_cmd.op == BANK_READ)
+                   + RSP_COUNT_W'(refuse_take && lane_cmd.op == BANK_READ)
                    - RSP_COUNT_W'(rrsp_push);
       wr_inflight <= wr_inflight
                    + RSP_COUNT_W'((pick_lane || pick_cache) && !pick_cmd.src.internal
                                   && pick_cmd.op != BANK_READ)
+                   + RSP_COUNT_W'(refuse_take && lane_cmd.op != BANK_READ)
                    - RSP_COUNT_W'(wrsp_push);
     end
   end
@@ -315,5 +358,40 @@ module glg_be_arb_quad
       rmw_open_row <= pick_cmd.row;
     end
   end
+
+  // refusal register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refuse_valid <= 1'b0;
+    end else if (refuse_take) begin
+      refuse_valid <= 1'b1;
+    end else if (refuse_rd_push || refuse_wr_push) begin
+      refuse_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refuse_take) begin
+      refuse_read <= lane_cmd.op == BANK_READ;
+      refuse_port <= lane_cmd.src.port;
+      refuse_tag  <= lane_cmd.src.tag;
+    end
+  end
+
+  // requests in the lane queue when a split shrink is marked
+  logic [$clog2(LANE_DEPTH+1)-1:0] drain_left;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_left <= '0;
+    end else if (drain_mark) begin
+      drain_left <= lane_count + $bits(lane_count)'(lane_valid && !lane_full) -
+          $bits(lane_count)'(lane_pop);
+    end else if (lane_pop && drain_left != '0) begin
+      drain_left <= drain_left - 1'b1;
+    end
+  end
+
+  assign drain_busy = drain_left != '0;
 
 endmodule

@@ -8,6 +8,7 @@ module glg_cache
     input logic clk,
     input logic rst_n,
     glg_cfg_if.unit cfg,
+    input logic frame_start,
 
     // dram-space lane
     glg_sreq_if.dst lane,
@@ -29,6 +30,14 @@ module glg_cache
     // dram channel scheduler
     glg_dreq_if.client dram,
 
+    // hand-over of ways between cache and scratchpad
+    output logic [WAYS-1:0] handover_ways,
+    output logic drain_mark,
+    input logic drain_busy,
+    output logic handover_busy,
+    output logic handover_done,
+    output logic split_deferred,
+
     output event_t evt,
     output logic   init_done
 );
@@ -36,88 +45,109 @@ module glg_cache
   localparam int RSP_DEPTH = DIRECT_SLOTS;
   localparam int QCOUNT_W = $clog2(QUAD_DEPTH + 1);
 
-  // way classes, registered from the active mode
-  logic [WAYS-1:0] cache_ways;
-  logic [WAYS-1:0] cpu_ways;
-  logic [WAYS-1:0] acc_ways;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cache_ways <= '0;
-      cpu_ways   <= '0;
-      acc_ways   <= '0;
-    end else begin
-      for (int w = 0; w < WAYS; w++) begin
-        cache_ways[w] <= 5'(w) >= cfg.part[PART].split;
-      end
-      cpu_ways <= cfg.part[PART].cpu_mask & cache_ways;
-      acc_ways <= cfg.part[PART].acc_mask & cache_ways;
-    end
-  end
-
   // tag pipeline
-  logic look_valid;
-  logic look_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the lane's partition mapping fields are not needed past the crossbar
-  sreq_t look_req;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [LINE_W-1:0] look_line;
-  logic [SEC_W-1:0] look_sector;
-  logic look_hit;
-  logic [WAY_W-1:0] look_way;
-  set_t look_set;
+  logic walk_valid;
+  logic [SET_W-1:0] walk_set;
+  logic [WAY_W-1:0] walk_way;
+  logic walk_ready;
+  logic walk_in_tag;
+  logic [LINE_W-1:0] r_line;
+  logic move;
+  logic c_valid;
+  logic c_walk;
+  logic [WAY_W-1:0] c_walk_way;
+  sreq_t c_req;
+  logic [LINE_W-1:0] c_line;
+  logic [SEC_W-1:0] c_sector;
+  set_t c_set;
+  logic c_hit;
+  logic [WAYS-1:0] c_hit_way;
+  logic [WAY_W-1:0] c_way;
   logic advance;
-  logic tag_update;
-  set_t tag_update_set;
-  logic retire_valid;
-  logic [SET_W-1:0] retire_set;
-  logic [WAY_W-1:0] retire_way;
-  logic [LINE_SECTORS-1:0] retire_sv;
-  logic [LINE_SECTORS-1:0] retire_sd;
-  logic retire_ready;
-  logic retire_done;
+  logic c_write;
+  set_t c_new_set;
 
   glg_tag u_tag (
       .clk(clk),
       .rst_n(rst_n),
       .lane(lane),
-      .look_valid(look_valid),
-      .look_ready(look_ready),
-      .look_req(look_req),
-      .look_line(look_line),
-      .look_sector(look_sector),
-      .look_hit(look_hit),
-      .look_way(look_way),
-      .look_set(look_set),
-      .advance(advance),
-      .update(tag_update),
-      .update_set(tag_update_set),
-      .retire_valid(retire_valid),
-      .retire_set(retire_set),
-      .retire_way(retire_way),
-      .retire_sv(retire_sv),
-      .retire_sd(retire_sd),
-      .retire_ready(retire_ready),
-      .retire_done(retire_done),
+      .walk_valid(walk_valid),
+      .walk_set(walk_set),
+      .walk_way(walk_way),
+      .walk_ready(walk_ready),
+      .walk_busy(walk_in_tag),
+      .r_line(r_line),
+      .move(move),
+      .c_valid(c_valid),
+      .c_walk(c_walk),
+      .c_walk_way(c_walk_way),
+      .c_req(c_req),
+      .c_line(c_line),
+      .c_sector(c_sector),
+      .c_set(c_set),
+      .c_hit(c_hit),
+      .c_hit_way(c_hit_way),
+      .c_way(c_way),
+      .c_advance(advance),
+      .c_write(c_write),
+      .c_new_set(c_new_set),
       .init_done(init_done)
   );
 
-  // miss entries
+  // mode and hand-over
+  ratio_e ratio;
+  logic [WAYS-1:0] cpu_ways;
+  logic [WAYS-1:0] acc_ways;
+  logic wb_walk_busy;
+  logic w_valid;
+  logic w_walk;
+
+  glg_cache_walk u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frame_start(frame_start),
+      .cfg_split(cfg.part[PART].split),
+      .cfg_cpu(cfg.part[PART].cpu_mask),
+      .cfg_acc(cfg.part[PART].acc_mask),
+      .cfg_ratio_en(cfg.part[PART].ratio_en),
+      .ratio(ratio),
+      .step_valid(walk_valid),
+      .step_set(walk_set),
+      .step_way(walk_way),
+      .step_ready(walk_ready),
+      .steps_in_pipe(walk_in_tag || (w_valid && w_walk)),
+      .writebacks_busy(wb_walk_busy),
+      .cpu_ways(cpu_ways),
+      .acc_ways(acc_ways),
+      .handover_ways(handover_ways),
+      .drain_mark(drain_mark),
+      .drain_busy(drain_busy),
+      .busy(handover_busy),
+      .done(handover_done),
+      .split_deferred(split_deferred)
+  );
+
+  // miss entries, matched in the read stage and viewed in the compare stage
   logic match;
   logic [MSHR_W-1:0] match_idx;
   logic match_busy;
   logic match_full;
   logic match_need_fetch;
   logic match_has_way;
+  logic [LINE_SECTORS-1:0] match_fetch;
   logic [WAYS-1:0] way_owned;
   logic free_avail;
   logic [MSHR_W-1:0] free_idx;
-  logic do_open;
-  logic do_join;
-  logic do_fetch;
-  logic open_way;
-  logic [WAY_W-1:0] open_way_idx;
+  logic can_alloc;
+  logic w_open;
+  logic w_join;
+  logic w_fetch;
+  logic [MSHR_W-1:0] w_entry;
+  logic [LINE_W-1:0] w_line;
+  logic [SEC_W-1:0] w_sector;
+  logic w_open_way;
+  logic [WAY_W-1:0] w_way;
+  sreq_t w_req;
   target_t target;
   logic fill_valid;
   logic [MSHR_W-1:0] fill_entry;
@@ -137,34 +167,43 @@ module glg_cache
   sreq_t fill_out_req;
   logic fill_out_ready;
 
-  assign target.port = look_req.port;
-  assign target.tag = look_req.tag;
-  assign target.kind = look_req.kind;
-  assign target.amo = look_req.amo;
-  assign target.amo_dword = look_req.amo_dword;
-  assign target.sector = look_sector;
-  assign target.strb = look_req.strb;
-  assign target.data = look_req.data;
+  assign target.port = w_req.port;
+  assign target.tag = w_req.tag;
+  assign target.kind = w_req.kind;
+  assign target.amo = w_req.amo;
+  assign target.amo_dword = w_req.amo_dword;
+  assign target.sector = w_sector;
+  assign target.strb = w_req.strb;
+  assign target.data = w_req.data;
 
   glg_mshr u_mshr (
       .clk(clk),
       .rst_n(rst_n),
-      .look_line(look_line),
-      .look_sector(look_sector),
+      .r_line(r_line),
+      .move(move),
+      .c_valid(c_valid),
+      .c_walk(c_walk),
+      .c_can_alloc(can_alloc),
+      .c_line(c_line),
+      .c_sector(c_sector),
       .match(match),
       .match_idx(match_idx),
       .match_busy(match_busy),
       .match_full(match_full),
       .match_need_fetch(match_need_fetch),
       .match_has_way(match_has_way),
+      .match_fetch(match_fetch),
       .way_owned(way_owned),
       .free_avail(free_avail),
       .free_idx(free_idx),
-      .open(do_open),
-      .join_entry(do_join),
-      .fetch(do_fetch),
-      .open_way(open_way),
-      .open_way_idx(open_way_idx),
+      .open(w_open),
+      .join_entry(w_join),
+      .fetch(w_fetch),
+      .cmd_idx(w_entry),
+      .cmd_line(w_line),
+      .cmd_sector(w_sector),
+      .open_way(w_open_way),
+      .open_way_idx(w_way),
       .target(target),
       .fill_valid(fill_valid),
       .fill_entry(fill_entry),
@@ -182,47 +221,26 @@ module glg_cache
       .drain_ready(drain_ready),
       .fill_out_valid(fill_out_valid),
       .fill_out_req(fill_out_req),
-      .fill_out_ready(fill_out_ready),
-      .retire_valid(retire_valid),
-      .retire_set(retire_set),
-      .retire_way(retire_way),
-      .retire_sv(retire_sv),
-      .retire_sd(retire_sd),
-      .retire_ready(retire_ready),
-      .retire_done(retire_done)
+      .fill_out_ready(fill_out_ready)
   );
-
-  // write-back buffer
-  logic wb_alloc;
-  logic wb_free;
-  logic [WB_W-1:0] wb_idx;
-  logic wb_pending;
-  logic wb_valid;
-  dreq_t wb_req;
-  logic wb_ready;
 
   // replacement
   logic [SET_W-1:0] set_idx;
-  logic [QUAD_W-1:0] look_quad;
+  logic [QUAD_W-1:0] c_quad;
   logic [WAYS-1:0] class_ways;
-  logic [WAY_W-1:0] victim;
-  logic victim_valid;
-  logic [LINE_TAG_W-1:0] victim_line;
-  logic [LINE_SECTORS-1:0] victim_sd;
+  logic [WAYS-1:0] victim;
+  logic [WAY_W-1:0] victim_idx;
   logic touch;
-  logic [WAY_W-1:0] touch_way;
+  logic [WAYS-1:0] touch_way;
   repl_t next_repl;
 
-  assign set_idx = look_line[SET_W-1:0];
-  assign look_quad = look_sector ^ set_idx[QUAD_W-1:0];
-  assign class_ways = look_req.accel ? acc_ways : cpu_ways;
-  assign victim_valid = look_set.way[victim].valid;
-  assign victim_line = look_set.way[victim].tag;
-  assign victim_sd = look_set.way[victim].sd;
+  assign set_idx = c_line[SET_W-1:0];
+  assign c_quad = c_sector ^ set_idx[QUAD_W-1:0];
+  assign class_ways = c_req.accel ? acc_ways : cpu_ways;
 
   glg_tag_repl u_repl (
-      .state(look_set.repl),
-      .accel(look_req.accel),
+      .state(c_set.repl),
+      .accel(c_req.accel),
       .candidates(class_ways),
       .victim(victim),
       .touch(touch),
@@ -230,31 +248,86 @@ module glg_cache
       .next_state(next_repl)
   );
 
-  // quadrant queues
+  // the line leaving a way: the victim of a miss, or the line of a walk step
+  logic [WAYS-1:0] evict_sel;
+  logic [WAY_W-1:0] evict_idx;
+  logic evict_valid;
+  logic [LINE_TAG_W-1:0] evict_tag;
+  logic [LINE_SECTORS-1:0] evict_sd;
+  logic evict_owned;
+  logic sector_valid;
+
+  always_comb begin
+    evict_sel = c_walk ? WAYS'(1) << c_walk_way : victim;
+    victim_idx = '0;
+    evict_valid = 1'b0;
+    evict_tag = '0;
+    evict_sd = '0;
+    evict_owned = 1'b0;
+    sector_valid = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (victim[w]) begin
+        victim_idx = victim_idx | WAY_W'(w);
+      end
+      if (evict_sel[w]) begin
+        evict_valid = evict_valid | c_set.way[w].valid;
+        evict_tag = evict_tag | c_set.way[w].tag;
+        evict_sd = evict_sd | c_set.way[w].sd;
+        evict_owned = evict_owned | way_owned[w];
+      end
+      if (c_hit_way[w]) begin
+        sector_valid = sector_valid | c_set.way[w].sv[c_sector];
+      end
+    end
+    if (!evict_valid) begin
+      evict_sd = '0;
+    end
+    evict_idx = c_walk ? c_walk_way : victim_idx;
+  end
+
+  // quadrant queues: room for a push from the next write stage, counting this
+  // cycle's write stage and a waiting fill write
   logic [QUADS-1:0] quad_push;
   sreq_t [QUADS-1:0] quad_in;
   logic [QUADS-1:0] quad_full;
   logic [QUADS-1:0] quad_empty;
   logic [QUADS-1:0] quad_pop;
   sreq_t [QUADS-1:0] quad_head;
-  logic [QUADS-1:0] look_push;
+  logic [QUADS-1:0][QCOUNT_W-1:0] quad_count;
+  logic [QUADS-1:0] quad_room;
+  logic [QUADS-1:0] w_push;
+  logic evict_room;
   sreq_t hit_req;
   sreq_t [QUADS-1:0] victim_req;
 
-  // lookup decision
-  logic act;
-  logic is_read;
-  logic is_atomic;
-  logic sector_hit;
-  logic can_alloc;
-  logic wants_entry;
-  logic victim_dirty;
-  logic victim_room;
-  logic victim_ok;
+  always_comb begin
+    for (int q = 0; q < QUADS; q++) begin
+      quad_room[q] = (QCOUNT_W + 1)'(quad_count[q]) + (QCOUNT_W + 1)'(w_push[q])
+                   + (QCOUNT_W + 1)'(fill_out_valid && fill_out_req.quad == QUAD_W'(q))
+                   < (QCOUNT_W + 1)'(QUAD_DEPTH);
+    end
+    evict_room = 1'b1;
+    for (int s = 0; s < LINE_SECTORS; s++) begin
+      if (evict_sd[s] && !quad_room[SEC_W'(s)^set_idx[QUAD_W-1:0]]) begin
+        evict_room = 1'b0;
+      end
+    end
+  end
+
+  // compare stage decision
+  logic wb_free;
+  logic [WB_W-1:0] wb_idx;
+  logic wb_pending;
   logic dram_space;
   logic slot_avail;
   logic rd_reserve_ok;
   logic wr_reserve_ok;
+  logic act;
+  logic is_read;
+  logic is_atomic;
+  logic sector_hit;
+  logic wants_entry;
+  logic evict_dirty;
   logic act_hit;
   logic act_join;
   logic act_sector_miss;
@@ -264,19 +337,22 @@ module glg_cache
   logic ok_hit;
   logic ok_join;
   logic ok_open;
-  logic ok_line_miss;
-  logic ok_read;
-  logic ok_write;
+  logic ok_evict;
   logic do_hit;
+  logic do_join;
+  logic do_open;
   logic do_line_miss;
+  logic do_fetch;
   logic do_read;
   logic do_write;
+  logic do_walk;
+  logic do_evict;
 
-  assign act = look_valid && look_ready;
-  assign is_read = look_req.kind == REQ_READ;
-  assign is_atomic = look_req.kind == REQ_ATOMIC;
-  assign sector_hit = look_hit && look_set.way[look_way].sv[look_sector];
-  assign can_alloc = look_req.alloc && class_ways != '0;
+  assign act = c_valid && !c_walk;
+  assign is_read = c_req.kind == REQ_READ;
+  assign is_atomic = c_req.kind == REQ_ATOMIC;
+  assign sector_hit = sector_valid && !(match && match_fetch[c_sector]);
+  assign can_alloc = c_req.alloc && class_ways != '0;
   assign wants_entry = can_alloc || is_atomic;
 
   // Requests wait for a sector still in the write-back buffer, for an entry being
@@ -302,7 +378,7 @@ module glg_cache
         end else begin
           act_direct = 1'b1;
         end
-      end else if (look_hit) begin
+      end else if (c_hit) begin
         if (sector_hit) begin
           act_hit = 1'b1;
         end else if (wants_entry) begin
@@ -320,89 +396,150 @@ module glg_cache
     end
   end
 
-  always_comb begin
-    victim_room = 1'b1;
-    for (int s = 0; s < LINE_SECTORS; s++) begin
-      if (victim_sd[s] && quad_full[SEC_W'(s)^set_idx[QUAD_W-1:0]]) begin
-        victim_room = 1'b0;
-      end
-    end
-  end
-
-  assign victim_dirty = victim_valid && victim_sd != '0;
-  assign victim_ok = !way_owned[victim] && (!victim_dirty || (wb_free && victim_room));
-
-  assign ok_hit = !quad_full[look_quad];
+  assign evict_dirty = evict_sd != '0;
+  assign ok_evict = !evict_owned && (!evict_dirty || (wb_free && evict_room));
+  assign ok_hit = quad_room[c_quad];
   assign ok_join = !match_full && (!match_need_fetch || dram_space);
   assign ok_open = free_avail && dram_space;
-  assign ok_line_miss = ok_open && victim_ok;
-  assign ok_read = dram_space && slot_avail && rd_reserve_ok;
-  assign ok_write = dram_space && wr_reserve_ok;
 
   assign do_hit = act_hit && ok_hit;
   assign do_join = act_join && ok_join;
-  assign do_line_miss = act_line_miss && ok_line_miss;
+  assign do_line_miss = act_line_miss && ok_open && ok_evict;
   assign do_open = ((act_sector_miss || act_noalloc) && ok_open) || do_line_miss;
   assign do_fetch = do_open || (do_join && match_need_fetch);
-  assign do_read = act_direct && is_read && ok_read;
-  assign do_write = act_direct && !is_read && ok_write;
-  assign open_way = act_sector_miss || act_line_miss;
-  assign open_way_idx = act_line_miss ? victim : look_way;
-  assign advance = do_hit || do_join || do_open || do_read || do_write;
+  assign do_read = act_direct && is_read && dram_space && slot_avail && rd_reserve_ok;
+  assign do_write = act_direct && !is_read && dram_space && wr_reserve_ok;
+  assign do_walk = c_valid && c_walk && (!evict_valid || ok_evict);
+  assign do_evict = (do_line_miss || do_walk) && evict_dirty;
+  assign advance = do_hit || do_join || do_open || do_read || do_write || do_walk;
 
-  // tag and replacement update
-  assign touch = look_hit || act_line_miss;
-  assign touch_way = look_hit ? look_way : victim;
-  assign tag_update = advance && touch;
+  // ratio controller: a lookup misses unless its sector is valid or already fetched
+  logic ratio_decided;
+
+  glg_cache_ratio u_ratio (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(cfg.part[PART].ratio_en),
+      .thr_low(cfg.part[PART].thr_low),
+      .thr_high(cfg.part[PART].thr_high),
+      .interval(cfg.part[PART].interval),
+      .lookup(advance && act && c_req.accel),
+      .miss(!(act_hit || (act_join && !match_need_fetch && match_has_way))),
+      .ratio(ratio),
+      .decided(ratio_decided)
+  );
+
+  // tag row for the write stage: valid bits at allocation, dirty bits at the lookup
+  assign touch = act && (c_hit || act_line_miss);
+  assign touch_way = c_hit ? c_hit_way : victim;
+  assign c_write = advance && (touch || c_walk);
 
   always_comb begin
-    tag_update_set = look_set;
-    tag_update_set.repl = next_repl;
-    if (act_hit && !is_read) begin
-      tag_update_set.way[look_way].sd[look_sector] = 1'b1;
+    c_new_set = c_set;
+    c_new_set.repl = next_repl;
+    if (c_walk) begin
+      c_new_set.repl = c_set.repl;
+      c_new_set.way[c_walk_way] = '0;
     end
     if (act_line_miss) begin
-      tag_update_set.way[victim].valid = 1'b1;
-      tag_update_set.way[victim].tag = look_line[LINE_W-1:SET_W];
-      tag_update_set.way[victim].sv = '0;
-      tag_update_set.way[victim].sd = '0;
+      c_new_set.way[victim_idx].valid = 1'b1;
+      c_new_set.way[victim_idx].tag = c_line[LINE_W-1:SET_W];
+      c_new_set.way[victim_idx].sv = '0;
+      c_new_set.way[victim_idx].sd = '0;
+    end
+    if (act_line_miss || act_sector_miss || (act_join && match_has_way)) begin
+      c_new_set.way[act_line_miss?victim_idx : c_way].sv[c_sector] = 1'b1;
+    end
+    if ((act_hit || act_line_miss || act_sector_miss || (act_join && match_has_way))
+        && !is_read) begin
+      c_new_set.way[act_line_miss?victim_idx : c_way].sd[c_sector] = 1'b1;
     end
   end
 
-  // hits and victim reads join the quadrant queues from the lookup
-  assign wb_alloc = do_line_miss && victim_dirty;
+  // write stage
+  logic w_hit;
+  logic w_read;
+  logic w_write_direct;
+  logic w_evict;
+  logic w_line_miss;
+  logic [WB_W-1:0] w_wb_idx;
+  logic [LINE_TAG_W-1:0] w_evict_tag;
+  logic [LINE_SECTORS-1:0] w_evict_sd;
+  logic [WAY_W-1:0] w_evict_idx;
+  logic w_evict_valid;
+  logic [QUAD_W-1:0] w_quad;
+  logic [SET_W-1:0] w_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid <= 1'b0;
+      w_walk <= 1'b0;
+      w_hit <= 1'b0;
+      w_open <= 1'b0;
+      w_join <= 1'b0;
+      w_fetch <= 1'b0;
+      w_read <= 1'b0;
+      w_write_direct <= 1'b0;
+      w_evict <= 1'b0;
+      w_line_miss <= 1'b0;
+    end else begin
+      w_valid <= advance;
+      w_walk <= do_walk;
+      w_hit <= do_hit;
+      w_open <= do_open;
+      w_join <= do_join;
+      w_fetch <= do_fetch;
+      w_read <= do_read;
+      w_write_direct <= do_write;
+      w_evict <= do_evict;
+      w_line_miss <= do_line_miss;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      w_req <= c_req;
+      w_line <= c_line;
+      w_sector <= c_sector;
+      w_set <= set_idx;
+      w_quad <= c_quad;
+      w_entry <= do_open ? free_idx : match_idx;
+      w_open_way <= act_sector_miss || act_line_miss;
+      w_way <= act_line_miss ? victim_idx : c_way;
+      w_wb_idx <= wb_idx;
+      w_evict_idx <= evict_idx;
+      w_evict_tag <= evict_tag;
+      w_evict_sd <= evict_sd;
+      w_evict_valid <= evict_valid;
+    end
+  end
 
   always_comb begin
-    hit_req = look_req;
+    hit_req = w_req;
     hit_req.internal = 1'b0;
     hit_req.poison = 1'b0;
-    hit_req.quad = look_quad;
-    hit_req.row = {look_way, set_idx};
+    hit_req.quad = w_quad;
+    hit_req.row = {w_way, w_set};
     for (int q = 0; q < QUADS; q++) begin
       victim_req[q] = '0;
       victim_req[q].internal = 1'b1;
       victim_req[q].kind = REQ_READ;
       victim_req[q].dram = 1'b1;
       victim_req[q].quad = QUAD_W'(q);
-      victim_req[q].row = {victim, set_idx};
-      victim_req[q].tag = TAG_W'({wb_idx, SEC_W'(q) ^ set_idx[QUAD_W-1:0]});
-      victim_req[q].dsec = {victim_line, set_idx, SEC_W'(q) ^ set_idx[QUAD_W-1:0]};
-      look_push[q] = (do_hit && look_quad == QUAD_W'(q))
-                  || (wb_alloc && victim_sd[SEC_W'(q)^set_idx[QUAD_W-1:0]]);
+      victim_req[q].row = {w_evict_idx, w_set};
+      victim_req[q].tag = TAG_W'({w_wb_idx, SEC_W'(q) ^ w_set[QUAD_W-1:0]});
+      victim_req[q].dsec = {w_evict_tag, w_set, SEC_W'(q) ^ w_set[QUAD_W-1:0]};
+      w_push[q] = (w_hit && w_quad == QUAD_W'(q))
+               || (w_evict && w_evict_sd[SEC_W'(q)^w_set[QUAD_W-1:0]]);
     end
   end
 
-  assign fill_out_ready = !quad_full[fill_out_req.quad] && !look_push[fill_out_req.quad];
+  assign fill_out_ready = !quad_full[fill_out_req.quad] && !w_push[fill_out_req.quad];
 
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
-    /* verilator lint_off UNUSEDSIGNAL */
-    // fullness alone gates the pushes
-    logic [QCOUNT_W-1:0] count;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign quad_push[q] = look_push[q]
+    assign quad_push[q] = w_push[q]
                        || (fill_out_valid && fill_out_ready && fill_out_req.quad == QUAD_W'(q));
-    assign quad_in[q] = look_push[q] ? (do_hit ? hit_req : victim_req[q]) : fill_out_req;
+    assign quad_in[q] = w_push[q] ? (w_hit ? hit_req : victim_req[q]) : fill_out_req;
 
     glg_fifo #(
         .WIDTH($bits(sreq_t)),
@@ -416,7 +553,7 @@ module glg_cache
         .pop(quad_pop[q]),
         .pop_data(quad_head[q]),
         .empty(quad_empty[q]),
-        .count(count)
+        .count(quad_count[q])
     );
 
     assign bank_req[q].valid = !quad_empty[q];
@@ -424,17 +561,24 @@ module glg_cache
     assign quad_pop[q] = bank_req[q].ready;
   end
 
+  logic  wb_valid;
+  dreq_t wb_req;
+  logic  wb_ready;
+
   glg_mshr_wb u_wb (
       .clk(clk),
       .rst_n(rst_n),
-      .alloc(wb_alloc),
-      .alloc_line({victim_line, set_idx}),
-      .alloc_need(victim_sd),
+      .alloc(w_evict),
+      .alloc_idx(w_wb_idx),
+      .alloc_line({w_evict_tag, w_set}),
+      .alloc_need(w_evict_sd),
+      .alloc_walk(w_walk),
       .free_avail(wb_free),
       .free_idx(wb_idx),
-      .look_line(look_line),
-      .look_sector(look_sector),
+      .look_line(c_line),
+      .look_sector(c_sector),
       .pending(wb_pending),
+      .walk_busy(wb_walk_busy),
       .rd_valid(int_rd_valid),
       .rd(int_rd),
       .out_valid(wb_valid),
@@ -452,17 +596,17 @@ module glg_cache
   logic err_valid;
   logic [ADDR_W-1:0] err_addr;
 
-  assign dram_push = do_fetch || do_read || do_write;
+  assign dram_push = w_fetch || w_read || w_write_direct;
 
   always_comb begin
-    dram_push_req.port = look_req.port;
-    dram_push_req.ptag = look_req.tag;
-    dram_push_req.dreq.write = do_write;
-    dram_push_req.dreq.dsec = look_req.dsec;
-    dram_push_req.dreq.tag = {1'b1, do_open ? free_idx : match_idx, look_sector};
-    dram_push_req.dreq.mask = do_write ? look_req.strb : '1;
+    dram_push_req.port = w_req.port;
+    dram_push_req.ptag = w_req.tag;
+    dram_push_req.dreq.write = w_write_direct;
+    dram_push_req.dreq.dsec = w_req.dsec;
+    dram_push_req.dreq.tag = {1'b1, w_entry, w_sector};
+    dram_push_req.dreq.mask = w_write_direct ? w_req.strb : '1;
     dram_push_req.dreq.poison = 1'b0;
-    dram_push_req.dreq.data = look_req.data;
+    dram_push_req.dreq.data = w_req.data;
   end
 
   glg_cache_dram #(
@@ -471,7 +615,7 @@ module glg_cache
       .clk(clk),
       .rst_n(rst_n),
       .push(dram_push),
-      .push_direct_read(do_read),
+      .push_direct_read(w_read),
       .push_req(dram_push_req),
       .space(dram_space),
       .slot_avail(slot_avail),
@@ -503,7 +647,7 @@ module glg_cache
   ) u_rrsp (
       .clk(clk),
       .rst_n(rst_n),
-      .reserve(do_read),
+      .reserve(w_read),
       .reserve_ok(rd_reserve_ok),
       .dram_push(dir_rd_push),
       .dram_data(dir_rd_rsp),
@@ -522,7 +666,7 @@ module glg_cache
   ) u_wrsp (
       .clk(clk),
       .rst_n(rst_n),
-      .reserve(do_write),
+      .reserve(w_write_direct),
       .reserve_ok(wr_reserve_ok),
       .dram_push(dir_wr_push),
       .dram_data(dir_wr_rsp),

@@ -26,9 +26,18 @@ module glg_cache_chk
     input logic [QUADS-1:0] bank_ready,
     input logic wb_alloc,
     input logic wb_free,
+    input logic evict,
+    input logic evict_owned,
+    input logic walk_step,
+    input logic [WAYS-1:0] victim,
+    input logic [WAYS-1:0] class_ways,
     input logic line_miss,
-    input logic victim_owned,
-    input logic retire_done,
+    input logic w_line_miss,
+    input logic w_evict_valid,
+    input logic ratio_decided,
+    input logic [WAYS-1:0] cpu_ways,
+    input logic [WAYS-1:0] acc_ways,
+    input logic [WAYS-1:0] handover_ways,
     input logic advance
 );
 
@@ -65,16 +74,37 @@ module glg_cache_chk
   end
 
   writeback_room :
-  assert property (wb_alloc |-> wb_free && line_miss);
+  assert property (evict |-> wb_free && advance);
+
+  writeback_taken :
+  assert property (evict |=> wb_alloc);
 
   victim_not_filling :
-  assert property (line_miss |-> !victim_owned);
+  assert property (evict |-> !evict_owned);
 
-  retire_between_lookups :
-  assert property (retire_done |-> !advance);
+  // a line miss takes exactly one way of its class
+  victim_in_class :
+  assert property (line_miss |-> $onehot(victim) && (victim & ~class_ways) == '0);
 
   writeback_used :
   cover property (wb_alloc);
+
+  valid_victim :
+  cover property (w_line_miss && w_evict_valid);
+
+  ratio_decision :
+  cover property (ratio_decided);
+
+  // a way refused to the scratchpad leaves both classes within two cycles
+  handover_not_allocated :
+  assert property (((cpu_ways | acc_ways) & handover_ways & $past(
+      handover_ways
+  ) & $past(
+      handover_ways, 2
+  )) == '0);
+
+  walk_writeback :
+  cover property (evict && walk_step);
 
 endmodule
 
@@ -92,19 +122,28 @@ bind glg_cache glg_cache_chk u_chk (
     .wrsp_ready(wrsp.ready),
     .wrsp(wrsp.rsp),
     .dram_push(dram_push),
-    .dram_space(dram_space),
-    .direct_read(do_read),
-    .slot_avail(slot_avail),
+    .dram_space(!u_dram.queue_full),
+    .direct_read(w_read),
+    .slot_avail(u_dram.slot_busy != '1),
     .dram_rd_push(dir_rd_push),
     .dram_rd_slot_busy(u_dram.slot_busy[u_dram.rsp_slot]),
     .quad_push(quad_push),
     .quad_full(quad_full),
     .bank_valid(~quad_empty),
     .bank_ready(quad_pop),
-    .wb_alloc(wb_alloc),
+    .wb_alloc(w_evict),
     .wb_free(wb_free),
+    .evict(do_evict),
+    .evict_owned(evict_owned),
+    .walk_step(do_walk),
+    .victim(victim),
+    .class_ways(class_ways),
     .line_miss(do_line_miss),
-    .victim_owned(way_owned[victim]),
-    .retire_done(retire_done),
+    .w_line_miss(w_line_miss),
+    .w_evict_valid(w_evict_valid),
+    .ratio_decided(ratio_decided),
+    .cpu_ways(cpu_ways),
+    .acc_ways(acc_ways),
+    .handover_ways(handover_ways),
     .advance(advance)
 );

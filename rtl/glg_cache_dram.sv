@@ -10,7 +10,8 @@ module glg_cache_dram
     input logic clk,
     input logic rst_n,
 
-    // in-order requests from the tag pipeline
+    // in-order requests from the write stage; space and slots are checked a cycle
+    // earlier by the compare stage, so this cycle's push is counted as taken
     input logic push,
     input logic push_direct_read,
     input cache_dreq_t push_req,
@@ -76,18 +77,25 @@ module glg_cache_dram
     end
   end
 
-  assign slot_avail = slot_busy != '1;
+  always_comb begin
+    slot_avail = 1'b0;
+    for (int s = 0; s < DIRECT_SLOTS; s++) begin
+      if (!slot_busy[s] && !(push && push_direct_read && slot_pick == SLOT_W'(s))) begin
+        slot_avail = 1'b1;
+      end
+    end
+  end
 
   // request queue
   cache_dreq_t queue_in;
   cache_dreq_t head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the compare stage counts entries, and the checker watches full
   logic queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic queue_empty;
   logic queue_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // fullness is enough here
   logic [$clog2(DEPTH+1)-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     queue_in = push_req;
@@ -111,7 +119,7 @@ module glg_cache_dram
       .count(queue_count)
   );
 
-  assign space = !queue_full;
+  assign space = queue_count + $clog2(DEPTH + 1)'(push) < $clog2(DEPTH + 1)'(DEPTH);
 
   // channel port: engine, then write-backs, then the queue; a queued write also waits
   // while the engine acknowledges

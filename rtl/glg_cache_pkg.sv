@@ -20,6 +20,13 @@ package glg_cache_pkg;
   // dram tag: top bit set for a fill, then entry and sector
   localparam int FILL_TAG_BIT = DRAM_TAG_W - 1;
 
+  // cpu to accelerator way ratio; the value is the shift from cache ways to cpu ways
+  typedef enum logic [1:0] {
+    RATIO_1_1 = 2'd1,
+    RATIO_1_3 = 2'd2,
+    RATIO_1_7 = 2'd3
+  } ratio_e;
+
   // tag state of one way of a set
   typedef struct packed {
     logic valid;

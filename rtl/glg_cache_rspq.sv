@@ -7,7 +7,8 @@ module glg_cache_rspq #(
     input logic clk,
     input logic rst_n,
 
-    // a credit taken at the lookup, spent when the dram side pushes
+    // a credit taken by the write stage and checked by the compare stage a cycle earlier,
+    // which leaves one spare entry for the engine
     input logic reserve,
     output logic reserve_ok,
     input logic dram_push,
@@ -33,7 +34,7 @@ module glg_cache_rspq #(
   logic [COUNT_W:0] used;
 
   assign used = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(reserved);
-  assign reserve_ok = used < (COUNT_W + 1)'(DEPTH);
+  assign reserve_ok = used + (COUNT_W + 1)'(reserve) < (COUNT_W + 1)'(DEPTH - 1);
   assign eng_ok = used < (COUNT_W + 1)'(DEPTH - 1) && (ENGINE_FIRST || !dram_push);
 
   glg_fifo #(

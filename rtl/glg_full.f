@@ -48,6 +48,8 @@ rtl/glg_bank.sv
 rtl/glg_cache_pkg.sv
 rtl/glg_cache_rspq.sv
 rtl/glg_cache_dram.sv
+rtl/glg_cache_walk.sv
+rtl/glg_cache_ratio.sv
 rtl/glg_tag_repl.sv
 rtl/glg_mshr_wb.sv
 rtl/glg_tag.sv

@@ -5,23 +5,34 @@ module glg_mshr
     input logic clk,
     input logic rst_n,
 
-    // match against the request in the lookup stage
-    input logic [LINE_W-1:0] look_line,
-    input logic [SEC_W-1:0] look_sector,
+    // read stage: the line is matched a cycle ahead of its decision
+    input logic [LINE_W-1:0] r_line,
+    input logic move,
+
+    // compare stage view, with the write stage applied
+    input logic c_valid,
+    input logic c_walk,
+    input logic c_can_alloc,
+    input logic [LINE_W-1:0] c_line,
+    input logic [SEC_W-1:0] c_sector,
     output logic match,
     output logic [MSHR_W-1:0] match_idx,
     output logic match_busy,
     output logic match_full,
     output logic match_need_fetch,
     output logic match_has_way,
+    output logic [LINE_SECTORS-1:0] match_fetch,
     output logic [WAYS-1:0] way_owned,
     output logic free_avail,
     output logic [MSHR_W-1:0] free_idx,
 
-    // lookup decisions
+    // write stage commands
     input logic open,
     input logic join_entry,
     input logic fetch,
+    input logic [MSHR_W-1:0] cmd_idx,
+    input logic [LINE_W-1:0] cmd_line,
+    input logic [SEC_W-1:0] cmd_sector,
     input logic open_way,
     input logic [WAY_W-1:0] open_way_idx,
     input target_t target,
@@ -46,17 +57,10 @@ module glg_mshr
     output dreq_t drain_req,
     input  logic  drain_ready,
 
-    // fill writes of allocating entries, then their tag update
-    output logic fill_out_valid,
+    // fill writes of allocating entries
+    output logic  fill_out_valid,
     output sreq_t fill_out_req,
-    input logic fill_out_ready,
-    output logic retire_valid,
-    output logic [SET_W-1:0] retire_set,
-    output logic [WAY_W-1:0] retire_way,
-    output logic [LINE_SECTORS-1:0] retire_sv,
-    output logic [LINE_SECTORS-1:0] retire_sd,
-    input logic retire_ready,
-    input logic retire_done
+    input  logic  fill_out_ready
 );
 
   typedef logic [LINE_SECTORS-1:0] sec_mask_t;
@@ -72,49 +76,114 @@ module glg_mshr
   sec_mask_t [MSHRS-1:0] dirty;
   logic [MSHRS-1:0][COUNT_W-1:0] count;
 
-  // parallel match of the lookup line
-  logic [MSHRS-1:0] hit_vec;
+  // table as the write stage leaves it, for the lookups behind it
+  logic [MSHRS-1:0] cmd_sel;
+  logic [MSHRS-1:0] open_sel;
+  logic [MSHRS-1:0] valid_view;
+  logic [MSHRS-1:0] full_view;
+  logic [MSHRS-1:0] has_way_view;
+  logic [MSHRS-1:0][WAY_W-1:0] way_view;
+  sec_mask_t [MSHRS-1:0] fetch_view;
+  logic [MSHRS-1:0][LINE_W-1:0] line_view;
+
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      cmd_sel[e] = cmd_idx == MSHR_W'(e);
+      open_sel[e] = open && cmd_sel[e];
+      valid_view[e] = valid[e] || open_sel[e];
+      line_view[e] = open_sel[e] ? cmd_line : line[e];
+      has_way_view[e] = open_sel[e] ? open_way : has_way[e];
+      way_view[e] = open_sel[e] ? open_way_idx : way[e];
+      if (open_sel[e]) begin
+        full_view[e]  = TARGETS == 1;
+        fetch_view[e] = sec_mask_t'(fetch) << cmd_sector;
+      end else if (join_entry && cmd_sel[e]) begin
+        full_view[e]  = count[e] == COUNT_W'(TARGETS - 1);
+        fetch_view[e] = issued[e] | have[e] | (sec_mask_t'(fetch) << cmd_sector);
+      end else begin
+        full_view[e]  = count[e] == COUNT_W'(TARGETS);
+        fetch_view[e] = issued[e] | have[e];
+      end
+    end
+  end
+
+  // line and set match in the read stage, registered into the compare stage
+  logic [MSHRS-1:0] r_line_vec;
+  logic [MSHRS-1:0] r_set_vec;
+  logic [MSHRS-1:0] c_line_vec;
+  logic [MSHRS-1:0] c_set_vec;
+  logic c_same_line;
+  logic c_same_set;
+  logic [MSHRS-1:0] match_vec;
+  logic [MSHRS-1:0] set_vec;
+
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      r_line_vec[e] = valid_view[e] && line_view[e] == r_line;
+      r_set_vec[e]  = valid_view[e] && line_view[e][SET_W-1:0] == r_line[SET_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (move) begin
+      c_line_vec  <= r_line_vec;
+      c_set_vec   <= r_set_vec;
+      c_same_line <= r_line == c_line;
+      c_same_set  <= r_line[SET_W-1:0] == c_line[SET_W-1:0];
+    end else begin
+      c_line_vec  <= match_vec;
+      c_set_vec   <= set_vec;
+      c_same_line <= 1'b0;
+      c_same_set  <= 1'b0;
+    end
+  end
+
+  // an entry opened by the write stage is the one lookup behind it may also match
+  assign match_vec = c_walk ? '0 : (c_line_vec & valid) | (c_same_line ? open_sel : '0);
+  assign set_vec   = (c_set_vec & valid) | (c_same_set ? open_sel : '0);
 
   always_comb begin
     match_idx = '0;
-    free_idx  = '0;
+    match_busy = 1'b0;
+    match_full = 1'b0;
+    match_has_way = 1'b0;
+    match_fetch = '0;
     for (int e = 0; e < MSHRS; e++) begin
-      hit_vec[e] = valid[e] && line[e] == look_line;
-      if (hit_vec[e]) begin
+      if (match_vec[e]) begin
         match_idx = match_idx | MSHR_W'(e);
+        match_busy = match_busy | busy[e];
+        match_full = match_full | full_view[e];
+        match_has_way = match_has_way | has_way_view[e];
+        match_fetch = match_fetch | fetch_view[e];
       end
     end
+    free_idx = '0;
     for (int e = MSHRS - 1; e >= 0; e--) begin
-      if (!valid[e]) begin
+      if (!valid_view[e]) begin
         free_idx = MSHR_W'(e);
       end
     end
   end
 
-  assign match = hit_vec != '0;
-  assign match_busy = busy[match_idx];
-  assign match_full = count[match_idx] == COUNT_W'(TARGETS);
-  assign match_need_fetch = !issued[match_idx][look_sector] && !have[match_idx][look_sector];
-  assign match_has_way = has_way[match_idx];
-  assign free_avail = valid != '1;
+  assign match = match_vec != '0;
+  assign match_need_fetch = !match_fetch[c_sector];
+  assign free_avail = valid_view != '1;
 
-  // ways of the lookup set that a miss will fill
+  // ways of the compare stage set that a miss will fill
   always_comb begin
     way_owned = '0;
     for (int e = 0; e < MSHRS; e++) begin
-      if (valid[e] && has_way[e] && line[e][SET_W-1:0] == look_line[SET_W-1:0]) begin
-        way_owned[way[e]] = 1'b1;
+      if (set_vec[e] && has_way_view[e]) begin
+        way_owned[way_view[e]] = 1'b1;
       end
     end
   end
   assign fill_line = line[fill_entry];
 
   // target list and fill buffer
-  logic [  MSHR_W-1:0] cmd_idx;
   logic [TARGET_W-1:0] cmd_slot;
 
-  assign cmd_idx  = open ? free_idx : match_idx;
-  assign cmd_slot = open ? '0 : count[match_idx][TARGET_W-1:0];
+  assign cmd_slot = open ? '0 : count[cmd_idx][TARGET_W-1:0];
 
   logic target_rd_en;
   logic [MSHR_W+TARGET_W-1:0] target_rd_addr;
@@ -152,7 +221,9 @@ module glg_mshr
     );
   end
 
-  // entries whose fetches are all in, picked round-robin
+  // entries whose fetches are all in, picked round-robin; an entry that a lookup in the
+  // compare or write stage may still join is not picked, except where that lookup waits
+  // for the entry (an allocating request behind a non-allocating miss)
   logic [MSHRS-1:0] ready_vec;
   logic [MSHRS-1:0] pick_vec;
   logic [MSHR_W-1:0] pick_idx;
@@ -162,7 +233,9 @@ module glg_mshr
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
       ready_vec[e] = valid[e] && !busy[e] && count[e] != '0 && issued[e] == '0
-                  && !(join_entry && match_idx == MSHR_W'(e));
+                  && !(c_valid && match_vec[e] && !full_view[e]
+                       && (has_way_view[e] || !c_can_alloc))
+                  && !(join_entry && cmd_sel[e]);
     end
     pick_idx = '0;
     for (int e = 0; e < MSHRS; e++) begin
@@ -190,9 +263,7 @@ module glg_mshr
   sec_mask_t seq_out;
   logic seq_first;
   logic seq_alloc;
-  logic seq_retire;
   logic step_target;
-  logic step_retire;
   logic [SEC_W-1:0] step_sector;
   logic step_last;
   logic s1_fire;
@@ -206,24 +277,20 @@ module glg_mshr
     end
   end
 
-  // allocating entries end with a tag update, the others with their last write
+  // an entry ends with its last fill or drain write; the tags already hold its valid bits
   assign step_target = seq_idx < seq_count;
-  assign step_retire = !step_target && seq_out == '0;
 
   always_comb begin
     if (step_target) begin
-      step_last = seq_idx == seq_count - 1'b1 && seq_out == '0 && !seq_retire;
-    end else if (step_retire) begin
-      step_last = 1'b1;
+      step_last = seq_idx == seq_count - 1'b1 && seq_out == '0;
     end else begin
-      step_last = (seq_out & (seq_out - 1'b1)) == '0 && !seq_retire;
+      step_last = (seq_out & (seq_out - 1'b1)) == '0;
     end
   end
 
   // execute stage
   logic s2_valid;
   logic s2_target;
-  logic s2_retire;
   logic s2_alloc;
   logic s2_first;
   logic s2_last;
@@ -277,7 +344,7 @@ module glg_mshr
   assign wr_rsp.err = exec_err;
   assign wr_rsp.old = exec_old;
 
-  assign drain_valid = s2_valid && !s2_target && !s2_retire && !s2_alloc;
+  assign drain_valid = s2_valid && !s2_target && !s2_alloc;
   assign drain_req.write = 1'b1;
   assign drain_req.dsec = {line[s2_entry], s2_sector};
   assign drain_req.tag = '0;
@@ -303,25 +370,10 @@ module glg_mshr
     fill_out_req.data = line_src[s2_sector].data;
   end
 
-  assign fill_out_valid = s2_valid && !s2_target && !s2_retire && s2_alloc;
-
-  assign retire_valid = s2_valid && s2_retire;
-  assign retire_set = s2_set;
-  assign retire_way = way[s2_entry];
-  assign retire_sv = have[s2_entry];
-  assign retire_sd = dirty[s2_entry];
+  assign fill_out_valid = s2_valid && !s2_target && s2_alloc;
 
   assign s2_fire = rd_push || wr_push || (drain_valid && drain_ready)
-                || (fill_out_valid && fill_out_ready) || (retire_valid && retire_ready);
-
-  // the entry of a tag update is freed when the update is written
-  logic [MSHR_W-1:0] retire_entry;
-
-  always_ff @(posedge clk) begin
-    if (retire_valid && retire_ready) begin
-      retire_entry <= s2_entry;
-    end
-  end
+                || (fill_out_valid && fill_out_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -345,24 +397,20 @@ module glg_mshr
     if (pick) begin
       seq_entry <= pick_idx;
       seq_count <= count[pick_idx];
-      seq_idx <= '0;
-      seq_out <= has_way[pick_idx] ? have[pick_idx] : dirty[pick_idx];
+      seq_idx   <= '0;
+      seq_out   <= has_way[pick_idx] ? have[pick_idx] : dirty[pick_idx];
       seq_first <= 1'b1;
       seq_alloc <= has_way[pick_idx];
-      seq_retire <= has_way[pick_idx];
     end else if (s1_fire) begin
       seq_first <= 1'b0;
       if (step_target) begin
         seq_idx <= seq_idx + 1'b1;
-      end else if (step_retire) begin
-        seq_retire <= 1'b0;
       end else begin
         seq_out[step_sector] <= 1'b0;
       end
     end
     if (s1_fire) begin
       s2_target <= step_target;
-      s2_retire <= step_retire;
       s2_alloc  <= seq_alloc;
       s2_first  <= seq_first;
       s2_last   <= step_last;
@@ -381,27 +429,23 @@ module glg_mshr
       busy  <= '0;
     end else begin
       if (open) begin
-        valid[free_idx] <= 1'b1;
-        busy[free_idx]  <= 1'b0;
+        valid[cmd_idx] <= 1'b1;
+        busy[cmd_idx]  <= 1'b0;
       end
       if (pick) begin
         busy[pick_idx] <= 1'b1;
       end
-      if (s2_fire && s2_last && !s2_alloc) begin
+      if (s2_fire && s2_last) begin
         valid[s2_entry] <= 1'b0;
         busy[s2_entry]  <= 1'b0;
-      end
-      if (retire_done) begin
-        valid[retire_entry] <= 1'b0;
-        busy[retire_entry]  <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (open) begin
-      line[free_idx] <= look_line;
-      way[free_idx]  <= open_way_idx;
+      line[cmd_idx] <= cmd_line;
+      way[cmd_idx]  <= open_way_idx;
     end
   end
 
@@ -414,25 +458,24 @@ module glg_mshr
       count <= '0;
     end else begin
       for (int e = 0; e < MSHRS; e++) begin
-        if (open && free_idx == MSHR_W'(e)) begin
-          issued[e] <= sec_mask_t'(fetch) << look_sector;
+        if (open_sel[e]) begin
+          issued[e] <= sec_mask_t'(fetch) << cmd_sector;
           has_way[e] <= open_way;
           have[e] <= '0;
-          dirty[e] <= sec_mask_t'(target.kind != REQ_READ) << look_sector;
+          dirty[e] <= sec_mask_t'(target.kind != REQ_READ) << cmd_sector;
           count[e] <= COUNT_W'(1);
         end else begin
-          if (join_entry && match_idx == MSHR_W'(e)) begin
+          if (join_entry && cmd_sel[e]) begin
             count[e] <= count[e] + 1'b1;
             if (target.kind != REQ_READ) begin
-              dirty[e][look_sector] <= 1'b1;
+              dirty[e][cmd_sector] <= 1'b1;
             end
           end
           for (int s = 0; s < LINE_SECTORS; s++) begin
             if (fill_valid && fill_entry == MSHR_W'(e) && fill_sector == SEC_W'(s)) begin
               issued[e][s] <= 1'b0;
               have[e][s]   <= 1'b1;
-            end else if (join_entry && fetch && match_idx == MSHR_W'(e)
-                       && look_sector == SEC_W'(s)) begin
+            end else if (join_entry && fetch && cmd_sel[e] && cmd_sector == SEC_W'(s)) begin
               issued[e][s] <= 1'b1;
             end
           end

@@ -12,11 +12,11 @@ module glg_mshr_chk
     input logic open,
     input logic join_entry,
     input logic fetch,
+    input logic [MSHR_W-1:0] cmd_idx,
+    input logic [SEC_W-1:0] cmd_sector,
+    input logic [MSHRS-1:0] match_vec,
     input logic match,
-    input logic match_busy,
     input logic match_full,
-    input logic match_need_fetch,
-    input logic free_avail,
     input logic fill_valid,
     input logic [MSHR_W-1:0] fill_entry,
     input logic [SEC_W-1:0] fill_sector,
@@ -62,13 +62,20 @@ module glg_mshr_chk
   assert property (!over_count);
 
   open_needs_free :
-  assert property (open |-> free_avail && !match && !join_entry);
+  assert property (open |-> !valid[cmd_idx] && !join_entry);
 
   join_needs_room :
-  assert property (join_entry |-> match && !match_busy && !match_full);
+  assert property (join_entry |-> valid[cmd_idx] && !busy[cmd_idx]
+                   && count[cmd_idx] < COUNT_W'(TARGETS));
 
   fetch_only_when_missing :
-  assert property (fetch |-> open || (join_entry && match_need_fetch));
+  assert property (fetch && join_entry |-> !issued[cmd_idx][cmd_sector]);
+
+  fetch_with_command :
+  assert property (fetch |-> open || join_entry);
+
+  one_match :
+  assert property ($onehot0(match_vec));
 
   fill_expected :
   assert property (fill_valid |-> valid[fill_entry] && issued[fill_entry][fill_sector]);
@@ -104,11 +111,11 @@ bind glg_mshr glg_mshr_chk u_chk (
     .open(open),
     .join_entry(join_entry),
     .fetch(fetch),
+    .cmd_idx(cmd_idx),
+    .cmd_sector(cmd_sector),
+    .match_vec(match_vec),
     .match(match),
-    .match_busy(match_busy),
     .match_full(match_full),
-    .match_need_fetch(match_need_fetch),
-    .free_avail(free_avail),
     .fill_valid(fill_valid),
     .fill_entry(fill_entry),
     .fill_sector(fill_sector),

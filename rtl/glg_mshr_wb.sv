@@ -5,17 +5,20 @@ module glg_mshr_wb
     input logic clk,
     input logic rst_n,
 
-    // entry created with the victim at allocation
+    // entry created by the write stage with the victim of a miss or a walk step
     input logic alloc,
+    input logic [WB_W-1:0] alloc_idx,
     input logic [LINE_W-1:0] alloc_line,
     input logic [LINE_SECTORS-1:0] alloc_need,
+    input logic alloc_walk,
+
+    // compare stage view, with the write stage applied
     output logic free_avail,
     output logic [WB_W-1:0] free_idx,
-
-    // sectors of a line not yet handed to the dram scheduler
     input logic [LINE_W-1:0] look_line,
     input logic [SEC_W-1:0] look_sector,
     output logic pending,
+    output logic walk_busy,
 
     // victim reads coming back from the quadrants
     input logic [QUADS-1:0] rd_valid,
@@ -35,20 +38,26 @@ module glg_mshr_wb
   sec_mask_t [WBS-1:0] have;
   logic [WBS-1:0][LINE_SECTORS-1:0][DATA_W-1:0] data;
   sec_mask_t [WBS-1:0] poison;
+  logic [WBS-1:0] walk;
+  logic [WBS-1:0] valid_view;
 
   always_comb begin
     free_idx = '0;
+    for (int e = 0; e < WBS; e++) begin
+      valid_view[e] = valid[e] || (alloc && alloc_idx == WB_W'(e));
+    end
     for (int e = WBS - 1; e >= 0; e--) begin
-      if (!valid[e]) begin
+      if (!valid_view[e]) begin
         free_idx = WB_W'(e);
       end
     end
   end
 
-  assign free_avail = valid != '1;
+  assign free_avail = valid_view != '1;
+  assign walk_busy  = (valid & walk) != '0 || (alloc && alloc_walk);
 
   always_comb begin
-    pending = 1'b0;
+    pending = alloc && alloc_line == look_line && alloc_need[look_sector];
     for (int e = 0; e < WBS; e++) begin
       if (valid[e] && line[e] == look_line && need[e][look_sector]) begin
         pending = 1'b1;
@@ -91,7 +100,7 @@ module glg_mshr_wb
       have  <= '0;
     end else begin
       for (int e = 0; e < WBS; e++) begin
-        if (alloc && free_idx == WB_W'(e)) begin
+        if (alloc && alloc_idx == WB_W'(e)) begin
           valid[e] <= 1'b1;
           need[e]  <= alloc_need;
           have[e]  <= '0;
@@ -118,7 +127,8 @@ module glg_mshr_wb
 
   always_ff @(posedge clk) begin
     if (alloc) begin
-      line[free_idx] <= alloc_line;
+      line[alloc_idx] <= alloc_line;
+      walk[alloc_idx] <= alloc_walk;
     end
     for (int q = 0; q < QUADS; q++) begin
       if (rd_valid[q]) begin

@@ -10,16 +10,16 @@ module glg_partition
     input logic frame_start,
 
     // best-effort lanes and responses
-    glg_sreq_if.dst sp_lane[QUADS],
+    glg_sreq_if.dst sp_lane  [QUADS],
     glg_sreq_if.dst dram_lane,
-    glg_rrsp_if.src sp_rrsp[QUADS],
-    glg_wrsp_if.src sp_wrsp[QUADS],
+    glg_rrsp_if.src sp_rrsp  [QUADS],
+    glg_wrsp_if.src sp_wrsp  [QUADS],
     glg_rrsp_if.src dram_rrsp,
     glg_wrsp_if.src dram_wrsp,
 
     // reserved lanes and returns
     glg_rsv_lane_if.dst rsv_lane[QUADS],
-    glg_rsv_rsp_if.src rsv_rsp[QUADS],
+    glg_rsv_rsp_if.src  rsv_rsp [QUADS],
 
     // grant broadcast
     output grant_t grant,
@@ -30,7 +30,7 @@ module glg_partition
     glg_dram_if.ctrl phy,
 
     output event_t evt,
-    output logic init_done
+    output logic   init_done
 );
 
   grant_t local_grant;
@@ -46,6 +46,15 @@ module glg_partition
   glg_bank_if bank_bus ();
   glg_dreq_if dreq ();
   glg_sreq_if cache_req[QUADS] ();
+  logic [WAYS-1:0] handover_ways;
+  logic drain_mark;
+  logic drain_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // hand-over status has no register yet
+  logic handover_busy;
+  logic handover_done;
+  logic split_deferred;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   glg_slot_sched #(
       .PART(PART)
@@ -70,6 +79,9 @@ module glg_partition
       .rsv_rsp(rsv_rsp),
       .local_grant(local_grant),
       .bank(bank_bus),
+      .handover_ways(handover_ways),
+      .drain_mark(drain_mark),
+      .drain_busy(drain_busy),
       .rrsp(sp_rrsp),
       .wrsp(sp_wrsp),
       .int_rd_valid(int_rd_valid),
@@ -81,11 +93,11 @@ module glg_partition
   glg_bank #(
       .PART(PART)
   ) u_bank (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .cfg(cfg),
-      .bus(bank_bus),
-      .evt(bank_evt)
+      .cfg  (cfg),
+      .bus  (bank_bus),
+      .evt  (bank_evt)
   );
 
   glg_cache #(
@@ -94,6 +106,7 @@ module glg_partition
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
+      .frame_start(frame_start),
       .lane(dram_lane),
       .bank_req(cache_req),
       .int_rd_valid(int_rd_valid),
@@ -103,6 +116,12 @@ module glg_partition
       .rrsp(dram_rrsp),
       .wrsp(dram_wrsp),
       .dram(dreq),
+      .handover_ways(handover_ways),
+      .drain_mark(drain_mark),
+      .drain_busy(drain_busy),
+      .handover_busy(handover_busy),
+      .handover_done(handover_done),
+      .split_deferred(split_deferred),
       .evt(cache_evt),
       .init_done(cache_init_done)
   );
@@ -110,11 +129,11 @@ module glg_partition
   glg_dram_sched #(
       .PART(PART)
   ) u_dram_sched (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .cfg(cfg),
-      .req(dreq),
-      .phy(phy)
+      .cfg  (cfg),
+      .req  (dreq),
+      .phy  (phy)
   );
 
   // event merge, bank address first

@@ -9,29 +9,33 @@ module glg_tag
 
     glg_sreq_if.dst lane,
 
-    // lookup stage, held while advance is low
-    output logic look_valid,
-    output logic look_ready,
-    output sreq_t look_req,
-    output logic [LINE_W-1:0] look_line,
-    output logic [SEC_W-1:0] look_sector,
-    output logic look_hit,
-    output logic [WAY_W-1:0] look_way,
-    output set_t look_set,
-    input logic advance,
+    // clean-and-invalidate steps, one line each
+    input logic walk_valid,
+    input logic [SET_W-1:0] walk_set,
+    input logic [WAY_W-1:0] walk_way,
+    output logic walk_ready,
+    output logic walk_busy,
 
-    // tag write from the lookup stage
-    input logic update,
-    input set_t update_set,
+    // read stage
+    output logic [LINE_W-1:0] r_line,
+    output logic move,
 
-    // sector state of a retiring miss, written between lookups
-    input logic retire_valid,
-    input logic [SET_W-1:0] retire_set,
-    input logic [WAY_W-1:0] retire_way,
-    input logic [LINE_SECTORS-1:0] retire_sv,
-    input logic [LINE_SECTORS-1:0] retire_sd,
-    output logic retire_ready,
-    output logic retire_done,
+    // compare stage, held while advance is low
+    output logic c_valid,
+    output logic c_walk,
+    output logic [WAY_W-1:0] c_walk_way,
+    output sreq_t c_req,
+    output logic [LINE_W-1:0] c_line,
+    output logic [SEC_W-1:0] c_sector,
+    output set_t c_set,
+    output logic c_hit,
+    output logic [WAYS-1:0] c_hit_way,
+    output logic [WAY_W-1:0] c_way,
+    input logic c_advance,
+
+    // row written by the lookup leaving the compare stage, one cycle later
+    input logic c_write,
+    input set_t c_new_set,
 
     output logic init_done
 );
@@ -86,98 +90,75 @@ module glg_tag
       .count(queue_count)
   );
 
-  // a retiring miss takes the read port for one cycle and the write port in the next,
-  // and the lookup waits for both
-  logic retire_steal;
-  logic retire_write;
-  logic [SET_W-1:0] held_set;
-  logic [WAY_W-1:0] held_way;
-  logic [LINE_SECTORS-1:0] held_sv;
-  logic [LINE_SECTORS-1:0] held_sd;
-  set_t retire_word;
+  // read stage: lookups and walk steps take turns
+  logic r_valid;
+  logic hold;
+  logic r_load;
+  logic pick_walk;
+  logic pick_lane;
+  logic walk_turn;
+  logic r_walk;
+  logic [WAY_W-1:0] r_walk_way;
+  sreq_t r_req;
+  logic [SET_W-1:0] r_set_idx;
 
-  assign retire_ready = init_done && !retire_write;
-  assign retire_steal = retire_valid && retire_ready;
-  assign look_ready   = !retire_steal && !retire_write;
+  assign hold = c_valid && !c_advance;
+  assign move = !hold;
+  assign r_load = move || !r_valid;
+  assign pick_walk = r_load && init_done && walk_valid && (walk_turn || queue_empty);
+  assign pick_lane = r_load && !queue_empty && !pick_walk;
+  assign walk_ready = pick_walk;
+  assign queue_pop = pick_lane;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      retire_write <= 1'b0;
+      r_valid   <= 1'b0;
+      walk_turn <= 1'b0;
     end else begin
-      retire_write <= retire_steal;
+      if (r_load) begin
+        r_valid <= pick_walk || pick_lane;
+      end
+      if (pick_walk) begin
+        walk_turn <= 1'b0;
+      end else if (pick_lane) begin
+        walk_turn <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (retire_steal) begin
-      held_set <= retire_set;
-      held_way <= retire_way;
-      held_sv  <= retire_sv;
-      held_sd  <= retire_sd;
+    if (pick_walk) begin
+      r_walk <= 1'b1;
+      r_walk_way <= walk_way;
+      r_req <= '0;
+      r_req.dsec <= DSEC_W'({walk_set, SEC_W'(0)});
+    end else if (pick_lane) begin
+      r_walk <= 1'b0;
+      r_walk_way <= '0;
+      r_req <= queue_head;
     end
   end
 
-  assign retire_done = retire_write;
+  assign r_line = r_req.dsec[DSEC_W-1:SEC_W];
+  assign r_set_idx = r_line[SET_W-1:0];
 
-  // lookup register; the tag set is read again every cycle it is held
-  logic load;
-  logic [SET_W-1:0] read_set;
-  set_t ram_set;
+  // tag memory: the read stage addresses it, the write stage writes it
+  logic w_write;
+  logic [SET_W-1:0] w_set_idx;
+  set_t w_row;
   logic ram_wr_en;
   logic [SET_W-1:0] ram_wr_addr;
   set_t ram_wr_data;
-  logic last_wr;
-  set_t last_wr_data;
-
-  assign load = (!look_valid || advance) && !queue_empty && !retire_steal;
-  assign queue_pop = load;
-
-  always_comb begin
-    if (retire_steal) begin
-      read_set = retire_set;
-    end else if (load) begin
-      read_set = queue_head.dsec[SEC_W+:SET_W];
-    end else begin
-      read_set = look_line[SET_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      look_valid <= 1'b0;
-    end else if (load) begin
-      look_valid <= 1'b1;
-    end else if (advance) begin
-      look_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load) begin
-      look_req <= queue_head;
-    end
-  end
-
-  assign look_line = look_req.dsec[DSEC_W-1:SEC_W];
-  assign look_sector = look_req.dsec[SEC_W-1:0];
-
-  // the set word read last cycle, with a write of that cycle to the same set bypassed
-  assign look_set = last_wr ? last_wr_data : ram_set;
-
-  always_comb begin
-    retire_word = look_set;
-    retire_word.way[held_way].sv = look_set.way[held_way].sv | held_sv;
-    retire_word.way[held_way].sd = look_set.way[held_way].sd | held_sd;
-  end
+  set_t ram_q;
 
   always_comb begin
     ram_wr_en   = 1'b1;
     ram_wr_addr = init_count[SET_W-1:0];
     ram_wr_data = init_word;
     if (init_done) begin
-      ram_wr_en   = update || retire_write;
-      ram_wr_addr = retire_write ? held_set : look_line[SET_W-1:0];
-      ram_wr_data = retire_write ? retire_word : update_set;
+      ram_wr_en   = w_write;
+      ram_wr_addr = w_set_idx;
+      ram_wr_data = w_row;
     end
   end
 
@@ -190,32 +171,87 @@ module glg_tag
       .wr_addr(ram_wr_addr),
       .wr_data(ram_wr_data),
       .rd_en(1'b1),
-      .rd_addr(read_set),
-      .rd_data(ram_set)
+      .rd_addr(r_set_idx),
+      .rd_data(ram_q)
   );
+
+  // compare stage row: the read data, replaced by the last write and then by the write
+  // stage when they hit the same set; the selects are decided a cycle early
+  logic c_from_ram;
+  logic sel_last;
+  logic sel_write;
+  set_t last_row;
+  set_t held_row;
+  logic [SET_W-1:0] c_set_idx;
+
+  assign c_set_idx = c_line[SET_W-1:0];
+
+  always_comb begin
+    if (sel_write) begin
+      c_set = w_row;
+    end else if (sel_last) begin
+      c_set = last_row;
+    end else if (c_from_ram) begin
+      c_set = ram_q;
+    end else begin
+      c_set = held_row;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_wr <= 1'b0;
+      c_valid <= 1'b0;
+      c_from_ram <= 1'b0;
+      sel_last <= 1'b0;
+      sel_write <= 1'b0;
+      w_write <= 1'b0;
     end else begin
-      last_wr <= ram_wr_en && ram_wr_addr == read_set;
+      if (move) begin
+        c_valid <= r_valid;
+        c_from_ram <= 1'b1;
+        sel_write <= c_write && c_set_idx == r_set_idx;
+        sel_last <= w_write && w_set_idx == r_set_idx;
+      end else begin
+        c_from_ram <= 1'b0;
+        sel_write  <= 1'b0;
+        sel_last   <= 1'b0;
+      end
+      w_write <= c_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    last_wr_data <= ram_wr_data;
+    if (move) begin
+      c_walk <= r_walk;
+      c_walk_way <= r_walk_way;
+      c_req <= r_req;
+    end else begin
+      held_row <= c_set;
+    end
+    if (c_write) begin
+      w_set_idx <= c_set_idx;
+      w_row <= c_new_set;
+    end
+    if (w_write) begin
+      last_row <= w_row;
+    end
   end
+
+  assign c_line = c_req.dsec[DSEC_W-1:SEC_W];
+  assign c_sector = c_req.dsec[SEC_W-1:0];
+  assign walk_busy = (r_valid && r_walk) || (c_valid && c_walk);
 
   // hit compare
   always_comb begin
-    look_hit = 1'b0;
-    look_way = '0;
+    c_way = '0;
     for (int w = 0; w < WAYS; w++) begin
-      if (look_set.way[w].valid && look_set.way[w].tag == look_line[LINE_W-1:SET_W]) begin
-        look_hit = 1'b1;
-        look_way = look_way | WAY_W'(w);
+      c_hit_way[w] = !c_walk && c_set.way[w].valid && c_set.way[w].tag == c_line[LINE_W-1:SET_W];
+      if (c_hit_way[w]) begin
+        c_way = c_way | WAY_W'(w);
       end
     end
   end
+
+  assign c_hit = c_hit_way != '0;
 
 endmodule

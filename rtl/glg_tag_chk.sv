@@ -6,9 +6,14 @@ module glg_tag_chk
     input logic  lane_valid,
     input logic  lane_ready,
     input sreq_t lane_req,
-    input logic  look_valid,
-    input logic  advance,
-    input logic  update,
+    input logic  c_valid,
+    input logic  c_advance,
+    input logic  c_write,
+    input logic  w_write,
+    input logic  move,
+    input logic  r_valid,
+    input logic  walk_valid,
+    input logic  walk_ready,
     input logic  init_done
 );
 
@@ -25,13 +30,26 @@ module glg_tag_chk
   assert property (init_done |=> init_done);
 
   advance_with_request :
-  assert property (advance |-> look_valid);
+  assert property (c_advance |-> c_valid);
 
-  update_on_advance :
-  assert property (update |-> advance && init_done);
+  write_on_advance :
+  assert property (c_write |-> c_advance && init_done);
+
+  // a held compare stage leaves a bubble in the write stage
+  bubble_after_hold :
+  assert property (c_valid && !c_advance |=> !w_write);
+
+  read_stage_kept :
+  assert property (r_valid && !move |=> r_valid);
+
+  walk_step_taken :
+  assert property (walk_ready |-> walk_valid && init_done);
 
   lookup_stalled :
-  cover property (look_valid && !advance);
+  cover property (c_valid && !c_advance);
+
+  back_to_back :
+  cover property (c_advance ##1 c_advance ##1 c_advance);
 
 endmodule
 
@@ -41,8 +59,13 @@ bind glg_tag glg_tag_chk u_chk (
     .lane_valid(lane.valid),
     .lane_ready(lane.ready),
     .lane_req(lane.req),
-    .look_valid(look_valid),
-    .advance(advance),
-    .update(update),
+    .c_valid(c_valid),
+    .c_advance(c_advance),
+    .c_write(c_write),
+    .w_write(w_write),
+    .move(move),
+    .r_valid(r_valid),
+    .walk_valid(walk_valid),
+    .walk_ready(walk_ready),
     .init_done(init_done)
 );

@@ -137,8 +137,14 @@ class UncachedModel:
 
     def __init__(self):
         self.dram = Dram()
+        self.problems = []
 
-    def arrive(self, req):
+    def tick(self):
+        pass
+
+    def arrive(self, req, used_ways=0):
+        if used_ways:
+            self.problems.append(("class ways without cache ways", used_ways))
         dsec = req.dsec
         if req.kind == READ:
             return apply(self.dram.read(dsec), req)
@@ -211,13 +217,100 @@ class TagSet:
             node = 2 * node + 1 + right
 
 
+def cache_of(split):
+    return sum(1 << w for w in range(split, WAYS))
+
+
+class Mode:
+    def __init__(self, split, cpu_mask, acc_mask):
+        self.split = split
+        self.cpu = cpu_mask
+        self.acc = acc_mask
+
+    def key(self):
+        return (self.split, self.cpu, self.acc)
+
+    def ways(self, accel):
+        return (self.acc if accel else self.cpu) & cache_of(self.split)
+
+
+RATIO_SHIFT = {"1:1": 1, "1:3": 2, "1:7": 3}
+
+
+def ratio_masks(split, shift):
+    """The cpu share: cache ways >> shift, at least one, from the lowest cache way up."""
+    count = (WAYS - split) >> shift
+    if count == 0 and split < WAYS:
+        count = 1
+    cpu = ((1 << count) - 1) << split
+    return cpu, cache_of(split) & ~cpu
+
+
+class Ratio:
+    """Interval miss-rate controller of the accelerator class."""
+
+    def __init__(self, thr_low, thr_high, interval):
+        self.thr_low = thr_low
+        self.thr_high = thr_high
+        self.interval = interval
+        self.shift = RATIO_SHIFT["1:1"]
+        self.lookups = 0
+        self.misses = 0
+        self.decisions = []
+
+    def count(self, miss):
+        """Count one lookup; returns True when it ends an interval."""
+        self.lookups += 1
+        self.misses += int(miss)
+        if self.lookups != self.interval:
+            return False
+        scaled = self.misses * 256
+        if scaled < self.thr_low * self.lookups:
+            self.shift = RATIO_SHIFT["1:7"]
+        elif scaled < self.thr_high * self.lookups:
+            self.shift = RATIO_SHIFT["1:3"]
+        else:
+            self.shift = RATIO_SHIFT["1:1"]
+        self.decisions.append(self.shift)
+        self.lookups = self.misses = 0
+        return True
+
+
+class Transition:
+    """One hand-over from the effective mode to a requested one.
+
+    A cache way is walked when it leaves the cache or either class bit
+    changes. While the walk runs, each class allocates in its old ways less
+    the walked ones; scratchpad rows of the leaving ways are refused.
+    """
+
+    def __init__(self, old, new):
+        self.old = old
+        self.new = new
+        old_cache, new_cache = cache_of(old.split), cache_of(new.split)
+        self.walked = old_cache & (~new_cache | (old.cpu ^ new.cpu) | (old.acc ^ new.acc))
+        self.leaving = old_cache & ~new_cache
+        self.steps = {(s, w) for s in range(SETS) for w in range(WAYS) if self.walked >> w & 1}
+
+    def during(self, accel):
+        return self.old.ways(accel) & ~self.walked
+
+
 class CachedModel:
     """Tag-exact reference of the partition cache, fed in lookup order."""
 
-    def __init__(self, split, cpu_mask, acc_mask):
-        cache_ways = sum(1 << w for w in range(split, WAYS))
-        self.cpu_ways = cpu_mask & cache_ways
-        self.acc_ways = acc_mask & cache_ways
+    def __init__(self, split, cpu_mask, acc_mask, ratio=None):
+        self.ratio = ratio
+        if ratio is not None:
+            cpu_mask, acc_mask = ratio_masks(split, ratio.shift)
+        self.mode = Mode(split, cpu_mask, acc_mask)
+        self.requested = Mode(split, cpu_mask, acc_mask)
+        self.transition = None
+        self.last = None
+        self.after_done = 0
+        self.done = []
+        self.deferred = 0
+        self.problems = []
         self.dram = Dram()
         self.mem = {}
         self.sets = [TagSet() for _ in range(SETS)]
@@ -239,14 +332,82 @@ class CachedModel:
                 self.writebacks.append(dsec)
             self.mem.pop(dsec, None)
 
-    def arrive(self, req):
+    # modes and hand-over
+    def allowed_ways(self, accel):
+        if self.transition is not None:
+            t = self.transition
+            return {t.old.ways(accel), t.during(accel)}
+        allowed = {self.mode.ways(accel)}
+        if self.last is not None and self.after_done > 0:
+            allowed.add(self.last.during(accel))
+        return allowed
+
+    def frame_start(self, split, cpu_mask, acc_mask, busy):
+        """A frame start sampled while the hand-over is busy or not."""
+        if busy:
+            if split != self.requested.split:
+                self.deferred += 1
+            self.requested = Mode(self.requested.split, cpu_mask, acc_mask)
+        else:
+            self.requested = Mode(split, cpu_mask, acc_mask)
+            self._maybe_start()
+
+    def want(self):
+        if self.ratio is None:
+            return self.requested
+        return Mode(self.requested.split, *ratio_masks(self.requested.split, self.ratio.shift))
+
+    def _maybe_start(self):
+        want = self.want()
+        if self.transition is None and want.key() != self.mode.key():
+            self.transition = Transition(self.mode, want)
+
+    def walk_step(self, index, way):
+        t = self.transition
+        if t is None or (index, way) not in t.steps:
+            self.problems.append(("bad walk step", index, way))
+            return
+        t.steps.discard((index, way))
+        tags = self.sets[index]
+        if tags.valid[way]:
+            self.evict(tags, way)
+            tags.valid[way] = False
+            tags.sv[way] = 0
+            tags.sd[way] = 0
+
+    def handover_done(self):
+        t = self.transition
+        if t is None:
+            self.problems.append(("unexpected hand-over end",))
+            return
+        if t.steps:
+            self.problems.append(("walk steps missing", len(t.steps)))
+        self.done.append(t)
+        self.last = t
+        self.after_done = 4
+        self.mode = t.new
+        self.transition = None
+        self._maybe_start()
+
+    def tick(self):
+        if self.after_done:
+            self.after_done -= 1
+
+    def arrive(self, req, used_ways=None):
         dsec = req.dsec
         line, s = dsec >> 2, dsec & 3
         tags = self.sets[line % SETS]
-        class_ways = self.acc_ways if req.accel else self.cpu_ways
+        allowed = self.allowed_ways(req.accel)
+        class_ways = used_ways if used_ways is not None else self.mode.ways(req.accel)
+        if class_ways not in allowed:
+            self.problems.append(("illegal class ways", req.accel, class_ways, sorted(allowed)))
         can_alloc = req.alloc and class_ways != 0
         wants = can_alloc or req.kind == ATOMIC
         way = tags.find(line)
+        if self.ratio is not None and req.accel:
+            hit = way is not None and tags.sv[way] >> s & 1
+            if self.ratio.count(not hit):
+                self._maybe_start()
         if way is not None:
             tags.touch(way, req.accel)
             if not tags.sv[way] >> s & 1:

@@ -10,6 +10,11 @@ module tb_cache
     input logic [4:0] split,
     input logic [WAYS-1:0] cpu_mask,
     input logic [WAYS-1:0] acc_mask,
+    input logic frame_start,
+    input logic ratio_en,
+    input logic [7:0] thr_low,
+    input logic [7:0] thr_high,
+    input logic [15:0] interval,
 
     // dram-space lane
     input logic in_valid,
@@ -24,6 +29,17 @@ module tb_cache
     input logic [DSEC_W-1:0] in_dsec,
     input logic [STRB_W-1:0] in_strb,
     input logic [DATA_W-1:0] in_data,
+
+    // scratchpad lane, steered to the quadrant named
+    input logic sp_valid,
+    output logic sp_ready,
+    input logic [QUAD_W-1:0] sp_quad,
+    input logic [PORT_W-1:0] sp_port,
+    input logic [TAG_W-1:0] sp_tag,
+    input logic [1:0] sp_kind,
+    input logic [ROW_W-1:0] sp_row,
+    input logic [STRB_W-1:0] sp_strb,
+    input logic [DATA_W-1:0] sp_data,
 
     // responses: the dram side, then the four quadrants
     output logic  [QUADS:0] rrsp_valid,
@@ -41,6 +57,10 @@ module tb_cache
     output logic [QUADS-1:0] mon_bank_fire,
     output sreq_t [QUADS-1:0] mon_bank_req,
     output event_t evt,
+    output logic [WAYS-1:0] handover_ways,
+    output logic handover_busy,
+    output logic handover_done,
+    output logic split_deferred,
     output logic cache_init_done,
     output logic bank_init_done,
 
@@ -91,6 +111,10 @@ module tb_cache
     cfg.part[PART].split = split;
     cfg.part[PART].cpu_mask = cpu_mask;
     cfg.part[PART].acc_mask = acc_mask;
+    cfg.part[PART].ratio_en = ratio_en;
+    cfg.part[PART].thr_low = thr_low;
+    cfg.part[PART].thr_high = thr_high;
+    cfg.part[PART].interval = interval;
     for (int p = 0; p < NUM_PARTS; p++) begin
       cfg.dram_enable[p] = dram_enable;
       cfg.dram_timing[p] = timing;
@@ -116,10 +140,25 @@ module tb_cache
   assign lane.valid = in_valid;
   assign in_ready   = lane.ready;
 
-  // no scratchpad or reserved traffic
+  // scratchpad lanes; no reserved traffic
+  logic [QUADS-1:0] sp_lane_ready;
+
+  assign sp_ready = sp_lane_ready[sp_quad];
+
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
-    assign sp_lane[q].valid = 1'b0;
-    assign sp_lane[q].req = '0;
+    always_comb begin
+      sp_lane[q].req = '0;
+      sp_lane[q].req.port = sp_port;
+      sp_lane[q].req.tag = sp_tag;
+      sp_lane[q].req.kind = req_kind_e'(sp_kind);
+      sp_lane[q].req.part = PART_W'(PART);
+      sp_lane[q].req.quad = QUAD_W'(q);
+      sp_lane[q].req.row = sp_row;
+      sp_lane[q].req.strb = sp_strb;
+      sp_lane[q].req.data = sp_data;
+    end
+    assign sp_lane[q].valid = sp_valid && sp_quad == QUAD_W'(q);
+    assign sp_lane_ready[q] = sp_lane[q].ready;
     assign rsv_lane[q].valid = 1'b0;
     assign rsv_lane[q].req = '0;
     assign rrsp_valid[q+1] = sp_rrsp[q].valid;
@@ -139,6 +178,9 @@ module tb_cache
   assign wrsp[0] = dram_wrsp.rsp;
   assign dram_wrsp.ready = wrsp_ready[0];
 
+  logic drain_mark;
+  logic drain_busy;
+
   glg_be_arb u_be_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -148,6 +190,9 @@ module tb_cache
       .rsv_rsp(rsv_rsp),
       .local_grant('0),
       .bank(bank_bus),
+      .handover_ways(handover_ways),
+      .drain_mark(drain_mark),
+      .drain_busy(drain_busy),
       .rrsp(sp_rrsp),
       .wrsp(sp_wrsp),
       .int_rd_valid(int_rd_valid),
@@ -172,6 +217,7 @@ module tb_cache
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
+      .frame_start(frame_start),
       .lane(lane),
       .bank_req(cache_req),
       .int_rd_valid(int_rd_valid),
@@ -181,6 +227,12 @@ module tb_cache
       .rrsp(dram_rrsp),
       .wrsp(dram_wrsp),
       .dram(dreq),
+      .handover_ways(handover_ways),
+      .drain_mark(drain_mark),
+      .drain_busy(drain_busy),
+      .handover_busy(handover_busy),
+      .handover_done(handover_done),
+      .split_deferred(split_deferred),
       .evt(cache_evt),
       .init_done(cache_init_done)
   );

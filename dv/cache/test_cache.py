@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 sys.path.insert(0, os.path.dirname(__file__))
 
 from cache_model import (  # noqa: E402
-    ATOMIC, FULL_STRB, READ, SETS, WAYS, WRITE, CachedModel, Request, UncachedModel,
+    ATOMIC, FULL_STRB, READ, SETS, WAYS, WRITE, CachedModel, Ratio, Request, UncachedModel,
 )
 
 PORTS = 4
@@ -22,6 +22,9 @@ RRSP_W = 268
 # sreq_t bit of accel, above data, strb, dsec, row, quad and part
 ACCEL_BIT = 256 + 32 + DSEC_W + 8 + 2 + 2
 SREQ_W = ACCEL_BIT + 1 + 1 + 1 + 1 + 4 + 2 + 6 + 4 + 1 + 1
+KIND_BIT = ACCEL_BIT + 8
+TAG_BIT = KIND_BIT + 2
+PORT_BIT = TAG_BIT + 6
 WRSP_W = 75
 
 TIMING_FIELDS = [
@@ -50,15 +53,17 @@ def field(word, lsb, width):
 
 
 class Env:
-    def __init__(self, dut, seed, split=16, cpu_mask=0, acc_mask=0, ready_rate=0.7):
+    def __init__(self, dut, seed, split=16, cpu_mask=0, acc_mask=0, ready_rate=0.7, ratio=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.split = split
         self.cpu_mask = cpu_mask
         self.acc_mask = acc_mask
         self.ready_rate = ready_rate
+        self.ratio = ratio
+        self.ratio_seen = []
         if split < WAYS:
-            self.model = CachedModel(split, cpu_mask, acc_mask)
+            self.model = CachedModel(split, cpu_mask, acc_mask, ratio)
         else:
             self.model = UncachedModel()
         self.writebacks = []
@@ -76,6 +81,14 @@ class Env:
         self.issue_rate = 1.0
         self.mshr_full_seen = False
         self.targets_full_seen = False
+        self.walk_steps = []
+        self.sp_pending = deque()
+        self.sp_mem = {}
+        self.done_cycles = []
+        self.deferred_seen = 0
+        self.sp_refused = 0
+        self.sp_refusals = 0
+        self.owned_waits = 0
 
     # setup
     async def start(self):
@@ -87,6 +100,11 @@ class Env:
         dut.split.value = self.split
         dut.cpu_mask.value = self.cpu_mask
         dut.acc_mask.value = self.acc_mask
+        dut.frame_start.value = 0
+        dut.ratio_en.value = int(self.ratio is not None)
+        dut.thr_low.value = self.ratio.thr_low if self.ratio else 32
+        dut.thr_high.value = self.ratio.thr_high if self.ratio else 96
+        dut.interval.value = self.ratio.interval if self.ratio else 1024
         dut.in_valid.value = 0
         for name in ("in_port", "in_tag", "in_kind", "in_amo", "in_dword", "in_alloc",
                      "in_accel", "in_dsec", "in_strb", "in_data"):
@@ -102,7 +120,11 @@ class Env:
         dut.bd_clear.value = 0
         dut.rst_n.value = 1
         dut.dram_enable.value = 1
+        for name in ("sp_valid", "sp_quad", "sp_port", "sp_tag", "sp_kind", "sp_row", "sp_strb",
+                     "sp_data"):
+            getattr(dut, name).value = 0
         cocotb.start_soon(self._drive())
+        cocotb.start_soon(self._drive_sp())
         cocotb.start_soon(self._monitor())
         await self.wait_init()
 
@@ -194,20 +216,121 @@ class Env:
                 self.accept(current)
                 current = None
 
+    async def _drive_sp(self):
+        dut = self.dut
+        current = None
+        while True:
+            await RisingEdge(dut.clk)
+            if self.in_reset:
+                current = None
+                dut.sp_valid.value = 0
+                continue
+            if current is None and self.sp_pending:
+                req = self.sp_pending[0]
+                tag = self.tag_for(req.kind, req.port)
+                if tag is not None:
+                    req.tag = tag
+                    current = self.sp_pending.popleft()
+            if current is not None:
+                dut.sp_valid.value = 1
+                dut.sp_quad.value = current.quad
+                dut.sp_port.value = current.port
+                dut.sp_tag.value = current.tag
+                dut.sp_kind.value = current.kind
+                dut.sp_row.value = current.row
+                dut.sp_strb.value = current.strb
+                dut.sp_data.value = current.data
+            else:
+                dut.sp_valid.value = 0
+            await ReadOnly()
+            if current is not None and int(dut.rst_n.value) and int(dut.sp_ready.value):
+                self.accept_sp(current)
+                current = None
+
+    def accept_sp(self, req):
+        """Scratchpad rows of ways in hand-over are refused, the others hold what was written."""
+        req.accepted_at = self.cycle
+        if self.sp_refused >> (req.row // SETS) & 1:
+            req.expected = ("r", 0, False, True) if req.kind == READ else ("w", True, 0)
+            self.sp_refusals += 1
+        elif req.kind == READ:
+            req.expected = ("r", self.sp_mem[(req.row, req.quad)], False, False)
+        else:
+            self.sp_mem[(req.row, req.quad)] = req.data
+            req.expected = ("w", False, 0)
+        self.outstanding[req.key()] = req
+
+    def push_sp(self, kind, port, way, index, quad, data=0):
+        req = Request(kind, port, 0, 0, FULL_STRB, data)
+        req.row = way * SETS + index
+        req.quad = quad
+        self.sp_pending.append(req)
+
+    async def frame_start(self, split=None, cpu_mask=None, acc_mask=None):
+        """Pulse frame start with a new active mode; the cache samples it two cycles later."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        self.split = self.split if split is None else split
+        self.cpu_mask = self.cpu_mask if cpu_mask is None else cpu_mask
+        self.acc_mask = self.acc_mask if acc_mask is None else acc_mask
+        dut.split.value = self.split
+        dut.cpu_mask.value = self.cpu_mask
+        dut.acc_mask.value = self.acc_mask
+        dut.frame_start.value = 1
+        await RisingEdge(dut.clk)
+        dut.frame_start.value = 0
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        busy = bool(int(dut.handover_busy.value))
+        self.model.frame_start(self.split, self.cpu_mask, self.acc_mask, busy)
+        return busy
+
+    async def wait_handover(self, limit=20000):
+        dut = self.dut
+        for _ in range(limit):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.handover_busy.value) and self.model.transition is None:
+                return
+        raise AssertionError("hand-over never ended")
+
     def accept(self, req):
-        req.expected = self.model.arrive(req)
+        """The reference takes the request at its lookup, in the monitor."""
         req.accepted_at = self.cycle
         self.outstanding[req.key()] = req
         self.accepted.append(req)
+
+    def lookup(self):
+        """Feed the reference with the lookup or walk step leaving the compare stage."""
+        cache = self.dut.u_cache
+        if not int(cache.advance.value):
+            return
+        if int(cache.c_walk.value):
+            self.walk_steps.append((int(cache.c_line.value) % SETS, int(cache.c_walk_way.value)))
+            self.model.walk_step(*self.walk_steps[-1])
+            return
+        word = int(cache.c_req.value)
+        kind = field(word, KIND_BIT, 2)
+        key = ("r" if kind == READ else "w", field(word, PORT_BIT, 4), field(word, TAG_BIT, 6))
+        req = self.outstanding.get(key)
+        if req is None or req.expected is not None:
+            self.errors.append(f"cycle {self.cycle}: lookup of {key} not outstanding")
+            return
+        req.expected = self.model.arrive(req, int(cache.class_ways.value))
 
     def check_response(self, key, got):
         req = self.outstanding.pop(key, None)
         if req is None:
             self.errors.append(f"cycle {self.cycle}: response with no request {key}")
             return
-        if got != req.expected:
+        expected = req.expected
+        if expected is not None and expected[0] == "r" and len(expected) == 3:
+            expected = expected + (expected[2],)
+        if expected is not None and got != expected:
             self.errors.append(f"cycle {self.cycle}: {req} returned {got}, "
-                               f"expected {req.expected}")
+                               f"expected {expected}")
+        if req.expected is None:
+            self.errors.append(f"cycle {self.cycle}: {req} answered before its lookup")
         self.free[key[:2]].append(key[2])
         self.completed += 1
 
@@ -232,9 +355,8 @@ class Env:
                     rsp = field(rword, s * RRSP_W, RRSP_W)
                     port, tag = field(rsp, 264, 4), field(rsp, 258, 6)
                     err, poison, data = field(rsp, 257, 1), field(rsp, 256, 1), field(rsp, 0, 256)
-                    if err != poison:
-                        self.errors.append(f"read {port}/{tag}: err {err} poison {poison}")
-                    self.check_response(("r", port, tag), ("r", data, bool(poison)))
+                    self.check_response(("r", port, tag),
+                                        ("r", data, bool(poison), bool(err)))
                 if wvalid >> s & 1 and ww >> s & 1:
                     rsp = field(wword, s * WRSP_W, WRSP_W)
                     port, tag = field(rsp, 71, 4), field(rsp, 65, 6)
@@ -252,13 +374,25 @@ class Env:
             if int(cache.u_wb.out_valid.value) and int(cache.u_wb.out_ready.value):
                 self.writebacks.append(int(cache.u_wb.out_req.value) >> (8 + 32 + 1 + 256)
                                        & ((1 << DSEC_W) - 1))
-            if int(cache.do_line_miss.value):
-                line = int(cache.look_line.value)
-                victim = int(cache.victim.value)
+            if int(cache.w_line_miss.value):
+                line = int(cache.w_line.value)
+                victim = int(cache.w_evict_idx.value)
                 evicted = None
-                if int(cache.victim_valid.value):
-                    evicted = int(cache.victim_line.value) * SETS + line % SETS
+                if int(cache.w_evict_valid.value):
+                    evicted = int(cache.w_evict_tag.value) * SETS + line % SETS
                 self.events.append((self.look_accel(), line, victim, evicted))
+            self.model.tick()
+            if int(cache.c_valid.value) and int(cache.c_walk.value) and \
+                    int(cache.evict_owned.value) and not int(cache.advance.value):
+                self.owned_waits += 1
+            if int(dut.handover_done.value):
+                self.done_cycles.append(self.cycle)
+                self.model.handover_done()
+            if int(cache.ratio_decided.value):
+                self.ratio_seen.append(int(cache.ratio.value))
+            if int(dut.split_deferred.value):
+                self.deferred_seen += 1
+            self.lookup()
             if int(dut.violations.value):
                 self.errors.append(f"dram model violation {int(dut.first_violation.value)}")
             self.observe()
@@ -266,7 +400,7 @@ class Env:
             ww = sum(1 << s for s in range(QUADS + 1) if self.rng.random() < self.ready_rate)
 
     def look_accel(self):
-        return bool(int(self.dut.u_cache.u_tag.look_req.value) >> ACCEL_BIT & 1)
+        return bool(int(self.dut.u_cache.w_req.value) >> ACCEL_BIT & 1)
 
     def observe(self):
         mshr = self.dut.u_cache.u_mshr
@@ -276,7 +410,7 @@ class Env:
             if used == 32:
                 self.mshr_full_seen = True
             if int(mshr.match.value) and int(mshr.match_full.value) and \
-                    int(self.dut.u_cache.look_valid.value):
+                    int(self.dut.u_cache.c_valid.value):
                 self.targets_full_seen = True
         except ValueError:
             pass
@@ -284,7 +418,7 @@ class Env:
     async def drain(self, limit=40000):
         for _ in range(limit):
             await RisingEdge(self.dut.clk)
-            if not self.pending and not self.outstanding:
+            if not self.pending and not self.sp_pending and not self.outstanding:
                 await ClockCycles(self.dut.clk, 200)
                 return
         raise AssertionError(f"{len(self.outstanding)} requests never completed, e.g. "
@@ -392,6 +526,7 @@ class Env:
                 self.errors.append(f"dram sector {dsec:#x} holds {data:#x} {poison} {err}")
 
     def finish(self):
+        self.errors += [f"model: {p}" for p in self.model.problems]
         assert not self.errors, "\n".join(self.errors[:20])
 
 
@@ -799,3 +934,221 @@ async def test_cached_reset(dut):
     for _ in range(800):
         env.push(rand_request(rng, dsecs, alloc_share=0.8))
     await cached_finish(env, dsecs)
+
+
+@cocotb.test()
+async def test_lookup_rate(dut):
+    """Hits to cached lines are looked up one a cycle."""
+    env = Env(dut, 1616, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK, ready_rate=1.0)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, range(SETS), 2)
+    for line in lines:
+        env.push(Request(READ, 2, 0, line * 4, alloc=True))
+        env.push(Request(READ, 3, 0, line * 4 + 1, alloc=True))
+    await env.drain()
+    start = len(env.accepted)
+    for k in range(60):
+        line = lines[k % len(lines)]
+        env.push(Request(READ, k % 2 + 2, 0, line * 4 + k // len(lines), alloc=True))
+    await env.drain()
+    burst = env.accepted[start:]
+    span = burst[-1].accepted_at - burst[0].accepted_at + 1
+    dut._log.info(f"{len(burst)} hits accepted in {span} cycles")
+    assert span <= len(burst) + 4, f"{len(burst)} hits took {span} cycles"
+    await cached_finish(env, sectors_of(lines))
+
+
+# hand-over of ways between cache and scratchpad
+
+def fill_dirty(env, rng, lines, share_accel=0.5):
+    for line in lines:
+        for s in range(4):
+            if rng.random() < 0.6:
+                accel = rng.random() < share_accel
+                req = rand_write(rng, rng.randrange(2) if accel else 2 + rng.randrange(2),
+                                 line * 4 + s)
+                req.alloc = True
+                req.accel = accel
+                env.push(req)
+
+
+@cocotb.test()
+async def test_handover_grow(dut):
+    """Split grows with dirty lines and misses in flight; leaving rows are refused meanwhile."""
+    env = Env(dut, 1717, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, range(SETS), 8)
+    fill_dirty(env, rng, lines)
+    await env.drain()
+
+    # misses to the first sets, still in flight when the walk reaches them
+    late = set_lines(rng, range(4), 6)
+    for line in late:
+        req = Request(READ, 2 + line % 2, 0, line * 4 + 1, alloc=True, accel=line % 3 == 0)
+        env.push(req)
+    await ClockCycles(dut.clk, 10)
+    busy = await env.frame_start(split=8)
+    assert not busy
+    env.sp_refused = 0x00F0
+
+    # scratchpad accesses to the leaving rows, and cache traffic during the walk
+    for k in range(24):
+        kind = READ if k % 3 else WRITE
+        env.push_sp(kind, k % 4, 4 + k % 4, rng.randrange(SETS), rng.randrange(4),
+                    rand_data(rng))
+    for _ in range(60):
+        env.push(rand_request(rng, sectors_of(lines + late), alloc_share=0.8,
+                              mix=(0.4, 0.5, 0.1)))
+    await ClockCycles(dut.clk, 40)
+    assert int(dut.handover_busy.value), "walk ended before the refusals were checked"
+    await env.wait_handover()
+    await env.drain()
+    env.sp_refused = 0
+    refused = env.sp_refusals
+
+    # the new scratchpad rows work
+    for k in range(16):
+        env.push_sp(WRITE, k % 4, 4 + k % 4, k, k % 4, rand_data(rng))
+    for k in range(16):
+        env.push_sp(READ, (k + 1) % 4, 4 + k % 4, k, k % 4)
+    await env.drain()
+    for index in range(SETS):
+        tags = env.model.sets[index]
+        assert not any(tags.valid[w] for w in range(4, 8)), f"set {index} keeps a leaving way"
+    dut._log.info(f"{len(env.walk_steps)} walk steps, {refused} refusals, "
+                  f"{env.owned_waits} cycles waiting on a fill")
+    assert len(env.walk_steps) == SETS * 4
+    assert refused == 24
+    assert env.owned_waits > 0, "no walk step waited for a miss in flight"
+    assert len(env.done_cycles) == 1
+    await cached_finish(env, sectors_of(lines + late))
+
+
+@cocotb.test()
+async def test_handover_class_change(dut):
+    """Ways change class; write hits re-dirty lines of the moving ways during the walk."""
+    env = Env(dut, 1818, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, range(SETS), 10)
+    fill_dirty(env, rng, lines, share_accel=0.9)
+    await env.drain()
+    moving = [line for line in lines
+              if env.model.sets[line % SETS].find(line) in (10, 11)]
+    assert len(moving) > 8, f"{len(moving)} lines in the moving ways"
+    busy = await env.frame_start(cpu_mask=0x0FF0, acc_mask=0xF000)
+    assert not busy
+    for line in moving * 2:
+        req = rand_write(rng, rng.randrange(2), line * 4 + rng.randrange(4))
+        req.alloc = True
+        req.accel = True
+        env.push(req)
+    await env.wait_handover()
+    for _ in range(300):
+        env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8, mix=(0.4, 0.5, 0.1)))
+    dut._log.info(f"{len(env.walk_steps)} walk steps, {len(env.model.writebacks)} write-backs")
+    assert len(env.walk_steps) == SETS * 2
+    await cached_finish(env, sectors_of(lines))
+
+
+@cocotb.test()
+async def test_handover_frame_during_walk(dut):
+    """A frame start during a walk keeps its split for the next frame start."""
+    env = Env(dut, 1919, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, range(SETS), 8)
+    fill_dirty(env, rng, lines)
+    await env.drain()
+    assert not await env.frame_start(split=8)
+    for _ in range(200):
+        env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8, mix=(0.4, 0.5, 0.1)))
+    await ClockCycles(dut.clk, 20)
+    assert await env.frame_start(split=10, cpu_mask=0x13F0, acc_mask=0xEC00)
+    await env.wait_handover()
+    await env.drain()
+    assert env.model.mode.split == 8
+    assert len(env.done_cycles) == 2, f"{len(env.done_cycles)} hand-overs, expected 2"
+    assert not await env.frame_start()
+    for _ in range(200):
+        env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8, mix=(0.4, 0.5, 0.1)))
+    await env.wait_handover()
+    dut._log.info(f"walks {[hex(t.walked) for t in env.model.done]}")
+    assert [t.walked for t in env.model.done] == [0x00F0, 0x1000, 0x0300]
+    assert len(env.walk_steps) == SETS * 7
+    assert env.deferred_seen == 1 and env.model.deferred == 1
+    await cached_finish(env, sectors_of(lines))
+
+
+@cocotb.test()
+async def test_handover_shrink(dut):
+    """Split shrinks with scratchpad writes in flight; the joining ways then fill."""
+    env = Env(dut, 2020, split=8, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, range(SETS), 6)
+    fill_dirty(env, rng, lines)
+    await env.drain()
+    for k in range(40):
+        env.push_sp(WRITE, k % 4, 4 + k % 4, rng.randrange(SETS), rng.randrange(4),
+                    rand_data(rng))
+    for _ in range(30):
+        env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8))
+    await ClockCycles(dut.clk, 12)
+    marks = 0
+    assert not await env.frame_start(split=4)
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+        marks += int(dut.u_be_arb.drain_busy.value)
+    await env.wait_handover()
+    more = set_lines(rng, range(SETS), 6)
+    fill_dirty(env, rng, more)
+    await env.drain()
+    used = {w for index in range(SETS) for w in range(4, 8) if env.model.sets[index].valid[w]}
+    dut._log.info(f"{marks} cycles draining, joined ways in use {sorted(used)}")
+    assert marks > 0, "no scratchpad request was in flight at the frame start"
+    assert used, "the joining ways were never allocated"
+    await cached_finish(env, sectors_of(lines + more))
+
+
+@cocotb.test()
+async def test_ratio_controller(dut):
+    """Miss-rate decisions of the accelerator class against the reference, with their walks."""
+    ratio = Ratio(thr_low=32, thr_high=96, interval=48)
+    env = Env(dut, 2121, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK, ratio=ratio)
+    await env.start()
+    rng = env.rng
+    hot = set_lines(rng, range(SETS), 2)
+    cold = set_lines(rng, range(SETS), 30)
+    cpu_lines = set_lines(random.Random(7), range(SETS), 3)
+
+    def accel(dsecs, write_share=0.3):
+        dsec = rng.choice(dsecs)
+        if rng.random() < write_share:
+            req = rand_write(rng, rng.randrange(2), dsec)
+        else:
+            req = Request(READ, rng.randrange(2), 0, dsec)
+        req.alloc = True
+        req.accel = True
+        return req
+
+    # streaming misses, then a hot set that hits, then a blend near a quarter of misses
+    for share, count in ((1.0, 150), (0.0, 700), (0.25, 300), (0.9, 200)):
+        for _ in range(count):
+            pool = cold if rng.random() < share else hot
+            env.push(accel(sectors_of(pool)))
+            if rng.random() < 0.3:
+                cpu = rand_request(rng, sectors_of(cpu_lines), alloc_share=0.9, accel=False)
+                cpu.port = 2 + cpu.port % 2
+                env.push(cpu)
+        await env.drain()
+        await env.wait_handover()
+    dut._log.info(f"decisions {env.ratio_seen}, {len(env.model.done)} walks "
+                  f"{[hex(t.walked) for t in env.model.done]}")
+    assert env.ratio_seen == ratio.decisions, \
+        f"decisions {env.ratio_seen}, expected {ratio.decisions}"
+    assert {1, 2, 3} <= set(ratio.decisions), "not every ratio was reached"
+    assert len(env.model.done) >= 2
+    await cached_finish(env, sectors_of(hot + cold + cpu_lines))

@@ -1,0 +1,97 @@
+module glg_cache_ratio
+  import glg_pkg::*;
+  import glg_cache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic enable,
+    input logic [7:0] thr_low,
+    input logic [7:0] thr_high,
+    input logic [15:0] interval,
+
+    // accelerator-class lookups leaving the compare stage
+    input logic lookup,
+    input logic miss,
+
+    output ratio_e ratio,
+    output logic   decided
+);
+
+  localparam int INTERVAL_W = 16;
+  localparam int PRODUCT_W = INTERVAL_W + 8;
+
+  // interval counters
+  logic [INTERVAL_W-1:0] lookups;
+  logic [INTERVAL_W-1:0] misses;
+  logic [INTERVAL_W-1:0] lookups_next;
+  logic [INTERVAL_W-1:0] misses_next;
+  logic last;
+
+  assign lookups_next = lookups + INTERVAL_W'(lookup);
+  assign misses_next = misses + INTERVAL_W'(lookup && miss);
+  assign last = lookup && lookups_next == interval;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable || interval == '0) begin
+      lookups <= '0;
+      misses  <= '0;
+    end else if (last) begin
+      lookups <= '0;
+      misses  <= '0;
+    end else begin
+      lookups <= lookups_next;
+      misses  <= misses_next;
+    end
+  end
+
+  // misses x 256 against threshold x lookups, one multiply stage and one compare stage
+  logic snap_valid;
+  logic [INTERVAL_W-1:0] snap_lookups;
+  logic [INTERVAL_W-1:0] snap_misses;
+  logic prod_valid;
+  logic [PRODUCT_W-1:0] prod_low;
+  logic [PRODUCT_W-1:0] prod_high;
+  logic [PRODUCT_W-1:0] scaled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_valid <= 1'b0;
+      prod_valid <= 1'b0;
+    end else begin
+      snap_valid <= enable && last;
+      prod_valid <= enable && snap_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (last) begin
+      snap_lookups <= lookups_next;
+      snap_misses  <= misses_next;
+    end
+    if (snap_valid) begin
+      prod_low  <= PRODUCT_W'(thr_low) * PRODUCT_W'(snap_lookups);
+      prod_high <= PRODUCT_W'(thr_high) * PRODUCT_W'(snap_lookups);
+      scaled    <= {snap_misses, 8'h00};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ratio   <= RATIO_1_1;
+      decided <= 1'b0;
+    end else begin
+      decided <= prod_valid;
+      if (prod_valid) begin
+        if (scaled < prod_low) begin
+          ratio <= RATIO_1_7;
+        end else if (scaled < prod_high) begin
+          ratio <= RATIO_1_3;
+        end else begin
+          ratio <= RATIO_1_1;
+        end
+      end
+    end
+  end
+
+endmodule
