@@ -1,11 +1,15 @@
 Test plan
 =========
 
-The block is verified against one transaction-level reference model (``dv/model/glg_model``), written from the interface specification without reference to the RTL. The model holds the contents of every window (SRAM per partition by row and quadrant, DRAM space per channel by sector, each with a poison flag per 32-bit granule), the address decode of every window, atomics, poison and error responses, and the slot schedule with the reserved booking algorithm. The tag-exact cache model is not built yet, so DRAM-space contents are modelled without cache state.
+The block is verified against one transaction-level reference model (``dv/model/glg_model``), written from the interface specification without reference to the RTL. The model holds the value a read of every window returns (SRAM per partition by row and quadrant, DRAM space per channel by sector, each with a poison flag per 32-bit granule), the address decode of every window, atomics, poison and error responses, and the slot schedule with the reserved booking algorithm. For DRAM space it also keeps the tags of every partition's cache and the contents the DRAM device should hold.
 
-The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel. Every port is driven through cocotbext-axi channel sources and sinks with random valid gaps and random RREADY and BREADY backpressure on fixed seeds. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. Each test runs in its own simulator process with assertions on. ``make -C dv/top`` runs the reduced build and ``make -C dv/top BUILD_KIND=full`` the full build.
+The cache model is tag-exact for CPU-class requesters. It is fed in lookup order, which the testbench knows only while one port issues one transaction at a time, so the cache tests are sequential. It follows the lookup rules of the interface specification and of the protocol models: a hit, a sector miss of a resident line (fetching that sector into the line's way), a line miss that evicts the true-LRU way of the class and writes back the victim's dirty sectors, and non-allocating accesses that go straight to DRAM. A full-sector write that misses still fetches its sector. Accelerator-class allocation (tree PLRU) is not modelled.
 
-Tests that race writes from several ports on one address check the outcome against every serialization that keeps each port's issue order, as the ordering rules allow. Other random traffic gives each port its own addresses.
+The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. A queued write can absorb a later write to its sector and answer a later read of it, so for such sectors fewer commands than predicted are accepted. Each test runs in its own simulator process with assertions on.
+
+``make -C dv/top`` runs the reduced-build suite and fails if any test fails. ``make -C dv/top full`` runs the smoke test on the full build. Setting ``RTL_ROOT`` builds from a copy of the tree.
+
+Tests that race writes from several ports on one address check the outcome against every serialization that keeps each port's issue order, as the ordering rules allow. A read that follows a write of the same sector on one port waits for the write's B response. Other random traffic gives each port its own addresses.
 
 Model analyses
 --------------
@@ -18,10 +22,12 @@ Model analyses
      - status
    * - ``dv/analysis/booking_lag.py``
      - Worst booking lag of four reserved ports, each owning one rotating slot, sweeping every block that fits the scratchpad in every order and start phase (VN 1 to 256, CN 1 to 512, RN 4 to 256). Fails when a lag reaches the 9-cycle window.
-     - fails with the specified skew (lag 10 at VN = 2, channel-major), passes with the range bits swapped (worst lag 8)
+     - passes with the specified skew (worst lag 8); the plain skew fails (lag 10 at VN = 2, channel-major)
 
 Top-level tests
 ---------------
+
+Status is that of the last run of the reduced build. A test marked expected to fail still runs and checks everything, and the suite passes while it fails for its stated reason. The block currently handles every DRAM-space request as non-allocating, even with an allocating AxCACHE and cache ways of the requester's class, which all cache-mode tests see.
 
 .. list-table::
    :header-rows: 1
@@ -29,36 +35,128 @@ Top-level tests
    * - test
      - feature or review finding
      - checks
+     - status
    * - ``smoke_scratchpad``
      - scratchpad decode and data path
      - single-sector writes and reads in every partition
+     - passes (reduced and full)
    * - ``bursts_every_type``
      - burst split, narrow and unaligned transfers, per-ID order
      - random INCR, WRAP and FIXED bursts of every size, lengths 1 to 256, any alignment, several IDs per port, under backpressure
+     - passes
    * - ``decode_errors``
      - address map, DECERR, error status and counters
      - every DECERR kind (above DRAM linear, gap below the scratchpad, partition past the build, past the split, cube order 3, cube bits above the fields, coordinate past the cube) and a burst whose last beats are DECERR
+     - passes
    * - ``register_reset_values``
      - registers
      - reset values of global and partition registers, RO writes and unmapped addresses rejected, PSTRB, an illegal SPLIT rejected
+     - passes
    * - ``atomics_contention``
      - atomics, arrival order, none lost
      - every opcode at 32 and 64 bits from every port on one word; the old values and the final value must fit one serialization; malformed atomics get SLVERR
+     - passes
    * - ``rmw_ordering``
      - R1 (RMW overtaken by later requests)
      - same-ID partial write then full write to one sector, atomic then store, and every port writing its own bytes of one row
+     - passes
    * - ``reset_mid_traffic``
      - reset, zero-fill, R14
      - reset under traffic, an access presented in the first cycle after reset, no error logged by the zero-fill, SRAM reads zero
+     - passes
    * - ``four_quadrant_throughput``
      - partition bandwidth target
      - four best-effort ports on four quadrants of one partition; fails below 3.9 sectors a cycle over 200 cycles
+     - passes
    * - ``burst_crossing_partition``
-     - burst crossing a partition boundary
-     - an INCR burst over a 2 KiB DRAM chunk boundary (two channels), with the DRAM model's timing checks
+     - burst crossing a partition boundary (uncached)
+     - an INCR burst over a 2 KiB DRAM chunk boundary (two channels) out of reset, when DRAM space is non-allocating, with the DRAM model's timing checks
+     - passes
    * - ``ecc_injection``
      - SECDED, poison, R10 (scratchpad part)
      - single- and double-bit errors flipped in the SRAM array, poison kept through an RMW, SLVERR for a partial write and an atomic to a poisoned granule, a full-granule write clearing it, ECC counters
+     - passes
+   * - ``cache_fill_evict``
+     - cache hits, sector and line misses, true LRU, write-back exactly once
+     - split 8 with four CPU ways; one port fills, hits, misses a sector, evicts dirty and clean lines and reloads an evicted line in one set
+     - expected to fail (no allocation)
+   * - ``cache_non_allocating``
+     - AxCACHE allocation control
+     - non-allocating hit and partial write hit, non-allocating misses with byte masks straight to DRAM, an allocating fill after a non-allocating write
+     - expected to fail (no allocation)
+   * - ``dram_atomics``
+     - atomics in DRAM space
+     - every opcode with allocating and non-allocating misses and hits, a non-allocating atomic to a missing sector of a resident line, and atomic adds from every port on one cached word fitting one serialization
+     - expected to fail (no allocation; responses and old values are right)
+   * - ``cached_burst_crossing_channel``
+     - burst crossing a channel boundary in cache mode
+     - allocating and non-allocating INCR bursts, full and narrow, over a 2 KiB chunk boundary, so over two channels and two caches
+     - expected to fail (no allocation)
+   * - ``dram_read_error``
+     - DRAM read error, poison fill
+     - a read error set through the DRAM model backdoor; an allocating read fills poison that later reads see until a full write, uncached reads return SLVERR with RUSER[0], DRAM_ERR status and count
+     - expected to fail (no allocation)
+   * - ``cache_poison_writeback``
+     - poison carried on write-back, R10
+     - a double-bit error flipped into a dirty cached sector, the sector read poisoned, evicted with the DRAM poison flag and reloaded poisoned as a whole
+     - expected to fail (no allocation)
+
+The reserved-class tests (exact latency, sweeps, anchoring, reserved errors and poison, ready held low, conflicts, one port reading and writing, best-effort RMW under tables, full tables, latency under load, and the full-build latency run) are in ``dv/top_rsv`` and are listed in that suite.
+
+Review findings
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - finding
+     - test
+     - status
+   * - R1 RMW overtaken
+     - ``rmw_ordering``
+     - passes
+   * - R2 MSHR targets out of order
+     - none at the top level yet (atomic miss then same-ID store needs allocation)
+     - not built
+   * - R3 victim hand-off window
+     - ``cache_fill_evict`` (reload of an evicted dirty line right after eviction)
+     - expected to fail (no allocation)
+   * - R4 DRAM read behind a queued write
+     - ``cache_non_allocating`` (non-allocating write then allocating read of one sector), ``cached_burst_crossing_channel``
+     - expected to fail (no allocation)
+   * - R5 RMW starved by its write distance
+     - ``be_rmw_under_tables`` in ``dv/top_rsv``
+     - reserved suite
+   * - R6, R7 re-anchoring and booking window
+     - ``dv/analysis/booking_lag.py``, ``sweep_four_ports`` and ``anchor_and_switch`` in ``dv/top_rsv``
+     - analysis passes, reserved suite
+   * - R8 one port reading and writing one partition
+     - ``duplex_one_port`` in ``dv/top_rsv``
+     - reserved suite
+   * - R9 random-read target
+     - DRAM unit testbench utilization runs (DRAM channel section of the specification)
+     - below target, as the specification works out
+   * - R10 poison lost
+     - ``ecc_injection`` (scratchpad), ``dram_read_error`` (DRAM fill), ``cache_poison_writeback`` (eviction and reload of a poisoned dirty sector)
+     - passes, expected to fail (no allocation)
+   * - R11 channel-major DRAM streams
+     - DRAM unit testbench, 8 x 2 x 4 tiles
+     - unit level only
+   * - R12 fully reserved partition
+     - ``full_table_stalls_be`` in ``dv/top_rsv``
+     - reserved suite
+   * - R13 class change walk
+     - none
+     - not built
+   * - R14 zero-fill after reset
+     - ``reset_mid_traffic``
+     - passes
+   * - R15 reset in mid-traffic and the DRAM
+     - ``reset_mid_traffic`` (scratchpad traffic; the DRAM model checks the first commands after reset)
+     - passes, DRAM traffic at reset not built
+   * - R16 half-written shadow set
+     - none at the top level
+     - not built
 
 Not built
 ---------
@@ -68,15 +166,13 @@ Not built
 
    * - test
      - covers
-   * - reserved exact latency under best-effort load
-     - reserved read first beat at t + 16 and write response at t + 12, predicted by the model's booking
-   * - four-port reserved sweeps in every order
-     - zero conflict cycles target, R6, R7
-   * - one port reading and writing one partition with one and two slots
-     - R8
-   * - cache tests (fills, evictions, write-back, MSHR merging, hand-over walks)
-     - R2, R3, R4, R13, tag-exact cache model
+   * - MSHR merging at the top level (atomic miss then same-ID store, read miss then write from another port)
+     - R2, arrival order of targets
+   * - split change with dirty lines and misses in flight, class change walk
+     - hand-over walk, R13, a dirty sector written back exactly once before its way changes owner or mode
+   * - fixed-mask isolation
+     - one CPU port's fills and evictions with and without accelerator traffic
+   * - accelerator-class allocation
+     - tree PLRU, which the model does not hold
    * - frame start during a shadow update
      - R16
-   * - full-build run
-     - ``BUILD_KIND=full``

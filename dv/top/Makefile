@@ -3,40 +3,50 @@ TOPLEVEL_LANG = verilog
 ROOT := $(abspath ../..)
 
 BUILD_KIND ?= reduced
-SIM_BUILD ?= $(ROOT)/build/verif/top_$(BUILD_KIND)
+export BUILD_KIND
+SIM_BUILD ?= $(ROOT)/build/verif2/top_$(BUILD_KIND)
 COCOTB_TOPLEVEL = tb_glg
 TOPLEVEL = tb_glg
 COCOTB_TEST_MODULES ?= test_top
 MODULE = $(COCOTB_TEST_MODULES)
 
-FILE_LISTS = $(ROOT)/rtl/glg_$(BUILD_KIND).f $(ROOT)/rtl/glg_chk.f
+# RTL_ROOT may point to a copy of the tree holding rtl/
+RTL_ROOT ?= $(ROOT)
+FILE_LISTS = $(RTL_ROOT)/rtl/glg_$(BUILD_KIND).f $(RTL_ROOT)/rtl/glg_chk.f
 LIST_ENTRIES := $(shell cat $(FILE_LISTS))
-VERILOG_SOURCES = $(addprefix $(ROOT)/,$(filter-out +%,$(LIST_ENTRIES))) \
+VERILOG_SOURCES = $(addprefix $(RTL_ROOT)/,$(filter-out +%,$(LIST_ENTRIES))) \
   $(ROOT)/dv/common/glg_dram_model.sv $(ROOT)/dv/top/tb_glg.sv
-EXTRA_ARGS += $(filter +%,$(LIST_ENTRIES)) --assert --public-flat-rw -y $(ROOT)/rtl \
+EXTRA_ARGS += $(filter +%,$(LIST_ENTRIES)) --assert --public-flat-rw -y $(RTL_ROOT)/rtl \
   -Wno-lint -Wno-style -j 2 -CFLAGS -O1 $(TB_DEFINES)
 
 TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values \
   atomics_contention rmw_ordering reset_mid_traffic four_quadrant_throughput \
-  burst_crossing_partition ecc_injection
+  burst_crossing_partition ecc_injection cache_fill_evict cache_non_allocating \
+  dram_atomics cached_burst_crossing_channel dram_read_error cache_poison_writeback
 
 export COCOTB_RANDOM_SEED ?= 7
 
 # assertion failures and dram model violations do not stop the simulator, so
-# every test runs to its end, and a test whose log shows one fails
+# every test runs to its end, and a test whose log shows one fails; a test
+# marked expect_fail that fails as expected is listed as XFAIL
 PLUSARGS += +verilator+error+limit+1000000
-.PHONY: suite
-suite:
-	@mkdir -p $(SIM_BUILD)
+.PHONY: suite full
+suite: $(SIM_BUILD)/Vtop
 	@rm -f $(SIM_BUILD)/failed.txt
 	@for t in $(TESTS); do \
 	  $(MAKE) --no-print-directory sim COCOTB_TEST_FILTER="\.$$t$$" \
 	    COCOTB_RESULTS_FILE=$(SIM_BUILD)/$$t.xml > $(SIM_BUILD)/$$t.log 2>&1; \
 	  if grep -q 'FAIL=0' $(SIM_BUILD)/$$t.log && grep -q 'PASS=1' $(SIM_BUILD)/$$t.log \
 	    && ! grep -q '%Error' $(SIM_BUILD)/$$t.log; then \
-	    echo "PASS $$t"; else echo "FAIL $$t (log $(SIM_BUILD)/$$t.log)"; echo $$t >> $(SIM_BUILD)/failed.txt; fi; \
+	    if grep -q 'failed as expected' $(SIM_BUILD)/$$t.log; then echo "XFAIL $$t"; else echo "PASS $$t"; fi; \
+	  else echo "FAIL $$t (log $(SIM_BUILD)/$$t.log)"; echo $$t >> $(SIM_BUILD)/failed.txt; fi; \
 	done
 	@test ! -s $(SIM_BUILD)/failed.txt
+
+# short full-size run
+full:
+	$(MAKE) BUILD_KIND=full SIM_BUILD=$(ROOT)/build/verif2/top_full TESTS=smoke_scratchpad suite
+
 export PYTHONPATH := $(ROOT)/dv/top:$(PYTHONPATH)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

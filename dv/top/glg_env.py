@@ -1,7 +1,7 @@
 import os
 import random
 import sys
-from collections import deque
+from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -16,6 +16,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "common"))
 from apb import ApbMaster  # noqa: E402
 from glg_model import FULL, REDUCED, GlgModel, burst_beats, merge_bresp  # noqa: E402
 from glg_model.addrmap import DECERR, OKAY, SLVERR  # noqa: E402
+from glg_model.dram import dram_sector  # noqa: E402
 
 CLOCK_NS = 10
 RESP_NAMES = {OKAY: "OKAY", 1: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
@@ -23,6 +24,11 @@ RESP_NAMES = {OKAY: "OKAY", 1: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
 
 class TestFailure(AssertionError):
     pass
+
+
+def allocating(cache):
+    """AxCACHE bits 3 and 2 ask for allocation in DRAM space."""
+    return bool(cache & 0b1100)
 
 
 def pause_generator(rng, probability):
@@ -85,6 +91,7 @@ class AxiPort:
         self.errors = env.errors
         self.completed = 0
         self.outstanding = 0
+        self.in_reset = False
         cocotb.start_soon(self._r_loop())
         cocotb.start_soon(self._b_loop())
 
@@ -101,7 +108,8 @@ class AxiPort:
                 sink.clear_pause_generator()
 
     def flush(self):
-        """Forget everything in flight (reset)."""
+        """Forget everything in flight (reset); beats seen until reset ends are dropped."""
+        self.in_reset = True
         for q in list(self.reads.values()) + list(self.writes.values()):
             for t in q:
                 t.done.set()
@@ -111,14 +119,15 @@ class AxiPort:
         self.outstanding = 0
 
     def error(self, text):
-        self.errors.append("port %d: %s" % (self.index, text))
+        self.errors.append("port %d, cycle %d: %s" % (self.index, self.env.cycle, text))
 
     # reads
     def read(self, addr, length=0, size=5, burst=1, txid=0, cache=0b0011):
         model = self.env.model
+        alloc = allocating(cache)
         expected = []
         for beat in burst_beats(addr, length, size, burst):
-            expected.append((beat, model.read(self.index, beat.addr)))
+            expected.append((beat, model.read(self.index, beat.addr, alloc=alloc)))
         txn = ReadTxn(self.index, txid, addr, length, size, burst, cache, expected)
         self.reads.setdefault(txid, deque()).append(txn)
         self.outstanding += 1
@@ -135,6 +144,8 @@ class AxiPort:
     async def _r_loop(self):
         while True:
             r = await self.r.recv()
+            if self.in_reset:
+                continue
             rid = int(r.rid)
             queue = self.reads.get(rid)
             if self.current_read is not None and self.current_read.id != rid:
@@ -191,11 +202,12 @@ class AxiPort:
         if strbs is None:
             strbs = [b.lanes for b in beats]
         expected_old = None
+        alloc = allocating(cache)
         if user:
-            resp, expected_old = model.atomic(self.index, addr, user, length, size, beats_data[0])
+            resp, expected_old = model.atomic(self.index, addr, user, length, size, beats_data[0], alloc=alloc)
             resps = [resp]
         else:
-            resps = [model.write(self.index, b.addr, beats_data[k], strbs[k]) for k, b in enumerate(beats)]
+            resps = [model.write(self.index, b.addr, beats_data[k], strbs[k], alloc=alloc) for k, b in enumerate(beats)]
         txn = WriteTxn(self.index, txid, addr, length, size, burst, cache, user, merge_bresp(resps), expected_old)
         self.writes.setdefault(txid, deque()).append(txn)
         self.outstanding += 1
@@ -219,6 +231,8 @@ class AxiPort:
     async def _b_loop(self):
         while True:
             b = await self.b.recv()
+            if self.in_reset:
+                continue
             bid = int(b.bid)
             queue = self.writes.get(bid)
             if not queue:
@@ -238,12 +252,70 @@ class AxiPort:
             txn.done.set()
 
 
+class DramMonitor:
+    """Column commands seen at the DRAM pins of every channel, as channel-local sectors."""
+
+    def __init__(self, env):
+        self.env = env
+        b = env.build
+        self.row_bits = b.dsec_bits - 10
+        self.open_row = [[None] * 16 for _ in range(b.parts)]
+        self.reads = Counter()
+        self.writes = Counter()
+        self.log = []
+        self.unknown_rows = 0
+        cocotb.start_soon(self._run())
+
+    def clear(self):
+        self.reads.clear()
+        self.writes.clear()
+
+    def reset(self):
+        self.open_row = [[None] * 16 for _ in self.open_row]
+
+    async def _run(self):
+        dut = self.env.dut
+        parts = self.env.build.parts
+        row_mask = (1 << self.row_bits) - 1
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            row_valid = int(dut.dram_row_valid.value)
+            col_valid = int(dut.dram_col_valid.value)
+            if not (row_valid or col_valid):
+                continue
+            if row_valid:
+                cmd = int(dut.dram_row_cmd.value)
+                bank = int(dut.dram_row_bank.value)
+                row = int(dut.dram_row_addr.value)
+            if col_valid:
+                write = int(dut.dram_col_write.value)
+                col_bank = int(dut.dram_col_bank.value)
+                col = int(dut.dram_col_addr.value)
+            for c in range(parts):
+                if row_valid >> c & 1 and (cmd >> (2 * c) & 3) == 0:
+                    self.open_row[c][bank >> (4 * c) & 15] = row >> (self.row_bits * c) & row_mask
+                if col_valid >> c & 1:
+                    b = col_bank >> (4 * c) & 15
+                    r = self.open_row[c][b]
+                    if r is None:
+                        self.unknown_rows += 1
+                        continue
+                    dsec = dram_sector(r, b, col >> (6 * c) & 63)
+                    is_write = write >> c & 1
+                    (self.writes if is_write else self.reads)[(c, dsec)] += 1
+                    self.log.append((self.env.cycle, c, "WR" if is_write else "RD", dsec))
+
+
 class GlgEnv:
     def __init__(self, dut, seed=1, full=None):
         self.dut = dut
         if full is None:
             full = hasattr(dut, "s4_axi_awvalid")
         self.build = FULL if full else REDUCED
+        wanted = os.environ.get("BUILD_KIND")
+        if wanted and wanted != self.build.name:
+            raise TestFailure("simulating the %s build, %s was asked for" % (self.build.name, wanted))
         self.rng = random.Random(seed)
         self.model = GlgModel(self.build)
         self.errors = []
@@ -251,6 +323,8 @@ class GlgEnv:
         self.cycle = 0
         self.ports = []
         self.apb = None
+        self.armed = {}
+        self.dram_monitor = None
 
     async def start(self, reset_cycles=8):
         dut = self.dut
@@ -267,6 +341,8 @@ class GlgEnv:
         dut.dram_bd_clear.value = 0
         self.apb = ApbMaster(dut, dut.clk)
         self.ports = [AxiPort(self, p) for p in range(self.build.ports)]
+        if hasattr(dut, "dram_col_valid"):
+            self.dram_monitor = DramMonitor(self)
         await self.reset(reset_cycles)
 
     async def _count_cycles(self):
@@ -275,14 +351,26 @@ class GlgEnv:
             self.cycle += 1
             self.dut.time_now.value = self.cycle
 
-    async def reset(self, cycles=8):
+    def assert_reset(self):
         self.dut.rst_n.value = 0
         for p in self.ports:
             p.flush()
         self.model.reset()
+        self.armed = {}
+        if self.dram_monitor is not None:
+            self.dram_monitor.reset()
+
+    def release_reset(self):
+        """Release rst_n after the coming edge; beats from then on are checked again."""
+        self.dut.rst_n.value = 1
+        for p in self.ports:
+            p.in_reset = False
+
+    async def reset(self, cycles=8):
+        self.assert_reset()
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
-        self.dut.rst_n.value = 1
+        self.release_reset()
         await RisingEdge(self.dut.clk)
 
     async def wait_init(self, limit=None):
@@ -331,6 +419,72 @@ class GlgEnv:
         if self.errors:
             shown = "\n".join(self.errors[:20])
             raise TestFailure("%d errors:\n%s" % (len(self.errors), shown))
+
+    # run-time modes
+    async def frame_start(self, settle=32):
+        """One frame start pulse; the caller has armed the sets it wants applied."""
+        await RisingEdge(self.dut.clk)
+        self.dut.frame_start.value = 1
+        await RisingEdge(self.dut.clk)
+        self.dut.frame_start.value = 0
+        for part, (split, cpu_mask, acc_mask) in self.armed.items():
+            mode = self.model.modes[part]
+            mode.split, mode.cpu_mask, mode.acc_mask = split, cpu_mask, acc_mask
+        self.armed = {}
+        await self.clocks(settle)
+
+    async def set_cache_mode(self, part, split, cpu_mask, acc_mask):
+        """Program and arm the split and way masks of a partition (applied at the next frame start)."""
+        base = 0x2000 + 0x800 * part
+        await self.apb.write_ok(base + 0x000, split)
+        await self.apb.write_ok(base + 0x024, cpu_mask | acc_mask << 16)
+        await self.apb.write_ok(0x00C, 1 << part)
+        self.armed[part] = (split, cpu_mask, acc_mask)
+
+    # dram device backdoor, one channel at a time
+    def _bd_set(self, name, chan, value, width):
+        sig = getattr(self.dut, name)
+        mask = ((1 << width) - 1) << (width * chan)
+        sig.value = int(sig.value) & ~mask | (value << (width * chan)) & mask
+
+    async def dram_peek(self, chan, dsec):
+        """(data, poison, error) held by the DRAM model of a channel."""
+        b = self.build
+        self._bd_set("dram_bd_dsec", chan, dsec, b.dsec_bits)
+        await RisingEdge(self.dut.clk)
+        await RisingEdge(self.dut.clk)
+        await ReadOnly()
+        data = int(self.dut.dram_bd_rdata.value) >> (256 * chan) & ((1 << 256) - 1)
+        poison = int(self.dut.dram_bd_rpoison.value) >> chan & 1
+        error = int(self.dut.dram_bd_rerr.value) >> chan & 1
+        await RisingEdge(self.dut.clk)
+        return data, poison, error
+
+    async def dram_backdoor(self, chan, dsec, op, data=0, poison=0):
+        """op 1 writes data and poison, 2 sets a read error, 3 clears it; the model follows."""
+        b = self.build
+        await RisingEdge(self.dut.clk)
+        self._bd_set("dram_bd_dsec", chan, dsec, b.dsec_bits)
+        self._bd_set("dram_bd_data", chan, data, 256)
+        self._bd_set("dram_bd_poison", chan, poison, 1)
+        self._bd_set("dram_bd_op", chan, op, 2)
+        await RisingEdge(self.dut.clk)
+        self._bd_set("dram_bd_op", chan, 0, 2)
+        self.model.dram_backdoor(chan, dsec, op, data, poison)
+
+    async def check_dram_contents(self):
+        """Every DRAM sector the model knows must be held by the DRAM device as the model says."""
+        wrong = []
+        for (chan, dsec), d in sorted(self.model.dram.items()):
+            if not d.known:
+                continue
+            data, poison, error = await self.dram_peek(chan, dsec)
+            expect = int.from_bytes(d.data, "little")
+            if bool(poison) != d.poison or bool(error) != d.error or (not d.poison and data != expect):
+                wrong.append("channel %d sector 0x%x: data 0x%064x poison %d error %d, expected 0x%064x poison %d error %d"
+                             % (chan, dsec, data, poison, error, expect, d.poison, d.error))
+        if wrong:
+            raise TestFailure("%d DRAM sectors differ from the model:\n%s" % (len(wrong), "\n".join(wrong[:10])))
 
     async def check_dram_model(self):
         await ReadOnly()

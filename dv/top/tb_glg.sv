@@ -117,6 +117,7 @@ module tb_glg
     input logic [NUM_PARTS-1:0] dram_bd_clear,
     output logic [NUM_PARTS-1:0][DATA_W-1:0] dram_bd_rdata,
     output logic [NUM_PARTS-1:0] dram_bd_rpoison,
+    output logic [NUM_PARTS-1:0] dram_bd_rerr,
     output logic [NUM_PARTS-1:0][31:0] dram_violations,
     output logic [NUM_PARTS-1:0][63:0] dram_data_cycles,
     output logic [63:0] cycle_count
@@ -259,8 +260,8 @@ module tb_glg
       .irq_deadline(irq_deadline)
   );
 
-  // register reset values of the dram timing set; a test that changes the
-  // timing registers writes the same values here
+  // timing set a, the reset value of the channel timing registers; a test that
+  // reprograms a channel must write the same values here
   dram_timing_t dram_timing[NUM_PARTS];
 
   initial begin
@@ -271,21 +272,21 @@ module tb_glg
           t_ras: 8'd17,
           t_rc: 8'd25,
           t_rrd_s: 8'd2,
-          t_rrd_l: 8'd3,
+          t_rrd_l: 8'd2,
           t_faw: 8'd8,
           t_ccd_s: 8'd1,
           t_ccd_l: 8'd2,
-          t_wtr_s: 8'd3,
-          t_wtr_l: 8'd5,
-          t_rtw: 8'd8,
+          t_wtr_s: 8'd2,
+          t_wtr_l: 8'd6,
+          t_rtw: 8'd7,
           t_wr: 8'd14,
           t_rtp: 8'd3,
-          rl: 8'd10,
+          rl: 8'd9,
           wl: 8'd5,
-          t_rfcpb: 10'd36,
-          t_refipb: 16'd390,
+          t_rfcpb: 10'd56,
+          t_refipb: 16'd97,
           ref_postpone: 4'd8,
-          age_cap: 8'd64,
+          age_cap: 8'd160,
           wr_high: 6'd24,
           wr_low: 6'd8
       };
@@ -298,6 +299,7 @@ module tb_glg
   assign dram_rerr = '0;
   assign dram_bd_rdata = '0;
   assign dram_bd_rpoison = '0;
+  assign dram_bd_rerr = '0;
   assign dram_violations = '0;
   assign dram_data_cycles = '0;
   assign cycle_count = '0;
@@ -305,7 +307,6 @@ module tb_glg
   for (genvar c = 0; c < NUM_PARTS; c++) begin : g_dram
     logic [63:0] channel_cycles;
     logic [7:0] first_violation;
-    logic bd_rerr;
 
     glg_dram_model u_dram (
         .clk(clk),
@@ -334,7 +335,7 @@ module tb_glg
         .bd_clear(dram_bd_clear[c]),
         .bd_rdata(dram_bd_rdata[c]),
         .bd_rpoison(dram_bd_rpoison[c]),
-        .bd_rerr(bd_rerr),
+        .bd_rerr(dram_bd_rerr[c]),
         .violations(dram_violations[c]),
         .first_violation(first_violation),
         .data_cycles(dram_data_cycles[c]),

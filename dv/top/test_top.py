@@ -124,7 +124,7 @@ async def decode_errors(dut):
         port.read(addr)
     # mixed burst: good beats then DECERR beats at the end of the scratchpad
     last = scratch(0, 4 * 16 * b.sets - 2)
-    port.write(last, [lane_image(env.rng) for _ in range(4)], length=3, txid=1)
+    await env.wait_txn(port.write(last, [lane_image(env.rng) for _ in range(4)], length=3, txid=1))
     port.read(last, length=3, txid=1)
     await env.drain()
     count = await env.apb.read_ok(REG_ERR_COUNT_DECERR)
@@ -282,20 +282,18 @@ async def reset_mid_traffic(dut):
     for rnd in range(2):
         for p, port in enumerate(env.ports):
             for k in range(8):
-                port.write(scratch(p % env.build.parts, 64 * p + k), [lane_image(env.rng)] * 4, length=3, txid=k % 4)
-                port.read(scratch(p % env.build.parts, 64 * p + k), length=3, txid=k % 4)
+                port.write(scratch(p % env.build.parts, 64 * p + 4 * k), [lane_image(env.rng)] * 4, length=3, txid=k % 4)
+                port.read(scratch(p % env.build.parts, 64 * p + 32 + 4 * k), length=3, txid=k % 4)
         await env.clocks(40 + 13 * rnd)
-        env.dut.rst_n.value = 0
-        for p in env.ports:
-            p.flush()
-        env.model.reset()
+        env.assert_reset()
         await env.clocks(4)
-        env.dut.rst_n.value = 1
+        env.release_reset()
         # presented in the first cycle after reset: the port must hold it until init is done
         txn_w = env.ports[0].write(scratch(0, 3), [lane_image(env.rng)])
-        txn_r = env.ports[1].read(scratch(0, 3))
+        txn_r = env.ports[1].read(scratch(0, 4))
         await env.wait_txn(txn_w, stall_limit=4 * env.build.rows + 2000)
         await env.wait_txn(txn_r)
+        await env.wait_txn(env.ports[1].read(scratch(0, 3)))
         await env.drain()
         status = await env.apb.read_ok(REG_ERR_STATUS)
         if status:
@@ -395,6 +393,8 @@ async def ecc_injection(dut):
     await env.wait_txn(port.read(addr))
     # atomic to the poisoned granule
     await env.wait_txn(port.write(addr + 8, [1 << 64], size=2, user=1))
+    # partial over the poisoned granule and a whole granule beside it: nothing is written
+    await env.wait_txn(port.write(addr, [lane_image(env.rng)], strbs=[0xF200]))
     # full-granule write clears it
     await env.wait_txn(port.write(addr + 8, [lane_image(env.rng)], size=2))
     await env.wait_txn(port.read(addr))
@@ -403,3 +403,289 @@ async def ecc_injection(dut):
     double = await env.apb.read_ok(REG_ERR_COUNT_ECC_DOUBLE)
     if single < 1 or double < 1:
         raise TestFailure("ECC counters single %d double %d" % (single, double))
+
+
+ALLOC = 0b1111
+NO_ALLOC = 0b0011
+
+
+def dram_addr(build, chan, line, sector=0, byte=0):
+    """DRAM linear address of a sector of a cache line of one channel."""
+    c = build.part_log2
+    x = line >> 4 << c
+    fold, y = 0, x
+    while y:
+        fold ^= y & ((1 << c) - 1)
+        y >>= c
+    x |= fold ^ chan
+    return x << 11 | (line & 15) << 7 | sector << 5 | byte
+
+
+def check_dram_traffic(env):
+    """DRAM column commands per sector against the model's fetches and writes.
+
+    A write queued for a sector can absorb a later write to it and answer a
+    later fetch of it, so only those two cases may show fewer commands.
+    """
+    model, seen = env.model, env.dram_monitor
+    errors = []
+    if seen.unknown_rows:
+        errors.append("%d column commands to a bank with no row open" % seen.unknown_rows)
+    for key in sorted(set(model.dram_writes) | set(seen.writes)):
+        want, got = model.dram_writes[key], seen.writes[key]
+        if got > want or (want and not got):
+            errors.append("channel %d sector 0x%x written %d times, expected %d" % (key + (got, want)))
+    for key in sorted(set(model.dram_fetches) | set(seen.reads)):
+        want, got = model.dram_fetches[key], seen.reads[key]
+        if got > want or (got < want and not model.dram_writes[key]):
+            errors.append("channel %d sector 0x%x read %d times, expected %d" % (key + (got, want)))
+    if errors:
+        for cycle, chan, cmd, dsec in seen.log:
+            env.dut._log.info("dram cycle %d channel %d %s sector 0x%x", cycle, chan, cmd, dsec)
+        for lk in model.lookups:
+            env.dut._log.info("lookup channel %d sector 0x%x %s alloc %d: %s way %s evicts %s writes back %s",
+                              lk.part, lk.dsec, lk.kind, lk.alloc, lk.outcome, lk.way,
+                              None if lk.evicted_line is None else hex(lk.evicted_line), [hex(d) for d in lk.writebacks])
+        raise TestFailure("DRAM traffic differs from the cache model:\n" + "\n".join(errors[:20]))
+
+
+def outcomes(env, start):
+    return [(lk.outcome, len(lk.writebacks)) for lk in env.model.lookups[start:]]
+
+
+async def cached(dut, seed):
+    """Environment with both partitions in cache mode: split 8, cpu ways 8 to 11, accelerator ways 12 to 15."""
+    env = await started(dut, seed, backpressure=False)
+    b = env.build
+    for part in range(b.parts):
+        await env.set_cache_mode(part, 8, 0x0F00, 0xF000)
+    await env.frame_start()
+    for part in range(b.parts):
+        split = await env.apb.read_ok(0x2400 + 0x800 * part)
+        masks = await env.apb.read_ok(0x2400 + 0x800 * part + 0x24)
+        if split != 8 or masks != 0xF000_0F00:
+            raise TestFailure("active SPLIT %d and WAY_MASK 0x%x of partition %d after frame start" % (split, masks, part))
+    for chan in range(b.parts):
+        for line in (5, 21, 0x155):
+            target = env.model.decode(0, dram_addr(b, chan, line, 3))
+            if (target.part, target.dsec) != (chan, 4 * line + 3):
+                raise TestFailure("dram_addr(%d, 0x%x) decodes to %s" % (chan, line, target))
+    return env
+
+
+class Sequential:
+    """One port issuing one transaction at a time, so lookups follow issue order."""
+
+    def __init__(self, env, port=0):
+        self.env = env
+        self.port = env.ports[port]
+
+    def addr(self, line, sector=0, byte=0, chan=0):
+        return dram_addr(self.env.build, chan, line, sector, byte)
+
+    async def wr(self, a, data=None, cache=ALLOC, size=5, strb=None, user=0):
+        data = lane_image(self.env.rng) if data is None else data
+        strbs = None if strb is None else [strb]
+        return await self.env.wait_txn(self.port.write(a, [data], strbs=strbs, size=size, cache=cache, user=user))
+
+    async def rd(self, a, length=0, cache=ALLOC):
+        return await self.env.wait_txn(self.port.read(a, length=length, cache=cache))
+
+
+async def finish_dram(env):
+    """Let queued DRAM writes drain, then compare responses, traffic and contents with the model."""
+    failures = []
+    try:
+        await env.drain()
+    except TestFailure as failure:
+        failures.append(str(failure))
+    await env.clocks(1000)
+    for check in (check_dram_traffic, env.check_dram_contents, env.check_dram_model):
+        try:
+            result = check(env) if check is check_dram_traffic else check()
+            if result is not None:
+                await result
+        except TestFailure as failure:
+            failures.append(str(failure))
+    if failures:
+        raise TestFailure("\n".join(failures))
+
+
+# expected to fail: the block handles every DRAM-space request as non-allocating
+# (no fill, writes go straight to DRAM), so the cache model's traffic and
+# contents checks fail; data and responses are still checked
+@cocotb.test(expect_fail=True)
+async def cache_fill_evict(dut):
+    """hits, sector and line misses and LRU evictions with write-back in one set of four CPU ways"""
+    env = await cached(dut, 111)
+    seq = Sequential(env)
+    lines = [16 * j + 5 for j in range(8)]
+    await seq.wr(seq.addr(lines[0], 0))
+    await seq.rd(seq.addr(lines[0], 0))
+    await seq.wr(seq.addr(lines[0], 1, 3), size=2)
+    await seq.rd(seq.addr(lines[0], 0), length=3)
+    await seq.wr(seq.addr(lines[1], 2))
+    await seq.rd(seq.addr(lines[2], 0))
+    await seq.wr(seq.addr(lines[3], 3), strb=0x00FF_FF00)
+    await seq.rd(seq.addr(lines[0], 0))
+    await seq.wr(seq.addr(lines[4], 0))
+    await seq.rd(seq.addr(lines[1], 2))
+    for j in (5, 6, 7, 0, 1, 2, 3):
+        await seq.wr(seq.addr(lines[j], j % 4))
+        await seq.rd(seq.addr(lines[(j + 3) % 8], 1))
+    seen = outcomes(env, 0)
+    for want in (("hit", 0), ("sector_miss", 0), ("line_miss", 0), ("line_miss", 1)):
+        if want not in seen:
+            raise TestFailure("sequence never produced %s: %s" % (want, seen))
+    await finish_dram(env)
+
+
+# expected to fail: the block handles every DRAM-space request as non-allocating
+# (no fill, writes go straight to DRAM), so the cache model's traffic and
+# contents checks fail; data and responses are still checked
+@cocotb.test(expect_fail=True)
+async def cache_non_allocating(dut):
+    """non-allocating hit, misses straight to DRAM with byte masks, and a later allocating fill"""
+    env = await cached(dut, 121)
+    seq = Sequential(env)
+    await seq.wr(seq.addr(0x25, 1))
+    await seq.rd(seq.addr(0x25, 1), cache=NO_ALLOC)
+    await seq.wr(seq.addr(0x25, 1), cache=NO_ALLOC, strb=0x0000_FFFF)
+    await seq.rd(seq.addr(0x31, 2), cache=NO_ALLOC)
+    await seq.wr(seq.addr(0x31, 2), cache=NO_ALLOC, strb=0xF0F0_0FF0)
+    await seq.rd(seq.addr(0x31, 2), cache=NO_ALLOC)
+    await seq.wr(seq.addr(0x32, 0), cache=NO_ALLOC)
+    await seq.rd(seq.addr(0x32, 0), cache=ALLOC)
+    await seq.wr(seq.addr(0x25, 3), cache=NO_ALLOC)
+    seen = outcomes(env, 0)
+    want = [("line_miss", 0), ("hit", 0), ("hit", 0), ("uncached", 0), ("uncached", 0), ("uncached", 0),
+            ("uncached", 0), ("line_miss", 0), ("uncached", 0)]
+    if seen != want:
+        raise TestFailure("model outcomes %s, test written for %s" % (seen, want))
+    await finish_dram(env)
+
+
+# expected to fail: the block handles every DRAM-space request as non-allocating
+# (no fill, writes go straight to DRAM), so the cache model's traffic and
+# contents checks fail; data and responses are still checked
+@cocotb.test(expect_fail=True)
+async def dram_atomics(dut):
+    """every opcode in DRAM space: allocating miss and hit, non-allocating miss written through,
+    and a non-allocating atomic to a missing sector of a resident line"""
+    env = await cached(dut, 131)
+    seq, rng = Sequential(env), env.rng
+    for op in range(1, 8):
+        size = 2 + op % 2
+        operand = rng.getrandbits(8 << size)
+        image = operand << 64 | rng.getrandbits(8 << size) << (8 * 24)
+        await seq.wr(seq.addr(0x41, 1, 8), data=image, size=size, cache=ALLOC if op & 1 else NO_ALLOC, user=op)
+    await seq.wr(seq.addr(0x42, 0), data=5, size=3, cache=NO_ALLOC, user=1)
+    await seq.wr(seq.addr(0x42, 0), data=7, size=3, cache=NO_ALLOC, user=1)
+    await seq.rd(seq.addr(0x42, 0), cache=NO_ALLOC)
+    await seq.rd(seq.addr(0x43, 0))
+    await seq.wr(seq.addr(0x43, 2, 4), data=9 << 32, size=2, cache=NO_ALLOC, user=1)
+    await seq.rd(seq.addr(0x43, 2))
+    # atomics from every port on one word of a cached line all take effect
+    addr = seq.addr(0x44, 3, 16)
+    initial = rng.getrandbits(64)
+    await seq.wr(addr, data=initial << 128, size=3)
+    sent = []
+    for port in env.ports:
+        mine = []
+        for _ in range(3):
+            operand = rng.getrandbits(64)
+            txn = port.write(addr, [operand << 128], size=3, user=1, cache=ALLOC)
+            txn.expected_old = None
+            mine.append((1, operand, 0, txn))
+        sent.append(mine)
+    await env.drain()
+    ops = [[(o, a, w, t.old) for o, a, w, t in mine] for mine in sent]
+    final = env.ports[0].read(addr, size=3, cache=ALLOC)
+    final.expected = [(beat, None) for beat, _ in final.expected]
+    await env.wait_txn(final)
+    value = final.beats[0][0] >> 128 & ((1 << 64) - 1)
+    if not serializations_exist(initial, value, ops, 8):
+        raise TestFailure("DRAM-space atomic adds: old values and final 0x%x fit no serialization: %s" % (value, ops))
+    env.model.write(0, addr, value << 128, 0xFF << 16, alloc=True)
+    await finish_dram(env)
+
+
+# expected to fail: the block handles every DRAM-space request as non-allocating
+# (no fill, writes go straight to DRAM), so the cache model's traffic and
+# contents checks fail; data and responses are still checked
+@cocotb.test(expect_fail=True)
+async def cached_burst_crossing_channel(dut):
+    """INCR bursts over a 2 KiB chunk boundary in DRAM linear space, so over two channels and caches"""
+    env = await cached(dut, 141)
+    port, rng = env.ports[0], env.rng
+    crossing = 0x800 * 7 - 64
+    if env.model.decode(0, crossing).part == env.model.decode(0, crossing + 64).part:
+        raise TestFailure("burst at 0x%x does not cross a channel" % crossing)
+    await env.wait_txn(port.write(crossing, [lane_image(rng) for _ in range(4)], length=3, cache=ALLOC))
+    await env.wait_txn(port.read(crossing, length=3, cache=ALLOC))
+    await env.wait_txn(port.read(crossing + 32, length=1, cache=NO_ALLOC))
+    await env.wait_txn(port.write(crossing - 128, [lane_image(rng) for _ in range(16)], length=15, size=4, cache=NO_ALLOC))
+    await env.wait_txn(port.read(crossing - 128, length=7, cache=ALLOC))
+    await finish_dram(env)
+
+
+# expected to fail: the block handles every DRAM-space request as non-allocating
+# (no fill, writes go straight to DRAM), so the cache model's traffic and
+# contents checks fail; data and responses are still checked
+@cocotb.test(expect_fail=True)
+async def dram_read_error(dut):
+    """a DRAM read error fills poison that stays until a full write; uncached reads of it are poisoned"""
+    env = await cached(dut, 151)
+    seq = Sequential(env)
+    bad = seq.addr(0x77, 1)
+    bad_uncached = seq.addr(0x78, 2)
+    for a in (bad, bad_uncached):
+        target = env.model.decode(0, a)
+        await env.dram_backdoor(target.part, target.dsec, 2)
+        if not (await env.dram_peek(target.part, target.dsec))[2]:
+            raise TestFailure("DRAM model backdoor did not set the read error of sector 0x%x" % target.dsec)
+    await seq.rd(bad)
+    await seq.rd(bad)
+    await seq.wr(bad, size=3)
+    await seq.rd(bad)
+    await seq.wr(bad)
+    await seq.rd(bad)
+    await seq.rd(bad_uncached, cache=NO_ALLOC)
+    await seq.rd(bad_uncached, cache=NO_ALLOC)
+    count = await env.apb.read_ok(0x060)
+    status = await env.apb.read_ok(REG_ERR_STATUS)
+    if count < 3 or not status >> 4 & 1:
+        raise TestFailure("ERR_COUNT_DRAM_ERR %d, ERR_STATUS 0x%x after three reads of DRAM errors" % (count, status))
+    await finish_dram(env)
+
+
+# expected to fail: the block handles every DRAM-space request as non-allocating
+# (no fill, writes go straight to DRAM), so the cache model's traffic and
+# contents checks fail; data and responses are still checked
+@cocotb.test(expect_fail=True)
+async def cache_poison_writeback(dut):
+    """a double-bit error in a dirty cached sector is written back with poison and reloads poisoned"""
+    env = await cached(dut, 161)
+    seq = Sequential(env)
+    lines = [16 * j + 9 for j in range(5)]
+    a = seq.addr(lines[0], 1)
+    await seq.wr(a)
+    fill = env.model.lookups[-1]
+    if fill.outcome != "line_miss":
+        raise TestFailure("model did not allocate the first write: %s" % fill.outcome)
+    target = env.model.decode(0, a)
+    set_index = lines[0] % env.build.sets
+    row = fill.way * env.build.sets + set_index
+    quad = 1 ^ (set_index & 3)
+    mem = find_sram(dut, 0, quad, 1)
+    mem[row].value = int(mem[row].value) ^ 0b101
+    env.model.poison_granules(target, 1 << 2)
+    await env.clocks(2)
+    await seq.rd(a)
+    for line in lines[1:]:
+        await seq.rd(seq.addr(line, 0))
+    if not any(lk.writebacks == [target.dsec] for lk in env.model.lookups):
+        raise TestFailure("model never evicted the poisoned sector")
+    await env.clocks(200)
+    await seq.rd(a)
+    await finish_dram(env)

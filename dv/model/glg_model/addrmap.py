@@ -19,6 +19,8 @@ class PartitionMode:
 
     split: int = 16
     cube: CubeLayout = field(default_factory=lambda: CubeLayout(chans=4, vn=4))
+    cpu_mask: int = 0x00FF
+    acc_mask: int = 0xFF00
 
 
 @dataclass(frozen=True)

@@ -1,7 +1,9 @@
+from collections import Counter
 from dataclasses import dataclass
 
 from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode, Target
 from .atomics import amo_compute, amo_malformed
+from .cache import ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, PartitionCache
 from .cube import DEFAULT_SKEW
 from .params import SECTOR_BYTES, SECTOR_LOG2
 
@@ -75,12 +77,24 @@ class ReadResult:
         return self.resp == OKAY and self.data is not None
 
 
+class DramSector:
+    __slots__ = ("data", "poison", "error", "known")
+
+    def __init__(self):
+        self.data = bytearray(SECTOR_BYTES)
+        self.poison = False
+        self.error = False
+        self.known = True
+
+
 class GlgModel:
     """Transaction-level reference model of the block.
 
     SRAM is held per partition by row and quadrant, DRAM space per channel by
-    sector, each sector with a poison bit per 32-bit granule. DRAM space is
-    modelled by its contents only, with no cache state.
+    sector, each sector with a poison bit per 32-bit granule. For DRAM space
+    the model keeps the value a read returns, the tags of every partition's
+    cache (fed in lookup order, so exact only while lookups are issued one at
+    a time) and the contents the DRAM device should hold.
     """
 
     def __init__(self, build, skew=DEFAULT_SKEW):
@@ -88,7 +102,13 @@ class GlgModel:
         self.amap = AddressMap(build, skew)
         self.modes = [PartitionMode() for _ in range(build.parts)]
         self.reserved = [False] * build.ports
+        self.accel = [False] * build.ports
         self.mem = {}
+        self.caches = [PartitionCache(build.sets) for _ in range(build.parts)]
+        self.dram = {}
+        self.lookups = []
+        self.dram_fetches = Counter()
+        self.dram_writes = Counter()
 
     # storage
     def sector(self, key):
@@ -105,6 +125,77 @@ class GlgModel:
                 del self.mem[key]
             else:
                 s.known = False
+        for d in self.dram.values():
+            d.known = False
+        self.modes = [PartitionMode() for _ in range(self.build.parts)]
+        self.reserved = [False] * self.build.ports
+        self.accel = [False] * self.build.ports
+        self.caches = [PartitionCache(self.build.sets) for _ in range(self.build.parts)]
+
+    # dram device contents and cache lookups
+    def dram_sector(self, part, dsec):
+        d = self.dram.get((part, dsec))
+        if d is None:
+            d = DramSector()
+            self.dram[(part, dsec)] = d
+        return d
+
+    def _fetch(self, target):
+        """The sector as the DRAM returns it; a read error or a poisoned write reads as poison."""
+        d = self.dram_sector(target.part, target.dsec)
+        self.dram_fetches[(target.part, target.dsec)] += 1
+        return self._fetch_quiet(d)
+
+    def _write_back(self, part, dsec):
+        s = self.sector(("dram", part, dsec))
+        d = self.dram_sector(part, dsec)
+        d.data[:] = s.data
+        d.poison = s.poison != 0
+        d.error = False
+        d.known = s.known
+        self.dram_writes[(part, dsec)] += 1
+
+    def dram_backdoor(self, part, dsec, op, data=0, poison=0):
+        """DRAM model backdoor: 1 writes the sector, 2 sets a read error, 3 clears it."""
+        d = self.dram_sector(part, dsec)
+        if op == 1:
+            d.data[:] = data.to_bytes(SECTOR_BYTES, "little")
+            d.poison = bool(poison)
+            d.error = False
+            d.known = True
+        elif op in (2, 3):
+            d.error = op == 2
+        if op == 1 and not self.caches[part].resident(dsec):
+            self.mem[("dram", part, dsec)] = self._fetch_quiet(d)
+
+    def _fetch_quiet(self, d):
+        s = Sector()
+        s.known = d.known
+        if d.poison or d.error:
+            s.poison = (1 << GRANULES) - 1
+        else:
+            s.data[:] = d.data
+        return s
+
+    def _lookup(self, port, target, kind, alloc):
+        cache = self.caches[target.part]
+        result = cache.lookup(self.modes[target.part], target.part, target.dsec, kind, alloc,
+                              self.accel[port], self._write_back)
+        self.lookups.append(result)
+        return result
+
+    def _dram_access(self, port, target, kind, alloc):
+        """Tag lookup of one DRAM-space sector; returns the lookup and, for a read that
+        bypasses the cache, the sector the DRAM returns."""
+        result = self._lookup(port, target, kind, alloc)
+        if result.outcome in (SECTOR_MISS, LINE_MISS):
+            self.mem[target.key] = self._fetch(target)
+            return result, None
+        if result.fetch and kind == READ:
+            return result, self._fetch(target)
+        if result.fetch:
+            self.mem[target.key] = self._fetch(target)
+        return result, None
 
     def decode(self, port, addr, modes=None):
         target = self.amap.decode(addr, modes or self.modes)
@@ -113,22 +204,39 @@ class GlgModel:
         return target
 
     # best-effort and reserved accesses, one beat each
-    def read(self, port, addr, modes=None):
+    def read(self, port, addr, modes=None, alloc=False):
         target = self.decode(port, addr, modes)
         if not target.ok:
             return ReadResult(target.resp, None, False, target)
-        s = self.sector(target.key)
+        s = None
+        if target.dram:
+            _, s = self._dram_access(port, target, READ, alloc)
+        if s is None:
+            s = self.sector(target.key)
         if s.poison:
             return ReadResult(SLVERR, None, True, target)
         return ReadResult(OKAY, s.value() if s.known else None, False, target)
 
-    def write(self, port, addr, data, strb, modes=None):
+    def write(self, port, addr, data, strb, modes=None, alloc=False):
         target = self.decode(port, addr, modes)
         if not target.ok:
             return target.resp
+        raw = data.to_bytes(SECTOR_BYTES, "little")
+        if target.dram:
+            result, _ = self._dram_access(port, target, WRITE, alloc)
+            if result.dram_write:
+                d = self.dram_sector(target.part, target.dsec)
+                for j in strb_to_bytes(strb):
+                    d.data[j] = raw[j]
+                d.poison = d.error = False
+                self.dram_writes[(target.part, target.dsec)] += 1
         s = self.sector(target.key)
         resp = OKAY
-        raw = data.to_bytes(SECTOR_BYTES, "little")
+        # a partial write over a poisoned granule changes nothing at all
+        for g in range(GRANULES):
+            mask = strb >> (4 * g) & 0xF
+            if mask not in (0, 0xF) and not self.reserved[port] and s.poison >> g & 1:
+                return SLVERR
         for g in range(GRANULES):
             mask = strb >> (4 * g) & 0xF
             if mask == 0:
@@ -144,13 +252,22 @@ class GlgModel:
                 s.poison &= ~(1 << g)
         return resp
 
-    def atomic(self, port, addr, op, length, size, data, modes=None):
+    def atomic(self, port, addr, op, length, size, data, modes=None, alloc=False):
         """Returns (resp, old value or None)."""
         target = self.decode(port, addr, modes)
         if target.resp == DECERR:
             return DECERR, None
         if self.reserved[port] or not target.ok or amo_malformed(op, length, size, addr):
             return SLVERR, None
+        result = None
+        if target.dram:
+            result, _ = self._dram_access(port, target, ATOMIC, alloc)
+        resp, old = self._atomic_apply(target, op, size, addr, data)
+        if result is not None and result.dram_write:
+            self._write_back(target.part, target.dsec)
+        return resp, old
+
+    def _atomic_apply(self, target, op, size, addr, data):
         s = self.sector(target.key)
         nbytes = 1 << size
         offset = addr % SECTOR_BYTES
