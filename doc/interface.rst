@@ -338,7 +338,9 @@ Each partition has one lane per quadrant for scratchpad and SRAM cube sectors, a
 Cache
 -----
 
-The ways of a partition at or above the split are cache ways. Lines are 128 bytes in four 32-byte sectors, with a valid and a dirty bit per sector. A DRAM-space sector with channel-local address dsec belongs to line dsec >> 2 and is sector dsec[1:0] of it. The set is the low bits of the line, and the line's sector i lives in row {way, set}, quadrant i XOR set[1:0]. Each port has a way class (CPU or accelerator), and a class allocates only in its own cache ways. True LRU ranks are updated only by CPU-class lookups and tree PLRU bits only by accelerator-class lookups. The ratio controller is described in the architecture of the block and is not built in this release.
+The ways of a partition at or above the split are cache ways. Lines are 128 bytes in four 32-byte sectors, with a valid and a dirty bit per sector. A DRAM-space sector with channel-local address dsec belongs to line dsec >> 2 and is sector dsec[1:0] of it. The set is the low bits of the line, and the line's sector i lives in row {way, set}, quadrant i XOR set[1:0]. Each port has a way class (CPU or accelerator), and a class allocates only in its own cache ways. True LRU ranks are updated only by CPU-class lookups and tree PLRU bits only by accelerator-class lookups. Each set keeps a rank per way and a 15-bit tree. The CPU-class victim is the way with the highest rank among the class's cache ways, whether or not it holds a valid line. A CPU-class lookup that finds its line, or allocates, sets that way's rank to 0 and adds one to every rank below the way's old rank. After reset the rank of way w is w. The tree is in heap order (node n has children 2n + 1 toward the lower ways and 2n + 2 toward the upper ways, and a bit of 1 points to the upper child). The accelerator-class victim is found by descending from the root, following each node's bit unless that side holds none of the class's cache ways. An accelerator-class lookup that finds its line, or allocates, sets every node on the path to that way to point away from it. Non-allocating lookups update the ranks and the tree like the others.
+
+The tag pipeline has three stages (read, compare and decide, write) and takes one lookup a cycle. A sector's valid bit is written when a miss allocates or joins for it, and the miss entry masks it until the entry is freed.
 
 Every DRAM-space request takes the partition's tag lookup, one a cycle, in arrival order. The outcome of each lookup follows these rules, which the protocol models settle (``doc/protocol.rst``).
 
@@ -354,6 +356,13 @@ Every DRAM-space request takes the partition's tag lookup, one a cycle, in arriv
 With fixed disjoint masks, a CPU port's sequence of fills and evictions therefore depends only on its own lookups.
 
 When the requester's class has no cache way (the split is 16, or its mask holds no cache way), an allocating request is handled as non-allocating. After reset the LRU rank of each way equals its index, so fills take the highest free way first. A non-allocating read or write to a missing sector of a line with a miss in flight joins that miss only if it already fetches that sector, and otherwise goes straight to DRAM. An allocating request to a line with a non-allocating miss in flight waits until that miss is done, and so does a request to a sector whose write-back has not yet been accepted by the DRAM scheduler.
+
+Hand-over and ratio
+~~~~~~~~~~~~~~~~~~~
+
+A way is walked when a frame start moves it out of the cache (the split grows) or changes its CPU or accelerator mask bit. The cache samples the new modes two cycles after the frame start pulse reaches it. Walk steps run one per set and walked way, sets ascending and then ways ascending, taking turns with lookups. A step writes back every dirty sector of its line, exactly once, and invalidates the line. A step waits while a miss entry still owns its way, and a sector miss to a line of a walked way still takes a miss entry. While the walk runs, each class allocates only in its old ways minus the walked ones. Best-effort scratchpad requests to rows of ways leaving the cache get SLVERR with zero data from frame start + 3 until the hand-over ends. The hand-over ends when every step is done, every write-back of the walk has been accepted by the DRAM scheduler, and, when the split shrinks, the requests that were in the partition's lane queues at the start have left for the bank. A frame start during a hand-over applies the new masks and ratio enable (their walk follows at once), keeps a differing split for the next frame start and flags it. Reserved accesses to rows in hand-over are not refused.
+
+When the ratio controller is enabled, it counts accelerator-class lookups, and misses among them (a lookup whose sector is neither valid nor being fetched into the line's way), over an interval of ``interval`` lookups. It then compares misses x 256 with thr_low x lookups and thr_high x lookups. Below the low threshold the CPU to accelerator ratio is 1:7, between the thresholds 1:3, and at or above the high threshold 1:1. The CPU class gets half, a quarter or an eighth of the cache ways, rounded down but at least one while any cache way exists, taken as the lowest cache ways from the split up, and the accelerator class gets the rest. The decision takes effect three cycles after the interval's last lookup, the reset ratio is 1:1, and a decision during a walk waits for the walk to end. A change of ratio walks the ways that change class.
 
 A DRAM-space write that uses no cache way is acknowledged when the DRAM scheduler accepts it. A DRAM read error on an uncached read returns SLVERR with RUSER[0] set and zero data. A sector written to DRAM with any poisoned granule carries the poison flag and reads back poisoned as a whole, and so does a cache fill whose buffer holds any poisoned granule.
 

@@ -269,27 +269,27 @@ Offsets are from 0x0400 + 0x20 x c. Every timing field counts cycles of the bloc
    * - 0x08
      - TIMING1
      - RW
-     - 0x0108_0302
+     - 0x0108_0202
      - T_RRD_S [7:0], T_RRD_L [15:8], T_FAW [23:16], T_CCD_S [31:24]
    * - 0x0C
      - TIMING2
      - RW
-     - 0x0805_0302
+     - 0x0706_0202
      - T_CCD_L [7:0], T_WTR_S [15:8], T_WTR_L [23:16], T_RTW [31:24]
    * - 0x10
      - TIMING3
      - RW
-     - 0x050A_030E
+     - 0x0509_030E
      - T_WR [7:0], T_RTP [15:8], RL [23:16], WL [31:24]
    * - 0x14
      - TIMING4
      - RW
-     - 0x4008_0024
+     - 0xA008_0038
      - T_RFCPB [9:0], REF_POSTPONE [19:16], AGE_CAP [31:24]
    * - 0x18
      - TIMING5
      - RW
-     - 0x0818_0186
+     - 0x0818_0061
      - T_REFIPB [15:0], WR_HIGH [21:16], WR_LOW [29:24]
 
 The reset values are timing set A of the DRAM section, and every channel is enabled at reset, so the block works out of reset without programming. A TIMING register can only be written while ENABLE is 0. CTRL is always writable, and the new values drive the channel from the second access cycle of the write.
