@@ -511,10 +511,7 @@ async def finish_dram(env):
         raise TestFailure("\n".join(failures))
 
 
-# expected to fail: the block handles every DRAM-space request as non-allocating
-# (no fill, writes go straight to DRAM), so the cache model's traffic and
-# contents checks fail; data and responses are still checked
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def cache_fill_evict(dut):
     """hits, sector and line misses and LRU evictions with write-back in one set of four CPU ways"""
     env = await cached(dut, 111)
@@ -540,10 +537,7 @@ async def cache_fill_evict(dut):
     await finish_dram(env)
 
 
-# expected to fail: the block handles every DRAM-space request as non-allocating
-# (no fill, writes go straight to DRAM), so the cache model's traffic and
-# contents checks fail; data and responses are still checked
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def cache_non_allocating(dut):
     """non-allocating hit, misses straight to DRAM with byte masks, and a later allocating fill"""
     env = await cached(dut, 121)
@@ -565,10 +559,7 @@ async def cache_non_allocating(dut):
     await finish_dram(env)
 
 
-# expected to fail: the block handles every DRAM-space request as non-allocating
-# (no fill, writes go straight to DRAM), so the cache model's traffic and
-# contents checks fail; data and responses are still checked
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def dram_atomics(dut):
     """every opcode in DRAM space: allocating miss and hit, non-allocating miss written through,
     and a non-allocating atomic to a missing sector of a resident line"""
@@ -610,10 +601,7 @@ async def dram_atomics(dut):
     await finish_dram(env)
 
 
-# expected to fail: the block handles every DRAM-space request as non-allocating
-# (no fill, writes go straight to DRAM), so the cache model's traffic and
-# contents checks fail; data and responses are still checked
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def cached_burst_crossing_channel(dut):
     """INCR bursts over a 2 KiB chunk boundary in DRAM linear space, so over two channels and caches"""
     env = await cached(dut, 141)
@@ -629,10 +617,7 @@ async def cached_burst_crossing_channel(dut):
     await finish_dram(env)
 
 
-# expected to fail: the block handles every DRAM-space request as non-allocating
-# (no fill, writes go straight to DRAM), so the cache model's traffic and
-# contents checks fail; data and responses are still checked
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def dram_read_error(dut):
     """a DRAM read error fills poison that stays until a full write; uncached reads of it are poisoned"""
     env = await cached(dut, 151)
@@ -659,10 +644,7 @@ async def dram_read_error(dut):
     await finish_dram(env)
 
 
-# expected to fail: the block handles every DRAM-space request as non-allocating
-# (no fill, writes go straight to DRAM), so the cache model's traffic and
-# contents checks fail; data and responses are still checked
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def cache_poison_writeback(dut):
     """a double-bit error in a dirty cached sector is written back with poison and reloads poisoned"""
     env = await cached(dut, 161)
