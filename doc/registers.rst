@@ -85,7 +85,7 @@ Global registers
      - STATUS
      - RO
      - 0
-     - INIT_DONE [0], FULL_TABLE [8 + k]
+     - INIT_DONE [0], FULL_TABLE [8 + k], HANDOVER_BUSY [16 + k]
    * - 0x00C
      - ARM
      - W1S
@@ -136,6 +136,16 @@ Global registers
      - RO
      - 0
      - COUNT [31:0]
+   * - 0x034
+     - HANDOVER_STATUS
+     - W1C
+     - 0
+     - DONE [k], SPLIT_DEFERRED [8 + k]
+   * - 0x038
+     - HANDOVER_IRQ_EN
+     - RW
+     - 0
+     - as HANDOVER_STATUS
    * - 0x040
      - ERR_STATUS
      - W1C
@@ -197,7 +207,7 @@ Global registers
      - 0
      - RD [p], WR [16 + p]
 
-BUILD reads 0x0400_040C in the full build and 0x0010_0204 in the reduced build. STATUS follows its inputs: INIT_DONE is set once every partition has finished its zero-fill, and FULL_TABLE bit k is set while the active slot table of partition k owns every slot of every entry. ECC_CTRL.SINGLE_MASK keeps single-bit ECC events out of the error interrupt. They are still logged and counted. SCRUB_INTERVAL is the number of cycles between two scrub accesses of one quadrant, and zero stops scrub.
+BUILD reads 0x0400_040C in the full build and 0x0010_0204 in the reduced build. STATUS follows its inputs: INIT_DONE is set once every partition has finished its zero-fill, FULL_TABLE bit k is set while the active slot table of partition k owns every slot of every entry, and HANDOVER_BUSY bit k is set while partition k runs a hand-over. HANDOVER_STATUS.DONE bit k is set when a hand-over of partition k ends, in the cycle after HANDOVER_BUSY bit k falls. HANDOVER_STATUS.SPLIT_DEFERRED bit k is set when a frame start during a hand-over of partition k keeps a differing split for the next frame start. ECC_CTRL.SINGLE_MASK keeps single-bit ECC events out of the error interrupt. They are still logged and counted. SCRUB_INTERVAL is the number of cycles between two scrub accesses of one quadrant, and zero stops scrub.
 
 Port registers
 ~~~~~~~~~~~~~~
@@ -409,7 +419,7 @@ Interrupts
 
 Both interrupts are level outputs, registered, and follow the status and enable registers by one cycle:
 
-* ``irq_error`` is high when a bit of ERR_STATUS and the same bit of ERR_IRQ_EN are both set, except that ECC_SINGLE does not count while ECC_CTRL.SINGLE_MASK is set;
+* ``irq_error`` is high when a bit of ERR_STATUS and the same bit of ERR_IRQ_EN are both set, except that ECC_SINGLE does not count while ECC_CTRL.SINGLE_MASK is set, or when a bit of HANDOVER_STATUS and the same bit of HANDOVER_IRQ_EN are both set;
 * ``irq_deadline`` is high when a bit of DL_STATUS and the same bit of DL_IRQ_EN are both set.
 
 A reset clears every status, count, log, enable and shadow or active set to its reset value and lowers both interrupts.

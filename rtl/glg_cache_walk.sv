@@ -129,8 +129,35 @@ module glg_cache_walk
   assign finish = busy && !issuing && !steps_in_pipe && !writebacks_busy
                && !(joining && drain_busy);
 
+  // The active set is reset at the same clock edge as this block, so its reset value
+  // is only visible from the first cycle after reset. The mode is loaded then, and a
+  // single-cycle reset cannot leave the cache in the mode it had before.
+  logic loaded;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      loaded <= 1'b0;
+      eff_split <= SPLIT_W'(WAYS);
+      eff_cpu <= '0;
+      eff_acc <= '0;
+      req_split <= SPLIT_W'(WAYS);
+      req_cpu <= '0;
+      req_acc <= '0;
+      req_ratio_en <= 1'b0;
+      nxt_split <= SPLIT_W'(WAYS);
+      nxt_cpu <= '0;
+      nxt_acc <= '0;
+      busy <= 1'b0;
+      joining <= 1'b0;
+      issuing <= 1'b0;
+      walk_ways <= '0;
+      remaining <= '0;
+      step_set <= '0;
+      drain_mark <= 1'b0;
+      done <= 1'b0;
+      split_deferred <= 1'b0;
+    end else if (!loaded) begin
+      loaded <= 1'b1;
       eff_split <= cfg_split;
       eff_cpu <= cfg_cpu;
       eff_acc <= cfg_acc;
@@ -141,15 +168,6 @@ module glg_cache_walk
       nxt_split <= cfg_split;
       nxt_cpu <= cfg_cpu;
       nxt_acc <= cfg_acc;
-      busy <= 1'b0;
-      joining <= 1'b0;
-      issuing <= 1'b0;
-      walk_ways <= '0;
-      remaining <= '0;
-      step_set <= '0;
-      drain_mark <= 1'b0;
-      done <= 1'b0;
-      split_deferred <= 1'b0;
     end else begin
       drain_mark <= 1'b0;
       done <= 1'b0;

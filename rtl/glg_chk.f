@@ -10,3 +10,4 @@ rtl/glg_port_rsv_chk.sv
 rtl/glg_tag_chk.sv
 rtl/glg_mshr_chk.sv
 rtl/glg_cache_chk.sv
+rtl/glg_port_order_chk.sv

@@ -50,16 +50,23 @@ module glg_cube_map
     ORDER_CHAN  = 2'd2
   } order_e;
 
+  if (DRAM_LINEAR_BASE != (ADDR_W'(WIN_LINEAR) << WINDOW_LSB)
+      || SCRATCH_BASE != (ADDR_W'(WIN_SCRATCH) << WINDOW_LSB)
+      || SRAM_CUBE_BASE != (ADDR_W'(WIN_SRAM_CUBE) << WINDOW_LSB)
+      || DRAM_CUBE_BASE != (ADDR_W'(WIN_DRAM_CUBE) << WINDOW_LSB)) begin : g_window_check
+    $error("window decode does not match the address map");
+  end
+
   // quadrant skew of the sram cube
   function automatic logic [QUAD_W-1:0] skew_quad(
       logic [QUAD_W-1:0] n_low, logic [QUAD_W-1:0] c_low, logic [QUAD_W-1:0] v_low);
     return {n_low[0], n_low[1]} ^ c_low ^ v_low;
   endfunction
 
-  function automatic logic [PART_IDX_W-1:0] channel_hash(logic [CHUNK_W-1:0] chunk);
+  function automatic logic [PART_IDX_W-1:0] channel_hash(logic [CHUNK_W-1:0] chunk_index);
     logic [CHUNK_GROUPS*PART_IDX_W-1:0] padded;
     logic [PART_IDX_W-1:0] folded;
-    padded = (CHUNK_GROUPS * PART_IDX_W)'(chunk);
+    padded = (CHUNK_GROUPS * PART_IDX_W)'(chunk_index);
     folded = '0;
     for (int g = 0; g < CHUNK_GROUPS; g++) begin
       folded ^= padded[g*PART_IDX_W+:PART_IDX_W];
@@ -67,11 +74,11 @@ module glg_cube_map
     return folded;
   endfunction
 
-  function automatic logic [COORD_W-1:0] field(logic [SEC_W-1:0] sector, logic [SHIFT_W-1:0] lsb,
+  function automatic logic [COORD_W-1:0] field(logic [SEC_W-1:0] offset, logic [SHIFT_W-1:0] lsb,
                                                logic [3:0] width);
     logic [COORD_W-1:0] mask;
     mask = ~({COORD_W{1'b1}} << width);
-    return COORD_W'(sector >> lsb) & mask;
+    return COORD_W'(offset >> lsb) & mask;
   endfunction
 
   function automatic logic [3:0] ceil_log2_chans(logic [8:0] chans);

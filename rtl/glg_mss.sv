@@ -123,6 +123,9 @@ module glg_mss
   logic [NUM_PARTS-1:0][NUM_PORTS-1:0] port_owns;
   logic [NUM_PARTS-1:0] full_table;
   logic [NUM_PARTS-1:0] part_init_done;
+  logic [NUM_PARTS-1:0] handover_busy;
+  logic [NUM_PARTS-1:0] handover_done;
+  logic [NUM_PARTS-1:0] split_deferred;
   event_t [NUM_PARTS-1:0] part_evt;
   event_t [NUM_PORTS-1:0] port_evt;
   logic [NUM_PORTS-1:0][5:0] rd_bytes;
@@ -271,6 +274,9 @@ module glg_mss
         .full_table(full_table[k]),
         .phy(phy),
         .evt(part_evt[k]),
+        .handover_busy(handover_busy[k]),
+        .handover_done(handover_done[k]),
+        .split_deferred(split_deferred[k]),
         .init_done(part_init_done[k])
     );
 
@@ -311,6 +317,9 @@ module glg_mss
       .cfg(cfg),
       .init_done(init_done),
       .full_table(full_table),
+      .handover_busy(handover_busy),
+      .handover_done(handover_done),
+      .split_deferred(split_deferred),
       .port_evt(port_evt),
       .part_evt(part_evt),
       .rd_bytes(rd_bytes),

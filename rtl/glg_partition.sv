@@ -29,7 +29,11 @@ module glg_partition
     // dram channel
     glg_dram_if.ctrl phy,
 
+    // status
     output event_t evt,
+    output logic   handover_busy,
+    output logic   handover_done,
+    output logic   split_deferred,
     output logic   init_done
 );
 
@@ -49,12 +53,6 @@ module glg_partition
   logic [WAYS-1:0] handover_ways;
   logic drain_mark;
   logic drain_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // hand-over status has no register yet
-  logic handover_busy;
-  logic handover_done;
-  logic split_deferred;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   glg_slot_sched #(
       .PART(PART)

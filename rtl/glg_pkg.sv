@@ -31,7 +31,7 @@ package glg_pkg;
   localparam int ROW_W = WAY_W + SET_W;
   localparam int ROWS = WAYS * SETS;
   localparam int SECTOR_BYTES = 32;
-  localparam int SECTOR_LOG2 = 5;
+  localparam int SECTOR_LOG2 = $clog2(SECTOR_BYTES);
   localparam int LINE_SECTORS = 4;
 
   // granule ecc: (39,32) secded, two granules per 64-bit bank word
@@ -78,7 +78,6 @@ package glg_pkg;
 
   // response sources per partition: four quadrants and the dram side
   localparam int PART_RSP_SRCS = QUADS + 1;
-  localparam int DRAM_LANE = QUADS;
   localparam int PART_LANES = QUADS + 1;
 
   // slot table

@@ -124,6 +124,7 @@ module glg_port_be
   logic wr_room;
   logic rd_evt_decerr;
   logic [ADDR_W-1:0] rd_evt_addr;
+  logic wr_evt_ack;
   logic wr_evt_decerr;
   logic wr_evt_slverr;
   logic [ADDR_W-1:0] wr_evt_addr;
@@ -246,6 +247,7 @@ module glg_port_be
       .rlast(rlast),
       .ruser(ruser),
       .rbytes(rbytes),
+      .evt_block(wr_evt_ack),
       .evt_decerr(rd_evt_decerr),
       .evt_addr(rd_evt_addr),
       .idle(rd_idle)
@@ -286,6 +288,7 @@ module glg_port_be
       .bresp(bresp),
       .buser(buser),
       .evt_block(rd_evt_decerr),
+      .evt_ack(wr_evt_ack),
       .evt_decerr(wr_evt_decerr),
       .evt_slverr(wr_evt_slverr),
       .evt_addr(wr_evt_addr),

@@ -43,7 +43,8 @@ module glg_port_rd
     output logic [RUSER_W-1:0] ruser,
     output logic [5:0] rbytes,
 
-    // decode errors
+    // decode errors, held back while evt_block is high
+    input logic evt_block,
     output logic evt_decerr,
     output logic [ADDR_W-1:0] evt_addr,
 
@@ -95,6 +96,7 @@ module glg_port_rd
   logic mapq_empty;
   logic pop;
   logic local_fire;
+  logic local_done;
   logic unused_mapq_full;
   logic [MAPQ_COUNT_W-1:0] unused_mapq_count;
   logic [1:0] unused_ar_cache;
@@ -224,9 +226,10 @@ module glg_port_rd
   // issue, or complete a decode error in place
   assign head_valid = !mapq_empty;
   assign local_fire = head_valid && head.map.decerr && rob_alloc_ready;
+  assign local_done = local_fire && !evt_block;
   assign cand_valid = head_valid && !head.map.decerr && rob_alloc_ready;
-  assign pop = local_fire || (cand_valid && cand_take);
-  assign evt_decerr = local_fire;
+  assign pop = local_done || (cand_valid && cand_take);
+  assign evt_decerr = local_done;
   assign evt_addr = head.meta.addr;
 
   always_comb begin

@@ -1,7 +1,9 @@
 module glg_port_rsv_chk
   import glg_pkg::*;
 #(
-    parameter int PORT = 0
+    parameter  int PORT   = 0,
+    localparam int WINDOW = RSV_BOOK_MAX - RSV_BOOK_MIN + 1,
+    localparam int SEL_W  = $clog2(WINDOW)
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,7 +36,11 @@ module glg_port_rsv_chk
     input logic [QUAD_W-1:0] rel_wr_quad,
     input logic rsp_valid,
     input logic rsp_expect,
-    input logic load_fault
+    input logic load_fault,
+    input logic rd_book,
+    input logic [SEL_W-1:0] rd_book_sel,
+    input logic wr_book,
+    input logic [SEL_W-1:0] wr_book_sel
 );
 
   // grants of the bank cycle now being released, seen at the input ten cycles ago
@@ -104,6 +110,33 @@ module glg_port_rsv_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     rel_rd_valid && rel_wr_valid && rel_rd_part == rel_wr_part |-> rel_rd_quad != rel_wr_quad);
 
+  // a sector booked at offset s of the window is released s + 1 cycles later, so the
+  // releases due are a shift register of the bookings
+  logic [WINDOW:0] rd_due;
+  logic [WINDOW:0] wr_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_due <= '0;
+      wr_due <= '0;
+    end else begin
+      rd_due <= (rd_due >> 1) | ((WINDOW + 1)'(rd_book) << rd_book_sel);
+      wr_due <= (wr_due >> 1) | ((WINDOW + 1)'(wr_book) << wr_book_sel);
+    end
+  end
+
+  a_rd_book_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_book |-> !rd_due[rd_book_sel+1]);
+
+  a_wr_book_once :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_book |-> !wr_due[wr_book_sel+1]);
+
+  a_rd_released :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_rd_valid == rd_due[0]);
+
+  a_wr_released :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_wr_valid == wr_due[0]);
+
   // returns arrive exactly when expected and are in place when due
   a_rsp_timing :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == rsp_expect);
@@ -147,5 +180,9 @@ bind glg_port_rsv glg_port_rsv_chk #(
     .rel_wr_quad(rel_wr_quad),
     .rsp_valid(rsp_valid),
     .rsp_expect(rd_ret_expect),
-    .load_fault(rd_load_fault)
+    .load_fault(rd_load_fault),
+    .rd_book(u_book.rd_book_now),
+    .rd_book_sel(u_book.rd_sel),
+    .wr_book(u_book.wr_book_now),
+    .wr_book_sel(u_book.wr_sel)
 );

@@ -47,8 +47,10 @@ module glg_port_wr
     output logic [1:0] bresp,
     output logic [BUSER_W-1:0] buser,
 
-    // beat errors, held back while evt_block is high
+    // beat errors, held back while evt_block is high, and acknowledgement errors, which
+    // hold back every other event of the port
     input logic evt_block,
+    output logic evt_ack,
     output logic evt_decerr,
     output logic evt_slverr,
     output logic [ADDR_W-1:0] evt_addr,
@@ -127,6 +129,7 @@ module glg_port_wr
   logic slots_all_free;
   logic [SLOTS-1:0][BURST_W-1:0] slot_burst;
   logic [BURST_W-1:0] rsp_burst;
+  logic [ADDR_W-1:0] ack_addr;
   logic [BURSTS-1:0][PENDING_W-1:0] pending;
   logic [BURSTS-1:0] issued_all;
   logic [BURSTS-1:0] any_decerr;
@@ -275,15 +278,15 @@ module glg_port_wr
   // pair each decoded beat with its data
   assign head_valid = !mapq_empty;
   assign head_local = head.map.decerr || head.meta.bad;
-  assign local_fire = head_valid && w_valid && head_local && !evt_block;
+  assign local_fire = head_valid && w_valid && head_local && !evt_block && !evt_ack;
   assign cand_valid = head_valid && w_valid && !head_local && slot_avail;
   assign issue = cand_valid && cand_take;
   assign pop = local_fire || issue;
   assign w_ready = pop;
 
   assign evt_decerr = local_fire && head.map.decerr;
-  assign evt_slverr = local_fire && !head.map.decerr;
-  assign evt_addr = head.meta.addr;
+  assign evt_slverr = evt_ack || (local_fire && !head.map.decerr);
+  assign evt_addr = evt_ack ? ack_addr : head.meta.addr;
 
   // an atomic names its operand by the strobes of its addressed lanes
   assign amo_lanes = head.meta.dword ?
@@ -324,6 +327,28 @@ module glg_port_wr
   );
 
   assign rsp_burst = slot_burst[rsp.tag];
+
+  // sector address of every issued write, for the event of an error acknowledgement
+  glg_sram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(ADDR_W)
+  ) u_addr (
+      .clk(clk),
+      .wr_en(issue),
+      .wr_addr(slot),
+      .wr_data(head.meta.addr),
+      .rd_en(rsp_valid),
+      .rd_addr(rsp.tag),
+      .rd_data(ack_addr)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt_ack <= 1'b0;
+    end else begin
+      evt_ack <= rsp_valid && rsp.err;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -29,6 +29,9 @@ module glg_regs
     // status and events
     input logic init_done,
     input logic [NUM_PARTS-1:0] full_table,
+    input logic [NUM_PARTS-1:0] handover_busy,
+    input logic [NUM_PARTS-1:0] handover_done,
+    input logic [NUM_PARTS-1:0] split_deferred,
     input event_t [NUM_PORTS-1:0] port_evt,
     input event_t [NUM_PARTS-1:0] part_evt,
     input logic [NUM_PORTS-1:0][5:0] rd_bytes,
@@ -51,13 +54,17 @@ module glg_regs
     REG_CHIRP_TIME_HI = 6'h09,
     REG_FRAME_TIME_LO = 6'h0a,
     REG_FRAME_TIME_HI = 6'h0b,
-    REG_CHIRP_COUNT = 6'h0c
+    REG_CHIRP_COUNT = 6'h0c,
+    REG_HANDOVER_STATUS = 6'h0d,
+    REG_HANDOVER_IRQ_EN = 6'h0e
   } global_reg_e;
 
   localparam logic [31:0] ID_VALUE = 32'h474c_4701;
   localparam logic [31:0] BUILD_VALUE = {16'(SETS), 8'(NUM_PARTS), 8'(NUM_PORTS)};
   localparam logic [23:0] SCRUB_RESET = 24'h00_1000;
   localparam int FULL_TABLE_SHIFT = 8;
+  localparam int HANDOVER_BUSY_SHIFT = 16;
+  localparam int SPLIT_DEFERRED_SHIFT = 8;
   localparam int CLASS_ACCEL_SHIFT = 16;
   localparam int ARM_PORT_BIT = 16;
   localparam int PORT_SEL_W = $clog2(NUM_PORTS);
@@ -160,6 +167,11 @@ module glg_regs
   logic [31:0] frame_hold;
   logic [31:0] chirp_count;
   logic frame_parity;
+  logic [NUM_PARTS-1:0] handover_status_done;
+  logic [NUM_PARTS-1:0] handover_status_deferred;
+  logic [NUM_PARTS-1:0] handover_irq_done;
+  logic [NUM_PARTS-1:0] handover_irq_deferred;
+  logic handover_irq;
 
   logic [5:0] global_index;
   logic global_hit;
@@ -187,6 +199,7 @@ module glg_regs
       REG_STATUS: begin
         global_data[0] = init_done;
         global_data[FULL_TABLE_SHIFT+:NUM_PARTS] = full_table;
+        global_data[HANDOVER_BUSY_SHIFT+:NUM_PARTS] = handover_busy;
         global_reject = 1'b1;
       end
       REG_ARM: begin
@@ -219,6 +232,14 @@ module glg_regs
       REG_CHIRP_COUNT: begin
         global_data   = chirp_count;
         global_reject = 1'b1;
+      end
+      REG_HANDOVER_STATUS: begin
+        global_data[NUM_PARTS-1:0] = handover_status_done;
+        global_data[SPLIT_DEFERRED_SHIFT+:NUM_PARTS] = handover_status_deferred;
+      end
+      REG_HANDOVER_IRQ_EN: begin
+        global_data[NUM_PARTS-1:0] = handover_irq_done;
+        global_data[SPLIT_DEFERRED_SHIFT+:NUM_PARTS] = handover_irq_deferred;
       end
       default: global_hit = 1'b0;
     endcase
@@ -299,6 +320,35 @@ module glg_regs
     end
   end
 
+  // hand-over status: a pulse wins over a clearing write in the same cycle
+  logic handover_write;
+  logic [NUM_PARTS-1:0] clear_done;
+  logic [NUM_PARTS-1:0] clear_deferred;
+
+  assign handover_write = global_write && global_index == REG_HANDOVER_STATUS;
+  assign clear_done = handover_write && pstrb[0] ? pwdata[NUM_PARTS-1:0] : '0;
+  assign clear_deferred = handover_write && pstrb[1] ? pwdata[SPLIT_DEFERRED_SHIFT+:NUM_PARTS] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handover_status_done <= '0;
+      handover_status_deferred <= '0;
+      handover_irq_done <= '0;
+      handover_irq_deferred <= '0;
+    end else begin
+      handover_status_done <= handover_done | (handover_status_done & ~clear_done);
+      handover_status_deferred <= split_deferred | (handover_status_deferred & ~clear_deferred);
+      if (global_write && global_index == REG_HANDOVER_IRQ_EN) begin
+        handover_irq_done <= global_merged[NUM_PARTS-1:0];
+        handover_irq_deferred <= global_merged[SPLIT_DEFERRED_SHIFT+:NUM_PARTS];
+      end
+    end
+  end
+
+  assign handover_irq = |{
+    handover_status_done & handover_irq_done, handover_status_deferred & handover_irq_deferred
+  };
+
   // errors, deadline events and interrupts
   logic err_hit;
   logic err_reject;
@@ -321,6 +371,7 @@ module glg_regs
       .rd_over(rd_over),
       .wr_over(wr_over),
       .ecc_single_mask(ecc_single_mask),
+      .other_error(handover_irq),
       .irq_error(irq_error),
       .irq_deadline(irq_deadline)
   );

@@ -20,6 +20,7 @@ module glg_regs_err
     input logic   [NUM_PORTS-1:0] wr_over,
 
     input  logic ecc_single_mask,
+    input  logic other_error,
     output logic irq_error,
     output logic irq_deadline
 );
@@ -220,7 +221,7 @@ module glg_regs_err
       irq_error <= 1'b0;
       irq_deadline <= 1'b0;
     end else begin
-      irq_error <= |(err_status & err_irq_mask);
+      irq_error <= |(err_status & err_irq_mask) || other_error;
       irq_deadline <= |(dl_status & dl_irq_en);
     end
   end

@@ -73,10 +73,10 @@ module glg_regs_part
       interval: 16'd1024
   };
 
-  function automatic logic [31:0] pack(part_cfg_t c, logic [3:0] index);
+  function automatic logic [31:0] pack(part_cfg_t c, logic [3:0] field_index);
     logic [31:0] word;
     word = '0;
-    unique case (index)
+    unique case (field_index)
       REG_SPLIT: word[4:0] = c.split;
       REG_CUBE0: begin
         word[3:0]  = c.cube.bins_log2;
@@ -121,10 +121,10 @@ module glg_regs_part
     return word;
   endfunction
 
-  function automatic part_cfg_t unpack(part_cfg_t c, logic [3:0] index, logic [31:0] word);
+  function automatic part_cfg_t unpack(part_cfg_t c, logic [3:0] field_index, logic [31:0] word);
     part_cfg_t next;
     next = c;
-    unique case (index)
+    unique case (field_index)
       REG_SPLIT: next.split = word[4:0];
       REG_CUBE0: begin
         next.cube.bins_log2 = word[3:0];

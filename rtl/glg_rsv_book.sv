@@ -52,9 +52,10 @@ module glg_rsv_book
 
   // offsets of the booking window and of the grants held, from the current cycle
   localparam int WMIN = RSV_BOOK_MIN;
-  localparam int WN = RSV_BOOK_MAX - RSV_BOOK_MIN + 1;
+  localparam int WN = RSV_WINDOW;
   localparam int GN = GRANT_AHEAD - RSV_BOOK_MIN;
   localparam int SEL_W = $clog2(WN);
+  localparam int LIMIT_W = PERIOD_W + QUAD_W;
   localparam int PIDX_W = NUM_PARTS > 1 ? $clog2(NUM_PARTS) : 1;
 
   typedef struct packed {
@@ -92,9 +93,9 @@ module glg_rsv_book
   logic [WPAY_W-1:0] cycle;
   logic [WPAY_W-1:0] release_index;
   logic [WPAY_W-1:0] book_index;
-  logic [NUM_PARTS-1:0][PERIOD_W-1:0] period;
-  logic [PERIOD_W-1:0] rd_wait;
-  logic [PERIOD_W-1:0] wr_wait;
+  logic [NUM_PARTS-1:0][LIMIT_W-1:0] limit;
+  logic [LIMIT_W-1:0] rd_wait;
+  logic [LIMIT_W-1:0] wr_wait;
 
   logic [WN-1:0] rd_cand;
   logic [WN-1:0] wr_cand;
@@ -102,6 +103,8 @@ module glg_rsv_book
   logic [SEL_W-1:0] wr_sel;
   logic rd_found;
   logic wr_found;
+  logic rd_granted;
+  logic wr_granted;
   logic rd_needs;
   logic wr_needs;
   logic rd_timeout;
@@ -136,14 +139,17 @@ module glg_rsv_book
     end
   end
 
-  // table period per partition
+  // no-grant limit per partition: four table periods, because one period of a table
+  // shorter than four cycles shows a port only some of the quadrants
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      period <= '0;
+      limit <= '0;
     end else begin
       for (int k = 0; k < NUM_PARTS; k++) begin
-        period[k] <= (PERIOD_W'(part_cfg[k].slot_len_m1) + 1'b1) *
-            (PERIOD_W'(part_cfg[k].slot_dur_m1) + 1'b1);
+        limit[k] <= {
+          (PERIOD_W'(part_cfg[k].slot_len_m1) + 1'b1) * (PERIOD_W'(part_cfg[k].slot_dur_m1) + 1'b1),
+          QUAD_W'(0)
+        };
       end
     end
   end
@@ -176,7 +182,10 @@ module glg_rsv_book
     end
   end
 
-  assign rd_timeout = rd_wait >= period[rd_pidx];
+  // grants already booked by this port still serve the sector later, so only a window
+  // without any grant of the port counts towards the limit
+  assign rd_granted = mine[rd_pidx][rd_head.quad][WN-1:0] != '0;
+  assign rd_timeout = rd_wait >= limit[rd_pidx];
   assign rd_can = rd_valid && rd_room && (!rd_needs || rd_found || rd_timeout);
   assign rd_take = rd_can && rd_offer;
   assign rd_book_now = rd_take && rd_needs && rd_found;
@@ -222,7 +231,8 @@ module glg_rsv_book
     end
   end
 
-  assign wr_timeout = wr_wait >= period[wr_pidx];
+  assign wr_granted = mine[wr_pidx][wr_head.quad][WN-1:0] != '0;
+  assign wr_timeout = wr_wait >= limit[wr_pidx];
   assign wr_can = wr_valid && wr_room && (!wr_needs || wr_found || wr_timeout);
   assign wr_take = wr_can && wr_offer;
   assign wr_book_now = wr_take && wr_needs && wr_found;
@@ -240,7 +250,7 @@ module glg_rsv_book
     end
   end
 
-  // waiting for a grant, one table period at most
+  // waiting for a grant, four table periods at most
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_wait <= '0;
@@ -248,13 +258,13 @@ module glg_rsv_book
     end else begin
       if (rd_take || !rd_valid) begin
         rd_wait <= '0;
-      end else if (rd_valid && rd_room && rd_offer && rd_needs && !rd_found && !rd_timeout) begin
+      end else if (rd_valid && rd_room && rd_offer && rd_needs && !rd_granted && !rd_timeout) begin
         rd_wait <= rd_wait + 1'b1;
       end
 
       if (wr_take || !wr_valid) begin
         wr_wait <= '0;
-      end else if (wr_valid && wr_room && wr_offer && wr_needs && !wr_found && !wr_timeout) begin
+      end else if (wr_valid && wr_room && wr_offer && wr_needs && !wr_granted && !wr_timeout) begin
         wr_wait <= wr_wait + 1'b1;
       end
     end

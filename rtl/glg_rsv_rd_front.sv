@@ -57,7 +57,8 @@ module glg_rsv_rd_front
   // kept free of arvalid, so that no ready output depends on it
   assign head_open = pend_active && enable && frame_parity == pend_epoch;
   assign commit = take && head.beat.first;
-  assign start = enable && arvalid && !agu_busy && !pend_active;
+  // the next burst loads as the last beat leaves, so sweep bursts follow without a gap
+  assign start = enable && arvalid && (!agu_busy || (issue && agu_beat.last)) && !pend_active;
 
   always_comb begin
     ar_burst.id = arid;

@@ -79,7 +79,8 @@ module glg_rsv_wr_front
       .count(aw_count)
   );
 
-  assign start = !aw_empty && !agu_busy;
+  // the next burst loads as the last beat leaves, so sweep bursts follow without a gap
+  assign start = !aw_empty && (!agu_busy || (issue && agu_beat.last));
 
   glg_rsv_agu u_agu (
       .clk(clk),

@@ -19,6 +19,11 @@ module glg_slot_sched
   localparam logic [QUAD_W-1:0] PHASE_RESET = QUAD_W'(READ_LEAD % QUADS);
   localparam int LOCAL_DELAY = GRANT_LEAD - LOCAL_LEAD;
 
+  // the pulse input register in glg_mss and the index register add one cycle each
+  if (READ_LEAD + 2 != SLOT_LOOKAHEAD) begin : g_anchor_check
+    $error("re-anchor latency does not match SLOT_LOOKAHEAD");
+  end
+
   logic [SLOT_IDX_W-1:0] len_m1;
   logic [SLOT_DUR_W-1:0] dur_m1;
   slot_entry_t [SLOT_ENTRIES-1:0] table_now;

@@ -405,7 +405,7 @@ class PortBench:
                 self.mem[beat.loc] = merge(self.sector(beat.loc), data, strb)
             err = self.rng.random() < self.err_rate
             burst.issued += 1
-            self.schedule(("w", tag, err, old, burst))
+            self.schedule(("w", tag, err, old, burst, beat.addr))
 
     def check_loc(self, beat, what, field):
         loc = beat.loc
@@ -446,7 +446,10 @@ class PortBench:
                 self.pending_rsp.remove(entry)
                 sent_r = True
             elif rsp[0] == "w" and not sent_w:
-                _, tag, err, old, burst = rsp
+                _, tag, err, old, burst, addr = rsp
+                if err:
+                    # an error acknowledgement reports the sector address as a slave error
+                    self.evt_expect.append((0, 1, addr))
                 dut.wrsp_valid.value = 1
                 dut.wrsp_tag.value = tag
                 dut.wrsp_err.value = int(err)
@@ -756,8 +759,12 @@ async def test_sector_errors(dut):
         addr = random_target(rng, beats, 5)
         events.append(write(bench, addr, beats, awid=n % 2))
         events.append(read(bench, addr, beats, arid=n % 2))
+        if n % 4 == 0:
+            # decode errors on the read side race the write error events
+            events.append(read(bench, 0x40_0000_0000 + n * 256, beats, arid=2))
     await wait_all(events)
     await bench.drain()
+    assert any(e == (0, 1, e[2]) for e in bench.evt_expect), "no write error acknowledged"
     bench.finish()
 
 

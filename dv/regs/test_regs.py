@@ -55,6 +55,9 @@ class Tb:
         dut.time_now.value = 0
         dut.init_done.value = 0
         dut.full_table.value = 0
+        dut.handover_busy.value = 0
+        dut.handover_done.value = 0
+        dut.split_deferred.value = 0
         self.drive_inputs()
 
     @staticmethod
@@ -845,9 +848,85 @@ async def test_global_cfg(dut):
     for _ in range(4):
         init = rng.getrandbits(1)
         full = rng.getrandbits(m.NUM_PARTS)
+        busy = rng.getrandbits(m.NUM_PARTS)
         dut.init_done.value = init
         dut.full_table.value = full
-        assert await tb.apb.read_ok(addr("STATUS")) == init | (full << 8)
+        dut.handover_busy.value = busy
+        assert await tb.apb.read_ok(addr("STATUS")) == init | (full << 8) | (busy << 16)
+
+
+@cocotb.test()
+async def test_handover_status(dut):
+    """Hand-over end and deferred split: sticky W1C bits per partition, each raising irq_error when enabled."""
+    tb = Tb(dut)
+    await tb.start()
+    status = addr("HANDOVER_STATUS")
+    enable = addr("HANDOVER_IRQ_EN")
+    done_bit = [1 << k for k in range(m.NUM_PARTS)]
+    deferred_bit = [1 << (8 + k) for k in range(m.NUM_PARTS)]
+
+    async def pulse(sig, k):
+        await RisingEdge(dut.clk)
+        sig.value = 1 << k
+        await RisingEdge(dut.clk)
+        sig.value = 0
+
+    def pulse_now(sig, k):
+        sig.value = 1 << k
+
+        async def drop():
+            await RisingEdge(dut.clk)
+            sig.value = 0
+
+        cocotb.start_soon(drop())
+
+    expect = 0
+    for k in range(m.NUM_PARTS):
+        await pulse(dut.handover_done, k)
+        expect |= done_bit[k]
+        await pulse(dut.split_deferred, k)
+        expect |= deferred_bit[k]
+        await tb.cycles(1)
+        assert await tb.apb.read_ok(status) == expect, f"partition {k}: status 0x{expect:x} expected"
+        assert int(dut.irq_error.value) == 0, "hand-over status raised irq_error while disabled"
+
+    # each enable bit lets its own status bit through to irq_error, one cycle after the write
+    for bit in done_bit + deferred_bit:
+        await tb.apb.write_ok(enable, bit)
+        await tb.cycles(2)
+        assert int(dut.irq_error.value) == 1, f"enable 0x{bit:x} does not raise irq_error"
+    await tb.apb.write_ok(enable, 0)
+    await tb.cycles(2)
+    assert int(dut.irq_error.value) == 0
+
+    # write-one-to-clear with byte strobes: lane 0 holds DONE, lane 1 SPLIT_DEFERRED
+    await tb.apb.write_ok(status, 0xFFFF_FFFF, 0x2)
+    assert await tb.apb.read_ok(status) == expect & ~sum(deferred_bit)
+    await tb.apb.write_ok(status, done_bit[0])
+    expect = sum(done_bit[1:])
+    assert await tb.apb.read_ok(status) == expect
+
+    # a pulse in the first access cycle of a clearing write wins
+    await tb.apb.write(status, 0xFFFF_FFFF, on_access=lambda: pulse_now(dut.handover_done, 0))
+    await tb.cycles(1)
+    assert await tb.apb.read_ok(status) == done_bit[0], "clear in the pulse cycle won over the pulse"
+    await tb.apb.write(status, 0xFFFF_FFFF, on_access=lambda: pulse_now(dut.split_deferred, m.NUM_PARTS - 1))
+    await tb.cycles(1)
+    assert await tb.apb.read_ok(status) == deferred_bit[-1]
+
+    # the interrupt follows the status bit down when it is cleared
+    await tb.apb.write_ok(enable, sum(deferred_bit))
+    await tb.cycles(2)
+    assert int(dut.irq_error.value) == 1
+    await tb.apb.write_ok(status, 0xFFFF_FFFF)
+    await tb.cycles(2)
+    assert int(dut.irq_error.value) == 0
+    assert await tb.apb.read_ok(enable) == sum(deferred_bit)
+
+    # reset clears status and enables
+    await pulse(dut.handover_done, 0)
+    await tb.reset()
+    assert await tb.apb.read_ok(status) == 0 and await tb.apb.read_ok(enable) == 0
 
 
 @cocotb.test()

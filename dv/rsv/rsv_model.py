@@ -82,14 +82,25 @@ class SlotModel:
         self.duration = [1] * num_parts
         self.entries = [[[None] * QUADS for _ in range(SLOT_ENTRIES)] for _ in range(num_parts)]
         self.anchors = [(0, 0)]
+        self.older = [[] for _ in range(num_parts)]
 
-    def set_table(self, part, length, duration, entries):
+    def set_table(self, part, length, duration, entries, from_bank=None):
+        """New table of a partition; bank cycles before from_bank keep the old one, because
+        their grants have already gone out."""
+        if from_bank is not None:
+            self.older[part].append((from_bank, self.length[part], self.duration[part], self.entries[part]))
         self.length[part] = length
         self.duration[part] = duration
         table = [[None] * QUADS for _ in range(SLOT_ENTRIES)]
         for e, owners in enumerate(entries):
             table[e] = list(owners)
         self.entries[part] = table
+
+    def table_at(self, part, bank):
+        for until, length, duration, entries in self.older[part]:
+            if bank < until:
+                return length, duration, entries
+        return self.length[part], self.duration[part], self.entries[part]
 
     def chirp(self, cycle):
         self.anchors.append((cycle + ANCHOR_LEAD, cycle + ANCHOR_LEAD))
@@ -99,11 +110,12 @@ class SlotModel:
         for start, value in self.anchors:
             if start <= bank:
                 anchor = value
-        return ((bank - anchor) // self.duration[part]) % self.length[part]
+        length, duration, _ = self.table_at(part, bank)
+        return ((bank - anchor) // duration) % length
 
     def owner(self, part, quad, bank):
         slot = (quad - bank) % QUADS
-        return self.entries[part][self.index(part, bank)][slot]
+        return self.table_at(part, bank)[2][self.index(part, bank)][slot]
 
     def own(self, part, quad, bank):
         return bank >= 0 and self.owner(part, quad, bank) == self.port
@@ -113,6 +125,10 @@ class SlotModel:
 
     def period(self, part):
         return self.length[part] * self.duration[part]
+
+    def limit(self, part):
+        # no-grant limit: four table periods, one full quadrant rotation
+        return QUADS * self.period(part)
 
     def grant_word(self, bank):
         word = 0
@@ -255,6 +271,13 @@ class BookingModel:
             return bank
         return None
 
+    def granted(self, sector, cycle):
+        """The port owns a bank cycle of the sector's quadrant in its window, booked or not."""
+        return any(
+            cycle + j >= self.grant_from and self.slots.own(sector.part, sector.quad, cycle + j)
+            for j in range(BOOK_MIN, BOOK_MAX + 1)
+        )
+
     # reads
     def take_read(self, sector, cycle, bank, resp):
         beat = {
@@ -302,12 +325,13 @@ class BookingModel:
                 self.rd_wait = 0
                 self.take_read(sector, cycle, bank, OKAY)
                 return sector
-            if self.rd_wait >= self.slots.period(sector.part):
+            if self.rd_wait >= self.slots.limit(sector.part):
                 self.rd_pending.popleft()
                 self.rd_wait = 0
                 self.take_read(sector, cycle, None, SLVERR)
                 return sector
-            self.rd_wait += 1
+            if not self.granted(sector, cycle):
+                self.rd_wait += 1
             self.conflicts.add(cycle)
             self.rd_event_addr[cycle] = sector.addr & ~(SECTOR - 1)
             return None
@@ -326,7 +350,7 @@ class BookingModel:
             bank = self.find(sector, cycle, False)
             if bank is not None:
                 self.take_read(sector, cycle, bank, OKAY)
-            elif cycle - ar_offered_since >= self.slots.period(sector.part):
+            elif cycle - ar_offered_since >= self.slots.limit(sector.part):
                 self.take_read(sector, cycle, None, SLVERR)
             else:
                 self.error(f"cycle {cycle}: AR accepted but sector 0 has no grant in its window")
@@ -360,10 +384,11 @@ class BookingModel:
         room = not w_sector.last or (self.b_pushed - self.b_loaded) < B_DEPTH
         needs = self.needs_bank(w_sector, True)
         bank = self.find(w_sector, cycle, True) if needs else None
-        timeout = needs and bank is None and self.wr_wait >= self.slots.period(w_sector.part)
+        timeout = needs and bank is None and self.wr_wait >= self.slots.limit(w_sector.part)
         if not w_taken:
             if w_offered and room and needs and bank is None and not timeout:
-                self.wr_wait += 1
+                if not self.granted(w_sector, cycle):
+                    self.wr_wait += 1
                 if not w_sector.first:
                     self.conflicts.add(cycle)
             return

@@ -63,6 +63,7 @@ class Bench:
         self.b_count = 0
         self.phantoms = 0
         self.released_reads = 0
+        self.w_handshakes = []
         self.released_writes = 0
 
     def reset_state(self):
@@ -322,6 +323,7 @@ class Bench:
             wdata, wstrb = b.data[i], b.strb[i]
             self.w_cur = None
             self.w_sector_queue.popleft()
+            self.w_handshakes.append(c)
             if i == b.length:
                 self.last_w_hs = c
         m.write_cycle(c, w_sector, bool(wvalid), w_taken, wdata, wstrb)
@@ -580,16 +582,41 @@ async def test_write_sweep_exact(dut):
     for k in range(bench.build.num_parts):
         one_slot_table(bench.slots, k, slot=(2 + k) % 4)
     await bench.start()
+    # each sweep starts from an empty booking map; a jump between unrelated sweeps may conflict
     for k in range(bench.build.num_parts):
         for burst_len in (1, 3, 8, 32):
             sweep_writes(bench, k, bench.rng.randrange(1024), 128, burst_len)
-    await bench.drain()
+            await bench.drain()
     for k in range(bench.build.num_parts):
         sweep_reads(bench, k, 0, 1024, 64)
     await bench.drain()
     bench.finish()
     assert not bench.model.conflicts
     assert bench.b_count > 0 and len(bench.measured_b) == bench.b_count
+
+
+@cocotb.test()
+async def test_burst_handoff(dut):
+    """Back-to-back sweep bursts: the next AR is taken in the cycle after the last sector of the
+    previous burst is booked, and W beats of consecutive bursts are taken on consecutive cycles."""
+    bench = Bench(dut, 13)
+    one_slot_table(bench.slots, 0, slot=1)
+    one_slot_table(bench.slots, 1, slot=2)
+    await bench.start()
+    lengths = [64, 16, 8, 6, 6, 32, 7]
+    sector = 0
+    for length in lengths:
+        bench.read(random_id(bench.rng), bench.build.scratch_addr(0, sector), length - 1)
+        bench.write(random_id(bench.rng), bench.build.scratch_addr(1, sector), length - 1)
+        sector += length
+    await bench.drain()
+    bench.finish()
+    assert not bench.model.conflicts
+    ar = sorted(bench.ar_handshakes.values())
+    gaps = [b - a for a, b in zip(ar, ar[1:])]
+    assert gaps == lengths[:-1], f"AR spacing {gaps}, expected {lengths[:-1]}"
+    w = bench.w_handshakes
+    assert len(w) == sum(lengths) and w[-1] - w[0] == len(w) - 1, f"W beats not back to back: {w}"
 
 
 async def read_write_one_partition(dut, seed, two_slots):
@@ -613,6 +640,24 @@ async def test_rw_one_slot(dut):
     """One port reads and writes one partition through a single rotating slot."""
     bench = await read_write_one_partition(dut, 21, False)
     assert bench.released_reads and bench.released_writes
+
+
+@cocotb.test()
+async def test_rw_one_slot_short_table(dut):
+    """Reads and writes through one rotating slot of a one-cycle table wait on each other's
+    bookings as conflicts and are never answered as having no grant."""
+    bench = Bench(dut, 23)
+    one_slot_table(bench.slots, 0, slot=0, length=1, duration=1)
+    no_slot_table(bench.slots, 1)
+    await bench.start()
+    for _ in range(4):
+        sweep_reads(bench, 0, bench.rng.randrange(256), 128, 32)
+        sweep_writes(bench, 0, 512 + bench.rng.randrange(256), 128, 32)
+    await bench.drain()
+    bench.finish()
+    assert bench.model.conflicts, "a shared slot must make reads and writes conflict"
+    assert not bench.model.nogrants, "a port served in every quadrant must never time out"
+    assert bench.released_reads == 512 and bench.released_writes == 512
 
 
 @cocotb.test()
@@ -733,7 +778,7 @@ async def test_starved_conflicts(dut):
 
 @cocotb.test()
 async def test_nogrant_slverr(dut):
-    """Quadrants the table never grants are answered SLVERR after one table period."""
+    """Quadrants the table never grants are answered SLVERR after four table periods."""
     bench = Bench(dut, 71)
     entries = [[PORT, OTHER, None, None], [OTHER, None, None, None]]
     bench.slots.set_table(0, 2, 2, entries)
@@ -785,7 +830,7 @@ async def test_chirp_reanchor(dut):
     # the owned slot moves between entries, so re-anchors shift grants
     for k in range(bench.build.num_parts):
         entries = [[PORT if v == (1 if e % 2 else 3) else None for v in range(4)] for e in range(8)]
-        bench.slots.set_table(k, 8, 5, entries)
+        bench.slots.set_table(k, 8, 5, entries, from_bank=bench.cycle + GRANT_AHEAD + 1)
     sweep_reads(bench, 0, 0, 256, 16)
     sweep_writes(bench, 1, 300, 128, 16)
     await chirp_run(bench, [13, 22, 35])
