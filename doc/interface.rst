@@ -260,6 +260,8 @@ Errors
      - none
      - deadline
 
+A port reports every DECERR and SLVERR it returns as an error event with the beat address, including a partial write or atomic refused because of poison.
+
 SRAM data is protected per 32-bit granule by a (39,32) Hsiao SECDED code. Check bit cN is the XOR of the data bits in its row.
 
 .. list-table::
