@@ -67,15 +67,29 @@ synth:
 	cp $(SYNTH_REPORTS)/synth_stat.txt $(SYN_WORK)/glg_mss_full_stat.txt
 	cat $(SYNTH_REPORTS)/synth_timing_summary.rpt
 
+# a unit with interface ports goes through its flat wrapper in rtl/syn
+UNIT_TOP = $(if $(wildcard rtl/syn/glg_$(1)_flat.sv),glg_$(1)_flat,glg_$(1))
+UNIT_ARGS = GLG_TOP=$(call UNIT_TOP,$(1)) \
+  $(if $(wildcard rtl/syn/glg_$(1)_flat.sv),GLG_EXTRA_FILES=$(CURDIR)/rtl/syn/glg_$(1)_flat.sv)
+
+# one unit alone at full size, timed like the whole design
+synth-unit-%:
+	$(FLOW) GLG_BUILD=full $(call UNIT_ARGS,$*) WORK_HOME=$(SYN_WORK)/units synth
+	python3 syn/unit_paths.py units \
+	  --rtlil $(SYN_WORK)/units/results/asap7/$(call UNIT_TOP,$*)_full/base/1_1_yosys_canonicalize.rtlil \
+	  --out $(SYN_WORK)/units_$*.tcl
+	GLG_UNITS_TCL=$(SYN_WORK)/units_$*.tcl $(FLOW) GLG_BUILD=full $(call UNIT_ARGS,$*) \
+	  WORK_HOME=$(SYN_WORK)/units run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing
+	python3 syn/unit_paths.py report \
+	  --rtlil $(SYN_WORK)/units/results/asap7/$(call UNIT_TOP,$*)_full/base/1_1_yosys_canonicalize.rtlil \
+	  --dir $(SYN_WORK)/units/reports/asap7/$(call UNIT_TOP,$*)_full/base/units \
+	  --out $(SYN_WORK)/$(call UNIT_TOP,$*)_full_unit_paths.rpt
+
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
-# a unit with interface ports is laid out through its flat wrapper in rtl/syn
-PNR_TOP = $(if $(wildcard rtl/syn/glg_$(1)_flat.sv),GLG_TOP=glg_$(1)_flat \
-  GLG_EXTRA_FILES=$(CURDIR)/rtl/syn/glg_$(1)_flat.sv,GLG_TOP=glg_$(1))
-
 pnr-%:
-	$(FLOW) GLG_BUILD=reduced $(call PNR_TOP,$*) WORK_HOME=$(SYN_WORK)/pnr
-	$(FLOW) GLG_BUILD=reduced $(call PNR_TOP,$*) WORK_HOME=$(SYN_WORK)/pnr run \
+	$(FLOW) GLG_BUILD=reduced $(call UNIT_ARGS,$*) WORK_HOME=$(SYN_WORK)/pnr
+	$(FLOW) GLG_BUILD=reduced $(call UNIT_ARGS,$*) WORK_HOME=$(SYN_WORK)/pnr run \
 	  RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=signoff
 
 clean:
@@ -84,9 +98,77 @@ clean:
 $(shell mkdir -p $(BUILD))
 
 # mutants: the mutant table rows of the units whose own tests pass
-MUTANT_UNITS = regs dram rsv
+MUTANT_UNITS = bank dram port regs route rsv
 MUTANT_JOBS ?= 2
 
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
+
+# coverage: line and branch coverage of the design files over the unit and
+# top-level suites, merged with verilator_coverage. Every simulator names its
+# data file after its results file, so the top-level suites, which start one
+# simulator per test, keep one file per test. The figures cover the files of
+# the full-build list, measured on the builds the suites run (mostly reduced).
+# Packages are left out because they hold only types, constants and functions
+# that are counted where they are called, and checkers and testbenches are not
+# design files. A suite with a failing test is reported, and its data still
+# counts, but a run that leaves no data fails the target.
+COV_DIR = $(abspath $(BUILD))/coverage
+COV_MIN ?= 90
+COV_UNITS = bank dram regs port rsv cache
+COV_ROUTE = cube_map slot_sched xbar
+COV_TOP = top top_rsv
+COV_ENV = COMPILE_ARGS='--coverage-line --coverage-user' \
+  SIM_ARGS='+verilator+coverage+file+$$(basename $$(COCOTB_RESULTS_FILE))_coverage.dat'
+
+.PHONY: coverage
+coverage:
+	@rm -f $(COV_DIR)/*/*_coverage.dat $(COV_DIR)/*/*.log $(COV_DIR)/failed.txt $(COV_DIR)/merged.dat
+	@mkdir -p $(COV_DIR)
+	@for unit in $(COV_UNITS); do \
+	  echo "coverage run dv/$$unit"; \
+	  $(COV_ENV) $(MAKE) -C dv/$$unit SIM_BUILD=$(COV_DIR)/$$unit \
+	    COCOTB_RESULTS_FILE=$(COV_DIR)/$$unit/results.xml > $(COV_DIR)/$$unit.log 2>&1 \
+	    || echo "dv/$$unit (log $(COV_DIR)/$$unit.log)" >> $(COV_DIR)/failed.txt; \
+	done
+	@for bench in $(COV_ROUTE); do for kind in reduced full; do \
+	  echo "coverage run dv/route/$$bench $$kind"; \
+	  $(COV_ENV) $(MAKE) -C dv/route/$$bench BUILD=$$kind SIM_BUILD=$(COV_DIR)/route_$${bench}_$$kind \
+	    > $(COV_DIR)/route_$${bench}_$$kind.log 2>&1 \
+	    || echo "dv/route/$$bench $$kind (log $(COV_DIR)/route_$${bench}_$$kind.log)" >> $(COV_DIR)/failed.txt; \
+	done; done
+	@for suite in $(COV_TOP); do \
+	  echo "coverage run dv/$$suite"; \
+	  $(COV_ENV) $(MAKE) -C dv/$$suite SIM_BUILD=$(COV_DIR)/$$suite > $(COV_DIR)/$$suite.log 2>&1 \
+	    || echo "dv/$$suite (log $(COV_DIR)/$$suite.log)" >> $(COV_DIR)/failed.txt; \
+	done
+	@missing=0; \
+	for run in $(COV_UNITS) $(foreach b,$(COV_ROUTE),route_$(b)_reduced route_$(b)_full); do \
+	  test -s $(COV_DIR)/$$run/results_coverage.dat || { echo "no coverage data from $$run"; missing=1; }; \
+	done; \
+	for suite in $(COV_TOP); do \
+	  ls $(COV_DIR)/$$suite/*.log > /dev/null 2>&1 || { echo "no tests ran in $$suite"; missing=1; }; \
+	  for log in $(COV_DIR)/$$suite/*.log; do \
+	    test -s $${log%.log}_coverage.dat || { echo "no coverage data from $$log"; missing=1; }; \
+	  done; \
+	done; \
+	test $$missing = 0
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/*/*_coverage.dat
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
+	@test ! -s $(COV_DIR)/failed.txt || { echo "suites with failing tests:"; cat $(COV_DIR)/failed.txt; }
+	python3 dv/coverage/report.py $(COV_DIR)/merged.dat --filelist rtl/glg_full.f \
+	  --exclusions dv/coverage/exclusions.txt --min $(COV_MIN) --uncovered $(COV_DIR)/uncovered.txt \
+	  | tee $(COV_DIR)/summary.txt; exit $${PIPESTATUS[0]}
+
+# formal: every SymbiYosys job in dv/formal, proof and cover; sby exits nonzero on a failed,
+# undecided or timed-out proof and on an unreached cover
+FORMAL_JOBS = $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_TASKS = $(foreach job,$(FORMAL_JOBS),$(job)-prove $(job)-cover)
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_TASKS))
+formal: $(addprefix formal-,$(FORMAL_TASKS))
+
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
+	cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/$* \
+	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*))

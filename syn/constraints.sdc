@@ -1,0 +1,40 @@
+set clk_period 2500
+
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
+# the flops on the far side of every port hang off the same clock tree, so
+# port delays refer to a virtual clock that arrives with a typical insertion
+# delay of 200 ps instead of an ideal edge, which would turn every direct
+# port-to-flop path into a hold repair
+create_clock -name clk_io -period $clk_period
+set_clock_latency -source 200 [get_clocks clk_io]
+set_clock_uncertainty -setup 50 [get_clocks clk_io]
+set_clock_uncertainty -hold 10 [get_clocks clk_io]
+
+# the axi managers, the register bus and the timing engine drive from a
+# register through their own bus logic and the route to the block, so
+# they keep 40% of the period and leave 60% to the block
+set_input_delay -max [expr {$clk_period * 0.40}] -clock clk_io [all_inputs -no_clocks]
+
+# read data comes straight from a flop in the phy adapter beside the channel
+set_input_delay -max [expr {$clk_period * 0.25}] -clock clk_io [get_ports -quiet dram_*]
+
+# reset leaves a synchronizer in this clock domain early in the cycle
+set_input_delay -max [expr {$clk_period * 0.20}] -clock clk_io [get_ports -quiet rst_n]
+
+# ready, response and interrupt outputs feed the managers' handshake logic,
+# which needs the last 40% of the period
+set_output_delay -max [expr {$clk_period * 0.40}] -clock clk_io [all_outputs]
+
+# the phy adapter registers commands and write data without logic in front
+set_output_delay -max [expr {$clk_period * 0.25}] -clock clk_io [get_ports -quiet dram_*]
+
+# hold: the fastest source is a flop beside the port, and the fastest sink
+# has no logic in front of its flop
+set_input_delay -min [expr {$clk_period * 0.04}] -clock clk_io [all_inputs -no_clocks]
+set_output_delay -min 0 -clock clk_io [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]

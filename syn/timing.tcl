@@ -1,0 +1,41 @@
+source $::env(SCRIPTS_DIR)/util.tcl
+source $::env(SCRIPTS_DIR)/read_liberty.tcl
+read_db $::env(RESULTS_DIR)/1_synth.odb
+read_sdc $::env(RESULTS_DIR)/1_synth.sdc
+
+# the synthesized netlist has no buffer trees yet, so time only data
+# pins, and leave the reset fan-out to the layout flow
+set_false_path -from [get_ports -quiet rst_n]
+
+set reports $::env(REPORTS_DIR)
+report_tns -digits 1 > $reports/synth_timing_summary.rpt
+report_wns -digits 1 >> $reports/synth_timing_summary.rpt
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $reports/synth_worst_paths.rpt
+
+# sort the registers and macros into units, then report each unit alone
+source $::env(GLG_UNITS_TCL)
+set members [dict create]
+foreach reg [all_registers -cells] {
+  set name [get_full_name $reg]
+  foreach entry $units {
+    lassign $entry unit include exclude
+    if { [regexp $include $name] && ![regexp $exclude $name] } {
+      dict lappend members $unit $reg
+      break
+    }
+  }
+}
+dict lappend members $top {*}[all_outputs]
+
+set unit_dir $reports/units
+file mkdir $unit_dir
+dict for {unit cells} $members {
+  report_checks -path_delay max -to $cells -group_path_count 40 -endpoint_path_count 1 \
+    -format json > $unit_dir/paths_$unit.json
+  set failing [find_timing_paths -path_delay max -to $cells -slack_max 0 \
+    -group_path_count 1000000 -endpoint_path_count 1]
+  set f [open $unit_dir/failing_$unit.txt w]
+  puts $f "[llength $failing] [llength $cells]"
+  close $f
+}
