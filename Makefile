@@ -2,7 +2,7 @@
 
 SHELL := /bin/bash
 BUILD ?= build
-UNIT_TESTS := bank dram regs route port rsv cache
+UNIT_TESTS := bank dram regs route port rsv cache sram_asap7
 export TMPDIR ?= /tmp
 
 .PHONY: all lint test elab elab-reduced elab-full model synth pnr clean $(addprefix test-,$(UNIT_TESTS)) test-top test-top-rsv
