@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it. A cover marked "not built" names a test of the test plan whose unit does not exist yet.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows W1 to W7 were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -16,109 +16,144 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A partial write to sector X reads at bank cycle b, and a same-ID full write to X issues at b+1 and is overwritten by the RMW's stale bytes at b+G. An atomic followed by a store fails the same way.
      - serious
      - From an RMW's read to its write the row is busy for every non-reserved access. Only reserved writes, which come from other ports, are absorbed.
-     - PENDING
+     - ``dv/bank`` rmw_ordering; ``dv/top`` rmw_ordering
    * - R2
      - An atomic misses, and a later same-ID store to the same word joins the MSHR entry and is merged into the fill buffer at once, so the atomic then runs on the stored value.
      - serious
      - Targets take effect on the fill buffer in arrival order when the fill arrives.
-     - not built (cache)
+     - ``dv/cache`` test_cached_ordering_cases
    * - R3
      - A write hit to line V waits in a quadrant queue while a miss chooses V as victim, reads it early and fills over the write, or a read of V misses and reads stale DRAM.
      - serious
      - The write-back entry is created at allocation, requests to V wait on it, and victim reads and fills queue behind hits to the row. Allocation stalls while the write-back buffer is full.
-     - not built (cache)
+     - ``dv/cache`` test_cached_ordering_cases, test_cached_writeback_reuse; ``dv/top`` cache_fill_evict
    * - R4
      - A lone non-allocating write below the watermark and a read of the same sector wait on each other forever.
      - serious
      - A full-sector write is forwarded to the read, a partial one is promoted. Only reads that can issue count for drain and age decisions.
-     - PENDING
+     - ``dv/dram`` read_after_write; ``dv/top`` cache_non_allocating
    * - R5
      - With three reserved owners every quadrant is free one cycle in four, and an RMW needing its write exactly G cycles after its read never finds the pair.
      - serious
      - The RMW writes on the first free cycle at or after b+G, ahead of other best-effort work on the quadrant.
-     - PENDING
+     - ``dv/bank`` scrub_under_tables; ``dv/top_rsv`` be_rmw_under_tables
    * - R6
      - A chirp start that moves a per-cycle table's phase stretches one quadrant's grant gap from 4 to 7 cycles, and a sweep's lag never recovers.
      - serious
      - Table entries own rotating quadrant slots whose phase counts from reset and is never re-anchored.
-     - PENDING
+     - ``dv/route`` slot scheduler tests; ``dv/top_rsv`` sweep_four_ports, anchor_and_switch
    * - R7
      - The booking window assumed a zero-cycle grant broadcast, and channel-major sweeps with V = 2, 3 or 7 reach a lag of 7 of 8 cycles.
      - serious
      - The look-ahead covers the broadcast pipeline and the window is 9 bank cycles. The booking algorithm of the reference model is run over every supported layout and order.
-     - PENDING
+     - ``dv/analysis/booking_lag.py``; ``dv/top_rsv`` sweep_four_ports
    * - R8
      - One port's read and write book the same single-port quadrant on one cycle.
      - serious
      - One booked map per port, shared by reads and writes.
-     - PENDING
+     - ``dv/rsv`` rw_one_slot, rw_two_slots, test_rw_one_slot_short_table; ``dv/top_rsv`` duplex_one_port
    * - R9
      - Without auto-precharge every random sector needs a PRE and an ACT, capping random reads at half the bus.
      - serious
      - Column commands close the row by auto-precharge when no queued request hits it. Realistic timing sets with worked-out ceilings.
-     - PENDING
+     - ``dv/dram`` util_random (below target on both sets, see the known issues)
    * - R10
      - A dirty sector with a double-bit error is evicted with fresh check bits and comes back good, and scrub or RMW rewrites a double-bit error with fresh check bits.
      - serious
      - Poison is written back by RMW and scrub, carried on DRAM writes and returned as the DRAM read error. A partial write or atomic to a poisoned granule gets SLVERR.
-     - PENDING
+     - ``dv/bank`` ecc_errors; ``dv/dram`` poison; ``dv/cache`` test_cached_poison; ``dv/top`` ecc_injection, cache_poison_writeback
    * - R11
      - With V = 192 and one channel per 8 x 8 tile, a channel-major DRAM stream opens about 48 rows per channel.
      - moderate
      - The tile shape is a layout register with power-of-two extents whose product is 64.
-     - PENDING
+     - ``dv/dram`` util_channel_major
    * - R12
      - A table owning every cycle of a partition stalls fills, write-backs and every best-effort port whose reorder buffer fills behind them.
      - moderate
      - The behaviour is specified and flagged by a status bit. The latency target spreads reserved ports over partitions.
-     - PENDING
+     - ``dv/top_rsv`` full_table_stalls_be
    * - R13
      - A clean walk lets a CPU write re-dirty a line the walk has passed, and the way changes owner dirty.
      - moderate
      - Class changes use the clean-and-invalidate walk.
-     - not built (hand-over)
+     - ``dv/cache`` test_handover_class_change
    * - R14
      - Zero-fill through the RMW path reads uninitialized SRAM, logs ECC errors and drives error outputs to X.
      - moderate
      - Zero-fill uses whole-row writes with ECC checking off.
-     - PENDING
+     - ``dv/bank`` zero_fill; ``dv/top`` reset_mid_traffic
    * - R15
      - A write issued just before reset never gets its data, and banks stay open while the scheduler assumes them closed.
      - moderate
      - The PHY adapter shares the reset, and the scheduler precharges every bank and restarts refresh before its first ACT.
-     - PENDING
+     - ``dv/dram`` reset_mid_traffic
    * - R16
      - A frame start during a slot table update applies a mix of old and new entries for a whole frame.
      - moderate
      - Each shadow set is armed by software, and frame start applies only armed sets.
-     - PENDING
+     - ``dv/regs`` test_frame_mid_update
    * - S1
      - A line has sector 0 valid and dirty and sector 1 invalid. A miss on sector 1 allocates an entry that fetches only sector 1, and a later access to sector 0 joins it and works on unfilled buffer data, so the fill destroys the only copy of sector 0.
      - serious
-     - PENDING
-     - not built (cache)
+     - Only requests to sectors that are missing join the miss entry. Requests to valid sectors of the line are ordinary hits, and the fill writes only the sectors it fetched. The message model confirmed the original rule fails.
+     - ``dv/cache`` test_cached_merge_limits; ``make model``
    * - S2
      - Two atomic adds to one DRAM word miss with no cache way to allocate, and each is built as a separate DRAM read and write, so one add is lost.
      - serious
-     - PENDING
-     - not built (cache)
+     - Every atomic that misses takes a miss entry, even without a way to allocate. Its targets run on the fetched sector in arrival order, and a non-allocating one writes the whole sector to DRAM before the entry is freed.
+     - ``dv/cache`` test_atomic_pairs; ``dv/top`` dram_atomics
    * - S3
      - A frame start in the middle of a burst moves the cube base, so the burst's beats are split between the old and the new layout.
      - moderate
      - Each burst decodes with the modes active at its address handshake. The registers keep the previous active set and a frame parity, and every burst carries the parity of its handshake.
-     - PENDING
+     - ``dv/route`` cube map tests (epoch against both mode sets); ``dv/rsv`` random_long (parity flips)
    * - S4
      - With fixed masks, a CPU read of a line still in the write-back buffer is served from it only when accelerator traffic has slowed the drain, so CPU fills and evictions depend on accelerator traffic.
      - serious
-     - PENDING
-     - not built (cache)
+     - A request to a line in the write-back buffer is an ordinary miss that allocates and evicts, and the write-back entry only supplies the fill data. The victim is the replacement choice alone, and the lookup waits if that way has a miss in flight.
+     - ``dv/cache`` test_cached_writeback_reuse, test_cpu_isolation; ``make model``
    * - S5
      - With two channels in channel-major order, a quadrant needed twice in a row at a chirp boundary needs a booking window of 11 cycles.
      - serious
      - The range bits enter the skew swapped. The booking analysis over every layout, block extent and order then gives a worst lag of 8 against the 9-cycle window. With the original skew it confirmed lags of 9 and 10.
-     - ``dv/analysis/booking_lag.py``; PENDING
+     - ``dv/analysis/booking_lag.py``; ``dv/top_rsv`` sweep_four_ports
    * - S6
      - Every cube of more than 64 channels is larger than a partition's scratchpad, so reserved ports could never sweep it.
      - serious
      - The scratchpad holds a block of the cube given by a start and an extent per axis. Coordinates are decoded relative to the block and only those outside it are DECERR.
-     - PENDING
+     - ``dv/route`` cube map tests; ``dv/top_rsv`` sweep_four_ports (blocks of 192- and 256-channel cubes)
+   * - W1
+     - A non-allocating write to a line whose write-back entry has not yet queued the sector reaches DRAM first, and the older write-back then overwrites it.
+     - serious
+     - The write waits until the write-back entry has queued the sector. Found by the message model.
+     - ``make model``; ``dv/cache`` test_cached_writeback_reuse
+   * - W2
+     - A queued DRAM write issues ahead of an older queued read of the same sector, so the read returns the newer data.
+     - serious
+     - A write to a sector with a queued read waits until that read has issued. Found by the message model.
+     - ``dv/dram`` read_after_write
+   * - W3
+     - A fill that writes its valid bits through the tag pipeline needs a pipeline slot, and a lookup stalled on a full miss file then never lets it in.
+     - serious
+     - Valid bits are written when a miss allocates or joins, the miss entry masks them, and an entry retires without a pipeline slot. Found by the tag-pipeline model.
+     - ``make model``; ``dv/cache`` test_mshr_limits
+   * - W4
+     - A port with one request stream for reads and writes moves half a sector a cycle each way under mixed traffic, below the stated port rate.
+     - moderate
+     - Each port has a read stream and a write stream. Between a port's reads and writes the order at one sector is free until the write's B response, as in AXI.
+     - ``dv/port`` test_mixed_throughput; ``dv/route`` xbar tests
+   * - W5
+     - A pulse that cancels an earlier pending re-anchor cannot be honoured, because the owners of the earlier anchor's first bank cycle are already broadcast when it arrives.
+     - moderate
+     - Every pulse anchors entry 0 at its own cycle + 16, and a later pulse never cancels an earlier one.
+     - ``dv/route`` slot scheduler tests
+   * - W6
+     - Four tiled DRAM streams whose tiles share banks at different rows, or one bank group, reach 55% of the bus. An aged request switched a busy bank's row after every column.
+     - moderate
+     - Every row bit is folded into the bank hash and the bank-group bits are taken from the other half. An aged request forces a row switch only when no aged request hits the open row.
+     - ``dv/dram`` util_tiled
+   * - W7
+     - A reserved access to a row of a way in hand-over cannot be refused at the partition, because its response time is fixed.
+     - moderate
+     - None yet. Best-effort accesses to such rows get SLVERR; reserved ones are performed. Listed in the known issues.
+     - none
