@@ -1,0 +1,74 @@
+Formal proofs
+=============
+
+Four properties that simulation reaches only by chance are proved with SymbiYosys on the reduced build: slot exclusivity, reserved booking, per-ID response order and single MSHR allocation per line. Each proof runs on a harness module in ``dv/formal`` that instantiates the unit, drives every input it does not constrain freely, and states the property as immediate assertions. A reference for the property (a grant history, a table of entries in use with their age, or a tagged transaction) is kept in the harness and written from this specification, not from the RTL. Every proved property also has a concurrent SVA twin in a bound checker, so it is checked in every simulation.
+
+``make formal`` runs the proof and the cover task of every ``.sby`` file. A proof that fails, is undecided (k-induction that neither passes nor finds a counterexample), times out after 150 seconds or does not elaborate fails the target, and so does a cover statement that is never reached. The cover statements show that the constrained inputs still reach the interesting cases, such as a best-effort command beside a reserved access, or a read and a write released on one bank cycle.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - units
+     - property
+     - SVA twin
+   * - ``slot_excl``
+     - ``glg_slot_sched`` and ``glg_be_arb``, one partition
+     - No best-effort bank command is issued for a bank cycle whose quadrant has a reserved owner in the broadcast grant, and none in the same cycle as a reserved access to its quadrant.
+     - ``owned_cycle_free`` (``glg_be_arb_chk``), ``a_local_is_delayed_grant`` (``glg_slot_sched_chk``), ``reserved_exclusive`` (``glg_bank_chk``)
+   * - ``rsv_book``
+     - ``glg_rsv_book``, port 3
+     - A reserved sector is released only on a bank cycle that the grant seen by the port gave to that port in that partition and quadrant. A read and a write are never released for one bank cycle, partition and quadrant. Every performed sector is released exactly once, 1 to 9 cycles after its booking (bank cycle t + 3 to t + 11), with the partition, quadrant, row and write data it was booked with. A refused sector is never answered OKAY.
+     - ``a_rd_granted``, ``a_wr_granted``, ``a_rd_wr_apart``, ``a_rd_book_once``, ``a_wr_book_once``, ``a_rd_released``, ``a_wr_released`` (``glg_port_rsv_chk``)
+   * - ``port_order``
+     - ``glg_port_order``, 4 entries
+     - An entry is selected only while allocated and only when no older entry of its ID is outstanding, with the ID it was allocated with. No entry is allocated twice, ``alloc_ready`` is high exactly while an entry is free, and a selectable entry is passed by fewer than 4 other selections.
+     - ``a_alloc_unused``, ``a_sel_in_use``, ``a_ready_when_free``, ``a_idle``, ``a_sel_oldest`` (``glg_port_order_chk``)
+   * - ``mshr``
+     - ``glg_mshr``, 32 entries
+     - No two valid entries hold the same line. A lookup in the compare stage matches exactly when an entry holds its line, counting the entry that the write stage opens in that cycle, and the matched entry is one of them.
+     - ``one_entry_per_line``, ``one_match`` (``glg_mshr_chk``)
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - engine
+     - result
+     - run time
+   * - ``slot_excl``
+     - smtbmc, yices
+     - proved by k-induction (passes at depth 4 of 16)
+     - 10 s
+   * - ``rsv_book``
+     - smtbmc, bitwuzla
+     - proved by k-induction at depth 6
+     - 25 s
+   * - ``port_order``
+     - smtbmc, yices
+     - proved by k-induction at depth 8
+     - 5 s
+   * - ``mshr``
+     - smtbmc, yices
+     - bounded, 10 cycles from reset
+     - 110 s
+
+The MSHR proof is bounded. Ten cycles from reset cover back-to-back lookups of one line through the read, compare and write stages, an entry that is filled, applied and freed (reached at cycle 7), and lookups stalled behind it. A k-induction run with the invariants in the harness did not finish within the time limit, so longer sequences, such as an entry reused after many allocations, are covered only by simulation.
+
+Assumptions
+-----------
+
+Each harness constrains its inputs only as the neighbouring unit guarantees.
+
+* ``slot_excl``: a reserved lane request arrives only for a bank cycle whose quadrant has an owner in the grant that the slot scheduler broadcast ``GRANT_LEAD - 1`` cycles earlier. This is what ``rsv_book`` proves for every port, together with the fixed delay of the reserved crossbar lanes. The slot table, its length and duration, the chirp and frame pulses, the lane traffic and every bank response are free.
+* ``rsv_book``: decoded partitions lie inside the build, and a read is offered only in a cycle in which it may book (``rd_offer`` implies ``rd_open``, which ``glg_port_rsv`` ensures by construction). Grants, table sizes, port ownership and the queue heads are free. The table period multiplier is cut to a free value, so the timeout is checked for every period.
+* ``port_order``: allocated IDs take one of four values. The table only compares IDs for equality, so four values give every pattern of equal and different IDs among its four entries.
+* ``mshr``: the harness holds the compare and write stages of the tag pipeline. A lookup opens an entry only when nothing matches and an entry is free, and joins only a matched entry that is neither full nor being applied. Fills arrive only for sectors that an entry has fetched. Lines, stalls, walk steps and all downstream ready signals are free, and the target and fill memories read as free data.
+
+The reserved booking proof tracks one read and one write chosen by the solver, identified by a read-return slot and a write data byte that no other performed sector of the run uses, so it holds for every booking.
