@@ -113,13 +113,16 @@ mutants:
 # Packages are left out because they hold only types, constants and functions
 # that are counted where they are called, and checkers and testbenches are not
 # design files. A suite with a failing test is reported, and its data still
-# counts, but a run that leaves no data fails the target.
+# counts, but a run that leaves no data fails the target. Coverage counters keep
+# Verilator from splitting an always_comb block whose outputs feed back into it
+# through another block, which it then reports as UNOPTFLAT, so that warning is
+# off here (elab checks for real combinational loops).
 COV_DIR = $(abspath $(BUILD))/coverage
 COV_MIN ?= 90
 COV_UNITS = bank dram regs port rsv cache
 COV_ROUTE = cube_map slot_sched xbar
 COV_TOP = top top_rsv
-COV_ENV = COMPILE_ARGS='--coverage-line --coverage-user' \
+COV_ENV = COMPILE_ARGS='--coverage-line --coverage-user -Wno-UNOPTFLAT' \
   SIM_ARGS='+verilator+coverage+file+$$(basename $$(COCOTB_RESULTS_FILE))_coverage.dat'
 
 .PHONY: coverage

@@ -1,0 +1,23 @@
+import json
+import os
+
+from cocotb import regression
+from cocotb.utils import get_sim_steps
+
+
+def _arm():
+    # listed after the test modules, so every discovered test is already queued here;
+    # a hung mutant then fails on simulated time rather than on the wall clock
+    limits = json.loads(os.environ.get("GLG_WATCHDOG_NS", "{}"))
+    for queued in regression._manager_inst._test_queue:
+        limit = limits.get(queued.name)
+        if limit is None:
+            continue
+        if queued.timeout is not None and get_sim_steps(*queued.timeout) <= get_sim_steps(
+            limit, "ns"
+        ):
+            continue
+        queued.timeout = (int(limit), "ns")
+
+
+_arm()

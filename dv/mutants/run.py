@@ -1,0 +1,353 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the design and run its test."""
+
+import argparse
+import concurrent.futures
+import csv
+import json
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+import prove
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = ROOT / "dv" / "mutants"
+SOURCE = ROOT
+COPIED = ["rtl", "dv", "sw"]
+
+# watchdog and time limits
+WATCHDOG_FACTOR = 3
+WATCHDOG_MARGIN_NS = 20_000
+BUILD_LIMIT_S = 1200
+RUN_FACTOR = 8
+RUN_MIN_S = 300
+MAX_WAIVERS = 2
+
+
+def read_tsv(path):
+    if not path.exists():
+        return []
+    with path.open() as handle:
+        rows = csv.DictReader(
+            (line for line in handle if not line.startswith("#")),
+            delimiter="\t",
+            quoting=csv.QUOTE_NONE,
+        )
+        return list(rows)
+
+
+def parse_test(spec):
+    """'bench::module:test|test' to (bench, module, [tests])."""
+    bench, rest = spec.split("::", 1)
+    module, names = rest.split(":", 1)
+    return bench, module, names.split("|")
+
+
+def make_copy(target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for name in COPIED:
+        source = SOURCE / name
+        if source.exists():
+            shutil.copytree(source, target / name, ignore=shutil.ignore_patterns("__pycache__", "sim_build", "results.xml"))
+
+
+def run_limited(command, cwd, env, log, limit):
+    """Run a command in its own process group; return (exit code, timed out)."""
+    with log.open("a") as handle:
+        handle.write(f"$ {' '.join(command)}\n")
+        handle.flush()
+        process = subprocess.Popen(
+            command, cwd=cwd, env=env, stdout=handle, stderr=subprocess.STDOUT,
+            start_new_session=True,
+        )
+        try:
+            return process.wait(timeout=limit), False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None, True
+
+
+def bench_env(copy, bench):
+    env = dict(os.environ)
+    env["PYTHONPATH"] = os.pathsep.join(
+        [str(HERE), env.get("PYTHONPATH", "")]
+    ).strip(os.pathsep)
+    makefile = (copy / "dv" / bench / "Makefile").read_text()
+    if "COCOTB_RANDOM_SEED" not in makefile:
+        env["COCOTB_RANDOM_SEED"] = "1"
+    env.setdefault("TMPDIR", "/tmp")
+    return env
+
+
+def make_args(copy, module, tests):
+    sim_build = copy / "build" / "sim"
+    results = copy / "results.xml"
+    test_filter = "^" + re.escape(module) + r"\.(" + "|".join(tests) + r")$"
+    return sim_build, results, [
+        f"SIM_BUILD={sim_build}",
+        f"COCOTB_RESULTS_FILE={results}",
+        f"COCOTB_TEST_MODULES={module},mutant_watchdog",
+        f"MODULE={module},mutant_watchdog",
+        # quoted for the recipe shell, with make's dollar escaped
+        "COCOTB_TEST_FILTER='" + test_filter.replace("$", "$$") + "'",
+    ]
+
+
+def read_results(path):
+    """Per test: (passed, message, simulated ns)."""
+    outcome = {}
+    for case in ET.parse(path).iter("testcase"):
+        problem = case.find("failure")
+        if problem is None:
+            problem = case.find("error")
+        skipped = case.find("skipped") is not None
+        duration = 0.0
+        for prop in case.iter("property"):
+            if prop.get("name") == "sim_time_duration":
+                duration = float(prop.get("value"))
+        message = ""
+        if problem is not None:
+            message = (problem.get("message") or problem.text or "failed").strip().splitlines()[0]
+        outcome[case.get("name")] = (problem is None and not skipped, message, duration)
+    return outcome
+
+
+def build_and_run(copy, bench, module, tests, env, limits, run_limit):
+    """Return (status, detail, wall seconds, results)."""
+    log = copy / "run.log"
+    bench_dir = copy / "dv" / bench
+    sim_build, results, args = make_args(copy, module, tests)
+    env = dict(env)
+    env["GLG_WATCHDOG_NS"] = json.dumps(limits)
+    start = time.monotonic()
+
+    code, late = run_limited(
+        ["make", "-C", str(bench_dir)] + args + [str(sim_build / "Vtop")],
+        copy, env, log, BUILD_LIMIT_S,
+    )
+    if late:
+        return "build-timeout", "", time.monotonic() - start, {}
+    if code != 0 or not (sim_build / "Vtop").exists():
+        return "no-build", "", time.monotonic() - start, {}
+
+    run_start = time.monotonic()
+    code, late = run_limited(["make", "-C", str(bench_dir)] + args, copy, env, log, run_limit)
+    wall = time.monotonic() - run_start
+    if late:
+        return "timeout", f"wall-clock limit {run_limit:.0f} s", wall, {}
+    if not results.exists():
+        # an assertion can abort the simulator before cocotb writes its results
+        text = log.read_text(errors="replace")
+        failed = re.search(r"cocotb\.regression\s+\S+\.(\w+) failed", text)
+        stopped = re.search(r"^\S*\s*%Error: (.*Assertion failed.*)$", text, re.MULTILINE)
+        if failed:
+            return "killed", f"{failed.group(1)} (fail): simulator aborted", wall, {}
+        if stopped:
+            return "killed", f"(stopped): {stopped.group(1)[:160]}", wall, {}
+        return "error", "no results written", wall, {}
+    outcome = read_results(results)
+    missing = [name for name in tests if name not in outcome]
+    failed = [name for name in tests if name in outcome and not outcome[name][0]]
+    if failed:
+        name = failed[0]
+        message = outcome[name][1]
+        if "SimTimeoutError" in message or "timeout" in message.lower():
+            kind = "watchdog"
+        elif "ended prematurely" in message:
+            kind = "stopped"
+            stops = re.findall(r"^%Error: (.*)$", log.read_text(errors="replace"), re.MULTILINE)
+            message = stops[0] if stops else "simulation ended early"
+        else:
+            kind = "fail"
+        return "killed", f"{name} ({kind}): {message[:160]}", wall, outcome
+    if missing:
+        return "error", "tests not run: " + ",".join(missing), wall, outcome
+    return "survived", "", wall, outcome
+
+
+def baseline(bench, module, tests, work):
+    copy = work / "baseline" / f"{bench.replace('/', '_')}_{module}"
+    make_copy(copy)
+    env = bench_env(copy, bench)
+    status, detail, wall, outcome = build_and_run(
+        copy, bench, module, tests, env, {}, BUILD_LIMIT_S
+    )
+    if status != "survived":
+        return None, f"{status} {detail}".strip(), copy
+    limits = {
+        name: int(WATCHDOG_FACTOR * outcome[name][2] + WATCHDOG_MARGIN_NS)
+        for name in tests
+    }
+    run_limit = max(RUN_MIN_S, RUN_FACTOR * wall)
+    return (limits, run_limit), "", copy
+
+
+def same_text(text, old):
+    """Equal up to runs of blanks, which the formatter realigns."""
+    return re.sub(r"\s+", " ", text.strip()) == re.sub(r"\s+", " ", old.strip())
+
+
+def locate(path, line, old):
+    """Find the mutated line: at its number, or the one identical line elsewhere."""
+    lines = path.read_text().splitlines(keepends=True)
+    if 0 < line <= len(lines) and same_text(lines[line - 1], old):
+        return lines, line - 1, ""
+    matches = [index for index, text in enumerate(lines) if same_text(text, old)]
+    if len(matches) == 1:
+        return lines, matches[0], f"moved to line {matches[0] + 1}"
+    return lines, None, "line gone" if not matches else "line ambiguous"
+
+
+def run_mutant(row, setting, work, keep):
+    copy = work / row["id"]
+    make_copy(copy)
+    bench, module, tests = parse_test(row["test"])
+    path = copy / row["file"]
+    if not path.exists():
+        return "line-gone", "file gone", 0.0
+    lines, index, note = locate(path, int(row["line"]), row["old"])
+    if index is None:
+        return "line-gone", note, 0.0
+    lines[index] = row["new"] + "\n"
+    path.write_text("".join(lines))
+
+    limits, run_limit = setting
+    env = bench_env(copy, bench)
+    status, detail, wall, _ = build_and_run(copy, bench, module, tests, env, limits, run_limit)
+    if note:
+        detail = f"{detail} [{note}]".strip()
+    if not keep:
+        shutil.rmtree(copy / "build", ignore_errors=True)
+    return status, detail, wall
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
+    parser.add_argument("--waivers", type=Path, default=HERE / "waivers.tsv")
+    parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--units", nargs="*", help="units to run (default: all)")
+    parser.add_argument("--ids", nargs="*", help="mutant ids to run")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--keep", action="store_true", help="keep mutant builds")
+    parser.add_argument("--source", type=Path, default=ROOT, help="tree to copy")
+    args = parser.parse_args()
+    global SOURCE
+    SOURCE = args.source.resolve()
+
+    rows = read_tsv(args.table)
+    if not rows:
+        print(f"no mutants in {args.table}", file=sys.stderr)
+        return 1
+    units = set()
+    for entry in args.units or []:
+        units.update(entry.split())
+    if units:
+        rows = [row for row in rows if row["unit"] in units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in set(args.ids)]
+    if not rows:
+        print("no mutant selected", file=sys.stderr)
+        return 1
+
+    waivers = {row["id"]: row["reason"] for row in read_tsv(args.waivers)}
+    equivalent = {row["id"]: row for row in read_tsv(HERE / "equivalent.tsv")}
+    if len(waivers) > MAX_WAIVERS:
+        print(f"{len(waivers)} waivers, at most {MAX_WAIVERS} allowed", file=sys.stderr)
+        return 1
+    args.work = args.work.resolve()
+    args.work.mkdir(parents=True, exist_ok=True)
+
+    # unmutated run of every test set, for the watchdog and to prove the tests pass
+    groups = {}
+    for spec in {row["test"] for row in rows}:
+        bench, module, tests = parse_test(spec)
+        groups.setdefault((bench, module), set()).update(tests)
+    measured = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {
+            pool.submit(baseline, bench, module, sorted(tests), args.work): (bench, module)
+            for (bench, module), tests in groups.items()
+        }
+        for future in concurrent.futures.as_completed(futures):
+            measured[futures[future]] = future.result()[:2]
+    settings = {}
+    broken = {}
+    for spec in {row["test"] for row in rows}:
+        bench, module, tests = parse_test(spec)
+        setting, problem = measured[(bench, module)]
+        if setting is None:
+            print(f"baseline {bench}::{module}: {problem}", file=sys.stderr)
+            broken[spec] = problem
+        else:
+            limits, run_limit = setting
+            settings[spec] = ({name: limits[name] for name in tests}, run_limit)
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for row in rows:
+            if row["test"] in broken:
+                results[row["id"]] = ("error", "baseline " + broken[row["test"]], 0.0)
+                continue
+            futures[pool.submit(run_mutant, row, settings[row["test"]], args.work, args.keep)] = row
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            try:
+                results[row["id"]] = future.result()
+            except Exception as error:  # a runner fault fails the mutant run
+                results[row["id"]] = ("error", repr(error), 0.0)
+            status, detail, wall = results[row["id"]]
+            print(f"{row['id']} {row['unit']:6} {status:9} {wall:6.0f} s  {detail}", flush=True)
+
+    if not args.keep:
+        for copy in (args.work / "baseline").glob("*"):
+            shutil.rmtree(copy / "build", ignore_errors=True)
+
+    # verdicts
+    failing = 0
+    report = args.work / "results.tsv"
+    with report.open("w") as handle:
+        handle.write("id\tunit\tfile\tline\tclass\toperator\tstatus\tverdict\tdetail\n")
+        for row in rows:
+            status, detail, _ = results[row["id"]]
+            if status == "killed":
+                verdict = "ok"
+            elif status == "survived" and row["id"] in equivalent:
+                # a proof holds only for the sources it was made on
+                proof = equivalent[row["id"]]
+                if prove.digest(SOURCE, proof["sources"].split()) == proof["digest"]:
+                    verdict = "equivalent"
+                else:
+                    verdict = "FAIL"
+                    detail = "equivalence proof out of date, rerun prove.py"
+                    failing += 1
+            elif status == "survived" and row["id"] in waivers:
+                verdict = "waived"
+            else:
+                verdict = "FAIL"
+                failing += 1
+            handle.write(
+                f"{row['id']}\t{row['unit']}\t{row['file']}\t{row['line']}\t{row['class']}\t"
+                f"{row['operator']}\t{status}\t{verdict}\t{detail}\n"
+            )
+    counts = {}
+    for status, _, _ in results.values():
+        counts[status] = counts.get(status, 0) + 1
+    summary = ", ".join(f"{count} {status}" for status, count in sorted(counts.items()))
+    print(f"{len(rows)} mutants: {summary}; {failing} failing; table in {report}")
+    return 1 if failing else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
