@@ -937,6 +937,49 @@ async def test_cached_reset(dut):
 
 
 @cocotb.test()
+async def test_single_cycle_reset(dut):
+    """One-cycle reset in cache mode; the active set returns to split 16 on the same edge."""
+    env = Env(dut, 1515, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, (3, 7), 6)
+    dsecs = sectors_of(lines)
+    for _ in range(300):
+        env.push(rand_request(rng, dsecs, alloc_share=1.0))
+    await env.drain()
+    assert env.events, "no line was allocated before the reset"
+
+    # the register block resets its active set on the same edge as the cache
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    env.in_reset = True
+    env.split, env.cpu_mask, env.acc_mask = WAYS, 0x00FF, 0xFF00
+    dut.split.value = env.split
+    dut.cpu_mask.value = env.cpu_mask
+    dut.acc_mask.value = env.acc_mask
+    dut.rst_n.value = 1
+    await env.wait_init()
+
+    env.model = UncachedModel()
+    env.events = []
+    env.writebacks = []
+    await env.resync(dsecs)
+    env.errors.clear()
+    for _ in range(400):
+        env.push(rand_request(rng, dsecs, alloc_share=1.0))
+    await env.drain()
+    await ReadOnly()
+    cache = dut.u_cache
+    cpu_ways, acc_ways = int(cache.cpu_ways.value), int(cache.acc_ways.value)
+    assert cpu_ways == 0 and acc_ways == 0, \
+        f"cache ways after reset: cpu {cpu_ways:#06x} acc {acc_ways:#06x}"
+    assert not env.events, f"{len(env.events)} lines allocated with split 16, e.g. {env.events[:4]}"
+    await env.check_dram(dsecs)
+    env.finish()
+
+
+@cocotb.test()
 async def test_lookup_rate(dut):
     """Hits to cached lines are looked up one a cycle."""
     env = Env(dut, 1616, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK, ready_rate=1.0)
