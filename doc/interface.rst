@@ -367,6 +367,8 @@ Hand-over and ratio
 
 A way is walked when a frame start moves it out of the cache (the split grows) or changes its CPU or accelerator mask bit. The cache samples the new modes two cycles after the frame start pulse reaches it. Walk steps run one per set and walked way, sets ascending and then ways ascending, taking turns with lookups. A step writes back every dirty sector of its line, exactly once, and invalidates the line. A step waits while a miss entry still owns its way, and a sector miss to a line of a walked way still takes a miss entry. While the walk runs, each class allocates only in its old ways minus the walked ones. Best-effort scratchpad requests to rows of ways leaving the cache get SLVERR with zero data from frame start + 3 until the hand-over ends. The hand-over ends when every step is done, every write-back of the walk has been accepted by the DRAM scheduler, and, when the split shrinks, the requests that were in the partition's lane queues at the start have left for the bank. A frame start during a hand-over applies the new masks and ratio enable (their walk follows at once), keeps a differing split for the next frame start and flags it. Reserved accesses to rows in hand-over are not refused.
 
+A reset starts no hand-over. The cache takes the reset modes of the active set in the first cycle after ``rst_n`` is released, however long the reset lasted.
+
 When the ratio controller is enabled, it counts accelerator-class lookups, and misses among them (a lookup whose sector is neither valid nor being fetched into the line's way), over an interval of ``interval`` lookups. It then compares misses x 256 with thr_low x lookups and thr_high x lookups. Below the low threshold the CPU to accelerator ratio is 1:7, between the thresholds 1:3, and at or above the high threshold 1:1. The CPU class gets half, a quarter or an eighth of the cache ways, rounded down but at least one while any cache way exists, taken as the lowest cache ways from the split up, and the accelerator class gets the rest. The decision takes effect three cycles after the interval's last lookup, the reset ratio is 1:1, and a decision during a walk waits for the walk to end. A change of ratio walks the ways that change class.
 
 .. include:: registers.rst
