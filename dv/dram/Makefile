@@ -4,7 +4,7 @@ SIM ?= verilator
 TOPLEVEL_LANG = verilog
 SIM_BUILD ?= $(ROOT)/build/dram
 COCOTB_TOPLEVEL = glg_dram_tb
-COCOTB_TEST_MODULES = test_dram
+COCOTB_TEST_MODULES = test_dram,test_mutants_dram
 COCOTB_RESULTS_FILE ?= $(SIM_BUILD)/results.xml
 
 VERILOG_SOURCES = \

@@ -13,6 +13,7 @@ VERILOG_SOURCES = \
   $(RTL)/glg_rsv_port_if.sv \
   $(RTL)/glg_rsv_rsp_if.sv \
   $(RTL)/glg_fifo.sv \
+  $(RTL)/glg_sram_1r1w.sv \
   $(RTL)/glg_rsv_pkg.sv \
   $(RTL)/glg_rsv_agu.sv \
   $(RTL)/glg_rsv_dec_q.sv \
@@ -26,7 +27,7 @@ VERILOG_SOURCES = \
   $(ROOT)/dv/rsv/tb_rsv.sv
 
 COCOTB_TOPLEVEL = tb_rsv
-COCOTB_TEST_MODULES = test_rsv
+COCOTB_TEST_MODULES = test_rsv,test_mutants_rsv
 ifeq ($(GLG_BUILD),reduced)
   EXTRA_ARGS += +define+GLG_REDUCED
 endif
