@@ -9,6 +9,10 @@ module glg_bank_chk
     input logic [ROW_W-1:0] cmd_row,
     input logic rsv_valid,
     input logic rsv_write,
+    input logic [ROW_W-1:0] rsv_row,
+    input logic [GRANULES-1:0] rsv_gmask,
+    input logic ctx_atomic,
+    input logic [GRANULES-1:0] ctx_operand,
     input logic rd_valid,
     input logic ack_valid,
     input logic rsv_rd_valid,
@@ -45,6 +49,11 @@ module glg_bank_chk
   rmw_write_distance :
   assert property (cmd_valid && cmd_op == BANK_RMW |=> !rmw_wr_ready);
 
+  // the atomic result cannot include a reserved write absorbed in the cycle before the write
+  rmw_write_after_operand_write :
+  assert property (rsv_valid && rsv_write && rmw_busy && ctx_atomic && rsv_row == rmw_row
+                   && (rsv_gmask & ctx_operand) != '0 |=> !(cmd_valid && cmd_op == BANK_RMW_WRITE));
+
   absorb_only_busy :
   assert property (a_absorb != '0 |-> $past(rmw_busy));
 
@@ -75,6 +84,10 @@ bind glg_bank_quad glg_bank_chk u_chk (
     .cmd_row(cmd.row),
     .rsv_valid(rsv_valid),
     .rsv_write(rsv.write),
+    .rsv_row(rsv.row),
+    .rsv_gmask(rsv.gmask),
+    .ctx_atomic(ctx_atomic),
+    .ctx_operand(ctx_operand),
     .rd_valid(rd_valid),
     .ack_valid(ack_valid),
     .rsv_rd_valid(rsv_rd_valid),

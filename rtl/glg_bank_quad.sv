@@ -108,6 +108,7 @@ module glg_bank_quad
 
   // rmw context
   rmw_phase_e phase;
+  rmw_phase_e phase_next;
   src_t ctx_src;
   logic [ROW_W-1:0] ctx_row;
   logic ctx_atomic;
@@ -122,17 +123,25 @@ module glg_bank_quad
   logic [GRANULES-1:0] ctx_operand;
   logic ctx_bad_strb;
 
+  always_comb begin
+    phase_next = phase;
+    unique case (phase)
+      RMW_IDLE: if (in_rmw) phase_next = RMW_READ;
+      RMW_READ: phase_next = RMW_DECODE;
+      RMW_DECODE: phase_next = RMW_HOLD;
+      RMW_HOLD: if (in_rmw_write) phase_next = RMW_IDLE;
+      default: phase_next = RMW_IDLE;
+    endcase
+  end
+
+  // the write may be picked from decode (atomics: from hold, after the alu result is registered)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase <= RMW_IDLE;
+      rmw_wr_ready <= 1'b0;
     end else begin
-      unique case (phase)
-        RMW_IDLE: if (in_rmw) phase <= RMW_READ;
-        RMW_READ: phase <= RMW_DECODE;
-        RMW_DECODE: phase <= RMW_HOLD;
-        RMW_HOLD: if (in_rmw_write) phase <= RMW_IDLE;
-        default: phase <= RMW_IDLE;
-      endcase
+      phase <= phase_next;
+      rmw_wr_ready <= (phase_next == RMW_DECODE && !ctx_atomic) || phase_next == RMW_HOLD;
     end
   end
 
@@ -390,13 +399,6 @@ module glg_bank_quad
   assign merge_we = merge_modify | eff_fix;
   assign merge_poison = eff_poison & ~merge_modify;
   assign merge_old = (ctx_atomic && !merge_err) ? amo_old_value : '0;
-
-  // a reserved write one cycle ahead of the write would miss the atomic result
-  logic rsv_hits_operand;
-
-  assign rsv_hits_operand = in_rsv_write && rsv.row == ctx_row && |(rsv.gmask & ctx_operand);
-  assign rmw_wr_ready = (phase == RMW_DECODE && !ctx_atomic)
-                     || (phase == RMW_HOLD && !(ctx_atomic && rsv_hits_operand));
 
   // output registers
   logic [DATA_W-1:0] r_data;

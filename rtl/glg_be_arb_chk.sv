@@ -18,6 +18,7 @@ module glg_be_arb_chk
     input bank_op_e cmd_op,
     input logic rmw_open,
     input logic rmw_wr_ready,
+    input logic write_cancel,
     input logic rrsp_push,
     input logic rrsp_full,
     input logic wrsp_push,
@@ -86,6 +87,9 @@ module glg_be_arb_chk
   rmw_write_seen :
   cover property (cmd_valid && cmd_op == BANK_RMW_WRITE);
 
+  rmw_write_dropped :
+  cover property (init_done && !owned && rmw_open && rmw_wr_ready && write_cancel);
+
 endmodule
 
 bind glg_be_arb_quad glg_be_arb_chk #(
@@ -104,6 +108,7 @@ bind glg_be_arb_quad glg_be_arb_chk #(
     .cmd_op(cmd.op),
     .rmw_open(rmw_open),
     .rmw_wr_ready(rmw_wr_ready),
+    .write_cancel(write_cancel),
     .rrsp_push(rrsp_push),
     .rrsp_full(rrsp_full),
     .wrsp_push(wrsp_push),

@@ -89,10 +89,14 @@ module glg_rsv_book
   wr_book_t wr_book[WN-1];
   rd_book_t rd_view[WN];
   wr_book_t wr_view[WN];
-  rsv_wpay_t wpay[WPAY_ENTRIES];
   logic [WPAY_W-1:0] cycle;
   logic [WPAY_W-1:0] release_index;
   logic [WPAY_W-1:0] book_index;
+  logic book_next;
+  logic pay_rd_en;
+  rsv_wpay_t pay_rd_word;
+  logic pay_fwd;
+  rsv_wpay_t pay_fwd_word;
   logic [NUM_PARTS-1:0][LIMIT_W-1:0] limit;
   logic [LIMIT_W-1:0] rd_wait;
   logic [LIMIT_W-1:0] wr_wait;
@@ -328,17 +332,41 @@ module glg_rsv_book
       rel_wr_pay <= wr_new_pay;
     end else begin
       {rel_wr_part, rel_wr_quad} <= wr_view[0].pay;
-      rel_wr_pay <= wpay[release_index];
+      rel_wr_pay <= pay_fwd ? pay_fwd_word : pay_rd_word;
     end
   end
 
-  // write payload by bank cycle
+  // write payload by bank cycle, read a cycle ahead of its release
   assign release_index = cycle + WPAY_W'($unsigned(WMIN));
   assign book_index = release_index + WPAY_W'({1'b0, wr_sel});
+  assign book_next = wr_book_now && wr_sel == SEL_W'(1);
+  assign pay_rd_en = book_next || wr_view[1].valid;
+
+  glg_sram_1r1w #(
+      .DEPTH(WPAY_ENTRIES),
+      .WIDTH($bits(rsv_wpay_t))
+  ) u_wpay (
+      .clk(clk),
+      .wr_en(wr_book_now),
+      .wr_addr(book_index),
+      .wr_data(wr_new_pay),
+      .rd_en(pay_rd_en),
+      .rd_addr(release_index + 1'b1),
+      .rd_data(pay_rd_word)
+  );
+
+  // a payload booked for the next release is written while it is read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pay_fwd <= 1'b0;
+    end else begin
+      pay_fwd <= book_next;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (wr_book_now) begin
-      wpay[book_index] <= wr_new_pay;
+    if (book_next) begin
+      pay_fwd_word <= wr_new_pay;
     end
   end
 

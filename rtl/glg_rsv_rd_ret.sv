@@ -61,10 +61,11 @@ module glg_rsv_rd_ret
   meta_t meta[RET_SLOTS];
   logic [1:0] resp_mem[RET_SLOTS];
   logic poison_mem[RET_SLOTS];
-  logic [DATA_W-1:0] data_mem[RET_SLOTS];
+  logic [RET_SLOTS-1:0] no_data;
   logic due_now;
   logic load;
   logic [SLOT_W-1:0] load_slot;
+  logic [CNT_W-1:0] pend_next;
   logic bypass;
   logic arrive;
   logic [SLOT_W-1:0] arrive_slot;
@@ -83,6 +84,49 @@ module glg_rsv_rd_ret
   assign ret_expect = arrive;
   assign bypass = arrive && arrive_slot == load_slot;
   assign load_fault = load && !filled[load_slot] && !bypass;
+  assign pend_next = pend + CNT_W'(due_now) - CNT_W'(load);
+
+  // beat data, read a cycle ahead of its load
+  logic data_rd_en;
+  logic [SLOT_W-1:0] data_rd_slot;
+  logic [DATA_W-1:0] data_rd_word;
+  logic fwd_hit;
+  logic [DATA_W-1:0] fwd_word;
+  logic [DATA_W-1:0] load_word;
+
+  assign data_rd_en   = due_line[R_DUE-2] || pend_next != '0;
+  assign data_rd_slot = load ? load_slot + 1'b1 : load_slot;
+
+  glg_sram_1r1w #(
+      .DEPTH(RET_SLOTS),
+      .WIDTH(DATA_W)
+  ) u_data (
+      .clk(clk),
+      .wr_en(arrive),
+      .wr_addr(arrive_slot),
+      .wr_data(rsp_data),
+      .rd_en(data_rd_en),
+      .rd_addr(data_rd_slot),
+      .rd_data(data_rd_word)
+  );
+
+  // the ram returns the old word when its slot is written in the read cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_hit <= 1'b0;
+    end else begin
+      fwd_hit <= data_rd_en && arrive && arrive_slot == data_rd_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrive) begin
+      fwd_word <= rsp_data;
+    end
+  end
+
+  // beats that never went to a bank return zero data
+  assign load_word = no_data[load_slot] ? '0 : fwd_hit ? fwd_word : data_rd_word;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -106,7 +150,7 @@ module glg_rsv_rd_ret
       if (rvalid && rready) begin
         free_seq <= free_seq + 1'b1;
       end
-      pend <= pend + CNT_W'(due_now) - CNT_W'(load);
+      pend <= pend_next;
       due_line <= {due_line[R_DUE-2:0], take};
 
       ret_line[0].valid <= rel_valid;
@@ -142,14 +186,11 @@ module glg_rsv_rd_ret
       meta[alloc_slot] <= '{id: take_id, last: take_last, saddr: take_saddr};
       resp_mem[alloc_slot] <= take_resp;
       poison_mem[alloc_slot] <= 1'b0;
-    end
-    if (take && !take_bank) begin
-      data_mem[alloc_slot] <= '0;
+      no_data[alloc_slot] <= !take_bank;
     end
     if (arrive) begin
       resp_mem[arrive_slot]   <= rsp_poison ? RESP_SLVERR : RESP_OKAY;
       poison_mem[arrive_slot] <= rsp_poison;
-      data_mem[arrive_slot]   <= rsp_data;
     end
 
     if (load) begin
@@ -161,7 +202,7 @@ module glg_rsv_rd_ret
         ruser <= '0;
         ruser[0] <= rsp_poison;
       end else begin
-        rdata <= data_mem[load_slot];
+        rdata <= load_word;
         rresp <= resp_mem[load_slot];
         ruser <= '0;
         ruser[0] <= poison_mem[load_slot];

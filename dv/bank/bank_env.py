@@ -15,6 +15,8 @@ BANK_READ, BANK_WRITE, BANK_RMW, BANK_RMW_WRITE = 0, 1, 2, 3
 BANK_W = 78
 CODE_W = 39
 RSP_LAG = 3
+RMW_GAP = 3
+RMW_GAP_ATOMIC = 4
 
 
 def layouts(row_w, dsec_w):
@@ -78,6 +80,8 @@ class BankEnv:
         self.pending = [None] * QUADS
         self.rmw_read_cycle = [None] * QUADS
         self.rmw_spans = []
+        self.rsv_writes = [{} for _ in range(QUADS)]
+        self.rmw_deferred = 0
         self.scrubs = [0] * QUADS
         self.exp_events = []
         self.seen_events = []
@@ -265,6 +269,7 @@ class BankEnv:
     def apply_rsv(self, q, t, rsv):
         self.rsv_done += 1
         if rsv["write"]:
+            self.rsv_writes[q][t + 1] = (rsv["row"], rsv["gmask"])
             self.model.write_granules(q, rsv["row"], rsv["gmask"], rsv["data"])
         else:
             data, poison, event = self.model.read(q, rsv["row"])
@@ -307,6 +312,7 @@ class BankEnv:
                 return
             self.pending[q] = None
             self.rmw_spans.append(t - self.rmw_read_cycle[q])
+            self.check_write_cycle(q, pend, self.rmw_read_cycle[q] + 1, t + 1)
             err, old = self.model.rmw(q, pend["row"], pend["amo"], pend["amo_dword"], pend["strb"],
                                       pend["data"])
             scrub = pend["amo"] == AMO_NONE and pend["strb"] == 0
@@ -315,6 +321,27 @@ class BankEnv:
             else:
                 self.expect_ack(q, pend["internal"], dict(port=pend["port"], tag=pend["tag"]),
                                 int(err), old)
+
+    def check_write_cycle(self, q, pend, read, write):
+        """The write takes the first free bank cycle at least G after the read. An atomic
+        skips a cycle that follows a reserved write to one of its operand granules."""
+        atomic = pend["amo"] != AMO_NONE
+        cycle = read + (RMW_GAP_ATOMIC if atomic else RMW_GAP)
+        operand = operand_granules(pend["strb"], pend["amo_dword"])
+        while True:
+            if self.owned(q, cycle):
+                cycle += 1
+                continue
+            before = self.rsv_writes[q].get(cycle - 1)
+            if atomic and before and before[0] == pend["row"] and before[1] & operand:
+                self.rmw_deferred += 1
+                cycle += 1
+                continue
+            break
+        self.check(write == cycle, f"q{q} rmw read at bank cycle {read} writes at {write}, "
+                   f"expected {cycle}")
+        for c in [c for c in self.rsv_writes[q] if c < read]:
+            del self.rsv_writes[q][c]
 
     def expect_ack(self, q, internal, src, err, old):
         if internal:
@@ -415,6 +442,14 @@ class BankEnv:
     def finish(self):
         self.check_events()
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+
+
+def operand_granules(strb, dword):
+    # granules of an atomic operand, placed at the lowest strobe as the bank does
+    offset = (strb & -strb).bit_length() - 1 if strb else 0
+    if dword:
+        return (0x3 << (2 * (offset >> 3))) & 0xFF
+    return 1 << (offset >> 2)
 
 
 def granule_mask_strb(gmask):

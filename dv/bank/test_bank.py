@@ -211,6 +211,9 @@ async def reserved_absorb(dut):
         await env.drain()
     env.set_owned(lambda q, b: False)
     await read_back(env, range(3))
+    dut._log.info("atomic writes moved past a reserved write to their operand: %d",
+                  env.rmw_deferred)
+    env.check(env.rmw_deferred > 0, "no atomic write met a reserved write to its operand")
     env.finish()
 
 
