@@ -335,7 +335,7 @@ A best-effort access never touches a quadrant on a bank cycle that has an owner,
 Best-effort class
 -----------------
 
-Each partition has one lane per quadrant for scratchpad and SRAM cube sectors, and one for DRAM space. Best-effort requests are arbitrated round-robin at each lane among the request streams, two per port (reads, and writes with atomics). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later (G = 3 for partial writes and scrub, 4 for atomics), ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. This is legal because it comes from another port.
+Each partition has one lane per quadrant for scratchpad and SRAM cube sectors, and one for DRAM space. Best-effort requests are arbitrated round-robin at each lane among the request streams, two per port (reads, and writes with atomics). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later (G = 3 for partial writes and scrub, 4 for atomics), ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. An atomic never writes in the bank cycle right after a reserved write to one of its operand granules, and takes the next free cycle instead. This is legal because it comes from another port.
 
 Cache
 -----
