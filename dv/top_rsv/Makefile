@@ -3,7 +3,7 @@ TOPLEVEL_LANG = verilog
 ROOT := $(abspath ../..)
 
 BUILD_KIND ?= reduced
-SIM_BUILD ?= $(ROOT)/build/rsvtop/$(BUILD_KIND)
+SIM_BUILD ?= $(ROOT)/build/rsvtop2/$(BUILD_KIND)
 COCOTB_TOPLEVEL = tb_glg
 TOPLEVEL = tb_glg
 ifeq ($(BUILD_KIND),full)
@@ -13,7 +13,7 @@ else
 COCOTB_TEST_MODULES ?= test_rsv_top
 TESTS ?= smoke_reserved sweep_four_ports burst_handoff anchor_and_switch reserved_errors poisoned_reserved_read \
   ready_held_low conflicts_counted duplex_one_port be_rmw_under_tables full_table_stalls_be \
-  latency_under_load
+  latency_under_load no_grant_sectors
 endif
 MODULE = $(COCOTB_TEST_MODULES)
 COCOTB_RESULTS_FILE ?= $(SIM_BUILD)/results.xml
@@ -25,6 +25,7 @@ VERILOG_SOURCES = $(addprefix $(RTL_ROOT)/,$(filter-out +%,$(LIST_ENTRIES))) \
   $(ROOT)/dv/common/glg_dram_model.sv $(ROOT)/dv/top/tb_glg.sv
 EXTRA_ARGS += $(filter +%,$(LIST_ENTRIES)) --assert --public-flat-rw -y $(RTL_ROOT)/rtl \
   -Wno-lint -Wno-style -j 2 -CFLAGS -O1
+BUILD_ARGS += -j 2
 
 export COCOTB_RANDOM_SEED ?= 5
 export PYTHONPATH := $(ROOT)/dv/top_rsv:$(ROOT)/dv/top:$(ROOT)/dv/model:$(ROOT)/dv/common:$(PYTHONPATH)
@@ -46,7 +47,7 @@ suite: $(SIM_BUILD)/Vtop
 # SIM_BUILD and the test module are exported by the cocotb makefiles, so the
 # full build names them again
 full:
-	$(MAKE) BUILD_KIND=full SIM_BUILD=$(ROOT)/build/rsvtop/full COCOTB_TEST_MODULES=test_rsv_full \
+	$(MAKE) BUILD_KIND=full SIM_BUILD=$(ROOT)/build/rsvtop2/full COCOTB_TEST_MODULES=test_rsv_full \
 	  TESTS=latency_under_full_load suite
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

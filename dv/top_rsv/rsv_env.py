@@ -32,7 +32,7 @@ LATE_COUNT = 0x14
 PART_BASE = 0x2000
 PART_STRIDE = 0x800
 ACTIVE_OFFSET = 0x400
-SPLIT, CUBE0, CUBE1, CUBE2, CUBE3, BASE_ROW, SLOT_CTRL = 0x000, 0x004, 0x008, 0x00C, 0x010, 0x014, 0x020
+SPLIT, CUBE0, CUBE1, CUBE2, CUBE3, BASE_ROW, SLOT_CTRL, WAY_MASK = 0x000, 0x004, 0x008, 0x00C, 0x010, 0x014, 0x020, 0x024
 SLOT0 = 0x100
 DL_CONFLICT, DL_LATE, DL_NOGRANT = 1, 2, 4
 ECC_SINGLE, ECC_DOUBLE = 1 << 2, 1 << 3
@@ -309,6 +309,7 @@ class RsvEnv:
             await apb.write_ok(base + CUBE2, c2)
             await apb.write_ok(base + CUBE3, c3)
             await apb.write_ok(base + BASE_ROW, mode.cube.base_row)
+            await apb.write_ok(base + WAY_MASK, mode.cpu_mask | mode.acc_mask << 16)
             self.frame_modes[part] = mode
         if table is not None:
             await apb.write_ok(base + SLOT_CTRL, (table.length - 1) | (table.duration - 1) << 8)
@@ -380,6 +381,11 @@ class RsvEnv:
         if errors:
             shown = "\n".join(errors[:25])
             raise TestFailure("%d errors:\n%s" % (len(errors), shown))
+
+    def dram_data_cycles(self):
+        """Cycles with data on the DRAM bus, per channel, as the DRAM models count them."""
+        value = int(self.dut.dram_data_cycles.value)
+        return [value >> (64 * c) & (1 << 64) - 1 for c in range(self.build.parts)]
 
     async def check_dram(self):
         value = int(self.dut.dram_violations.value)

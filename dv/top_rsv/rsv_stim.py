@@ -94,8 +94,14 @@ def one_slot_table(ports, length=1, duration=1, first_slot=0):
     return fixed_table(owners, length, duration)
 
 
-def mode(split=16, cube=None):
-    return PartitionMode(split=split, cube=cube or CubeLayout(chans=4, vn=4))
+def mode(split=16, cube=None, cpu_mask=0x00FF, acc_mask=0xFF00):
+    return PartitionMode(split=split, cube=cube or CubeLayout(chans=4, vn=4), cpu_mask=cpu_mask,
+                         acc_mask=acc_mask)
+
+
+def cache_mode(split):
+    """Scratchpad below the split, every cache way given to the CPU class."""
+    return mode(split=split, cpu_mask=0xFFFF & ~((1 << split) - 1), acc_mask=0)
 
 
 def rand_data(rng):

@@ -3,16 +3,18 @@ import os
 import cocotb
 
 from rsv_env import RsvEnv
-from rsv_load import BeLoad, dram_region, latency_summary, reserved_stream, scratch_region
-from rsv_stim import one_slot_table, rand_data
+from rsv_load import BeLoad, DramActivity, dram_region, latency_summary, reserved_stream, scratch_region
+from rsv_stim import cache_mode, one_slot_table, rand_data
 from test_rsv_top import check_quiet, clear_counters, measure_leads, report_bubbles, setup
 
 RESERVED = (0, 1, 2, 3)
 BEST_EFFORT = tuple(range(4, 12))
 # reserved sectors per port and direction; four ports in both directions make 100,000
 SECTORS = int(os.environ.get("GLG_RSV_SECTORS", "12500"))
-# best-effort load includes non-allocating DRAM-space traffic
+# best-effort load includes cached DRAM-space traffic that misses in a few sets
 BE_DRAM = True
+# half of every partition is scratchpad and half is cache
+LOAD_SPLIT = 8
 
 
 @cocotb.test()
@@ -20,7 +22,8 @@ async def latency_under_full_load(dut):
     """exact reserved latencies in four partitions while eight best-effort ports saturate and refresh runs"""
     env = RsvEnv(dut, RESERVED, seed=404, full=True)
     tables = {p: one_slot_table((p, None, p)) for p in RESERVED}
-    await setup(env, tables, reserved=RESERVED)
+    modes = {part: cache_mode(LOAD_SPLIT) for part in RESERVED}
+    await setup(env, tables, modes=modes, reserved=RESERVED)
     await measure_leads(env, 0, 0)
     loads = []
     for i, p in enumerate(BEST_EFFORT):
@@ -28,8 +31,8 @@ async def latency_under_full_load(dut):
         reads = scratch_region(env, part, 4096 + 256 * i, 128)
         writes = scratch_region(env, (part + 1) % 4, 8192 + 256 * i, 128)
         if BE_DRAM:
-            reads += dram_region(env, 32 * i, 8)
-            writes += dram_region(env, 32 * i + 16, 8)
+            reads += dram_region(env, 32 * i, 16)
+            writes += dram_region(env, 32 * i + 16, 16)
         loads.append(BeLoad(env, p, reads, writes))
     for load in loads:
         await load.fill()
@@ -43,6 +46,7 @@ async def latency_under_full_load(dut):
         t.write_latencies.clear()
 
     start = env.cycle
+    activity = DramActivity(env)
     for load in loads:
         cocotb.start_soon(load.run())
     streams = [cocotb.start_soon(reserved_stream(env, p, p, 0, 1024, 1024, SECTORS, env.rng)) for p in RESERVED]
@@ -53,6 +57,8 @@ async def latency_under_full_load(dut):
     for load in loads:
         load.stop()
     await env.drain(limit=60000)
+    if BE_DRAM:
+        activity.finish()
     summary = latency_summary(env, RESERVED)
     env.dut._log.info("%d cycles: reserved reads %d (latency %d to %d), writes %d (latency %d to %d), "
                       "best-effort requests %d", env.cycle - start, *summary, sum(load.issued for load in loads))

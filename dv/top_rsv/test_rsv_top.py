@@ -6,6 +6,7 @@ from rsv_env import (
     CONFLICT_COUNT,
     DL_CONFLICT,
     DL_LATE,
+    DL_NOGRANT,
     DL_STATUS,
     ECC_DOUBLE,
     ECC_SINGLE,
@@ -19,10 +20,11 @@ from rsv_env import (
     port_reg,
     RsvEnv,
 )
-from rsv_load import BeLoad, dram_region, latency_summary, reserved_stream, scratch_region
+from rsv_load import BeLoad, DramActivity, dram_region, latency_summary, reserved_stream, scratch_region
 from rsv_stim import (
     block_sweep,
     bursts_of,
+    cache_mode,
     layout,
     mode,
     one_slot_table,
@@ -33,8 +35,10 @@ from rsv_stim import (
 
 RESERVED4 = (0, 1, 2, 3)
 LOAD_SECTORS = 4000
-# best-effort load includes non-allocating DRAM-space traffic
+# best-effort load includes cached DRAM-space traffic that misses in a few sets
 BE_DRAM = True
+# scratchpad ways of the load tests; the rest of each partition is cache
+LOAD_SPLIT = 12
 
 
 async def setup(env, tables, modes=None, reserved=RESERVED4):
@@ -384,9 +388,7 @@ async def clear_counters(env, ports):
     for p in ports:
         await env.apb.write_ok(port_reg(p, CONFLICT_COUNT), 0)
         await env.apb.write_ok(port_reg(p, LATE_COUNT), 0)
-        env.timing[p].late_cycles = 0
-        env.timing[p].conflicts = 0
-        env.timing[p].nogrants = 0
+        env.timing[p].clear_counts()
     await env.apb.write_ok(DL_STATUS, 0xF)
     env.irq_deadline_seen = None
 
@@ -474,13 +476,14 @@ async def duplex_one_port(dut):
         conflict, late = await env.port_counters(0)
         env.dut._log.info("%d slot(s): CONFLICT_COUNT %d LATE_COUNT %d, model %d, %d and %d no-grant sectors",
                           slots, conflict, late, t.conflicts, t.late_cycles, t.nogrants)
-        if slots == 2:
-            # two slots carry a read and a write every cycle: exact and conflict-free
-            if conflict != t.conflicts or late != t.late_cycles or t.conflicts or t.nogrants:
-                env.errors.append("two slots: CONFLICT_COUNT %d LATE_COUNT %d, model %d and %d, target 0"
-                                  % (conflict, late, t.conflicts, t.late_cycles))
-        elif (conflict > 0) != (t.conflicts > 0):
-            env.errors.append("one slot: CONFLICT_COUNT %d, model %d" % (conflict, t.conflicts))
+        if conflict != t.conflicts or late != t.late_cycles or t.nogrants:
+            env.errors.append("%d slot(s): CONFLICT_COUNT %d LATE_COUNT %d, model %d and %d, %d no-grant sectors"
+                              % (slots, conflict, late, t.conflicts, t.late_cycles, t.nogrants))
+        if slots == 2 and t.conflicts:
+            # two slots carry a read and a write every cycle, so nothing waits
+            env.errors.append("two slots: model predicts %d conflict cycles, target 0" % t.conflicts)
+        elif slots == 1 and not t.conflicts:
+            env.errors.append("one slot: model predicts no conflict for two sectors a cycle on one grant")
         for n in range(0, 256, 64):
             d.read(env.scratch(0, base_w + n), length=63)
         await env.drain()
@@ -607,14 +610,17 @@ async def latency_under_load(dut):
     env = RsvEnv(dut, (0, 1), seed=101)
     # two slots a port, half the bank cycles of each partition left to best effort
     tables = {0: one_slot_table((0, None, 0)), 1: one_slot_table((1, None, 1))}
-    await setup(env, tables, reserved=(0, 1))
+    modes = {part: cache_mode(LOAD_SPLIT) for part in (0, 1)}
+    await setup(env, tables, modes=modes, reserved=(0, 1))
     await measure_leads(env, 0, 0)
+
     def dram(first):
         return dram_region(env, first, 16) if BE_DRAM else []
 
+    # reserved ports use sectors 0 to 511 of their partition, best effort 512 to 767
     loads = [
-        BeLoad(env, 2, scratch_region(env, 0, 512, 128) + dram(0), scratch_region(env, 1, 512, 128) + dram(64)),
-        BeLoad(env, 3, scratch_region(env, 1, 768, 128) + dram(16), scratch_region(env, 0, 768, 128) + dram(80)),
+        BeLoad(env, 2, scratch_region(env, 0, 512, 128) + dram(0), scratch_region(env, 1, 512, 128) + dram(16)),
+        BeLoad(env, 3, scratch_region(env, 1, 640, 128) + dram(32), scratch_region(env, 0, 640, 128) + dram(48)),
     ]
     for load in loads:
         await load.fill()
@@ -627,6 +633,7 @@ async def latency_under_load(dut):
         t.read_latencies.clear()
         t.write_latencies.clear()
 
+    activity = DramActivity(env)
     for load in loads:
         cocotb.start_soon(load.run())
     streams = [
@@ -640,6 +647,8 @@ async def latency_under_load(dut):
     for load in loads:
         load.stop()
     await env.drain(limit=40000)
+    if BE_DRAM:
+        activity.finish()
     summary = latency_summary(env, (0, 1))
     env.dut._log.info("reserved reads %d (latency %d to %d), writes %d (latency %d to %d), "
                       "best-effort requests %s", *summary, [load.issued for load in loads])
@@ -695,8 +704,9 @@ async def conflicts_counted(dut):
             d1.read(env.scratch(0, 32 + n), length=15)
             await env.drain()
     conflict, late = await env.port_counters(0)
-    env.dut._log.info("CONFLICT_COUNT %d LATE_COUNT %d, model %d conflict cycles from %d late sectors",
-                      conflict, late, t.conflicts, t.conflict_sectors)
+    env.dut._log.info("CONFLICT_COUNT %d LATE_COUNT %d, model %d conflict cycles from %d late sectors"
+                      " (last beats pushed back %d cycles)", conflict, late, t.conflicts, t.conflict_sectors,
+                      t.read_shift)
     if not t.conflict_sectors:
         env.errors.append("stimulus produced no conflict in the model")
     if conflict != t.conflicts or late != t.late_cycles:
@@ -708,4 +718,65 @@ async def conflicts_counted(dut):
     if env.irq_deadline_seen is None:
         env.errors.append("irq_deadline not raised")
     await check_quiet(env, (1,), "conflicts, other port", global_status=False)
+    env.check()
+
+
+@cocotb.test()
+async def no_grant_sectors(dut):
+    """sectors in quadrants the table never grants are answered SLVERR after one table period"""
+    env = RsvEnv(dut, (0,), seed=141)
+    await setup(env, {0: one_slot_table((0,))}, reserved=(0,))
+    await measure_leads(env, 0, 0)
+    d = env.drivers[0]
+    d.write(env.scratch(0, 0), [rand_data(env.rng) for _ in range(128)])
+    await env.drain()
+
+    # rotating slot 0 on every other bank cycle only reaches two of the four quadrants
+    half = SlotTable([(0, None, None, None), (None, None, None, None)], 2, 1)
+    await env.program_part(0, table=half)
+    await env.frame()
+    await clear_counters(env, (0,))
+    sched = env.schedules.parts[0]
+    served = {(b + v) % 4 for b in range(env.cycle + 32, env.cycle + 40) for v in range(4)
+              if sched.owner(b, (b + v) % 4) == 0}
+    if len(served) != 2:
+        raise TestFailure("table serves quadrants %s, two expected" % sorted(served))
+
+    # four-sector bursts whose first sector is in a served quadrant
+    starts = []
+    for row in range(0, 28, 3):
+        for quad in sorted(served):
+            starts.append(4 * row + (quad ^ row % 4))
+    for n in starts:
+        d.read(env.scratch(0, n), length=3)
+    await env.drain()
+    # write bursts do not overlap, because the model undoes a given-up beat by restoring its sector
+    write_starts = []
+    for n in starts:
+        if not write_starts or n >= write_starts[-1] + 4:
+            write_starts.append(n)
+    for n in write_starts:
+        d.write(env.scratch(0, 128 + n), [rand_data(env.rng) for _ in range(4)])
+    await env.drain()
+    t = env.timing[0]
+    dl = await env.apb.read_ok(DL_STATUS)
+    env.dut._log.info("%d read and %d write bursts, %d no-grant sectors in the model, DL_STATUS 0x%x, "
+                      "model conflicts %d late %d", len(starts), len(write_starts), t.nogrants, dl, t.conflicts,
+                      t.late_cycles)
+    if not t.nogrants:
+        env.errors.append("stimulus produced no no-grant sector in the model")
+    if not dl & DL_NOGRANT:
+        env.errors.append("DL_STATUS 0x%x without RSV_NOGRANT" % dl)
+    if env.irq_deadline_seen is None:
+        env.errors.append("irq_deadline not raised")
+    conflict, late = await env.port_counters(0)
+    if conflict != t.conflicts or late != t.late_cycles:
+        env.errors.append("CONFLICT_COUNT %d LATE_COUNT %d, model %d and %d" % (conflict, late, t.conflicts, t.late_cycles))
+
+    # every sector served again: the given-up write beats changed nothing
+    await env.program_part(0, table=one_slot_table((0,)))
+    await env.frame()
+    for n in write_starts:
+        d.read(env.scratch(0, 128 + n), length=3)
+    await env.drain()
     env.check()

@@ -8,6 +8,10 @@ from .slots import ReservedBooker, SlotSchedule, SlotTable
 
 # cycles from the last booking cycle of a sector's window to its R beat
 RD_TAIL = RSV_RD_LAT - RSV_BOOK_MAX
+# table periods of offered cycles without any grant after which a sector is given up;
+# the grants of one quadrant repeat only every 4 x L x D cycles when L x D is not a
+# multiple of four, so one period would give up sectors that a later grant serves
+NO_GRANT_PERIODS = 4
 
 
 def slot_word(owners):
@@ -63,6 +67,16 @@ class RsvBooker(ReservedBooker):
                 return b
         return None
 
+    def granted(self, cycle, part, quad):
+        """The window of a sector offered in this cycle holds a grant of the port, booked or not."""
+        sched = self.schedules[part]
+        return any(sched.owner(b, quad) == self.port for b in range(cycle + RSV_BOOK_MIN, cycle + RSV_BOOK_MAX + 1))
+
+    def take(self, cycle, part, quad, bank_cycle, write):
+        self.quad_booked.add((part, bank_cycle, quad))
+        self.dir_booked.add((bank_cycle, write))
+        return bank_cycle - cycle - RSV_BOOK_MIN
+
 
 @dataclass
 class RsvBeat:
@@ -79,7 +93,6 @@ class RsvBeat:
     presented: int | None = None
     present_at: int = 0
     index: int = 0
-    loose: bool = False
     nominal: int = 0
 
 
@@ -91,7 +104,10 @@ class SectorPlan:
     lanes: int = 0
     poison: bool = False
     book: bool = False
-    loose: bool = False
+    waited: int = 0
+    stalled: bool = False
+    given_up: bool = False
+    before: tuple | None = None
 
 
 @dataclass
@@ -121,9 +137,18 @@ class RsvPortTiming:
 
     The port has one read booking and one write booking per cycle, the read
     first. A read burst is booked from its AR handshake t, sector k in cycle
-    t + k. A W beat is booked in its handshake cycle. A sector that is not
-    allowed (decode error, DRAM space, atomic, no slot in the partition) is
-    answered at the same latency without a booking.
+    t + k when every sector finds a grant. A W beat is booked in its handshake
+    cycle. A sector that is not allowed (decode error, DRAM space, atomic, no
+    slot in the partition) is answered at the same latency without a booking.
+
+    Each stream books in order. A sector with no free grant in its window
+    waits and is offered again in the next cycle, and the sectors behind it
+    wait too. Every such cycle of a read sector after the first, or of an
+    offered W beat after the first of its burst, is a conflict cycle. A
+    sector whose window held no grant of the port at all for four table
+    periods of offered cycles is given up in its next offered cycle g: it is
+    not performed, and its R beat carries SLVERR at the latest of its own
+    cycle and g + 16.
 
     read_lead and write_lead are the port's decode times (AR valid to the
     first cycle it may be accepted, AW handshake to the first W beat), which
@@ -149,8 +174,10 @@ class RsvPortTiming:
         self.b_expect = deque()
         self.w_index = 0
         self.errors = []
-        # conflict cycles: how far the conflicts of a burst push its last R beat back
-        self.conflicts = 0
+        # cycles with a read sector or a W beat waiting for a grant
+        self.conflict_cycles = set()
+        # how far conflicts pushed the last R beat of each burst back, summed
+        self.read_shift = 0
         self.conflict_sectors = 0
         self.nogrants = 0
         self.late_cycles = 0
@@ -192,8 +219,12 @@ class RsvPortTiming:
                     plan = SectorPlan(target, SLVERR)
                 else:
                     # a partial-granule beat is answered SLVERR but still writes its whole granules
+                    before = None
+                    if target.ok:
+                        sector = model.sector(target.key)
+                        before = (bytes(sector.data), sector.poison)
                     resp = model.write(self.port, beat.addr, burst.wdata[k], burst.wstrb[k])
-                    plan = SectorPlan(target, resp, book=target.ok)
+                    plan = SectorPlan(target, resp, book=target.ok, before=before)
                 burst.beats.append(plan)
                 resps.append(plan.resp)
         burst.bresp = merge_bresp(resps)
@@ -217,21 +248,53 @@ class RsvPortTiming:
             return True
         return self.booker.earliest(cycle, plan.target.part, plan.target.quad, write) is not None
 
-    def _book(self, cycle, plan, write):
+    def _offer(self, cycle, plan, write):
+        """Offers a sector for booking; returns (done, bank cycle or None)."""
         if not plan.book:
-            return None
-        booking = self.booker.book(cycle, plan.target.part, plan.target.quad, write)
-        if booking.nogrant:
-            # answered SLVERR once its table period has run out; the cycle is left open
-            plan.resp = SLVERR
-            plan.data = None
-            plan.loose = True
-            self.nogrants += 1
-            return None
-        if booking.late:
-            self.conflict_sectors += 1
-        (self.write_lags if write else self.read_lags).append(booking.lag)
-        return booking.bank_cycle
+            return True, None
+        part, quad = plan.target.part, plan.target.quad
+        bank = self.booker.earliest(cycle, part, quad, write)
+        if bank is not None:
+            lag = self.booker.take(cycle, part, quad, bank, write)
+            (self.write_lags if write else self.read_lags).append(lag)
+            return True, bank
+        if not self.booker.granted(cycle, part, quad):
+            if plan.waited >= self._no_grant_limit(cycle, part):
+                self._no_grant(plan)
+                return True, None
+            plan.waited += 1
+        return False, None
+
+    def _no_grant_limit(self, cycle, part):
+        return NO_GRANT_PERIODS * self.schedules.parts[part].period(cycle + RSV_BOOK_MAX)
+
+    def _give_up_due(self, cycle, plan):
+        """Gives a W beat up in the cycle its no-grant wait runs out, so it may be taken then."""
+        part, quad = plan.target.part, plan.target.quad
+        if plan.waited >= self._no_grant_limit(cycle, part) and not self.booker.granted(cycle, part, quad):
+            self._no_grant(plan)
+
+    def _no_grant(self, plan):
+        if plan.before is not None:
+            # a write given up is not performed; later writes to the sector wait for it in every test
+            sector = self.model.sector(plan.target.key)
+            sector.data[:], sector.poison = plan.before
+        plan.book = False
+        plan.resp = SLVERR
+        plan.data = None
+        plan.given_up = True
+        self.nogrants += 1
+
+    @property
+    def conflicts(self):
+        return len(self.conflict_cycles)
+
+    def clear_counts(self):
+        self.conflict_cycles.clear()
+        self.read_shift = 0
+        self.conflict_sectors = 0
+        self.late_cycles = 0
+        self.nogrants = 0
 
     # one cycle
     def step(self, cycle, arvalid, arready, awvalid, awready, wvalid, wready):
@@ -244,18 +307,10 @@ class RsvPortTiming:
         if arvalid and self.ar_queue and self.ar_queue[0].valid_from is None:
             self.ar_queue[0].valid_from = cycle
         if self.reading is not None:
-            burst = self.reading
-            k = self.read_next
-            bank = self._book(cycle, burst.beats[k], False)
-            due = burst.handshake + RSV_RD_LAT + k
-            if bank is not None:
-                due = max(due, bank + RD_TAIL)
-            self._expect_r(burst, k, due)
-            self.read_next += 1
-            if self.read_next > burst.length:
-                self.reading = None
             if ar_hs:
-                self.error("AR handshake in cycle %d while sector %d of the previous burst books" % (cycle, k))
+                self.error("AR handshake in cycle %d while sector %d of the previous burst books"
+                           % (cycle, self.read_next))
+            self._read_sector(cycle)
         elif self.ar_queue:
             burst = self.ar_queue[0]
             ok = self._bookable(cycle, burst.beats[0], False)
@@ -271,14 +326,9 @@ class RsvPortTiming:
                     self.error("AR 0x%x accepted in cycle %d, where sector 0 cannot be booked" % (burst.addr, cycle))
                 self.ar_queue.popleft()
                 burst.handshake = cycle
-                bank = self._book(cycle, burst.beats[0], False)
-                due = cycle + RSV_RD_LAT
-                if bank is not None:
-                    due = max(due, bank + RD_TAIL)
-                self._expect_r(burst, 0, due)
-                if burst.length:
-                    self.reading = burst
-                    self.read_next = 1
+                self.reading = burst
+                self.read_next = 0
+                self._read_sector(cycle)
             elif required:
                 self.bubbles.append(("AR", cycle, burst.addr))
         elif ar_hs:
@@ -298,15 +348,19 @@ class RsvPortTiming:
             burst = self.w_pending[0]
             k = self.w_index
             plan = burst.beats[k]
-            ok = self._bookable(cycle, plan, True)
             decoded = burst.handshake is not None and (
                 k > 0 or (self.write_lead is not None and cycle - burst.handshake >= self.write_lead)
             )
+            if decoded and plan.book and not self._bookable(cycle, plan, True):
+                self._give_up_due(cycle, plan)
+            ok = self._bookable(cycle, plan, True)
             if w_hs:
                 if not ok:
                     self.error("W beat %d of 0x%x accepted in cycle %d, where it cannot be booked" % (k, burst.addr, cycle))
-                self._book(cycle, plan, True)
-                if plan.loose and burst.bresp == OKAY:
+                self._offer(cycle, plan, True)
+                if plan.stalled:
+                    self.conflict_sectors += 1
+                if plan.given_up and burst.bresp == OKAY:
                     burst.bresp = SLVERR
                 if k == 0:
                     burst.first_w = cycle
@@ -316,7 +370,14 @@ class RsvPortTiming:
                     self.w_index = 0
                     due = cycle + RSV_WR_LAT
                     self.b_expect.append(RsvBeat(due, burst.bresp, txid=burst.txid, tag=burst, present_at=due))
-            elif ok and decoded and plan.book and self.write_lead is not None:
+            elif not ok:
+                # offered with no free grant; the wait counts from the first beat's decode
+                if decoded:
+                    self._offer(cycle, plan, True)
+                if k > 0:
+                    plan.stalled = True
+                    self.conflict_cycles.add(cycle)
+            elif decoded and plan.book and self.write_lead is not None:
                 self.bubbles.append(("W", cycle, burst.addr))
         elif w_hs:
             if not self.aw_queue:
@@ -324,19 +385,43 @@ class RsvPortTiming:
             else:
                 self.error("W handshake in cycle %d before its AW" % cycle)
 
+    def _read_sector(self, cycle):
+        """Offers the next sector of the read being booked; a sector after the first that
+        finds no grant waits, and so does the rest of its burst."""
+        burst = self.reading
+        k = self.read_next
+        plan = burst.beats[k]
+        done, bank = self._offer(cycle, plan, False)
+        if not done:
+            if k > 0:
+                plan.stalled = True
+                self.conflict_cycles.add(cycle)
+            return
+        if plan.stalled:
+            self.conflict_sectors += 1
+        due = burst.handshake + RSV_RD_LAT + k
+        if bank is not None:
+            due = max(due, bank + RD_TAIL)
+        elif plan.given_up:
+            # answered as a sector booked in this cycle would be at the latest
+            due = max(due, cycle + RSV_RD_LAT)
+        self._expect_r(burst, k, due)
+        self.read_next += 1
+        if self.read_next > burst.length:
+            self.reading = None
+
     def _expect_r(self, burst, k, due):
         plan = burst.beats[k]
         if self.r_expect and due <= self.r_expect[-1].due:
             due = self.r_expect[-1].due + 1
         beat = RsvBeat(due, plan.resp, plan.data, plan.lanes, plan.poison, k == burst.length, burst.txid, burst, index=k)
         beat.present_at = due
-        beat.loose = plan.loose
         beat.nominal = burst.handshake + RSV_RD_LAT + k
         self.r_expect.append(beat)
         if k == 0:
             burst.slip = due - beat.nominal
         if k == burst.length:
-            self.conflicts += due - beat.nominal - burst.slip
+            self.read_shift += due - beat.nominal - burst.slip
 
     # response checks, after step in the same cycle
     def _present(self, queue, cycle, valid, what):
@@ -350,14 +435,11 @@ class RsvPortTiming:
         if head.presented is None:
             if valid:
                 head.presented = cycle
-                if head.loose and cycle >= head.present_at:
-                    pass
-                elif cycle != head.present_at:
+                if cycle != head.present_at:
                     self.error("%s of 0x%x expected on the bus in cycle %d, seen first in cycle %d"
                                % (what, head.tag.addr, head.present_at, cycle))
-            elif cycle >= head.present_at and not head.loose:
-                if cycle == head.present_at:
-                    self.error("%s of 0x%x is not on the bus in its cycle %d" % (what, head.tag.addr, cycle))
+            elif cycle == head.present_at:
+                self.error("%s of 0x%x is not on the bus in its cycle %d" % (what, head.tag.addr, cycle))
             if head.presented is None and cycle >= head.due:
                 late = True
         if head.presented is not None and len(queue) > 1 and queue[1].due <= cycle:
