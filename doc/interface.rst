@@ -317,7 +317,7 @@ A reserved request that is not allowed is answered at exactly the reserved laten
 
 The reads of a port book in order, and so do its write beats: a sector is booked only after the one before it, and only inside its own window of the cycle in which it books. A later sector that finds no grant in its window is a reserved conflict. It is booked on the first granted bank cycle, its beat and those after it are late, each conflict cycle is counted, and the deadline interrupt is raised. A sector that finds no grant of its port for its partition and quadrant in its window for 4 x L x D cycles in which it is offered is answered SLVERR (four table periods, so that short tables still show every quadrant). Cycles in which the port's grants are only taken by its own bookings do not count. A reserved port that holds RREADY or BREADY low delays its own later responses, each late cycle is counted, and the deadline interrupt is raised. Nothing else can delay a reserved response.
 
-Conflicts are counted on sectors after the first. Waiting for sector 0 of a read, or for the first W beat of a write, is not a conflict, because the latency counts from that handshake. A sector answered SLVERR for lack of a grant pulses the no-grant event instead of a conflict. A late cycle is a cycle in which an R or B beat whose due cycle has come is not on the bus. A reserved read of a poisoned granule returns SLVERR with RUSER[0] set, on time. A reserved port buffers up to 32 read beats and 16 write responses. While RREADY or BREADY is held low and these fill, booking of further sectors stops, and the slip counts as late.
+Conflicts are counted on sectors after the first. Waiting for sector 0 of a read, or for the first W beat of a write, is not a conflict, because the latency counts from that handshake. A sector given up for lack of a grant in its next offered cycle g is not performed and pulses the no-grant event, and its waiting cycles count as conflict cycles. Its R beat carries SLVERR and is valid at the latest of t + 16 + k, g + 16 and the cycle after beat k - 1 was taken, and a given-up W beat makes the write's BRESP SLVERR. A late cycle is a cycle in which an R or B beat whose due cycle has come is not on the bus. A reserved read of a poisoned granule returns SLVERR with RUSER[0] set, on time. A reserved port buffers up to 32 read beats and 16 write responses. While RREADY or BREADY is held low and these fill, booking of further sectors stops, and the slip counts as late.
 
 With conflicts or backpressure, beat k of a read is valid at the latest of t + 16 + k, b_k + 5 (b_k being sector k's bank cycle) and the cycle after beat k - 1 was taken. The conflict count of a read burst grows by the number of cycles its last beat is later than its first beat already was, and late cycles are counted against these conflict-shifted cycles, so a conflict alone is never late. A reserved AR waiting when a frame start applies new modes is decoded again with the new modes, and the cycle of its handshake is then chosen by the block as usual.
 
