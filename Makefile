@@ -5,9 +5,14 @@ BUILD ?= build
 UNIT_TESTS := bank dram regs route port rsv cache sram_asap7
 export TMPDIR ?= /tmp
 
+
+.PHONY: ci
 .PHONY: all lint test elab elab-reduced elab-full model synth pnr clean $(addprefix test-,$(UNIT_TESTS)) test-top test-top-rsv
 
 all: lint test elab
+
+# the per-landing check
+ci: lint test elab formal
 
 # lint: verilator -Wall and slang on both shipped builds
 lint:
@@ -116,14 +121,17 @@ mutants:
 # counts, but a run that leaves no data fails the target. Coverage counters keep
 # Verilator from splitting an always_comb block whose outputs feed back into it
 # through another block, which it then reports as UNOPTFLAT, so that warning is
-# off here (elab checks for real combinational loops).
+# off here (elab checks for real combinational loops). The coverage tables make
+# the constructor code too large for gcc to optimize in reasonable time, so it
+# is compiled at -O0 and the rest at Verilator's default.
 COV_DIR = $(abspath $(BUILD))/coverage
 COV_MIN ?= 90
 COV_UNITS = bank dram regs port rsv cache
 COV_ROUTE = cube_map slot_sched xbar
 COV_TOP = top top_rsv
 COV_ENV = COMPILE_ARGS='--coverage-line --coverage-user -Wno-UNOPTFLAT' \
-  SIM_ARGS='+verilator+coverage+file+$$(basename $$(COCOTB_RESULTS_FILE))_coverage.dat'
+  SIM_ARGS='+verilator+coverage+file+$$(basename $$(COCOTB_RESULTS_FILE))_coverage.dat' \
+  BUILD_ARGS='-j 2 OPT_SLOW=-O0 VM_USER_CFLAGS='
 
 .PHONY: coverage
 coverage:
