@@ -27,7 +27,7 @@ Model analyses
 Top-level tests
 ---------------
 
-Status is that of the last run of the reduced build. A test marked expected to fail still runs and checks everything, and the suite passes while it fails for its stated reason. The block currently handles every DRAM-space request as non-allocating, even with an allocating AxCACHE and cache ways of the requester's class, which all cache-mode tests see.
+Status is that of the last run of the reduced build.
 
 .. list-table::
    :header-rows: 1
@@ -79,29 +79,81 @@ Status is that of the last run of the reduced build. A test marked expected to f
    * - ``cache_fill_evict``
      - cache hits, sector and line misses, true LRU, write-back exactly once
      - split 8 with four CPU ways; one port fills, hits, misses a sector, evicts dirty and clean lines and reloads an evicted line in one set
-     - expected to fail (no allocation)
+     - passes
    * - ``cache_non_allocating``
      - AxCACHE allocation control
      - non-allocating hit and partial write hit, non-allocating misses with byte masks straight to DRAM, an allocating fill after a non-allocating write
-     - expected to fail (no allocation)
+     - passes
    * - ``dram_atomics``
      - atomics in DRAM space
      - every opcode with allocating and non-allocating misses and hits, a non-allocating atomic to a missing sector of a resident line, and atomic adds from every port on one cached word fitting one serialization
-     - expected to fail (no allocation; responses and old values are right)
+     - passes
    * - ``cached_burst_crossing_channel``
      - burst crossing a channel boundary in cache mode
      - allocating and non-allocating INCR bursts, full and narrow, over a 2 KiB chunk boundary, so over two channels and two caches
-     - expected to fail (no allocation)
+     - passes
    * - ``dram_read_error``
      - DRAM read error, poison fill
      - a read error set through the DRAM model backdoor; an allocating read fills poison that later reads see until a full write, uncached reads return SLVERR with RUSER[0], DRAM_ERR status and count
-     - expected to fail (no allocation)
+     - passes
    * - ``cache_poison_writeback``
      - poison carried on write-back, R10
      - a double-bit error flipped into a dirty cached sector, the sector read poisoned, evicted with the DRAM poison flag and reloaded poisoned as a whole
-     - expected to fail (no allocation)
+     - passes
 
-The reserved-class tests (exact latency, sweeps, anchoring, reserved errors and poison, ready held low, conflicts, one port reading and writing, best-effort RMW under tables, full tables, latency under load, and the full-build latency run) are in ``dv/top_rsv`` and are listed in that suite.
+Reserved-class tests
+--------------------
+
+``make -C dv/top_rsv`` runs the reduced-build reserved suite, and ``make -C dv/top_rsv full`` the full-build latency target. The reserved timing model (``rsv_timing.py``) predicts the cycle of every handshake, R beat and B response, and every conflict, late and no-grant count. Every test passed in the last run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - feature or review finding
+     - checks
+   * - ``smoke_reserved``
+     - reserved latency
+     - writes and reads of one port at exactly 12 and 16 cycles
+   * - ``sweep_four_ports``
+     - R6, R7, S5, S6, the zero-conflict target
+     - four ports sweep 37 layout and order cases (1 to 256 channels, both element sizes, blocks of larger cubes, the analysis's worst blocks) under chirp starts at every phase and spacing; zero conflicts, full-table flag
+   * - ``burst_handoff``
+     - back-to-back reserved bursts
+     - bursts of 256 down to 1 beats follow each other with no idle cycle
+   * - ``anchor_and_switch``
+     - chirp start early and mid-slot, frame start switching tables
+     - handshake and beat cycles around re-anchors and table switches
+   * - ``reserved_errors``
+     - reserved misuse
+     - every disallowed access answered DECERR or SLVERR at the exact latency with no effect
+   * - ``poisoned_reserved_read``
+     - double-bit error on a reserved read
+     - poisoned on time, single-bit corrected, counters
+   * - ``ready_held_low``
+     - late responses
+     - RREADY and BREADY held low; late cycles counted, other ports exact
+   * - ``conflicts_counted``
+     - reserved conflicts
+     - conflict cycles equal to the model
+   * - ``duplex_one_port``
+     - R8
+     - one port reading and writing one partition with one and two rotating slots
+   * - ``be_rmw_under_tables``
+     - R5
+     - best-effort atomics, partial writes and scrub complete under three-owner and long-slot tables
+   * - ``full_table_stalls_be``
+     - R12
+     - best effort stalls under a full table and resumes when it is replaced
+   * - ``latency_under_load``
+     - the exact-latency target, reduced build
+     - 16,000 reserved sectors exact while two best-effort ports saturate, with cached DRAM misses
+   * - ``no_grant_sectors``
+     - no grant within the limit
+     - sectors given up with SLVERR at the specified cycles, no-grant status and interrupt
+   * - ``latency_under_full_load`` (full build)
+     - the exact-latency target
+     - 100,000 reserved sectors exact with eight best-effort ports loading scratchpad and cached DRAM space, refresh running
 
 Review findings
 ---------------
@@ -116,38 +168,38 @@ Review findings
      - ``rmw_ordering``
      - passes
    * - R2 MSHR targets out of order
-     - none at the top level yet (atomic miss then same-ID store needs allocation)
-     - not built
+     - ``test_cached_ordering_cases`` in ``dv/cache``
+     - passes
    * - R3 victim hand-off window
      - ``cache_fill_evict`` (reload of an evicted dirty line right after eviction)
-     - expected to fail (no allocation)
+     - passes
    * - R4 DRAM read behind a queued write
      - ``cache_non_allocating`` (non-allocating write then allocating read of one sector), ``cached_burst_crossing_channel``
-     - expected to fail (no allocation)
+     - passes
    * - R5 RMW starved by its write distance
      - ``be_rmw_under_tables`` in ``dv/top_rsv``
-     - reserved suite
+     - passes
    * - R6, R7 re-anchoring and booking window
      - ``dv/analysis/booking_lag.py``, ``sweep_four_ports`` and ``anchor_and_switch`` in ``dv/top_rsv``
-     - analysis passes, reserved suite
+     - passes
    * - R8 one port reading and writing one partition
      - ``duplex_one_port`` in ``dv/top_rsv``
-     - reserved suite
+     - passes
    * - R9 random-read target
      - DRAM unit testbench utilization runs (DRAM channel section of the specification)
      - below target, as the specification works out
    * - R10 poison lost
      - ``ecc_injection`` (scratchpad), ``dram_read_error`` (DRAM fill), ``cache_poison_writeback`` (eviction and reload of a poisoned dirty sector)
-     - passes, expected to fail (no allocation)
+     - passes
    * - R11 channel-major DRAM streams
      - DRAM unit testbench, 8 x 2 x 4 tiles
-     - unit level only
+     - passes at unit level
    * - R12 fully reserved partition
      - ``full_table_stalls_be`` in ``dv/top_rsv``
-     - reserved suite
+     - passes
    * - R13 class change walk
-     - none
-     - not built
+     - ``test_handover_class_change`` in ``dv/cache``
+     - passes
    * - R14 zero-fill after reset
      - ``reset_mid_traffic``
      - passes
@@ -155,11 +207,13 @@ Review findings
      - ``reset_mid_traffic`` (scratchpad traffic; the DRAM model checks the first commands after reset)
      - passes, DRAM traffic at reset not built
    * - R16 half-written shadow set
-     - none at the top level
-     - not built
+     - ``test_frame_mid_update`` in ``dv/regs``
+     - passes
 
-Not built
----------
+Not built at the top level
+--------------------------
+
+These are covered by unit testbenches (``dv/cache``, ``dv/regs``) but have no top-level test yet.
 
 .. list-table::
    :header-rows: 1
@@ -169,10 +223,10 @@ Not built
    * - MSHR merging at the top level (atomic miss then same-ID store, read miss then write from another port)
      - R2, arrival order of targets
    * - split change with dirty lines and misses in flight, class change walk
-     - hand-over walk, R13, a dirty sector written back exactly once before its way changes owner or mode
+     - hand-over walk, R13
    * - fixed-mask isolation
      - one CPU port's fills and evictions with and without accelerator traffic
    * - accelerator-class allocation
-     - tree PLRU, which the model does not hold
+     - tree PLRU, which the top-level model does not hold
    * - frame start during a shadow update
      - R16

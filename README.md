@@ -62,11 +62,11 @@ Each figure names the make target (and test) that measured it. Targets are the r
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| reserved read, first beat after AR | exactly 16 cycles | RSVREAD | RSVREADBY |
-| reserved write, B after last W | exactly 12 cycles | RSVWRITE | RSVWRITEBY |
-| conflict cycles, four reserved ports sweeping one partition in each order | 0 | SWEEP | ``make -C dv/top_rsv`` (sweep_four_ports) |
+| reserved read, first beat after AR | exactly 16 cycles | exactly 16 on every read | ``make -C dv/top_rsv`` (every test), ``make -C dv/rsv`` |
+| reserved write, B after last W | exactly 12 cycles | exactly 12 on every write | ``make -C dv/top_rsv`` (every test), ``make -C dv/rsv`` |
+| conflict cycles, four reserved ports sweeping one partition in each order | 0 | 0 over 37 layout and order cases (1 to 256 channels, both element sizes, chirp starts at every phase) | ``make -C dv/top_rsv`` (sweep_four_ports) |
 | worst booking lag over every layout, block extent and order (window 9) | below 9 | 8 | ``python3 dv/analysis/booking_lag.py`` |
-| exact latency under load, full build | 100,000 requests, no variation | FULL | ``make -C dv/top_rsv full`` |
+| exact latency under load, full build | 100,000 requests, no variation | 100,000 sectors (50,000 reads, 50,000 writes) all exact, 0 conflicts, with eight best-effort ports loading scratchpad and cached DRAM space and refresh running | ``make -C dv/top_rsv full`` |
 | DRAM bus utilization, four tiled streams, sets A and B | 85% | 98.1 to 99.6% (A), 94.8 to 98.4% (B) | ``make -C dv/dram`` (test_util_tiled_a, _b) |
 | DRAM bus utilization, channel-major sweep in 8 x 2 x 4 tiles | 85% | 92.8% (A), 87.7% (B) | ``make -C dv/dram`` (test_util_channel_major_a, _b) |
 | DRAM bus utilization, random sector reads | 50% | 47.2% (A), 30.8% (B), below target | ``make -C dv/dram`` (test_util_random_a, _b) |
