@@ -33,14 +33,18 @@ Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, writt
 
 ## Running
 
-The test command is `make lint test elab`, which `.ci/run` calls after installing cocotb 2.1.0 and cocotbext-axi 0.1.28. It needs Verilator 5.052, slang and Yosys with `read_slang` on the path.
+The test command is `make ci` (lint, test, elab and formal), which `.ci/run` calls after installing cocotb 2.1.0 and cocotbext-axi 0.1.28. It needs Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys on the path, and took 27.5 minutes on an eight-core host.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | unit testbenches and the top-level suite (cocotb on Verilator, assertions on) |
 | `make elab` | Yosys reads both builds and rejects latches, combinational loops and undriven or multiply driven nets |
+| `make formal` | SymbiYosys proofs of slot exclusivity, reserved booking, per-ID order and single MSHR allocation (`doc/formal.rst`) |
+| `make mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each run against its test on a copy, outside the per-landing CI |
+| `make coverage` | line and branch coverage of every testbench, merged, outside the per-landing CI |
 | `make model` | Murphi protocol models, outside CI |
+| `make synth`, `make pnr` | ASAP7 synthesis of the full design and unit layouts at the reduced size, outside CI |
 
 ## Features
 
@@ -95,3 +99,4 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | Layout covers ``glg_slot_sched`` only | ``glg_bank`` alone is about 60,000 cells and the reduced ``glg_mss`` about 93,000, so layout runs unit by unit at the reduced size, and only the slot scheduler finished. |
 | The mutant table was committed after its first runs | It was drawn and run before it reached the repository. Its rows and old texts are unchanged since the draw, and the cache has no rows yet. |
 | The CI run takes longer than the ten-minute aim | Every testbench builds its own Verilator model, and the two top-level suites each take several minutes to build. |
+| Mutants and coverage are not in the per-landing CI | Their run time (about 18 minutes for the mutants on two jobs) would push the landing check past half an hour. The mutants were last run in full during this release, with 28 killed and 2 waived. |
