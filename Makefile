@@ -123,7 +123,10 @@ mutants:
 # through another block, which it then reports as UNOPTFLAT, so that warning is
 # off here (elab checks for real combinational loops). The coverage tables make
 # the constructor code too large for gcc to optimize in reasonable time, so it
-# is compiled at -O0 and the rest at Verilator's default.
+# is compiled at -O0 and the rest at Verilator's default. The two top-level
+# suites build the same testbench, so they share one build. Some testbenches
+# pass RTL files as arguments rather than sources, so every build is made to
+# depend on all of rtl/ to keep it from going stale.
 COV_DIR = $(abspath $(BUILD))/coverage
 COV_MIN ?= 90
 COV_UNITS = bank dram regs port rsv cache
@@ -131,7 +134,8 @@ COV_ROUTE = cube_map slot_sched xbar
 COV_TOP = top top_rsv
 COV_ENV = COMPILE_ARGS='--coverage-line --coverage-user -Wno-UNOPTFLAT' \
   SIM_ARGS='+verilator+coverage+file+$$(basename $$(COCOTB_RESULTS_FILE))_coverage.dat' \
-  BUILD_ARGS='-j 2 OPT_SLOW=-O0 VM_USER_CFLAGS='
+  BUILD_ARGS='-j 2 OPT_SLOW=-O0 VM_USER_CFLAGS=' \
+  CUSTOM_COMPILE_DEPS='$(wildcard $(CURDIR)/rtl/*.sv $(CURDIR)/rtl/*.f $(CURDIR)/dv/common/*.sv)'
 
 .PHONY: coverage
 coverage:
@@ -151,7 +155,7 @@ coverage:
 	done; done
 	@for suite in $(COV_TOP); do \
 	  echo "coverage run dv/$$suite"; \
-	  $(COV_ENV) $(MAKE) -C dv/$$suite SIM_BUILD=$(COV_DIR)/$$suite > $(COV_DIR)/$$suite.log 2>&1 \
+	  $(COV_ENV) $(MAKE) -C dv/$$suite SIM_BUILD=$(COV_DIR)/top > $(COV_DIR)/$$suite.log 2>&1 \
 	    || echo "dv/$$suite (log $(COV_DIR)/$$suite.log)" >> $(COV_DIR)/failed.txt; \
 	done
 	@missing=0; \
@@ -159,9 +163,10 @@ coverage:
 	  test -s $(COV_DIR)/$$run/results_coverage.dat || { echo "no coverage data from $$run"; missing=1; }; \
 	done; \
 	for suite in $(COV_TOP); do \
-	  ls $(COV_DIR)/$$suite/*.log > /dev/null 2>&1 || { echo "no tests ran in $$suite"; missing=1; }; \
-	  for log in $(COV_DIR)/$$suite/*.log; do \
-	    test -s $${log%.log}_coverage.dat || { echo "no coverage data from $$log"; missing=1; }; \
+	  tests=$$(sed -nE 's/^(PASS|FAIL|XFAIL) ([a-z0-9_]+).*/\2/p' $(COV_DIR)/$$suite.log); \
+	  test -n "$$tests" || { echo "no tests ran in dv/$$suite"; missing=1; }; \
+	  for test in $$tests; do \
+	    test -s $(COV_DIR)/top/$${test}_coverage.dat || { echo "no coverage data from $$suite $$test"; missing=1; }; \
 	  done; \
 	done; \
 	test $$missing = 0
