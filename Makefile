@@ -111,22 +111,25 @@ mutants:
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
 
 # coverage: line and branch coverage of the design files over the unit and
-# top-level suites, merged with verilator_coverage. Every simulator names its
-# data file after its results file, so the top-level suites, which start one
-# simulator per test, keep one file per test. The figures cover the files of
-# the full-build list, measured on the builds the suites run (mostly reduced).
+# top-level suites, merged with verilator_coverage, and the cover points of the
+# checkers. It fails below COV_MIN percent of lines or branches, on a cover
+# point never hit, and on a run that leaves no data. A suite with a failing test
+# is listed, and its data still counts. The figures cover the files of the
+# full-build list, measured on the builds the suites run (mostly reduced).
 # Packages are left out because they hold only types, constants and functions
 # that are counted where they are called, and checkers and testbenches are not
-# design files. A suite with a failing test is reported, and its data still
-# counts, but a run that leaves no data fails the target. Coverage counters keep
+# design files.
+#
+# Every simulator names its data file after its results file, so the top-level
+# suites, which start one simulator per test, keep one file per test. The two
+# top-level suites build the same testbench, so they share one build. Some
+# testbenches pass RTL files as arguments rather than sources, so every build
+# depends on all of rtl/ to keep it from going stale. Coverage counters keep
 # Verilator from splitting an always_comb block whose outputs feed back into it
 # through another block, which it then reports as UNOPTFLAT, so that warning is
 # off here (elab checks for real combinational loops). The coverage tables make
 # the constructor code too large for gcc to optimize in reasonable time, so it
-# is compiled at -O0 and the rest at Verilator's default. The two top-level
-# suites build the same testbench, so they share one build. Some testbenches
-# pass RTL files as arguments rather than sources, so every build is made to
-# depend on all of rtl/ to keep it from going stale.
+# is compiled at -O0 and the rest at -O1.
 COV_DIR = $(abspath $(BUILD))/coverage
 COV_MIN ?= 90
 COV_UNITS = bank dram regs port rsv cache
@@ -134,7 +137,7 @@ COV_ROUTE = cube_map slot_sched xbar
 COV_TOP = top top_rsv
 COV_ENV = COMPILE_ARGS='--coverage-line --coverage-user -Wno-UNOPTFLAT' \
   SIM_ARGS='+verilator+coverage+file+$$(basename $$(COCOTB_RESULTS_FILE))_coverage.dat' \
-  BUILD_ARGS='-j 2 OPT_SLOW=-O0 VM_USER_CFLAGS=' \
+  BUILD_ARGS='-j 2 OPT_FAST=-O1 OPT_SLOW=-O0 VM_USER_CFLAGS=' \
   CUSTOM_COMPILE_DEPS='$(wildcard $(CURDIR)/rtl/*.sv $(CURDIR)/rtl/*.f $(CURDIR)/dv/common/*.sv)'
 
 .PHONY: coverage

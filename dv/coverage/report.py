@@ -55,7 +55,7 @@ def read_exclusions(path):
         if text[0].isspace():
             if current is None:
                 sys.exit(f"{path}:{number}: reason without an entry")
-            current["reason"] += " " + text.strip()
+            current["reason"] = (current["reason"] + " " + text.strip()).strip()
             continue
         match = EXCLUSION_HEAD.match(text)
         if not match:
@@ -128,6 +128,8 @@ def main():
             failures.append(f"{entry['where']}: no coverage point on {entry['file']}:{line}")
         for ident in matched:
             excluded[ident] = entry
+            if points[ident]["count"]:
+                failures.append(f"{entry['where']}: excluded point {ident[0]}:{ident[1]} {ident[4]} was hit")
     for ident in excluded:
         del points[ident]
 
@@ -195,9 +197,9 @@ def main():
     if not rows:
         failures.append("no design file has coverage data")
     if line_total < args.min:
-        failures.append(f"line coverage {line_total:.1f}% is below {args.min:.0f}%")
+        failures.append(f"line coverage {line_total:.1f}% is below {args.min:g}%")
     if branch_total < args.min:
-        failures.append(f"branch coverage {branch_total:.1f}% is below {args.min:.0f}%")
+        failures.append(f"branch coverage {branch_total:.1f}% is below {args.min:g}%")
 
     if args.uncovered:
         Path(args.uncovered).write_text("".join(item + "\n" for item in uncovered))
