@@ -27,6 +27,7 @@ rtl/glg_port_freelist.sv
 rtl/glg_port_burst.sv
 rtl/glg_port_order.sv
 rtl/glg_port_rob.sv
+rtl/glg_port_mapq.sv
 rtl/glg_port_rd.sv
 rtl/glg_port_wr.sv
 rtl/glg_port_be.sv

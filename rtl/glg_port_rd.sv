@@ -54,7 +54,6 @@ module glg_port_rd
   localparam int BURSTS = OUTSTANDING;
   localparam int BURST_W = $clog2(BURSTS);
   localparam int unsigned MAPQ_DEPTH = 8;
-  localparam int MAPQ_COUNT_W = $clog2(MAPQ_DEPTH + 1);
 
   typedef struct packed {
     logic [BURST_W-1:0] burst;
@@ -86,19 +85,13 @@ module glg_port_rd
   logic cur_epoch;
 
   // decode pipe
-  logic [MAPQ_COUNT_W-1:0] credit;
-  logic [CUBE_MAP_LAT-1:0] pipe_valid;
-  beat_meta_t pipe_meta[CUBE_MAP_LAT];
   beat_meta_t gen_meta;
-  mapped_t push_entry;
   mapped_t head;
   logic head_valid;
-  logic mapq_empty;
+  logic mapq_drained;
   logic pop;
   logic local_fire;
   logic local_done;
-  logic unused_mapq_full;
-  logic [MAPQ_COUNT_W-1:0] unused_mapq_count;
   logic [1:0] unused_ar_cache;
   logic [PORT_W-1:0] unused_rsp_port;
 
@@ -168,7 +161,6 @@ module glg_port_rd
   end
 
   // beats enter the decoder only with room reserved behind it
-  assign gen_take  = gen_valid && credit != '0;
   assign map_valid = gen_take;
   assign map_addr  = gen_addr;
   assign map_epoch = cur_epoch;
@@ -182,49 +174,23 @@ module glg_port_rd
     gen_meta.addr  = gen_addr;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      credit <= MAPQ_COUNT_W'(MAPQ_DEPTH);
-    end else begin
-      credit <= credit - MAPQ_COUNT_W'(gen_take) + MAPQ_COUNT_W'(pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pipe_valid <= '0;
-      for (int i = 0; i < CUBE_MAP_LAT; i++) begin
-        pipe_meta[i] <= '0;
-      end
-    end else begin
-      pipe_valid   <= {pipe_valid[CUBE_MAP_LAT-2:0], gen_take};
-      pipe_meta[0] <= gen_meta;
-      for (int i = 1; i < CUBE_MAP_LAT; i++) begin
-        pipe_meta[i] <= pipe_meta[i-1];
-      end
-    end
-  end
-
-  assign push_entry.meta = pipe_meta[CUBE_MAP_LAT-1];
-  assign push_entry.map  = map_out;
-
-  glg_fifo #(
-      .WIDTH($bits(mapped_t)),
-      .DEPTH(MAPQ_DEPTH)
+  glg_port_mapq #(
+      .META_W($bits(beat_meta_t)),
+      .DEPTH (MAPQ_DEPTH)
   ) u_mapq (
       .clk(clk),
       .rst_n(rst_n),
-      .push(pipe_valid[CUBE_MAP_LAT-1]),
-      .push_data(push_entry),
-      .full(unused_mapq_full),
+      .gen_valid(gen_valid),
+      .gen_meta(gen_meta),
+      .gen_take(gen_take),
+      .map_out(map_out),
+      .head_valid(head_valid),
+      .head_meta(head.meta),
+      .head_map(head.map),
       .pop(pop),
-      .pop_data(head),
-      .empty(mapq_empty),
-      .count(unused_mapq_count)
+      .drained(mapq_drained)
   );
 
-  // issue, or complete a decode error in place
-  assign head_valid = !mapq_empty;
   assign local_fire = head_valid && head.map.decerr && rob_alloc_ready;
   assign local_done = local_fire && !evt_block;
   assign cand_valid = head_valid && !head.map.decerr && rob_alloc_ready;
@@ -304,6 +270,6 @@ module glg_port_rd
     end
   end
 
-  assign idle = !gen_valid && credit == MAPQ_COUNT_W'(MAPQ_DEPTH) && order_idle && rob_idle;
+  assign idle = !gen_valid && mapq_drained && order_idle && rob_idle;
 
 endmodule

@@ -63,7 +63,6 @@ module glg_port_wr
   localparam int SLOTS = OUTSTANDING;
   localparam int PENDING_W = $clog2(SLOTS + 1);
   localparam int unsigned MAPQ_DEPTH = 8;
-  localparam int MAPQ_COUNT_W = $clog2(MAPQ_DEPTH + 1);
 
   typedef struct packed {
     logic [BURST_W-1:0] burst;
@@ -102,14 +101,10 @@ module glg_port_wr
   logic cur_dword;
 
   // decode pipe
-  logic [MAPQ_COUNT_W-1:0] credit;
-  logic [CUBE_MAP_LAT-1:0] pipe_valid;
-  beat_meta_t pipe_meta[CUBE_MAP_LAT];
   beat_meta_t gen_meta;
-  mapped_t push_entry;
   mapped_t head;
   logic head_valid;
-  logic mapq_empty;
+  logic mapq_drained;
   logic head_local;
   logic local_fire;
   logic issue;
@@ -117,8 +112,6 @@ module glg_port_wr
   logic [STRB_W-1:0] amo_lanes;
   logic unused_first;
   logic [5:0] unused_bytes;
-  logic unused_mapq_full;
-  logic [MAPQ_COUNT_W-1:0] unused_mapq_count;
   logic [TAG_W:0] unused_slot_count;
   logic [1:0] unused_aw_cache;
   logic [PORT_W-1:0] unused_rsp_port;
@@ -218,7 +211,6 @@ module glg_port_wr
   end
 
   // beats enter the decoder only with room reserved behind it
-  assign gen_take  = gen_valid && credit != '0;
   assign map_valid = gen_take;
   assign map_addr  = gen_addr;
   assign map_epoch = cur_epoch;
@@ -234,49 +226,23 @@ module glg_port_wr
     gen_meta.addr = gen_addr;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      credit <= MAPQ_COUNT_W'(MAPQ_DEPTH);
-    end else begin
-      credit <= credit - MAPQ_COUNT_W'(gen_take) + MAPQ_COUNT_W'(pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pipe_valid <= '0;
-      for (int i = 0; i < CUBE_MAP_LAT; i++) begin
-        pipe_meta[i] <= '0;
-      end
-    end else begin
-      pipe_valid   <= {pipe_valid[CUBE_MAP_LAT-2:0], gen_take};
-      pipe_meta[0] <= gen_meta;
-      for (int i = 1; i < CUBE_MAP_LAT; i++) begin
-        pipe_meta[i] <= pipe_meta[i-1];
-      end
-    end
-  end
-
-  assign push_entry.meta = pipe_meta[CUBE_MAP_LAT-1];
-  assign push_entry.map  = map_out;
-
-  glg_fifo #(
-      .WIDTH($bits(mapped_t)),
-      .DEPTH(MAPQ_DEPTH)
+  glg_port_mapq #(
+      .META_W($bits(beat_meta_t)),
+      .DEPTH (MAPQ_DEPTH)
   ) u_mapq (
       .clk(clk),
       .rst_n(rst_n),
-      .push(pipe_valid[CUBE_MAP_LAT-1]),
-      .push_data(push_entry),
-      .full(unused_mapq_full),
+      .gen_valid(gen_valid),
+      .gen_meta(gen_meta),
+      .gen_take(gen_take),
+      .map_out(map_out),
+      .head_valid(head_valid),
+      .head_meta(head.meta),
+      .head_map(head.map),
       .pop(pop),
-      .pop_data(head),
-      .empty(mapq_empty),
-      .count(unused_mapq_count)
+      .drained(mapq_drained)
   );
 
-  // pair each decoded beat with its data
-  assign head_valid = !mapq_empty;
   assign head_local = head.map.decerr || head.meta.bad;
   assign local_fire = head_valid && w_valid && head_local && !evt_block && !evt_ack;
   assign cand_valid = head_valid && w_valid && !head_local && slot_avail;
@@ -453,7 +419,6 @@ module glg_port_wr
     end
   end
 
-  assign idle = !gen_valid && credit == MAPQ_COUNT_W'(MAPQ_DEPTH) && order_idle &&
-      slots_all_free && !s1_valid && !bvalid;
+  assign idle = !gen_valid && mapq_drained && order_idle && slots_all_free && !s1_valid && !bvalid;
 
 endmodule
