@@ -21,6 +21,8 @@ class TagSet:
         self.sector_dirty = [0] * WAYS
         # true lru rank per way, 0 is the most recent; the reset rank is the way index
         self.rank = list(range(WAYS))
+        # tree plru in heap order, bit n set points node n at its upper child
+        self.tree = 0
 
     def find(self, line):
         for way in range(WAYS):
@@ -31,6 +33,41 @@ class TagSet:
     def lru_victim(self, candidates):
         ways = [w for w in range(WAYS) if candidates >> w & 1]
         return max(ways, key=lambda w: self.rank[w])
+
+    def plru_victim(self, candidates):
+        node, low, size = 0, 0, WAYS
+        while size > 1:
+            half = size // 2
+            lower = candidates >> low & ((1 << half) - 1)
+            upper = candidates >> (low + half) & ((1 << half) - 1)
+            go_upper = bool(self.tree >> node & 1)
+            if go_upper and not upper or not go_upper and not lower:
+                go_upper = not go_upper
+            if go_upper:
+                low += half
+            node = 2 * node + (2 if go_upper else 1)
+            size = half
+        return low
+
+    def plru_touch(self, way):
+        node, low, size = 0, 0, WAYS
+        while size > 1:
+            half = size // 2
+            upper = way >= low + half
+            # point away from the way just used
+            if upper:
+                self.tree &= ~(1 << node)
+                low += half
+            else:
+                self.tree |= 1 << node
+            node = 2 * node + (2 if upper else 1)
+            size = half
+
+    def use(self, way, accel):
+        if accel:
+            self.plru_touch(way)
+        else:
+            self.touch(way)
 
     def touch(self, way):
         mine = self.rank[way]
@@ -59,9 +96,8 @@ class Lookup:
 class PartitionCache:
     """Tag-exact cache of one partition for CPU-class requesters.
 
-    Only true LRU is modelled. Accelerator-class allocation uses tree PLRU,
-    whose bit order the specification leaves open, so an allocating
-    accelerator lookup raises.
+    CPU-class lookups keep true LRU ranks and accelerator-class lookups the
+    tree PLRU bits of each set.
     """
 
     def __init__(self, sets):
@@ -81,8 +117,7 @@ class PartitionCache:
         result = Lookup(part, dsec, kind, alloc, UNCACHED)
         way = tags.find(line)
         if way is not None:
-            if not accel:
-                tags.touch(way)
+            tags.use(way, accel)
             result.way = way
             if tags.sector_valid[way] >> sector & 1:
                 result.outcome = HIT
@@ -98,9 +133,7 @@ class PartitionCache:
                 tags.sector_dirty[way] |= 1 << sector
             return result
         if can_alloc:
-            if accel:
-                raise NotImplementedError("accelerator-class allocation is not modelled")
-            victim = tags.lru_victim(ways)
+            victim = tags.plru_victim(ways) if accel else tags.lru_victim(ways)
             if tags.valid[victim]:
                 old = tags.line[victim]
                 result.evicted_line = old
@@ -112,7 +145,7 @@ class PartitionCache:
             tags.line[victim] = line
             tags.sector_valid[victim] = 1 << sector
             tags.sector_dirty[victim] = (1 << sector) if kind != READ else 0
-            tags.touch(victim)
+            tags.use(victim, accel)
             result.outcome = LINE_MISS
             result.way = victim
             result.fetch = True
@@ -135,3 +168,17 @@ class PartitionCache:
                     for s in range(LINE_SECTORS):
                         if tags.sector_dirty[way] >> s & 1:
                             yield tags.line[way] * LINE_SECTORS + s
+
+    def walk(self, ways, evict, part):
+        """Clean and invalidate every line of the given ways."""
+        for tags in self.sets:
+            for way in range(WAYS):
+                if not ways >> way & 1:
+                    continue
+                if tags.valid[way]:
+                    for s in range(LINE_SECTORS):
+                        if tags.sector_dirty[way] >> s & 1:
+                            evict(part, tags.line[way] * LINE_SECTORS + s)
+                tags.valid[way] = False
+                tags.sector_valid[way] = 0
+                tags.sector_dirty[way] = 0

@@ -1,11 +1,11 @@
 from collections import Counter
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode, Target
 from .atomics import amo_compute, amo_malformed
-from .cache import ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, PartitionCache
+from .cache import ATOMIC, HIT, LINE_MISS, READ, SECTOR_MISS, WRITE, PartitionCache
 from .cube import DEFAULT_SKEW
-from .params import SECTOR_BYTES, SECTOR_LOG2
+from .params import SECTOR_BYTES, SECTOR_LOG2, WAYS
 
 GRANULES = SECTOR_BYTES // 4
 FIXED, INCR, WRAP = 0, 1, 2
@@ -109,6 +109,7 @@ class GlgModel:
         self.lookups = []
         self.dram_fetches = Counter()
         self.dram_writes = Counter()
+        self.ratios = [RatioController() for _ in range(build.parts)]
 
     # storage
     def sector(self, key):
@@ -131,6 +132,7 @@ class GlgModel:
         self.reserved = [False] * self.build.ports
         self.accel = [False] * self.build.ports
         self.caches = [PartitionCache(self.build.sets) for _ in range(self.build.parts)]
+        self.ratios = [RatioController() for _ in range(self.build.parts)]
 
     # dram device contents and cache lookups
     def dram_sector(self, part, dsec):
@@ -182,7 +184,39 @@ class GlgModel:
         result = cache.lookup(self.modes[target.part], target.part, target.dsec, kind, alloc,
                               self.accel[port], self._write_back)
         self.lookups.append(result)
+        ratio = self.ratios[target.part]
+        if self.accel[port] and ratio.enable and ratio.count(result.outcome != HIT):
+            self._apply_cache_masks(target.part, *ratio.masks(self.modes[target.part].split))
         return result
+
+    # hand-over and ratio
+    def apply_mode(self, part, mode, ratio=None):
+        """Frame start: walk the ways that leave the cache or change class, then take the new mode.
+
+        ratio is (enable, thr_low, thr_high, interval) when the ratio registers are armed too.
+        """
+        controller = self.ratios[part]
+        if ratio is not None:
+            was = controller.enable
+            controller.enable, controller.thr_low, controller.thr_high, controller.interval = ratio
+            if controller.enable and not was:
+                controller.restart()
+        old = self.modes[part]
+        cpu, acc = mode.cpu_mask, mode.acc_mask
+        if controller.enable:
+            cpu, acc = controller.masks(mode.split)
+        old_cache = cache_ways(old.split)
+        leaving = old_cache & ~cache_ways(mode.split)
+        changed = old_cache & ((old.cpu_mask ^ cpu) | (old.acc_mask ^ acc))
+        walked = leaving | changed
+        self.caches[part].walk(walked, self._write_back, part)
+        self.modes[part] = replace(mode, cpu_mask=cpu, acc_mask=acc)
+
+    def _apply_cache_masks(self, part, cpu, acc):
+        old = self.modes[part]
+        walked = ((old.cpu_mask ^ cpu) | (old.acc_mask ^ acc)) & cache_ways(old.split)
+        self.caches[part].walk(walked, self._write_back, part)
+        self.modes[part] = replace(old, cpu_mask=cpu, acc_mask=acc)
 
     def _dram_access(self, port, target, kind, alloc):
         """Tag lookup of one DRAM-space sector; returns the lookup and, for a read that
@@ -307,3 +341,63 @@ def merge_bresp(resps):
 
 def sector_index(addr):
     return addr >> SECTOR_LOG2
+
+
+def cache_ways(split):
+    return ((1 << WAYS) - 1) & ~((1 << split) - 1)
+
+
+class RatioController:
+    """Interval miss-rate controller of one partition's way ratio."""
+
+    SHARES = {1: 2, 3: 4, 7: 8}
+
+    def __init__(self):
+        self.enable = False
+        self.thr_low = 32
+        self.thr_high = 96
+        self.interval = 1024
+        self.restart()
+
+    def restart(self):
+        self.ratio = 1
+        self.lookups = 0
+        self.misses = 0
+
+    def count(self, miss):
+        """One accelerator-class lookup; True when it ends an interval that changes the ratio."""
+        self.lookups += 1
+        self.misses += int(miss)
+        if self.lookups < self.interval:
+            return False
+        scaled = self.misses * 256
+        if scaled < self.thr_low * self.lookups:
+            ratio = 7
+        elif scaled < self.thr_high * self.lookups:
+            ratio = 3
+        else:
+            ratio = 1
+        self.lookups = self.misses = 0
+        changed = ratio != self.ratio
+        self.ratio = ratio
+        return changed
+
+    def masks(self, split):
+        """(cpu, accelerator) masks: the CPU class takes the lowest cache ways from the split up."""
+        ways = WAYS - split
+        if ways == 0:
+            return 0, 0
+        cpu_ways = max(1, ways // self.SHARES[self.ratio])
+        cpu = ((1 << cpu_ways) - 1) << split
+        return cpu, cache_ways(split) & ~cpu
+
+
+def read_bytes(addr, length, size, burst):
+    """Bytes a read burst adds to its stream counter."""
+    nbytes = 1 << size
+    return sum(nbytes - beat.addr % nbytes for beat in burst_beats(addr, length, size, burst))
+
+
+def write_bytes(strbs):
+    """Bytes a write burst adds to its stream counter."""
+    return sum(bin(strb).count("1") for strb in strbs)
