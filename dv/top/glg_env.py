@@ -325,6 +325,7 @@ class GlgEnv:
         self.apb = None
         self.armed = {}
         self.dram_monitor = None
+        self.time_offset = 0
 
     async def start(self, reset_cycles=8):
         dut = self.dut
@@ -349,7 +350,7 @@ class GlgEnv:
         while True:
             await RisingEdge(self.dut.clk)
             self.cycle += 1
-            self.dut.time_now.value = self.cycle
+            self.dut.time_now.value = self.cycle + self.time_offset
 
     def assert_reset(self):
         self.dut.rst_n.value = 0
@@ -388,6 +389,26 @@ class GlgEnv:
     def set_backpressure(self, valid_gap=0.2, ready_low=0.2):
         for p in self.ports:
             p.set_backpressure(self.rng, valid_gap, ready_low)
+
+    async def requests_accepted(self, ports=None, limit=20000):
+        """Wait until every address and write beat queued on the given ports has been handed over."""
+        ports = self.ports if ports is None else ports
+        start = self.cycle
+        while not all(p.aw.idle() and p.w.idle() and p.ar.idle() for p in ports):
+            await RisingEdge(self.dut.clk)
+            if self.cycle - start > limit:
+                raise TestFailure("requests not accepted within %d cycles" % limit)
+
+    async def pulse(self, name):
+        """One-cycle pulse of chirp_start or frame_start; returns (cycle, time_now) seen by the block."""
+        await RisingEdge(self.dut.clk)
+        signal = getattr(self.dut, name)
+        signal.value = 1
+        await ReadOnly()
+        seen = self.cycle, int(self.dut.time_now.value)
+        await RisingEdge(self.dut.clk)
+        signal.value = 0
+        return seen
 
     async def clocks(self, n):
         for _ in range(n):

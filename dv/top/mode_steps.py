@@ -1,0 +1,152 @@
+from dataclasses import replace
+
+from glg_env import TestFailure
+from glg_model import PartitionMode
+from glg_model.addrmap import SLVERR
+from glg_model.model import ReadResult
+from test_top import NO_ALLOC, dram_addr, started
+
+# register map
+STATUS = 0x008
+ARM = 0x00C
+SCRUB_INTERVAL = 0x010
+ECC_CTRL = 0x014
+CLASS = 0x018
+CLASS_ACTIVE = 0x01C
+HANDOVER_STATUS = 0x034
+ERR_STATUS = 0x040
+ERR_IRQ_EN = 0x044
+ARM_PORT = 1 << 16
+SPLIT, CUBE0, CUBE1, CUBE2, CUBE3, BASE_ROW = 0x000, 0x004, 0x008, 0x00C, 0x010, 0x014
+SLOT_CTRL, WAY_MASK, WAY_RATIO, WAY_INTERVAL, SLOT0 = 0x020, 0x024, 0x028, 0x02C, 0x100
+HANDOVER_BUSY_BIT = 16
+
+SEEDS = (3, 17, 29)
+
+
+def part_reg(part, offset):
+    return 0x2000 + 0x800 * part + offset
+
+
+def log2(x):
+    return (x - 1).bit_length()
+
+
+def cube_words(cube):
+    cube0 = log2(cube.bins) | log2(cube.chirps) << 4 | cube.chans << 8 | (cube.elem == 8) << 20
+    cube1 = cube.r0 | log2(cube.rn) << 8 | cube.c0 << 16
+    cube2 = cube.cn | cube.v0 << 16
+    cube3 = cube.vn | cube.tile_r_log2 << 16 | cube.tile_c_log2 << 20 | cube.tile_v_log2 << 24
+    return cube0, cube1, cube2, cube3
+
+
+class Modes:
+    """Shadow sets written over APB and armed, applied to the model at the frame start pulse."""
+
+    def __init__(self, env):
+        self.env = env
+        self.parts = {}
+        self.classes = None
+
+    async def part(self, part, mode, ratio=None, table=None):
+        apb = self.env.apb
+        await apb.write_ok(part_reg(part, SPLIT), mode.split)
+        for offset, word in zip((CUBE0, CUBE1, CUBE2, CUBE3), cube_words(mode.cube)):
+            await apb.write_ok(part_reg(part, offset), word)
+        await apb.write_ok(part_reg(part, BASE_ROW), mode.cube.base_row)
+        await apb.write_ok(part_reg(part, WAY_MASK), mode.cpu_mask | mode.acc_mask << 16)
+        if ratio is not None:
+            enable, low, high, interval = ratio
+            await apb.write_ok(part_reg(part, WAY_RATIO), int(enable) | low << 8 | high << 16)
+            await apb.write_ok(part_reg(part, WAY_INTERVAL), interval)
+        if table is not None:
+            length, duration, entries = table
+            await apb.write_ok(part_reg(part, SLOT_CTRL), (length - 1) | (duration - 1) << 8)
+            for e, word in enumerate(entries):
+                await apb.write_ok(part_reg(part, SLOT0 + 4 * e), word)
+        await apb.write_ok(ARM, 1 << part)
+        self.parts[part] = (mode, ratio)
+
+    async def port_classes(self, reserved=0, accel=0):
+        await self.env.apb.write_ok(CLASS, reserved | accel << 16)
+        await self.env.apb.write_ok(ARM, ARM_PORT)
+        self.classes = (reserved, accel)
+
+    async def frame(self):
+        """Pulse frame start; requests issued after this returns decode with the new modes."""
+        env = self.env
+        cycle, _ = await env.pulse("frame_start")
+        model = env.model
+        for part, (mode, ratio) in self.parts.items():
+            model.apply_mode(part, mode, ratio)
+        if self.classes is not None:
+            reserved, accel = self.classes
+            for p in range(env.build.ports):
+                model.reserved[p] = bool(reserved >> p & 1)
+                model.accel[p] = bool(accel >> p & 1)
+        self.parts = {}
+        self.classes = None
+        await env.clocks(3)
+        return cycle
+
+
+def cache_mode(split, cpu, acc, base=None):
+    mode = PartitionMode() if base is None else base
+    return replace(mode, split=split, cpu_mask=cpu, acc_mask=acc)
+
+
+async def cached_env(dut, seed, split, cpu, acc, parts=None):
+    env = await started(dut, seed)
+    modes = Modes(env)
+    for part in parts if parts is not None else range(env.build.parts):
+        await modes.part(part, cache_mode(split, cpu, acc))
+    await modes.frame()
+    return env, modes
+
+
+async def restart(env, seed):
+    """Reset between seeds: the model forgets DRAM contents, so each seed uses fresh lines."""
+    env.rng.seed(seed)
+    await env.reset()
+    await env.wait_init()
+
+
+async def handover_done(env, part, limit=20000):
+    start = env.cycle
+    while env.cycle - start < limit:
+        done = await env.apb.read_ok(HANDOVER_STATUS)
+        if done >> part & 1:
+            await env.apb.write_ok(HANDOVER_STATUS, 1 << part)
+            return env.cycle - start
+        await env.clocks(16)
+    raise TestFailure("hand-over of partition %d not done within %d cycles" % (part, limit))
+
+
+async def one_at_a_time(env, port, txns):
+    """Issue (kind, args) one after the other, each after the previous response."""
+    for kind, args in txns:
+        if kind == "rd":
+            await env.wait_txn(env.ports[port].read(**args))
+        else:
+            await env.wait_txn(env.ports[port].write(**args))
+
+
+def refused(txn):
+    """A read answered SLVERR with zero data by the hand-over."""
+    for k, (beat, exp) in enumerate(txn.expected):
+        txn.expected[k] = (beat, ReadResult(SLVERR, None, False, exp.target))
+    return txn
+
+
+def zero_data(txn):
+    return all(data == 0 for data, _, _ in txn.beats)
+
+
+async def dram_load(env, port, chan, lines, count, rng):
+    """Non-allocating reads to lines never cached, to keep a channel's read queue busy."""
+    txns = []
+    for k in range(count):
+        line = rng.choice(lines)
+        txns.append(env.ports[port].read(dram_addr(env.build, chan, line, rng.randrange(4)), cache=NO_ALLOC, txid=k % 4))
+    return txns
+

@@ -1,0 +1,581 @@
+import os
+from dataclasses import replace
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from glg_env import TestFailure
+from glg_model import CubeLayout, PartitionMode
+from glg_model.addrmap import OKAY
+from glg_model.params import SRAM_CUBE_BASE
+from mode_steps import (
+    CLASS_ACTIVE,
+    HANDOVER_STATUS,
+    SEEDS,
+    STATUS,
+    HANDOVER_BUSY_BIT,
+    Modes,
+    cache_mode,
+    dram_load,
+    handover_done,
+    refused,
+    restart,
+    zero_data,
+)
+from test_top import ALLOC, NO_ALLOC, dram_addr, finish_dram, lane_image, scratch, serializations_exist, started
+
+WAYS = 16
+
+
+def row_sector(row, quad=0):
+    """Scratchpad sector number of a row and quadrant."""
+    return 4 * row + (quad ^ (row & 3))
+
+
+def lines_in_ways(model, part, ways):
+    cache = model.caches[part]
+    return {tags.line[w] for tags in cache.sets for w in ways if tags.valid[w]}
+
+
+def resident_in_ways(model, part, set_index, ways):
+    tags = model.caches[part].sets[set_index]
+    return [(tags.line[w], tags.sector_valid[w]) for w in ways if tags.valid[w]]
+
+
+def peek(model, addr):
+    """The value the model holds for a DRAM-space sector, without a lookup."""
+    target = model.decode(0, addr)
+    s = model.mem.get(target.key)
+    if s is not None:
+        return s.value()
+    d = model.dram.get((target.part, target.dsec))
+    return 0 if d is None else int.from_bytes(d.data, "little")
+
+
+async def each_seed(dut, body):
+    env = None
+    for index, seed in enumerate(SEEDS):
+        if env is None:
+            env = await started(dut, seed)
+        else:
+            await restart(env, seed)
+        watch = int(os.environ.get("GLG_WATCH_SECTOR", "-1"), 0)
+        if watch >= 0:
+            write_back = env.model._write_back
+
+            def logged(part, dsec, write_back=write_back):
+                if dsec == watch:
+                    env.dut._log.info("model writes back 0x%x at cycle %d", dsec, env.cycle)
+                write_back(part, dsec)
+
+            env.model._write_back = logged
+        await body(env, index)
+        try:
+            await finish_dram(env)
+        except TestFailure:
+            watch = int(os.environ.get("GLG_WATCH_SECTOR", "-1"), 0)
+            for cycle, chan, cmd, dsec in env.dram_monitor.log:
+                if dsec == watch:
+                    env.dut._log.info("dram cycle %d channel %d %s sector 0x%x", cycle, chan, cmd, dsec)
+            for lk in env.model.lookups:
+                if lk.dsec >> 2 == watch >> 2 or watch in lk.writebacks:
+                    env.dut._log.info("lookup 0x%x %s alloc %d: %s way %s writes back %s", lk.dsec, lk.kind, lk.alloc,
+                                      lk.outcome, lk.way, [hex(d) for d in lk.writebacks])
+            raise
+
+
+def access(env, port, addr, cache=ALLOC, write=None, txid=0):
+    rng = env.rng
+    if write is None:
+        write = rng.random() < 0.5
+    if write:
+        return env.ports[port].write(addr, [lane_image(rng)], cache=cache, txid=txid)
+    return env.ports[port].read(addr, cache=cache, txid=txid)
+
+
+async def cpu_fill(env, port, part, base, sets, lines_per_set):
+    """Allocating accesses, one at a time, so the model sees them in lookup order."""
+    for s in sets:
+        for j in range(lines_per_set):
+            addr = dram_addr(env.build, part, base + 16 * j + s, env.rng.randrange(4))
+            await env.wait_txn(access(env, port, addr, write=env.rng.random() < 0.7))
+
+
+@cocotb.test()
+async def split_grow_in_flight(dut):
+    """cache to scratchpad: split 8 to 10 with dirty lines in the leaving ways and misses in flight"""
+
+    async def body(env, index):
+        b, rng, model = env.build, env.rng, env.model
+        modes = Modes(env)
+        for part in range(b.parts):
+            await modes.part(part, cache_mode(8, 0x0F00, 0xF000))
+        await modes.frame()
+        base = 4096 * (index + 1)
+        sets = rng.sample(range(16), 8)
+        filled, z_read, z_write = sets[:5], sets[5], sets[6]
+        await cpu_fill(env, 0, 0, base, filled, 4)
+
+        # misses in flight behind a busy read queue, some of them in the leaving ways
+        load_lines = [base + 16 * (300 + j) + sets[7] for j in range(64)]
+        await dram_load(env, 3, 0, load_lines, 16, rng)
+        misses = [env.ports[1].read(dram_addr(b, 0, base + 16 * (50 + j) + z_read, j), cache=ALLOC, txid=j) for j in range(4)]
+        misses += [env.ports[1].write(dram_addr(b, 0, base + 16 * (60 + j) + z_write, j), [lane_image(rng)], cache=ALLOC)
+                   for j in range(3)]
+        for s in filled[:2]:
+            for line, valid in resident_in_ways(model, 0, s, range(8, 12)):
+                sector = (valid & -valid).bit_length() - 1
+                env.ports[2].read(dram_addr(b, 0, line, sector), cache=ALLOC, txid=s % 4)
+        await env.requests_accepted(env.ports[1:])
+        await env.clocks(30)
+        if all(t.done.is_set() for t in misses):
+            raise TestFailure("no miss left in flight at the frame start")
+
+        walked = lines_in_ways(model, 0, (8, 9))
+        written = sum(model.dram_writes.values())
+        await modes.part(0, cache_mode(10, 0x0F00, 0xF000))
+        await modes.frame()
+        if sum(model.dram_writes.values()) == written:
+            raise TestFailure("the model walked no dirty sector")
+
+        # leaving rows refused while the hand-over runs
+        probes = [refused(env.ports[3].read(scratch(0, row_sector(16 * w + rng.randrange(16))))) for w in (8, 9)]
+        status = await env.apb.read_ok(STATUS)
+        if not status >> HANDOVER_BUSY_BIT & 1:
+            raise TestFailure("HANDOVER_BUSY clear right after a split change with dirty lines")
+
+        # cpu traffic during the walk, away from the walked lines
+        for k in range(16):
+            s = rng.randrange(16)
+            if k % 2:
+                line = base + 16 * (100 + k) + s
+            else:
+                resident = [line for line, _ in resident_in_ways(model, 0, s, (10, 11)) if line not in walked]
+                line = rng.choice(resident) if resident else base + 16 * (100 + k) + s
+            await env.wait_txn(access(env, 0, dram_addr(b, 0, line, rng.randrange(4))))
+        for probe in probes:
+            await env.wait_txn(probe)
+            if not zero_data(probe):
+                raise TestFailure("refused scratchpad read returned data")
+        await handover_done(env, 0)
+
+        # the rows now belong to the scratchpad, and walked lines reload what was written back
+        for w in (8, 9):
+            n = row_sector(16 * w + rng.randrange(16), rng.randrange(4))
+            await env.wait_txn(env.ports[2].write(scratch(0, n), [lane_image(rng)]))
+            await env.wait_txn(env.ports[2].read(scratch(0, n)))
+        for line in sorted(walked)[:8]:
+            for sector in range(4):
+                env.ports[0].read(dram_addr(b, 0, line, sector), cache=ALLOC)
+            await env.drain()
+
+    await each_seed(dut, body)
+
+
+@cocotb.test()
+async def split_shrink_in_flight(dut):
+    """scratchpad to cache: split 12 to 8 with scratchpad bursts in flight to the joining rows"""
+
+    async def body(env, index):
+        b, rng, model = env.build, env.rng, env.model
+        modes = Modes(env)
+        await modes.part(0, cache_mode(12, 0x3F00, 0xC000))
+        await modes.frame()
+        base = 4096 * (index + 1)
+        sets = rng.sample(range(16), 4)
+        await cpu_fill(env, 0, 0, base, sets, 2)
+
+        # rows 128 to 159 written first, then read back while rows 160 to 191 are written
+        for k in range(8):
+            env.ports[2].write(scratch(0, 512 + 16 * k), [lane_image(rng) for _ in range(16)], length=15, txid=k % 4)
+        await env.drain()
+        for k in range(8):
+            env.ports[1].read(scratch(0, 512 + 16 * k), length=15, txid=k % 4)
+            env.ports[2 + k % 2].write(scratch(0, 640 + 16 * k), [lane_image(rng) for _ in range(16)], length=15, txid=k % 4)
+        await env.requests_accepted(env.ports[1:])
+        await modes.part(0, cache_mode(8, 0x3F00, 0xC000))
+        await modes.frame()
+
+        # new bursts decode with split 8
+        gone = env.ports[1].read(scratch(0, 520), length=1)
+        for k in range(8):
+            s = rng.choice(sets)
+            resident = resident_in_ways(model, 0, s, (12, 13))
+            line, valid = rng.choice(resident)
+            sector = (valid & -valid).bit_length() - 1
+            await env.wait_txn(access(env, 0, dram_addr(b, 0, line, sector)))
+            await env.wait_txn(access(env, 0, dram_addr(b, 0, base + 16 * (40 + k) + s, 1), cache=NO_ALLOC))
+        await env.wait_txn(gone)
+        await handover_done(env, 0)
+
+        # fills into the joining ways must not be overwritten by the scratchpad bursts
+        fresh = []
+        for s in sets:
+            for j in range(4):
+                line = base + 16 * (70 + j) + s
+                for sector in range(4):
+                    await env.wait_txn(env.ports[0].write(dram_addr(b, 0, line, sector), [lane_image(rng)], cache=ALLOC))
+                fresh.append(line)
+        joined = lines_in_ways(model, 0, range(8, 12))
+        if not joined & set(fresh):
+            raise TestFailure("model placed no fill in the joining ways")
+        for line in fresh:
+            env.ports[0].read(dram_addr(b, 0, line, 0), length=3, cache=ALLOC)
+        await env.drain()
+
+    await each_seed(dut, body)
+
+
+class LatencyMonitor:
+    """Address handshakes, last W beats and first response cycles of one port, matched per ID."""
+
+    def __init__(self, env, port):
+        self.env = env
+        self.port = port
+        self.reads = []
+        self.writes = []
+        self.pending_ar = []
+        self.pending_aw = []
+        self.w_last = []
+        cocotb.start_soon(self._run())
+
+    def sig(self, name):
+        return int(getattr(self.env.dut, "s%d_axi_%s" % (self.port, name)).value)
+
+    async def _run(self):
+        in_burst = False
+        b_shown = False
+        writes_seen = 0
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            await ReadOnly()
+            cycle = self.env.cycle
+            if self.sig("arvalid") and self.sig("arready"):
+                self.pending_ar.append([cycle, self.sig("arid")])
+            if self.sig("awvalid") and self.sig("awready"):
+                self.pending_aw.append([cycle, self.sig("awid"), None])
+            if self.sig("wvalid") and self.sig("wready") and self.sig("wlast"):
+                if writes_seen < len(self.pending_aw):
+                    self.pending_aw[writes_seen][2] = cycle
+                writes_seen += 1
+            if self.sig("rvalid") and not in_burst:
+                in_burst = True
+                rid = self.sig("rid")
+                for k, (hs, txid) in enumerate(self.pending_ar):
+                    if txid == rid:
+                        self.reads.append((hs, cycle))
+                        del self.pending_ar[k]
+                        break
+            if self.sig("rvalid") and self.sig("rready") and self.sig("rlast"):
+                in_burst = False
+            if self.sig("bvalid") and not b_shown:
+                b_shown = True
+                bid = self.sig("bid")
+                for k, (hs, txid, last) in enumerate(self.pending_aw):
+                    if txid == bid:
+                        self.writes.append((hs, last, cycle))
+                        del self.pending_aw[k]
+                        writes_seen -= 1
+                        break
+            if self.sig("bvalid") and self.sig("bready"):
+                b_shown = False
+
+    def check(self, start, end):
+        """Reserved latencies of bursts whose address handshake lies in (start, end)."""
+        wrong = []
+        count = 0
+        for hs, first in self.reads:
+            if start < hs < end:
+                count += 1
+                if first - hs != 16:
+                    wrong.append("read accepted in cycle %d: first beat after %d cycles" % (hs, first - hs))
+        for hs, last, b in self.writes:
+            if start < hs < end:
+                count += 1
+                if last is None or b - last != 12:
+                    wrong.append("write accepted in cycle %d: B %s cycles after its last beat" % (hs, None if last is None else b - last))
+        if wrong:
+            raise TestFailure("port %d reserved latencies:\n%s" % (self.port, "\n".join(wrong[:10])))
+        return count
+
+
+@cocotb.test()
+async def class_change_in_flight(dut):
+    """port 1 changes from best-effort to reserved and back with bursts of the old class in flight"""
+
+    async def body(env, index):
+        b, rng = env.build, env.rng
+        port = env.ports[1]
+        port.set_backpressure(rng, 0.2, 0.0)
+        monitor = LatencyMonitor(env, 1)
+        modes = Modes(env)
+        await modes.part(0, PartitionMode(), table=(1, 1, [0x80 | 1]))
+        await modes.frame()
+        area = 512
+
+        # reads only touch sectors written here, and writes go elsewhere, so no read races a write
+        for p in range(b.ports):
+            env.ports[p].write(scratch(p % b.parts, 64 * p + 32), [lane_image(rng) for _ in range(32)], length=31)
+        port.write(scratch(0, area + 128), [lane_image(rng) for _ in range(128)], length=127, txid=3)
+        await env.drain()
+
+        def background():
+            for p in (0, 2, 3):
+                env.ports[p].write(scratch(p % b.parts, 64 * p + rng.randrange(28)), [lane_image(rng) for _ in range(4)],
+                                   length=3, txid=1)
+                env.ports[p].read(scratch(p % b.parts, 64 * p + 32 + rng.randrange(24)), length=3, txid=2)
+
+        def mixed():
+            for k in range(6):
+                port.write(scratch(0, area + rng.randrange(116)), [lane_image(rng) for _ in range(4)], length=3, txid=k % 2)
+                port.read(scratch(0, area + 128 + rng.randrange(120)), length=rng.randrange(8), txid=2 + k % 2)
+            port.write(scratch(0, area + 121, 4), [lane_image(rng)], size=1, txid=0)
+            port.read(dram_addr(b, 0, 900 + index), length=1, txid=2, cache=NO_ALLOC)
+            port.write(dram_addr(b, 1, 901 + index), [lane_image(rng)], cache=NO_ALLOC, txid=1)
+            port.write(scratch(0, area + 122, 8), [5 << 64], size=3, user=1, txid=0)
+
+        # best-effort bursts in flight when the port becomes reserved
+        background()
+        mixed()
+        await env.requests_accepted([port])
+        await modes.port_classes(reserved=1 << 1)
+        on = await modes.frame()
+        if await env.apb.read_ok(CLASS_ACTIVE) != 1 << 1:
+            raise TestFailure("CLASS_ACTIVE does not show port 1 reserved")
+        background()
+        mixed()
+        await env.requests_accepted([port])
+        await env.drain()
+
+        # reserved bursts in flight when it becomes best-effort again
+        for k in range(4):
+            port.read(scratch(0, area + 128 + 32 * k), length=31, txid=k % 2)
+            port.write(scratch(0, area + 8 * k), [lane_image(rng) for _ in range(8)], length=7, txid=k % 2)
+        await env.requests_accepted([port])
+        await modes.port_classes(reserved=0)
+        off = await modes.frame()
+        background()
+        mixed()
+        await env.drain()
+        checked = monitor.check(on + 1, off)
+        if checked < 10:
+            raise TestFailure("only %d reserved bursts were timed" % checked)
+        env.ports[1].set_backpressure(rng, 0.25, 0.25)
+
+    await each_seed(dut, body)
+
+
+def small_cube(base_row):
+    return CubeLayout(bins=128, chirps=64, chans=1, elem=4, r0=0, rn=16, c0=0, cn=8, v0=0, vn=1, base_row=base_row)
+
+
+@cocotb.test()
+async def frame_start_mid_burst(dut):
+    """a frame start inside a burst changing the split, then the SRAM cube base row: one burst, one layout"""
+
+    async def body(env, index):
+        b, rng = env.build, env.rng
+        port = env.ports[0]
+        port.set_backpressure(rng, 0.5, 0.6)
+        modes = Modes(env)
+
+        async def read_straddles(txn):
+            while not txn.beats:
+                await RisingEdge(env.dut.clk)
+            await modes.frame()
+            if txn.done.is_set():
+                raise TestFailure("the read burst ended before the frame start")
+
+        async def write_straddles(txn):
+            while port.w.count() > 100:
+                await RisingEdge(env.dut.clk)
+            await modes.frame()
+            if port.w.idle():
+                raise TestFailure("the write burst ended before the frame start")
+
+        async def split(value):
+            await modes.part(0, cache_mode(value, 0x0F00, 0xF000))
+            await modes.frame()
+            await handover_done(env, 0)
+
+        # split 16 to 8 under a read burst over rows 112 to 143, then a write burst
+        for k in range(16):
+            env.ports[1].write(scratch(0, 448 + 8 * k), [lane_image(rng) for _ in range(8)], length=7, txid=k % 4)
+        await env.drain()
+        await env.apb.write_ok(HANDOVER_STATUS, 0xFF)
+        await modes.part(0, cache_mode(8, 0x0F00, 0xF000))
+        await read_straddles(port.read(scratch(0, 448), length=127, txid=1))
+        await handover_done(env, 0)
+        await env.drain()
+        await split(16)
+        await modes.part(0, cache_mode(8, 0x0F00, 0xF000))
+        await write_straddles(port.write(scratch(0, 448), [lane_image(rng) for _ in range(128)], length=127, txid=2))
+        await handover_done(env, 0)
+        await env.drain()
+        port.read(scratch(0, 448), length=127, txid=1)
+        await env.drain()
+        await split(16)
+        port.read(scratch(0, 448), length=127, txid=1)
+        await env.drain()
+
+        # cube base row 0 to 64 under a range-major sweep of the block
+        for k in range(32):
+            env.ports[1].write(scratch(0, 32 * k), [lane_image(rng) for _ in range(32)], length=31, txid=k % 4)
+        await env.drain()
+        for base_row, nxt in ((0, 64), (64, 0)):
+            await modes.part(0, replace(PartitionMode(), cube=small_cube(base_row)))
+            await modes.frame()
+            await modes.part(0, replace(PartitionMode(), cube=small_cube(nxt)))
+            await read_straddles(port.read(SRAM_CUBE_BASE, length=127, txid=3))
+            await env.drain()
+            port.read(SRAM_CUBE_BASE, length=127, txid=3)
+            await env.drain()
+            await modes.part(0, replace(PartitionMode(), cube=small_cube(base_row)))
+            await write_straddles(port.write(SRAM_CUBE_BASE, [lane_image(rng) for _ in range(128)], length=127, txid=0))
+            await env.drain()
+            for k in range(4):
+                port.read(scratch(0, 4 * base_row + 32 * k), length=31, txid=1)
+                port.read(scratch(0, 4 * nxt + 32 * k), length=31, txid=1)
+            await env.drain()
+        port.set_backpressure(rng, 0.25, 0.25)
+
+    await each_seed(dut, body)
+
+
+@cocotb.test()
+async def atomic_joins_miss(dut):
+    """atomics to a sector, and to its neighbour, while a line miss to it is outstanding"""
+
+    async def body(env, index):
+        b, rng = env.build, env.rng
+        modes = Modes(env)
+        for part in range(b.parts):
+            await modes.part(part, cache_mode(8, 0x0F00, 0xF000))
+        await modes.frame()
+        base = 4096 * (index + 1)
+        for k, first in enumerate(("rd", "wr", "rd", "wr")):
+            line = base + 16 * k + rng.randrange(16)
+            sector = rng.randrange(4)
+            await dram_load(env, 3, 0, [base + 16 * (400 + j) + k for j in range(64)], 16, rng)
+            if first == "rd":
+                miss = env.ports[0].read(dram_addr(b, 0, line, sector), cache=ALLOC, txid=k)
+            else:
+                miss = env.ports[0].write(dram_addr(b, 0, line, sector, 4), [lane_image(rng)], size=2, cache=ALLOC, txid=k)
+            await env.requests_accepted(env.ports[:1])
+            await env.clocks(20)
+            if miss.done.is_set():
+                raise TestFailure("the line miss finished before the atomics were sent")
+            size = 2 + k % 2
+            for j in range(3):
+                op = rng.randrange(1, 8)
+                image = rng.getrandbits(256)
+                env.ports[1].write(dram_addr(b, 0, line, sector, 8 * j), [image], size=size, user=op, cache=ALLOC, txid=j)
+                env.ports[2].write(dram_addr(b, 0, line, sector ^ 1, 8 * j), [image], size=size, user=op, cache=ALLOC, txid=j)
+            await env.drain()
+            await env.wait_txn(env.ports[1].read(dram_addr(b, 0, line, sector), cache=ALLOC))
+            await env.wait_txn(env.ports[1].read(dram_addr(b, 0, line, sector ^ 1), cache=NO_ALLOC))
+
+    await each_seed(dut, body)
+
+
+@cocotb.test()
+async def atomics_one_dram_word(dut):
+    """atomics from every port to one DRAM word, allocating on a line miss and non-allocating"""
+
+    async def body(env, index):
+        b, rng, model = env.build, env.rng, env.model
+        modes = Modes(env)
+        for part in range(b.parts):
+            await modes.part(part, cache_mode(8, 0x0F00, 0xF000))
+        await modes.frame()
+        base = 4096 * (index + 1)
+        for k, cache in enumerate((ALLOC, NO_ALLOC, ALLOC, NO_ALLOC)):
+            size = 3 - k // 2
+            nbytes = 1 << size
+            chan = k % b.parts
+            addr = dram_addr(b, chan, base + 16 * k + rng.randrange(16), rng.randrange(4), nbytes * rng.randrange(32 // nbytes))
+            offset = addr % 32
+            initial = peek(model, addr) >> (8 * offset) & ((1 << 8 * nbytes) - 1)
+            sent = []
+            for port in env.ports:
+                mine = []
+                for j in range(3):
+                    op = rng.choice((1, 1, 4, 5, 6, 7))
+                    operand = rng.getrandbits(8 * nbytes) if op != 7 or rng.random() < 0.3 else initial
+                    swap_value = rng.getrandbits(8 * nbytes)
+                    image = operand << (8 * offset) | swap_value << (8 * ((offset + 16) % 32))
+                    txn = port.write(addr, [image], size=size, user=op, cache=cache, txid=j)
+                    txn.expected_old = None
+                    mine.append((op, operand, swap_value, txn))
+                sent.append(mine)
+            await env.drain()
+            if any(t.resp != OKAY for mine in sent for _, _, _, t in mine):
+                raise TestFailure("an atomic was not answered OKAY")
+            ops = [[(o, a, s, t.old) for o, a, s, t in mine] for mine in sent]
+            final = env.ports[0].read(addr, size=size, cache=cache)
+            final.expected = [(beat, None) for beat, _ in final.expected]
+            await env.wait_txn(final)
+            value = final.beats[0][0] >> (8 * offset) & ((1 << 8 * nbytes) - 1)
+            if not serializations_exist(initial, value, ops, nbytes):
+                raise TestFailure("old values and final 0x%x fit no serialization: %s" % (value, ops))
+            # the model serialized in issue order; take the block's order from here on
+            target = model.decode(0, addr)
+            model.write(0, addr, value << (8 * offset), ((1 << nbytes) - 1) << offset, alloc=cache == ALLOC)
+            if cache != ALLOC:
+                model.dram_writes[(target.part, target.dsec)] -= 1
+
+    await each_seed(dut, body)
+
+
+@cocotb.test()
+async def ratio_walks_three_ratios(dut):
+    """the ratio controller moves 1:1 to 1:7 to 1:3 to 1:1 with CPU and accelerator traffic, walking the ways that change class"""
+
+    async def body(env, index):
+        b, rng, model = env.build, env.rng, env.model
+        modes = Modes(env)
+        interval = 32
+        await modes.part(0, cache_mode(8, 0x0F00, 0xF000), ratio=(True, 32, 96, interval))
+        await modes.port_classes(accel=1 << 2)
+        await modes.frame()
+        base = 4096 * (index + 1)
+        cpu_sets = rng.sample(range(16), 6)
+        acc_sets = rng.sample(range(16), 6)
+        ratios = []
+
+        async def cpu_phase(tag):
+            await cpu_fill(env, 0, 0, base + 16 * 8 * tag, cpu_sets, 4)
+
+        async def acc_phase(tag, misses):
+            lines = [base + 16 * (200 + 8 * tag + j) + acc_sets[j % 6] for j in range(misses)]
+            hot = []
+            for k in range(interval):
+                if k < misses:
+                    addr = dram_addr(b, 0, lines[k], 0)
+                    hot.append(addr)
+                else:
+                    addr = rng.choice(hot) if hot else None
+                    if addr is None:
+                        raise TestFailure("no line to hit")
+                    if not model.caches[0].resident(model.decode(2, addr).dsec):
+                        addr = hot[-1]
+                await env.wait_txn(access(env, 2, addr))
+            ratios.append(model.ratios[0].ratio)
+            await env.clocks(600)
+            while (await env.apb.read_ok(STATUS)) >> HANDOVER_BUSY_BIT & 1:
+                await env.clocks(32)
+
+        await cpu_phase(0)
+        await acc_phase(0, 2)
+        await cpu_phase(1)
+        await acc_phase(1, 8)
+        await cpu_phase(2)
+        await acc_phase(2, 16)
+        await cpu_phase(3)
+        if ratios != [7, 3, 1]:
+            raise TestFailure("stimulus gave the model ratios %s, not 1:7, 1:3, 1:1" % ratios)
+        for line in sorted(lines_in_ways(model, 0, range(8, 16)))[:12]:
+            env.ports[0 if rng.random() < 0.5 else 2].read(dram_addr(b, 0, line, 0), length=3, cache=NO_ALLOC)
+            await env.drain()
+
+    await each_seed(dut, body)
