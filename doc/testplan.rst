@@ -3,7 +3,7 @@ Test plan
 
 The block is verified against one transaction-level reference model (``dv/model/glg_model``), written from the interface specification without reference to the RTL. The model holds the value a read of every window returns (SRAM per partition by row and quadrant, DRAM space per channel by sector, each with a poison flag per 32-bit granule), the address decode of every window, atomics, poison and error responses, and the slot schedule with the reserved booking algorithm. For DRAM space it also keeps the tags of every partition's cache and the contents the DRAM device should hold.
 
-The cache model is tag-exact for CPU-class requesters. It is fed in lookup order, which the testbench knows only while one port issues one transaction at a time, so the cache tests are sequential. It follows the lookup rules of the interface specification and of the protocol models: a hit, a sector miss of a resident line (fetching that sector into the line's way), a line miss that evicts the true-LRU way of the class and writes back the victim's dirty sectors, and non-allocating accesses that go straight to DRAM. A full-sector write that misses still fetches its sector. Accelerator-class allocation (tree PLRU) is not modelled.
+The cache model is tag-exact for both classes: true LRU ranks for CPU-class lookups and tree PLRU bits for accelerator-class lookups, the hand-over walk applied at the frame start, and the ratio controller counting accelerator-class lookups and misses and walking the ways that change class at the end of an interval. It follows the lookup rules of the interface specification and of the protocol models: a hit, a sector miss of a resident line (fetching that sector into the line's way), a line miss that evicts the class's victim and writes back its dirty sectors, and non-allocating accesses that go straight to DRAM. A full-sector write that misses still fetches its sector. The model is fed in lookup order, which the testbench knows only for one request stream, so a test either issues one transaction at a time or gives each concurrent stream its own sets. The mode-change tests also wait for the address handshakes of the traffic in flight, and a few cycles for its lookups, before the frame start, so the model can place the walk after those lookups. Traffic issued during a walk stays away from the lines of walked ways, whose outcome depends on the walk's progress.
 
 The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. A queued write can absorb a later write to its sector and answer a later read of it, so for such sectors fewer commands than predicted are accepted. Each test runs in its own simulator process with assertions on.
 
@@ -99,6 +99,54 @@ Status is that of the last run of the reduced build.
    * - ``cache_poison_writeback``
      - poison carried on write-back, R10
      - a double-bit error flipped into a dirty cached sector, the sector read poisoned, evicted with the DRAM poison flag and reloaded poisoned as a whole
+     - passes
+   * - ``split_grow_in_flight``
+     - cache to scratchpad hand-over, corner case of the requirements
+     - split 8 to 10 on three seeds with dirty lines in the leaving ways and allocating read and write misses in flight behind a busy DRAM read queue, some of them in the leaving ways; HANDOVER_BUSY, leaving rows answered SLVERR with zero data during the walk, CPU traffic during the walk, HANDOVER_STATUS.DONE, the rows usable as scratchpad after it, walked lines reloaded with their written-back data; every response, every DRAM read and write per sector and the DRAM contents against the model
+     - passes
+   * - ``split_shrink_in_flight``
+     - scratchpad to cache hand-over
+     - split 12 to 8 on three seeds with scratchpad read and write bursts to the joining rows accepted just before the frame start; the bursts complete with the old split, later bursts to those rows are DECERR, hits and non-allocating misses run during the hand-over, and lines filled into the joining ways after it keep their data
+     - passes
+   * - ``class_change_in_flight``
+     - port class change
+     - port 1 becomes reserved and then best-effort again, with bursts of the old class in flight each time and best-effort traffic on the other ports; first R beat exactly 16 cycles after AR and B exactly 12 cycles after the last W for every burst accepted while reserved; DRAM space, atomics and partial granules refused while reserved and served while best-effort
+     - see the known issues
+   * - ``frame_start_mid_burst``
+     - mode binding of a burst
+     - a frame start between the first and last beat of 128-beat read and write bursts, once changing the split (16 to 8, beats past the new split still served) and once moving the SRAM cube base row (0 to 64 and back); bursts after the frame start use the new layout
+     - passes
+   * - ``atomic_joins_miss``
+     - atomic to a sector with a miss outstanding, corner case of the requirements
+     - every opcode at 32 and 64 bits from one port to a sector whose line miss (a read or a partial write of another port) is held in flight by a busy DRAM read queue, and from another port to a second sector of the line; old values, final values and DRAM traffic against the model
+     - passes
+   * - ``atomics_one_dram_word``
+     - atomics from several ports to one DRAM word
+     - three atomics from every port (add, unsigned min and max, swap, compare-and-swap) to one word of a line not in the cache, allocating and non-allocating, 32 and 64 bits, on both channels; the old values and the final value must fit one serialization, and every non-allocating atomic writes its sector to DRAM
+     - passes
+   * - ``ratio_walks_three_ratios``
+     - ratio controller
+     - intervals of 32 accelerator lookups with 2, 8 and 16 misses move the ratio from 1:1 to 1:7, 1:3 and back to 1:1; CPU fills between the intervals, the walks of the ways that change class and the PLRU victims of the accelerator class checked at the DRAM pins and in the DRAM contents
+     - expected to fail, see the known issues
+   * - ``cpu_isolation``
+     - the fixed-mask isolation target
+     - with split 8 and masks 0x0F00 and 0xF000, one CPU port makes 160 allocating reads and writes in two sets, once alone and once while an accelerator port allocates in the same sets and another writes there without allocating; the ordered fills and the write-backs of the CPU port's lines seen at the DRAM pins must equal the model's prediction and be the same in both runs, on three seeds. A line is never used again after its eviction, so no fill is answered from a queued write-back. Write-backs are compared as a set, because the DRAM scheduler may reorder posted writes to different sectors.
+     - passes
+   * - ``time_capture``
+     - chirp and frame time capture, chirp count
+     - 64-bit times captured at chirp and frame starts read over APB, a LO read then a pulse then a HI read returning one capture, chirp count after a frame start and after chirp and frame starts in one cycle
+     - passes
+   * - ``stream_bytes_quota``
+     - stream byte counters and quotas, deadline interrupt
+     - random INCR, WRAP and FIXED bursts, narrow and unaligned, with random write strobes on every port over three chirps; RD_BYTES and WR_BYTES against the counting rule after every step, QUOTA_STATUS, DL_STATUS.QUOTA and ``irq_deadline`` against the quotas, W1C clearing, counters restarting at a chirp start
+     - see the known issues
+   * - ``scrub_under_traffic``
+     - background scrub, SECDED, error interrupt
+     - a single-bit error (data or check bit) flipped in an SRAM word while every port runs random bursts on other rows; the scrub must correct the array word, count exactly one single-bit event, log the granule address with the partition as source and raise ``irq_error``, which SINGLE_MASK and a W1C clear lower
+     - see the known issues
+   * - ``reset_with_dram_in_flight``
+     - reset in mid-traffic, R15
+     - reset of the cached configuration with dirty lines, allocating and non-allocating misses and DRAM commands in flight, then a DRAM read, a DRAM write and a scratchpad write presented in the first cycle after reset; responses, DRAM contents of the sectors written after reset and the DRAM model's timing checks
      - passes
 
 Reserved-class tests
@@ -210,23 +258,80 @@ Review findings
      - ``test_frame_mid_update`` in ``dv/regs``
      - passes
 
-Not built at the top level
---------------------------
-
-These are covered by unit testbenches (``dv/cache``, ``dv/regs``) but have no top-level test yet.
+Requirements and corner cases
+-----------------------------
 
 .. list-table::
    :header-rows: 1
 
-   * - test
-     - covers
-   * - MSHR merging at the top level (atomic miss then same-ID store, read miss then write from another port)
-     - R2, arrival order of targets
-   * - split change with dirty lines and misses in flight, class change walk
-     - hand-over walk, R13
-   * - fixed-mask isolation
-     - one CPU port's fills and evictions with and without accelerator traffic
-   * - accelerator-class allocation
-     - tree PLRU, which the top-level model does not hold
-   * - frame start during a shadow update
-     - R16
+   * - requirement or corner case
+     - covering tests
+   * - one response per accepted request, AXI order per ID
+     - every top-level test (per-ID order, RLAST and burst interleaving checked on every beat), ``bursts_every_type``; ``test_ids_order_and_passing`` in ``dv/port``; per-ID order proof in ``dv/formal``
+   * - reserved read at 16 cycles and write response at 12 cycles
+     - the reserved-class suite, ``latency_under_full_load``; ``class_change_in_flight`` across class changes
+   * - no best-effort access on a reserved slot
+     - ``sweep_four_ports``, ``full_table_stalls_be``, ``be_rmw_under_tables``; slot exclusivity proof in ``dv/formal``
+   * - dirty sector written back exactly once before its way changes owner or mode
+     - ``cache_fill_evict``, ``split_grow_in_flight``, ``ratio_walks_three_ratios`` (expected to fail); ``test_handover_grow``, ``test_handover_class_change`` and ``test_cached_writeback_reuse`` in ``dv/cache``
+   * - atomics to one address in arrival order, none lost
+     - ``atomics_contention``, ``dram_atomics``, ``atomic_joins_miss``, ``atomics_one_dram_word``
+   * - double-bit error returned poisoned, on time
+     - ``ecc_injection``, ``poisoned_reserved_read``, ``dram_read_error``, ``cache_poison_writeback``
+   * - modes applied only at a frame start, one burst one layout
+     - ``frame_start_mid_burst``, ``split_grow_in_flight``, ``split_shrink_in_flight``, ``class_change_in_flight``, ``anchor_and_switch``; ``test_shadow_apply`` and ``test_frame_mid_update`` in ``dv/regs``
+   * - cache-to-scratchpad switch with dirty lines and misses in flight
+     - ``split_grow_in_flight``
+   * - scratchpad-to-cache switch with scratchpad bursts in flight
+     - ``split_shrink_in_flight``; ``test_handover_shrink`` in ``dv/cache``
+   * - port class change with traffic in flight
+     - ``class_change_in_flight``; ``test_class_change`` in ``dv/port``
+   * - atomic to a sector with a miss outstanding
+     - ``atomic_joins_miss``; ``test_cached_atomics`` in ``dv/cache``
+   * - chirp start arriving early, mid-slot
+     - ``anchor_and_switch``; ``test_chirp_reanchor`` in ``dv/rsv``
+   * - double-bit error on a reserved read
+     - ``poisoned_reserved_read``
+   * - burst crossing a partition boundary
+     - ``burst_crossing_partition``, ``cached_burst_crossing_channel``
+   * - ratio controller through its three ratios
+     - ``ratio_walks_three_ratios`` (expected to fail); ``test_ratio_controller`` in ``dv/cache``
+   * - tree PLRU of the accelerator class
+     - ``ratio_walks_three_ratios`` (expected to fail), ``cpu_isolation`` (accelerator allocations checked per sector at the DRAM pins)
+   * - fixed-mask isolation target
+     - ``cpu_isolation``; ``test_cpu_isolation`` in ``dv/cache``
+   * - byte counters, quotas and the deadline interrupt
+     - ``stream_bytes_quota``; ``test_quota`` and ``test_quota_chirp_boundary`` in ``dv/regs``
+   * - chirp and frame time capture
+     - ``time_capture``; ``test_time_capture`` in ``dv/regs``
+   * - background scrub and the error interrupt
+     - ``scrub_under_traffic``, ``be_rmw_under_tables``
+   * - reset in mid-traffic and an access in the first cycle after it
+     - ``reset_mid_traffic`` (scratchpad), ``reset_with_dram_in_flight`` (cache and DRAM)
+   * - exact reserved latency over 100,000 requests under load
+     - ``latency_under_full_load`` (full build)
+   * - zero conflict cycles for four sweeping ports
+     - ``sweep_four_ports``, ``dv/analysis/booking_lag.py``
+   * - DRAM utilization on tiled and random streams
+     - ``test_util_tiled_a``, ``test_util_tiled_b``, ``test_util_random_a`` and ``test_util_random_b`` in ``dv/dram`` (unit level only; no top-level test)
+
+Not built at the top level
+--------------------------
+
+These cases have unit tests only, or no test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - covering tests
+   * - MSHR merging of eight targets and the miss-entry limit
+     - ``test_cached_merge_limits`` and ``test_mshr_limits`` in ``dv/cache``; no top-level test
+   * - a frame start during a hand-over (new masks applied, a differing split deferred and flagged)
+     - ``test_handover_frame_during_walk`` in ``dv/cache`` and ``test_handover_status`` in ``dv/regs``; no top-level test
+   * - a frame start during a shadow update
+     - ``test_frame_mid_update`` in ``dv/regs``; no top-level test
+   * - reserved accesses to rows in hand-over
+     - no test
+   * - a ratio decision arriving during a walk
+     - no test

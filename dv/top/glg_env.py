@@ -101,11 +101,14 @@ class AxiPort:
                 source.set_pause_generator(pause_generator(rng, valid_gap))
             else:
                 source.clear_pause_generator()
+                source.pause = False
         for sink in (self.b, self.r):
             if ready_low:
                 sink.set_pause_generator(pause_generator(rng, ready_low))
             else:
+                # a cleared generator leaves the last pause level in place
                 sink.clear_pause_generator()
+                sink.pause = False
 
     def flush(self):
         """Forget everything in flight (reset); beats seen until reset ends are dropped."""

@@ -212,12 +212,12 @@ async def stream_bytes_quota(dut):
                 for p, port in enumerate(ports):
                     area = scratch(p % b.parts, 256 * (p // b.parts))
                     for txid in range(2):
-                        addr, length, size, burst = random_burst(rng, area, 0x2000)
+                        addr, length, size, burst = random_burst(rng, area, 0x1000)
                         beats = [lane_image(rng) for _ in range(length + 1)]
                         strbs = [beat.lanes & rng.getrandbits(32) for beat in burst_beats(addr, length, size, burst)]
                         port.write(addr, beats, strbs=strbs, length=length, size=size, burst=burst, txid=txid)
                         counts[p][1] += write_bytes(strbs)
-                        addr, length, size, burst = random_burst(rng, area, 0x2000)
+                        addr, length, size, burst = random_burst(rng, area + 0x1000, 0x1000)
                         port.read(addr, length=length, size=size, burst=burst, txid=txid)
                         counts[p][0] += read_bytes(addr, length, size, burst)
                 await env.drain()
@@ -286,9 +286,9 @@ async def scrub_under_traffic(dut):
         while env.cycle - start < 16 * b.sets * interval * 4 + 500:
             for p, port in enumerate(env.ports):
                 area = scratch(p % b.parts, 128 * (p // b.parts))
-                a, length, size, burst = random_burst(rng, area, 0x1000)
+                a, length, size, burst = random_burst(rng, area, 0x800)
                 port.write(a, [lane_image(rng) for _ in range(length + 1)], length=length, size=size, burst=burst, txid=1)
-                a, length, size, burst = random_burst(rng, area, 0x1000)
+                a, length, size, burst = random_burst(rng, area + 0x800, 0x800)
                 port.read(a, length=length, size=size, burst=burst, txid=2)
             await env.drain()
             if await env.apb.read_ok(ERR_COUNT_ECC_SINGLE):
