@@ -7,11 +7,13 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-sys.path.insert(0, os.path.dirname(__file__))
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
-from cache_model import (  # noqa: E402
-    ATOMIC, FULL_STRB, READ, SETS, WAYS, WRITE, CachedModel, Ratio, Request, UncachedModel,
-)
+from glg_model import REDUCED  # noqa: E402
+from glg_model.cache import ATOMIC, READ, WAYS, WRITE, RatioController  # noqa: E402
+from glg_model.cache_data import FULL_STRB, CachedPartition, Request  # noqa: E402
+
+SETS = REDUCED.sets
 
 PORTS = 4
 
@@ -62,10 +64,7 @@ class Env:
         self.ready_rate = ready_rate
         self.ratio = ratio
         self.ratio_seen = []
-        if split < WAYS:
-            self.model = CachedModel(split, cpu_mask, acc_mask, ratio)
-        else:
-            self.model = UncachedModel()
+        self.model = CachedPartition(SETS, split, cpu_mask, acc_mask, ratio)
         self.writebacks = []
         self.events = []
         self.bank_hits = 0
@@ -152,7 +151,7 @@ class Env:
         await ClockCycles(dut.clk, 8)
         dut.bd_clear.value = 0
         self.rng = random.Random(seed)
-        self.model = CachedModel(self.split, self.cpu_mask, self.acc_mask)
+        self.model = CachedPartition(SETS, self.split, self.cpu_mask, self.acc_mask)
         self.events = []
         self.writebacks = []
         self.completed = 0
@@ -290,7 +289,7 @@ class Env:
         for _ in range(limit):
             await RisingEdge(dut.clk)
             await ReadOnly()
-            if not int(dut.handover_busy.value) and self.model.transition is None:
+            if not int(dut.handover_busy.value) and self.model.walk is None:
                 return
         raise AssertionError("hand-over never ended")
 
@@ -490,13 +489,13 @@ class Env:
                 way = field(word, 24 * w, 24)
                 got = (bool(way >> 23), field(way, 8, 15) * SETS + index, field(way, 4, 4),
                        field(way, 0, 4))
-                exp = (want.valid[w], want.line[w], want.sv[w], want.sd[w])
+                exp = (want.valid[w], want.line[w], want.sector_valid[w], want.sector_dirty[w])
                 if got[0] != exp[0] or (exp[0] and got != exp):
                     self.errors.append(f"set {index} way {w}: tag {got}, expected {exp}")
             ranks = [field(word, 384 + 15 + 4 * w, 4) for w in range(WAYS)]
-            if ranks != want.rank or field(word, 384, 15) != want.plru:
+            if ranks != want.rank or field(word, 384, 15) != want.tree:
                 self.errors.append(f"set {index}: replacement {ranks} {field(word, 384, 15):#x}, "
-                                   f"expected {want.rank} {want.plru:#x}")
+                                   f"expected {want.rank} {want.tree:#x}")
 
     def check_writebacks(self):
         if sorted(self.writebacks) != sorted(self.model.writebacks):
@@ -518,7 +517,7 @@ class Env:
             line = dsec >> 2
             tags = self.model.sets[line % SETS]
             way = tags.find(line)
-            if way is not None and tags.sd[way] >> (dsec & 3) & 1:
+            if way is not None and tags.sector_dirty[way] >> (dsec & 3) & 1:
                 continue
             data, poison, err = await self.backdoor_read(dsec)
             if (poison or err) != dram.bad(dsec) or \
@@ -926,7 +925,7 @@ async def test_cached_reset(dut):
         env.push(rand_request(rng, dsecs, alloc_share=0.8))
     await ClockCycles(dut.clk, 400)
     await env.reset()
-    env.model = CachedModel(env.split, env.cpu_mask, env.acc_mask)
+    env.model = CachedPartition(SETS, env.split, env.cpu_mask, env.acc_mask)
     env.events = []
     env.writebacks = []
     await env.resync(dsecs)
@@ -961,7 +960,7 @@ async def test_single_cycle_reset(dut):
     dut.rst_n.value = 1
     await env.wait_init()
 
-    env.model = UncachedModel()
+    env.model = CachedPartition(SETS)
     env.events = []
     env.writebacks = []
     await env.resync(dsecs)
@@ -1159,7 +1158,7 @@ async def test_handover_shrink(dut):
 @cocotb.test()
 async def test_ratio_controller(dut):
     """Miss-rate decisions of the accelerator class against the reference, with their walks."""
-    ratio = Ratio(thr_low=32, thr_high=96, interval=48)
+    ratio = RatioController(thr_low=32, thr_high=96, interval=48)
     env = Env(dut, 2121, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK, ratio=ratio)
     await env.start()
     rng = env.rng

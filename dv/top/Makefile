@@ -47,6 +47,6 @@ suite: $(SIM_BUILD)/Vtop
 full:
 	$(MAKE) BUILD_KIND=full SIM_BUILD=$(ROOT)/build/verif2/top_full TESTS=smoke_scratchpad suite
 
-export PYTHONPATH := $(ROOT)/dv/top:$(PYTHONPATH)
+export PYTHONPATH := $(ROOT)/dv/top:$(ROOT)/dv/model:$(PYTHONPATH)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

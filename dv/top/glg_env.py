@@ -428,8 +428,7 @@ class GlgEnv:
         await RisingEdge(self.dut.clk)
         self.dut.frame_start.value = 0
         for part, (split, cpu_mask, acc_mask) in self.armed.items():
-            mode = self.model.modes[part]
-            mode.split, mode.cpu_mask, mode.acc_mask = split, cpu_mask, acc_mask
+            self.model.frame_start(part, split, cpu_mask, acc_mask)
         self.armed = {}
         await self.clocks(settle)
 

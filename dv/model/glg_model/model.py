@@ -3,7 +3,7 @@ from dataclasses import dataclass
 
 from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode, Target
 from .atomics import amo_compute, amo_malformed
-from .cache import ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, PartitionCache
+from .cache import ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, Mode, PartitionCache
 from .cube import DEFAULT_SKEW
 from .params import SECTOR_BYTES, SECTOR_LOG2
 
@@ -93,8 +93,14 @@ class GlgModel:
     SRAM is held per partition by row and quadrant, DRAM space per channel by
     sector, each sector with a poison bit per 32-bit granule. For DRAM space
     the model keeps the value a read returns, the tags of every partition's
-    cache (fed in lookup order, so exact only while lookups are issued one at
-    a time) and the contents the DRAM device should hold.
+    cache and the contents the DRAM device should hold.
+
+    Each access is taken as one tag lookup at the moment it is called, so the
+    cache prediction is exact while a test issues DRAM-space accesses to one
+    partition one at a time. A test that overlaps them feeds the partition's
+    PartitionCache (caches[k]) from a monitor of the lookup stream instead.
+    Mode changes go through frame_start(), which performs the hand-over walk
+    at once, so no access may be in flight across it.
     """
 
     def __init__(self, build, skew=DEFAULT_SKEW):
@@ -104,7 +110,7 @@ class GlgModel:
         self.reserved = [False] * build.ports
         self.accel = [False] * build.ports
         self.mem = {}
-        self.caches = [PartitionCache(build.sets) for _ in range(build.parts)]
+        self.caches = self._new_caches()
         self.dram = {}
         self.lookups = []
         self.dram_fetches = Counter()
@@ -130,7 +136,33 @@ class GlgModel:
         self.modes = [PartitionMode() for _ in range(self.build.parts)]
         self.reserved = [False] * self.build.ports
         self.accel = [False] * self.build.ports
-        self.caches = [PartitionCache(self.build.sets) for _ in range(self.build.parts)]
+        self.caches = self._new_caches()
+
+    def _new_caches(self):
+        return [PartitionCache(self.build.sets, part, self._cache_mode(part))
+                for part in range(self.build.parts)]
+
+    def _cache_mode(self, part):
+        mode = self.modes[part]
+        return Mode(mode.split, mode.cpu_mask, mode.acc_mask)
+
+    def frame_start(self, part, split, cpu_mask, acc_mask):
+        """Applies a new split and way masks to a partition, with the hand-over
+        walk and its write-backs; returns the sectors written back."""
+        mode = self.modes[part]
+        mode.split, mode.cpu_mask, mode.acc_mask = split, cpu_mask, acc_mask
+        return self._sync_cache(part)
+
+    def _sync_cache(self, part):
+        cache = self.caches[part]
+        wanted = self._cache_mode(part)
+        if cache.requested == wanted and not cache.busy:
+            return []
+        cache.frame_start(wanted.split, wanted.cpu_mask, wanted.acc_mask)
+        written = cache.walk_all()
+        for dsec in written:
+            self._write_back(part, dsec)
+        return written
 
     # dram device contents and cache lookups
     def dram_sector(self, part, dsec):
@@ -178,9 +210,10 @@ class GlgModel:
         return s
 
     def _lookup(self, port, target, kind, alloc):
-        cache = self.caches[target.part]
-        result = cache.lookup(self.modes[target.part], target.part, target.dsec, kind, alloc,
-                              self.accel[port], self._write_back)
+        self._sync_cache(target.part)
+        result = self.caches[target.part].lookup(target.dsec, kind, alloc, self.accel[port])
+        for dsec in result.writebacks:
+            self._write_back(target.part, dsec)
         self.lookups.append(result)
         return result
 

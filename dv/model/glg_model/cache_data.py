@@ -1,0 +1,224 @@
+from .atomics import amo_compute
+from .cache import LINE_MISS, READ, SECTOR_MISS, UNCACHED, WRITE, Mode, PartitionCache
+from .params import LINE_SECTORS, SECTOR_BYTES
+
+GRANULES = SECTOR_BYTES // 4
+FULL_STRB = (1 << SECTOR_BYTES) - 1
+SECTOR_MASK = (1 << 8 * SECTOR_BYTES) - 1
+
+
+def granule_mask_bits(gmask):
+    """Data bits of the granules set in gmask."""
+    bits = 0
+    for g in range(GRANULES):
+        if gmask >> g & 1:
+            bits |= 0xFFFFFFFF << (32 * g)
+    return bits
+
+
+def strb_bits(strb):
+    bits = 0
+    for b in range(SECTOR_BYTES):
+        if strb >> b & 1:
+            bits |= 0xFF << (8 * b)
+    return bits
+
+
+def granules_of(strb):
+    """(fully written, touched) granule masks of a byte strobe."""
+    full = touched = 0
+    for g in range(GRANULES):
+        nibble = strb >> (4 * g) & 0xF
+        if nibble == 0xF:
+            full |= 1 << g
+        if nibble:
+            touched |= 1 << g
+    return full, touched
+
+
+class Request:
+    """One sector request of a DRAM-space lookup. For an atomic, strb holds the
+    operand lanes and dword selects 8 bytes."""
+
+    def __init__(self, kind, port, tag, dsec, strb=FULL_STRB, data=0, amo=0, dword=False,
+                 alloc=False, accel=False):
+        self.kind = kind
+        self.port = port
+        self.tag = tag
+        self.dsec = dsec
+        self.strb = strb
+        self.data = data
+        self.amo = amo
+        self.dword = dword
+        self.alloc = alloc
+        self.accel = accel
+        self.expected = None
+
+    def key(self):
+        return ("r" if self.kind == READ else "w", self.port, self.tag)
+
+    def __repr__(self):
+        name = "RWA"[self.kind]
+        return f"{name}(p{self.port} t{self.tag} dsec {self.dsec:#x} strb {self.strb:#x})"
+
+
+class SectorData:
+    """Logical contents of one sector: data, and poison per 32-bit granule."""
+
+    def __init__(self, data=0, poison=0):
+        self.data = data
+        self.poison = poison
+
+    def copy(self):
+        return SectorData(self.data, self.poison)
+
+
+def apply(sector, req):
+    """Performs req on sector in place and returns the expected response:
+    ("r", data, poison) for a read, ("w", error, old value) otherwise."""
+    if req.kind == READ:
+        if sector.poison:
+            return ("r", sector.data & ~granule_mask_bits(sector.poison) & SECTOR_MASK, True)
+        return ("r", sector.data, False)
+    full, touched = granules_of(req.strb)
+    if req.kind == WRITE:
+        if touched & ~full & sector.poison:
+            return ("w", True, 0)
+        bits = strb_bits(req.strb)
+        sector.data = (sector.data & ~bits) | (req.data & bits)
+        sector.poison &= ~touched
+        return ("w", False, 0)
+    offset = (req.strb & -req.strb).bit_length() - 1
+    nbytes = 8 if req.dword else 4
+    want = ((1 << nbytes) - 1) << offset
+    operand_granules = (0x3 << (offset // 8 * 2)) if req.dword else (1 << (offset // 4))
+    if not 1 <= req.amo <= 7 or req.strb != want or offset % nbytes or \
+            operand_granules & sector.poison:
+        return ("w", True, 0)
+    mask = (1 << (8 * nbytes)) - 1
+    old = sector.data >> (8 * offset) & mask
+    operand = req.data >> (8 * offset) & mask
+    swap = req.data >> (8 * ((offset + 16) % SECTOR_BYTES)) & mask
+    new = amo_compute(req.amo, nbytes, old, operand, swap)
+    sector.data = (sector.data & ~(mask << (8 * offset))) | (new << (8 * offset))
+    return ("w", False, old)
+
+
+class DramImage:
+    """Sector contents as the DRAM device of one channel holds them."""
+
+    def __init__(self):
+        self.data = {}
+        self.poison = {}
+        self.error = {}
+
+    def bad(self, dsec):
+        return self.poison.get(dsec, False) or self.error.get(dsec, False)
+
+    def read(self, dsec):
+        if self.bad(dsec):
+            return SectorData(0, (1 << GRANULES) - 1)
+        return SectorData(self.data.get(dsec, 0), 0)
+
+    def write(self, dsec, data, strb, poison):
+        bits = strb_bits(strb)
+        self.data[dsec] = (self.data.get(dsec, 0) & ~bits) | (data & bits)
+        self.poison[dsec] = poison
+        self.error[dsec] = False
+
+
+class CachedPartition:
+    """Data view of one partition's DRAM space: the tag model of PartitionCache,
+    the logical value of every cached sector and the DRAM image behind it.
+
+    arrive() takes each request at its lookup (see PartitionCache for the
+    order it needs) and returns the response the request must get.
+    """
+
+    def __init__(self, sets, split=16, cpu_mask=0, acc_mask=0, ratio=None, part=0):
+        self.cache = PartitionCache(sets, part, Mode(split, cpu_mask, acc_mask), ratio)
+        self.dram = DramImage()
+        self.mem = {}
+
+    # tag model views
+    @property
+    def sets(self):
+        return self.cache.sets
+
+    @property
+    def ratio(self):
+        return self.cache.ratio
+
+    @property
+    def problems(self):
+        return self.cache.problems
+
+    @property
+    def events(self):
+        return self.cache.events
+
+    @property
+    def writebacks(self):
+        return self.cache.writebacks
+
+    @property
+    def walk(self):
+        return self.cache.walk
+
+    @property
+    def mode(self):
+        return self.cache.mode
+
+    @property
+    def done(self):
+        return self.cache.done
+
+    @property
+    def deferred(self):
+        return self.cache.deferred
+
+    def frame_start(self, split, cpu_mask, acc_mask, busy=None):
+        self.cache.frame_start(split, cpu_mask, acc_mask, busy)
+
+    def tick(self):
+        self.cache.tick()
+
+    def handover_done(self):
+        self.cache.handover_done()
+
+    def walk_step(self, index, way):
+        line = self.cache.sets[index].line[way] if self.cache.sets[index].valid[way] else None
+        self._write_back(self.cache.walk_step(index, way), line)
+
+    def _write_back(self, dsecs, line):
+        for dsec in dsecs:
+            sector = self.mem[dsec]
+            self.dram.write(dsec, sector.data, FULL_STRB, sector.poison != 0)
+        if line is not None:
+            for s in range(LINE_SECTORS):
+                self.mem.pop(line * LINE_SECTORS + s, None)
+
+    # requests
+    def arrive(self, req, class_ways=None):
+        result = self.cache.lookup(req.dsec, req.kind, req.alloc, req.accel, class_ways)
+        self._write_back(result.writebacks, result.evicted_line)
+        if result.outcome in (SECTOR_MISS, LINE_MISS):
+            self.mem[req.dsec] = self.dram.read(req.dsec)
+        if result.outcome != UNCACHED:
+            return apply(self.mem.setdefault(req.dsec, self.dram.read(req.dsec)), req)
+        return self.direct(req)
+
+    def direct(self, req):
+        dsec = req.dsec
+        if req.kind == READ:
+            return apply(self.dram.read(dsec), req)
+        if req.kind == WRITE:
+            self.dram.write(dsec, req.data, req.strb, False)
+            return ("w", False, 0)
+        sector = self.dram.read(dsec)
+        result = apply(sector, req)
+        self.dram.write(dsec, sector.data, FULL_STRB, sector.poison != 0)
+        return result
+
+    def cached_dirty(self, dsec):
+        return self.cache.dirty(dsec)

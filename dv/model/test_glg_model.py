@@ -1,0 +1,182 @@
+from glg_model import REDUCED, GlgModel
+from glg_model.cache import (ATOMIC, HIT, LINE_MISS, READ, SECTOR_MISS, UNCACHED, WRITE,
+                             RATIO_1_1, RATIO_1_3, RATIO_1_7, Mode, PartitionCache,
+                             RatioController, TagSet, ratio_masks)
+from glg_model.cache_data import CachedPartition, Request
+
+SETS = REDUCED.sets
+
+
+def fill_sequence(accel, mask, count):
+    """Victims of count line misses to one set, each allocating."""
+    cache = PartitionCache(SETS, mode=Mode(0, mask, mask))
+    ways = []
+    for n in range(count):
+        result = cache.lookup((n + 1) * SETS * 4, READ, True, accel)
+        assert result.outcome == LINE_MISS
+        ways.append(result.way)
+    return ways
+
+
+# replacement order
+
+def test_lru_fills_highest_way_first():
+    assert fill_sequence(False, 0x00FF, 10) == [7, 6, 5, 4, 3, 2, 1, 0, 7, 6]
+
+
+def test_plru_order_full_upper_half():
+    # root points lower but the lower half holds no class way, so the walk goes
+    # upper, and each allocation flips the path away from its way
+    assert fill_sequence(True, 0xFF00, 9) == [8, 12, 10, 14, 9, 13, 11, 15, 8]
+
+
+def test_plru_order_sparse_mask():
+    # ways 5, 6 and 12: the lower subtree alternates between 5 and 6 while the
+    # root alternates between the halves
+    assert fill_sequence(True, 0x1060, 6) == [5, 12, 6, 12, 5, 12]
+
+
+def test_plru_hit_steers_away():
+    tags = TagSet()
+    tags.touch(8, True)
+    # nodes 0, 2, 5 and 11 lie on the path, and only the root points lower
+    assert tags.tree == (1 << 2) | (1 << 5) | (1 << 11)
+    assert tags.plru_victim(0xFF00) == 12
+
+
+def test_lru_hit_reorders_ranks():
+    tags = TagSet()
+    tags.touch(3, False)
+    assert tags.rank[:5] == [1, 2, 3, 0, 4]
+    assert tags.lru_victim(0x000F) == 2
+
+
+def test_cpu_lookups_leave_tree_alone():
+    cache = PartitionCache(SETS, mode=Mode(0, 0x00FF, 0xFF00))
+    cache.lookup(0x40, READ, True, False)
+    assert all(tags.tree == 0 for tags in cache.sets)
+    cache.lookup(0x80, READ, True, True)
+    assert cache.sets[0].rank[7] == 0 and cache.sets[0].rank[15] == 15
+
+
+# lookup outcomes
+
+def test_sector_miss_joins_line_and_hit():
+    cache = PartitionCache(SETS, mode=Mode(8, 0x0F00, 0xF000))
+    first = cache.lookup(0x100, READ, True, False)
+    assert (first.outcome, first.way, first.fetch) == (LINE_MISS, 11, True)
+    second = cache.lookup(0x101, WRITE, True, False)
+    assert (second.outcome, second.way, second.writebacks) == (SECTOR_MISS, 11, [])
+    third = cache.lookup(0x101, READ, False, True)
+    assert third.outcome == HIT and not third.fetch
+
+
+def test_non_allocating_miss_changes_nothing():
+    cache = PartitionCache(SETS, mode=Mode(8, 0x0F00, 0xF000))
+    write = cache.lookup(0x200, WRITE, False, False)
+    assert (write.outcome, write.fetch, write.dram_write) == (UNCACHED, False, True)
+    atomic = cache.lookup(0x200, ATOMIC, False, False)
+    assert (atomic.outcome, atomic.fetch, atomic.dram_write) == (UNCACHED, True, True)
+    assert not any(tags.valid[w] for tags in cache.sets for w in range(16))
+
+
+def test_atomic_to_present_line_takes_sector():
+    cache = PartitionCache(SETS, mode=Mode(8, 0x0F00, 0xF000))
+    cache.lookup(0x300, READ, True, False)
+    result = cache.lookup(0x302, ATOMIC, False, False)
+    assert result.outcome == SECTOR_MISS and cache.dirty(0x302)
+
+
+def test_class_without_ways_does_not_allocate():
+    cache = PartitionCache(SETS, mode=Mode(16, 0x00FF, 0xFF00))
+    assert cache.lookup(0x40, READ, True, False).outcome == UNCACHED
+
+
+def test_eviction_writes_each_dirty_sector_once():
+    cache = PartitionCache(SETS, mode=Mode(14, 0x4000, 0x8000))
+    line = 5
+    cache.lookup(line * 4 + 1, WRITE, True, False)
+    cache.lookup(line * 4 + 3, WRITE, True, False)
+    cache.lookup(line * 4 + 0, READ, True, False)
+    result = cache.lookup((line + SETS) * 4, READ, True, False)
+    assert result.way == 14 and result.evicted_line == line
+    assert result.writebacks == [line * 4 + 1, line * 4 + 3]
+    again = cache.lookup((line + 2 * SETS) * 4, READ, True, False)
+    assert again.writebacks == []
+
+
+def test_write_back_then_reload_sees_latest_data():
+    part = CachedPartition(SETS, 14, 0x4000, 0x8000)
+    part.arrive(Request(WRITE, 0, 0, 0x10, data=0x1234, alloc=True))
+    part.arrive(Request(READ, 0, 0, 0x10 + SETS * 4, alloc=True))
+    assert part.dram.data[0x10] == 0x1234
+    assert part.arrive(Request(READ, 0, 0, 0x10, alloc=True)) == ("r", 0x1234, False)
+
+
+# ratio controller
+
+def test_ratio_thresholds():
+    ratio = RatioController(thr_low=32, thr_high=96, interval=4)
+    # 256 x misses against 128 and 384
+    assert ratio.decide(4, 0) == RATIO_1_7
+    assert ratio.decide(4, 1) == RATIO_1_3
+    assert ratio.decide(4, 2) == RATIO_1_1
+    assert ratio.decide(8, 2) == RATIO_1_3
+    assert ratio.decide(8, 3) == RATIO_1_1
+
+
+def test_ratio_masks():
+    assert ratio_masks(4, RATIO_1_1) == (0x03F0, 0xFC00)
+    assert ratio_masks(4, RATIO_1_3) == (0x0070, 0xFF80)
+    assert ratio_masks(4, RATIO_1_7) == (0x0010, 0xFFE0)
+    assert ratio_masks(14, RATIO_1_7) == (0x4000, 0x8000)
+    assert ratio_masks(16, RATIO_1_1) == (0, 0)
+
+
+def test_ratio_decision_walks_changed_ways():
+    ratio = RatioController(thr_low=32, thr_high=96, interval=4)
+    cache = PartitionCache(SETS, mode=Mode(8, 0, 0), ratio=ratio)
+    assert cache.mode == Mode(8, 0x0F00, 0xF000)
+    for n in range(4):
+        cache.lookup(0x40, READ, True, True)
+    assert ratio.decisions == [RATIO_1_3]
+    assert cache.walk is not None and cache.walk.walked == 0x0C00
+    cache.walk_all()
+    assert cache.mode == Mode(8, 0x0300, 0xFC00)
+
+
+# hand-over walks
+
+def test_split_growth_walks_leaving_ways():
+    cache = PartitionCache(SETS, mode=Mode(8, 0x0F00, 0xF000))
+    cache.lookup(0x4, WRITE, True, False)
+    cache.lookup(0x4 + SETS * 4, WRITE, True, False)
+    cache.frame_start(12, 0x1000, 0xE000)
+    assert cache.walk.walked == 0x1F00 and cache.walk.leaving == 0x0F00
+    assert cache.class_ways(False) == 0
+    written = cache.walk_all()
+    assert sorted(written) == [0x4, 0x4 + SETS * 4]
+    assert cache.mode.split == 12 and not cache.busy
+    assert not list(cache.dirty_sectors())
+
+
+def test_frame_start_during_walk_defers_split():
+    cache = PartitionCache(SETS, mode=Mode(8, 0x0F00, 0xF000))
+    cache.frame_start(12, 0x3000, 0xC000)
+    cache.frame_start(14, 0x4000, 0x8000)
+    assert cache.deferred == 1
+    cache.walk_all()
+    assert cache.mode == Mode(12, 0x4000, 0x8000)
+
+
+# top-level model
+
+def test_top_model_allocates_for_accelerators():
+    model = GlgModel(REDUCED)
+    model.frame_start(0, 8, 0x0F00, 0xF000)
+    model.accel[1] = True
+    model.write(1, 0x0, 0xAB, 0xFFFFFFFF, alloc=True)
+    assert model.lookups[-1].outcome == LINE_MISS and model.lookups[-1].way == 12
+    written = model.frame_start(0, 16, 0, 0)
+    assert written == [0]
+    assert model.dram_writes[(0, 0)] == 1
