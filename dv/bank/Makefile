@@ -15,6 +15,6 @@ TOPLEVEL = tb_bank
 COCOTB_TEST_MODULES = test_bank
 MODULE = test_bank
 export COCOTB_RANDOM_SEED ?= 20240611
-export PYTHONPATH := $(ROOT)/dv/bank:$(PYTHONPATH)
+export PYTHONPATH := $(ROOT)/dv/bank:$(ROOT)/dv/model:$(PYTHONPATH)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

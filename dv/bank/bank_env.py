@@ -6,7 +6,9 @@ from collections import deque
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bank_model import (AMO_NONE, GRANULES, ArrayModel, Field, codeword)
+from glg_model.atomics import AMO_NONE
+from glg_model.bank import GRANULES, ArrayModel
+from glg_model.ecc import codeword
 
 QUADS = 4
 PART = 1
@@ -17,6 +19,28 @@ CODE_W = 39
 RSP_LAG = 3
 RMW_GAP = 3
 RMW_GAP_ATOMIC = 4
+
+
+class Field:
+    """Packed struct layout, most significant field first."""
+
+    def __init__(self, fields):
+        self.fields = fields
+        self.width = sum(w for _, w in fields)
+
+    def pack(self, **values):
+        out = 0
+        for name, width in self.fields:
+            out = (out << width) | (values.get(name, 0) & ((1 << width) - 1))
+        return out
+
+    def unpack(self, value):
+        out = {}
+        shift = self.width
+        for name, width in self.fields:
+            shift -= width
+            out[name] = (value >> shift) & ((1 << width) - 1)
+        return out
 
 
 def layouts(row_w, dsec_w):

@@ -1,8 +1,10 @@
 import cocotb
 
 from bank_env import (BANK_W, QUADS, BankEnv, granule_mask_strb)
-from bank_model import (AMO_ADD, AMO_CAS, AMO_NONE, AMO_OPS, AMO_SMAX, AMO_SMIN, AMO_SWAP,
-                        AMO_UMAX, AMO_UMIN, GRANULES, POISON_CHECK, codeword)
+from glg_model.atomics import (AMO_ADD, AMO_CAS, AMO_NONE, AMO_SMAX, AMO_SMIN, AMO_SWAP,
+                               AMO_UMAX, AMO_UMIN)
+from glg_model.bank import AMO_OPS, GRANULES
+from glg_model.ecc import POISON_CHECK, codeword
 
 FULL = 0xFFFFFFFF
 

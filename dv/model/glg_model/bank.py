@@ -1,52 +1,8 @@
-"""Reference model of one partition's scratchpad array, written from the interface rules."""
+from .atomics import AMO_NONE, amo_compute
+from .params import SCRATCH_BASE, SCRATCH_WINDOW, SECTOR_BYTES
 
-from itertools import combinations
-
-GRANULES = 8
-SECTOR_BYTES = 32
-SCRATCH_BASE = 0x10_0000_0000
-SCRATCH_WINDOW_LOG2 = 21
-
-AMO_NONE, AMO_ADD, AMO_SMIN, AMO_SMAX, AMO_UMIN, AMO_UMAX, AMO_SWAP, AMO_CAS = range(8)
-AMO_OPS = [AMO_ADD, AMO_SMIN, AMO_SMAX, AMO_UMIN, AMO_UMAX, AMO_SWAP, AMO_CAS]
-
-# hsiao (39,32): the 35 weight-3 columns in lexicographic order, three dropped
-_DROPPED = [(0, 1, 4), (2, 3, 5), (4, 5, 6)]
-COLUMNS = [c for c in combinations(range(7), 3) if c not in _DROPPED]
-CHECK_MASKS = [sum(1 << i for i, c in enumerate(COLUMNS) if r in c) for r in range(7)]
-POISON_CHECK = 0x7F
-
-
-def ecc_check(data):
-    return sum((bin(data & m).count("1") & 1) << r for r, m in enumerate(CHECK_MASKS))
-
-
-def codeword(data, poison=False):
-    if poison:
-        return POISON_CHECK << 32
-    return (ecc_check(data) << 32) | data
-
-
-class Field:
-    """Packed struct layout, most significant field first."""
-
-    def __init__(self, fields):
-        self.fields = fields
-        self.width = sum(w for _, w in fields)
-
-    def pack(self, **values):
-        out = 0
-        for name, width in self.fields:
-            out = (out << width) | (values.get(name, 0) & ((1 << width) - 1))
-        return out
-
-    def unpack(self, value):
-        out = {}
-        shift = self.width
-        for name, width in self.fields:
-            shift -= width
-            out[name] = (value >> shift) & ((1 << width) - 1)
-        return out
+GRANULES = SECTOR_BYTES // 4
+AMO_OPS = list(range(1, 8))
 
 
 class Granule:
@@ -77,30 +33,11 @@ class Granule:
         self.flips = 0
 
 
-def sign(value, bits):
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
-def amo_result(op, old, operand, swap, bits):
-    mask = (1 << bits) - 1
-    if op == AMO_ADD:
-        return (old + operand) & mask
-    if op == AMO_SMIN:
-        return old if sign(old, bits) < sign(operand, bits) else operand
-    if op == AMO_SMAX:
-        return operand if sign(old, bits) < sign(operand, bits) else old
-    if op == AMO_UMIN:
-        return min(old, operand)
-    if op == AMO_UMAX:
-        return max(old, operand)
-    if op == AMO_SWAP:
-        return operand
-    if op == AMO_CAS:
-        return swap if old == operand else old
-    raise ValueError(op)
-
-
 class ArrayModel:
+    """Scratchpad array of one partition by quadrant, row and granule, with the
+    ECC state of every granule (bit flips injected since its last write, and
+    whether it holds the poison code)."""
+
     def __init__(self, quads, rows, part):
         self.quads = quads
         self.rows = rows
@@ -113,7 +50,7 @@ class ArrayModel:
 
     def address(self, quad, row, granule):
         sector = (row << 2) | (quad ^ (row & 3))
-        return (SCRATCH_BASE + (self.part << SCRATCH_WINDOW_LOG2) + sector * SECTOR_BYTES
+        return (SCRATCH_BASE + self.part * SCRATCH_WINDOW + sector * SECTOR_BYTES
                 + 4 * granule)
 
     def read(self, quad, row):
@@ -179,7 +116,7 @@ class ArrayModel:
                     current |= grans[g].state()[0] << (32 * i)
                 operand = (data >> (8 * offset)) & mask
                 swap = (data >> (8 * ((offset + 16) % 32))) & mask
-                result = amo_result(amo, current, operand, swap, bits)
+                result = amo_compute(amo, size, current, operand, swap)
                 old = current
                 for i, g in enumerate(operand_grans):
                     grans[g] = Granule((result >> (32 * i)) & 0xFFFFFFFF)
