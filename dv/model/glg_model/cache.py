@@ -133,6 +133,14 @@ class RatioController:
         self.misses = 0
         self.decisions = []
 
+    @property
+    def ratio(self):
+        """Accelerator ways per CPU way: 1, 3 or 7."""
+        return (1 << self.share_log2) - 1
+
+    def masks(self, split):
+        return ratio_masks(split, self.share_log2)
+
     def decide(self, lookups, misses):
         scaled = misses * 256
         if scaled < self.thr_low * lookups:

@@ -1,11 +1,13 @@
 from collections import Counter
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode, Target
 from .atomics import amo_compute, amo_malformed
-from .cache import ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, Mode, PartitionCache
+from .cache import (ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, Mode, PartitionCache,
+                    RatioController, cache_ways)  # noqa: F401
 from .cube import DEFAULT_SKEW
 from .params import SECTOR_BYTES, SECTOR_LOG2
+from .regs import beat_bytes, strobe_bytes
 
 GRANULES = SECTOR_BYTES // 4
 FIXED, INCR, WRAP = 0, 1, 2
@@ -139,6 +141,7 @@ class GlgModel:
         self.caches = self._new_caches()
 
     def _new_caches(self):
+        self._effective = [self._mode_key(part) for part in range(self.build.parts)]
         return [PartitionCache(self.build.sets, part, self._cache_mode(part))
                 for part in range(self.build.parts)]
 
@@ -146,22 +149,48 @@ class GlgModel:
         mode = self.modes[part]
         return Mode(mode.split, mode.cpu_mask, mode.acc_mask)
 
-    def frame_start(self, part, split, cpu_mask, acc_mask):
-        """Applies a new split and way masks to a partition, with the hand-over
-        walk and its write-backs; returns the sectors written back."""
+    def _mode_key(self, part):
         mode = self.modes[part]
-        mode.split, mode.cpu_mask, mode.acc_mask = split, cpu_mask, acc_mask
-        return self._sync_cache(part)
+        return (mode.split, mode.cpu_mask, mode.acc_mask)
 
-    def _sync_cache(self, part):
+    @property
+    def ratios(self):
+        """Ratio controller of each partition, None while disabled."""
+        return [cache.ratio for cache in self.caches]
+
+    def apply_mode(self, part, mode, ratio=None):
+        """Frame start of a partition: the new mode, and (enable, thr_low,
+        thr_high, interval) when the ratio registers are armed too. The ways
+        that leave the cache or change class are walked at once, and modes[part]
+        then holds the masks in effect. Returns the sectors written back."""
         cache = self.caches[part]
-        wanted = self._cache_mode(part)
-        if cache.requested == wanted and not cache.busy:
-            return []
-        cache.frame_start(wanted.split, wanted.cpu_mask, wanted.acc_mask)
+        if ratio is not None:
+            enable, thr_low, thr_high, interval = ratio
+            if not enable:
+                cache.ratio = None
+            elif cache.ratio is None:
+                cache.ratio = RatioController(thr_low, thr_high, interval)
+            else:
+                cache.ratio.thr_low, cache.ratio.thr_high = thr_low, thr_high
+                cache.ratio.interval = interval
+        cache.frame_start(mode.split, mode.cpu_mask, mode.acc_mask)
+        self.modes[part] = mode
+        return self._finish_walk(part)
+
+    def frame_start(self, part, split, cpu_mask, acc_mask):
+        """apply_mode() with a new split and fixed way masks."""
+        mode = replace(self.modes[part], split=split, cpu_mask=cpu_mask, acc_mask=acc_mask)
+        return self.apply_mode(part, mode)
+
+    def _finish_walk(self, part):
+        cache = self.caches[part]
         written = cache.walk_all()
         for dsec in written:
             self._write_back(part, dsec)
+        effective = cache.mode
+        self.modes[part] = replace(self.modes[part], cpu_mask=effective.cpu_mask,
+                                   acc_mask=effective.acc_mask)
+        self._effective[part] = self._mode_key(part)
         return written
 
     # dram device contents and cache lookups
@@ -210,11 +239,16 @@ class GlgModel:
         return s
 
     def _lookup(self, port, target, kind, alloc):
-        self._sync_cache(target.part)
-        result = self.caches[target.part].lookup(target.dsec, kind, alloc, self.accel[port])
+        part = target.part
+        # a test may set modes[part] directly, which counts as a frame start
+        if self._mode_key(part) != self._effective[part]:
+            self.apply_mode(part, self.modes[part])
+        result = self.caches[part].lookup(target.dsec, kind, alloc, self.accel[port])
         for dsec in result.writebacks:
-            self._write_back(target.part, dsec)
+            self._write_back(part, dsec)
         self.lookups.append(result)
+        if self.caches[part].busy:
+            self._finish_walk(part)
         return result
 
     def _dram_access(self, port, target, kind, alloc):
@@ -340,3 +374,13 @@ def merge_bresp(resps):
 
 def sector_index(addr):
     return addr >> SECTOR_LOG2
+
+
+def read_bytes(addr, length, size, burst):
+    """Bytes a read burst adds to its stream counter."""
+    return sum(beat_bytes(beat.addr, size) for beat in burst_beats(addr, length, size, burst))
+
+
+def write_bytes(strbs):
+    """Bytes a write burst adds to its stream counter."""
+    return sum(strobe_bytes(strb) for strb in strbs)
