@@ -180,3 +180,120 @@ def test_top_model_allocates_for_accelerators():
     written = model.frame_start(0, 16, 0, 0)
     assert written == [0]
     assert model.dram_writes[(0, 0)] == 1
+
+
+def test_top_model_ratio_decision_walks():
+    from glg_model.addrmap import PartitionMode
+    model = GlgModel(REDUCED)
+    model.apply_mode(0, PartitionMode(split=8), ratio=(True, 32, 96, 4))
+    assert (model.modes[0].cpu_mask, model.modes[0].acc_mask) == (0x0F00, 0xF000)
+    model.accel[1] = True
+    for n in range(4):
+        model.read(1, 0x0, alloc=True)
+    # one miss in four is between the thresholds, so 1:3 moves way 10 and 11
+    assert model.ratios[0].ratio == 3
+    assert (model.modes[0].cpu_mask, model.modes[0].acc_mask) == (0x0300, 0xFC00)
+
+
+# ECC
+
+def test_ecc_columns_from_table():
+    from glg_model.ecc import codeword
+    # data bit 0 is in c0, c1 and c2, data bit 31 in c3, c5 and c6
+    assert codeword(1) == 0b0000111 << 32 | 1
+    assert codeword(1 << 31) == 0b1101000 << 32 | 1 << 31
+    assert codeword(0, poison=True) == 0x7F << 32
+
+
+def test_ecc_decode_cases():
+    from glg_model.ecc import CORRECTED, UNCORRECTABLE, codeword, decode
+    word = codeword(0xDEADBEEF)
+    assert decode(word) == (0xDEADBEEF, "clean")
+    assert decode(word ^ 1 << 7) == (0xDEADBEEF, CORRECTED)
+    assert decode(word ^ 1 << 35) == (0xDEADBEEF, CORRECTED)
+    assert decode(word ^ 0b11) == (0, UNCORRECTABLE)
+    poison = codeword(0, poison=True)
+    assert decode(poison)[1] == UNCORRECTABLE
+    for bit in range(39):
+        assert decode(poison ^ 1 << bit)[1] == UNCORRECTABLE
+
+
+def test_bank_rmw_keeps_poison_on_refused_write():
+    from glg_model.bank import ArrayModel
+    array = ArrayModel(4, 16, 0)
+    array.write_full(0, 3, 0xFFFFFFFF, 0x1111)
+    array.mem[0][3][1].flips = 2
+    err, _ = array.rmw(0, 3, 0, 0, 0x30, 0xAB00)
+    assert err
+    data, poison, event = array.read(0, 3)
+    assert poison and event is None
+    assert array.mem[0][3][1].pcode
+
+
+# slot schedule
+
+def test_slot_anchor_and_table_switch():
+    from glg_model.slots import SlotSchedule, SlotTable
+    first = SlotTable([(1, None, None, None), (2, None, None, None)], 2, 3)
+    second = SlotTable([(None, 3, None, None)], 1, 1)
+    schedule = SlotSchedule(first)
+    assert schedule.at(5) == (first, 1)
+    schedule.pulse(100, second)
+    # bank cycles before 116 keep the old table and index
+    assert schedule.at(115) == (first, (115 // 3) % 2)
+    assert schedule.at(116) == (second, 0)
+    # rotating slot 1 is physical quadrant (1 + b) mod 4
+    assert schedule.owner(116, (1 + 116) % 4) == 3
+
+
+def test_port_grants_limit():
+    from glg_model.slots import PortGrants
+    grants = PortGrants(2, 1)
+    grants.set_table(0, 2, 3, [(1, None, None, None), (None, None, None, None)])
+    assert grants.owns_any(0) and not grants.owns_any(1)
+    assert grants.limit(0) == 4 * 2 * 3
+    assert grants.own(0, 0, 0) and not grants.own(0, 0, 4)
+
+
+# registers
+
+def test_time_capture_same_cycle():
+    from glg_model.regs import TimeCapture
+    capture = TimeCapture()
+    capture.step(10, True, False)
+    capture.step(20, True, False)
+    assert capture.chirp_count == 2
+    capture.step(30, True, True)
+    assert (capture.chirp_time, capture.frame_time, capture.chirp_count) == (30, 30, 1)
+
+
+def test_stream_bytes_and_quota():
+    from glg_model.model import FIXED, INCR, read_bytes, write_bytes
+    from glg_model.regs import RD, WR, StreamQuotas
+    assert read_bytes(0x1003, 3, 2, INCR) == 1 + 3 * 4
+    assert read_bytes(0x1003, 3, 2, FIXED) == 4 * 1
+    assert read_bytes(0x1000, 0, 7, INCR) == 32
+    assert write_bytes([0x0F0F, 0xFFFFFFFF]) == 40
+    quotas = StreamQuotas([[64, 0]])
+    quotas.step(0, [[64, 32]])
+    quotas.step(0, [[1, 32]])
+    assert quotas.status[0][RD] == 0
+    quotas.step(0, [[0, 0]])
+    assert quotas.status[0][RD] == 1 and quotas.status[0][WR] == 0 and quotas.dl_quota
+    assert quotas.status_word() == 1
+
+
+def test_error_log_first_source():
+    from glg_model.regs import DL_CLASSES, ERR_CLASSES, ErrorLog
+    def event(addr=0, **bits):
+        e = {c: 0 for c in ERR_CLASSES + DL_CLASSES}
+        e.update(bits)
+        e["addr"] = addr
+        return e
+    log = ErrorLog(2)
+    log.step([event(), event(0x20, slverr=1)], [event(0x10, decerr=1)])
+    assert (log.log_source, log.log_addr, log.status) == (1, 0x20, 0b11)
+    log.step([event(0x40, decerr=1), event()], [event()])
+    assert log.log_addr == 0x20 and log.count[0] == 1
+    log.step([event(), event()], [event()], clear=0b11)
+    assert log.count[0] == 2 and log.status == 0

@@ -32,7 +32,7 @@ BUILD_ARGS += -j 2
 export COCOTB_RANDOM_SEED ?= 1
 export GLG_BUILD := $(BUILD)
 export GLG_ROOT := $(ROOT)
-export PYTHONPATH := $(ROOT)/dv/common:$(CURDIR):$(PYTHONPATH)
+export PYTHONPATH := $(ROOT)/dv/common:$(ROOT)/dv/model:$(CURDIR):$(PYTHONPATH)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 

@@ -7,7 +7,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import regmap
-import regs_model as m
+import regs_layout as m
+from glg_model import regs as rules
+from glg_model.regs import ErrorLog, StreamQuotas, TimeCapture
 from apb import ApbMaster
 
 ROOT = os.environ["GLG_ROOT"]
@@ -20,9 +22,6 @@ for _r in REGS:
 PART_REGS = ("SPLIT", "CUBE0", "CUBE1", "CUBE2", "CUBE3", "BASE_ROW", "DRAM_BASE_LO", "DRAM_BASE_HI",
              "SLOT_CTRL", "WAY_MASK", "WAY_RATIO", "WAY_INTERVAL")
 ERR_CLASSES = ("DECERR", "SLVERR", "ECC_SINGLE", "ECC_DOUBLE", "DRAM_ERR")
-ERR_EVENT = {"DECERR": "decerr", "SLVERR": "slverr", "ECC_SINGLE": "ecc_single", "ECC_DOUBLE": "ecc_double",
-             "DRAM_ERR": "dram_err"}
-DL_EVENT = {"RSV_CONFLICT": "rsv_conflict", "RSV_LATE": "rsv_late", "RSV_NOGRANT": "rsv_nogrant"}
 
 
 def addr(name, *index):
@@ -188,11 +187,11 @@ async def check_rw(tb, r, rng):
     current = r.reset
     patterns = [0xFFFF_FFFF, 0, rng.getrandbits(32), rng.getrandbits(32)]
     if short is not None and short != "SLOT":
-        patterns += [m.random_legal(rng, short, r.mask) for _ in range(3)]
+        patterns += [rules.random_legal(rng, short, r.mask) for _ in range(3)]
     for value in patterns:
         strb = 0xF if rng.random() < 0.6 else rng.randrange(16)
-        merged = m.merge(current, value, strb) & r.mask
-        ok = short is None or m.legal(short, m.merge(current, value, strb))
+        merged = rules.merge(current, value, strb) & r.mask
+        ok = short is None or rules.legal(short, rules.merge(current, value, strb))
         err = await tb.apb.write(r.addr, value, strb)
         assert err == (not ok), f"{r.name}{r.instance}: write 0x{value:08x}/{strb:x} PSLVERR {err}"
         if ok:
@@ -255,7 +254,7 @@ def random_part_set(rng):
     words = {}
     for s in PART_REGS:
         mask = BY_NAME["GLG_MSS_PART_" + s][0].mask
-        words[s] = m.random_legal(rng, s, mask) & mask
+        words[s] = rules.random_legal(rng, s, mask) & mask
     slot_mask = BY_NAME["GLG_MSS_PART_SLOT"][0].mask
     slots = [rng.getrandbits(32) & slot_mask for _ in range(m.SLOT_ENTRIES)]
     return words, slots
@@ -263,7 +262,7 @@ def random_part_set(rng):
 
 def check_cfg_part(tb, k, words, slots, what):
     got = tb.cfg_part(k)
-    exp = m.part_from_regs(words)
+    exp = rules.part_fields(words, m.ROW_W)
     assert got == exp, f"partition {k} {what}: cfg {got} expected {exp}"
     got_slots = tb.cfg_slots(k)
     exp_slots = [slot_word_to_entry(w) for w in slots]
@@ -301,7 +300,7 @@ async def test_shadow_apply(dut):
     for k in range(m.NUM_PARTS):
         check_cfg_part(tb, k, *old[k], "after unarmed frame start")
         await check_active_readback(tb, k, *old[k])
-        assert tb.cfg_part(k, prev=True) == m.part_from_regs(old[k][0])
+        assert tb.cfg_part(k, prev=True) == rules.part_fields(old[k][0], m.ROW_W)
     assert tb.cfg_class() == 0
     assert int(dut.cfg_frame_parity.value) == parity ^ 1
 
@@ -318,7 +317,7 @@ async def test_shadow_apply(dut):
         assert tb.cfg_class() == (new_class if applied else 0), f"class at t+{step}"
         assert int(dut.cfg_frame_parity.value) == parity ^ (1 if step < 2 else 0), f"parity at t+{step}"
         if applied:
-            assert tb.cfg_part(0, prev=True) == m.part_from_regs(old[0][0])
+            assert tb.cfg_part(0, prev=True) == rules.part_fields(old[0][0], m.ROW_W)
         await RisingEdge(dut.clk)
         dut.frame_start.value = 0
     for k in range(1, m.NUM_PARTS):
@@ -334,12 +333,12 @@ async def test_shadow_apply(dut):
         check_cfg_part(tb, k, *new[k], "second frame start")
         await check_active_readback(tb, k, *new[k])
         exp_prev = new[0][0] if k == 0 else old[k][0]
-        assert tb.cfg_part(k, prev=True) == m.part_from_regs(exp_prev), f"prev of partition {k}"
+        assert tb.cfg_part(k, prev=True) == rules.part_fields(exp_prev, m.ROW_W), f"prev of partition {k}"
 
     # with nothing armed, prev follows the active set
     await tb.frame()
     for k in range(m.NUM_PARTS):
-        assert tb.cfg_part(k, prev=True) == m.part_from_regs(new[k][0])
+        assert tb.cfg_part(k, prev=True) == rules.part_fields(new[k][0], m.ROW_W)
 
 
 @cocotb.test()
@@ -430,8 +429,7 @@ async def test_time_capture(dut):
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(21)
-    chirp_time = frame_time = 0
-    count = 0
+    capture = TimeCapture()
     for round_ in range(6):
         p_chirp = 0.1 if round_ else 0.5
         for _ in range(150):
@@ -442,22 +440,17 @@ async def test_time_capture(dut):
             dut.time_now.value = now
             dut.chirp_start.value = int(chirp)
             dut.frame_start.value = int(frame)
-            if chirp:
-                chirp_time = now
-            if frame:
-                frame_time = now
-                count = int(chirp)
-            elif chirp:
-                count += 1
+            capture.step(now, chirp, frame)
         await RisingEdge(dut.clk)
         dut.chirp_start.value = 0
         dut.frame_start.value = 0
         await tb.cycles(2)
-        assert await read64(tb, "CHIRP_TIME") == chirp_time
-        assert await read64(tb, "FRAME_TIME") == frame_time
-        assert await tb.apb.read_ok(addr("CHIRP_COUNT")) == count
+        assert await read64(tb, "CHIRP_TIME") == capture.chirp_time
+        assert await read64(tb, "FRAME_TIME") == capture.frame_time
+        assert await tb.apb.read_ok(addr("CHIRP_COUNT")) == capture.chirp_count
 
     # a new capture between LO and HI does not tear the pair
+    chirp_time = capture.chirp_time
     lo = await tb.apb.read_ok(addr("CHIRP_TIME_LO"))
     await RisingEdge(dut.clk)
     dut.time_now.value = chirp_time ^ (0xA5A5_0000 << 32)
@@ -468,37 +461,6 @@ async def test_time_capture(dut):
     hi = await tb.apb.read_ok(addr("CHIRP_TIME_HI"))
     assert (hi << 32) | lo == chirp_time, "LO/HI pair torn by a capture"
     assert await read64(tb, "CHIRP_TIME") == chirp_time ^ (0xA5A5_0000 << 32)
-
-
-class QuotaModel:
-    """Per-stream byte counters and quota crossings, cycle by cycle at the register block."""
-
-    def __init__(self, quotas):
-        self.quotas = quotas
-        self.count = [[0, 0] for _ in range(m.NUM_PORTS)]
-        self.above_q = [[False, False] for _ in range(m.NUM_PORTS)]
-        self.status = [[0, 0] for _ in range(m.NUM_PORTS)]
-        self.dl_quota = 0
-
-    def step(self, chirp, nbytes):
-        """chirp: chirp start at the block input this cycle; nbytes[p][d] moved this cycle."""
-        crossed = False
-        for p in range(m.NUM_PORTS):
-            for d in range(2):
-                q = self.quotas[p][d]
-                above = q != 0 and self.count[p][d] > q
-                if above and not self.above_q[p][d]:
-                    self.status[p][d] = 1
-                    crossed = True
-                self.above_q[p][d] = above and not chirp
-                self.count[p][d] = nbytes[p][d] if chirp else m.sat_add(self.count[p][d], nbytes[p][d])
-        if crossed:
-            self.dl_quota = 1
-
-    def status_word(self):
-        rd = sum(self.status[p][0] << p for p in range(m.NUM_PORTS))
-        wr = sum(self.status[p][1] << p for p in range(m.NUM_PORTS))
-        return rd | (wr << 16)
 
 
 @cocotb.test()
@@ -513,7 +475,7 @@ async def test_quota(dut):
         await tb.apb.write_ok(addr("PORT_RD_QUOTA", p), quotas[p][0])
         await tb.apb.write_ok(addr("PORT_WR_QUOTA", p), quotas[p][1])
     await tb.apb.write_ok(addr("DL_IRQ_EN"), hval("DL_IRQ_EN_QUOTA_MASK"))
-    model = QuotaModel(quotas)
+    model = StreamQuotas(quotas)
     chirp_q = 0
     dl_prev = 0
     for phase in range(4):
@@ -546,11 +508,7 @@ async def test_quota(dut):
         # clear a random half of the stream bits, then everything
         clear = rng.getrandbits(32)
         await tb.apb.write_ok(addr("QUOTA_STATUS"), clear)
-        for p in range(m.NUM_PORTS):
-            if clear >> p & 1:
-                model.status[p][0] = 0
-            if clear >> (16 + p) & 1:
-                model.status[p][1] = 0
+        model.clear(clear)
         assert await tb.apb.read_ok(addr("QUOTA_STATUS")) == model.status_word()
         await tb.apb.write_ok(addr("QUOTA_STATUS"), 0xFFFF_FFFF)
         await tb.apb.write_ok(addr("DL_STATUS"), 0xFFFF_FFFF)
@@ -562,50 +520,8 @@ async def test_quota(dut):
     assert any(model.quotas[p][d] for p in range(m.NUM_PORTS) for d in range(2))
 
 
-class EventModel:
-    """Error and deadline status, first-error log and counters, cycle by cycle."""
-
-    def __init__(self):
-        self.status = 0
-        self.dl = 0
-        self.log_addr = 0
-        self.log_source = 0
-        self.count = [0] * len(ERR_CLASSES)
-        self.inc_q = [0] * len(ERR_CLASSES)
-        self.conflict = [0] * m.NUM_PORTS
-        self.late = [0] * m.NUM_PORTS
-
-    @staticmethod
-    def sources(port_evt, part_evt):
-        out = [(p, m.unpack(m.EVENT_FIELDS, e)) for p, e in enumerate(port_evt)]
-        out += [(16 + k, m.unpack(m.EVENT_FIELDS, e)) for k, e in enumerate(part_evt)]
-        return out
-
-    def step(self, port_evt, part_evt, clear=0):
-        srcs = self.sources(port_evt, part_evt)
-        new = 0
-        inc = [0] * len(ERR_CLASSES)
-        first = None
-        for source, e in srcs:
-            bits = sum(e[ERR_EVENT[c]] << i for i, c in enumerate(ERR_CLASSES))
-            new |= bits
-            for i in range(len(ERR_CLASSES)):
-                inc[i] += bits >> i & 1
-            if bits and first is None:
-                first = (source, e["addr"])
-            for i, c in enumerate(DL_EVENT.values()):
-                if e[c]:
-                    self.dl |= 1 << i
-        kept = self.status & ~clear
-        if kept == 0 and first is not None:
-            self.log_source, self.log_addr = first
-        self.status = kept | new
-        self.count = [m.sat_add(c, i) for c, i in zip(self.count, self.inc_q)]
-        self.inc_q = inc
-        for p, e in enumerate(port_evt):
-            f = m.unpack(m.EVENT_FIELDS, e)
-            self.conflict[p] = m.sat_add(self.conflict[p], f["rsv_conflict"])
-            self.late[p] = m.sat_add(self.late[p], f["rsv_late"])
+def decoded(events):
+    return [m.unpack(m.EVENT_FIELDS, e) for e in events]
 
 
 def random_event(rng, density):
@@ -619,7 +535,6 @@ def random_event(rng, density):
 async def run_events(tb, model, rng, cycles, density, err_en, mask, dl_en):
     """Random events with the interrupts checked every cycle against the model."""
     dut = tb.dut
-    eff = err_en & ~(hval("ERR_STATUS_ECC_SINGLE_MASK") if mask else 0)
     irq_exp = None
     for _ in range(cycles):
         await RisingEdge(dut.clk)
@@ -631,13 +546,13 @@ async def run_events(tb, model, rng, cycles, density, err_en, mask, dl_en):
         if irq_exp is not None:
             assert int(dut.irq_error.value) == irq_exp[0], "irq_error differs from the model"
             assert int(dut.irq_deadline.value) == irq_exp[1], "irq_deadline differs from the model"
-        irq_exp = (int(model.status & eff != 0), int(model.dl & dl_en != 0))
-        model.step(tb.port_evt, tb.part_evt)
+        irq_exp = (model.irq_error(err_en, mask), model.irq_deadline(dl_en))
+        model.step(decoded(tb.port_evt), decoded(tb.part_evt))
     await RisingEdge(dut.clk)
     tb.clear_inputs()
-    model.step(tb.port_evt, tb.part_evt)
+    model.step(decoded(tb.port_evt), decoded(tb.part_evt))
     await RisingEdge(dut.clk)
-    model.step(tb.port_evt, tb.part_evt)
+    model.step(decoded(tb.port_evt), decoded(tb.part_evt))
 
 
 async def check_events(tb, model):
@@ -659,7 +574,7 @@ async def test_errors(dut):
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(41)
-    model = EventModel()
+    model = ErrorLog(m.NUM_PORTS)
     for phase in range(6):
         err_en = rng.getrandbits(5) if phase else 0x1F
         mask = phase % 2
@@ -821,7 +736,7 @@ async def test_global_cfg(dut):
     await tb.start()
     rng = random.Random(51)
     for c in range(m.NUM_PARTS):
-        assert tb.cfg_timing(c) == m.timing_from_regs([hval(f"CHAN_TIMING{i}_RESET") for i in range(6)])
+        assert tb.cfg_timing(c) == rules.timing_fields([hval(f"CHAN_TIMING{i}_RESET") for i in range(6)])
     assert int(dut.cfg_dram_enable.value) == (1 << m.NUM_PARTS) - 1
     sets = []
     for c in range(m.NUM_PARTS):
@@ -835,7 +750,7 @@ async def test_global_cfg(dut):
         if c % 2 == 0:
             await tb.apb.write_ok(addr("CHAN_CTRL", c), 1)
     for c in range(m.NUM_PARTS):
-        assert tb.cfg_timing(c) == m.timing_from_regs(sets[c]), f"channel {c} timing"
+        assert tb.cfg_timing(c) == rules.timing_fields(sets[c]), f"channel {c} timing"
     assert int(dut.cfg_dram_enable.value) == sum(1 << c for c in range(0, m.NUM_PARTS, 2))
 
     assert int(dut.cfg_scrub_interval.value) == hval("SCRUB_INTERVAL_RESET")
@@ -954,7 +869,7 @@ async def test_reset_mid_traffic(dut):
         while True:
             r = rng.choice(writable)
             short = r.name[len("GLG_MSS_PART_"):]
-            value = m.random_legal(rng, short, r.mask) if r.name.startswith("GLG_MSS_PART_") else rng.getrandbits(32)
+            value = rules.random_legal(rng, short, r.mask) if r.name.startswith("GLG_MSS_PART_") else rng.getrandbits(32)
             await tb.apb.write(r.addr, value)
 
     for p in range(m.NUM_PORTS):
@@ -993,7 +908,7 @@ async def test_reset_mid_traffic(dut):
         assert data == r.reset, f"{r.name}{r.instance}: 0x{data:08x} after reset"
     for k in range(m.NUM_PARTS):
         check_cfg_part(tb, k, reset_words(), [0] * m.SLOT_ENTRIES, "after reset")
-        assert tb.cfg_part(k, prev=True) == m.part_from_regs(reset_words())
+        assert tb.cfg_part(k, prev=True) == rules.part_fields(reset_words(), m.ROW_W)
     assert tb.cfg_class() == 0
     assert int(dut.cfg_frame_parity.value) == 0
     assert int(dut.cfg_dram_enable.value) == (1 << m.NUM_PARTS) - 1
