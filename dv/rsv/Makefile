@@ -36,6 +36,6 @@ ifeq ($(GLG_MAP),real)
   VERILOG_SOURCES += $(RTL)/glg_cube_map.sv
 endif
 EXTRA_ARGS += --assert -Wno-fatal -j 2
-export PYTHONPATH := $(ROOT)/dv/rsv:$(PYTHONPATH)
+export PYTHONPATH := $(ROOT)/dv/rsv:$(ROOT)/dv/model:$(PYTHONPATH)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from rsv_model import (
+from glg_model.rsv_engine import (
     BOOK_MIN,
     BURST_FIXED,
     BURST_INCR,
@@ -20,14 +20,36 @@ from rsv_model import (
     Burst,
     Memory,
     Sector,
-    SlotModel,
     beat_addrs,
     decode,
 )
+from glg_model.slots import PortGrants
 
 PORT = 1
 OTHER = 2
 FULL_STRB = (1 << 32) - 1
+QUADS = 4
+
+
+def init_value(part, quad, row):
+    rng = random.Random((part << 20) ^ (quad << 16) ^ row ^ 0x5A5A)
+    return rng.getrandbits(256)
+
+
+def grant_word(slots, parts, bank):
+    """Grant vector of a bank cycle as the slot scheduler drives it: per
+    partition, an owner valid bit and a 4-bit owner per quadrant."""
+    word = 0
+    for part in range(parts):
+        valid = 0
+        owners = 0
+        for quad in range(QUADS):
+            who = slots.owner(part, quad, bank)
+            if who is not None:
+                valid |= 1 << quad
+                owners |= who << (4 * quad)
+        word |= ((valid << 16) | owners) << (20 * part)
+    return word
 
 
 class Bench:
@@ -35,9 +57,9 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.build = Build(len(dut.owns_any), len(dut.rsv_rd_row))
-        self.slots = SlotModel(self.build.num_parts, PORT)
-        self.model = BookingModel(self.build, self.slots, dut._log)
-        self.bank_mem = Memory()
+        self.slots = PortGrants(self.build.num_parts, PORT)
+        self.model = BookingModel(self.build, self.slots, dut._log, init_value)
+        self.bank_mem = Memory(init_value)
         self.poison = set()
         self.cycle = 0
         self.in_reset = True
@@ -160,8 +182,8 @@ class Bench:
         lens = 0
         durs = 0
         for k in range(self.build.num_parts):
-            lens |= (self.slots.length[k] - 1) << (6 * k)
-            durs |= (self.slots.duration[k] - 1) << (8 * k)
+            lens |= (self.slots.table(k).length - 1) << (6 * k)
+            durs |= (self.slots.table(k).duration - 1) << (8 * k)
         dut.slot_len_m1.value = lens
         dut.slot_dur_m1.value = durs
 
@@ -193,7 +215,7 @@ class Bench:
         dut.enable.value = self.enable
         dut.frame_parity.value = self.frame_parity
         self.drive_modes()
-        dut.grant_flat.value = self.slots.grant_word(c + GRANT_AHEAD)
+        dut.grant_flat.value = grant_word(self.slots, self.build.num_parts, c + GRANT_AHEAD)
         owns = 0
         for k in range(self.build.num_parts):
             if self.slots.owns_any(k):
@@ -719,7 +741,7 @@ async def test_errors_exact(dut):
     bench = Bench(dut, 41)
     one_slot_table(bench.slots, 0, slot=0)
     no_slot_table(bench.slots, 1)
-    bench.slots.entries[1] = [[OTHER, None, None, None] for _ in range(64)]
+    bench.slots.set_table(1, 4, 4, [[OTHER, None, None, None]] * 4)
     await bench.start()
     good = bench.build.scratch_addr(0, 100)
     unowned = bench.build.scratch_addr(1, 100)

@@ -1,5 +1,5 @@
 from .params import Build, FULL, REDUCED
-from .slots import SlotTable, SlotSchedule, ReservedBooker, Booking
+from .slots import SlotTable, SlotSchedule, ReservedBooker, Booking, PortGrants
 from .cube import CubeLayout, skew_quad, SKEWS
 from .addrmap import AddressMap, PartitionMode, Target, OKAY, EXOKAY, SLVERR, DECERR
 from .model import GlgModel, burst_beats, merge_bresp, read_bytes, write_bytes, FIXED, INCR, WRAP

@@ -47,27 +47,50 @@ class SlotTable:
 
 
 class SlotSchedule:
-    """Grant owner of every bank cycle and quadrant of one partition."""
+    """Grant owner of every bank cycle and quadrant of one partition.
+
+    The slot index counts from the latest anchor at or before a bank cycle,
+    and the table is the latest one switched in at or before it.
+    """
 
     def __init__(self, table):
-        self.starts = [0]
+        self.anchors = [0]
+        self.table_starts = [0]
         self.tables = [table]
 
     def pulse(self, cycle, table=None):
-        # every pulse anchors entry 0 at its own cycle + ANCHOR_DELAY; a later
-        # pulse never cancels an earlier pending one
-        if table is None:
-            table = self.tables[-1]
-        self.starts.append(cycle + ANCHOR_DELAY)
-        self.tables.append(table)
+        """Chirp or frame start at the block input in cycle: entry 0 begins on
+        bank cycle cycle + 16, and a frame start's new table with it. A later
+        pulse never cancels an earlier pending one."""
+        start = cycle + ANCHOR_DELAY
+        self.anchors.insert(bisect.bisect_right(self.anchors, start), start)
+        if table is not None:
+            self.switch(start, table)
+
+    def switch(self, bank_cycle, table):
+        """A new table from bank_cycle on, keeping the anchor."""
+        i = bisect.bisect_right(self.table_starts, bank_cycle)
+        self.table_starts.insert(i, bank_cycle)
+        self.tables.insert(i, table)
+
+    def replace(self, table):
+        """The table of every bank cycle, before any traffic."""
+        self.table_starts = [0]
+        self.tables = [table]
+
+    @property
+    def latest(self):
+        return self.tables[-1]
 
     def at(self, bank_cycle):
-        i = bisect.bisect_right(self.starts, bank_cycle) - 1
-        table = self.tables[i]
-        index = ((bank_cycle - self.starts[i]) // table.duration) % table.length
+        anchor = self.anchors[bisect.bisect_right(self.anchors, bank_cycle) - 1]
+        table = self.tables[bisect.bisect_right(self.table_starts, bank_cycle) - 1]
+        index = ((bank_cycle - anchor) // table.duration) % table.length
         return table, index
 
     def owner(self, bank_cycle, quad):
+        if bank_cycle < 0:
+            return None
         table, index = self.at(bank_cycle)
         return table.entries[index][(quad - bank_cycle) % QUADS]
 
@@ -78,6 +101,46 @@ class SlotSchedule:
 
     def period(self, bank_cycle):
         return self.at(bank_cycle)[0].period
+
+
+class PortGrants:
+    """Grants of one reserved port in the slot schedules of every partition."""
+
+    def __init__(self, parts, port):
+        self.port = port
+        empty = SlotTable([(None,) * QUADS], 1, 1)
+        self.schedules = [SlotSchedule(empty) for _ in range(parts)]
+
+    def set_table(self, part, length, duration, entries, from_bank=None):
+        """New table of a partition, for every bank cycle or from from_bank on."""
+        table = SlotTable(entries, length, duration)
+        if from_bank is None:
+            self.schedules[part].replace(table)
+        else:
+            self.schedules[part].switch(from_bank, table)
+
+    def table(self, part):
+        return self.schedules[part].latest
+
+    def chirp(self, cycle):
+        for schedule in self.schedules:
+            schedule.pulse(cycle)
+
+    def index(self, part, bank_cycle):
+        return self.schedules[part].at(bank_cycle)[1]
+
+    def owner(self, part, quad, bank_cycle):
+        return self.schedules[part].owner(bank_cycle, quad)
+
+    def own(self, part, quad, bank_cycle):
+        return bank_cycle >= 0 and self.owner(part, quad, bank_cycle) == self.port
+
+    def owns_any(self, part):
+        return bool(self.table(part).slots_of(self.port))
+
+    def limit(self, part):
+        """No-grant limit: four table periods, one full quadrant rotation."""
+        return QUADS * self.table(part).period
 
 
 @dataclass

@@ -1,163 +1,67 @@
-"""Reference models for the reserved engine testbench, written from the interface specification."""
-
-import random
 from collections import deque
 
-RD_LAT = 16
-WR_LAT = 12
+from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode
+from .model import burst_beats
+from .params import FULL, REDUCED, RSV_BOOK_MIN, RSV_RD_LAT, RSV_WR_LAT, SECTOR_BYTES
+
+# engine pipeline: address decode lead, bank to response lag and grant lookahead
 REQ_LEAD = 2
 RSP_LAG = 4
-BOOK_MIN = 3
-BOOK_MAX = RD_LAT - RSP_LAG - 1
+BOOK_MIN = RSV_BOOK_MIN
+BOOK_MAX = RSV_RD_LAT - RSP_LAG - 1
 GRANT_AHEAD = 12
 RET_SLOTS = 32
 B_DEPTH = 16
-QUADS = 4
-SLOT_ENTRIES = 64
-ANCHOR_LEAD = 16
-
-SECTOR = 32
-SCRATCH_BASE = 0x10_0000_0000
-SCRATCH_STRIDE = 0x20_0000
-OKAY, SLVERR, DECERR = 0, 2, 3
+RD_LAT = RSV_RD_LAT
+WR_LAT = RSV_WR_LAT
 
 BURST_FIXED, BURST_INCR, BURST_WRAP = 0, 1, 2
 
 
 class Build:
-    """Sizes of the build under test."""
+    """Sizes of the build under test, with the whole partition as scratchpad."""
 
     def __init__(self, num_parts, row_w, port_w=4):
         self.num_parts = num_parts
         self.row_w = row_w
-        self.sets = 1 << (row_w - 4)
         self.port_w = port_w
-        chan_log2 = 26 if num_parts == 2 else 31
-        self.dram_linear = 1 << (chan_log2 + (num_parts - 1).bit_length())
-        self.split = 16
+        self.sizes = REDUCED if num_parts == REDUCED.parts else FULL
+        self.sets = self.sizes.sets
+        self.modes = [PartitionMode() for _ in range(num_parts)]
+        self.amap = AddressMap(self.sizes)
 
     def scratch_addr(self, part, sector):
-        return SCRATCH_BASE + part * SCRATCH_STRIDE + sector * SECTOR
+        return self.amap.scratch_addr(part, sector)
 
     def scratch_sectors(self):
-        return 4 * self.split * self.sets
+        return self.amap.scratch_sectors(self.modes, 0)
 
 
 def decode(build, addr):
-    """Sector decode of the windows a reserved port can meet: (decerr, dram, part, quad, row)."""
-    if addr < build.dram_linear:
+    """Sector decode as the port hands it to the engine: (decerr, dram, part, quad, row)."""
+    target = build.amap.decode(addr, build.modes)
+    if not target.ok:
+        return (1, 0, 0, 0, 0)
+    if target.dram:
         return (0, 1, 0, 0, 0)
-    off = addr - SCRATCH_BASE
-    if 0 <= off < 4 * SCRATCH_STRIDE:
-        part = off // SCRATCH_STRIDE
-        n = (off % SCRATCH_STRIDE) >> 5
-        if part < build.num_parts and n < build.scratch_sectors():
-            row = n >> 2
-            quad = (n & 3) ^ (row & 3)
-            return (0, 0, part, quad, row)
-    return (1, 0, 0, 0, 0)
+    return (0, 0, target.part, target.quad, target.row)
 
 
 def beat_addrs(addr, length, size, burst):
-    """Beat addresses of an AXI burst."""
-    beats = length + 1
-    nbytes = 1 << size
-    if burst == BURST_FIXED:
-        return [addr] * beats
-    if burst == BURST_WRAP:
-        total = beats * nbytes
-        lower = addr & ~(total - 1)
-        return [lower + ((addr - lower + i * nbytes) % total) for i in range(beats)]
-    aligned = addr & ~(nbytes - 1)
-    return [addr] + [aligned + i * nbytes for i in range(1, beats)]
-
-
-class SlotModel:
-    """Slot tables of every partition: rotating slots, duration, length and chirp re-anchor."""
-
-    def __init__(self, num_parts, port):
-        self.num_parts = num_parts
-        self.port = port
-        self.length = [1] * num_parts
-        self.duration = [1] * num_parts
-        self.entries = [[[None] * QUADS for _ in range(SLOT_ENTRIES)] for _ in range(num_parts)]
-        self.anchors = [(0, 0)]
-        self.older = [[] for _ in range(num_parts)]
-
-    def set_table(self, part, length, duration, entries, from_bank=None):
-        """New table of a partition; bank cycles before from_bank keep the old one, because
-        their grants have already gone out."""
-        if from_bank is not None:
-            self.older[part].append((from_bank, self.length[part], self.duration[part], self.entries[part]))
-        self.length[part] = length
-        self.duration[part] = duration
-        table = [[None] * QUADS for _ in range(SLOT_ENTRIES)]
-        for e, owners in enumerate(entries):
-            table[e] = list(owners)
-        self.entries[part] = table
-
-    def table_at(self, part, bank):
-        for until, length, duration, entries in self.older[part]:
-            if bank < until:
-                return length, duration, entries
-        return self.length[part], self.duration[part], self.entries[part]
-
-    def chirp(self, cycle):
-        self.anchors.append((cycle + ANCHOR_LEAD, cycle + ANCHOR_LEAD))
-
-    def index(self, part, bank):
-        anchor = 0
-        for start, value in self.anchors:
-            if start <= bank:
-                anchor = value
-        length, duration, _ = self.table_at(part, bank)
-        return ((bank - anchor) // duration) % length
-
-    def owner(self, part, quad, bank):
-        slot = (quad - bank) % QUADS
-        return self.table_at(part, bank)[2][self.index(part, bank)][slot]
-
-    def own(self, part, quad, bank):
-        return bank >= 0 and self.owner(part, quad, bank) == self.port
-
-    def owns_any(self, part):
-        return any(self.port in self.entries[part][e] for e in range(self.length[part]))
-
-    def period(self, part):
-        return self.length[part] * self.duration[part]
-
-    def limit(self, part):
-        # no-grant limit: four table periods, one full quadrant rotation
-        return QUADS * self.period(part)
-
-    def grant_word(self, bank):
-        word = 0
-        for part in range(self.num_parts):
-            valid = 0
-            owners = 0
-            for quad in range(QUADS):
-                who = self.owner(part, quad, bank) if bank >= 0 else None
-                if who is not None:
-                    valid |= 1 << quad
-                    owners |= who << (4 * quad)
-            word |= ((valid << 16) | owners) << (20 * part)
-        return word
-
-
-def init_value(part, quad, row):
-    rng = random.Random((part << 20) ^ (quad << 16) ^ row ^ 0x5A5A)
-    return rng.getrandbits(256)
+    return [beat.addr for beat in burst_beats(addr, length, size, burst)]
 
 
 class Memory:
-    """Sector contents by partition, quadrant and row, written per 32-bit granule."""
+    """Sector contents by partition, quadrant and row, written per 32-bit granule.
+    initial(part, quad, row) gives the contents the bench preloaded."""
 
-    def __init__(self):
+    def __init__(self, initial=None):
+        self.initial = initial or (lambda part, quad, row: 0)
         self.data = {}
 
     def read(self, key):
         if key not in self.data:
-            self.data[key] = init_value(*key)
+            self.data[key] = self.initial(*key)
         return self.data[key]
 
     def write(self, key, gmask, value):
@@ -204,18 +108,22 @@ class Burst:
 
 
 class BookingModel:
-    """Cycle model of reserved booking, returns and events, from the specification.
+    """Cycle model of the reserved engine of one port: booking, returns and events.
 
-    A read booked in a cycle chooses its bank cycle before a write booked in the same cycle.
+    The bench calls read_cycle() and write_cycle() with the handshakes it saw
+    in each cycle, bank_cycle() for every bank cycle, and compares the R and B
+    beats against r_beats and b_resps. slots is the port's PortGrants. A read
+    booked in a cycle chooses its bank cycle before a write booked in the
+    same cycle.
     """
 
-    def __init__(self, build, slots, log):
+    def __init__(self, build, slots, log, initial=None):
         self.build = build
         self.slots = slots
         self.log = log
         self.errors = []
         self.grant_from = 0
-        self.mem = Memory()
+        self.mem = Memory(initial)
         self.reset()
 
     def reset(self):
@@ -304,7 +212,7 @@ class BookingModel:
         elif resp == SLVERR:
             self.slverrs.add(cycle)
         if resp != OKAY:
-            self.rd_event_addr[cycle] = sector.addr & ~(SECTOR - 1)
+            self.rd_event_addr[cycle] = sector.addr & ~(SECTOR_BYTES - 1)
 
     def read_cycle(self, cycle, ar_burst, ar_offered_since):
         """Book the read head of this cycle; ar_burst is the burst whose AR was accepted now."""
@@ -333,7 +241,7 @@ class BookingModel:
             if not self.granted(sector, cycle):
                 self.rd_wait += 1
             self.conflicts.add(cycle)
-            self.rd_event_addr[cycle] = sector.addr & ~(SECTOR - 1)
+            self.rd_event_addr[cycle] = sector.addr & ~(SECTOR_BYTES - 1)
             return None
         if ar_burst is None:
             return None
