@@ -9,7 +9,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 import regmap
 import regs_layout as m
 from glg_model import regs as rules
-from glg_model.regs import ErrorLog, StreamQuotas, TimeCapture
+from glg_model.regs import ErrorLog, ShadowSets, StreamQuotas, TimeCapture
 from apb import ApbMaster
 
 ROOT = os.environ["GLG_ROOT"]
@@ -284,61 +284,70 @@ async def test_shadow_apply(dut):
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(5)
-    old = [(reset_words(), [0] * m.SLOT_ENTRIES) for _ in range(m.NUM_PARTS)]
+    sets = ShadowSets(m.NUM_PARTS, reset_words(), [0] * m.SLOT_ENTRIES)
     new = [random_part_set(rng) for _ in range(m.NUM_PARTS)]
     new_class = rng.getrandbits(32) & BY_NAME["GLG_MSS_CLASS"][0].mask
 
+    def check_all(what):
+        for k in range(m.NUM_PARTS):
+            check_cfg_part(tb, k, *sets.active[k], what)
+        assert tb.cfg_class() == sets.class_active, f"class {what}"
+
+    def check_prev(what):
+        for k in range(m.NUM_PARTS):
+            assert tb.cfg_part(k, prev=True) == rules.part_fields(sets.prev[k][0], m.ROW_W), \
+                f"prev of partition {k} {what}"
+
     for k in range(m.NUM_PARTS):
         await write_part_set(tb, k, *new[k])
-        check_cfg_part(tb, k, *old[k], "after shadow writes")
+        sets.write_set(k, *new[k])
     await tb.apb.write_ok(addr("CLASS"), new_class)
-    assert tb.cfg_class() == 0
+    sets.write_class(new_class)
+    check_all("after shadow writes")
 
     # a frame start without arming applies nothing
     parity = int(dut.cfg_frame_parity.value)
     await tb.frame()
+    sets.frame_start()
+    check_all("after unarmed frame start")
+    check_prev("after unarmed frame start")
     for k in range(m.NUM_PARTS):
-        check_cfg_part(tb, k, *old[k], "after unarmed frame start")
-        await check_active_readback(tb, k, *old[k])
-        assert tb.cfg_part(k, prev=True) == rules.part_fields(old[k][0], m.ROW_W)
-    assert tb.cfg_class() == 0
-    assert int(dut.cfg_frame_parity.value) == parity ^ 1
+        await check_active_readback(tb, k, *sets.active[k])
+    assert int(dut.cfg_frame_parity.value) == parity ^ sets.parity
 
     # arm partition 0 and the port classes, then check the exact cycle
     await tb.apb.write_ok(addr("ARM"), 1 | hval("ARM_PORT_MASK"))
-    assert await tb.apb.read_ok(addr("ARM")) == 1 | hval("ARM_PORT_MASK")
+    sets.arm(1 | hval("ARM_PORT_MASK"))
+    assert await tb.apb.read_ok(addr("ARM")) == sets.armed
     await RisingEdge(dut.clk)
     dut.frame_start.value = 1
     for step in range(4):
         await ReadOnly()
-        applied = step >= 2
-        words, slots = new[0] if applied else old[0]
-        check_cfg_part(tb, 0, words, slots, f"pin cycle t+{step}")
-        assert tb.cfg_class() == (new_class if applied else 0), f"class at t+{step}"
-        assert int(dut.cfg_frame_parity.value) == parity ^ (1 if step < 2 else 0), f"parity at t+{step}"
-        if applied:
-            assert tb.cfg_part(0, prev=True) == rules.part_fields(old[0][0], m.ROW_W)
+        if step == 2:
+            sets.frame_start()
+            check_prev(f"at pin cycle t+{step}")
+        check_all(f"at pin cycle t+{step}")
+        assert int(dut.cfg_frame_parity.value) == parity ^ sets.parity, f"parity at t+{step}"
         await RisingEdge(dut.clk)
         dut.frame_start.value = 0
-    for k in range(1, m.NUM_PARTS):
-        check_cfg_part(tb, k, *old[k], "not armed")
-    assert await tb.apb.read_ok(addr("ARM")) == 0
-    assert await tb.apb.read_ok(addr("CLASS_ACTIVE")) == new_class
-    await check_active_readback(tb, 0, *new[0])
+    assert await tb.apb.read_ok(addr("ARM")) == sets.armed
+    assert await tb.apb.read_ok(addr("CLASS_ACTIVE")) == sets.class_active
+    await check_active_readback(tb, 0, *sets.active[0])
 
     # the rest
     await tb.apb.write_ok(addr("ARM"), hval("ARM_PART_MASK"))
+    sets.arm(hval("ARM_PART_MASK"))
     await tb.frame()
+    sets.frame_start()
+    check_all("second frame start")
+    check_prev("second frame start")
     for k in range(m.NUM_PARTS):
-        check_cfg_part(tb, k, *new[k], "second frame start")
-        await check_active_readback(tb, k, *new[k])
-        exp_prev = new[0][0] if k == 0 else old[k][0]
-        assert tb.cfg_part(k, prev=True) == rules.part_fields(exp_prev, m.ROW_W), f"prev of partition {k}"
+        await check_active_readback(tb, k, *sets.active[k])
 
     # with nothing armed, prev follows the active set
     await tb.frame()
-    for k in range(m.NUM_PARTS):
-        assert tb.cfg_part(k, prev=True) == rules.part_fields(new[k][0], m.ROW_W)
+    sets.frame_start()
+    check_prev("unarmed frame start")
 
 
 @cocotb.test()
@@ -347,31 +356,41 @@ async def test_frame_mid_update(dut):
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(16)
+    sets = ShadowSets(m.NUM_PARTS, reset_words(), [0] * m.SLOT_ENTRIES)
     k_armed, k_half = 0, m.NUM_PARTS - 1
     set_armed = random_part_set(rng)
     set_half = random_part_set(rng)
     await write_part_set(tb, k_armed, *set_armed)
+    sets.write_set(k_armed, *set_armed)
     await tb.apb.write_ok(addr("ARM"), 1 << k_armed)
+    sets.arm(1 << k_armed)
 
     # half of the other partition's table, then a frame start
     words, slots = set_half
     for s in PART_REGS[:6]:
         await tb.apb.write_ok(part_addr(s, k_half), words[s])
+        sets.write(k_half, s, words[s])
     for e in range(m.SLOT_ENTRIES // 2):
         await tb.apb.write_ok(part_addr("SLOT", k_half) + 4 * e, slots[e])
+        sets.write_slot(k_half, e, slots[e])
     await tb.frame()
-    check_cfg_part(tb, k_armed, *set_armed, "armed set")
-    check_cfg_part(tb, k_half, reset_words(), [0] * m.SLOT_ENTRIES, "half-written set")
+    sets.frame_start()
+    check_cfg_part(tb, k_armed, *sets.active[k_armed], "armed set")
+    check_cfg_part(tb, k_half, *sets.active[k_half], "half-written set")
 
     # finish, arm, apply
     for s in PART_REGS[6:]:
         await tb.apb.write_ok(part_addr(s, k_half), words[s])
+        sets.write(k_half, s, words[s])
     for e in range(m.SLOT_ENTRIES // 2, m.SLOT_ENTRIES):
         await tb.apb.write_ok(part_addr("SLOT", k_half) + 4 * e, slots[e])
+        sets.write_slot(k_half, e, slots[e])
     await tb.apb.write_ok(addr("ARM"), 1 << k_half)
+    sets.arm(1 << k_half)
     await tb.frame()
-    check_cfg_part(tb, k_half, words, slots, "completed set")
-    check_cfg_part(tb, k_armed, *set_armed, "armed set kept")
+    sets.frame_start()
+    check_cfg_part(tb, k_half, *sets.active[k_half], "completed set")
+    check_cfg_part(tb, k_armed, *sets.active[k_armed], "armed set kept")
 
 
 @cocotb.test()

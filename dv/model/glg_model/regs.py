@@ -223,3 +223,51 @@ class ErrorLog:
 
     def irq_deadline(self, enable, quota=0):
         return int((self.dl | quota << DL_QUOTA_BIT) & enable != 0)
+
+
+class ShadowSets:
+    """Shadow, active and previous register sets of every partition, and the
+    port classes, as frame starts apply them.
+
+    A set is its register words (short name to value) and its slot words.
+    frame_start() takes the writes and ARM bits that belong to that frame
+    start (first access cycle at or before the pulse cycle) as already made.
+    """
+
+    PORT_ARM_BIT = 16
+
+    def __init__(self, parts, reset_words, reset_slots):
+        self.shadow = [(dict(reset_words), list(reset_slots)) for _ in range(parts)]
+        self.active = [(dict(reset_words), list(reset_slots)) for _ in range(parts)]
+        self.prev = [(dict(reset_words), list(reset_slots)) for _ in range(parts)]
+        self.class_shadow = 0
+        self.class_active = 0
+        self.armed = 0
+        self.parity = 0
+
+    def write(self, part, short, value):
+        self.shadow[part][0][short] = value
+
+    def write_slot(self, part, entry, value):
+        self.shadow[part][1][entry] = value
+
+    def write_set(self, part, words, slots):
+        self.shadow[part][0].update(words)
+        self.shadow[part][1][:] = slots
+
+    def write_class(self, value):
+        self.class_shadow = value
+
+    def arm(self, word):
+        self.armed |= word
+
+    def frame_start(self):
+        for k in range(len(self.active)):
+            self.prev[k] = self.active[k]
+            if self.armed >> k & 1:
+                words, slots = self.shadow[k]
+                self.active[k] = (dict(words), list(slots))
+        if self.armed >> self.PORT_ARM_BIT & 1:
+            self.class_active = self.class_shadow
+        self.armed = 0
+        self.parity ^= 1
