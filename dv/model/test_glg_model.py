@@ -295,5 +295,7 @@ def test_error_log_first_source():
     assert (log.log_source, log.log_addr, log.status) == (1, 0x20, 0b11)
     log.step([event(0x40, decerr=1), event()], [event()])
     assert log.log_addr == 0x20 and log.count[0] == 1
-    log.step([event(), event()], [event()], clear=0b11)
-    assert log.count[0] == 2 and log.status == 0
+    log.step([event(), event()], [event(0x80, ecc_single=3)], clear=0b11)
+    assert log.count[0] == 2 and log.status == 0b100 and log.log_source == 16
+    log.step([event(), event()], [event()])
+    assert log.count[2] == 3

@@ -175,8 +175,9 @@ class ErrorLog:
     """ERR_STATUS, the first-error log, the error counters, DL_STATUS and the
     per-port conflict and late counters, one step per cycle.
 
-    step() takes each source's event as a dict with a bit per class of
-    ERR_CLASSES and DL_CLASSES and the address, ports first (source p) and
+    step() takes each source's event as a dict with a count per class of
+    ERR_CLASSES (a partition can report up to one ECC event per quadrant), a
+    bit per class of DL_CLASSES and the address, ports first (source p) and
     then partitions (source 16 + k). Counters lag one cycle behind status.
     """
 
@@ -198,10 +199,10 @@ class ErrorLog:
         increments = [0] * len(ERR_CLASSES)
         first = None
         for source, event in sources:
-            bits = sum(event[c] << i for i, c in enumerate(ERR_CLASSES))
+            bits = sum(int(event[c] > 0) << i for i, c in enumerate(ERR_CLASSES))
             new |= bits
-            for i in range(len(ERR_CLASSES)):
-                increments[i] += bits >> i & 1
+            for i, c in enumerate(ERR_CLASSES):
+                increments[i] += event[c]
             if bits and first is None:
                 first = (source, event["addr"])
             for i, c in enumerate(DL_CLASSES):

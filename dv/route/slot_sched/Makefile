@@ -25,6 +25,6 @@ BUILD_ARGS += -j 2
 
 export COCOTB_RANDOM_SEED ?= 1
 export GLG_BUILD := $(BUILD)
-export PYTHONPATH := $(CURDIR)/..:$(PYTHONPATH)
+export PYTHONPATH := $(CURDIR)/..:$(ROOT)/dv/model:$(PYTHONPATH)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -4,48 +4,35 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
+from glg_model.slots import SlotSchedule, SlotTable
 from route_common import build, pack_array, start
 
 QUADS = 4
 PORT_W = 4
 ENTRIES = 64
-ANCHOR = 16
 GRANT_LEAD = 13
 LOCAL_LEAD = 2
 EMPTY = (None,) * QUADS
 
 
 class Schedule:
-    """Owners of every bank cycle from the slot table section of the specification.
-
-    A pulse at the pins in cycle t starts entry 0 on bank cycle t + 16. Each
-    pulse keeps its own anchor; a later pulse takes over from its own anchor
-    on. A frame start that applies a new table does so from the same bank
-    cycle. After reset entry 0 begins on bank cycle 0 with the reset table.
-    """
+    """Owners of every bank cycle from the reference model's slot schedule, and
+    the table the configuration outputs show, which changes two cycles after
+    the frame start that applies it."""
 
     def __init__(self, table, length, duration):
-        self.starts = [0]
-        self.tables = [(table, length, duration)]
+        self.grants = SlotSchedule(SlotTable(table, length, duration))
         self.cfg_cycles = [0]
         self.cfg_tables = [(table, length, duration)]
 
     def pulse(self, cycle, new=None):
-        start = cycle + ANCHOR
-        current = new if new is not None else self.tables[-1]
-        assert start >= self.starts[-1]
-        self.starts.append(start)
-        self.tables.append(current)
+        self.grants.pulse(cycle, SlotTable(*new) if new is not None else None)
         if new is not None:
             self.cfg_cycles.append(cycle + 2)
             self.cfg_tables.append(new)
 
     def owners(self, bank_cycle):
-        i = bisect.bisect_right(self.starts, bank_cycle) - 1
-        table, length, duration = self.tables[i]
-        index = ((bank_cycle - self.starts[i]) // duration) % length
-        entry = table[index]
-        return tuple(entry[(q - bank_cycle) % QUADS] for q in range(QUADS))
+        return self.grants.owners(bank_cycle)
 
     def active(self, cycle):
         return self.cfg_tables[bisect.bisect_right(self.cfg_cycles, cycle) - 1]
