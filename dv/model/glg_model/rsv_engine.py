@@ -3,6 +3,7 @@ from collections import deque
 from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode
 from .model import burst_beats
 from .params import FULL, REDUCED, RSV_BOOK_MIN, RSV_RD_LAT, RSV_WR_LAT, SECTOR_BYTES
+from .rsv_timing import RsvBooker
 
 # engine pipeline: address decode lead, bank to response lag and grant lookahead
 REQ_LEAD = 2
@@ -127,6 +128,7 @@ class BookingModel:
         self.reset()
 
     def reset(self):
+        self.booker = RsvBooker(self.slots.port, self.slots.schedules)
         self.rd_book = {}
         self.wr_book = {}
         self.rd_pending = deque()
@@ -165,26 +167,11 @@ class BookingModel:
         return self.slots.owns_any(sector.part)
 
     def find(self, sector, cycle, write):
-        for j in range(BOOK_MIN, BOOK_MAX + 1):
-            bank = cycle + j
-            if bank < self.grant_from or not self.slots.own(sector.part, sector.quad, bank):
-                continue
-            same = self.rd_book if write else self.wr_book
-            own = self.wr_book if write else self.rd_book
-            if bank in own:
-                continue
-            other = same.get(bank)
-            if other is not None and other[0] == sector.part and other[1] == sector.quad:
-                continue
-            return bank
-        return None
+        return self.booker.earliest(cycle, sector.part, sector.quad, write, self.grant_from)
 
     def granted(self, sector, cycle):
         """The port owns a bank cycle of the sector's quadrant in its window, booked or not."""
-        return any(
-            cycle + j >= self.grant_from and self.slots.own(sector.part, sector.quad, cycle + j)
-            for j in range(BOOK_MIN, BOOK_MAX + 1)
-        )
+        return self.booker.granted(cycle, sector.part, sector.quad, self.grant_from)
 
     # reads
     def take_read(self, sector, cycle, bank, resp):
@@ -200,6 +187,7 @@ class BookingModel:
             "sector": sector,
         }
         if bank is not None:
+            self.booker.take(cycle, sector.part, sector.quad, bank, False)
             self.rd_book[bank] = (sector.part, sector.quad, sector.row, beat)
             self.booked_reads += 1
             self.max_read_lag = max(self.max_read_lag, bank - cycle)
@@ -276,12 +264,15 @@ class BookingModel:
             return
         bank = self.find(sector, cycle, False)
         if bank is not None:
+            self.booker.take(cycle, sector.part, sector.quad, bank, False)
             self.rd_book[bank] = (sector.part, sector.quad, sector.row, None)
-            self.phantom = bank
+            self.phantom = (sector.part, sector.quad, bank)
 
     def end_cycle(self):
         if self.phantom is not None:
-            self.rd_book.pop(self.phantom, None)
+            part, quad, bank = self.phantom
+            self.booker.release(part, quad, bank, False)
+            self.rd_book.pop(bank, None)
             self.phantom = None
 
     # writes
@@ -312,6 +303,7 @@ class BookingModel:
         if needs and bank is None and not timeout:
             self.error(f"cycle {cycle}: W beat accepted with no grant in its window")
         if bank is not None:
+            self.booker.take(cycle, w_sector.part, w_sector.quad, bank, True)
             self.wr_book[bank] = (w_sector.part, w_sector.quad, w_sector.row, gmask, wdata)
             self.booked_writes += 1
             self.max_write_lag = max(self.max_write_lag, bank - cycle)
@@ -330,6 +322,7 @@ class BookingModel:
 
     # bank side
     def bank_cycle(self, bank):
+        self.booker.forget_before(bank)
         entry = self.rd_book.pop(bank, None)
         if entry is not None:
             part, quad, row, beat = entry

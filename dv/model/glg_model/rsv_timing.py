@@ -55,10 +55,11 @@ class RsvSchedules:
 
 
 class RsvBooker(ReservedBooker):
-    def earliest(self, cycle, part, quad, write=False):
-        """Bank cycle the sector would take if booked in this cycle, or None past the window."""
+    def earliest(self, cycle, part, quad, write=False, first_bank=0):
+        """Bank cycle the sector would take if booked in this cycle, or None past the
+        window. Bank cycles before first_bank are not offered."""
         sched = self.schedules[part]
-        for b in range(cycle + RSV_BOOK_MIN, cycle + RSV_BOOK_MAX + 1):
+        for b in range(max(cycle + RSV_BOOK_MIN, first_bank), cycle + RSV_BOOK_MAX + 1):
             if (
                 sched.owner(b, quad) == self.port
                 and (part, b, quad) not in self.quad_booked
@@ -67,15 +68,20 @@ class RsvBooker(ReservedBooker):
                 return b
         return None
 
-    def granted(self, cycle, part, quad):
+    def granted(self, cycle, part, quad, first_bank=0):
         """The window of a sector offered in this cycle holds a grant of the port, booked or not."""
         sched = self.schedules[part]
-        return any(sched.owner(b, quad) == self.port for b in range(cycle + RSV_BOOK_MIN, cycle + RSV_BOOK_MAX + 1))
+        return any(sched.owner(b, quad) == self.port
+                   for b in range(max(cycle + RSV_BOOK_MIN, first_bank), cycle + RSV_BOOK_MAX + 1))
 
     def take(self, cycle, part, quad, bank_cycle, write):
         self.quad_booked.add((part, bank_cycle, quad))
         self.dir_booked.add((bank_cycle, write))
         return bank_cycle - cycle - RSV_BOOK_MIN
+
+    def release(self, part, quad, bank_cycle, write):
+        self.quad_booked.discard((part, bank_cycle, quad))
+        self.dir_booked.discard((bank_cycle, write))
 
 
 @dataclass
