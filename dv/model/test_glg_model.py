@@ -299,3 +299,15 @@ def test_error_log_first_source():
     assert log.count[0] == 2 and log.status == 0b100 and log.log_source == 16
     log.step([event(), event()], [event()])
     assert log.count[2] == 3
+
+
+def test_top_model_mode_binding():
+    from glg_model.addrmap import DECERR, OKAY
+    from glg_model.params import SCRATCH_BASE
+    model = GlgModel(REDUCED)
+    addr = SCRATCH_BASE + 4 * 12 * SETS * 32
+    assert model.read(0, addr).resp == OKAY
+    model.frame_start(0, 12, 0x1000, 0xE000)
+    # a burst accepted before the frame start still decodes with split 16
+    assert model.read(0, addr).resp == DECERR
+    assert model.read(0, addr, modes=model.prev_modes).resp == OKAY

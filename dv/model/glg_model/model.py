@@ -109,6 +109,7 @@ class GlgModel:
         self.build = build
         self.amap = AddressMap(build, skew)
         self.modes = [PartitionMode() for _ in range(build.parts)]
+        self.prev_modes = list(self.modes)
         self.reserved = [False] * build.ports
         self.accel = [False] * build.ports
         self.mem = {}
@@ -136,6 +137,7 @@ class GlgModel:
         for d in self.dram.values():
             d.known = False
         self.modes = [PartitionMode() for _ in range(self.build.parts)]
+        self.prev_modes = list(self.modes)
         self.reserved = [False] * self.build.ports
         self.accel = [False] * self.build.ports
         self.caches = self._new_caches()
@@ -162,8 +164,12 @@ class GlgModel:
         """Frame start of a partition: the new mode, and (enable, thr_low,
         thr_high, interval) when the ratio registers are armed too. The ways
         that leave the cache or change class are walked at once, and modes[part]
-        then holds the masks in effect. Returns the sectors written back."""
+        then holds the masks in effect. prev_modes[part] keeps the mode it
+        replaces, for bursts whose address handshake came before the frame
+        start (pass modes=prev_modes to read, write or atomic). Returns the
+        sectors written back."""
         cache = self.caches[part]
+        self.prev_modes[part] = self.modes[part]
         if ratio is not None:
             enable, thr_low, thr_high, interval = ratio
             if not enable:
@@ -242,7 +248,10 @@ class GlgModel:
         part = target.part
         # a test may set modes[part] directly, which counts as a frame start
         if self._mode_key(part) != self._effective[part]:
-            self.apply_mode(part, self.modes[part])
+            mode = self.modes[part]
+            split, cpu_mask, acc_mask = self._effective[part]
+            self.modes[part] = replace(mode, split=split, cpu_mask=cpu_mask, acc_mask=acc_mask)
+            self.apply_mode(part, mode)
         result = self.caches[part].lookup(target.dsec, kind, alloc, self.accel[port])
         for dsec in result.writebacks:
             self._write_back(part, dsec)
