@@ -3,9 +3,11 @@ from dataclasses import dataclass, replace
 
 from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode, Target
 from .atomics import amo_compute, amo_malformed
-from .cache import ATOMIC, HIT, LINE_MISS, READ, SECTOR_MISS, WRITE, PartitionCache
+from .cache import (ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, Mode, PartitionCache,
+                    RatioController, cache_ways)  # noqa: F401
 from .cube import DEFAULT_SKEW
-from .params import SECTOR_BYTES, SECTOR_LOG2, WAYS
+from .params import SECTOR_BYTES, SECTOR_LOG2
+from .regs import beat_bytes, strobe_bytes
 
 GRANULES = SECTOR_BYTES // 4
 FIXED, INCR, WRAP = 0, 1, 2
@@ -93,23 +95,29 @@ class GlgModel:
     SRAM is held per partition by row and quadrant, DRAM space per channel by
     sector, each sector with a poison bit per 32-bit granule. For DRAM space
     the model keeps the value a read returns, the tags of every partition's
-    cache (fed in lookup order, so exact only while lookups are issued one at
-    a time) and the contents the DRAM device should hold.
+    cache and the contents the DRAM device should hold.
+
+    Each access is taken as one tag lookup at the moment it is called, so the
+    cache prediction is exact while a test issues DRAM-space accesses to one
+    partition one at a time. A test that overlaps them feeds the partition's
+    PartitionCache (caches[k]) from a monitor of the lookup stream instead.
+    Mode changes go through frame_start(), which performs the hand-over walk
+    at once, so no access may be in flight across it.
     """
 
     def __init__(self, build, skew=DEFAULT_SKEW):
         self.build = build
         self.amap = AddressMap(build, skew)
         self.modes = [PartitionMode() for _ in range(build.parts)]
+        self.prev_modes = list(self.modes)
         self.reserved = [False] * build.ports
         self.accel = [False] * build.ports
         self.mem = {}
-        self.caches = [PartitionCache(build.sets) for _ in range(build.parts)]
+        self.caches = self._new_caches()
         self.dram = {}
         self.lookups = []
         self.dram_fetches = Counter()
         self.dram_writes = Counter()
-        self.ratios = [RatioController() for _ in range(build.parts)]
 
     # storage
     def sector(self, key):
@@ -129,10 +137,67 @@ class GlgModel:
         for d in self.dram.values():
             d.known = False
         self.modes = [PartitionMode() for _ in range(self.build.parts)]
+        self.prev_modes = list(self.modes)
         self.reserved = [False] * self.build.ports
         self.accel = [False] * self.build.ports
-        self.caches = [PartitionCache(self.build.sets) for _ in range(self.build.parts)]
-        self.ratios = [RatioController() for _ in range(self.build.parts)]
+        self.caches = self._new_caches()
+
+    def _new_caches(self):
+        self._effective = [self._mode_key(part) for part in range(self.build.parts)]
+        return [PartitionCache(self.build.sets, part, self._cache_mode(part))
+                for part in range(self.build.parts)]
+
+    def _cache_mode(self, part):
+        mode = self.modes[part]
+        return Mode(mode.split, mode.cpu_mask, mode.acc_mask)
+
+    def _mode_key(self, part):
+        mode = self.modes[part]
+        return (mode.split, mode.cpu_mask, mode.acc_mask)
+
+    @property
+    def ratios(self):
+        """Ratio controller of each partition, None while disabled."""
+        return [cache.ratio for cache in self.caches]
+
+    def apply_mode(self, part, mode, ratio=None):
+        """Frame start of a partition: the new mode, and (enable, thr_low,
+        thr_high, interval) when the ratio registers are armed too. The ways
+        that leave the cache or change class are walked at once, and modes[part]
+        then holds the masks in effect. prev_modes[part] keeps the mode it
+        replaces, for bursts whose address handshake came before the frame
+        start (pass modes=prev_modes to read, write or atomic). Returns the
+        sectors written back."""
+        cache = self.caches[part]
+        self.prev_modes[part] = self.modes[part]
+        if ratio is not None:
+            enable, thr_low, thr_high, interval = ratio
+            if not enable:
+                cache.ratio = None
+            elif cache.ratio is None:
+                cache.ratio = RatioController(thr_low, thr_high, interval)
+            else:
+                cache.ratio.thr_low, cache.ratio.thr_high = thr_low, thr_high
+                cache.ratio.interval = interval
+        cache.frame_start(mode.split, mode.cpu_mask, mode.acc_mask)
+        self.modes[part] = mode
+        return self._finish_walk(part)
+
+    def frame_start(self, part, split, cpu_mask, acc_mask):
+        """apply_mode() with a new split and fixed way masks."""
+        mode = replace(self.modes[part], split=split, cpu_mask=cpu_mask, acc_mask=acc_mask)
+        return self.apply_mode(part, mode)
+
+    def _finish_walk(self, part):
+        cache = self.caches[part]
+        written = cache.walk_all()
+        for dsec in written:
+            self._write_back(part, dsec)
+        effective = cache.mode
+        self.modes[part] = replace(self.modes[part], cpu_mask=effective.cpu_mask,
+                                   acc_mask=effective.acc_mask)
+        self._effective[part] = self._mode_key(part)
+        return written
 
     # dram device contents and cache lookups
     def dram_sector(self, part, dsec):
@@ -180,43 +245,20 @@ class GlgModel:
         return s
 
     def _lookup(self, port, target, kind, alloc):
-        cache = self.caches[target.part]
-        result = cache.lookup(self.modes[target.part], target.part, target.dsec, kind, alloc,
-                              self.accel[port], self._write_back)
+        part = target.part
+        # a test may set modes[part] directly, which counts as a frame start
+        if self._mode_key(part) != self._effective[part]:
+            mode = self.modes[part]
+            split, cpu_mask, acc_mask = self._effective[part]
+            self.modes[part] = replace(mode, split=split, cpu_mask=cpu_mask, acc_mask=acc_mask)
+            self.apply_mode(part, mode)
+        result = self.caches[part].lookup(target.dsec, kind, alloc, self.accel[port])
+        for dsec in result.writebacks:
+            self._write_back(part, dsec)
         self.lookups.append(result)
-        ratio = self.ratios[target.part]
-        if self.accel[port] and ratio.enable and ratio.count(result.outcome != HIT):
-            self._apply_cache_masks(target.part, *ratio.masks(self.modes[target.part].split))
+        if self.caches[part].busy:
+            self._finish_walk(part)
         return result
-
-    # hand-over and ratio
-    def apply_mode(self, part, mode, ratio=None):
-        """Frame start: walk the ways that leave the cache or change class, then take the new mode.
-
-        ratio is (enable, thr_low, thr_high, interval) when the ratio registers are armed too.
-        """
-        controller = self.ratios[part]
-        if ratio is not None:
-            was = controller.enable
-            controller.enable, controller.thr_low, controller.thr_high, controller.interval = ratio
-            if controller.enable and not was:
-                controller.restart()
-        old = self.modes[part]
-        cpu, acc = mode.cpu_mask, mode.acc_mask
-        if controller.enable:
-            cpu, acc = controller.masks(mode.split)
-        old_cache = cache_ways(old.split)
-        leaving = old_cache & ~cache_ways(mode.split)
-        changed = old_cache & ((old.cpu_mask ^ cpu) | (old.acc_mask ^ acc))
-        walked = leaving | changed
-        self.caches[part].walk(walked, self._write_back, part)
-        self.modes[part] = replace(mode, cpu_mask=cpu, acc_mask=acc)
-
-    def _apply_cache_masks(self, part, cpu, acc):
-        old = self.modes[part]
-        walked = ((old.cpu_mask ^ cpu) | (old.acc_mask ^ acc)) & cache_ways(old.split)
-        self.caches[part].walk(walked, self._write_back, part)
-        self.modes[part] = replace(old, cpu_mask=cpu, acc_mask=acc)
 
     def _dram_access(self, port, target, kind, alloc):
         """Tag lookup of one DRAM-space sector; returns the lookup and, for a read that
@@ -343,61 +385,11 @@ def sector_index(addr):
     return addr >> SECTOR_LOG2
 
 
-def cache_ways(split):
-    return ((1 << WAYS) - 1) & ~((1 << split) - 1)
-
-
-class RatioController:
-    """Interval miss-rate controller of one partition's way ratio."""
-
-    SHARES = {1: 2, 3: 4, 7: 8}
-
-    def __init__(self):
-        self.enable = False
-        self.thr_low = 32
-        self.thr_high = 96
-        self.interval = 1024
-        self.restart()
-
-    def restart(self):
-        self.ratio = 1
-        self.lookups = 0
-        self.misses = 0
-
-    def count(self, miss):
-        """One accelerator-class lookup; True when it ends an interval that changes the ratio."""
-        self.lookups += 1
-        self.misses += int(miss)
-        if self.lookups < self.interval:
-            return False
-        scaled = self.misses * 256
-        if scaled < self.thr_low * self.lookups:
-            ratio = 7
-        elif scaled < self.thr_high * self.lookups:
-            ratio = 3
-        else:
-            ratio = 1
-        self.lookups = self.misses = 0
-        changed = ratio != self.ratio
-        self.ratio = ratio
-        return changed
-
-    def masks(self, split):
-        """(cpu, accelerator) masks: the CPU class takes the lowest cache ways from the split up."""
-        ways = WAYS - split
-        if ways == 0:
-            return 0, 0
-        cpu_ways = max(1, ways // self.SHARES[self.ratio])
-        cpu = ((1 << cpu_ways) - 1) << split
-        return cpu, cache_ways(split) & ~cpu
-
-
 def read_bytes(addr, length, size, burst):
     """Bytes a read burst adds to its stream counter."""
-    nbytes = 1 << size
-    return sum(nbytes - beat.addr % nbytes for beat in burst_beats(addr, length, size, burst))
+    return sum(beat_bytes(beat.addr, size) for beat in burst_beats(addr, length, size, burst))
 
 
 def write_bytes(strbs):
     """Bytes a write burst adds to its stream counter."""
-    return sum(bin(strb).count("1") for strb in strbs)
+    return sum(strobe_bytes(strb) for strb in strbs)
