@@ -78,9 +78,9 @@ async def each_seed(dut, body):
             for cycle, chan, cmd, dsec in env.dram_monitor.log:
                 if dsec == watch:
                     env.dut._log.info("dram cycle %d channel %d %s sector 0x%x", cycle, chan, cmd, dsec)
-            for lk in env.model.lookups:
+            for n, lk in enumerate(env.model.lookups):
                 if lk.dsec >> 2 == watch >> 2 or watch in lk.writebacks:
-                    env.dut._log.info("lookup 0x%x %s alloc %d: %s way %s writes back %s", lk.dsec, lk.kind, lk.alloc,
+                    env.dut._log.info("lookup %d 0x%x %s alloc %d: %s way %s writes back %s", n, lk.dsec, lk.kind, lk.alloc,
                                       lk.outcome, lk.way, [hex(d) for d in lk.writebacks])
             raise
 
@@ -90,7 +90,11 @@ def access(env, port, addr, cache=ALLOC, write=None, txid=0):
     if write is None:
         write = rng.random() < 0.5
     if write:
-        return env.ports[port].write(addr, [lane_image(rng)], cache=cache, txid=txid)
+        data = lane_image(rng)
+        if env.model.decode(port, addr).dsec == int(os.environ.get("GLG_WATCH_SECTOR", "-1"), 0):
+            env.dut._log.info("port %d writes 0x%064x to 0x%x at cycle %d, lookup %d", port, data, addr, env.cycle,
+                              len(env.model.lookups))
+        return env.ports[port].write(addr, [data], cache=cache, txid=txid)
     return env.ports[port].read(addr, cache=cache, txid=txid)
 
 
@@ -564,6 +568,7 @@ async def ratio_walks_three_ratios(dut):
                         addr = hot[-1]
                 await env.wait_txn(access(env, 2, addr))
             ratios.append(model.ratios[0].ratio)
+            env.dut._log.info("interval ends at lookup %d, cycle %d, ratio 1:%d", len(model.lookups), env.cycle, ratios[-1])
             await env.clocks(600)
             while (await env.apb.read_ok(STATUS)) >> HANDOVER_BUSY_BIT & 1:
                 await env.clocks(32)
