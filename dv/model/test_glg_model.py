@@ -311,3 +311,24 @@ def test_top_model_mode_binding():
     # a burst accepted before the frame start still decodes with split 16
     assert model.read(0, addr).resp == DECERR
     assert model.read(0, addr, modes=model.prev_modes).resp == OKAY
+
+
+
+def test_interval_ending_write_is_written_back_with_its_data():
+    model = GlgModel(REDUCED)
+    model.accel[0] = True
+    full = (1 << 32) - 1
+    mode = model.modes[0].__class__(split=8, cpu_mask=0x0F00, acc_mask=0xF000)
+    model.apply_mode(0, mode, ratio=(True, 32, 96, 8))
+    # one miss in eight gives 1:3, then eight hits give 1:7
+    for n in range(16):
+        model.read(0, 0x000, alloc=True)
+    assert model.ratios[0].ratio == 7
+    # line 1 takes way 9, and the write ending the interval (1:3) is walked with its data
+    model.write(0, 0x080, 1, full, alloc=True)
+    assert model.caches[0].locate(0x080 >> 5)[1] == 9
+    for n in range(6):
+        model.read(0, 0x080, alloc=True)
+    model.write(0, 0x080, 2, full, alloc=True)
+    assert model.ratios[0].ratio == 3
+    assert int.from_bytes(model.dram_sector(0, 0x080 >> 5).data, "little") == 2

@@ -118,6 +118,7 @@ class GlgModel:
         self.lookups = []
         self.dram_fetches = Counter()
         self.dram_writes = Counter()
+        self._walks_due = set()
 
     # storage
     def sector(self, key):
@@ -257,8 +258,13 @@ class GlgModel:
             self._write_back(part, dsec)
         self.lookups.append(result)
         if self.caches[part].busy:
-            self._finish_walk(part)
+            self._walks_due.add(part)
         return result
+
+    def _settle(self):
+        """Walks started by a ratio decision follow the data effect of the lookup that ended the interval."""
+        while self._walks_due:
+            self._finish_walk(self._walks_due.pop())
 
     def _dram_access(self, port, target, kind, alloc):
         """Tag lookup of one DRAM-space sector; returns the lookup and, for a read that
@@ -280,7 +286,26 @@ class GlgModel:
         return target
 
     # best-effort and reserved accesses, one beat each
-    def read(self, port, addr, modes=None, alloc=False):
+    def read(self, *args, **kwargs):
+        try:
+            return self._read(*args, **kwargs)
+        finally:
+            self._settle()
+
+    def write(self, *args, **kwargs):
+        try:
+            return self._write(*args, **kwargs)
+        finally:
+            self._settle()
+
+    def atomic(self, *args, **kwargs):
+        """Returns (resp, old value or None)."""
+        try:
+            return self._atomic(*args, **kwargs)
+        finally:
+            self._settle()
+
+    def _read(self, port, addr, modes=None, alloc=False):
         target = self.decode(port, addr, modes)
         if not target.ok:
             return ReadResult(target.resp, None, False, target)
@@ -293,7 +318,7 @@ class GlgModel:
             return ReadResult(SLVERR, None, True, target)
         return ReadResult(OKAY, s.value() if s.known else None, False, target)
 
-    def write(self, port, addr, data, strb, modes=None, alloc=False):
+    def _write(self, port, addr, data, strb, modes=None, alloc=False):
         target = self.decode(port, addr, modes)
         if not target.ok:
             return target.resp
@@ -328,7 +353,7 @@ class GlgModel:
                 s.poison &= ~(1 << g)
         return resp
 
-    def atomic(self, port, addr, op, length, size, data, modes=None, alloc=False):
+    def _atomic(self, port, addr, op, length, size, data, modes=None, alloc=False):
         """Returns (resp, old value or None)."""
         target = self.decode(port, addr, modes)
         if target.resp == DECERR:
