@@ -111,7 +111,7 @@ Status is that of the last run of the reduced build.
    * - ``class_change_in_flight``
      - port class change
      - port 1 becomes reserved and then best-effort again, with bursts of the old class in flight each time and best-effort traffic on the other ports; first R beat exactly 16 cycles after AR and B exactly 12 cycles after the last W for every burst accepted while reserved; DRAM space, atomics and partial granules refused while reserved and served while best-effort
-     - see the known issues
+     - passes
    * - ``frame_start_mid_burst``
      - mode binding of a burst
      - a frame start between the first and last beat of 128-beat read and write bursts, once changing the split (16 to 8, beats past the new split still served) and once moving the SRAM cube base row (0 to 64 and back); bursts after the frame start use the new layout
@@ -127,7 +127,7 @@ Status is that of the last run of the reduced build.
    * - ``ratio_walks_three_ratios``
      - ratio controller
      - intervals of 32 accelerator lookups with 2, 8 and 16 misses move the ratio from 1:1 to 1:7, 1:3 and back to 1:1; CPU fills between the intervals, the walks of the ways that change class and the PLRU victims of the accelerator class checked at the DRAM pins and in the DRAM contents
-     - expected to fail, see the known issues
+     - passes
    * - ``cpu_isolation``
      - the fixed-mask isolation target
      - with split 8 and masks 0x0F00 and 0xF000, one CPU port makes 160 allocating reads and writes in two sets, once alone and once while an accelerator port allocates in the same sets and another writes there without allocating; the ordered fills and the write-backs of the CPU port's lines seen at the DRAM pins must equal the model's prediction and be the same in both runs, on three seeds. A line is never used again after its eviction, so no fill is answered from a queued write-back. Write-backs are compared as a set, because the DRAM scheduler may reorder posted writes to different sectors.
@@ -139,11 +139,11 @@ Status is that of the last run of the reduced build.
    * - ``stream_bytes_quota``
      - stream byte counters and quotas, deadline interrupt
      - random INCR, WRAP and FIXED bursts, narrow and unaligned, with random write strobes on every port over three chirps; RD_BYTES and WR_BYTES against the counting rule after every step, QUOTA_STATUS, DL_STATUS.QUOTA and ``irq_deadline`` against the quotas, W1C clearing, counters restarting at a chirp start
-     - see the known issues
+     - passes
    * - ``scrub_under_traffic``
      - background scrub, SECDED, error interrupt
      - a single-bit error (data or check bit) flipped in an SRAM word while every port runs random bursts on other rows; the scrub must correct the array word, count exactly one single-bit event, log the granule address with the partition as source and raise ``irq_error``, which SINGLE_MASK and a W1C clear lower
-     - see the known issues
+     - passes
    * - ``reset_with_dram_in_flight``
      - reset in mid-traffic, R15
      - reset of the cached configuration with dirty lines, allocating and non-allocating misses and DRAM commands in flight, then a DRAM read, a DRAM write and a scratchpad write presented in the first cycle after reset; responses, DRAM contents of the sectors written after reset and the DRAM model's timing checks
@@ -273,7 +273,7 @@ Requirements and corner cases
    * - no best-effort access on a reserved slot
      - ``sweep_four_ports``, ``full_table_stalls_be``, ``be_rmw_under_tables``; slot exclusivity proof in ``dv/formal``
    * - dirty sector written back exactly once before its way changes owner or mode
-     - ``cache_fill_evict``, ``split_grow_in_flight``, ``ratio_walks_three_ratios`` (expected to fail); ``test_handover_grow``, ``test_handover_class_change`` and ``test_cached_writeback_reuse`` in ``dv/cache``
+     - ``cache_fill_evict``, ``split_grow_in_flight``, ``ratio_walks_three_ratios``; ``test_handover_grow``, ``test_handover_class_change`` and ``test_cached_writeback_reuse`` in ``dv/cache``
    * - atomics to one address in arrival order, none lost
      - ``atomics_contention``, ``dram_atomics``, ``atomic_joins_miss``, ``atomics_one_dram_word``
    * - double-bit error returned poisoned, on time
@@ -295,9 +295,9 @@ Requirements and corner cases
    * - burst crossing a partition boundary
      - ``burst_crossing_partition``, ``cached_burst_crossing_channel``
    * - ratio controller through its three ratios
-     - ``ratio_walks_three_ratios`` (expected to fail); ``test_ratio_controller`` in ``dv/cache``
+     - ``ratio_walks_three_ratios``; ``test_ratio_controller`` in ``dv/cache``
    * - tree PLRU of the accelerator class
-     - ``ratio_walks_three_ratios`` (expected to fail), ``cpu_isolation`` (accelerator allocations checked per sector at the DRAM pins)
+     - ``ratio_walks_three_ratios``, ``cpu_isolation`` (accelerator allocations checked per sector at the DRAM pins)
    * - fixed-mask isolation target
      - ``cpu_isolation``; ``test_cpu_isolation`` in ``dv/cache``
    * - byte counters, quotas and the deadline interrupt
@@ -308,6 +308,16 @@ Requirements and corner cases
      - ``scrub_under_traffic``, ``be_rmw_under_tables``
    * - reset in mid-traffic and an access in the first cycle after it
      - ``reset_mid_traffic`` (scratchpad), ``reset_with_dram_in_flight`` (cache and DRAM)
+   * - address map, cube layout and XOR skew
+     - ``decode_errors``, ``frame_start_mid_burst``, ``sweep_four_ports``; ``random_windows``, ``cube_sweeps`` and ``window_edges`` in ``dv/route/cube_map``
+   * - DRAM timing, refresh and scheduling rules
+     - the DRAM model's timing checks in every DRAM-space top-level test; ``test_refresh_saturated``, ``test_refresh_idle_on_time``, ``test_age_cap``, ``test_write_drain_under_reads`` and ``test_read_after_write`` in ``dv/dram``
+   * - DRAM poison and read errors
+     - ``dram_read_error``, ``cache_poison_writeback``; ``test_poison`` in ``dv/dram``
+   * - MSHR merging, write-back buffer and lookup order
+     - ``cache_fill_evict``, ``cache_non_allocating``, ``atomic_joins_miss``; ``test_cached_merge_limits``, ``test_mshr_limits``, ``test_cached_ordering_cases`` and ``test_cached_writeback_reuse`` in ``dv/cache``; single miss allocation proof in ``dv/formal``
+   * - registers, shadow sets and error logging
+     - ``register_reset_values``, ``scrub_under_traffic``, ``decode_errors``; every test in ``dv/regs``
    * - exact reserved latency over 100,000 requests under load
      - ``latency_under_full_load`` (full build)
    * - zero conflict cycles for four sweeping ports

@@ -122,15 +122,6 @@ async def handover_done(env, part, limit=20000):
     raise TestFailure("hand-over of partition %d not done within %d cycles" % (part, limit))
 
 
-async def one_at_a_time(env, port, txns):
-    """Issue (kind, args) one after the other, each after the previous response."""
-    for kind, args in txns:
-        if kind == "rd":
-            await env.wait_txn(env.ports[port].read(**args))
-        else:
-            await env.wait_txn(env.ports[port].write(**args))
-
-
 def refused(txn):
     """A read answered SLVERR with zero data by the hand-over."""
     for k, (beat, exp) in enumerate(txn.expected):

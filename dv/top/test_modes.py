@@ -532,9 +532,7 @@ async def atomics_one_dram_word(dut):
     await each_seed(dut, body)
 
 
-# expected to fail: a dirty accelerator sector written back by the 1:7 to 1:3 walk reaches DRAM
-# with data other than its last write, which had hit the line shortly before the walk
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def ratio_walks_three_ratios(dut):
     """the ratio controller moves 1:1 to 1:7 to 1:3 to 1:1 with CPU and accelerator traffic, walking the ways that change class"""
 
