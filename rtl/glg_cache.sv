@@ -43,7 +43,6 @@ module glg_cache
 );
 
   localparam int RSP_DEPTH = DIRECT_SLOTS;
-  localparam int QCOUNT_W = $clog2(QUAD_DEPTH + 1);
 
   // tag pipeline
   logic walk_valid;
@@ -238,18 +237,7 @@ module glg_cache
   assign c_quad = c_sector ^ set_idx[QUAD_W-1:0];
   assign class_ways = c_req.accel ? acc_ways : cpu_ways;
 
-  glg_tag_repl u_repl (
-      .state(c_set.repl),
-      .accel(c_req.accel),
-      .candidates(class_ways),
-      .victim(victim),
-      .touch(touch),
-      .touch_way(touch_way),
-      .next_state(next_repl)
-  );
-
-  // the line leaving a way: the victim of a miss, or the line of a walk step
-  logic [WAYS-1:0] evict_sel;
+  // victim and evicted line
   logic [WAY_W-1:0] evict_idx;
   logic evict_valid;
   logic [LINE_TAG_W-1:0] evict_tag;
@@ -257,62 +245,34 @@ module glg_cache
   logic evict_owned;
   logic sector_valid;
 
-  always_comb begin
-    evict_sel = c_walk ? WAYS'(1) << c_walk_way : victim;
-    victim_idx = '0;
-    evict_valid = 1'b0;
-    evict_tag = '0;
-    evict_sd = '0;
-    evict_owned = 1'b0;
-    sector_valid = 1'b0;
-    for (int w = 0; w < WAYS; w++) begin
-      if (victim[w]) begin
-        victim_idx = victim_idx | WAY_W'(w);
-      end
-      if (evict_sel[w]) begin
-        evict_valid = evict_valid | c_set.way[w].valid;
-        evict_tag = evict_tag | c_set.way[w].tag;
-        evict_sd = evict_sd | c_set.way[w].sd;
-        evict_owned = evict_owned | way_owned[w];
-      end
-      if (c_hit_way[w]) begin
-        sector_valid = sector_valid | c_set.way[w].sv[c_sector];
-      end
-    end
-    if (!evict_valid) begin
-      evict_sd = '0;
-    end
-    evict_idx = c_walk ? c_walk_way : victim_idx;
-  end
+  glg_cache_victim u_victim (
+      .c_set(c_set),
+      .c_sector(c_sector),
+      .c_hit_way(c_hit_way),
+      .c_walk(c_walk),
+      .c_walk_way(c_walk_way),
+      .accel(c_req.accel),
+      .class_ways(class_ways),
+      .way_owned(way_owned),
+      .touch(touch),
+      .touch_way(touch_way),
+      .next_repl(next_repl),
+      .victim(victim),
+      .victim_idx(victim_idx),
+      .sector_valid(sector_valid),
+      .evict_idx(evict_idx),
+      .evict_valid(evict_valid),
+      .evict_tag(evict_tag),
+      .evict_sd(evict_sd),
+      .evict_owned(evict_owned)
+  );
 
-  // quadrant queues: room for a push from the next write stage, counting this
-  // cycle's write stage and a waiting fill write
-  logic [QUADS-1:0] quad_push;
-  sreq_t [QUADS-1:0] quad_in;
-  logic [QUADS-1:0] quad_full;
-  logic [QUADS-1:0] quad_empty;
-  logic [QUADS-1:0] quad_pop;
-  sreq_t [QUADS-1:0] quad_head;
-  logic [QUADS-1:0][QCOUNT_W-1:0] quad_count;
-  logic [QUADS-1:0] quad_room;
-  logic [QUADS-1:0] w_push;
+  // quadrant queues
+  logic hit_room;
   logic evict_room;
-  sreq_t hit_req;
-  sreq_t [QUADS-1:0] victim_req;
-
-  always_comb begin
-    for (int q = 0; q < QUADS; q++) begin
-      quad_room[q] = (QCOUNT_W + 1)'(quad_count[q]) + (QCOUNT_W + 1)'(w_push[q])
-                   + (QCOUNT_W + 1)'(fill_out_valid && fill_out_req.quad == QUAD_W'(q))
-                   < (QCOUNT_W + 1)'(QUAD_DEPTH);
-    end
-    evict_room = 1'b1;
-    for (int s = 0; s < LINE_SECTORS; s++) begin
-      if (evict_sd[s] && !quad_room[SEC_W'(s)^set_idx[QUAD_W-1:0]]) begin
-        evict_room = 1'b0;
-      end
-    end
-  end
+  logic [QUADS-1:0] bank_valid;
+  sreq_t [QUADS-1:0] bank_out;
+  logic [QUADS-1:0] bank_ready;
 
   // compare stage decision
   logic wb_free;
@@ -324,20 +284,10 @@ module glg_cache
   logic wr_reserve_ok;
   logic act;
   logic is_read;
-  logic is_atomic;
-  logic sector_hit;
-  logic wants_entry;
-  logic evict_dirty;
   logic act_hit;
   logic act_join;
   logic act_sector_miss;
   logic act_line_miss;
-  logic act_noalloc;
-  logic act_direct;
-  logic ok_hit;
-  logic ok_join;
-  logic ok_open;
-  logic ok_evict;
   logic do_hit;
   logic do_join;
   logic do_open;
@@ -348,70 +298,51 @@ module glg_cache
   logic do_walk;
   logic do_evict;
 
-  assign act = c_valid && !c_walk;
-  assign is_read = c_req.kind == REQ_READ;
-  assign is_atomic = c_req.kind == REQ_ATOMIC;
-  assign sector_hit = sector_valid && !(match && match_fetch[c_sector]);
-  assign can_alloc = c_req.alloc && class_ways != '0;
-  assign wants_entry = can_alloc || is_atomic;
-
-  // Requests wait for a sector still in the write-back buffer, for an entry being
-  // applied, and, when they would allocate, for a non-allocating entry of their line,
-  // so that the tag state depends only on the order of lookups.
-  always_comb begin
-    act_hit = 1'b0;
-    act_join = 1'b0;
-    act_sector_miss = 1'b0;
-    act_line_miss = 1'b0;
-    act_noalloc = 1'b0;
-    act_direct = 1'b0;
-    if (act && !(wb_pending && !sector_hit)) begin
-      if (match) begin
-        if (match_busy) begin
-          act_hit = 1'b0;
-        end else if (sector_hit) begin
-          act_hit = 1'b1;
-        end else if (!match_has_way && can_alloc) begin
-          act_join = 1'b0;
-        end else if (!match_need_fetch || wants_entry) begin
-          act_join = 1'b1;
-        end else begin
-          act_direct = 1'b1;
-        end
-      end else if (c_hit) begin
-        if (sector_hit) begin
-          act_hit = 1'b1;
-        end else if (wants_entry) begin
-          act_sector_miss = 1'b1;
-        end else begin
-          act_direct = 1'b1;
-        end
-      end else if (can_alloc) begin
-        act_line_miss = 1'b1;
-      end else if (is_atomic) begin
-        act_noalloc = 1'b1;
-      end else begin
-        act_direct = 1'b1;
-      end
-    end
-  end
-
-  assign evict_dirty = evict_sd != '0;
-  assign ok_evict = !evict_owned && (!evict_dirty || (wb_free && evict_room));
-  assign ok_hit = quad_room[c_quad];
-  assign ok_join = !match_full && (!match_need_fetch || dram_space);
-  assign ok_open = free_avail && dram_space;
-
-  assign do_hit = act_hit && ok_hit;
-  assign do_join = act_join && ok_join;
-  assign do_line_miss = act_line_miss && ok_open && ok_evict;
-  assign do_open = ((act_sector_miss || act_noalloc) && ok_open) || do_line_miss;
-  assign do_fetch = do_open || (do_join && match_need_fetch);
-  assign do_read = act_direct && is_read && dram_space && slot_avail && rd_reserve_ok;
-  assign do_write = act_direct && !is_read && dram_space && wr_reserve_ok;
-  assign do_walk = c_valid && c_walk && (!evict_valid || ok_evict);
-  assign do_evict = (do_line_miss || do_walk) && evict_dirty;
-  assign advance = do_hit || do_join || do_open || do_read || do_write || do_walk;
+  glg_cache_decide u_decide (
+      .c_valid(c_valid),
+      .c_walk(c_walk),
+      .req_kind(c_req.kind),
+      .req_alloc(c_req.alloc),
+      .c_sector(c_sector),
+      .c_hit(c_hit),
+      .sector_valid(sector_valid),
+      .class_ways(class_ways),
+      .match(match),
+      .match_busy(match_busy),
+      .match_full(match_full),
+      .match_need_fetch(match_need_fetch),
+      .match_has_way(match_has_way),
+      .match_fetch(match_fetch),
+      .free_avail(free_avail),
+      .evict_valid(evict_valid),
+      .evict_sd(evict_sd),
+      .evict_owned(evict_owned),
+      .wb_pending(wb_pending),
+      .wb_free(wb_free),
+      .evict_room(evict_room),
+      .hit_room(hit_room),
+      .dram_space(dram_space),
+      .slot_avail(slot_avail),
+      .rd_reserve_ok(rd_reserve_ok),
+      .wr_reserve_ok(wr_reserve_ok),
+      .act(act),
+      .is_read(is_read),
+      .can_alloc(can_alloc),
+      .act_hit(act_hit),
+      .act_join(act_join),
+      .act_sector_miss(act_sector_miss),
+      .act_line_miss(act_line_miss),
+      .do_hit(do_hit),
+      .do_join(do_join),
+      .do_open(do_open),
+      .do_line_miss(do_line_miss),
+      .do_fetch(do_fetch),
+      .do_read(do_read),
+      .do_write(do_write),
+      .do_walk(do_walk),
+      .do_evict(do_evict),
+      .advance(advance)
+  );
 
   // ratio controller: a lookup misses unless its sector is valid or already fetched
   logic ratio_decided;
@@ -514,51 +445,38 @@ module glg_cache
     end
   end
 
-  always_comb begin
-    hit_req = w_req;
-    hit_req.internal = 1'b0;
-    hit_req.poison = 1'b0;
-    hit_req.quad = w_quad;
-    hit_req.row = {w_way, w_set};
-    for (int q = 0; q < QUADS; q++) begin
-      victim_req[q] = '0;
-      victim_req[q].internal = 1'b1;
-      victim_req[q].kind = REQ_READ;
-      victim_req[q].dram = 1'b1;
-      victim_req[q].quad = QUAD_W'(q);
-      victim_req[q].row = {w_evict_idx, w_set};
-      victim_req[q].tag = TAG_W'({w_wb_idx, SEC_W'(q) ^ w_set[QUAD_W-1:0]});
-      victim_req[q].dsec = {w_evict_tag, w_set, SEC_W'(q) ^ w_set[QUAD_W-1:0]};
-      w_push[q] = (w_hit && w_quad == QUAD_W'(q))
-               || (w_evict && w_evict_sd[SEC_W'(q)^w_set[QUAD_W-1:0]]);
-    end
-  end
+  glg_cache_quad #(
+      .QUAD_DEPTH(QUAD_DEPTH)
+  ) u_quad (
+      .clk(clk),
+      .rst_n(rst_n),
+      .c_quad(c_quad),
+      .c_set_quad(set_idx[QUAD_W-1:0]),
+      .c_evict_sd(evict_sd),
+      .hit_room(hit_room),
+      .evict_room(evict_room),
+      .w_hit(w_hit),
+      .w_evict(w_evict),
+      .w_req(w_req),
+      .w_quad(w_quad),
+      .w_set(w_set),
+      .w_way(w_way),
+      .w_wb_idx(w_wb_idx),
+      .w_evict_idx(w_evict_idx),
+      .w_evict_tag(w_evict_tag),
+      .w_evict_sd(w_evict_sd),
+      .fill_valid(fill_out_valid),
+      .fill_req(fill_out_req),
+      .fill_ready(fill_out_ready),
+      .out_valid(bank_valid),
+      .out_req(bank_out),
+      .out_ready(bank_ready)
+  );
 
-  assign fill_out_ready = !quad_full[fill_out_req.quad] && !w_push[fill_out_req.quad];
-
-  for (genvar q = 0; q < QUADS; q++) begin : g_quad
-    assign quad_push[q] = w_push[q]
-                       || (fill_out_valid && fill_out_ready && fill_out_req.quad == QUAD_W'(q));
-    assign quad_in[q] = w_push[q] ? (w_hit ? hit_req : victim_req[q]) : fill_out_req;
-
-    glg_fifo #(
-        .WIDTH($bits(sreq_t)),
-        .DEPTH(QUAD_DEPTH)
-    ) u_queue (
-        .clk(clk),
-        .rst_n(rst_n),
-        .push(quad_push[q]),
-        .push_data(quad_in[q]),
-        .full(quad_full[q]),
-        .pop(quad_pop[q]),
-        .pop_data(quad_head[q]),
-        .empty(quad_empty[q]),
-        .count(quad_count[q])
-    );
-
-    assign bank_req[q].valid = !quad_empty[q];
-    assign bank_req[q].req = quad_head[q];
-    assign quad_pop[q] = bank_req[q].ready;
+  for (genvar q = 0; q < QUADS; q++) begin : g_bank
+    assign bank_req[q].valid = bank_valid[q];
+    assign bank_req[q].req = bank_out[q];
+    assign bank_ready[q] = bank_req[q].ready;
   end
 
   logic  wb_valid;

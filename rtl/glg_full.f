@@ -51,7 +51,10 @@ rtl/glg_cache_rspq.sv
 rtl/glg_cache_dram.sv
 rtl/glg_cache_walk.sv
 rtl/glg_cache_ratio.sv
+rtl/glg_cache_quad.sv
+rtl/glg_cache_decide.sv
 rtl/glg_tag_repl.sv
+rtl/glg_cache_victim.sv
 rtl/glg_mshr_wb.sv
 rtl/glg_tag.sv
 rtl/glg_mshr_apply.sv

@@ -1,0 +1,114 @@
+module glg_cache_quad
+  import glg_pkg::*;
+  import glg_cache_pkg::*;
+#(
+    parameter  int QUAD_DEPTH = 4,
+    localparam int QCOUNT_W   = $clog2(QUAD_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // room checks for the compare stage
+    input logic [QUAD_W-1:0] c_quad,
+    input logic [QUAD_W-1:0] c_set_quad,
+    input logic [LINE_SECTORS-1:0] c_evict_sd,
+    output logic hit_room,
+    output logic evict_room,
+
+    // write stage
+    input logic w_hit,
+    input logic w_evict,
+    input sreq_t w_req,
+    input logic [QUAD_W-1:0] w_quad,
+    input logic [SET_W-1:0] w_set,
+    input logic [WAY_W-1:0] w_way,
+    input logic [WB_W-1:0] w_wb_idx,
+    input logic [WAY_W-1:0] w_evict_idx,
+    input logic [LINE_TAG_W-1:0] w_evict_tag,
+    input logic [LINE_SECTORS-1:0] w_evict_sd,
+
+    // fill writes from the miss entries
+    input  logic  fill_valid,
+    input  sreq_t fill_req,
+    output logic  fill_ready,
+
+    // toward the quadrant arbiter
+    output logic  [QUADS-1:0] out_valid,
+    output sreq_t [QUADS-1:0] out_req,
+    input  logic  [QUADS-1:0] out_ready
+);
+
+  logic [QUADS-1:0] push;
+  sreq_t [QUADS-1:0] push_data;
+  logic [QUADS-1:0] full;
+  logic [QUADS-1:0] empty;
+  logic [QUADS-1:0][QCOUNT_W-1:0] count;
+  logic [QUADS-1:0] room;
+  logic [QUADS-1:0] w_push;
+  sreq_t hit_req;
+  sreq_t [QUADS-1:0] victim_req;
+
+  // room for a push from the next write stage, counting this cycle's write
+  // stage and a waiting fill write
+  always_comb begin
+    for (int q = 0; q < QUADS; q++) begin
+      room[q] = (QCOUNT_W + 1)'(count[q]) + (QCOUNT_W + 1)'(w_push[q])
+              + (QCOUNT_W + 1)'(fill_valid && fill_req.quad == QUAD_W'(q))
+              < (QCOUNT_W + 1)'(QUAD_DEPTH);
+    end
+    evict_room = 1'b1;
+    for (int s = 0; s < LINE_SECTORS; s++) begin
+      if (c_evict_sd[s] && !room[SEC_W'(s)^c_set_quad]) begin
+        evict_room = 1'b0;
+      end
+    end
+  end
+
+  assign hit_room = room[c_quad];
+
+  // hit and victim reads
+  always_comb begin
+    hit_req = w_req;
+    hit_req.internal = 1'b0;
+    hit_req.poison = 1'b0;
+    hit_req.quad = w_quad;
+    hit_req.row = {w_way, w_set};
+    for (int q = 0; q < QUADS; q++) begin
+      victim_req[q] = '0;
+      victim_req[q].internal = 1'b1;
+      victim_req[q].kind = REQ_READ;
+      victim_req[q].dram = 1'b1;
+      victim_req[q].quad = QUAD_W'(q);
+      victim_req[q].row = {w_evict_idx, w_set};
+      victim_req[q].tag = TAG_W'({w_wb_idx, SEC_W'(q) ^ w_set[QUAD_W-1:0]});
+      victim_req[q].dsec = {w_evict_tag, w_set, SEC_W'(q) ^ w_set[QUAD_W-1:0]};
+      w_push[q] = (w_hit && w_quad == QUAD_W'(q))
+               || (w_evict && w_evict_sd[SEC_W'(q)^w_set[QUAD_W-1:0]]);
+    end
+  end
+
+  assign fill_ready = !full[fill_req.quad] && !w_push[fill_req.quad];
+
+  for (genvar q = 0; q < QUADS; q++) begin : g_quad
+    assign push[q] = w_push[q] || (fill_valid && fill_ready && fill_req.quad == QUAD_W'(q));
+    assign push_data[q] = w_push[q] ? (w_hit ? hit_req : victim_req[q]) : fill_req;
+
+    glg_fifo #(
+        .WIDTH($bits(sreq_t)),
+        .DEPTH(QUAD_DEPTH)
+    ) u_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push(push[q]),
+        .push_data(push_data[q]),
+        .full(full[q]),
+        .pop(out_ready[q]),
+        .pop_data(out_req[q]),
+        .empty(empty[q]),
+        .count(count[q])
+    );
+
+    assign out_valid[q] = !empty[q];
+  end
+
+endmodule
