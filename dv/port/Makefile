@@ -10,5 +10,6 @@ LIST_ENTRIES := $(shell cat $(FILE_LISTS))
 VERILOG_SOURCES = $(addprefix $(ROOT)/,$(filter-out +%,$(LIST_ENTRIES))) $(ROOT)/dv/port/tb_port.sv
 EXTRA_ARGS += $(filter +%,$(LIST_ENTRIES)) --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1
 export COCOTB_RANDOM_SEED ?= 1234
+export PYTHONPATH := $(ROOT)/dv/port:$(ROOT)/dv/model:$(PYTHONPATH)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

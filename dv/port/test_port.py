@@ -8,11 +8,14 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiBurstType, AxiBus, AxiMaster
 
+from glg_model import REDUCED, AddressMap, PartitionMode, amo_compute, amo_malformed, burst_beats
+from glg_model.cache_data import strb_bits
+from glg_model.regs import beat_bytes
+
 # reduced build
 NUM_PARTS = 2
 SETS = 16
 DRAM_LINEAR_LOG2 = 27
-PART_LOG2 = 1
 PORT = 1
 OUTSTANDING = 64
 
@@ -26,48 +29,21 @@ FIXED, INCR, WRAP = 0, 1, 2
 MASK256 = (1 << 256) - 1
 
 
-# address decode, from the address map of the specification
+AMAP = AddressMap(REDUCED)
+
+
 def decode(addr, split):
-    if addr < (1 << DRAM_LINEAR_LOG2):
-        chunk = addr >> 11
-        channel = 0
-        while chunk:
-            channel ^= chunk & ((1 << PART_LOG2) - 1)
-            chunk >>= PART_LOG2
-        dsec = ((addr >> 11) >> PART_LOG2) << 6 | ((addr >> 5) & 0x3F)
-        return (0, channel, dsec)
-    if SCRATCH_BASE <= addr < SCRATCH_BASE + NUM_PARTS * SCRATCH_WINDOW:
-        part = (addr - SCRATCH_BASE) // SCRATCH_WINDOW
-        n = ((addr - SCRATCH_BASE) % SCRATCH_WINDOW) >> 5
-        if n >= 4 * split[part] * SETS:
-            return None
-        row = n >> 2
-        return (1, part, row, (n & 3) ^ (row & 3))
-    return None
+    """(0, channel, dsec) for DRAM space, (1, part, row, quad) for SRAM, None for DECERR."""
+    target = AMAP.decode(addr, [PartitionMode(split=s) for s in split])
+    if not target.ok:
+        return None
+    if target.dram:
+        return (0, target.part, target.dsec)
+    return (1, target.part, target.row, target.quad)
 
 
 def beat_addrs(addr, beats, size, burst):
-    nbytes = 1 << size
-    aligned = addr & ~(nbytes - 1)
-    out = []
-    for i in range(beats):
-        if burst == FIXED:
-            out.append(addr)
-        elif i == 0:
-            out.append(addr)
-        elif burst == WRAP:
-            wrap = nbytes * beats
-            lower = (addr // wrap) * wrap
-            a = aligned + i * nbytes
-            out.append(a - wrap if a >= lower + wrap else a)
-        else:
-            out.append(aligned + i * nbytes)
-    return out
-
-
-def beat_bytes(addr, size):
-    nbytes = 1 << min(size, 5)
-    return nbytes - (addr % nbytes)
+    return [beat.addr for beat in burst_beats(addr, beats - 1, size, burst)]
 
 
 def pattern(loc):
@@ -75,47 +51,24 @@ def pattern(loc):
 
 
 def merge(old, data, strb):
-    for i in range(32):
-        if (strb >> i) & 1:
-            mask = 0xFF << (8 * i)
-            old = (old & ~mask) | (data & mask)
-    return old
-
-
-def sign(value, bits):
-    return value - (1 << bits) if value >> (bits - 1) else value
+    bits = strb_bits(strb)
+    return (old & ~bits) | (data & bits)
 
 
 def amo_apply(sector, wdata, offset, dword, op):
-    bits = 64 if dword else 32
-    mask = (1 << bits) - 1
+    nbytes = 8 if dword else 4
+    mask = (1 << (8 * nbytes)) - 1
     shift = 8 * offset
     old = (sector >> shift) & mask
     operand = (wdata >> shift) & mask
     swap = (wdata >> (8 * ((offset + 16) % 32))) & mask
-    if op == 1:
-        new = (old + operand) & mask
-    elif op == 2:
-        new = old if sign(old, bits) <= sign(operand, bits) else operand
-    elif op == 3:
-        new = old if sign(old, bits) >= sign(operand, bits) else operand
-    elif op == 4:
-        new = min(old, operand)
-    elif op == 5:
-        new = max(old, operand)
-    elif op == 6:
-        new = operand
-    else:
-        new = swap if old == operand else old
+    new = amo_compute(op, nbytes, old, operand, swap)
     sector = (sector & ~(mask << shift)) | (new << shift)
     return sector, old
 
 
 def malformed_atomic(user, length, size, addr):
-    if user == 0:
-        return False
-    aligned = addr % (1 << size) == 0
-    return not (user <= 7 and length == 0 and size in (2, 3) and aligned)
+    return user != 0 and amo_malformed(user, length, size, addr)
 
 
 class Beat:
