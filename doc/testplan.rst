@@ -1,9 +1,41 @@
 Test plan
 =========
 
-The block is verified against one transaction-level reference model (``dv/model/glg_model``), written from the interface specification without reference to the RTL. The model holds the value a read of every window returns (SRAM per partition by row and quadrant, DRAM space per channel by sector, each with a poison flag per 32-bit granule), the address decode of every window, atomics, poison and error responses, and the slot schedule with the reserved booking algorithm. For DRAM space it also keeps the tags of every partition's cache and the contents the DRAM device should hold.
+The block is verified against one transaction-level reference model (``dv/model/glg_model``), written from the interface specification without reference to the RTL. Every testbench that predicts a result takes the prediction from it and keeps only its drivers and monitors.
 
-The cache model is tag-exact for CPU-class requesters. It is fed in lookup order, which the testbench knows only while one port issues one transaction at a time, so the cache tests are sequential. It follows the lookup rules of the interface specification and of the protocol models: a hit, a sector miss of a resident line (fetching that sector into the line's way), a line miss that evicts the true-LRU way of the class and writes back the victim's dirty sectors, and non-allocating accesses that go straight to DRAM. A full-sector write that misses still fetches its sector. Accelerator-class allocation (tree PLRU) is not modelled.
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - predicts
+     - observation it needs
+     - used by
+   * - ``model``
+     - the value and response of every beat in every window (SRAM per partition by row and quadrant, DRAM space per channel by sector, a poison flag per 32-bit granule), atomics, the DRAM device contents and the stream byte count of a burst
+     - accesses in the order they reach their sector
+     - ``dv/top``, ``dv/top_rsv``
+   * - ``cache``, ``cache_data``
+     - per tag lookup: hit, sector miss or line miss, the victim way, the evicted dirty sectors and the fill, with true LRU for the CPU class, tree PLRU for the accelerator class, the ratio controller and the hand-over walks
+     - the order of lookups and walk steps at the partition's tag pipeline
+     - ``dv/cache``, ``dv/top``
+   * - ``bank``, ``ecc``
+     - scratchpad array contents, SECDED codewords, ECC events with their first address, poison and RMW rewrites
+     - the order of bank cycles in each quadrant
+     - ``dv/bank``
+   * - ``slots``, ``rsv_timing``, ``rsv_engine``
+     - slot table owners of every bank cycle, reserved bookings, the cycle of every R and B beat and the conflict, late and no-grant events
+     - the AR, W, R and B handshakes of each reserved port, cycle by cycle
+     - ``dv/rsv``, ``dv/route/slot_sched``, ``dv/top_rsv``
+   * - ``regs``
+     - register value rules, shadow set application at frame start, chirp and frame time capture, chirp count, stream byte counters and quotas, the error log and counters, and both interrupts
+     - the pulses, the bytes moved and the events of every cycle
+     - ``dv/regs``
+
+The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order only while one port issues one transaction at a time, so the top-level cache tests are sequential. It performs a hand-over walk at the frame start that applies new modes, so no access may be in flight across it. A full-sector write that misses still fetches its sector.
+
+The reserved port is predicted at two interfaces. ``rsv_timing`` follows a reserved port at the AXI pins for the top level, and ``rsv_engine`` follows the reserved engine at its own interface in ``dv/rsv``. Both book through the same booker on the same slot schedule, and only their cycle bookkeeping of beats and events is separate.
+
+``make -C dv/model`` runs plain checks of the model against cases worked by hand from the specification: the LRU and tree PLRU victim order for given masks, the ratio thresholds and masks, the walks of a split or class change with each dirty sector written back once, SECDED codewords and decode including the poison code, slot anchoring and table switches, time capture, byte counts, quotas and the error log.
 
 The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. A queued write can absorb a later write to its sector and answer a later read of it, so for such sectors fewer commands than predicted are accepted. Each test runs in its own simulator process with assertions on.
 
@@ -227,6 +259,6 @@ These are covered by unit testbenches (``dv/cache``, ``dv/regs``) but have no to
    * - fixed-mask isolation
      - one CPU port's fills and evictions with and without accelerator traffic
    * - accelerator-class allocation
-     - tree PLRU, which the top-level model does not hold
+     - tree PLRU victims at the DRAM port
    * - frame start during a shadow update
      - R16
