@@ -1033,7 +1033,8 @@ async def test_handover_grow(dut):
     await ClockCycles(dut.clk, 10)
     busy = await env.frame_start(split=8)
     assert not busy
-    env.sp_refused = 0x00F0
+    env.sp_refused = env.model.handover_ways
+    assert env.sp_refused == 0x00F0
 
     # scratchpad accesses to the leaving rows, and cache traffic during the walk
     for k in range(24):

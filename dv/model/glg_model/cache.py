@@ -275,6 +275,11 @@ class PartitionCache:
     def busy(self):
         return self.walk is not None
 
+    @property
+    def handover_ways(self):
+        """Ways the active split gives to the scratchpad while the cache still holds them."""
+        return self.walk.leaving if self.walk is not None else 0
+
     def frame_start(self, split, cpu_mask, acc_mask, busy=None, ratio_enable=None):
         """Modes applied by a frame start. busy is the hand-over state the frame
         start met (the model's own when not given): during a hand-over the new

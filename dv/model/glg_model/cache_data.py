@@ -115,6 +115,10 @@ class DramImage:
     def bad(self, dsec):
         return self.poison.get(dsec, False) or self.error.get(dsec, False)
 
+    def contents(self, dsec):
+        """(data, read error) as the device returns them; the data is kept under an error."""
+        return self.data.get(dsec, 0), self.bad(dsec)
+
     def read(self, dsec):
         if self.bad(dsec):
             return SectorData(0, (1 << GRANULES) - 1)
@@ -168,6 +172,10 @@ class CachedPartition:
     @property
     def mode(self):
         return self.cache.mode
+
+    @property
+    def handover_ways(self):
+        return self.cache.handover_ways
 
     @property
     def done(self):
