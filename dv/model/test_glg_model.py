@@ -311,3 +311,19 @@ def test_top_model_mode_binding():
     # a burst accepted before the frame start still decodes with split 16
     assert model.read(0, addr).resp == DECERR
     assert model.read(0, addr, modes=model.prev_modes).resp == OKAY
+
+
+def test_top_model_handover_refuses_leaving_rows():
+    from glg_model.addrmap import OKAY, SLVERR, PartitionMode
+    from glg_model.params import SCRATCH_BASE
+    model = GlgModel(REDUCED)
+    old = PartitionMode(split=8)
+    model.apply_mode(0, old)
+    new = PartitionMode(split=12, cpu_mask=0x3000, acc_mask=0xC000)
+    model.begin_handover(0, old, new)
+    row = 11 * SETS
+    addr = SCRATCH_BASE + 4 * row * 32
+    assert model.read(0, addr).resp == SLVERR
+    assert model.read(0, addr - 4 * SETS * 32 * 4).resp == OKAY
+    model.end_handover(0)
+    assert model.read(0, addr).resp == OKAY

@@ -4,7 +4,7 @@ from dataclasses import dataclass, replace
 from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode, Target
 from .atomics import amo_compute, amo_malformed
 from .cache import (ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, Mode, PartitionCache,
-                    RatioController, cache_ways)  # noqa: F401
+                    RatioController, cache_ways)
 from .cube import DEFAULT_SKEW
 from .params import SECTOR_BYTES, SECTOR_LOG2
 from .regs import beat_bytes, strobe_bytes
@@ -114,6 +114,7 @@ class GlgModel:
         self.accel = [False] * build.ports
         self.mem = {}
         self.caches = self._new_caches()
+        self.handover_ways = [0] * build.parts
         self.dram = {}
         self.lookups = []
         self.dram_fetches = Counter()
@@ -141,6 +142,7 @@ class GlgModel:
         self.reserved = [False] * self.build.ports
         self.accel = [False] * self.build.ports
         self.caches = self._new_caches()
+        self.handover_ways = [0] * self.build.parts
 
     def _new_caches(self):
         self._effective = [self._mode_key(part) for part in range(self.build.parts)]
@@ -187,6 +189,19 @@ class GlgModel:
         """apply_mode() with a new split and fixed way masks."""
         mode = replace(self.modes[part], split=split, cpu_mask=cpu_mask, acc_mask=acc_mask)
         return self.apply_mode(part, mode)
+
+    def begin_handover(self, part, old, new):
+        """A frame start moved a partition from mode old to mode new. The ways
+        leaving the cache refuse scratchpad and SRAM cube sectors with SLVERR
+        until end_handover(). The walk is performed at once if apply_mode() has
+        not done it yet. Returns the sectors written back."""
+        self.handover_ways[part] |= cache_ways(old.split) & ~cache_ways(new.split)
+        if self._effective[part] == (new.split, new.cpu_mask, new.acc_mask):
+            return []
+        return self.apply_mode(part, new)
+
+    def end_handover(self, part):
+        self.handover_ways[part] = 0
 
     def _finish_walk(self, part):
         cache = self.caches[part]
@@ -277,6 +292,9 @@ class GlgModel:
         target = self.amap.decode(addr, modes or self.modes)
         if target.ok and self.reserved[port] and target.dram:
             return Target(SLVERR, dram=True, part=target.part, dsec=target.dsec, window=target.window)
+        way = target.row // self.build.sets
+        if target.ok and not target.dram and self.handover_ways[target.part] >> way & 1:
+            return Target(SLVERR, part=target.part, row=target.row, quad=target.quad, window=target.window)
         return target
 
     # best-effort and reserved accesses, one beat each
