@@ -2,8 +2,6 @@ from dataclasses import replace
 
 from glg_env import TestFailure
 from glg_model import PartitionMode
-from glg_model.addrmap import SLVERR
-from glg_model.model import ReadResult
 from test_top import NO_ALLOC, dram_addr, started
 
 # register map
@@ -78,7 +76,10 @@ class Modes:
         cycle, _ = await env.pulse("frame_start")
         model = env.model
         for part, (mode, ratio) in self.parts.items():
-            model.apply_mode(part, mode, ratio)
+            if ratio is None and mode.split > model.modes[part].split:
+                model.begin_handover(part, model.modes[part], mode)
+            else:
+                model.apply_mode(part, mode, ratio)
         if self.classes is not None:
             reserved, accel = self.classes
             for p in range(env.build.ports):
@@ -116,17 +117,11 @@ async def handover_done(env, part, limit=20000):
     while env.cycle - start < limit:
         done = await env.apb.read_ok(HANDOVER_STATUS)
         if done >> part & 1:
+            env.model.end_handover(part)
             await env.apb.write_ok(HANDOVER_STATUS, 1 << part)
             return env.cycle - start
         await env.clocks(16)
     raise TestFailure("hand-over of partition %d not done within %d cycles" % (part, limit))
-
-
-def refused(txn):
-    """A read answered SLVERR with zero data by the hand-over."""
-    for k, (beat, exp) in enumerate(txn.expected):
-        txn.expected[k] = (beat, ReadResult(SLVERR, None, False, exp.target))
-    return txn
 
 
 def zero_data(txn):

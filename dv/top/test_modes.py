@@ -18,7 +18,6 @@ from mode_steps import (
     cache_mode,
     dram_load,
     handover_done,
-    refused,
     restart,
     zero_data,
 )
@@ -144,7 +143,7 @@ async def split_grow_in_flight(dut):
             raise TestFailure("the model walked no dirty sector")
 
         # leaving rows refused while the hand-over runs
-        probes = [refused(env.ports[3].read(scratch(0, row_sector(16 * w + rng.randrange(16))))) for w in (8, 9)]
+        probes = [env.ports[3].read(scratch(0, row_sector(16 * w + rng.randrange(16)))) for w in (8, 9)]
         status = await env.apb.read_ok(STATUS)
         if not status >> HANDOVER_BUSY_BIT & 1:
             raise TestFailure("HANDOVER_BUSY clear right after a split change with dirty lines")
