@@ -162,7 +162,7 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``cpu_isolation``
      - the fixed-mask isolation target
-     - with split 8 and masks 0x0F00 and 0xF000, one CPU port makes 160 allocating reads and writes in two sets, once alone and once while an accelerator port allocates in the same sets and another writes there without allocating; the ordered fills and the write-backs of the CPU port's lines seen at the DRAM pins must equal the model's prediction and be the same in both runs, on three seeds. A line is never used again after its eviction, so no fill is answered from a queued write-back. Write-backs are compared as a set, because the DRAM scheduler may reorder posted writes to different sectors.
+     - with split 8 and masks 0x0F00 and 0xF000, one CPU port makes 160 allocating reads and writes in two sets, once alone and once while an accelerator port allocates in the same sets and another writes there without allocating; the ordered fills and the write-backs of the CPU port's lines seen at the DRAM pins must equal the model's prediction and be the same in both runs, on three seeds. A line is never used again after its eviction, so no fill is answered from a queued write-back. Write-backs are compared as a set, because the DRAM scheduler may reorder posted writes to different sectors. A control run with the CPU ways shared with the accelerator class must show a different sequence, so the comparison is known to see interference.
      - passes
    * - ``time_capture``
      - chirp and frame time capture, chirp count

@@ -36,12 +36,17 @@ def cpu_lines(env, base, sets):
     return {s: [base + 16 * j + s for j in range(5)] for s in sets}
 
 
-async def isolation_run(env, base, accel_traffic, seed):
-    """One CPU port's accesses, one at a time; returns what the model predicts and what the DRAM pins saw."""
+async def isolation_run(env, base, accel_traffic, seed, acc_mask=0xF000):
+    """One CPU port's accesses, one at a time; returns the fills and write-backs of its lines at the DRAM pins.
+
+    With disjoint masks these must equal the model's prediction. With shared ways the model cannot
+    know the order of CPU and accelerator lookups, so only the responses are checked.
+    """
     b, model = env.build, env.model
+    disjoint = not acc_mask & 0x0F00
     modes = Modes(env)
     for part in range(b.parts):
-        await modes.part(part, cache_mode(8, 0x0F00, 0xF000))
+        await modes.part(part, cache_mode(8, 0x0F00, acc_mask))
     await modes.port_classes(accel=0b1100)
     await modes.frame()
     rng = random.Random(seed)
@@ -92,11 +97,15 @@ async def isolation_run(env, base, accel_traffic, seed):
                     lines.append(fresh.pop(0) + s)
         await env.wait_txn(txn)
     done.append(True)
-    await finish_dram(env)
+    if disjoint:
+        await finish_dram(env)
+    else:
+        await env.drain()
+        await env.clocks(1000)
     seen = [(cmd, dsec) for _, chan, cmd, dsec in env.dram_monitor.log[log_start:] if chan == 0 and dsec >> 2 in mine]
     seen_reads = [dsec for cmd, dsec in seen if cmd == "RD"]
     seen_writes = sorted(dsec for cmd, dsec in seen if cmd == "WR")
-    if seen_reads != predicted_reads or seen_writes != sorted(predicted_writes):
+    if disjoint and (seen_reads != predicted_reads or seen_writes != sorted(predicted_writes)):
         raise TestFailure("CPU port at the DRAM pins differs from the model:\nfills seen %s\nfills predicted %s\n"
                           "write-backs seen %s\nwrite-backs predicted %s"
                           % ([hex(d) for d in seen_reads], [hex(d) for d in predicted_reads],
@@ -126,6 +135,14 @@ async def cpu_isolation(dut):
                               % (seed, runs[0], runs[1]))
         if not runs[0][1]:
             raise TestFailure("seed %d: the CPU sequence evicted no dirty line" % seed)
+
+    # control: with ways shared between the classes the same comparison must see a difference
+    await restart(env, SEEDS[0])
+    shared = await isolation_run(env, 0x4000 * 8, True, 1000 + SEEDS[0], acc_mask=0xFF00)
+    await restart(env, SEEDS[0])
+    alone = await isolation_run(env, 0x4000 * 9, False, 1000 + SEEDS[0], acc_mask=0xFF00)
+    if shared == alone:
+        raise TestFailure("with shared ways the accelerator traffic left the CPU sequence unchanged")
 
 
 async def read_time(env, lo, hi):
