@@ -24,4 +24,6 @@ VERILOG_SOURCES = \
 
 EXTRA_ARGS += --assert +define+GLG_REDUCED -Wno-fatal -Wno-lint -Wno-style -j 2
 
+export PYTHONPATH := $(ROOT)/dv/dram:$(ROOT)/dv/model:$(PYTHONPATH)
+
 include $(shell cocotb-config --makefiles)/Makefile.sim

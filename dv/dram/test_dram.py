@@ -5,6 +5,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, ClockCycles
 
+from glg_model.cache_data import DramImage
+from glg_model.dram import dram_pins
+
 DATA_BYTES = 32
 FULL_MASK = (1 << DATA_BYTES) - 1
 DSEC_W = 21
@@ -48,38 +51,7 @@ def pack_timing(timing):
 
 
 def bank_of(dsec):
-    hash = (dsec >> 6) & 0xF
-    row = dsec >> ROW_SHIFT
-    while row:
-        hash ^= row & 0xF
-        row >>= 4
-    return ((hash & 3) << 2) | (hash >> 2)
-
-
-def merge(old, data, mask):
-    for byte in range(DATA_BYTES):
-        if (mask >> byte) & 1:
-            lane = 0xFF << (8 * byte)
-            old = (old & ~lane) | (data & lane)
-    return old
-
-
-class MemoryModel:
-    """Contents as the requester expects them, updated in acceptance order."""
-
-    def __init__(self):
-        self.data = {}
-        self.poison = {}
-        self.error = {}
-
-    def write(self, dsec, data, mask, poison):
-        self.data[dsec] = merge(self.data.get(dsec, 0), data, mask)
-        self.poison[dsec] = poison
-        self.error[dsec] = False
-
-    def read(self, dsec):
-        err = self.poison.get(dsec, False) or self.error.get(dsec, False)
-        return self.data.get(dsec, 0), err
+    return dram_pins(dsec)[1]
 
 
 class Request:
@@ -101,7 +73,7 @@ class Env:
         self.dut = dut
         self.timing = timing
         self.rng = random.Random(seed)
-        self.model = MemoryModel()
+        self.model = DramImage()
         self.pending = deque()
         self.free_tags = deque(range(256))
         self.outstanding = {}
@@ -146,7 +118,7 @@ class Env:
         dut = self.dut
         self.timing = timing
         self.rng = random.Random(seed)
-        self.model = MemoryModel()
+        self.model = DramImage()
         self.pending.clear()
         dut.rst_n.value = 0
         dut.enable.value = 0
@@ -216,7 +188,7 @@ class Env:
             self.model.write(request.dsec, request.data, request.mask, request.poison)
         else:
             self.reads_accepted += 1
-            request.expected = self.model.read(request.dsec)
+            request.expected = self.model.contents(request.dsec)
             self.outstanding[request.tag] = request
 
     async def _monitor(self):
