@@ -327,3 +327,37 @@ def test_top_model_handover_refuses_leaving_rows():
     assert model.read(0, addr - 4 * SETS * 32 * 4).resp == OKAY
     model.end_handover(0)
     assert model.read(0, addr).resp == OKAY
+
+
+# address map
+
+def test_dram_linear_interleave():
+    from glg_model import FULL, AddressMap, PartitionMode
+    reduced = AddressMap(REDUCED).decode(0x1800, [PartitionMode()] * 2)
+    assert (reduced.part, reduced.dsec) == (0, 64)
+    full = AddressMap(FULL).decode(0x1800, [PartitionMode()] * 4)
+    assert (full.part, full.dsec) == (3, 0)
+
+
+def test_scratchpad_quadrant():
+    from glg_model import AddressMap, PartitionMode
+    from glg_model.params import SCRATCH_BASE, SCRATCH_WINDOW
+    target = AddressMap(REDUCED).decode(SCRATCH_BASE + SCRATCH_WINDOW + 5 * 32, [PartitionMode()] * 2)
+    assert (target.part, target.row, target.quad) == (1, 1, 0)
+
+
+def test_reset_cube_in_sram_and_dram():
+    from glg_model import AddressMap, PartitionMode
+    from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SRAM_CUBE_BASE
+    amap = AddressMap(REDUCED)
+    modes = [PartitionMode()] * 2
+    # r = 5, c = 3, v = 2 in the range-major window: fields r (4 bits), v (2), c (6)
+    offset = (5 | 2 << 4 | 3 << 6) << 5
+    sram = amap.decode(SRAM_CUBE_BASE + offset, modes)
+    # n = (3 x 4 + 2) x 16 + 5 = 229, quadrant {r'[0], r'[1]} ^ c' ^ v' = 2 ^ 3 ^ 2
+    assert (sram.part, sram.row, sram.quad) == (0, 57, 3)
+    # tile 4 of 8 x 8 x 1 tiles, offset 29, so linear 9120 lies in channel 1
+    dram = amap.decode(DRAM_CUBE_BASE + offset, modes)
+    assert (dram.part, dram.dsec) == (1, 157)
+    chirp_major = amap.decode(SRAM_CUBE_BASE + CUBE_WINDOW + ((3 | 5 << 6 | 2 << 10) << 5), modes)
+    assert (chirp_major.row, chirp_major.quad) == (57, 3)

@@ -3,7 +3,6 @@ from dataclasses import dataclass, field
 from .params import LINE_SECTORS, WAYS
 
 READ, WRITE, ATOMIC = 0, 1, 2
-KIND_NAMES = {READ: "read", WRITE: "write", ATOMIC: "atomic"}
 
 # lookup outcomes
 HIT = "hit"
@@ -15,8 +14,6 @@ TREE_LEVELS = 4
 ALL_WAYS = (1 << WAYS) - 1
 
 RATIO_1_1, RATIO_1_3, RATIO_1_7 = 1, 2, 3
-RATIO_NAMES = {RATIO_1_1: "1:1", RATIO_1_3: "1:3", RATIO_1_7: "1:7"}
-RATIO_DELAY = 3
 
 
 def cache_ways(split):
