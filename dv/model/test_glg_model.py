@@ -188,11 +188,19 @@ def test_top_model_ratio_decision_walks():
     model.apply_mode(0, PartitionMode(split=8), ratio=(True, 32, 96, 4))
     assert (model.modes[0].cpu_mask, model.modes[0].acc_mask) == (0x0F00, 0xF000)
     model.accel[1] = True
-    for n in range(4):
+    model.accel[2] = False
+    # a CPU line in way 11 of partition 0, dirtied by the lookup that ends the interval
+    model.read(2, 0x1800, alloc=True)
+    for n in range(3):
         model.read(1, 0x0, alloc=True)
-    # one miss in four is between the thresholds, so 1:3 moves way 10 and 11
+    model.write(1, 0x1800, 0x5A, 0xFF, alloc=True)
+    # one miss in four is between the thresholds, so 1:3 moves ways 10 and 11
     assert model.ratios[0].ratio == 3
     assert (model.modes[0].cpu_mask, model.modes[0].acc_mask) == (0x0300, 0xFC00)
+    # the walk writes the line back with the data of that last write
+    dsec = model.decode(1, 0x1800).dsec
+    assert model.dram_writes[(model.decode(1, 0x1800).part, dsec)] == 1
+    assert model.dram_sector(model.decode(1, 0x1800).part, dsec).data[0] == 0x5A
 
 
 # ECC

@@ -271,8 +271,6 @@ class GlgModel:
         for dsec in result.writebacks:
             self._write_back(part, dsec)
         self.lookups.append(result)
-        if self.caches[part].busy:
-            self._finish_walk(part)
         return result
 
     def _dram_access(self, port, target, kind, alloc):
@@ -298,7 +296,29 @@ class GlgModel:
         return target
 
     # best-effort and reserved accesses, one beat each
+    def _settle(self):
+        # a ratio decision walks only after the access that ended its interval
+        for part, cache in enumerate(self.caches):
+            if cache.busy:
+                self._finish_walk(part)
+
     def read(self, port, addr, modes=None, alloc=False):
+        result = self._read(port, addr, modes, alloc)
+        self._settle()
+        return result
+
+    def write(self, port, addr, data, strb, modes=None, alloc=False):
+        resp = self._write(port, addr, data, strb, modes, alloc)
+        self._settle()
+        return resp
+
+    def atomic(self, port, addr, op, length, size, data, modes=None, alloc=False):
+        """Returns (resp, old value or None)."""
+        result = self._atomic(port, addr, op, length, size, data, modes, alloc)
+        self._settle()
+        return result
+
+    def _read(self, port, addr, modes, alloc):
         target = self.decode(port, addr, modes)
         if not target.ok:
             return ReadResult(target.resp, None, False, target)
@@ -311,7 +331,7 @@ class GlgModel:
             return ReadResult(SLVERR, None, True, target)
         return ReadResult(OKAY, s.value() if s.known else None, False, target)
 
-    def write(self, port, addr, data, strb, modes=None, alloc=False):
+    def _write(self, port, addr, data, strb, modes, alloc):
         target = self.decode(port, addr, modes)
         if not target.ok:
             return target.resp
@@ -346,8 +366,7 @@ class GlgModel:
                 s.poison &= ~(1 << g)
         return resp
 
-    def atomic(self, port, addr, op, length, size, data, modes=None, alloc=False):
-        """Returns (resp, old value or None)."""
+    def _atomic(self, port, addr, op, length, size, data, modes, alloc):
         target = self.decode(port, addr, modes)
         if target.resp == DECERR:
             return DECERR, None
