@@ -31,7 +31,7 @@ The block is verified against one transaction-level reference model (``dv/model/
      - the pulses, the bytes moved and the events of every cycle
      - ``dv/regs``
 
-The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order only while one port issues one transaction at a time, so the top-level cache tests are sequential. It performs a hand-over walk at the frame start that applies new modes, so no access may be in flight across it. A full-sector write that misses still fetches its sector.
+The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order only while one port issues one transaction at a time, so the top-level cache tests are sequential. It performs a hand-over walk at the frame start that applies new modes, and the walk of a ratio decision right after the access that ends its interval, so no access may be in flight across either. A full-sector write that misses still fetches its sector.
 
 The reserved port is predicted at two interfaces. ``rsv_timing`` follows a reserved port at the AXI pins for the top level, and ``rsv_engine`` follows the reserved engine at its own interface in ``dv/rsv``. Both book through the same booker on the same slot schedule, and only their cycle bookkeeping of beats and events is separate.
 
