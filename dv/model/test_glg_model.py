@@ -188,11 +188,19 @@ def test_top_model_ratio_decision_walks():
     model.apply_mode(0, PartitionMode(split=8), ratio=(True, 32, 96, 4))
     assert (model.modes[0].cpu_mask, model.modes[0].acc_mask) == (0x0F00, 0xF000)
     model.accel[1] = True
-    for n in range(4):
+    model.accel[2] = False
+    # a CPU line in way 11 of partition 0, dirtied by the lookup that ends the interval
+    model.read(2, 0x1800, alloc=True)
+    for n in range(3):
         model.read(1, 0x0, alloc=True)
-    # one miss in four is between the thresholds, so 1:3 moves way 10 and 11
+    model.write(1, 0x1800, 0x5A, 0xFF, alloc=True)
+    # one miss in four is between the thresholds, so 1:3 moves ways 10 and 11
     assert model.ratios[0].ratio == 3
     assert (model.modes[0].cpu_mask, model.modes[0].acc_mask) == (0x0300, 0xFC00)
+    # the walk writes the line back with the data of that last write
+    dsec = model.decode(1, 0x1800).dsec
+    assert model.dram_writes[(model.decode(1, 0x1800).part, dsec)] == 1
+    assert model.dram_sector(model.decode(1, 0x1800).part, dsec).data[0] == 0x5A
 
 
 # ECC
@@ -327,6 +335,41 @@ def test_top_model_handover_refuses_leaving_rows():
     assert model.read(0, addr - 4 * SETS * 32 * 4).resp == OKAY
     model.end_handover(0)
     assert model.read(0, addr).resp == OKAY
+
+
+# address map
+
+def test_dram_linear_interleave():
+    from glg_model import FULL, AddressMap, PartitionMode
+    reduced = AddressMap(REDUCED).decode(0x1800, [PartitionMode()] * 2)
+    assert (reduced.part, reduced.dsec) == (0, 64)
+    full = AddressMap(FULL).decode(0x1800, [PartitionMode()] * 4)
+    assert (full.part, full.dsec) == (3, 0)
+
+
+def test_scratchpad_quadrant():
+    from glg_model import AddressMap, PartitionMode
+    from glg_model.params import SCRATCH_BASE, SCRATCH_WINDOW
+    target = AddressMap(REDUCED).decode(SCRATCH_BASE + SCRATCH_WINDOW + 5 * 32, [PartitionMode()] * 2)
+    assert (target.part, target.row, target.quad) == (1, 1, 0)
+
+
+def test_reset_cube_in_sram_and_dram():
+    from glg_model import AddressMap, PartitionMode
+    from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SRAM_CUBE_BASE
+    amap = AddressMap(REDUCED)
+    modes = [PartitionMode()] * 2
+    # r = 5, c = 3, v = 2 in the range-major window: fields r (4 bits), v (2), c (6)
+    offset = (5 | 2 << 4 | 3 << 6) << 5
+    sram = amap.decode(SRAM_CUBE_BASE + offset, modes)
+    # n = (3 x 4 + 2) x 16 + 5 = 229, quadrant {r'[0], r'[1]} ^ c' ^ v' = 2 ^ 3 ^ 2
+    assert (sram.part, sram.row, sram.quad) == (0, 57, 3)
+    # tile 4 of 8 x 8 x 1 tiles, offset 29, so linear 9120 lies in channel 1
+    dram = amap.decode(DRAM_CUBE_BASE + offset, modes)
+    assert (dram.part, dram.dsec) == (1, 157)
+    chirp_major = amap.decode(SRAM_CUBE_BASE + CUBE_WINDOW + ((3 | 5 << 6 | 2 << 10) << 5), modes)
+    assert (chirp_major.row, chirp_major.quad) == (57, 3)
+
 
 def test_interval_ending_write_is_written_back_with_its_data():
     model = GlgModel(REDUCED)

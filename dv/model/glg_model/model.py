@@ -119,7 +119,6 @@ class GlgModel:
         self.lookups = []
         self.dram_fetches = Counter()
         self.dram_writes = Counter()
-        self._walks_due = set()
 
     # storage
     def sector(self, key):
@@ -272,14 +271,7 @@ class GlgModel:
         for dsec in result.writebacks:
             self._write_back(part, dsec)
         self.lookups.append(result)
-        if self.caches[part].busy:
-            self._walks_due.add(part)
         return result
-
-    def _settle(self):
-        """Walks started by a ratio decision follow the data effect of the lookup that ended the interval."""
-        while self._walks_due:
-            self._finish_walk(self._walks_due.pop())
 
     def _dram_access(self, port, target, kind, alloc):
         """Tag lookup of one DRAM-space sector; returns the lookup and, for a read that
@@ -304,26 +296,29 @@ class GlgModel:
         return target
 
     # best-effort and reserved accesses, one beat each
-    def read(self, *args, **kwargs):
-        try:
-            return self._read(*args, **kwargs)
-        finally:
-            self._settle()
+    def _settle(self):
+        # a ratio decision walks only after the access that ended its interval
+        for part, cache in enumerate(self.caches):
+            if cache.busy:
+                self._finish_walk(part)
 
-    def write(self, *args, **kwargs):
-        try:
-            return self._write(*args, **kwargs)
-        finally:
-            self._settle()
+    def read(self, port, addr, modes=None, alloc=False):
+        result = self._read(port, addr, modes, alloc)
+        self._settle()
+        return result
 
-    def atomic(self, *args, **kwargs):
+    def write(self, port, addr, data, strb, modes=None, alloc=False):
+        resp = self._write(port, addr, data, strb, modes, alloc)
+        self._settle()
+        return resp
+
+    def atomic(self, port, addr, op, length, size, data, modes=None, alloc=False):
         """Returns (resp, old value or None)."""
-        try:
-            return self._atomic(*args, **kwargs)
-        finally:
-            self._settle()
+        result = self._atomic(port, addr, op, length, size, data, modes, alloc)
+        self._settle()
+        return result
 
-    def _read(self, port, addr, modes=None, alloc=False):
+    def _read(self, port, addr, modes, alloc):
         target = self.decode(port, addr, modes)
         if not target.ok:
             return ReadResult(target.resp, None, False, target)
@@ -336,7 +331,7 @@ class GlgModel:
             return ReadResult(SLVERR, None, True, target)
         return ReadResult(OKAY, s.value() if s.known else None, False, target)
 
-    def _write(self, port, addr, data, strb, modes=None, alloc=False):
+    def _write(self, port, addr, data, strb, modes, alloc):
         target = self.decode(port, addr, modes)
         if not target.ok:
             return target.resp
@@ -371,8 +366,7 @@ class GlgModel:
                 s.poison &= ~(1 << g)
         return resp
 
-    def _atomic(self, port, addr, op, length, size, data, modes=None, alloc=False):
-        """Returns (resp, old value or None)."""
+    def _atomic(self, port, addr, op, length, size, data, modes, alloc):
         target = self.decode(port, addr, modes)
         if target.resp == DECERR:
             return DECERR, None
