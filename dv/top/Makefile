@@ -7,7 +7,7 @@ export BUILD_KIND
 SIM_BUILD ?= $(ROOT)/build/verif2/top_$(BUILD_KIND)
 COCOTB_TOPLEVEL = tb_glg
 TOPLEVEL = tb_glg
-COCOTB_TEST_MODULES ?= test_top,test_modes,test_system
+COCOTB_TEST_MODULES ?= test_top,test_modes,test_system,test_random
 MODULE = $(COCOTB_TEST_MODULES)
 
 # RTL_ROOT may point to a copy of the tree holding rtl/
@@ -25,7 +25,8 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   dram_atomics cached_burst_crossing_channel dram_read_error cache_poison_writeback \
   split_grow_in_flight split_shrink_in_flight class_change_in_flight frame_start_mid_burst \
   atomic_joins_miss atomics_one_dram_word ratio_walks_three_ratios cpu_isolation time_capture \
-  stream_bytes_quota scrub_under_traffic reset_with_dram_in_flight
+  stream_bytes_quota scrub_under_traffic reset_with_dram_in_flight \
+  random_mixed_1 random_mixed_2 random_mixed_3 random_modes_1 random_modes_2 random_modes_3
 
 export COCOTB_RANDOM_SEED ?= 7
 

@@ -1,0 +1,712 @@
+from collections import deque
+from dataclasses import replace
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from glg_env import ReadTxn, TestFailure, WriteTxn
+from glg_model import FIXED, INCR, WRAP, CubeLayout, PartitionMode, amo_malformed, burst_beats
+from glg_model.addrmap import DECERR, OKAY, SLVERR
+from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SCRATCH_BASE, SCRATCH_WINDOW, SRAM_CUBE_BASE, WAYS
+from mode_steps import (ARM, ARM_PORT, BASE_ROW, CLASS, CUBE0, CUBE1, CUBE2, CUBE3, HANDOVER_BUSY_BIT,
+                        HANDOVER_STATUS, SPLIT, STATUS, WAY_INTERVAL, WAY_MASK, WAY_RATIO, cube_words, part_reg)
+from test_top import dram_addr, serializations_exist, started
+
+DRAM_BASE_LO, DRAM_BASE_HI = 0x018, 0x01C
+SECTOR = 32
+CACHE_ATTRS = (0b0000, 0b0011, 0b0100, 0b1000, 0b1111)
+
+# atomic words: bytes 8 to 15 of every atomic sector, never touched by plain writes
+AMO_OFFSET = 8
+AMO_BYTES = 0xFF << AMO_OFFSET
+
+
+def key_number(key):
+    value = int(key[0] == "dram")
+    for x in key[1:]:
+        value = value * 1009 + x
+    return value
+
+
+def amo_sector(key):
+    return key_number(key) % 3 == 0
+
+
+def amo_size(key):
+    return 3 if key_number(key) // 3 % 2 else 2
+
+
+def strb_set(mask):
+    return [j for j in range(SECTOR) if mask >> j & 1]
+
+
+class WriteRecord:
+    __slots__ = ("port", "seq", "issue", "data", "mask", "txn")
+
+    def __init__(self, port, seq, issue, data, mask, txn):
+        self.port = port
+        self.seq = seq
+        self.issue = issue
+        self.data = data
+        self.mask = mask
+        self.txn = txn
+
+
+class SectorRecord:
+    """Bytes of one sector as known at the last settling point, and the writes and atomics since."""
+
+    def __init__(self):
+        self.value = bytearray(SECTOR)
+        self.known = (1 << SECTOR) - 1
+        self.writes = []
+        self.atomics = []
+
+    def forget(self):
+        self.known = 0
+        self.writes = []
+        self.atomics = []
+
+
+class Scoreboard:
+    """Race-aware contents of every sector touched, keyed as the reference model decodes them.
+
+    A read byte may hold the value of any write not ordered before another write that is
+    certainly ahead of the read, or the settled value when no write is certainly ahead. A write
+    is certainly ahead of a read when its B handshake came before the read was issued, and one
+    write is ordered before another by its stream's issue order or by its B handshake coming
+    before the other was issued.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.sectors = {}
+        self.seq = [0] * env.build.ports
+        self.lowest_split = [WAYS] * env.build.parts
+
+    def record(self, key):
+        rec = self.sectors.get(key)
+        if rec is None:
+            rec = SectorRecord()
+            # rows that were ever cache ways hold stale lines
+            if key[0] == "sram" and key[2] >= self.lowest_split[key[1]] * self.env.build.sets:
+                rec.known = 0
+            self.sectors[key] = rec
+        return rec
+
+    def add_write(self, port, key, data, mask, txn):
+        self.seq[port] += 1
+        raw = data.to_bytes(SECTOR, "little")
+        self.record(key).writes.append(WriteRecord(port, self.seq[port], self.env.cycle, raw, mask, txn))
+
+    def candidates(self, rec, j, issue, done):
+        writes = [w for w in rec.writes if w.mask >> j & 1 and w.issue <= done]
+        ahead = [w for w in writes if w.txn.b_cycle is not None and w.txn.b_cycle < issue]
+        last_issue = max((w.issue for w in ahead), default=-1)
+        last_seq = {}
+        for w in ahead:
+            last_seq[w.port] = max(last_seq.get(w.port, 0), w.seq)
+        values = set()
+        for w in writes:
+            if w.seq < last_seq.get(w.port, 0):
+                continue
+            if w.txn.b_cycle is not None and w.txn.b_cycle < last_issue:
+                continue
+            values.add(w.data[j])
+        if not ahead:
+            if not rec.known >> j & 1:
+                return None
+            values.add(rec.value[j])
+        return values
+
+    def check_beat(self, key, lanes, data, issue, done):
+        """Returns (mismatches, checked byte mask)."""
+        rec = self.sectors.get(key)
+        if rec is None:
+            rec = self.record(key)
+        raw = data.to_bytes(SECTOR, "little")
+        amo_busy = any(a[0].issue <= done for a in rec.atomics)
+        wrong = []
+        checked = 0
+        for j in strb_set(lanes):
+            if amo_sector(key) and AMO_BYTES >> j & 1:
+                if amo_busy or not rec.known >> j & 1:
+                    continue
+                values = {rec.value[j]}
+            else:
+                values = self.candidates(rec, j, issue, done)
+                if values is None:
+                    continue
+            checked |= 1 << j
+            if raw[j] not in values:
+                wrong.append("byte %d is 0x%02x, allowed %s" % (j, raw[j], sorted("0x%02x" % v for v in values)))
+        return wrong, checked
+
+
+class Traffic:
+    """Constrained-random best-effort traffic of every port on a small set of hot sectors."""
+
+    def __init__(self, env, rng):
+        self.env = env
+        self.rng = rng
+        b = env.build
+        self.build = b
+        self.modes = [PartitionMode() for _ in range(b.parts)]
+        self.other_modes = None
+        self.board = Scoreboard(env)
+        self.limit = 6
+        self.running = False
+        self.issued = 0
+
+        # hot rows: one row of every way in one of two sets, so splits move some of them
+        hot_sets = rng.sample(range(b.sets), 2)
+        self.hot_rows = [[16 * w + rng.choice(hot_sets) for w in range(WAYS)] for _ in range(b.parts)]
+
+        # hot dram lines: ten lines in each of three sets, more than any class holds
+        line_sets = rng.sample(range(b.sets), 3)
+        self.hot_lines = [256 + 16 * j + s for j in range(10) for s in line_sets]
+
+        self.cubes = []
+        for part in range(b.parts):
+            cube = CubeLayout(bins=128, chirps=64, chans=3, elem=4, r0=0, rn=16, c0=2, cn=4, v0=0, vn=3,
+                              base_row=8 + 24 * part, dram_base=0x40000 + 0x20000 * part,
+                              tile_r_log2=3, tile_c_log2=2, tile_v_log2=1)
+            self.cubes.append(cube)
+            self.modes[part] = replace(self.modes[part], cube=cube)
+        self.cube_coords = [[(rng.randrange(16), rng.randrange(2, 6), rng.randrange(3)) for _ in range(10)]
+                            for _ in range(b.parts)]
+        self.dram_coords = [[(rng.randrange(16), rng.randrange(64), rng.randrange(3)) for _ in range(8)]
+                            for _ in range(b.parts)]
+        self.bad = [
+            1 << b.dram_linear_log2,
+            SCRATCH_BASE - 32,
+            SCRATCH_BASE + b.parts * SCRATCH_WINDOW,
+            SRAM_CUBE_BASE + 3 * CUBE_WINDOW,
+            SRAM_CUBE_BASE + 4 * b.parts * CUBE_WINDOW,
+            DRAM_CUBE_BASE + 3 * CUBE_WINDOW,
+            0x40_0000_0000,
+            0xFF_FFFF_FFE0,
+        ]
+
+    # decode
+    def decode(self, port, addr):
+        target = self.env.model.amap.decode(addr, self.modes)
+        if self.other_modes is not None:
+            other = self.env.model.amap.decode(addr, self.other_modes)
+            if other != target:
+                return None
+        return target
+
+    def stable(self, port, addr, length, size, burst):
+        """Targets of every beat, or None when a beat decodes differently in the coming modes."""
+        targets = []
+        for beat in burst_beats(addr, length, size, burst):
+            target = self.decode(port, beat.addr)
+            if target is None:
+                return None
+            targets.append((beat, target))
+        return targets
+
+    # addresses
+    def hot_address(self, window=None):
+        rng, b = self.rng, self.build
+        part = rng.randrange(b.parts)
+        window = window or rng.choices(("scratch", "sram_cube", "dram", "dram_cube", "bad"), (25, 20, 30, 15, 10))[0]
+        if window == "scratch":
+            rows = [r for r in self.hot_rows[part] if r < self.modes[part].split * b.sets]
+            if not rows or rng.random() < 0.05:
+                n = 4 * self.modes[part].split * b.sets - rng.randrange(1, 4)
+            else:
+                n = 4 * rng.choice(rows) + rng.randrange(4)
+            return SCRATCH_BASE + part * SCRATCH_WINDOW + 32 * n
+        if window in ("sram_cube", "dram_cube"):
+            order = rng.randrange(3)
+            cube = self.modes[part].cube
+            coords = (self.cube_coords if window == "sram_cube" else self.dram_coords)[part]
+            r, c, v = rng.choice(coords)
+            if rng.random() < 0.05:
+                r, c, v = rng.randrange(16), rng.randrange(64), rng.randrange(4)
+            base = SRAM_CUBE_BASE if window == "sram_cube" else DRAM_CUBE_BASE
+            return base + (4 * part + order) * CUBE_WINDOW + cube.encode(order, r, c, v)
+        if window == "dram":
+            line = rng.choice(self.hot_lines)
+            return dram_addr(b, part, line, rng.randrange(4))
+        return rng.choice(self.bad)
+
+    def burst(self, addr):
+        rng = self.rng
+        burst = rng.choices((FIXED, INCR, WRAP), (15, 60, 25))[0]
+        size = rng.choice((0, 1, 2, 3, 4, 5, 5, 5))
+        nbytes = 1 << size
+        if burst == WRAP:
+            length = rng.choice((1, 3, 7, 15))
+            addr -= addr % nbytes
+            addr += nbytes * rng.randrange(length + 1) % SECTOR if nbytes < SECTOR else 0
+        elif burst == FIXED:
+            length = rng.randrange(6)
+            addr += rng.randrange(SECTOR)
+            if rng.random() < 0.5:
+                addr -= addr % nbytes
+        else:
+            length = rng.choice((0, 0, 1, 2, 3, 7, rng.randrange(16), rng.choice((31, 63))))
+            addr += rng.randrange(SECTOR)
+            if rng.random() < 0.5:
+                addr -= addr % nbytes
+        return addr, length, size, burst
+
+    def strobe(self, lanes):
+        rng = self.rng
+        pick = rng.random()
+        if pick < 0.6:
+            return lanes
+        if pick < 0.85:
+            return lanes & rng.getrandbits(SECTOR)
+        granules = 0
+        for g in range(8):
+            if rng.random() < 0.5:
+                granules |= 0xF << (4 * g)
+        return lanes & granules
+
+    # issue
+    def new_read(self, port, addr, length, size, burst, cache, txid, targets):
+        p = self.env.ports[port]
+        txn = ReadTxn(port, txid, addr, length, size, burst, cache, [(beat, None) for beat, _ in targets])
+        txn.targets = targets
+        txn.issue_cycle = self.env.cycle
+        p.reads.setdefault(txid, deque()).append(txn)
+        p.outstanding += 1
+        ar = p.ar._transaction_obj()
+        ar.arid, ar.araddr, ar.arlen, ar.arsize, ar.arburst, ar.arcache = txid, addr, length, size, burst, cache
+        p.ar.send_nowait(ar)
+        self.issued += 1
+        cocotb.start_soon(self._check_read(txn))
+        return txn
+
+    def new_write(self, port, addr, length, size, burst, cache, txid, user, beats_data, strbs, resp):
+        p = self.env.ports[port]
+        txn = WriteTxn(port, txid, addr, length, size, burst, cache, user, resp, None)
+        p.writes.setdefault(txid, deque()).append(txn)
+        p.outstanding += 1
+        aw = p.aw._transaction_obj()
+        aw.awid, aw.awaddr, aw.awlen, aw.awsize, aw.awburst = txid, addr, length, size, burst
+        aw.awcache, aw.awuser = cache, user
+        p.aw.send_nowait(aw)
+        for k in range(length + 1):
+            w = p.w._transaction_obj()
+            w.wdata, w.wstrb, w.wlast = beats_data[k], strbs[k], int(k == length)
+            p.w.send_nowait(w)
+        self.issued += 1
+        cocotb.start_soon(self._mark_b(txn))
+        return txn
+
+    async def _mark_b(self, txn):
+        await txn.done.wait()
+        txn.b_cycle = self.env.cycle
+
+    async def _check_read(self, txn):
+        await txn.done.wait()
+        if len(txn.beats) != len(txn.targets):
+            return
+        txn.done_cycle = self.env.cycle
+        self.check_read(txn)
+
+    def check_read(self, txn):
+        env = self.env
+        txn.checked = []
+        for k, ((beat, target), (data, resp, poison)) in enumerate(zip(txn.targets, txn.beats)):
+            where = "port %d read 0x%x len %d size %d burst %d beat %d (0x%x)" % (
+                txn.port, txn.addr, txn.length, txn.size, txn.burst, k, beat.addr)
+            if poison:
+                env.errors.append("%s: poison flag set" % where)
+            if resp != target.resp:
+                env.errors.append("%s: RRESP %d, expected %d" % (where, resp, target.resp))
+                txn.checked.append(0)
+                continue
+            if not target.ok:
+                txn.checked.append(0)
+                continue
+            wrong, checked = self.board.check_beat(target.key, beat.lanes, data, txn.issue_cycle, txn.done_cycle)
+            txn.checked.append(checked)
+            if wrong:
+                env.errors.append("%s, cycles %d to %d, %s: %s" % (where, txn.issue_cycle, txn.done_cycle,
+                                                                  target.key, "; ".join(wrong[:4])))
+
+    def random_access(self, port):
+        rng = self.rng
+        kind = rng.choices(("read", "write", "atomic", "malformed"), (40, 40, 15, 5))[0]
+        cache = rng.choice(CACHE_ATTRS)
+        txid = rng.randrange(4)
+        for _ in range(20):
+            if kind == "atomic":
+                if self.atomic(port, cache, txid):
+                    return True
+                continue
+            addr, length, size, burst = self.burst(self.hot_address())
+            if addr >> 12 == (1 << 40) - 1 >> 12:
+                # a burst running past the top of the address space is not legal AXI
+                length = 0
+            if kind == "malformed":
+                return self.malformed(port, addr, cache, txid)
+            targets = self.stable(port, addr, length, size, burst)
+            if targets is None:
+                continue
+            if kind == "read":
+                self.new_read(port, addr, length, size, burst, cache, txid, targets)
+                return True
+            self.plain_write(port, addr, length, size, burst, cache, txid, targets)
+            return True
+        return False
+
+    def plain_write(self, port, addr, length, size, burst, cache, txid, targets):
+        rng = self.rng
+        beats_data, strbs, resp = [], [], OKAY
+        for beat, target in targets:
+            strb = self.strobe(beat.lanes)
+            if target.ok and amo_sector(target.key):
+                strb &= ~AMO_BYTES
+            beats_data.append(rng.getrandbits(256))
+            strbs.append(strb)
+            if target.resp == DECERR:
+                resp = DECERR
+        txn = self.new_write(port, addr, length, size, burst, cache, txid, 0, beats_data, strbs, resp)
+        for (beat, target), data, strb in zip(targets, beats_data, strbs):
+            if target.ok:
+                self.board.add_write(port, target.key, data, strb, txn)
+
+    def atomic(self, port, cache, txid):
+        rng = self.rng
+        window = rng.choices(("scratch", "sram_cube", "dram", "dram_cube"), (30, 15, 40, 15))[0]
+        sector = self.hot_address(window) & ~(SECTOR - 1)
+        target = self.decode(port, sector)
+        if target is None or not target.ok or not amo_sector(target.key):
+            return False
+        size = amo_size(target.key)
+        nbytes = 1 << size
+        offset = AMO_OFFSET if size == 3 else rng.choice((8, 12))
+        op = rng.randrange(1, 8)
+        rec = self.board.record(target.key)
+        current = int.from_bytes(rec.value[offset:offset + nbytes], "little")
+        operand = current if op == 7 and rng.random() < 0.5 else rng.getrandbits(8 * nbytes)
+        swap_value = rng.getrandbits(8 * nbytes)
+        image = rng.getrandbits(256) & ~(((1 << 8 * nbytes) - 1) << 8 * offset | ((1 << 8 * nbytes) - 1) << 8 * (offset + 16))
+        image |= operand << 8 * offset | swap_value << 8 * (offset + 16)
+        txn = self.new_write(port, sector + offset, 0, size, rng.choice((INCR, FIXED)), cache, txid, op,
+                             [image], [rng.getrandbits(SECTOR)], OKAY)
+        txn.amo = (op, operand, swap_value, size, offset)
+        rec.atomics.append((WriteRecord(port, 0, self.env.cycle, None, 0, txn), txn))
+        return True
+
+    def malformed(self, port, addr, cache, txid):
+        rng = self.rng
+        op = rng.randrange(1, 16)
+        size = rng.choice((2, 3)) if op >= 8 else rng.choice((0, 1, 4, 5, 2, 3))
+        length = 0 if rng.random() < 0.7 else rng.randrange(1, 4)
+        addr = addr - addr % 32 + rng.choice((0, 1, 2, 4, 8, 12, 16))
+        if op < 8 and not amo_malformed(op, length, size, addr):
+            addr |= 1
+        target = self.decode(port, addr)
+        if target is None:
+            return False
+        targets = self.stable(port, addr, length, size, INCR)
+        if targets is None or len({t.resp for _, t in targets}) > 1:
+            # the specification gives no single answer for a malformed burst whose beats decode differently
+            length = 0
+        resp = DECERR if target.resp == DECERR else SLVERR
+        data = [rng.getrandbits(256) for _ in range(length + 1)]
+        self.new_write(port, addr, length, size, INCR, cache, txid, op, data, [(1 << SECTOR) - 1] * (length + 1), resp)
+        return True
+
+    async def run_port(self, port, count):
+        rng = self.rng
+        p = self.env.ports[port]
+        for _ in range(count):
+            while p.outstanding >= self.limit:
+                await RisingEdge(self.env.dut.clk)
+            for _ in range(rng.choice((0, 0, 0, 1, 2, 5))):
+                await RisingEdge(self.env.dut.clk)
+            self.random_access(port)
+
+    async def run(self, count):
+        tasks = [cocotb.start_soon(self.run_port(p, count)) for p in range(self.build.ports)]
+        for task in tasks:
+            await task
+
+    # settling
+    def canonical(self, key):
+        b = self.build
+        if key[0] == "dram":
+            _, part, dsec = key
+            return dram_addr(b, part, dsec >> 2, dsec & 3)
+        _, part, row, quad = key
+        if row >= self.modes[part].split * b.sets:
+            return None
+        return SCRATCH_BASE + part * SCRATCH_WINDOW + 32 * (4 * row + (quad ^ (row & 3)))
+
+    async def settle(self, keys=None):
+        """Drain, read back every sector touched since the last settling point, check the atomics
+        against the serializations they allow, and take the read values as known."""
+        env, rng = self.env, self.rng
+        await env.drain(stall_limit=8000)
+        if keys is None:
+            keys = [k for k, rec in self.board.sectors.items() if rec.writes or rec.atomics]
+        checks = []
+        for key in keys:
+            addr = self.canonical(key)
+            if addr is None:
+                continue
+            target = self.decode(0, addr)
+            if target is None or target.key != key:
+                raise TestFailure("canonical address 0x%x of %s decodes to %s" % (addr, key, target))
+            port = rng.randrange(self.build.ports)
+            txn = self.new_read(port, addr, 0, 5, INCR, rng.choice(CACHE_ATTRS), rng.randrange(4), [
+                (burst_beats(addr, 0, 5, INCR)[0], target)])
+            checks.append((key, txn))
+        await env.drain(stall_limit=8000)
+        for key, txn in checks:
+            rec = self.board.sectors[key]
+            data = txn.beats[0][0]
+            raw = data.to_bytes(SECTOR, "little")
+            if amo_sector(key):
+                self.check_atomics(key, rec, raw)
+            checked = txn.checked[0] if txn.checked else 0
+            for j in range(SECTOR):
+                if checked >> j & 1 or (amo_sector(key) and AMO_BYTES >> j & 1):
+                    rec.value[j] = raw[j]
+                    rec.known |= 1 << j
+            rec.writes = []
+            rec.atomics = []
+        for key, rec in self.board.sectors.items():
+            if rec.writes or rec.atomics:
+                rec.forget()
+        env.check()
+
+    def check_atomics(self, key, rec, raw):
+        env = self.env
+        size = amo_size(key)
+        nbytes = 1 << size
+        offsets = (AMO_OFFSET,) if size == 3 else (8, 12)
+        for offset in offsets:
+            ops = [[] for _ in range(self.build.ports)]
+            for record, txn in rec.atomics:
+                op, operand, swap_value, _, off = txn.amo
+                if off != offset:
+                    continue
+                old = (txn.old or 0) & ((1 << 8 * nbytes) - 1)
+                ops[record.port].append((op, operand, swap_value, old))
+            if not any(ops):
+                continue
+            word = (1 << 8 * nbytes) - 1 << 8 * offset
+            final = int.from_bytes(raw[offset:offset + nbytes], "little")
+            if rec.known & word != word:
+                continue
+            initial = int.from_bytes(rec.value[offset:offset + nbytes], "little")
+            if not serializations_exist(initial, final, ops, nbytes):
+                env.errors.append("%s word at %d: initial 0x%x, final 0x%x and old values fit no serialization: %s"
+                                  % (key, offset, initial, final, ops))
+
+    async def check_dram(self):
+        """Every DRAM sector the scoreboard knows, as the DRAM device holds it (all caches flushed)."""
+        wrong = []
+        for key, rec in sorted(self.board.sectors.items()):
+            if key[0] != "dram" or not rec.known:
+                continue
+            data, poison, error = await self.env.dram_peek(key[1], key[2])
+            raw = data.to_bytes(SECTOR, "little")
+            bad = [j for j in range(SECTOR) if rec.known >> j & 1 and raw[j] != rec.value[j]]
+            if bad or poison or error:
+                wrong.append("channel %d sector 0x%x: bytes %s differ (device 0x%064x, expected 0x%064x), poison %d error %d"
+                             % (key[1], key[2], bad[:8], data, int.from_bytes(rec.value, "little"), poison, error))
+        if wrong:
+            raise TestFailure("%d DRAM sectors differ from the scoreboard:\n%s" % (len(wrong), "\n".join(wrong[:10])))
+        return sum(1 for key in self.board.sectors if key[0] == "dram")
+
+
+class ModeControl:
+    """Run-time modes over APB, applied at frame starts while transition-safe traffic runs."""
+
+    def __init__(self, env, traffic):
+        self.env = env
+        self.traffic = traffic
+        self.ratio = [False] * env.build.parts
+
+    async def write_cube(self, part, cube):
+        apb = self.env.apb
+        for offset, word in zip((CUBE0, CUBE1, CUBE2, CUBE3), cube_words(cube)):
+            await apb.write_ok(part_reg(part, offset), word)
+        await apb.write_ok(part_reg(part, BASE_ROW), cube.base_row)
+        await apb.write_ok(part_reg(part, DRAM_BASE_LO), cube.dram_base & 0xFFFF_F800)
+        await apb.write_ok(part_reg(part, DRAM_BASE_HI), cube.dram_base >> 32)
+
+    async def handover_idle(self, limit=30000):
+        start = self.env.cycle
+        busy_mask = ((1 << self.env.build.parts) - 1) << HANDOVER_BUSY_BIT
+        while await self.env.apb.read_ok(STATUS) & busy_mask:
+            if self.env.cycle - start > limit:
+                raise TestFailure("hand-over still busy after %d cycles" % limit)
+            await self.env.clocks(8)
+
+    async def change(self, settings, classes=None, cubes=False, traffic_count=0):
+        """settings: part -> (split, cpu_mask, acc_mask, ratio or None). Traffic keeps running on
+        sectors that decode alike in the old and new modes."""
+        env, traffic = self.env, self.traffic
+        new_modes = list(traffic.modes)
+        for part, (split, cpu, acc, _) in settings.items():
+            new_modes[part] = replace(new_modes[part], split=split, cpu_mask=cpu, acc_mask=acc)
+        traffic.other_modes = new_modes
+        runner = cocotb.start_soon(traffic.run(traffic_count)) if traffic_count else None
+        for part, (split, cpu, acc, ratio) in settings.items():
+            await env.apb.write_ok(part_reg(part, SPLIT), split)
+            await env.apb.write_ok(part_reg(part, WAY_MASK), cpu | acc << 16)
+            if ratio is None:
+                await env.apb.write_ok(part_reg(part, WAY_RATIO), 0x0060_2000)
+            else:
+                low, high, interval = ratio
+                await env.apb.write_ok(part_reg(part, WAY_RATIO), 1 | low << 8 | high << 16)
+                await env.apb.write_ok(part_reg(part, WAY_INTERVAL), interval)
+            if cubes:
+                await self.write_cube(part, traffic.cubes[part])
+        arm = sum(1 << part for part in settings)
+        if classes is not None:
+            await env.apb.write_ok(CLASS, classes << 16)
+            arm |= ARM_PORT
+        await env.apb.write_ok(ARM, arm)
+        await self.handover_idle()
+        cycle, _ = await env.pulse("frame_start")
+        old_modes = traffic.modes
+        for part in settings:
+            old, new = old_modes[part].split, new_modes[part].split
+            traffic.board.lowest_split[part] = min(traffic.board.lowest_split[part], new)
+            for key, rec in traffic.board.sectors.items():
+                if key[0] == "sram" and key[1] == part and min(old, new) * env.build.sets <= key[2]:
+                    rec.forget()
+            self.ratio[part] = settings[part][3] is not None
+        await env.clocks(8)
+        await self.handover_idle()
+        status = await env.apb.read_ok(HANDOVER_STATUS)
+        if status >> 8 & 0xFF:
+            raise TestFailure("split deferred (HANDOVER_STATUS 0x%x) by a frame start outside any hand-over" % status)
+        await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
+        for part in settings:
+            active = await env.apb.read_ok(part_reg(part, SPLIT) + 0x400)
+            if active != new_modes[part].split:
+                raise TestFailure("partition %d active split %d after frame start, %d armed" % (part, active, new_modes[part].split))
+        if runner is not None:
+            await runner
+        traffic.modes = new_modes
+        traffic.other_modes = None
+        return cycle
+
+
+async def chirps(env, rng, stop):
+    while not stop[0]:
+        await env.clocks(rng.randrange(100, 700))
+        await env.pulse("chirp_start")
+
+
+async def setup(dut, seed):
+    env = await started(dut, seed, backpressure=False)
+    rng = env.rng
+    for port in env.ports:
+        port.set_backpressure(rng, rng.choice((0.0, 0.1, 0.3)), rng.choice((0.0, 0.2, 0.5)))
+    traffic = Traffic(env, rng)
+    control = ModeControl(env, traffic)
+    settings = {part: (8, 0x0F00, 0xF000, None) for part in range(env.build.parts)}
+    await control.change(settings, classes=0b1100, cubes=True)
+    return env, traffic, control
+
+
+async def finish(env, traffic, control):
+    """Flush every cache way to DRAM, then check scratchpad, DRAM contents and DRAM timing."""
+    parts = range(env.build.parts)
+    if any(control.ratio):
+        await control.change({part: (traffic.modes[part].split, traffic.modes[part].cpu_mask,
+                                     traffic.modes[part].acc_mask, None) for part in parts})
+    await control.change({part: (16, 0, 0, None) for part in parts})
+    await env.clocks(1500)
+    await traffic.settle(keys=[k for k, rec in traffic.board.sectors.items() if rec.known and k[0] == "sram"])
+    count = await traffic.check_dram()
+    await env.check_dram_model()
+    env.dut._log.info("%d transactions, %d sectors tracked, %d of them in DRAM", traffic.issued,
+                      len(traffic.board.sectors), count)
+
+
+async def mixed_body(dut, seed, phases=6, per_phase=60):
+    env, traffic, control = await setup(dut, seed)
+    stop = [False]
+    cocotb.start_soon(chirps(env, env.rng, stop))
+    for _ in range(phases):
+        await traffic.run(per_phase)
+        await traffic.settle()
+    stop[0] = True
+    await finish(env, traffic, control)
+
+
+def random_settings(rng, build, control, traffic):
+    settings = {}
+    for part in range(build.parts):
+        if rng.random() < 0.3:
+            continue
+        split = traffic.modes[part].split
+        ratio = None
+        if control.ratio[part]:
+            pass
+        elif rng.random() < 0.6:
+            split = rng.choice((2, 4, 6, 8, 10, 12, 14, 16))
+        cache = ((1 << WAYS) - 1) & ~((1 << split) - 1)
+        cpu = rng.getrandbits(WAYS) & cache
+        acc = rng.getrandbits(WAYS) & cache if rng.random() < 0.3 else cache & ~cpu
+        if not control.ratio[part] and split == traffic.modes[part].split and split < WAYS and rng.random() < 0.4:
+            ratio = (rng.choice((8, 32)), rng.choice((64, 96)), rng.choice((16, 32)))
+        settings[part] = (split, cpu, acc, ratio)
+    return settings or {0: (traffic.modes[0].split, 0x0F00 & ~((1 << traffic.modes[0].split) - 1), 0, None)}
+
+
+async def modes_body(dut, seed, changes=6, per_phase=40):
+    env, traffic, control = await setup(dut, seed)
+    rng = env.rng
+    stop = [False]
+    cocotb.start_soon(chirps(env, rng, stop))
+    for _ in range(changes):
+        await traffic.run(per_phase)
+        await traffic.settle()
+        settings = random_settings(rng, env.build, control, traffic)
+        env.dut._log.info("frame start at cycle %d: %s", env.cycle, settings)
+        await control.change(settings, classes=rng.getrandbits(env.build.ports), traffic_count=per_phase // 2)
+        await traffic.settle()
+    stop[0] = True
+    await finish(env, traffic, control)
+
+
+@cocotb.test()
+async def random_mixed_1(dut):
+    """random traffic of every port over every window, with atomics and races on hot sectors (seed 1)"""
+    await mixed_body(dut, 1)
+
+
+@cocotb.test()
+async def random_mixed_2(dut):
+    """random traffic of every port over every window, with atomics and races on hot sectors (seed 2)"""
+    await mixed_body(dut, 2)
+
+
+@cocotb.test()
+async def random_mixed_3(dut):
+    """random traffic of every port over every window, with atomics and races on hot sectors (seed 3)"""
+    await mixed_body(dut, 3)
+
+
+@cocotb.test()
+async def random_modes_1(dut):
+    """random traffic across frame starts that change splits, masks, ratio enable and classes (seed 1)"""
+    await modes_body(dut, 1)
+
+
+@cocotb.test()
+async def random_modes_2(dut):
+    """random traffic across frame starts that change splits, masks, ratio enable and classes (seed 2)"""
+    await modes_body(dut, 2)
+
+
+@cocotb.test()
+async def random_modes_3(dut):
+    """random traffic across frame starts that change splits, masks, ratio enable and classes (seed 3)"""
+    await modes_body(dut, 3)
