@@ -82,6 +82,9 @@ class Scoreboard:
         self.sectors = {}
         self.seq = [0] * env.build.ports
         self.lowest_split = [WAYS] * env.build.parts
+        self.bytes_checked = 0
+        self.bytes_raced = 0
+        self.words_checked = 0
 
     def record(self, key):
         rec = self.sectors.get(key)
@@ -137,6 +140,8 @@ class Scoreboard:
                 if values is None:
                     continue
             checked |= 1 << j
+            self.bytes_checked += 1
+            self.bytes_raced += len(values) > 1
             if raw[j] not in values:
                 wrong.append("byte %d is 0x%02x, allowed %s" % (j, raw[j], sorted("0x%02x" % v for v in values)))
         return wrong, checked
@@ -176,6 +181,15 @@ class Traffic:
                             for _ in range(b.parts)]
         self.dram_coords = [[(rng.randrange(16), rng.randrange(64), rng.randrange(3)) for _ in range(8)]
                             for _ in range(b.parts)]
+        # a few atomic sectors that most atomics go to, so that ports contend on their words
+        self.amo_hot = []
+        for part in range(b.parts):
+            rows = [(row, n) for row in self.hot_rows[part][:4] for n in range(4 * row, 4 * row + 4)]
+            scratch = [SCRATCH_BASE + part * SCRATCH_WINDOW + 32 * n for row, n in rows
+                       if amo_sector(("sram", part, row, (n ^ row) & 3))]
+            dram = [dram_addr(b, part, line, s) for line in self.hot_lines[:6] for s in range(4)
+                    if amo_sector(("dram", part, 4 * line + s))]
+            self.amo_hot += scratch[:2] + dram[:2]
         self.bad = [
             1 << b.dram_linear_log2,
             SCRATCH_BASE - 32,
@@ -375,7 +389,10 @@ class Traffic:
     def atomic(self, port, cache, txid):
         rng = self.rng
         window = rng.choices(("scratch", "sram_cube", "dram", "dram_cube"), (30, 15, 40, 15))[0]
-        sector = self.hot_address(window) & ~(SECTOR - 1)
+        if rng.random() < 0.6:
+            sector = rng.choice(self.amo_hot)
+        else:
+            sector = self.hot_address(window) & ~(SECTOR - 1)
         target = self.decode(port, sector)
         if target is None or not target.ok or not amo_sector(target.key):
             return False
@@ -494,11 +511,12 @@ class Traffic:
                 ops[record.port].append((op, operand, swap_value, old))
             if not any(ops):
                 continue
-            word = (1 << 8 * nbytes) - 1 << 8 * offset
+            word = (1 << nbytes) - 1 << offset
             final = int.from_bytes(raw[offset:offset + nbytes], "little")
             if rec.known & word != word:
                 continue
             initial = int.from_bytes(rec.value[offset:offset + nbytes], "little")
+            self.board.words_checked += 1
             if not serializations_exist(initial, final, ops, nbytes):
                 env.errors.append("%s word at %d: initial 0x%x, final 0x%x and old values fit no serialization: %s"
                                   % (key, offset, initial, final, ops))
@@ -625,11 +643,15 @@ async def finish(env, traffic, control):
     await traffic.settle(keys=[k for k, rec in traffic.board.sectors.items() if rec.known and k[0] == "sram"])
     count = await traffic.check_dram()
     await env.check_dram_model()
-    env.dut._log.info("%d transactions, %d sectors tracked, %d of them in DRAM", traffic.issued,
-                      len(traffic.board.sectors), count)
+    board = traffic.board
+    env.dut._log.info("%d transactions, %d sectors tracked, %d of them in DRAM, %d read bytes checked, %d of them "
+                      "racing writes, %d atomic words checked", traffic.issued, len(board.sectors), count,
+                      board.bytes_checked, board.bytes_raced, board.words_checked)
+    if not (count and board.bytes_raced and board.words_checked):
+        raise TestFailure("the stimulus made no DRAM sector, racing read or contended atomic word to check")
 
 
-async def mixed_body(dut, seed, phases=6, per_phase=60):
+async def mixed_body(dut, seed, phases=8, per_phase=100):
     env, traffic, control = await setup(dut, seed)
     stop = [False]
     cocotb.start_soon(chirps(env, env.rng, stop))
@@ -660,7 +682,7 @@ def random_settings(rng, build, control, traffic):
     return settings or {0: (traffic.modes[0].split, 0x0F00 & ~((1 << traffic.modes[0].split) - 1), 0, None)}
 
 
-async def modes_body(dut, seed, changes=6, per_phase=40):
+async def modes_body(dut, seed, changes=7, per_phase=60):
     env, traffic, control = await setup(dut, seed)
     rng = env.rng
     stop = [False]
