@@ -43,6 +43,8 @@ The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which spli
 
 Tests that race writes from several ports on one address check the outcome against every serialization that keeps each port's issue order, as the ordering rules allow. A read that follows a write of the same sector on one port waits for the write's B response. Other random traffic gives each port its own addresses.
 
+The random tests (``test_random``) run every port at once on a small set of hot rows, lines and cube coordinates, so that reads race writes, partial writes and atomics meet in one row, misses merge and dirty lines are evicted. Their scoreboard does not depend on the lookup order. It keeps, per sector decoded by the model's address map, the bytes known at the last settling point and the writes since. A read byte must equal one of the writes that no write certainly ahead of the read follows, or the settled byte when no write is certainly ahead. A write is certainly ahead of a read when its B handshake came before the read was issued, and one write follows another when it is later in the same port's stream or was issued after the other's B handshake. Atomics go to bytes 8 to 15 of a third of the sectors, which plain writes never touch, and each contended word is checked against every serialization of its old values. At each settling point the traffic drains, every sector written is read back and checked, and the read values become known. A run ends by moving every way to the scratchpad, which writes back every dirty line, and then checks every known scratchpad sector through the ports and every known DRAM sector in the DRAM device. Traffic that crosses a frame start only uses addresses that decode alike in the old and new modes, and rows that were ever cache ways are unknown until written. A run fails when it made no racing read, no contended atomic word or no DRAM sector to check.
+
 Model analyses
 --------------
 
@@ -167,6 +169,14 @@ Status is that of the last run of the reduced build.
    * - ``time_capture``
      - chirp and frame time capture, chirp count
      - 64-bit times captured at chirp and frame starts read over APB, a LO read then a pulse then a HI read returning one capture, chirp count after a frame start and after chirp and frame starts in one cycle
+     - passes
+   * - ``random_mixed_1`` to ``random_mixed_3``
+     - ordering rules under contention, cache transparency, atomics, decode errors
+     - four ports with random valid gaps and ready backpressure issue random INCR, WRAP and FIXED bursts, narrow and unaligned, with random and partial-granule strobes and random AxCACHE, over the scratchpad, the SRAM and DRAM cube windows in all three orders and DRAM linear space, with atomics of every opcode and size, malformed atomics and decode errors, in split 8 with chirp starts; every response, every read byte under the race rule, every contended atomic word, final scratchpad and DRAM contents and DRAM timing
+     - passes
+   * - ``random_modes_1`` to ``random_modes_3``
+     - hand-over and ratio walks with traffic
+     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval; the checks of ``random_mixed``, and the active split after every frame start
      - passes
    * - ``stream_bytes_quota``
      - stream byte counters and quotas, deadline interrupt
