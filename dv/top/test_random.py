@@ -9,7 +9,7 @@ from glg_model import FIXED, INCR, WRAP, CubeLayout, PartitionMode, amo_malforme
 from glg_model.addrmap import DECERR, OKAY, SLVERR
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SCRATCH_BASE, SCRATCH_WINDOW, SRAM_CUBE_BASE, WAYS
 from mode_steps import (ARM, ARM_PORT, BASE_ROW, CLASS, CUBE0, CUBE1, CUBE2, CUBE3, HANDOVER_BUSY_BIT,
-                        HANDOVER_STATUS, SPLIT, STATUS, WAY_INTERVAL, WAY_MASK, WAY_RATIO, cube_words, part_reg)
+                        HANDOVER_STATUS, SCRUB_INTERVAL, SPLIT, STATUS, WAY_INTERVAL, WAY_MASK, WAY_RATIO, cube_words, part_reg)
 from test_top import dram_addr, serializations_exist, started
 
 DRAM_BASE_LO, DRAM_BASE_HI = 0x018, 0x01C
@@ -158,6 +158,7 @@ class Traffic:
         self.modes = [PartitionMode() for _ in range(b.parts)]
         self.other_modes = None
         self.board = Scoreboard(env)
+        self.focus_rows = self.focus_lines = None
         self.limit = 6
         self.running = False
         self.issued = 0
@@ -226,7 +227,8 @@ class Traffic:
         part = rng.randrange(b.parts)
         window = window or rng.choices(("scratch", "sram_cube", "dram", "dram_cube", "bad"), (25, 20, 30, 15, 10))[0]
         if window == "scratch":
-            rows = [r for r in self.hot_rows[part] if r < self.modes[part].split * b.sets]
+            rows = self.focus_rows[part] if rng.random() < 0.7 else self.hot_rows[part]
+            rows = [r for r in rows if r < self.modes[part].split * b.sets]
             if not rows or rng.random() < 0.05:
                 n = 4 * self.modes[part].split * b.sets - rng.randrange(1, 4)
             else:
@@ -242,7 +244,7 @@ class Traffic:
             base = SRAM_CUBE_BASE if window == "sram_cube" else DRAM_CUBE_BASE
             return base + (4 * part + order) * CUBE_WINDOW + cube.encode(order, r, c, v)
         if window == "dram":
-            line = rng.choice(self.hot_lines)
+            line = rng.choice(self.focus_lines if rng.random() < 0.7 else self.hot_lines)
             return dram_addr(b, part, line, rng.randrange(4))
         return rng.choice(self.bad)
 
@@ -348,7 +350,7 @@ class Traffic:
         rng = self.rng
         kind = rng.choices(("read", "write", "atomic", "malformed"), (40, 40, 15, 5))[0]
         cache = rng.choice(CACHE_ATTRS)
-        txid = rng.randrange(4)
+        txid = rng.randrange(8)
         for _ in range(20):
             if kind == "atomic":
                 if self.atomic(port, cache, txid):
@@ -418,8 +420,6 @@ class Traffic:
         size = rng.choice((2, 3)) if op >= 8 else rng.choice((0, 1, 4, 5, 2, 3))
         length = 0 if rng.random() < 0.7 else rng.randrange(1, 4)
         addr = addr - addr % 32 + rng.choice((0, 1, 2, 4, 8, 12, 16))
-        if op < 8 and not amo_malformed(op, length, size, addr):
-            addr |= 1
         target = self.decode(port, addr)
         if target is None:
             return False
@@ -427,6 +427,8 @@ class Traffic:
         if targets is None or len({t.resp for _, t in targets}) > 1:
             # the specification gives no single answer for a malformed burst whose beats decode differently
             length = 0
+        if not amo_malformed(op, length, size, addr):
+            addr |= 1
         resp = DECERR if target.resp == DECERR else SLVERR
         data = [rng.getrandbits(256) for _ in range(length + 1)]
         self.new_write(port, addr, length, size, INCR, cache, txid, op, data, [(1 << SECTOR) - 1] * (length + 1), resp)
@@ -442,7 +444,15 @@ class Traffic:
                 await RisingEdge(self.env.dut.clk)
             self.random_access(port)
 
+    def refocus(self):
+        """A smaller hot set and a new outstanding limit for the coming traffic."""
+        rng = self.rng
+        self.focus_rows = [rng.sample(rows, 4) for rows in self.hot_rows]
+        self.focus_lines = rng.sample(self.hot_lines, 8)
+        self.limit = rng.choice((2, 6, 12, 16))
+
     async def run(self, count):
+        self.refocus()
         tasks = [cocotb.start_soon(self.run_port(p, count)) for p in range(self.build.ports)]
         for task in tasks:
             await task
@@ -626,7 +636,10 @@ async def setup(dut, seed):
     for port in env.ports:
         port.set_backpressure(rng, rng.choice((0.0, 0.1, 0.3)), rng.choice((0.0, 0.2, 0.5)))
     traffic = Traffic(env, rng)
+    traffic.refocus()
     control = ModeControl(env, traffic)
+    # frequent scrub, so that scrub read-modify-writes meet partial writes and atomics
+    await env.apb.write_ok(SCRUB_INTERVAL, rng.choice((8, 24, 64)))
     settings = {part: (8, 0x0F00, 0xF000, None) for part in range(env.build.parts)}
     await control.change(settings, classes=0b1100, cubes=True)
     return env, traffic, control
