@@ -160,16 +160,15 @@ class Traffic:
         self.board = Scoreboard(env)
         self.focus_rows = self.focus_lines = None
         self.limit = 6
-        self.running = False
         self.issued = 0
 
         # hot rows: one row of every way in one of two sets, so splits move some of them
         hot_sets = rng.sample(range(b.sets), 2)
-        self.hot_rows = [[16 * w + rng.choice(hot_sets) for w in range(WAYS)] for _ in range(b.parts)]
+        self.hot_rows = [[b.sets * w + rng.choice(hot_sets) for w in range(WAYS)] for _ in range(b.parts)]
 
         # hot dram lines: ten lines in each of three sets, more than any class holds
         line_sets = rng.sample(range(b.sets), 3)
-        self.hot_lines = [256 + 16 * j + s for j in range(10) for s in line_sets]
+        self.hot_lines = [b.sets * (16 + j) + s for j in range(10) for s in line_sets]
 
         self.cubes = []
         for part in range(b.parts):
@@ -205,9 +204,8 @@ class Traffic:
     # decode
     def decode(self, port, addr):
         target = self.env.model.amap.decode(addr, self.modes)
-        if self.other_modes is not None:
-            other = self.env.model.amap.decode(addr, self.other_modes)
-            if other != target:
+        for modes in self.other_modes or ():
+            if self.env.model.amap.decode(addr, modes) != target:
                 return None
         return target
 
@@ -572,15 +570,8 @@ class ModeControl:
                 raise TestFailure("hand-over still busy after %d cycles" % limit)
             await self.env.clocks(8)
 
-    async def change(self, settings, classes=None, cubes=False, traffic_count=0):
-        """settings: part -> (split, cpu_mask, acc_mask, ratio or None). Traffic keeps running on
-        sectors that decode alike in the old and new modes."""
-        env, traffic = self.env, self.traffic
-        new_modes = list(traffic.modes)
-        for part, (split, cpu, acc, _) in settings.items():
-            new_modes[part] = replace(new_modes[part], split=split, cpu_mask=cpu, acc_mask=acc)
-        traffic.other_modes = new_modes
-        runner = cocotb.start_soon(traffic.run(traffic_count)) if traffic_count else None
+    async def program(self, settings, classes=None, cubes=False):
+        env = self.env
         for part, (split, cpu, acc, ratio) in settings.items():
             await env.apb.write_ok(part_reg(part, SPLIT), split)
             await env.apb.write_ok(part_reg(part, WAY_MASK), cpu | acc << 16)
@@ -591,35 +582,103 @@ class ModeControl:
                 await env.apb.write_ok(part_reg(part, WAY_RATIO), 1 | low << 8 | high << 16)
                 await env.apb.write_ok(part_reg(part, WAY_INTERVAL), interval)
             if cubes:
-                await self.write_cube(part, traffic.cubes[part])
+                await self.write_cube(part, self.traffic.cubes[part])
         arm = sum(1 << part for part in settings)
         if classes is not None:
             await env.apb.write_ok(CLASS, classes << 16)
             arm |= ARM_PORT
         await env.apb.write_ok(ARM, arm)
+
+    def forget_rows(self, part, splits):
+        """Scratchpad rows that change owner are unknown from the frame start on."""
+        board = self.traffic.board
+        board.lowest_split[part] = min([board.lowest_split[part]] + list(splits))
+        for key, rec in board.sectors.items():
+            if key[0] == "sram" and key[1] == part and min(splits) * self.env.build.sets <= key[2]:
+                rec.forget()
+
+    async def change(self, settings, classes=None, cubes=False, traffic_count=0, during=None):
+        """settings: part -> (split, cpu_mask, acc_mask, ratio or None), applied at one frame start.
+        during: settings of a second frame start sent while the first hand-over may still run,
+        which applies its masks at once and keeps a differing split for a third frame start.
+        Traffic keeps running on sectors that decode alike in every mode it may meet."""
+        env, traffic = self.env, self.traffic
+        old_modes = traffic.modes
+
+        def applied(base, changes, keep_split=False):
+            modes = list(base)
+            for part, (split, cpu, acc, _) in changes.items():
+                split = base[part].split if keep_split else split
+                modes[part] = replace(modes[part], split=split, cpu_mask=cpu, acc_mask=acc)
+            return modes
+
+        first = applied(old_modes, settings)
+        alternatives = [first]
+        if during:
+            alternatives += [applied(first, during), applied(first, during, keep_split=True)]
+        traffic.other_modes = alternatives
+        runner = cocotb.start_soon(traffic.run(traffic_count)) if traffic_count else None
+
+        await self.program(settings, classes, cubes)
         await self.handover_idle()
         cycle, _ = await env.pulse("frame_start")
-        old_modes = traffic.modes
         for part in settings:
-            old, new = old_modes[part].split, new_modes[part].split
-            traffic.board.lowest_split[part] = min(traffic.board.lowest_split[part], new)
-            for key, rec in traffic.board.sectors.items():
-                if key[0] == "sram" and key[1] == part and min(old, new) * env.build.sets <= key[2]:
-                    rec.forget()
+            self.forget_rows(part, (old_modes[part].split, first[part].split))
             self.ratio[part] = settings[part][3] is not None
+        final = first
+        if during:
+            await env.clocks(self.traffic.rng.randrange(2, 40))
+            await self.program(during)
+            await env.pulse("frame_start")
+            for part in during:
+                self.forget_rows(part, (first[part].split, during[part][0]))
+                self.ratio[part] = during[part][3] is not None
         await env.clocks(8)
         await self.handover_idle()
         status = await env.apb.read_ok(HANDOVER_STATUS)
-        if status >> 8 & 0xFF:
-            raise TestFailure("split deferred (HANDOVER_STATUS 0x%x) by a frame start outside any hand-over" % status)
         await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
-        for part in settings:
+        deferred = status >> 8 & 0xFF
+        if during:
+            kept = {part for part in during if deferred >> part & 1}
+            wrong = [part for part in kept if during[part][0] == first[part].split]
+            if wrong:
+                raise TestFailure("split of partitions %s flagged deferred though it did not change" % wrong)
+            final = applied(first, during)
+            for part in kept:
+                final[part] = replace(final[part], split=first[part].split)
+            env.dut._log.info("frame start during the hand-over: splits of partitions %s deferred", sorted(kept))
+        elif deferred:
+            raise TestFailure("split deferred (HANDOVER_STATUS 0x%x) by a frame start outside any hand-over" % status)
+        for part in range(env.build.parts):
             active = await env.apb.read_ok(part_reg(part, SPLIT) + 0x400)
-            if active != new_modes[part].split:
-                raise TestFailure("partition %d active split %d after frame start, %d armed" % (part, active, new_modes[part].split))
+            if during and part in kept:
+                # the register section copies an armed set whole, so the active SPLIT of a deferred
+                # split may show either value until the next frame start
+                env.dut._log.info("partition %d: deferred split, active SPLIT reads %d", part, active)
+                continue
+            if active != final[part].split:
+                raise TestFailure("partition %d active split %d after frame start, %d expected" % (part, active, final[part].split))
+
+        # the deferred splits, armed again and applied by a third frame start
+        if during and kept:
+            again = {part: during[part] for part in kept}
+            await self.program(again)
+            await env.pulse("frame_start")
+            await env.clocks(8)
+            await self.handover_idle()
+            status = await env.apb.read_ok(HANDOVER_STATUS)
+            await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
+            if status >> 8 & 0xFF:
+                raise TestFailure("split deferred again (HANDOVER_STATUS 0x%x) outside any hand-over" % status)
+            final = applied(first, during)
+            for part in kept:
+                active = await env.apb.read_ok(part_reg(part, SPLIT) + 0x400)
+                if active != final[part].split:
+                    raise TestFailure("partition %d active split %d after the deferred split was armed again, %d expected"
+                                      % (part, active, final[part].split))
         if runner is not None:
             await runner
-        traffic.modes = new_modes
+        traffic.modes = final
         traffic.other_modes = None
         return cycle
 
@@ -675,24 +734,22 @@ async def mixed_body(dut, seed, phases=8, per_phase=100):
     await finish(env, traffic, control)
 
 
+def part_settings(rng, control, traffic, part):
+    split = traffic.modes[part].split
+    ratio = None
+    if not control.ratio[part] and rng.random() < 0.6:
+        split = rng.choice((2, 4, 6, 8, 10, 12, 14, 16))
+    cache = ((1 << WAYS) - 1) & ~((1 << split) - 1)
+    cpu = rng.getrandbits(WAYS) & cache
+    acc = rng.getrandbits(WAYS) & cache if rng.random() < 0.3 else cache & ~cpu
+    if not control.ratio[part] and split == traffic.modes[part].split and split < WAYS and rng.random() < 0.4:
+        ratio = (rng.choice((8, 32)), rng.choice((64, 96)), rng.choice((16, 32)))
+    return split, cpu, acc, ratio
+
+
 def random_settings(rng, build, control, traffic):
-    settings = {}
-    for part in range(build.parts):
-        if rng.random() < 0.3:
-            continue
-        split = traffic.modes[part].split
-        ratio = None
-        if control.ratio[part]:
-            pass
-        elif rng.random() < 0.6:
-            split = rng.choice((2, 4, 6, 8, 10, 12, 14, 16))
-        cache = ((1 << WAYS) - 1) & ~((1 << split) - 1)
-        cpu = rng.getrandbits(WAYS) & cache
-        acc = rng.getrandbits(WAYS) & cache if rng.random() < 0.3 else cache & ~cpu
-        if not control.ratio[part] and split == traffic.modes[part].split and split < WAYS and rng.random() < 0.4:
-            ratio = (rng.choice((8, 32)), rng.choice((64, 96)), rng.choice((16, 32)))
-        settings[part] = (split, cpu, acc, ratio)
-    return settings or {0: (traffic.modes[0].split, 0x0F00 & ~((1 << traffic.modes[0].split) - 1), 0, None)}
+    settings = {part: part_settings(rng, control, traffic, part) for part in range(build.parts) if rng.random() < 0.7}
+    return settings or {0: part_settings(rng, control, traffic, 0)}
 
 
 async def modes_body(dut, seed, changes=7, per_phase=60):
@@ -705,7 +762,15 @@ async def modes_body(dut, seed, changes=7, per_phase=60):
         await traffic.settle()
         settings = random_settings(rng, env.build, control, traffic)
         env.dut._log.info("frame start at cycle %d: %s", env.cycle, settings)
-        await control.change(settings, classes=rng.getrandbits(env.build.ports), traffic_count=per_phase // 2)
+        during = None
+        if rng.random() < 0.5:
+            during = {}
+            for part in settings:
+                if settings[part][3] is None and not control.ratio[part]:
+                    split, cpu, acc, _ = part_settings(rng, control, traffic, part)
+                    during[part] = (split, cpu, acc, None)
+        await control.change(settings, classes=rng.getrandbits(env.build.ports), traffic_count=per_phase // 2,
+                             during=during)
         await traffic.settle()
     stop[0] = True
     await finish(env, traffic, control)
