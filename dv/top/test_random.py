@@ -5,7 +5,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from glg_env import ReadTxn, TestFailure, WriteTxn
-from glg_model import FIXED, INCR, WRAP, CubeLayout, PartitionMode, amo_malformed, burst_beats
+from glg_model import FIXED, INCR, WRAP, CubeLayout, PartitionMode, amo_compute, amo_malformed, burst_beats
 from glg_model.addrmap import DECERR, OKAY, SLVERR
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SCRATCH_BASE, SCRATCH_WINDOW, SRAM_CUBE_BASE, WAYS
 from mode_steps import (ARM, ARM_PORT, BASE_ROW, CLASS, CUBE0, CUBE1, CUBE2, CUBE3, HANDOVER_BUSY_BIT,
@@ -60,11 +60,13 @@ class SectorRecord:
         self.known = (1 << SECTOR) - 1
         self.writes = []
         self.atomics = []
+        self.amo_reads = []
 
     def forget(self):
         self.known = 0
         self.writes = []
         self.atomics = []
+        self.amo_reads = []
 
 
 class Scoreboard:
@@ -85,6 +87,7 @@ class Scoreboard:
         self.bytes_checked = 0
         self.bytes_raced = 0
         self.words_checked = 0
+        self.amo_reads_checked = 0
 
     def record(self, key):
         rec = self.sectors.get(key)
@@ -128,6 +131,8 @@ class Scoreboard:
             rec = self.record(key)
         raw = data.to_bytes(SECTOR, "little")
         amo_busy = any(a[0].issue <= done for a in rec.atomics)
+        if amo_busy and lanes & AMO_BYTES:
+            rec.amo_reads.append((raw, lanes))
         wrong = []
         checked = 0
         for j in strb_set(lanes):
@@ -499,6 +504,7 @@ class Traffic:
                     rec.known |= 1 << j
             rec.writes = []
             rec.atomics = []
+            rec.amo_reads = []
         for key, rec in self.board.sectors.items():
             if rec.writes or rec.atomics:
                 rec.forget()
@@ -528,6 +534,18 @@ class Traffic:
             if not serializations_exist(initial, final, ops, nbytes):
                 env.errors.append("%s word at %d: initial 0x%x, final 0x%x and old values fit no serialization: %s"
                                   % (key, offset, initial, final, ops))
+
+            # a read racing the atomics returns a value the word held at some point
+            held = {initial} | {amo_compute(op, nbytes, old, operand, swap_value)
+                                for mine in ops for op, operand, swap_value, old in mine}
+            for data, lanes in rec.amo_reads:
+                shown = [j for j in range(offset, offset + nbytes) if lanes >> j & 1]
+                if not shown:
+                    continue
+                self.board.amo_reads_checked += 1
+                if not any(all(data[j] == value.to_bytes(nbytes, "little")[j - offset] for j in shown) for value in held):
+                    env.errors.append("%s word at %d: a racing read returned bytes %s, never held (values %s)"
+                                      % (key, offset, [hex(data[j]) for j in shown], sorted(hex(v) for v in held)))
 
     async def check_dram(self):
         """Every DRAM sector the scoreboard knows, as the DRAM device holds it (all caches flushed)."""
@@ -717,8 +735,9 @@ async def finish(env, traffic, control):
     await env.check_dram_model()
     board = traffic.board
     env.dut._log.info("%d transactions, %d sectors tracked, %d of them in DRAM, %d read bytes checked, %d of them "
-                      "racing writes, %d atomic words checked", traffic.issued, len(board.sectors), count,
-                      board.bytes_checked, board.bytes_raced, board.words_checked)
+                      "racing writes, %d atomic words and %d reads racing atomics checked", traffic.issued,
+                      len(board.sectors), count, board.bytes_checked, board.bytes_raced, board.words_checked,
+                      board.amo_reads_checked)
     if not (count and board.bytes_raced and board.words_checked):
         raise TestFailure("the stimulus made no DRAM sector, racing read or contended atomic word to check")
 
