@@ -43,7 +43,7 @@ The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which spli
 
 Tests that race writes from several ports on one address check the outcome against every serialization that keeps each port's issue order, as the ordering rules allow. A read that follows a write of the same sector on one port waits for the write's B response. Other random traffic gives each port its own addresses.
 
-The random tests (``test_random``) run every port at once on a small set of hot rows, lines and cube coordinates, so that reads race writes, partial writes and atomics meet in one row, misses merge and dirty lines are evicted. Their scoreboard does not depend on the lookup order. It keeps, per sector decoded by the model's address map, the bytes known at the last settling point and the writes since. A read byte must equal one of the writes that no write certainly ahead of the read follows, or the settled byte when no write is certainly ahead. A write is certainly ahead of a read when its B handshake came before the read was issued, and one write follows another when it is later in the same port's stream or was issued after the other's B handshake. Atomics go to bytes 8 to 15 of a third of the sectors, which plain writes never touch, and each contended word is checked against every serialization of its old values. At each settling point the traffic drains, every sector written is read back and checked, and the read values become known. A run ends by moving every way to the scratchpad, which writes back every dirty line, and then checks every known scratchpad sector through the ports and every known DRAM sector in the DRAM device. Traffic that crosses a frame start only uses addresses that decode alike in the old and new modes, and rows that were ever cache ways are unknown until written. A run fails when it made no racing read, no contended atomic word or no DRAM sector to check.
+The random tests (``test_random``) run every port at once on a small set of hot rows, lines and cube coordinates, so that reads race writes, partial writes and atomics meet in one row, misses merge and dirty lines are evicted. Their scoreboard does not depend on the lookup order. It keeps, per sector decoded by the model's address map, the bytes known at the last settling point and the writes since. A read byte must equal one of the writes that no write certainly ahead of the read follows, or the settled byte when no write is certainly ahead. A write is certainly ahead of a read when its B handshake came before the read was issued, and one write follows another when it is later in the same port's stream or was issued after the other's B handshake. Atomics go to bytes 8 to 15 of a third of the sectors, which plain writes never touch. Each contended word is checked against every serialization of its old values, and a read racing its atomics must return a value the word held at some point. At each settling point the traffic drains, every sector written is read back and checked, and the read values become known. A run ends by moving every way to the scratchpad, which writes back every dirty line, and then checks every known scratchpad sector through the ports and every known DRAM sector in the DRAM device. Traffic that crosses a frame start only uses addresses that decode alike in every mode it may meet, and rows that were ever cache ways are unknown until written. Scrub runs every 8 to 64 cycles, so its read-modify-writes meet those of partial writes and atomics. A run fails when it made no racing read, no contended atomic word or no DRAM sector to check.
 
 Model analyses
 --------------
@@ -176,7 +176,7 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``random_modes_1`` to ``random_modes_3``
      - hand-over and ratio walks with traffic
-     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval; the checks of ``random_mixed``, and the active split after every frame start
+     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again
      - passes
    * - ``stream_bytes_quota``
      - stream byte counters and quotas, deadline interrupt
@@ -317,7 +317,7 @@ Requirements and corner cases
    * - dirty sector written back exactly once before its way changes owner or mode
      - ``cache_fill_evict``, ``split_grow_in_flight``, ``ratio_walks_three_ratios``; ``test_handover_grow``, ``test_handover_class_change`` and ``test_cached_writeback_reuse`` in ``dv/cache``
    * - atomics to one address in arrival order, none lost
-     - ``atomics_contention``, ``dram_atomics``, ``atomic_joins_miss``, ``atomics_one_dram_word``
+     - ``atomics_contention``, ``dram_atomics``, ``atomic_joins_miss``, ``atomics_one_dram_word``, ``random_mixed_1`` to ``random_mixed_3``
    * - double-bit error returned poisoned, on time
      - ``ecc_injection``, ``poisoned_reserved_read``, ``dram_read_error``, ``cache_poison_writeback``
    * - modes applied only at a frame start, one burst one layout
@@ -326,6 +326,8 @@ Requirements and corner cases
      - ``split_grow_in_flight``
    * - scratchpad-to-cache switch with scratchpad bursts in flight
      - ``split_shrink_in_flight``; ``test_handover_shrink`` in ``dv/cache``
+   * - a frame start during a hand-over (new masks applied, a differing split deferred and flagged)
+     - ``random_modes_1`` to ``random_modes_3``; ``test_handover_frame_during_walk`` in ``dv/cache`` and ``test_handover_status`` in ``dv/regs``
    * - port class change with traffic in flight
      - ``class_change_in_flight``; ``test_class_change`` in ``dv/port``
    * - atomic to a sector with a miss outstanding
@@ -379,8 +381,6 @@ These cases have unit tests only, or no test.
      - covering tests
    * - MSHR merging of eight targets and the miss-entry limit
      - ``test_cached_merge_limits`` and ``test_mshr_limits`` in ``dv/cache``; no top-level test
-   * - a frame start during a hand-over (new masks applied, a differing split deferred and flagged)
-     - ``test_handover_frame_during_walk`` in ``dv/cache`` and ``test_handover_status`` in ``dv/regs``; no top-level test
    * - a frame start during a shadow update
      - ``test_frame_mid_update`` in ``dv/regs``; no top-level test
    * - reserved accesses to rows in hand-over
