@@ -26,7 +26,8 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   split_grow_in_flight split_shrink_in_flight class_change_in_flight frame_start_mid_burst \
   atomic_joins_miss atomics_one_dram_word ratio_walks_three_ratios cpu_isolation time_capture \
   stream_bytes_quota scrub_under_traffic reset_with_dram_in_flight \
-  random_mixed_1 random_mixed_2 random_mixed_3 random_modes_1 random_modes_2 random_modes_3
+  random_mixed_1 random_mixed_2 random_mixed_3 random_modes_1 random_modes_2 random_modes_3 \
+  random_deferred_split_1 random_deferred_split_2 random_deferred_split_3
 
 export COCOTB_RANDOM_SEED ?= 7
 

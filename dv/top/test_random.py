@@ -231,7 +231,8 @@ class Traffic:
         window = window or rng.choices(("scratch", "sram_cube", "dram", "dram_cube", "bad"), (25, 20, 30, 15, 10))[0]
         if window == "scratch":
             rows = self.focus_rows[part] if rng.random() < 0.7 else self.hot_rows[part]
-            rows = [r for r in rows if r < self.modes[part].split * b.sets]
+            if rng.random() < 0.9:
+                rows = [r for r in rows if r < self.modes[part].split * b.sets]
             if not rows or rng.random() < 0.05:
                 n = 4 * self.modes[part].split * b.sets - rng.randrange(1, 4)
             else:
@@ -374,6 +375,12 @@ class Traffic:
             self.plain_write(port, addr, length, size, burst, cache, txid, targets)
             return True
         return False
+
+    def read_row(self, part, row):
+        addr = SCRATCH_BASE + part * SCRATCH_WINDOW + 128 * row
+        targets = self.stable(0, addr, 3, 5, INCR)
+        if targets is not None:
+            self.new_read(self.rng.randrange(self.build.ports), addr, 3, 5, INCR, 0, self.rng.randrange(8), targets)
 
     def plain_write(self, port, addr, length, size, burst, cache, txid, targets):
         rng = self.rng
@@ -615,10 +622,12 @@ class ModeControl:
             if key[0] == "sram" and key[1] == part and min(splits) * self.env.build.sets <= key[2]:
                 rec.forget()
 
-    async def change(self, settings, classes=None, cubes=False, traffic_count=0, during=None):
+    async def change(self, settings, classes=None, cubes=False, traffic_count=0, during=None, kept_traffic=False):
         """settings: part -> (split, cpu_mask, acc_mask, ratio or None), applied at one frame start.
         during: settings of a second frame start sent while the first hand-over may still run,
         which applies its masks at once and keeps a differing split for a third frame start.
+        With kept_traffic, traffic runs in the kept split before the third frame start, with reads
+        of the rows between the kept and the deferred split.
         Traffic keeps running on sectors that decode alike in every mode it may meet."""
         env, traffic = self.env, self.traffic
         old_modes = traffic.modes
@@ -677,11 +686,27 @@ class ModeControl:
             if active != final[part].split:
                 raise TestFailure("partition %d active split %d after frame start, %d expected" % (part, active, final[part].split))
 
-        # the deferred splits, armed again and applied by a third frame start
+        # traffic in the kept split, then the deferred splits armed again and applied by a third frame start
         if during and kept:
+            if runner is not None:
+                await runner
+            traffic.modes = final
+            traffic.other_modes = None
+            if kept_traffic:
+                await traffic.run(max(traffic_count, 8))
+                for part in kept:
+                    low, high = sorted((first[part].split, during[part][0]))
+                    for row in traffic.hot_rows[part][low:high]:
+                        traffic.read_row(part, row)
+                await traffic.settle()
+            traffic.other_modes = [applied(first, during)]
+            runner = cocotb.start_soon(traffic.run(traffic_count)) if traffic_count else None
             again = {part: during[part] for part in kept}
             await self.program(again)
+            await self.handover_idle()
             await env.pulse("frame_start")
+            for part in kept:
+                self.forget_rows(part, (first[part].split, during[part][0]))
             await env.clocks(8)
             await self.handover_idle()
             status = await env.apb.read_ok(HANDOVER_STATUS)
@@ -771,7 +796,7 @@ def random_settings(rng, build, control, traffic):
     return settings or {0: part_settings(rng, control, traffic, 0)}
 
 
-async def modes_body(dut, seed, changes=7, per_phase=60):
+async def modes_body(dut, seed, changes=7, per_phase=60, deferred=False):
     env, traffic, control = await setup(dut, seed)
     rng = env.rng
     stop = [False]
@@ -782,14 +807,18 @@ async def modes_body(dut, seed, changes=7, per_phase=60):
         settings = random_settings(rng, env.build, control, traffic)
         env.dut._log.info("frame start at cycle %d: %s", env.cycle, settings)
         during = None
-        if rng.random() < 0.5:
+        if deferred or rng.random() < 0.5:
             during = {}
             for part in settings:
                 if settings[part][3] is None and not control.ratio[part]:
                     split, cpu, acc, _ = part_settings(rng, control, traffic, part)
+                    if deferred:
+                        split = rng.choice([n for n in range(2, WAYS + 1, 2) if n != settings[part][0]])
+                        cache = ((1 << WAYS) - 1) & ~((1 << split) - 1)
+                        cpu, acc = cpu & cache, acc & cache
                     during[part] = (split, cpu, acc, None)
         await control.change(settings, classes=rng.getrandbits(env.build.ports), traffic_count=per_phase // 2,
-                             during=during)
+                             during=during, kept_traffic=deferred)
         await traffic.settle()
     stop[0] = True
     await finish(env, traffic, control)
@@ -829,3 +858,24 @@ async def random_modes_2(dut):
 async def random_modes_3(dut):
     """random traffic across frame starts that change splits, masks, ratio enable and classes (seed 3)"""
     await modes_body(dut, 3)
+
+
+# With a frame start during a hand-over, SPLIT_DEFERRED is flagged, but the ports decode the
+# scratchpad with the deferred split while the cache keeps the old one, so rows between the two
+# splits are answered as the deferred split says.
+@cocotb.test(expect_fail=True)
+async def random_deferred_split_1(dut):
+    """frame starts during hand-overs with differing splits, then traffic in the kept split (seed 1)"""
+    await modes_body(dut, 1, deferred=True)
+
+
+@cocotb.test(expect_fail=True)
+async def random_deferred_split_2(dut):
+    """frame starts during hand-overs with differing splits, then traffic in the kept split (seed 2)"""
+    await modes_body(dut, 2, deferred=True)
+
+
+@cocotb.test(expect_fail=True)
+async def random_deferred_split_3(dut):
+    """frame starts during hand-overs with differing splits, then traffic in the kept split (seed 3)"""
+    await modes_body(dut, 3, deferred=True)
