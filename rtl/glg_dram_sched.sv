@@ -12,10 +12,7 @@ module glg_dram_sched
 
   localparam int ENTRIES = 32;
   localparam int IDX_W = $clog2(ENTRIES);
-  localparam int WL_SLOTS = 32;
   localparam int FWD_DEPTH = 8;
-  localparam int FWD_W = DRAM_TAG_W + 1 + DATA_W;
-  localparam int TAG_DEPTH = 32;
 
   localparam int ROW_LSB = DRAM_COL_W + DRAM_BANK_W;
 
@@ -195,25 +192,10 @@ module glg_dram_sched
   logic wq_aged_conflict;
   logic [DRAM_BANK_W-1:0] wq_aged_bank;
 
-  // forwarded reads
+  // forwarded reads and read tags in flight
   logic fwd_hit;
-  logic fwd_pend;
-  logic [DRAM_TAG_W-1:0] fwd_pend_tag;
-  logic fwd_pend_poison;
-  logic [DATA_W-1:0] fwd_data;
-  logic fwd_empty;
-  logic fwd_pop;
-  logic [FWD_W-1:0] fwd_head;
   logic [$clog2(FWD_DEPTH+1)-1:0] fwd_count;
-
-  // read tags in flight; the empty flag is read by the bound checker only
   logic tag_full;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic tag_empty;
-  logic fwd_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [DRAM_TAG_W-1:0] tag_head;
-  logic [$clog2(TAG_DEPTH+1)-1:0] tag_count_unused;
 
   // accept while both queues and the forward buffer have room for
   // everything already in the input register
@@ -356,13 +338,6 @@ module glg_dram_sched
       .aged_bank(rq_aged_bank)
   );
 
-  // write data pipeline slot at the head of the wl delay line
-  logic [WL_SLOTS-1:0] wpipe_valid;
-  logic [IDX_W-1:0] wpipe_idx[WL_SLOTS];
-
-  assign wq_release = wpipe_valid[0];
-  assign wq_release_idx = wpipe_idx[0];
-
   glg_dram_queue #(
       .WRITE(1'b1)
   ) u_write_queue (
@@ -391,7 +366,7 @@ module glg_dram_sched
       .issue_idx(wq_col_idx),
       .release_en(wq_release),
       .release_idx(wq_release_idx),
-      .data_idx(wpipe_idx[0]),
+      .data_idx(wq_release_idx),
       .data_mask(wq_data_mask),
       .data_poison(wq_data_poison),
       .open(open),
@@ -549,133 +524,46 @@ module glg_dram_sched
     phy.col <= col_cmd;
   end
 
-  // write data: the delay line reads the data buffer wl - 1 cycles after
-  // the pick, so the data reaches the pins wl cycles after the command
-  logic [$clog2(WL_SLOTS)-1:0] wpipe_slot;
-  logic wdata_stage;
-  logic [STRB_W-1:0] wmask_stage;
-  logic wpoison_stage;
-  logic [DATA_W-1:0] wbuf_data;
-
-  assign wpipe_slot = $clog2(WL_SLOTS)'(timing.wl - 8'd2);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wpipe_valid <= '0;
-      wdata_stage <= 1'b0;
-      phy.wdata_valid <= 1'b0;
-    end else begin
-      wpipe_valid <= wpipe_valid >> 1;
-      if (wq_issue) wpipe_valid[wpipe_slot] <= 1'b1;
-      wdata_stage <= wpipe_valid[0];
-      phy.wdata_valid <= wdata_stage;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < WL_SLOTS - 1; s++) wpipe_idx[s] <= wpipe_idx[s+1];
-    wpipe_idx[WL_SLOTS-1] <= '0;
-    if (wq_issue) wpipe_idx[wpipe_slot] <= wq_col_idx;
-    wmask_stage <= wq_data_mask;
-    wpoison_stage <= wq_data_poison;
-    phy.wdata <= wbuf_data;
-    phy.wmask <= wmask_stage;
-    phy.wpoison <= wpoison_stage;
-  end
-
-  glg_sram_1r1w #(
-      .DEPTH(ENTRIES),
-      .WIDTH(DATA_W)
-  ) u_write_data (
-      .clk(clk),
-      .wr_en(wq_alloc),
-      .wr_addr(wq_free_idx),
-      .wr_data(in_req.data),
-      .rd_en(wpipe_valid[0]),
-      .rd_addr(wpipe_idx[0]),
-      .rd_data(wbuf_data)
-  );
-
-  // second copy for forwarding, so a forward never waits on the write path
-  glg_sram_1r1w #(
-      .DEPTH(ENTRIES),
-      .WIDTH(DATA_W)
-  ) u_forward_data (
-      .clk(clk),
-      .wr_en(wq_alloc),
-      .wr_addr(wq_free_idx),
-      .wr_data(in_req.data),
-      .rd_en(fwd_hit),
-      .rd_addr(wq_youngest),
-      .rd_data(fwd_data)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fwd_pend <= 1'b0;
-    end else begin
-      fwd_pend <= fwd_hit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fwd_hit) begin
-      fwd_pend_tag <= in_req.tag;
-      fwd_pend_poison <= wq_youngest_poison;
-    end
-  end
-
-  glg_fifo #(
-      .WIDTH(FWD_W),
-      .DEPTH(FWD_DEPTH)
-  ) u_forward_fifo (
+  // write data
+  glg_dram_write_data u_write_data (
       .clk(clk),
       .rst_n(rst_n),
-      .push(fwd_pend),
-      .push_data({fwd_pend_tag, fwd_pend_poison, fwd_data}),
-      .full(fwd_full),
-      .pop(fwd_pop),
-      .pop_data(fwd_head),
-      .empty(fwd_empty),
-      .count(fwd_count)
+      .wl(timing.wl),
+      .alloc(wq_alloc),
+      .alloc_idx(wq_free_idx),
+      .alloc_data(in_req.data),
+      .issue(wq_issue),
+      .issue_idx(wq_col_idx),
+      .release_en(wq_release),
+      .release_idx(wq_release_idx),
+      .entry_mask(wq_data_mask),
+      .entry_poison(wq_data_poison),
+      .wdata_valid(phy.wdata_valid),
+      .wdata(phy.wdata),
+      .wmask(phy.wmask),
+      .wpoison(phy.wpoison)
   );
 
-  glg_fifo #(
-      .WIDTH(DRAM_TAG_W),
-      .DEPTH(TAG_DEPTH)
-  ) u_tag_fifo (
+  // responses
+  glg_dram_response u_response (
       .clk(clk),
       .rst_n(rst_n),
-      .push(rq_issue),
-      .push_data(rq_col_tag),
-      .full(tag_full),
-      .pop(phy.rdata_valid),
-      .pop_data(tag_head),
-      .empty(tag_empty),
-      .count(tag_count_unused)
+      .alloc(wq_alloc),
+      .alloc_idx(wq_free_idx),
+      .alloc_data(in_req.data),
+      .fwd_hit(fwd_hit),
+      .fwd_idx(wq_youngest),
+      .fwd_tag(in_req.tag),
+      .fwd_poison(wq_youngest_poison),
+      .fwd_count(fwd_count),
+      .rd_issue(rq_issue),
+      .rd_tag(rq_col_tag),
+      .tag_full(tag_full),
+      .rdata_valid(phy.rdata_valid),
+      .rdata(phy.rdata),
+      .rerr(phy.rerr),
+      .rsp_valid(req.rsp_valid),
+      .rsp(req.rsp)
   );
-
-  // responses: dram data first, forwarded data in the gaps
-  assign fwd_pop = !phy.rdata_valid && !fwd_empty;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      req.rsp_valid <= 1'b0;
-    end else begin
-      req.rsp_valid <= phy.rdata_valid || fwd_pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (phy.rdata_valid) begin
-      req.rsp.tag  <= tag_head;
-      req.rsp.err  <= phy.rerr;
-      req.rsp.data <= phy.rdata;
-    end else begin
-      req.rsp.tag  <= fwd_head[FWD_W-1-:DRAM_TAG_W];
-      req.rsp.err  <= fwd_head[DATA_W];
-      req.rsp.data <= fwd_head[DATA_W-1:0];
-    end
-  end
 
 endmodule

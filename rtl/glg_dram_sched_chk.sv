@@ -18,12 +18,6 @@ module glg_dram_sched_chk
     input logic [DRAM_BANKS-1:0] pre_ok,
     input logic [DRAM_BANKS-1:0] rcd_ok,
     input logic init_pre,
-    input logic rq_issue,
-    input logic tag_full,
-    input logic rdata_valid,
-    input logic tag_empty,
-    input logic fwd_pend,
-    input logic fwd_full,
     input logic rq_alloc,
     input logic wq_alloc,
     input logic [5:0] rq_used,
@@ -60,12 +54,6 @@ module glg_dram_sched_chk
   assert property (!running |-> !col_issue);
 
   // buffers
-  a_tag_room :
-  assert property (rq_issue |-> !tag_full);
-  a_tag_known :
-  assert property (rdata_valid |-> !tag_empty);
-  a_forward_room :
-  assert property (fwd_pend |-> !fwd_full);
   a_read_room :
   assert property (rq_alloc |-> rq_used < 6'd32);
   a_write_room :
@@ -90,12 +78,6 @@ bind glg_dram_sched glg_dram_sched_chk u_chk (
     .pre_ok(pre_ok),
     .rcd_ok(rcd_ok),
     .init_pre(init_pre),
-    .rq_issue(rq_issue),
-    .tag_full(tag_full),
-    .rdata_valid(phy.rdata_valid),
-    .tag_empty(tag_empty),
-    .fwd_pend(fwd_pend),
-    .fwd_full(fwd_full),
     .rq_alloc(rq_alloc),
     .wq_alloc(wq_alloc),
     .rq_used(rq_used),

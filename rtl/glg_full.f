@@ -60,6 +60,8 @@ rtl/glg_cache.sv
 rtl/glg_dram_bank.sv
 rtl/glg_dram_queue.sv
 rtl/glg_dram_refresh.sv
+rtl/glg_dram_write_data.sv
+rtl/glg_dram_response.sv
 rtl/glg_dram_sched.sv
 rtl/glg_partition.sv
 rtl/glg_regs_part.sv

@@ -17,8 +17,11 @@ VERILOG_SOURCES = \
 	$(ROOT)/rtl/glg_dram_bank.sv \
 	$(ROOT)/rtl/glg_dram_queue.sv \
 	$(ROOT)/rtl/glg_dram_refresh.sv \
+	$(ROOT)/rtl/glg_dram_write_data.sv \
+	$(ROOT)/rtl/glg_dram_response.sv \
 	$(ROOT)/rtl/glg_dram_sched.sv \
 	$(ROOT)/rtl/glg_dram_sched_chk.sv \
+	$(ROOT)/rtl/glg_dram_response_chk.sv \
 	$(ROOT)/dv/common/glg_dram_model.sv \
 	$(ROOT)/dv/dram/glg_dram_tb.sv
 
