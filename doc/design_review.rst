@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows W1 to W7 were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. The W rows were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -157,3 +157,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - moderate
      - None yet. Best-effort accesses to such rows get SLVERR; reserved ones are performed. Listed in the known issues.
      - none
+   * - W12
+     - A non-allocating partial write to a poisoned DRAM sector stored the write's clean poison flag, so the sector read back good with its unwritten bytes bad.
+     - serious
+     - A DRAM write with a full mask sets the sector's poison to its flag, and a masked write keeps the poison and ORs its flag in. Such a write still gets OKAY, because it is acknowledged before the sector is read, and the sector stays poisoned until a full write. Merging it through a miss entry, as the non-allocating atomics are, would give SLVERR but cost a DRAM read per partial write, and was not needed to keep poison.
+     - ``dv/dram`` poison; ``dv/top`` dram_poison_partial_write

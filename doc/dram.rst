@@ -10,7 +10,7 @@ The partition hands the scheduler sector requests (``dreq_t``) with a valid and 
 
 Requests to one sector take effect in acceptance order. A read returns the bytes of every write to that sector accepted before it and of none accepted after it. A read that finds a queued write to its sector covering all 32 bytes is answered from that write's data without a DRAM access. Otherwise the queued writes to that sector are promoted and issue next, and the read waits until the last of them has issued. A write to a sector with a queued read waits until that read has issued. Requests to different sectors are performed in any order.
 
-The read error flag is set when the sector was last written with poison, or when the DRAM reports a read error.
+Each DRAM sector holds one poison flag. A write whose mask covers all 32 bytes sets the flag to its own ``poison``. A masked write merges its bytes and sets the flag if it was set before or if its own ``poison`` is set, because the bytes it leaves in place are still bad. Poison is therefore cleared only by a full-sector write. The read error flag is set when the sector is poisoned, or when the DRAM reports a read error. The scheduler needs no extra logic for this rule. It never merges two writes, a read is forwarded only from a queued write covering all 32 bytes (which alone decides the poison), and a promoted masked write reaches the DRAM with its own mask.
 
 Address decode
 ~~~~~~~~~~~~~~
@@ -236,7 +236,7 @@ The random-read figures stay below the target, because it lies above the ceiling
 DRAM model
 ~~~~~~~~~~
 
-The testbench DRAM model (glg_dram_model) connects to the pins of one channel and takes the same timing set as the scheduler. It keeps the contents of every written sector with a poison bit, returns read data exactly ``rl`` cycles after RD with the poison bit (or an injected error) as ``dram_rerr``, and takes write data exactly ``wl`` cycles after WR under the byte mask, storing the write's poison flag. A sector never written reads as zero. A reset clears the bank state and the pending data transfers but keeps the contents. The first command to each bank after reset must be a PRE.
+The testbench DRAM model (glg_dram_model) connects to the pins of one channel and takes the same timing set as the scheduler. It keeps the contents of every written sector with a poison bit, returns read data exactly ``rl`` cycles after RD with the poison bit (or an injected error) as ``dram_rerr``, and takes write data exactly ``wl`` cycles after WR under the byte mask, updating the poison bit as the requests section gives. A sector never written reads as zero. A reset clears the bank state and the pending data transfers but keeps the contents. The first command to each bank after reset must be a PRE.
 
 Every rule of the timing table, every command to a bank in the wrong state, every missed refresh deadline and every misplaced write data beat is counted in ``violations`` and reported with ``$error``. ``first_violation`` keeps the code of the first one. ``data_cycles`` counts cycles with data on the bus, and ``cycle_count`` counts clock cycles. A row command that does not match the row the scheduler meant cannot be seen at the pins, so the testbench catches it by comparing read data.
 
@@ -268,4 +268,4 @@ Every rule of the timing table, every command to a bank in the wrong state, ever
    * - 23
      - read and write data on the bus in one cycle
 
-A backdoor lets the testbench reach the contents directly. On a rising edge, ``bd_op`` = 1 writes ``bd_data`` and ``bd_poison`` to sector ``bd_dsec`` and clears its read error, 2 sets a read error on the sector and 3 clears it, and ``bd_clear`` erases all contents. ``bd_rdata``, ``bd_rpoison`` and ``bd_rerr`` show the sector at ``bd_dsec`` one cycle later. A write through the pins also clears the read error of its sector. The top-level testbench ties ``bd_op`` and ``bd_clear`` to zero when it does not use them.
+A backdoor lets the testbench reach the contents directly. On a rising edge, ``bd_op`` = 1 writes ``bd_data`` and ``bd_poison`` to sector ``bd_dsec`` and clears its read error, 2 sets a read error on the sector and 3 clears it, and ``bd_clear`` erases all contents. ``bd_rdata``, ``bd_rpoison`` and ``bd_rerr`` show the sector at ``bd_dsec`` one cycle later. A write through the pins with a full mask also clears the read error of its sector, and a masked write keeps it. The top-level testbench ties ``bd_op`` and ``bd_clear`` to zero when it does not use them.

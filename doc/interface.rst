@@ -102,7 +102,7 @@ Per-port AXI signals are packed arrays indexed by port number (``s_axi_awaddr[p]
    * - ``dram_wvalid``, ``dram_wdata``, ``dram_wmask``, ``dram_wpoison``
      - out
      - data 256, mask 32
-     - write data, WL cycles after its WR
+     - write data, WL cycles after its WR. A full mask sets the sector's poison to ``dram_wpoison``, a partial mask keeps it and ORs ``dram_wpoison`` in
    * - ``dram_rvalid``, ``dram_rdata``, ``dram_rerr``
      - in
      - data 256
@@ -360,6 +360,8 @@ With fixed disjoint masks, a CPU port's sequence of fills and evictions therefor
 When the requester's class has no cache way (the split is 16, or its mask holds no cache way), an allocating request is handled as non-allocating. After reset the LRU rank of each way equals its index, so fills take the highest free way first. A non-allocating read or write to a missing sector of a line with a miss in flight joins that miss only if it already fetches that sector, and otherwise goes straight to DRAM. An allocating request to a line with a non-allocating miss in flight waits until that miss is done, and so does a request to a sector whose write-back has not yet been accepted by the DRAM scheduler.
 
 A DRAM-space write that uses no cache way is acknowledged when the DRAM scheduler accepts it. A DRAM read error on an uncached read returns SLVERR with RUSER[0] set and zero data. A sector written to DRAM with any poisoned granule carries the poison flag and reads back poisoned as a whole, and so does a cache fill whose buffer holds any poisoned granule.
+
+A non-allocating write with a partial byte mask that misses a poisoned DRAM sector (written with poison, or failing with a DRAM read error) gets OKAY, because it is acknowledged before the sector is read. Its bytes are merged into the sector, but the sector stays poisoned and keeps its read error. Every later read of it returns SLVERR with RUSER[0] set, and an allocating read fills the poison code, until a write covering all 32 bytes clears it. This differs from the cache and scratchpad, where a partial write to a poisoned granule gets SLVERR and changes nothing.
 
 
 Hand-over and ratio

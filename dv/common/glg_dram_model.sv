@@ -321,8 +321,15 @@ module glg_dram_model
             if (dram_wmask[b]) word[8*b+:8] = dram_wdata[8*b+:8];
           end
           mem[slot.dsec] = word;
-          stored_poison[slot.dsec] = dram_wpoison;
-          read_error[slot.dsec] = 1'b0;
+
+          // a masked write leaves bytes it did not write, so their poison and read error stay
+          if (&dram_wmask) begin
+            stored_poison[slot.dsec] = dram_wpoison;
+            read_error[slot.dsec] = 1'b0;
+          end else begin
+            stored_poison[slot.dsec] = dram_wpoison ||
+                (stored_poison.exists(slot.dsec) && stored_poison[slot.dsec]);
+          end
         end
       end else if (dram_wvalid) begin
         flag(V_WDATA_EXTRA, "write data without a write");

@@ -22,7 +22,8 @@ EXTRA_ARGS += $(filter +%,$(LIST_ENTRIES)) --assert --public-flat-rw -y $(RTL_RO
 TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values \
   atomics_contention rmw_ordering reset_mid_traffic four_quadrant_throughput \
   burst_crossing_partition ecc_injection cache_fill_evict cache_non_allocating \
-  dram_atomics cached_burst_crossing_channel dram_read_error cache_poison_writeback
+  dram_atomics cached_burst_crossing_channel dram_read_error cache_poison_writeback \
+  dram_poison_partial_write
 
 export COCOTB_RANDOM_SEED ?= 7
 

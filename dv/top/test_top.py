@@ -671,3 +671,30 @@ async def cache_poison_writeback(dut):
     await env.clocks(200)
     await seq.rd(a)
     await finish_dram(env)
+
+
+@cocotb.test()
+async def dram_poison_partial_write(dut):
+    """non-allocating partial writes to a poisoned DRAM sector and to one with a read error are
+    acknowledged, merged, and leave the sector poisoned until a full write"""
+    env = await cached(dut, 171)
+    seq, rng = Sequential(env), env.rng
+    poisoned = seq.addr(0x79, 1)
+    failing = seq.addr(0x7A, 2)
+    target = env.model.decode(0, poisoned)
+    await env.dram_backdoor(target.part, target.dsec, 1, data=lane_image(rng), poison=1)
+    target = env.model.decode(0, failing)
+    await env.dram_backdoor(target.part, target.dsec, 2)
+    reads = []
+    for a in (poisoned, failing):
+        for strb in (0x00FF_F000, 0x0000_000F):
+            await seq.wr(a, cache=NO_ALLOC, strb=strb)
+            reads.append(env.ports[0].read(a, cache=NO_ALLOC))
+            await env.wait_txn(reads[-1])
+    reads.append(env.ports[0].read(poisoned, cache=ALLOC))
+    await env.wait_txn(reads[-1])
+    if not all(txn.expected[0][1].poison for txn in reads):
+        raise TestFailure("the model expects a clean read after a masked write to a poisoned sector")
+    await seq.wr(failing, cache=NO_ALLOC)
+    await seq.rd(failing, cache=NO_ALLOC)
+    await finish_dram(env)

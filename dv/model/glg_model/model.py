@@ -228,8 +228,14 @@ class GlgModel:
                 d = self.dram_sector(target.part, target.dsec)
                 for j in strb_to_bytes(strb):
                     d.data[j] = raw[j]
-                d.poison = d.error = False
                 self.dram_writes[(target.part, target.dsec)] += 1
+                if strb == (1 << SECTOR_BYTES) - 1:
+                    d.poison = d.error = False
+                elif d.poison or d.error:
+                    # a masked write keeps the sector's poison and is acknowledged
+                    # when the DRAM scheduler takes it
+                    self.mem[target.key] = self._fetch_quiet(d)
+                    return OKAY
         s = self.sector(target.key)
         resp = OKAY
         # a partial write over a poisoned granule changes nothing at all
