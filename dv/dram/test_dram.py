@@ -74,8 +74,11 @@ class MemoryModel:
 
     def write(self, dsec, data, mask, poison):
         self.data[dsec] = merge(self.data.get(dsec, 0), data, mask)
-        self.poison[dsec] = poison
-        self.error[dsec] = False
+        if mask == FULL_MASK:
+            self.poison[dsec] = poison
+            self.error[dsec] = False
+        else:
+            self.poison[dsec] = poison or self.poison.get(dsec, False)
 
     def read(self, dsec):
         err = self.poison.get(dsec, False) or self.error.get(dsec, False)
@@ -492,6 +495,33 @@ async def test_poison(dut):
     await env.set_read_error(0x777)
     env.push(Request(False, 0x777))
     await env.drain()
+
+    # masked clean writes keep the poison and the read error, a full one clears both
+    for dsec, poisoned in ((0x200, True), (0x777, False)):
+        if poisoned:
+            await env.preload(dsec, rng.getrandbits(256), poison=True)
+        env.push(Request(True, dsec, rng.getrandbits(256), 0x00FF_FF00))
+        env.push(Request(False, dsec))
+        await env.drain()
+        data, poison = await env.backdoor_read(dsec)
+        assert (data, poison) == (env.model.data[dsec], env.model.poison[dsec]), \
+            f"sector {dsec:#x} after a masked write: data {data:#x} poison {poison}"
+    env.push(Request(True, 0x200, rng.getrandbits(256), FULL_MASK))
+    env.push(Request(False, 0x200))
+    await env.drain()
+    env.push(Request(False, 0x200))
+    await env.drain()
+
+    # in the queue: a poisoned full write, a clean masked write, then a read that
+    # promotes the masked write and must see the poison of the full one
+    for _ in range(20):
+        dsec = rng.randrange(1 << DSEC_W)
+        env.push(Request(True, dsec, rng.getrandbits(256), FULL_MASK, poison=True))
+        env.push(Request(True, dsec, rng.getrandbits(256), rng.getrandbits(DATA_BYTES) | 1))
+        env.push(Request(False, dsec))
+        env.push(Request(True, dsec, rng.getrandbits(256), FULL_MASK))
+        env.push(Request(False, dsec))
+    await env.drain()
     env.check()
 
 
@@ -603,6 +633,68 @@ def channel_major(rng, streams=2, channels=32):
     return [stream(base) for base in bases]
 
 
+# Cube sweeps placed and decoded as the DRAM cube window specifies for the
+# reduced build: two channels take the 2 KiB chunks by the parity of the chunk
+# index, and the testbench channel is channel 0.
+CHANNEL_LOG2 = 1
+LINEAR_CHUNKS = 1 << (DSEC_W - 6 + CHANNEL_LOG2)
+SWEEP_CUBE = dict(ranges=64, chirps=128, chans=32)
+
+
+def channel_of(chunk):
+    channel = 0
+    while chunk:
+        channel ^= chunk & ((1 << CHANNEL_LOG2) - 1)
+        chunk >>= CHANNEL_LOG2
+    return channel
+
+
+def sweep_coords(order, ranges, chirps, chans):
+    """(r, c, v) of every sector of a cube in the address order of one cube window."""
+    if order == "range":
+        return ((r, c, v) for c in range(chirps) for v in range(chans) for r in range(ranges))
+    if order == "chirp":
+        return ((r, c, v) for v in range(chans) for r in range(ranges) for c in range(chirps))
+    return ((r, c, v) for c in range(chirps) for r in range(ranges) for v in range(chans))
+
+
+def cube_sweeps(order, tile_log2, cubes=2):
+    """Pattern of several cubes at random bases, each swept by its own requester."""
+    tr, tc, tv = tile_log2
+    dims = SWEEP_CUBE
+    tiles_r = dims["ranges"] >> tr
+    tiles_v = -(-dims["chans"] // (1 << tv))
+    tiles = (dims["chirps"] >> tc) * tiles_v * tiles_r
+
+    def dsec_of(base, r, c, v):
+        tile = ((c >> tc) * tiles_v + (v >> tv)) * tiles_r + (r >> tr)
+        offset = ((((c & ((1 << tc) - 1)) << tv) | (v & ((1 << tv) - 1))) << tr) | (r & ((1 << tr) - 1))
+        chunk = base + tile
+        if channel_of(chunk):
+            return None
+        return (chunk >> CHANNEL_LOG2) << 6 | offset
+
+    def stream(base):
+        state = [sweep_coords(order, **dims)]
+
+        def make():
+            while True:
+                coords = next(state[0], None)
+                if coords is None:
+                    state[0] = sweep_coords(order, **dims)
+                    continue
+                dsec = dsec_of(base, *coords)
+                if dsec is not None:
+                    return Request(False, dsec)
+
+        return make
+
+    def pattern(rng):
+        return [stream(rng.randrange(LINEAR_CHUNKS - tiles)) for _ in range(cubes)]
+
+    return pattern
+
+
 async def utilization(dut, timing, name, pattern, target, seed, window=20000):
     env = Env(dut, timing, seed)
     await env.start()
@@ -613,7 +705,7 @@ async def utilization(dut, timing, name, pattern, target, seed, window=20000):
     return share
 
 
-async def placements(dut, timing, name, pattern, seeds, window):
+async def placements(dut, timing, name, pattern, seeds, window, warmup=2000):
     """Streams at several random placements; every placement must meet the target."""
     env = Env(dut, timing, seeds[0])
     await env.start()
@@ -621,7 +713,7 @@ async def placements(dut, timing, name, pattern, seeds, window):
     for seed in seeds:
         await env.restart(timing, seed)
         makers = pattern(env.rng)
-        share = await measure_streams(env, makers, READ_QUEUE // len(makers), warmup=2000,
+        share = await measure_streams(env, makers, READ_QUEUE // len(makers), warmup=warmup,
                                       window=window)
         dut._log.info("%s, placement %d: data-bus utilization %.1f%% (target %.0f%%)", name, seed,
                       100 * share, 100 * TILED_TARGET)
@@ -669,3 +761,57 @@ async def test_util_random_a(dut):
 @cocotb.test(expect_fail=True)
 async def test_util_random_b(dut):
     await gated(dut, SET_B, "random reads, set B", random_reads, RANDOM_TARGET, 16)
+
+
+
+# Ten placements per order and timing set. Chirp-major sweeps in set B and
+# channel-major sweeps in 8 x 2 x 4 tiles fall below the target where both cubes
+# share banks at different rows, which some placement does under any fixed bank
+# mapping. Those tests are expected to fail.
+SWEEP_SEEDS = tuple(range(31, 41))
+
+
+async def sweep(dut, timing, label, order, tile):
+    shape = "x".join(str(1 << extent) for extent in tile)
+    name = f"{order}-major cube sweeps in {shape} tiles, set {label}"
+    await placements(dut, timing, name, cube_sweeps(order, tile), SWEEP_SEEDS, 8000)
+
+
+@cocotb.test()
+async def test_util_sweep_range_a(dut):
+    await sweep(dut, SET_A, "A", "range", (2, 2, 2))
+
+
+@cocotb.test()
+async def test_util_sweep_range_b(dut):
+    await sweep(dut, SET_B, "B", "range", (2, 2, 2))
+
+
+@cocotb.test()
+async def test_util_sweep_chirp_a(dut):
+    await sweep(dut, SET_A, "A", "chirp", (2, 2, 2))
+
+
+@cocotb.test(expect_fail=True)
+async def test_util_sweep_chirp_b(dut):
+    await sweep(dut, SET_B, "B", "chirp", (2, 2, 2))
+
+
+@cocotb.test()
+async def test_util_sweep_channel_a(dut):
+    await sweep(dut, SET_A, "A", "channel", (2, 2, 2))
+
+
+@cocotb.test()
+async def test_util_sweep_channel_b(dut):
+    await sweep(dut, SET_B, "B", "channel", (2, 2, 2))
+
+
+@cocotb.test()
+async def test_util_sweep_channel_824_a(dut):
+    await sweep(dut, SET_A, "A", "channel", (3, 1, 2))
+
+
+@cocotb.test(expect_fail=True)
+async def test_util_sweep_channel_824_b(dut):
+    await sweep(dut, SET_B, "B", "channel", (3, 1, 2))
