@@ -65,8 +65,8 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - R11
      - With V = 192 and one channel per 8 x 8 tile, a channel-major DRAM stream opens about 48 rows per channel.
      - moderate
-     - The tile shape is a layout register with power-of-two extents whose product is 64.
-     - ``dv/dram`` util_channel_major
+     - The tile shape is a layout register with power-of-two extents whose product is 64. The placement of two cubes still matters (W13).
+     - ``dv/dram`` util_channel_major, util_sweep_channel, util_sweep_channel_824
    * - R12
      - A table owning every cycle of a partition stalls fills, write-backs and every best-effort port whose reorder buffer fills behind them.
      - moderate
@@ -162,3 +162,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - serious
      - A DRAM write with a full mask sets the sector's poison to its flag, and a masked write keeps the poison and ORs its flag in. Such a write still gets OKAY, because it is acknowledged before the sector is read, and the sector stays poisoned until a full write. Merging it through a miss entry, as the non-allocating atomics are, would give SLVERR but cost a DRAM read per partial write, and was not needed to keep poison.
      - ``dv/dram`` poison; ``dv/top`` dram_poison_partial_write
+   * - W13
+     - Two cubes swept together, in chirp-major order in 4 x 4 x 4 tiles or channel-major in 8 x 2 x 4 tiles, share banks at different rows. Every visit of four sectors then needs its own activate, and set B reaches about 80% of the bus at half of the placements.
+     - moderate
+     - None in the bank mapping. Two cube bases whose difference folds to zero in the hash share every bank, and a chirp-major column uses all sixteen banks, so no fixed mapping avoids the case. The specification gives the range measured over ten placements per order and timing set. Listed in the known issues.
+     - ``dv/dram`` util_sweep_range, util_sweep_chirp, util_sweep_channel, util_sweep_channel_824 (set B chirp-major and 8 x 2 x 4 expected to fail)

@@ -205,7 +205,9 @@ Sequential sectors within a row need no activate, and one column command per cyc
 Measured utilization
 ~~~~~~~~~~~~~~~~~~~~
 
-The figures below are measured by the unit testbench (``make -C dv/dram``) on the reduced build, in the test named in each row, after a 2,000-cycle warm-up. Stream traffic comes from one requester per stream, served round-robin. Each stream may have at most its share of the 32-entry read queue outstanding (8 reads for four streams, 16 for two), so a stream that waits on a busy bank never holds back the others. This stands for the partition, where the requests to a channel come from many ports through the cache. The tiled streams read whole 2 KiB tiles in sector order from four random bases, at four placements of 8,000 cycles each. The channel-major sweep reads two cubes in 8 x 2 x 4 tiles for 20,000 cycles. Random reads come from one requester that keeps the queue full, over 20,000 cycles.
+The figures below are measured by the unit testbench (``make -C dv/dram``) on the reduced build, in the test named in each row, after a 2,000-cycle warm-up. Stream traffic comes from one requester per stream, served round-robin. Each stream may have at most its share of the 32-entry read queue outstanding (8 reads for four streams, 16 for two), counted until its data returns, so a stream that waits on a busy bank never holds back the others. This stands for the partition, where the requests to a channel come from many ports through the cache. The tiled streams read whole 2 KiB tiles in sector order from four random bases, at four placements of 8,000 cycles each. The channel-major sweep reads two cubes in 8 x 2 x 4 tiles for 20,000 cycles, with each cube's tiles consecutive in the channel. Random reads come from one requester that keeps the queue full, over 20,000 cycles.
+
+The cube sweeps place two cubes (64 range sectors, 128 chirps and 32 channels) at random DRAM bases and sweep each in one order with its own requester. Every sector is decoded as the DRAM cube window specifies, channel hash included, and those of channel 0 are sent. Each test runs ten placements of 8,000 cycles, and every placement must meet the target.
 
 .. list-table::
    :header-rows: 1
@@ -225,14 +227,35 @@ The figures below are measured by the unit testbench (``make -C dv/dram``) on th
      - 92.8%
      - 87.7%
      - 85%
+   * - range-major cube sweeps in 4 x 4 x 4 tiles, ten placements
+     - ``test_util_sweep_range_a``, ``test_util_sweep_range_b``
+     - 91.1 to 96.5%
+     - 86.1 to 92.8%
+     - 85%
+   * - chirp-major cube sweeps in 4 x 4 x 4 tiles, ten placements
+     - ``test_util_sweep_chirp_a``, ``test_util_sweep_chirp_b``
+     - 87.9 to 98.3%
+     - 80.8 to 95.2%, below target at 5 placements
+     - 85%
+   * - channel-major cube sweeps in 4 x 4 x 4 tiles, ten placements
+     - ``test_util_sweep_channel_a``, ``test_util_sweep_channel_b``
+     - 92.9 to 97.2%
+     - 89.5 to 93.2%
+     - 85%
+   * - channel-major cube sweeps in 8 x 2 x 4 tiles, ten placements
+     - ``test_util_sweep_channel_824_a``, ``test_util_sweep_channel_824_b``
+     - 86.3 to 96.9%
+     - 79.7 to 90.8%, below target at 5 placements
+     - 85%
    * - random sector reads
      - ``test_util_random_a``, ``test_util_random_b``
      - 47.2%
      - 30.8%
      - 50%
 
-The random-read figures stay below the target, because it lies above the ceilings worked out above. Over 30 further placements the tiled streams measured at least 94.6% in set A and 93.3% in set B. The channel-major figure depends on the placement of the two cubes. The eight tiles that one step of a sweep visits occupy eight banks, and when both cubes map to the same eight banks every visit changes the row. Over ten other placements the sweep measured 85.5 to 99.6% in set A and 79.2 to 98.4% in set B, so it is below the target in set B for about half of the placements.
+The random-read figures stay below the target, because it lies above the ceilings worked out above. Over 30 further placements the tiled streams measured at least 94.6% in set A and 93.3% in set B.
 
+The cube sweeps depend on the placement of the two cubes. A sweep comes back to a tile only after the tile's row has been closed, so each visit of four sectors needs its own activate, and a bank then serves at most four sectors per 27 cycles in set B (``t_rcd``, three ``t_ccd_l``, ``t_rtp`` and ``t_rp``). Of the 16 reads a requester may have outstanding, about six are data in flight, so each requester has two or three visits queued. The bus stays full only while those visits fall in different banks. A step of a channel-major sweep in 8 x 2 x 4 tiles visits four tiles of channel 0, and a column of a chirp-major sweep in 4 x 4 x 4 tiles visits sixteen. When the tiles of the two cubes share banks at different rows, the queued visits cover too few banks, and set B falls to about 80%. Which banks a cube uses follows from its DRAM base. Two bases whose difference folds to zero in the bank hash (row bits k and k + 4, for example) put the cubes on the same banks, and a chirp-major column of sixteen tiles uses every bank under any mapping, so no fixed bank mapping avoids the case. The two set B tests therefore stay in the suite, marked expected to fail.
 DRAM model
 ~~~~~~~~~~
 

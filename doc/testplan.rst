@@ -100,6 +100,10 @@ Status is that of the last run of the reduced build.
      - poison carried on write-back, R10
      - a double-bit error flipped into a dirty cached sector, the sector read poisoned, evicted with the DRAM poison flag and reloaded poisoned as a whole
      - passes
+   * - ``dram_poison_partial_write``
+     - poison kept through masked DRAM writes, W12
+     - non-allocating partial writes to a sector written poisoned and to one with a DRAM read error, acknowledged OKAY and merged, then uncached and allocating reads that return poisoned, and a full write that clears the error
+     - passes
 
 Reserved-class tests
 --------------------
@@ -192,8 +196,8 @@ Review findings
      - ``ecc_injection`` (scratchpad), ``dram_read_error`` (DRAM fill), ``cache_poison_writeback`` (eviction and reload of a poisoned dirty sector)
      - passes
    * - R11 channel-major DRAM streams
-     - DRAM unit testbench, 8 x 2 x 4 tiles
-     - passes at unit level
+     - DRAM unit testbench, 8 x 2 x 4 tiles, and cube sweeps in three orders at ten placements
+     - passes at unit level, except the set B placements of W13
    * - R12 fully reserved partition
      - ``full_table_stalls_be`` in ``dv/top_rsv``
      - passes
