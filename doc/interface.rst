@@ -288,7 +288,7 @@ A zero syndrome means no error. A syndrome equal to the column of one data bit o
 
 A double-bit error is kept as poison wherever the data moves. The poison code is zero data with all seven check bits set, which decodes as uncorrectable even with one more bit flipped. An RMW or scrub that reads an uncorrectable granule writes it back with the poison code, and a full-granule write clears it. Reading the poison code returns poisoned data but logs no new double-bit event. An RMW writes only the granules it changes, and also rewrites granules read with a single-bit error (corrected) or a fresh double-bit error (as poison). A partial write or atomic that gets SLVERR changes no data but still makes those rewrites. DRAM write data carries a poison flag per sector, and the DRAM returns it as its read error flag.
 
-Each quadrant scrubs one row every SCRUB_INTERVAL cycles, walking its rows with its own pointer. A scrub request that has waited more than 255 cycles goes ahead of other best-effort requests to its quadrant. An ECC event is logged with the address of the first granule in error (the scratchpad window address of its row and quadrant, plus four times the granule index). Each quadrant holds one pending event, and a second event before the first is reported is merged into it, so the counters can count one event for two.
+Each quadrant scrubs one row every SCRUB_INTERVAL cycles, walking its rows with its own pointer. A scrub request that has waited more than 255 cycles goes ahead of other best-effort requests to its quadrant. Every bank access that reads a row (a read, reserved read, RMW read or scrub) and finds a single-bit error or a fresh double-bit error in any granule is one ECC event of each class found, however many granules are in error. An event carries the address of the first granule in error (the scratchpad window address of its row and quadrant, plus four times the granule index). A partition reports the events of its four quadrants in one cycle together, with a count per class and the address of the lowest-numbered quadrant with an event, so no event is merged or lost.
 
 Reserved class
 --------------
@@ -335,7 +335,9 @@ A best-effort access never touches a quadrant on a bank cycle that has an owner,
 Best-effort class
 -----------------
 
-Each partition has one lane per quadrant for scratchpad and SRAM cube sectors, and one for DRAM space. Best-effort requests are arbitrated round-robin at each lane among the request streams, two per port (reads, and writes with atomics). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later (G = 3 for partial writes and scrub, 4 for atomics), ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. An atomic never writes in the bank cycle right after a reserved write to one of its operand granules, and takes the next free cycle instead. This is legal because it comes from another port.
+Each partition has one lane per quadrant for scratchpad and SRAM cube sectors, and one for DRAM space. Best-effort requests are arbitrated round-robin at each lane among the request streams, two per port (reads, and writes with atomics). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later (G = 3 for partial writes and scrub, 4 for atomics), ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. An RMW whose read is on bank cycle r therefore writes no later than bank cycle r + G + n, where n is the longest run of consecutive bank cycles in which the active slot table gives its quadrant an owner, whatever the reserved ports write.
+
+An atomic whose write is on bank cycle w operates on its operand as it stands after bank cycle w - 2. A reserved write on bank cycle w - 1 to one of its operand granules is ordered after the atomic. The atomic returns the old value it operated on (and SLVERR if that operand was poisoned), its result is not written to a granule that this reserved write covers, and the granule keeps the reserved write's data. This is legal because the reserved write comes from another port. Atomics to one word keep their arrival order, because a quadrant holds one RMW at a time.
 
 Cache
 -----

@@ -405,9 +405,9 @@ A stream is over quota when its quota is not zero and its counter is above the q
 Errors
 ~~~~~~
 
-Every port and every partition reports at most one event per cycle, with a bit per class and the address of the access. ERR_STATUS sets the bit of every class reported, readable from the next cycle. Each ERR_COUNT register adds the number of ports and partitions reporting its class in a cycle, readable two cycles later.
+Every port and every partition reports at most one event per cycle, with the classes it holds and one address. A partition reports up to one ECC event per quadrant in a cycle, and gives ECC_SINGLE and ECC_DOUBLE as counts (0 to 4). ERR_STATUS sets the bit of every class reported, readable from the next cycle. Each ERR_COUNT register adds the number of events of its class reported in a cycle by all ports and partitions together, readable two cycles later.
 
-The first error address is logged when an event arrives while every ERR_STATUS bit is clear, counting a clearing write in the same cycle as already done. ERR_ADDR holds the 40-bit address and SOURCE tells where it came from (port p as p, partition k as 16 + k). When several sources report in that cycle, the lowest port wins, and ports win over partitions. The log then holds until ERR_STATUS is all clear again.
+The first error address is logged when an event arrives while every ERR_STATUS bit is clear, counting a clearing write in the same cycle as already done. ERR_ADDR holds the 40-bit address and SOURCE tells where it came from (port p as p, partition k as 16 + k). When several sources report in that cycle, the lowest port wins, and ports win over partitions. Within a partition, an ECC event wins over a DRAM read error, and among ECC events of one cycle the lowest-numbered quadrant wins. The log then holds until ERR_STATUS is all clear again.
 
 Deadline events
 ~~~~~~~~~~~~~~~

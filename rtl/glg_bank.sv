@@ -121,64 +121,32 @@ module glg_bank
       .malformed(amo_malformed)
   );
 
-  // event merge; each quadrant holds one pending event, sent round-robin
-  logic [QUADS-1:0] pend_valid;
-  logic [QUADS-1:0] pend_single;
-  logic [QUADS-1:0] pend_double;
-  logic [QUADS-1:0][ADDR_W-1:0] pend_addr;
-  logic [QUAD_W-1:0] evt_ptr;
-  logic [QUAD_W-1:0] send_quad;
-  logic send;
+  // ecc events of the cycle, counted per class, with the address of the lowest quadrant
+  logic [ECC_COUNT_W-1:0] single_count;
+  logic [ECC_COUNT_W-1:0] double_count;
+  logic [ADDR_W-1:0] first_addr;
 
   always_comb begin
-    send = 1'b0;
-    send_quad = evt_ptr;
-    for (int i = QUADS - 1; i >= 0; i--) begin
-      if (pend_valid[evt_ptr+QUAD_W'(i)]) begin
-        send = 1'b1;
-        send_quad = evt_ptr + QUAD_W'(i);
+    single_count = '0;
+    double_count = '0;
+    first_addr = '0;
+    for (int q = QUADS - 1; q >= 0; q--) begin
+      single_count = single_count + ECC_COUNT_W'(quad_evt_single[q]);
+      double_count = double_count + ECC_COUNT_W'(quad_evt_double[q]);
+      if (quad_evt_valid[q]) begin
+        first_addr = quad_evt_addr[q];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pend_valid <= '0;
-      pend_single <= '0;
-      pend_double <= '0;
-      evt_ptr <= '0;
       evt <= '0;
     end else begin
-      for (int q = 0; q < QUADS; q++) begin
-        if (quad_evt_valid[q]) begin
-          // a second event behind an unsent one merges into it
-          if (pend_valid[q] && !(send && send_quad == QUAD_W'(q))) begin
-            pend_single[q] <= pend_single[q] || quad_evt_single[q];
-            pend_double[q] <= pend_double[q] || quad_evt_double[q];
-          end else begin
-            pend_valid[q]  <= 1'b1;
-            pend_single[q] <= quad_evt_single[q];
-            pend_double[q] <= quad_evt_double[q];
-          end
-        end else if (send && send_quad == QUAD_W'(q)) begin
-          pend_valid[q] <= 1'b0;
-        end
-      end
-      if (send) begin
-        evt_ptr <= send_quad + 1'b1;
-      end
       evt <= '0;
-      evt.ecc_single <= send && pend_single[send_quad];
-      evt.ecc_double <= send && pend_double[send_quad];
-      evt.addr <= send ? pend_addr[send_quad] : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < QUADS; q++) begin
-      if (quad_evt_valid[q] && !(pend_valid[q] && !(send && send_quad == QUAD_W'(q)))) begin
-        pend_addr[q] <= quad_evt_addr[q];
-      end
+      evt.ecc_single <= single_count;
+      evt.ecc_double <= double_count;
+      evt.addr <= first_addr;
     end
   end
 

@@ -9,8 +9,6 @@ module glg_bank_chk
     input logic [ROW_W-1:0] cmd_row,
     input logic rsv_valid,
     input logic rsv_write,
-    input logic [ROW_W-1:0] rsv_row,
-    input logic [GRANULES-1:0] rsv_gmask,
     input logic ctx_atomic,
     input logic [GRANULES-1:0] ctx_operand,
     input logic rd_valid,
@@ -20,6 +18,10 @@ module glg_bank_chk
     input logic [ROW_W-1:0] rmw_row,
     input logic rmw_wr_ready,
     input logic [GRANULES-1:0] a_absorb,
+    input logic [GRANULES-1:0] a_we,
+    input logic evt_valid,
+    input logic evt_single,
+    input logic evt_double,
     input logic scrub_valid,
     input logic scrub_tick
 );
@@ -49,13 +51,18 @@ module glg_bank_chk
   rmw_write_distance :
   assert property (cmd_valid && cmd_op == BANK_RMW |=> !rmw_wr_ready);
 
-  // the atomic result cannot include a reserved write absorbed in the cycle before the write
-  rmw_write_after_operand_write :
-  assert property (rsv_valid && rsv_write && rmw_busy && ctx_atomic && rsv_row == rmw_row
-                   && (rsv_gmask & ctx_operand) != '0 |=> !(cmd_valid && cmd_op == BANK_RMW_WRITE));
+  // a reserved write in the bank cycle before an atomic's write is ordered after the atomic
+  late_rsv_write_kept :
+  assert property (cmd_valid && cmd_op == BANK_RMW_WRITE && ctx_atomic |=> (a_we & $past(
+      a_absorb
+  )) == '0);
 
   absorb_only_busy :
   assert property (a_absorb != '0 |-> $past(rmw_busy));
+
+  // one ecc event per access, with its classes
+  event_has_class :
+  assert property (evt_valid == (evt_single || evt_double));
 
   // one result per bank cycle
   one_result :
@@ -66,6 +73,9 @@ module glg_bank_chk
 
   rsv_absorbed :
   cover property (a_absorb != '0);
+
+  late_rsv_operand_write :
+  cover property (cmd_valid && cmd_op == BANK_RMW_WRITE && ctx_atomic && (a_absorb & ctx_operand) != '0);
 
   scrub_issued :
   cover property (scrub_valid ##1 !scrub_valid);
@@ -84,8 +94,6 @@ bind glg_bank_quad glg_bank_chk u_chk (
     .cmd_row(cmd.row),
     .rsv_valid(rsv_valid),
     .rsv_write(rsv.write),
-    .rsv_row(rsv.row),
-    .rsv_gmask(rsv.gmask),
     .ctx_atomic(ctx_atomic),
     .ctx_operand(ctx_operand),
     .rd_valid(rd_valid),
@@ -95,6 +103,10 @@ bind glg_bank_quad glg_bank_chk u_chk (
     .rmw_row(rmw_row),
     .rmw_wr_ready(rmw_wr_ready),
     .a_absorb(a_absorb),
+    .a_we(a_we),
+    .evt_valid(evt_valid),
+    .evt_single(evt_single),
+    .evt_double(evt_double),
     .scrub_valid(scrub_valid),
     .scrub_tick(scrub_tick)
 );

@@ -372,12 +372,20 @@ module glg_bank_quad
   assign eff_fix = hold_fix & ~a_absorb;
 
   // atomic lane, recomputed every held cycle
+  logic amo_poisoned;
+
   assign amo_load = phase == RMW_HOLD && ctx_atomic;
   assign amo_op = ctx_amo;
   assign amo_dword = ctx_dword;
   assign amo_offset = ctx_offset;
   assign amo_wdata = ctx_data;
   assign amo_old_sector = eff_data;
+
+  always_ff @(posedge clk) begin
+    if (amo_load) begin
+      amo_poisoned <= |(ctx_operand & eff_poison);
+    end
+  end
 
   // merge
   always_comb begin
@@ -393,9 +401,12 @@ module glg_bank_quad
     end
   end
 
-  assign merge_err = ctx_atomic ? (amo_malformed || ctx_bad_strb || |(ctx_operand & eff_poison))
+  // The alu result is registered, so an atomic sees the row as it stood before the bank cycle
+  // of its write command. A reserved write to an operand granule in that cycle is not
+  // rewritten and keeps its own data, which orders the atomic before it.
+  assign merge_err = ctx_atomic ? (amo_malformed || ctx_bad_strb || amo_poisoned)
                                 : |(ctx_partial & eff_poison);
-  assign merge_modify = merge_err ? '0 : ctx_atomic ? ctx_operand : ctx_touched;
+  assign merge_modify = merge_err ? '0 : ctx_atomic ? (ctx_operand & ~a_absorb) : ctx_touched;
   assign merge_we = merge_modify | eff_fix;
   assign merge_poison = eff_poison & ~merge_modify;
   assign merge_old = (ctx_atomic && !merge_err) ? amo_old_value : '0;

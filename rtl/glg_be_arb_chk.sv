@@ -18,7 +18,6 @@ module glg_be_arb_chk
     input bank_op_e cmd_op,
     input logic rmw_open,
     input logic rmw_wr_ready,
-    input logic write_cancel,
     input logic rrsp_push,
     input logic rrsp_full,
     input logic wrsp_push,
@@ -84,11 +83,14 @@ module glg_be_arb_chk
   wrsp_hold :
   assert property (wrsp_valid && !wrsp_ready |=> wrsp_valid && $stable(wrsp));
 
+  // an rmw write takes the first free bank cycle once the bank is ready for it, so an
+  // rmw ends within the longest owned run of its quadrant
+  rmw_write_first_free :
+  assert property (init_done && !owned && rmw_open && rmw_wr_ready |=> cmd_valid
+                   && cmd_op == BANK_RMW_WRITE);
+
   rmw_write_seen :
   cover property (cmd_valid && cmd_op == BANK_RMW_WRITE);
-
-  rmw_write_dropped :
-  cover property (init_done && !owned && rmw_open && rmw_wr_ready && write_cancel);
 
 endmodule
 
@@ -108,7 +110,6 @@ bind glg_be_arb_quad glg_be_arb_chk #(
     .cmd_op(cmd.op),
     .rmw_open(rmw_open),
     .rmw_wr_ready(rmw_wr_ready),
-    .write_cancel(write_cancel),
     .rrsp_push(rrsp_push),
     .rrsp_full(rrsp_full),
     .wrsp_push(wrsp_push),

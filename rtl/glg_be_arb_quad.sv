@@ -5,8 +5,7 @@ module glg_be_arb_quad
     parameter int RSP_DEPTH = 8,
     parameter int SCRUB_PATIENCE = 255,
     localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1),
-    localparam int GRANULE_BYTES = (CODE_W - CHECK_W) / 8,
-    localparam int GRANULE_IDX_W = $clog2(GRANULES)
+    localparam int GRANULE_BYTES = (CODE_W - CHECK_W) / 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,13 +26,10 @@ module glg_be_arb_quad
     input  sreq_t cache_req,
     output logic  cache_ready,
 
-    // data array, and the reserved request of the next bank cycle
+    // data array
     output logic cmd_valid,
     output bank_cmd_t cmd,
     input logic rmw_wr_ready,
-    input logic rsv_write,
-    input logic [ROW_W-1:0] rsv_row,
-    input logic [GRANULES-1:0] rsv_gmask,
     input logic scrub_valid,
     input logic [ROW_W-1:0] scrub_row,
     input logic rd_valid,
@@ -263,39 +259,6 @@ module glg_be_arb_quad
     rmw_write_cmd.row = rmw_open_row;
   end
 
-  // atomic operand granules of the open rmw, from its command at the bank input
-  logic open_atomic;
-  logic [GRANULES-1:0] open_operand;
-  logic [GRANULE_IDX_W-1:0] cmd_granule;
-  logic [GRANULES-1:0] cmd_operand;
-
-  always_comb begin
-    cmd_granule = '0;
-    for (int g = GRANULES - 1; g >= 0; g--) begin
-      if (cmd.strb[g*GRANULE_BYTES+:GRANULE_BYTES] != '0) begin
-        cmd_granule = GRANULE_IDX_W'(g);
-      end
-    end
-  end
-
-  assign cmd_operand = cmd.amo_dword ? (GRANULES'(2'b11) << {cmd_granule[GRANULE_IDX_W-1:1], 1'b0})
-                                     : (GRANULES'(1'b1) << cmd_granule);
-
-  always_ff @(posedge clk) begin
-    if (cmd_valid && cmd.op == BANK_RMW) begin
-      open_atomic  <= cmd.amo != AMO_NONE;
-      open_operand <= cmd_operand;
-    end
-  end
-
-  // The atomic result is registered a cycle ahead of its write, so it misses a reserved
-  // write to an operand granule in the bank cycle just before. Such a write command is
-  // dropped at its register and picked again, and the cycle it claimed stays idle.
-  logic write_cancel;
-
-  assign write_cancel = open_atomic && rsv_write && rsv_row == rmw_open_row
-                     && |(rsv_gmask & open_operand);
-
   // pick for bank cycle now + 2: rmw write, round-robin lane and cache, scrub
   logic free;
   logic rr_cache_first;
@@ -359,10 +322,10 @@ module glg_be_arb_quad
       rd_inflight <= '0;
       wr_inflight <= '0;
     end else begin
-      cmd_valid <= pick_any && !(pick_rmw_write && write_cancel);
+      cmd_valid <= pick_any;
       if (pick_any && pick_cmd.op == BANK_RMW) begin
         rmw_open <= 1'b1;
-      end else if (pick_rmw_write && !write_cancel) begin
+      end else if (pick_rmw_write) begin
         rmw_open <= 1'b0;
       end
       if (pick_lane) begin

@@ -137,7 +137,8 @@ module glg_partition
   // event merge, bank address first
   always_comb begin
     evt = bank_evt | cache_evt;
-    evt.addr = (bank_evt.ecc_single || bank_evt.ecc_double) ? bank_evt.addr : cache_evt.addr;
+    evt.addr = (bank_evt.ecc_single != '0 || bank_evt.ecc_double != '0) ? bank_evt.addr
+                                                                          : cache_evt.addr;
   end
 
   assign init_done = bank_init_done && cache_init_done;

@@ -325,12 +325,15 @@ package glg_pkg;
     logic accel;
   } port_cfg_t;
 
-  // error and deadline events, one bus per port and per partition
+  // error and deadline events, one bus per port and per partition; a partition
+  // reports the ecc events of all its quadrants in one cycle as counts
+  localparam int ECC_COUNT_W = $clog2(QUADS + 1);
+
   typedef struct packed {
     logic decerr;
     logic slverr;
-    logic ecc_single;
-    logic ecc_double;
+    logic [ECC_COUNT_W-1:0] ecc_single;
+    logic [ECC_COUNT_W-1:0] ecc_double;
     logic dram_err;
     logic rsv_conflict;
     logic rsv_late;

@@ -62,7 +62,7 @@ module glg_regs_err
   localparam int SOURCE_W = 5;
   localparam int PART_SOURCE_BASE = 16;
   localparam int COUNT_W = 32;
-  localparam int INC_W = $clog2(SOURCES + 1);
+  localparam int INC_W = $clog2(SOURCES * (2 ** ECC_COUNT_W - 1) + 1);
   localparam int QUOTA_WR_SHIFT = 16;
 
   function automatic logic [COUNT_W-1:0] add_sat(logic [COUNT_W-1:0] count, logic [INC_W-1:0] inc);
@@ -74,15 +74,21 @@ module glg_regs_err
   // sources in priority order: ports, then partitions
   event_t [SOURCES-1:0] evt;
   logic [SOURCES-1:0][ERR_CLASSES-1:0] evt_err;
+  logic [SOURCES-1:0][ERR_CLASSES-1:0][ECC_COUNT_W-1:0] evt_count;
   logic [SOURCES-1:0][SOURCE_W-1:0] evt_source;
   logic [SOURCES-1:0] evt_any;
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
       evt[s] = s < NUM_PORTS ? port_evt[s] : part_evt[s-NUM_PORTS];
-      evt_err[s] = {
-        evt[s].dram_err, evt[s].ecc_double, evt[s].ecc_single, evt[s].slverr, evt[s].decerr
+      evt_count[s] = {
+        ECC_COUNT_W'(evt[s].dram_err),
+        evt[s].ecc_double,
+        evt[s].ecc_single,
+        ECC_COUNT_W'(evt[s].slverr),
+        ECC_COUNT_W'(evt[s].decerr)
       };
+      for (int c = 0; c < ERR_CLASSES; c++) evt_err[s][c] = evt_count[s][c] != '0;
       evt_any[s] = |evt_err[s];
       evt_source[s] = s < NUM_PORTS ? SOURCE_W'(s) : SOURCE_W'(PART_SOURCE_BASE + s - NUM_PORTS);
     end
@@ -103,7 +109,7 @@ module glg_regs_err
       dl_new[DL_CONFLICT] = dl_new[DL_CONFLICT] | evt[s].rsv_conflict;
       dl_new[DL_LATE] = dl_new[DL_LATE] | evt[s].rsv_late;
       dl_new[DL_NOGRANT] = dl_new[DL_NOGRANT] | evt[s].rsv_nogrant;
-      for (int c = 0; c < ERR_CLASSES; c++) err_inc[c] = err_inc[c] + INC_W'(evt_err[s][c]);
+      for (int c = 0; c < ERR_CLASSES; c++) err_inc[c] = err_inc[c] + INC_W'(evt_count[s][c]);
     end
     dl_new[DL_QUOTA] = |{rd_over, wr_over};
   end
