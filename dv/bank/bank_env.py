@@ -17,6 +17,8 @@ CODE_W = 39
 RSP_LAG = 3
 RMW_GAP = 3
 RMW_GAP_ATOMIC = 4
+# a quadrant's ecc event reaches the partition event bus four cycles after its bank command
+EVT_LAG = 4
 
 
 def layouts(row_w, dsec_w):
@@ -33,7 +35,7 @@ def layouts(row_w, dsec_w):
                                           ("strb", 32), ("data", 256)]),
         "rd": Field(src + [("poison", 1), ("data", 256)]),
         "ack": Field(src + [("err", 1), ("old", 64)]),
-        "evt": Field([("decerr", 1), ("slverr", 1), ("ecc_single", 1), ("ecc_double", 1),
+        "evt": Field([("decerr", 1), ("slverr", 1), ("ecc_single", 3), ("ecc_double", 3),
                       ("dram_err", 1), ("rsv_conflict", 1), ("rsv_late", 1),
                       ("rsv_nogrant", 1), ("addr", 40)]),
     }
@@ -81,9 +83,9 @@ class BankEnv:
         self.rmw_read_cycle = [None] * QUADS
         self.rmw_spans = []
         self.rsv_writes = [{} for _ in range(QUADS)]
-        self.rmw_deferred = 0
+        self.late_operand_writes = 0
         self.scrubs = [0] * QUADS
-        self.exp_events = []
+        self.exp_events = {}
         self.seen_events = []
         self.bank_ops = 0
         self.rsv_done = 0
@@ -127,10 +129,11 @@ class BankEnv:
         return self.request(quad, REQ_ATOMIC, row, strb=strb & 0xFFFFFFFF, data=data, amo=amo,
                             dword=dword, **kw)
 
-    def reserved(self, quad, row, write, gmask=0, data=0, port=3, after_rmw=False):
-        # after_rmw holds the access until an rmw of this quadrant has read its row
+    def reserved(self, quad, row, write, gmask=0, data=0, port=3, after_rmw=False, when=None):
+        # after_rmw holds the access until an rmw of this quadrant has read its row, and when
+        # limits it to the bank cycles it accepts
         self.rsv_ops[quad].append(dict(write=write, port=port, row=row, gmask=gmask, data=data,
-                                       after_rmw=after_rmw))
+                                       after_rmw=after_rmw, when=when))
 
     # reset and initialization
     async def start(self, scrub_interval=0):
@@ -254,9 +257,15 @@ class BankEnv:
                         self.compare(f"q{q} {name}", got, exp[q].popleft())
 
         evt = lay["evt"].unpack(int(dut.evt.value))
+        want = sorted(self.exp_events.pop(t, []))
+        singles = sum(e[1] for e in want)
+        doubles = sum(e[2] for e in want)
+        addr = want[0][3] if want else 0
+        got = (evt["ecc_single"], evt["ecc_double"], evt["addr"])
+        self.check(got == (singles, doubles, addr),
+                   f"ecc event counts and address {got}, expected {(singles, doubles, addr)}")
         if evt["ecc_single"] or evt["ecc_double"]:
-            self.seen_events.append((evt["ecc_single"], evt["ecc_double"], evt["addr"]))
-            self.dut._log.debug("seen %d %s", t, self.seen_events[-1])
+            self.seen_events.append(got)
         for field in ("decerr", "slverr", "dram_err", "rsv_conflict", "rsv_late", "rsv_nogrant"):
             self.check(evt[field] == 0, f"bank raised {field}")
 
@@ -266,17 +275,23 @@ class BankEnv:
                 self.check(False, f"{what}: {k} = {got.get(k):#x}, expected {v:#x}")
                 return
 
+    def expect_event(self, q, t, event):
+        if event:
+            single, double, addr = event
+            self.exp_events.setdefault(t + EVT_LAG, []).append((q, int(single), int(double), addr))
+
     def apply_rsv(self, q, t, rsv):
         self.rsv_done += 1
         if rsv["write"]:
-            self.rsv_writes[q][t + 1] = (rsv["row"], rsv["gmask"])
+            # the granules it replaced, for an atomic ordered before it
+            row = self.model.mem[q][rsv["row"]]
+            before = {g: row[g] for g in range(GRANULES) if rsv["gmask"] >> g & 1}
+            self.rsv_writes[q][t + 1] = (rsv["row"], rsv["gmask"], rsv["data"], before)
             self.model.write_granules(q, rsv["row"], rsv["gmask"], rsv["data"])
         else:
             data, poison, event = self.model.read(q, rsv["row"])
             self.exp_rsv[(q, t + RSP_LAG)] = dict(port=rsv["port"], poison=int(poison), data=data)
-            if event:
-                self.exp_events.append(event)
-                self.dut._log.debug("exp rsv %d q%d %s", t, q, event)
+            self.expect_event(q, t, event)
 
     def apply_cmd(self, q, t, cmd):
         self.bank_ops += 1
@@ -285,9 +300,7 @@ class BankEnv:
         op = cmd["op"]
         if op == BANK_READ:
             data, poison, event = self.model.read(q, cmd["row"])
-            if event:
-                self.exp_events.append(event)
-                self.dut._log.debug("exp read %d q%d %s", t, q, event)
+            self.expect_event(q, t, event)
             self.exp_bank_rd[(q, t + RSP_LAG)] = True
             if internal:
                 self.exp_int_rd[q].append(dict(internal=1, **src, poison=int(poison), data=data))
@@ -300,9 +313,7 @@ class BankEnv:
         elif op == BANK_RMW:
             self.check(self.pending[q] is None, f"q{q} second rmw in flight")
             _, _, event = self.model.read(q, cmd["row"])
-            if event:
-                self.exp_events.append(event)
-                self.dut._log.debug("exp rmw %d q%d %s", t, q, event)
+            self.expect_event(q, t, event)
             self.pending[q] = cmd
             self.rmw_read_cycle[q] = t
         else:
@@ -313,8 +324,16 @@ class BankEnv:
             self.pending[q] = None
             self.rmw_spans.append(t - self.rmw_read_cycle[q])
             self.check_write_cycle(q, pend, self.rmw_read_cycle[q] + 1, t + 1)
+            late = self.late_operand_write(q, pend, t + 1)
+            if late:
+                # the atomic takes effect first, then the reserved write of the cycle before
+                row, gmask, data, before = late
+                for g, gran in before.items():
+                    self.model.mem[q][row][g] = gran
             err, old = self.model.rmw(q, pend["row"], pend["amo"], pend["amo_dword"], pend["strb"],
                                       pend["data"])
+            if late:
+                self.model.write_granules(q, row, gmask, data)
             scrub = pend["amo"] == AMO_NONE and pend["strb"] == 0
             if scrub:
                 self.scrubs[q] += 1
@@ -323,25 +342,28 @@ class BankEnv:
                                 int(err), old)
 
     def check_write_cycle(self, q, pend, read, write):
-        """The write takes the first free bank cycle at least G after the read. An atomic
-        skips a cycle that follows a reserved write to one of its operand granules."""
+        """The write takes the first free bank cycle at least G after the read, whatever the
+        reserved ports write."""
         atomic = pend["amo"] != AMO_NONE
         cycle = read + (RMW_GAP_ATOMIC if atomic else RMW_GAP)
-        operand = operand_granules(pend["strb"], pend["amo_dword"])
-        while True:
-            if self.owned(q, cycle):
-                cycle += 1
-                continue
-            before = self.rsv_writes[q].get(cycle - 1)
-            if atomic and before and before[0] == pend["row"] and before[1] & operand:
-                self.rmw_deferred += 1
-                cycle += 1
-                continue
-            break
+        while self.owned(q, cycle):
+            cycle += 1
         self.check(write == cycle, f"q{q} rmw read at bank cycle {read} writes at {write}, "
                    f"expected {cycle}")
         for c in [c for c in self.rsv_writes[q] if c < read]:
             del self.rsv_writes[q][c]
+
+    def late_operand_write(self, q, pend, write):
+        """A reserved write in the bank cycle before an atomic's write to one of its operand
+        granules, which is ordered after the atomic."""
+        if pend["amo"] == AMO_NONE:
+            return None
+        late = self.rsv_writes[q].get(write - 1)
+        operand = operand_granules(pend["strb"], pend["amo_dword"])
+        if late and late[0] == pend["row"] and late[1] & operand:
+            self.late_operand_writes += 1
+            return late
+        return None
 
     def expect_ack(self, q, internal, src, err, old):
         if internal:
@@ -369,13 +391,15 @@ class BankEnv:
                 grant |= 1 << q
             if self.rsv_ops[q] and self.rsv_ops[q][0]["after_rmw"]:
                 self.gate_wait[q] += 1
-            if (self.owned(q, t + 1) and self.rsv_ops[q]
-                    and (not self.rsv_ops[q][0]["after_rmw"] or self.pending[q] is not None
+            head = self.rsv_ops[q][0] if self.rsv_ops[q] else None
+            if (head and self.owned(q, t + 1) and (head["when"] is None or head["when"](t + 1))
+                    and (not head["after_rmw"] or self.pending[q] is not None
                          or self.gate_wait[q] > 64)):
                 self.gate_wait[q] = 0
                 rsv_valid |= 1 << q
                 op = dict(self.rsv_ops[q].popleft())
                 del op["after_rmw"]
+                del op["when"]
                 rsv_words[q] = lay["rsv"].pack(**op)
         dut.lane_valid.value = lane_valid
         dut.lane_req.value = join(lane_words, lay["sreq"].width)
@@ -412,8 +436,7 @@ class BankEnv:
         await self.run(8)
 
     def check_events(self):
-        self.check(sorted(self.seen_events) == sorted(self.exp_events),
-                   f"ecc events {self.seen_events} expected {self.exp_events}")
+        self.check(not self.exp_events, f"ecc events never reported: {self.exp_events}")
 
     # backdoor
     def sram(self, quad, bank):

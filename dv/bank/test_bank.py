@@ -211,9 +211,101 @@ async def reserved_absorb(dut):
         await env.drain()
     env.set_owned(lambda q, b: False)
     await read_back(env, range(3))
-    dut._log.info("atomic writes moved past a reserved write to their operand: %d",
-                  env.rmw_deferred)
-    env.check(env.rmw_deferred > 0, "no atomic write met a reserved write to its operand")
+    dut._log.info("atomic writes right after a reserved write to their operand: %d",
+                  env.late_operand_writes)
+    env.check(env.late_operand_writes > 0, "no atomic write met a reserved write to its operand")
+    env.finish()
+
+
+@cocotb.test()
+async def atomic_progress(dut):
+    """Atomics finish on time while a reserved port rewrites their operand before every free cycle."""
+    env = BankEnv(dut, 12)
+    await env.start()
+    rng = env.rng
+    # slot 3 is the only free cycle of a quadrant, and slot 0 comes right before it
+    env.set_owned(three_owner)
+    before_free = lambda q: (lambda b: (q - b) % 4 == 0)
+    rows = [5, 9, 17, 30]
+    atomics = 0
+    for rep in range(3):
+        for q in range(QUADS):
+            row = rows[q]
+            dword = rep % 2
+            size = 8 if dword else 4
+            offset = size * rng.randrange(32 // size)
+            operand = (0x3 << (offset // 4)) if dword else (1 << (offset // 4))
+            for _ in range(60):
+                # the operand granules, and some of the others
+                gmask = operand | rng.getrandbits(GRANULES)
+                env.reserved(q, row, 1, gmask, rand256(rng), when=before_free(q))
+            for i in range(12):
+                op = AMO_ADD if i % 3 == 0 else rng.choice(AMO_OPS)
+                env.atomic(q, row, op, dword, offset, rand256(rng), port=q + 4 * (i % 3))
+                atomics += 1
+        start = env.late_operand_writes
+        await env.drain()
+        env.check(env.late_operand_writes - start == 12 * QUADS,
+                  f"{env.late_operand_writes - start} of {12 * QUADS} atomic writes followed "
+                  "a reserved write to their operand")
+        await read_back(env, rows)
+    dut._log.info("atomics %d, spans from read to write %d..%d bank cycles", atomics,
+                  min(env.rmw_spans), max(env.rmw_spans))
+    for q in range(QUADS):
+        check_backdoor(env, q, rows[q])
+    env.finish()
+
+
+@cocotb.test()
+async def ecc_counts(dut):
+    """Every single- and double-bit event is counted, four quadrants at once and back to back."""
+    env = BankEnv(dut, 13)
+    await env.start()
+    rng = env.rng
+    rows = list(range(16))
+    for q in range(QUADS):
+        for row in rows:
+            env.write(q, row, FULL, rand256(rng))
+    await env.drain()
+    for q in range(QUADS):
+        for row in rows:
+            kind = (row + q) % 4
+            g = rng.randrange(GRANULES)
+            if kind == 1:
+                env.flip(q, row, g, [rng.randrange(39)])
+            elif kind == 2:
+                env.flip(q, row, g, rng.sample(range(39), 2))
+            elif kind == 3:
+                # a single- and a double-bit granule in one sector: one event of each class
+                env.flip(q, row, g, [rng.randrange(39)])
+                env.flip(q, row, (g + 3) % GRANULES, rng.sample(range(39), 2))
+    # every quadrant reads a row with an error every cycle
+    for _ in range(4):
+        for row in rows:
+            for q in range(QUADS):
+                env.read(q, row)
+    await env.drain()
+    events = len(env.seen_events)
+    # reserved reads in the cycles between
+    env.set_owned(lambda q, b: b % 2 == 0)
+    for q in range(QUADS):
+        for row in rows:
+            env.reserved(q, row, 0)
+            env.read(q, row)
+    await env.drain()
+    env.set_owned(lambda q, b: False)
+    # rmw reads and scrub rewrite every error, after which reads are clean or poisoned
+    for q in range(QUADS):
+        for row in rows:
+            env.write(q, row, 0x1 << (4 * rng.randrange(GRANULES)), rand256(rng))
+    await env.drain()
+    await read_back(env, rows)
+    dut._log.info("cycles with ecc events %d, %d during the read phase", len(env.seen_events),
+                  events)
+    env.check(any(s + d >= 4 for s, d, _ in env.seen_events), "no cycle had four events")
+    for q in range(QUADS):
+        for row in rows:
+            check_backdoor(env, q, row)
     env.finish()
 
 

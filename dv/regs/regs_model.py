@@ -51,18 +51,20 @@ TIMING_FIELDS = tuple((n, 8) for n in (
     ("wr_high", 6),
     ("wr_low", 6),
 )
+# a partition reports its ecc events of a cycle as counts, one event per quadrant at most
+ECC_COUNT_W = 3
 EVENT_FIELDS = (
     ("decerr", 1),
     ("slverr", 1),
-    ("ecc_single", 1),
-    ("ecc_double", 1),
+    ("ecc_single", ECC_COUNT_W),
+    ("ecc_double", ECC_COUNT_W),
     ("dram_err", 1),
     ("rsv_conflict", 1),
     ("rsv_late", 1),
     ("rsv_nogrant", 1),
     ("addr", ADDR_W),
 )
-EVENT_W = 8 + ADDR_W
+EVENT_W = 6 + 2 * ECC_COUNT_W + ADDR_W
 SLOT_W = 20
 
 

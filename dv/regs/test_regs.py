@@ -587,10 +587,11 @@ class EventModel:
         inc = [0] * len(ERR_CLASSES)
         first = None
         for source, e in srcs:
-            bits = sum(e[ERR_EVENT[c]] << i for i, c in enumerate(ERR_CLASSES))
+            counts = [e[ERR_EVENT[c]] for c in ERR_CLASSES]
+            bits = sum(int(n != 0) << i for i, n in enumerate(counts))
             new |= bits
             for i in range(len(ERR_CLASSES)):
-                inc[i] += bits >> i & 1
+                inc[i] += counts[i]
             if bits and first is None:
                 first = (source, e["addr"])
             for i, c in enumerate(DL_EVENT.values()):
@@ -611,8 +612,11 @@ class EventModel:
 def random_event(rng, density):
     if rng.random() >= density:
         return 0
-    kw = {n: int(rng.random() < 0.3) for n, w in m.EVENT_FIELDS if w == 1}
+    kw = {n: int(rng.random() < 0.3) for n, w in m.EVENT_FIELDS if n != "addr"}
     kw["addr"] = rng.getrandbits(m.ADDR_W)
+    # a partition reports up to four ecc events of a class, counts taken from the address bits
+    for i, n in enumerate(("ecc_single", "ecc_double")):
+        kw[n] *= 1 + (kw["addr"] >> (2 * i) & 3)
     return m.event(**kw)
 
 
