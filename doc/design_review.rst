@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows W1 to W7 were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows W1 to W11 were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -157,3 +157,13 @@ The architecture was reviewed before design work by reviewers who had only the r
      - moderate
      - None yet. Best-effort accesses to such rows get SLVERR; reserved ones are performed. Listed in the known issues.
      - none
+   * - W10
+     - Under a table whose free cycles of a quadrant each follow a grant of a reserved port, that port rewrites an atomic's operand in the bank cycle before every free cycle. The atomic's result, registered a cycle ahead of its write, would miss each of these writes, so the atomic deferred its write to the next free cycle and never completed.
+     - serious
+     - The atomic writes on the first free cycle at least four after its read. A reserved write to an operand granule in the bank cycle just before is ordered after the atomic and keeps its data, and the atomic returns the value it operated on. An RMW therefore ends within G plus the longest owned run of its quadrant.
+     - ``dv/bank`` atomic_progress, reserved_absorb; ``dv/top_rsv`` atomic_progress_under_rewrites
+   * - W11
+     - Reads that find ECC errors in several quadrants of a partition in one cycle, or back to back while a quadrant's earlier event waits, merge into one pending event, so ERR_COUNT_ECC_SINGLE and ERR_COUNT_ECC_DOUBLE count one event for two.
+     - moderate
+     - A partition reports the events of all its quadrants in one cycle as counts per class, with the address of the lowest quadrant, and the error block adds the counts. Nothing is queued or merged.
+     - ``dv/bank`` ecc_counts; ``dv/regs`` error tests; ``dv/top`` ecc_injection
