@@ -10,10 +10,10 @@ ifeq ($(BUILD_KIND),full)
 COCOTB_TEST_MODULES ?= test_rsv_full
 TESTS ?= latency_under_full_load
 else
-COCOTB_TEST_MODULES ?= test_rsv_top
+COCOTB_TEST_MODULES ?= test_rsv_top,test_rsv_atomic
 TESTS ?= smoke_reserved sweep_four_ports burst_handoff anchor_and_switch reserved_errors poisoned_reserved_read \
   ready_held_low conflicts_counted duplex_one_port be_rmw_under_tables full_table_stalls_be \
-  latency_under_load no_grant_sectors
+  latency_under_load no_grant_sectors atomic_progress_under_rewrites
 endif
 MODULE = $(COCOTB_TEST_MODULES)
 COCOTB_RESULTS_FILE ?= $(SIM_BUILD)/results.xml
