@@ -14,6 +14,8 @@ REG_ARM = 0x00C
 REG_SCRUB_INTERVAL = 0x010
 REG_PORT_CLASS = 0x018
 REG_ERR_STATUS = 0x040
+REG_ERR_ADDR_LO = 0x048
+REG_ERR_ADDR_HI = 0x04C
 REG_ERR_COUNT_DECERR = 0x050
 REG_ERR_COUNT_ECC_SINGLE = 0x058
 REG_ERR_COUNT_ECC_DOUBLE = 0x05C
@@ -365,25 +367,33 @@ def find_sram(dut, part, quad, bank):
 
 @cocotb.test()
 async def ecc_injection(dut):
-    """single- and double-bit errors through the SRAM backdoor, and poison kept through RMW"""
+    """single- and double-bit errors through the SRAM backdoor, poison kept through RMW, and
+    every event counted, back to back in one quadrant and in several quadrants and partitions"""
     env = await started(dut, 101)
+    # scrub would rewrite the injected errors at times the model does not know
+    await env.apb.write_ok(REG_SCRUB_INTERVAL, 0)
     port = env.ports[0]
     n = 21
     addr = scratch(0, n)
     await env.wait_txn(port.write(addr, [lane_image(env.rng)]))
     target = env.model.decode(0, addr)
     code_w = 39
-    # single-bit error in granule 1 (bank 0, upper half)
-    mem = find_sram(dut, 0, target.quad, 0)
-    word = int(mem[target.row].value)
-    mem[target.row].value = word ^ (1 << (code_w + 5))
+
+    async def flip(t, granule, bits):
+        mem = find_sram(dut, t.part, t.quad, granule // 2)
+        word = int(mem[t.row].value)
+        for b in bits:
+            word ^= 1 << (code_w * (granule % 2) + b)
+        mem[t.row].value = word
+        env.model.inject_flips(t, granule, len(bits))
+        # the deposit lands later in the time step, so a second flip of the word must wait
+        await env.clocks(1)
+
+    # single-bit error in granule 1, then a double-bit error in granule 2
+    await flip(target, 1, (5,))
     await env.clocks(2)
     await env.wait_txn(port.read(addr))
-    # double-bit error in granule 2 (bank 1, lower half)
-    mem = find_sram(dut, 0, target.quad, 1)
-    word = int(mem[target.row].value)
-    mem[target.row].value = word ^ 0b101
-    env.model.poison_granules(target, 1 << 2)
+    await flip(target, 2, (0, 2))
     await env.clocks(2)
     await env.wait_txn(port.read(addr))
     # partial write to the poisoned granule: SLVERR, stays poisoned
@@ -399,10 +409,48 @@ async def ecc_injection(dut):
     await env.wait_txn(port.write(addr + 8, [lane_image(env.rng)], size=2))
     await env.wait_txn(port.read(addr))
     await env.drain()
+
+    # sectors 40 to 47 of both partitions cover two rows in all four quadrants
+    first = 40
+    for part in range(env.build.parts):
+        await env.wait_txn(port.write(scratch(part, first), [lane_image(env.rng) for _ in range(8)], length=7))
+    for part in range(env.build.parts):
+        for k in range(8):
+            t = env.model.decode(0, scratch(part, first + k))
+            g = env.rng.randrange(8)
+            await flip(t, g, (env.rng.randrange(code_w),))
+            if k % 3 == 1:
+                await flip(t, (g + 1 + env.rng.randrange(7)) % 8, env.rng.sample(range(code_w), 2))
+
+    # the first event after a clear is logged with its first granule in error
+    await env.apb.write_ok(REG_ERR_STATUS, 0x1F)
+    t = env.model.decode(0, scratch(1, first + 5))
+    await env.wait_txn(port.read(scratch(1, first + 5)))
+    await env.drain()
+    errors = env.model.sector(t.key).flips
+    want = scratch(1, first + 5, 4 * min(g for g in range(8) if errors[g]))
+    got = await env.apb.read_ok(REG_ERR_ADDR_LO) | (await env.apb.read_ok(REG_ERR_ADDR_HI) & 0xFF) << 32
+    source = await env.apb.read_ok(REG_ERR_ADDR_HI) >> 16 & 0x1F
+    if (got, source) != (want, 17):
+        raise TestFailure("ERR_ADDR 0x%x from source %d, expected 0x%x from 17" % (got, source, want))
+
+    # reads with no wait between them: a FIXED burst repeats one quadrant every cycle, INCR
+    # bursts from several ports sweep the quadrants of both partitions at once
+    ports = env.ports
+    for rep in range(3):
+        ports[0].read(scratch(0, first), length=15, burst=FIXED, txid=1)
+        for i, p in enumerate(ports[1:]):
+            p.read(scratch(i % env.build.parts, first), length=7, txid=2)
+        ports[0].read(scratch(1, first + 3), length=15, burst=FIXED, txid=1)
+    await env.drain()
+
+    await env.clocks(8)
     single = await env.apb.read_ok(REG_ERR_COUNT_ECC_SINGLE)
     double = await env.apb.read_ok(REG_ERR_COUNT_ECC_DOUBLE)
-    if single < 1 or double < 1:
-        raise TestFailure("ECC counters single %d double %d" % (single, double))
+    want = (env.model.ecc_events["single"], env.model.ecc_events["double"])
+    env.dut._log.info("ECC events counted %d single and %d double, model %d and %d", single, double, *want)
+    if (single, double) != want:
+        raise TestFailure("ECC counters single %d double %d, model %d and %d" % ((single, double) + want))
 
 
 ALLOC = 0b1111

@@ -54,12 +54,14 @@ def strb_to_bytes(strb):
 
 
 class Sector:
-    __slots__ = ("data", "poison", "known")
+    __slots__ = ("data", "poison", "known", "flips")
 
     def __init__(self):
         self.data = bytearray(SECTOR_BYTES)
         self.poison = 0
         self.known = True
+        # bits flipped in each stored granule since it was last written
+        self.flips = [0] * GRANULES
 
     def value(self):
         return int.from_bytes(self.data, "little")
@@ -109,6 +111,7 @@ class GlgModel:
         self.lookups = []
         self.dram_fetches = Counter()
         self.dram_writes = Counter()
+        self.ecc_events = Counter()
 
     # storage
     def sector(self, key):
@@ -131,6 +134,26 @@ class GlgModel:
         self.reserved = [False] * self.build.ports
         self.accel = [False] * self.build.ports
         self.caches = [PartitionCache(self.build.sets) for _ in range(self.build.parts)]
+        self.ecc_events = Counter()
+
+    # ecc events of bank accesses to the SRAM windows
+    def _ecc_access(self, target, rmw):
+        """One bank access that reads the sector: one event per class found, however many
+        granules are in error. An RMW rewrites every granule in error, corrected or as poison."""
+        if target.dram:
+            return
+        s = self.sector(target.key)
+        self.ecc_events["single"] += any(n == 1 for n in s.flips)
+        self.ecc_events["double"] += any(n >= 2 for n in s.flips)
+        if rmw:
+            s.flips = [0] * GRANULES
+
+    def inject_flips(self, target, granule, bits):
+        """Bits flipped in one stored granule; two or more make it poisoned."""
+        s = self.sector(target.key)
+        s.flips[granule] += bits
+        if s.flips[granule] >= 2:
+            s.poison |= 1 << granule
 
     # dram device contents and cache lookups
     def dram_sector(self, part, dsec):
@@ -213,6 +236,7 @@ class GlgModel:
             _, s = self._dram_access(port, target, READ, alloc)
         if s is None:
             s = self.sector(target.key)
+            self._ecc_access(target, False)
         if s.poison:
             return ReadResult(SLVERR, None, True, target)
         return ReadResult(OKAY, s.value() if s.known else None, False, target)
@@ -232,6 +256,9 @@ class GlgModel:
                 self.dram_writes[(target.part, target.dsec)] += 1
         s = self.sector(target.key)
         resp = OKAY
+        # a best-effort write covering part of a granule reads the row first
+        if not self.reserved[port] and any(strb >> (4 * g) & 0xF not in (0, 0xF) for g in range(GRANULES)):
+            self._ecc_access(target, True)
         # a partial write over a poisoned granule changes nothing at all
         for g in range(GRANULES):
             mask = strb >> (4 * g) & 0xF
@@ -250,6 +277,7 @@ class GlgModel:
                     s.data[j] = raw[j]
             if mask == 0xF:
                 s.poison &= ~(1 << g)
+                s.flips[g] = 0
         return resp
 
     def atomic(self, port, addr, op, length, size, data, modes=None, alloc=False):
@@ -262,6 +290,7 @@ class GlgModel:
         result = None
         if target.dram:
             result, _ = self._dram_access(port, target, ATOMIC, alloc)
+        self._ecc_access(target, True)
         resp, old = self._atomic_apply(target, op, size, addr, data)
         if result is not None and result.dram_write:
             self._write_back(target.part, target.dsec)
