@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified against one transaction-level reference model (``dv/model/glg_model``), written from the interface specification without reference to the RTL. The model holds the value a read of every window returns (SRAM per partition by row and quadrant, DRAM space per channel by sector, each with a poison flag per 32-bit granule), the address decode of every window, atomics, poison and error responses, and the slot schedule with the reserved booking algorithm. For DRAM space it also keeps the tags of every partition's cache and the contents the DRAM device should hold.
+The block is verified against one transaction-level reference model (``dv/model/glg_model``), written from the interface specification without reference to the RTL. The model holds the value a read of every window returns (SRAM per partition by row and quadrant, DRAM space per channel by sector, each with a poison flag per 32-bit granule), the address decode of every window, atomics, poison and error responses, the ECC events of accesses to SRAM granules with injected bit errors, and the slot schedule with the reserved booking algorithm. For DRAM space it also keeps the tags of every partition's cache and the contents the DRAM device should hold.
 
 The cache model is tag-exact for CPU-class requesters. It is fed in lookup order, which the testbench knows only while one port issues one transaction at a time, so the cache tests are sequential. It follows the lookup rules of the interface specification and of the protocol models: a hit, a sector miss of a resident line (fetching that sector into the line's way), a line miss that evicts the true-LRU way of the class and writes back the victim's dirty sectors, and non-allocating accesses that go straight to DRAM. A full-sector write that misses still fetches its sector. Accelerator-class allocation (tree PLRU) is not modelled.
 
@@ -74,7 +74,7 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``ecc_injection``
      - SECDED, poison, R10 (scratchpad part)
-     - single- and double-bit errors flipped in the SRAM array, poison kept through an RMW, SLVERR for a partial write and an atomic to a poisoned granule, a full-granule write clearing it, ECC counters
+     - single- and double-bit errors flipped in the SRAM array, poison kept through an RMW, SLVERR for a partial write and an atomic to a poisoned granule, a full-granule write clearing it, the first error address, and ECC counters equal to the model's event counts after FIXED bursts that repeat one quadrant every cycle and INCR bursts from three ports over all quadrants of both partitions
      - passes
    * - ``cache_fill_evict``
      - cache hits, sector and line misses, true LRU, write-back exactly once
@@ -151,6 +151,9 @@ Reserved-class tests
    * - ``no_grant_sectors``
      - no grant within the limit
      - sectors given up with SLVERR at the specified cycles, no-grant status and interrupt
+   * - ``atomic_progress_under_rewrites``
+     - W10, atomics in arrival order
+     - two best-effort ports run 48 atomics on one word while a reserved port rewrites its sector right before every free cycle of the quadrant; each atomic writes on the first free bank cycle four after its read, and its old value and the final sector match a replay in the specified order
    * - ``latency_under_full_load`` (full build)
      - the exact-latency target
      - 100,000 reserved sectors exact with eight best-effort ports loading scratchpad and cached DRAM space, refresh running
