@@ -1,11 +1,13 @@
 from collections import Counter
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode, Target
 from .atomics import amo_compute, amo_malformed
-from .cache import ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, PartitionCache
+from .cache import (ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, Mode, PartitionCache,
+                    RatioController, cache_ways)  # noqa: F401
 from .cube import DEFAULT_SKEW
 from .params import SECTOR_BYTES, SECTOR_LOG2
+from .regs import beat_bytes, strobe_bytes
 
 GRANULES = SECTOR_BYTES // 4
 FIXED, INCR, WRAP = 0, 1, 2
@@ -95,18 +97,25 @@ class GlgModel:
     SRAM is held per partition by row and quadrant, DRAM space per channel by
     sector, each sector with a poison bit per 32-bit granule. For DRAM space
     the model keeps the value a read returns, the tags of every partition's
-    cache (fed in lookup order, so exact only while lookups are issued one at
-    a time) and the contents the DRAM device should hold.
+    cache and the contents the DRAM device should hold.
+
+    Each access is taken as one tag lookup at the moment it is called, so the
+    cache prediction is exact while a test issues DRAM-space accesses to one
+    partition one at a time. A test that overlaps them feeds the partition's
+    PartitionCache (caches[k]) from a monitor of the lookup stream instead.
+    Mode changes go through frame_start(), which performs the hand-over walk
+    at once, so no access may be in flight across it.
     """
 
     def __init__(self, build, skew=DEFAULT_SKEW):
         self.build = build
         self.amap = AddressMap(build, skew)
         self.modes = [PartitionMode() for _ in range(build.parts)]
+        self.prev_modes = list(self.modes)
         self.reserved = [False] * build.ports
         self.accel = [False] * build.ports
         self.mem = {}
-        self.caches = [PartitionCache(build.sets) for _ in range(build.parts)]
+        self.caches = self._new_caches()
         self.dram = {}
         self.lookups = []
         self.dram_fetches = Counter()
@@ -131,10 +140,68 @@ class GlgModel:
         for d in self.dram.values():
             d.known = False
         self.modes = [PartitionMode() for _ in range(self.build.parts)]
+        self.prev_modes = list(self.modes)
         self.reserved = [False] * self.build.ports
         self.accel = [False] * self.build.ports
-        self.caches = [PartitionCache(self.build.sets) for _ in range(self.build.parts)]
+        self.caches = self._new_caches()
         self.ecc_events = Counter()
+
+    def _new_caches(self):
+        self._effective = [self._mode_key(part) for part in range(self.build.parts)]
+        return [PartitionCache(self.build.sets, part, self._cache_mode(part))
+                for part in range(self.build.parts)]
+
+    def _cache_mode(self, part):
+        mode = self.modes[part]
+        return Mode(mode.split, mode.cpu_mask, mode.acc_mask)
+
+    def _mode_key(self, part):
+        mode = self.modes[part]
+        return (mode.split, mode.cpu_mask, mode.acc_mask)
+
+    @property
+    def ratios(self):
+        """Ratio controller of each partition, None while disabled."""
+        return [cache.ratio for cache in self.caches]
+
+    def apply_mode(self, part, mode, ratio=None):
+        """Frame start of a partition: the new mode, and (enable, thr_low,
+        thr_high, interval) when the ratio registers are armed too. The ways
+        that leave the cache or change class are walked at once, and modes[part]
+        then holds the masks in effect. prev_modes[part] keeps the mode it
+        replaces, for bursts whose address handshake came before the frame
+        start (pass modes=prev_modes to read, write or atomic). Returns the
+        sectors written back."""
+        cache = self.caches[part]
+        self.prev_modes[part] = self.modes[part]
+        if ratio is not None:
+            enable, thr_low, thr_high, interval = ratio
+            if not enable:
+                cache.ratio = None
+            elif cache.ratio is None:
+                cache.ratio = RatioController(thr_low, thr_high, interval)
+            else:
+                cache.ratio.thr_low, cache.ratio.thr_high = thr_low, thr_high
+                cache.ratio.interval = interval
+        cache.frame_start(mode.split, mode.cpu_mask, mode.acc_mask)
+        self.modes[part] = mode
+        return self._finish_walk(part)
+
+    def frame_start(self, part, split, cpu_mask, acc_mask):
+        """apply_mode() with a new split and fixed way masks."""
+        mode = replace(self.modes[part], split=split, cpu_mask=cpu_mask, acc_mask=acc_mask)
+        return self.apply_mode(part, mode)
+
+    def _finish_walk(self, part):
+        cache = self.caches[part]
+        written = cache.walk_all()
+        for dsec in written:
+            self._write_back(part, dsec)
+        effective = cache.mode
+        self.modes[part] = replace(self.modes[part], cpu_mask=effective.cpu_mask,
+                                   acc_mask=effective.acc_mask)
+        self._effective[part] = self._mode_key(part)
+        return written
 
     # ecc events of bank accesses to the SRAM windows
     def _ecc_access(self, target, rmw):
@@ -201,10 +268,19 @@ class GlgModel:
         return s
 
     def _lookup(self, port, target, kind, alloc):
-        cache = self.caches[target.part]
-        result = cache.lookup(self.modes[target.part], target.part, target.dsec, kind, alloc,
-                              self.accel[port], self._write_back)
+        part = target.part
+        # a test may set modes[part] directly, which counts as a frame start
+        if self._mode_key(part) != self._effective[part]:
+            mode = self.modes[part]
+            split, cpu_mask, acc_mask = self._effective[part]
+            self.modes[part] = replace(mode, split=split, cpu_mask=cpu_mask, acc_mask=acc_mask)
+            self.apply_mode(part, mode)
+        result = self.caches[part].lookup(target.dsec, kind, alloc, self.accel[port])
+        for dsec in result.writebacks:
+            self._write_back(part, dsec)
         self.lookups.append(result)
+        if self.caches[part].busy:
+            self._finish_walk(part)
         return result
 
     def _dram_access(self, port, target, kind, alloc):
@@ -336,3 +412,13 @@ def merge_bresp(resps):
 
 def sector_index(addr):
     return addr >> SECTOR_LOG2
+
+
+def read_bytes(addr, length, size, burst):
+    """Bytes a read burst adds to its stream counter."""
+    return sum(beat_bytes(beat.addr, size) for beat in burst_beats(addr, length, size, burst))
+
+
+def write_bytes(strbs):
+    """Bytes a write burst adds to its stream counter."""
+    return sum(strobe_bytes(strb) for strb in strbs)
