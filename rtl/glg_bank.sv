@@ -129,7 +129,7 @@ module glg_bank
   always_comb begin
     single_count = '0;
     double_count = '0;
-    first_addr = '0;
+    first_addr   = '0;
     for (int q = QUADS - 1; q >= 0; q--) begin
       single_count = single_count + ECC_COUNT_W'(quad_evt_single[q]);
       double_count = double_count + ECC_COUNT_W'(quad_evt_double[q]);

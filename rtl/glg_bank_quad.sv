@@ -401,8 +401,8 @@ module glg_bank_quad
     end
   end
 
-  // The alu result is registered, so an atomic sees the row as it stood before the bank cycle
-  // of its write command. A reserved write to an operand granule in that cycle is not
+  // The alu result is registered, so an atomic operates on the row as it stood two bank cycles
+  // before its write. A reserved write to an operand granule in the cycle between is not
   // rewritten and keeps its own data, which orders the atomic before it.
   assign merge_err = ctx_atomic ? (amo_malformed || ctx_bad_strb || amo_poisoned)
                                 : |(ctx_partial & eff_poison);
