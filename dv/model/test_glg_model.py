@@ -389,3 +389,12 @@ def test_interval_ending_write_is_written_back_with_its_data():
     model.write(0, 0x080, 2, full, alloc=True)
     assert model.ratios[0].ratio == 3
     assert int.from_bytes(model.dram_sector(0, 0x080 >> 5).data, "little") == 2
+
+
+def test_handover_status_pulse_beats_clear():
+    from glg_model.regs import HandoverStatus
+    status = HandoverStatus()
+    status.step(done=0b01, deferred=0b10)
+    assert status.status == 0x0201
+    status.step(done=0b01, clear=0xFFFF)
+    assert status.status == 0x0001 and status.irq(0x0200) == 0 and status.irq(0x0001) == 1

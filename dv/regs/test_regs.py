@@ -9,7 +9,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 import regmap
 import regs_layout as m
 from glg_model import regs as rules
-from glg_model.regs import ErrorLog, ShadowSets, StreamQuotas, TimeCapture
+from glg_model.regs import ErrorLog, HandoverStatus, ShadowSets, StreamQuotas, TimeCapture
 from apb import ApbMaster
 
 ROOT = os.environ["GLG_ROOT"]
@@ -796,8 +796,9 @@ async def test_handover_status(dut):
     await tb.start()
     status = addr("HANDOVER_STATUS")
     enable = addr("HANDOVER_IRQ_EN")
+    model = HandoverStatus()
     done_bit = [1 << k for k in range(m.NUM_PARTS)]
-    deferred_bit = [1 << (8 + k) for k in range(m.NUM_PARTS)]
+    deferred_bit = [1 << (model.DEFERRED_SHIFT + k) for k in range(m.NUM_PARTS)]
 
     async def pulse(sig, k):
         await RisingEdge(dut.clk)
@@ -814,47 +815,51 @@ async def test_handover_status(dut):
 
         cocotb.start_soon(drop())
 
-    expect = 0
+    async def clear(word, strb=0xF):
+        await tb.apb.write_ok(status, word, strb)
+        model.step(clear=rules.merge(0, word, strb))
+
     for k in range(m.NUM_PARTS):
         await pulse(dut.handover_done, k)
-        expect |= done_bit[k]
+        model.step(done=1 << k)
         await pulse(dut.split_deferred, k)
-        expect |= deferred_bit[k]
+        model.step(deferred=1 << k)
         await tb.cycles(1)
-        assert await tb.apb.read_ok(status) == expect, f"partition {k}: status 0x{expect:x} expected"
-        assert int(dut.irq_error.value) == 0, "hand-over status raised irq_error while disabled"
+        assert await tb.apb.read_ok(status) == model.status, f"partition {k}: status 0x{model.status:x} expected"
+        assert int(dut.irq_error.value) == model.irq(0), "hand-over status raised irq_error while disabled"
 
     # each enable bit lets its own status bit through to irq_error, one cycle after the write
     for bit in done_bit + deferred_bit:
         await tb.apb.write_ok(enable, bit)
         await tb.cycles(2)
-        assert int(dut.irq_error.value) == 1, f"enable 0x{bit:x} does not raise irq_error"
+        assert int(dut.irq_error.value) == model.irq(bit), f"enable 0x{bit:x} does not raise irq_error"
     await tb.apb.write_ok(enable, 0)
     await tb.cycles(2)
-    assert int(dut.irq_error.value) == 0
+    assert int(dut.irq_error.value) == model.irq(0)
 
     # write-one-to-clear with byte strobes: lane 0 holds DONE, lane 1 SPLIT_DEFERRED
-    await tb.apb.write_ok(status, 0xFFFF_FFFF, 0x2)
-    assert await tb.apb.read_ok(status) == expect & ~sum(deferred_bit)
-    await tb.apb.write_ok(status, done_bit[0])
-    expect = sum(done_bit[1:])
-    assert await tb.apb.read_ok(status) == expect
+    await clear(0xFFFF_FFFF, 0x2)
+    assert await tb.apb.read_ok(status) == model.status
+    await clear(done_bit[0])
+    assert await tb.apb.read_ok(status) == model.status
 
     # a pulse in the first access cycle of a clearing write wins
     await tb.apb.write(status, 0xFFFF_FFFF, on_access=lambda: pulse_now(dut.handover_done, 0))
+    model.step(done=1, clear=0xFFFF_FFFF)
     await tb.cycles(1)
-    assert await tb.apb.read_ok(status) == done_bit[0], "clear in the pulse cycle won over the pulse"
+    assert await tb.apb.read_ok(status) == model.status, "clear in the pulse cycle won over the pulse"
     await tb.apb.write(status, 0xFFFF_FFFF, on_access=lambda: pulse_now(dut.split_deferred, m.NUM_PARTS - 1))
+    model.step(deferred=1 << (m.NUM_PARTS - 1), clear=0xFFFF_FFFF)
     await tb.cycles(1)
-    assert await tb.apb.read_ok(status) == deferred_bit[-1]
+    assert await tb.apb.read_ok(status) == model.status
 
     # the interrupt follows the status bit down when it is cleared
     await tb.apb.write_ok(enable, sum(deferred_bit))
     await tb.cycles(2)
-    assert int(dut.irq_error.value) == 1
-    await tb.apb.write_ok(status, 0xFFFF_FFFF)
+    assert int(dut.irq_error.value) == model.irq(sum(deferred_bit)) == 1
+    await clear(0xFFFF_FFFF)
     await tb.cycles(2)
-    assert int(dut.irq_error.value) == 0
+    assert int(dut.irq_error.value) == model.irq(sum(deferred_bit)) == 0
     assert await tb.apb.read_ok(enable) == sum(deferred_bit)
 
     # reset clears status and enables

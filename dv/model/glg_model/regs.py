@@ -272,3 +272,20 @@ class ShadowSets:
             self.class_active = self.class_shadow
         self.armed = 0
         self.parity ^= 1
+
+
+class HandoverStatus:
+    """HANDOVER_STATUS: DONE bit k when a hand-over of partition k ends, and
+    SPLIT_DEFERRED bit 8 + k when a frame start during it keeps a differing
+    split. A pulse meeting a clearing write in one cycle wins."""
+
+    DEFERRED_SHIFT = 8
+
+    def __init__(self):
+        self.status = 0
+
+    def step(self, done=0, deferred=0, clear=0):
+        self.status = (self.status & ~clear) | done | deferred << self.DEFERRED_SHIFT
+
+    def irq(self, enable):
+        return int(self.status & enable != 0)
