@@ -11,7 +11,7 @@ The block is verified against one transaction-level reference model (``dv/model/
      - observation it needs
      - used by
    * - ``model``
-     - the value and response of every beat in every window (SRAM per partition by row and quadrant, DRAM space per channel by sector, a poison flag per 32-bit granule), atomics, the DRAM device contents and the stream byte count of a burst
+     - the value and response of every beat in every window (SRAM per partition by row and quadrant, DRAM space per channel by sector, a poison flag per 32-bit granule), atomics, the ECC events of accesses to SRAM granules with injected bit errors, the DRAM device contents and the stream byte count of a burst
      - accesses in the order they reach their sector
      - ``dv/top``, ``dv/top_rsv``
    * - ``cache``, ``cache_data``
@@ -106,7 +106,7 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``ecc_injection``
      - SECDED, poison, R10 (scratchpad part)
-     - single- and double-bit errors flipped in the SRAM array, poison kept through an RMW, SLVERR for a partial write and an atomic to a poisoned granule, a full-granule write clearing it, ECC counters
+     - single- and double-bit errors flipped in the SRAM array, poison kept through an RMW, SLVERR for a partial write and an atomic to a poisoned granule, a full-granule write clearing it, the first error address, and ECC counters equal to the model's event counts after FIXED bursts that repeat one quadrant every cycle and INCR bursts from three ports over all quadrants of both partitions
      - passes
    * - ``cache_fill_evict``
      - cache hits, sector and line misses, true LRU, write-back exactly once
@@ -235,6 +235,9 @@ Reserved-class tests
    * - ``no_grant_sectors``
      - no grant within the limit
      - sectors given up with SLVERR at the specified cycles, no-grant status and interrupt
+   * - ``atomic_progress_under_rewrites``
+     - W10, atomics in arrival order
+     - two best-effort ports run 48 atomics on one word while a reserved port rewrites its sector right before every free cycle of the quadrant; each atomic writes on the first free bank cycle four after its read, and its old value and the final sector match a replay in the specified order
    * - ``latency_under_full_load`` (full build)
      - the exact-latency target
      - 100,000 reserved sectors exact with eight best-effort ports loading scratchpad and cached DRAM space, refresh running
