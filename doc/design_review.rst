@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows W1 to W7 were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows with W numbers were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -65,8 +65,8 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - R11
      - With V = 192 and one channel per 8 x 8 tile, a channel-major DRAM stream opens about 48 rows per channel.
      - moderate
-     - The tile shape is a layout register with power-of-two extents whose product is 64.
-     - ``dv/dram`` util_channel_major
+     - The tile shape is a layout register with power-of-two extents whose product is 64. The placement of two cubes still matters (W13).
+     - ``dv/dram`` util_channel_major, util_sweep_channel, util_sweep_channel_824
    * - R12
      - A table owning every cycle of a partition stalls fills, write-backs and every best-effort port whose reorder buffer fills behind them.
      - moderate
@@ -157,3 +157,23 @@ The architecture was reviewed before design work by reviewers who had only the r
      - moderate
      - None yet. Best-effort accesses to such rows get SLVERR; reserved ones are performed. Listed in the known issues.
      - none
+   * - W10
+     - Under a table whose free cycles of a quadrant each follow a grant of a reserved port, that port rewrites an atomic's operand in the bank cycle before every free cycle. The atomic's result, registered a cycle ahead of its write, would miss each of these writes, so the atomic deferred its write to the next free cycle and never completed.
+     - serious
+     - The atomic writes on the first free cycle at least four after its read. A reserved write to an operand granule in the bank cycle just before is ordered after the atomic and keeps its data, and the atomic returns the value it operated on. An RMW therefore ends within G plus the longest owned run of its quadrant.
+     - ``dv/bank`` atomic_progress, reserved_absorb; ``dv/top_rsv`` atomic_progress_under_rewrites
+   * - W11
+     - Reads that find ECC errors in several quadrants of a partition in one cycle, or back to back while a quadrant's earlier event waits, merge into one pending event, so ERR_COUNT_ECC_SINGLE and ERR_COUNT_ECC_DOUBLE count one event for two.
+     - moderate
+     - A partition reports the events of all its quadrants in one cycle as counts per class, with the address of the lowest quadrant, and the error block adds the counts. Nothing is queued or merged.
+     - ``dv/bank`` ecc_counts; ``dv/regs`` error tests; ``dv/top`` ecc_injection
+   * - W12
+     - A non-allocating partial write to a poisoned DRAM sector stored the write's clean poison flag, so the sector read back good with its unwritten bytes bad.
+     - serious
+     - A DRAM write with a full mask sets the sector's poison to its flag, and a masked write keeps the poison and ORs its flag in. Such a write still gets OKAY, because it is acknowledged before the sector is read, and the sector stays poisoned until a full write. Merging it through a miss entry, as the non-allocating atomics are, would give SLVERR but cost a DRAM read per partial write, and was not needed to keep poison.
+     - ``dv/dram`` poison; ``dv/top`` dram_poison_partial_write
+   * - W13
+     - Two cubes swept together, in chirp-major order in 4 x 4 x 4 tiles or channel-major in 8 x 2 x 4 tiles, share banks at different rows. Every visit of four sectors then needs its own activate, and set B reaches about 80% of the bus at half of the placements.
+     - moderate
+     - None in the bank mapping. Two cube bases whose difference folds to zero in the hash share every bank, and a chirp-major column uses all sixteen banks, so no fixed mapping avoids the case. The specification gives the range measured over ten placements per order and timing set. Listed in the known issues.
+     - ``dv/dram`` util_sweep_range, util_sweep_chirp, util_sweep_channel, util_sweep_channel_824 (set B chirp-major and 8 x 2 x 4 expected to fail)

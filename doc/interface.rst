@@ -102,7 +102,7 @@ Per-port AXI signals are packed arrays indexed by port number (``s_axi_awaddr[p]
    * - ``dram_wvalid``, ``dram_wdata``, ``dram_wmask``, ``dram_wpoison``
      - out
      - data 256, mask 32
-     - write data, WL cycles after its WR
+     - write data, WL cycles after its WR. A full mask sets the sector's poison to ``dram_wpoison``, a partial mask keeps it and ORs ``dram_wpoison`` in
    * - ``dram_rvalid``, ``dram_rdata``, ``dram_rerr``
      - in
      - data 256
@@ -288,7 +288,7 @@ A zero syndrome means no error. A syndrome equal to the column of one data bit o
 
 A double-bit error is kept as poison wherever the data moves. The poison code is zero data with all seven check bits set, which decodes as uncorrectable even with one more bit flipped. An RMW or scrub that reads an uncorrectable granule writes it back with the poison code, and a full-granule write clears it. Reading the poison code returns poisoned data but logs no new double-bit event. An RMW writes only the granules it changes, and also rewrites granules read with a single-bit error (corrected) or a fresh double-bit error (as poison). A partial write or atomic that gets SLVERR changes no data but still makes those rewrites. DRAM write data carries a poison flag per sector, and the DRAM returns it as its read error flag.
 
-Each quadrant scrubs one row every SCRUB_INTERVAL cycles, walking its rows with its own pointer. A scrub request that has waited more than 255 cycles goes ahead of other best-effort requests to its quadrant. An ECC event is logged with the address of the first granule in error (the scratchpad window address of its row and quadrant, plus four times the granule index). Each quadrant holds one pending event, and a second event before the first is reported is merged into it, so the counters can count one event for two.
+Each quadrant scrubs one row every SCRUB_INTERVAL cycles, walking its rows with its own pointer. A scrub request that has waited more than 255 cycles goes ahead of other best-effort requests to its quadrant. Every bank access that reads a row (a read, reserved read, RMW read or scrub) and finds a single-bit error or a fresh double-bit error in any granule is one ECC event of each class found, however many granules are in error. An event carries the address of the first granule in error (the scratchpad window address of its row and quadrant, plus four times the granule index). A partition reports the events of its four quadrants in one cycle together, with a count per class and the address of the lowest-numbered quadrant with an event, so no event is merged or lost.
 
 Reserved class
 --------------
@@ -335,7 +335,9 @@ A best-effort access never touches a quadrant on a bank cycle that has an owner,
 Best-effort class
 -----------------
 
-Each partition has one lane per quadrant for scratchpad and SRAM cube sectors, and one for DRAM space. Best-effort requests are arbitrated round-robin at each lane among the request streams, two per port (reads, and writes with atomics). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later (G = 3 for partial writes and scrub, 4 for atomics), ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. An atomic never writes in the bank cycle right after a reserved write to one of its operand granules, and takes the next free cycle instead. This is legal because it comes from another port.
+Each partition has one lane per quadrant for scratchpad and SRAM cube sectors, and one for DRAM space. Best-effort requests are arbitrated round-robin at each lane among the request streams, two per port (reads, and writes with atomics). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later (G = 3 for partial writes and scrub, 4 for atomics), ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. An RMW whose read is on bank cycle r therefore writes no later than bank cycle r + G + n, where n is the longest run of consecutive bank cycles in which the active slot table gives its quadrant an owner, whatever the reserved ports write.
+
+An atomic whose write is on bank cycle w operates on its operand as it stands after bank cycle w - 2. A reserved write on bank cycle w - 1 to one of its operand granules is ordered after the atomic. The atomic returns the old value it operated on (and SLVERR if that operand was poisoned), its result is not written to a granule that this reserved write covers, and the granule keeps the reserved write's data. This is legal because the reserved write comes from another port. Atomics to one word keep their arrival order, because a quadrant holds one RMW at a time.
 
 Cache
 -----
@@ -360,6 +362,8 @@ With fixed disjoint masks, a CPU port's sequence of fills and evictions therefor
 When the requester's class has no cache way (the split is 16, or its mask holds no cache way), an allocating request is handled as non-allocating. After reset the LRU rank of each way equals its index, so fills take the highest free way first. A non-allocating read or write to a missing sector of a line with a miss in flight joins that miss only if it already fetches that sector, and otherwise goes straight to DRAM. An allocating request to a line with a non-allocating miss in flight waits until that miss is done, and so does a request to a sector whose write-back has not yet been accepted by the DRAM scheduler.
 
 A DRAM-space write that uses no cache way is acknowledged when the DRAM scheduler accepts it. A DRAM read error on an uncached read returns SLVERR with RUSER[0] set and zero data. A sector written to DRAM with any poisoned granule carries the poison flag and reads back poisoned as a whole, and so does a cache fill whose buffer holds any poisoned granule.
+
+A non-allocating write with a partial byte mask that misses a poisoned DRAM sector (written with poison, or failing with a DRAM read error) gets OKAY, because it is acknowledged before the sector is read. Its bytes are merged into the sector, but the sector stays poisoned and keeps its read error. Every later read of it returns SLVERR with RUSER[0] set, and an allocating read fills the poison code, until a write covering all 32 bytes clears it. This differs from the cache and scratchpad, where a partial write to a poisoned granule gets SLVERR and changes nothing.
 
 
 Hand-over and ratio

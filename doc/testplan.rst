@@ -11,7 +11,7 @@ The block is verified against one transaction-level reference model (``dv/model/
      - observation it needs
      - used by
    * - ``model``
-     - the value and response of every beat in every window (SRAM per partition by row and quadrant, DRAM space per channel by sector, a poison flag per 32-bit granule), atomics, the DRAM device contents and the stream byte count of a burst
+     - the value and response of every beat in every window (SRAM per partition by row and quadrant, DRAM space per channel by sector, a poison flag per 32-bit granule), atomics, the ECC events of accesses to SRAM granules with injected bit errors, the DRAM device contents and the stream byte count of a burst
      - accesses in the order they reach their sector
      - ``dv/top``, ``dv/top_rsv``
    * - ``cache``, ``cache_data``
@@ -108,7 +108,7 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``ecc_injection``
      - SECDED, poison, R10 (scratchpad part)
-     - single- and double-bit errors flipped in the SRAM array, poison kept through an RMW, SLVERR for a partial write and an atomic to a poisoned granule, a full-granule write clearing it, ECC counters
+     - single- and double-bit errors flipped in the SRAM array, poison kept through an RMW, SLVERR for a partial write and an atomic to a poisoned granule, a full-granule write clearing it, the first error address, and ECC counters equal to the model's event counts after FIXED bursts that repeat one quadrant every cycle and INCR bursts from three ports over all quadrants of both partitions
      - passes
    * - ``cache_fill_evict``
      - cache hits, sector and line misses, true LRU, write-back exactly once
@@ -190,6 +190,10 @@ Status is that of the last run of the reduced build.
      - reset in mid-traffic, R15
      - reset of the cached configuration with dirty lines, allocating and non-allocating misses and DRAM commands in flight, then a DRAM read, a DRAM write and a scratchpad write presented in the first cycle after reset; responses, DRAM contents of the sectors written after reset and the DRAM model's timing checks
      - passes
+   * - ``dram_poison_partial_write``
+     - poison kept through masked DRAM writes, W12
+     - non-allocating partial writes to a sector written poisoned and to one with a DRAM read error, acknowledged OKAY and merged, then uncached and allocating reads that return poisoned, and a full write that clears the error
+     - passes
 
 Reserved-class tests
 --------------------
@@ -241,6 +245,9 @@ Reserved-class tests
    * - ``no_grant_sectors``
      - no grant within the limit
      - sectors given up with SLVERR at the specified cycles, no-grant status and interrupt
+   * - ``atomic_progress_under_rewrites``
+     - W10, atomics in arrival order
+     - two best-effort ports run 48 atomics on one word while a reserved port rewrites its sector right before every free cycle of the quadrant; each atomic writes on the first free bank cycle four after its read, and its old value and the final sector match a replay in the specified order
    * - ``latency_under_full_load`` (full build)
      - the exact-latency target
      - 100,000 reserved sectors exact with eight best-effort ports loading scratchpad and cached DRAM space, refresh running
@@ -282,8 +289,8 @@ Review findings
      - ``ecc_injection`` (scratchpad), ``dram_read_error`` (DRAM fill), ``cache_poison_writeback`` (eviction and reload of a poisoned dirty sector)
      - passes
    * - R11 channel-major DRAM streams
-     - DRAM unit testbench, 8 x 2 x 4 tiles
-     - passes at unit level
+     - DRAM unit testbench, 8 x 2 x 4 tiles, and cube sweeps in three orders at ten placements
+     - passes at unit level, except the set B placements of W13
    * - R12 fully reserved partition
      - ``full_table_stalls_be`` in ``dv/top_rsv``
      - passes

@@ -389,3 +389,25 @@ def test_interval_ending_write_is_written_back_with_its_data():
     model.write(0, 0x080, 2, full, alloc=True)
     assert model.ratios[0].ratio == 3
     assert int.from_bytes(model.dram_sector(0, 0x080 >> 5).data, "little") == 2
+
+
+def test_handover_status_pulse_beats_clear():
+    from glg_model.regs import HandoverStatus
+    status = HandoverStatus()
+    status.step(done=0b01, deferred=0b10)
+    assert status.status == 0x0201
+    status.step(done=0b01, clear=0xFFFF)
+    assert status.status == 0x0001 and status.irq(0x0200) == 0 and status.irq(0x0001) == 1
+
+
+def test_dram_masked_write_keeps_poison():
+    from glg_model.cache_data import FULL_STRB, DramImage
+    image = DramImage()
+    image.write(5, 0, FULL_STRB, True)
+    image.write(5, 0xAB, 0x1, False)
+    assert image.contents(5) == (0xAB, True)
+    image.error[6] = True
+    image.write(6, 0xCD00, 0x2, False)
+    assert image.contents(6) == (0xCD00, True)
+    image.write(6, 0, FULL_STRB, False)
+    assert image.contents(6) == (0, False)
