@@ -178,6 +178,10 @@ Status is that of the last run of the reduced build.
      - hand-over and ratio walks with traffic
      - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again
      - passes
+   * - ``random_deferred_split_1`` to ``random_deferred_split_3``
+     - a frame start during a hand-over with a differing split
+     - the traffic of ``random_modes`` with every frame start followed by a second one whose split differs, then traffic and reads of the rows between the two splits while the old split is kept, and the deferred split armed again at a third frame start
+     - expected to fail: the ports decode the scratchpad and SRAM cube windows with the deferred split while the cache keeps the old one, so rows between the two splits get OKAY where DECERR is due, or DECERR where the rows are still scratchpad
    * - ``stream_bytes_quota``
      - stream byte counters and quotas, deadline interrupt
      - random INCR, WRAP and FIXED bursts, narrow and unaligned, with random write strobes on every port over three chirps; RD_BYTES and WR_BYTES against the counting rule after every step, QUOTA_STATUS, DL_STATUS.QUOTA and ``irq_deadline`` against the quotas, W1C clearing, counters restarting at a chirp start
@@ -334,7 +338,7 @@ Requirements and corner cases
    * - scratchpad-to-cache switch with scratchpad bursts in flight
      - ``split_shrink_in_flight``; ``test_handover_shrink`` in ``dv/cache``
    * - a frame start during a hand-over (new masks applied, a differing split deferred and flagged)
-     - ``random_modes_1`` to ``random_modes_3``; ``test_handover_frame_during_walk`` in ``dv/cache`` and ``test_handover_status`` in ``dv/regs``
+     - ``random_modes_1`` to ``random_modes_3``, ``random_deferred_split_1`` to ``random_deferred_split_3`` (expected to fail); ``test_handover_frame_during_walk`` in ``dv/cache`` and ``test_handover_status`` in ``dv/regs``
    * - port class change with traffic in flight
      - ``class_change_in_flight``; ``test_class_change`` in ``dv/port``
    * - atomic to a sector with a miss outstanding
