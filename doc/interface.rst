@@ -369,7 +369,9 @@ A non-allocating write with a partial byte mask that misses a poisoned DRAM sect
 Hand-over and ratio
 ~~~~~~~~~~~~~~~~~~~
 
-A way is walked when a frame start moves it out of the cache (the split grows) or changes its CPU or accelerator mask bit. The cache samples the new modes two cycles after the frame start pulse reaches it. Walk steps run one per set and walked way, sets ascending and then ways ascending, taking turns with lookups. A step writes back every dirty sector of its line, exactly once, and invalidates the line. A step waits while a miss entry still owns its way, and a sector miss to a line of a walked way still takes a miss entry. While the walk runs, each class allocates only in its old ways minus the walked ones. Best-effort scratchpad requests to rows of ways leaving the cache get SLVERR with zero data from frame start + 3 until the hand-over ends. The hand-over ends when every step is done, every write-back of the walk has been accepted by the DRAM scheduler, and, when the split shrinks, the requests that were in the partition's lane queues at the start have left for the bank. A frame start during a hand-over applies the new masks and ratio enable (their walk follows at once), keeps a differing split for the next frame start and flags it. Reserved accesses to rows in hand-over are not refused.
+A way is walked when a frame start moves it out of the cache (the split grows) or changes its CPU or accelerator mask bit. The cache samples the new modes two cycles after the frame start pulse reaches it. Walk steps run one per set and walked way, sets ascending and then ways ascending, taking turns with lookups. A step writes back every dirty sector of its line, exactly once, and invalidates the line. A step waits while a miss entry still owns its way, and a sector miss to a line of a walked way still takes a miss entry. While the walk runs, each class allocates only in its old ways minus the walked ones. Best-effort scratchpad requests to rows of ways leaving the cache get SLVERR with zero data from frame start + 3 until the hand-over ends. The hand-over ends when every step is done, every write-back of the walk has been accepted by the DRAM scheduler, and, when the split shrinks, the requests that were in the partition's lane queues at the start have left for the bank. Reserved accesses to rows in hand-over are not refused.
+
+A frame start pulse at the block's input in cycle t meets a hand-over of partition k when HANDOVER_BUSY bit k is set in cycle t + 1. Such a frame start applies the new masks and ratio enable, and their walk follows at once when the running one ends. It does not apply a differing split. The split in force stays the one the running hand-over moves to, and the active SPLIT register keeps showing it. The new split is kept and applied by a later frame start, as the register section describes under shadow sets. The ports, the cache and the active SPLIT register therefore always use one split, and scratchpad and SRAM cube sectors beyond it are DECERR, also while a split waits. A hand-over whose HANDOVER_BUSY bit is first clear in cycle t + 2 or later is therefore met, and one whose bit is already clear in cycle t + 1 is not. No walk starts in cycles t + 1 to t + 3, so a walk that a ratio decision or the end of an earlier walk would begin there waits and takes the new modes with it.
 
 A reset starts no hand-over. The cache takes the reset modes of the active set in the first cycle after ``rst_n`` is released, however long the reset lasted.
 

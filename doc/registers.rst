@@ -207,7 +207,7 @@ Global registers
      - 0
      - RD [p], WR [16 + p]
 
-BUILD reads 0x0400_040C in the full build and 0x0010_0204 in the reduced build. STATUS follows its inputs: INIT_DONE is set once every partition has finished its zero-fill, FULL_TABLE bit k is set while the active slot table of partition k owns every slot of every entry, and HANDOVER_BUSY bit k is set while partition k runs a hand-over. HANDOVER_STATUS.DONE bit k is set when a hand-over of partition k ends, in the cycle after HANDOVER_BUSY bit k falls. HANDOVER_STATUS.SPLIT_DEFERRED bit k is set when a frame start during a hand-over of partition k keeps a differing split for the next frame start. ECC_CTRL.SINGLE_MASK keeps single-bit ECC events out of the error interrupt. They are still logged and counted. SCRUB_INTERVAL is the number of cycles between two scrub accesses of one quadrant, and zero stops scrub.
+BUILD reads 0x0400_040C in the full build and 0x0010_0204 in the reduced build. STATUS follows its inputs: INIT_DONE is set once every partition has finished its zero-fill, FULL_TABLE bit k is set while the active slot table of partition k owns every slot of every entry, and HANDOVER_BUSY bit k is set while partition k runs a hand-over. HANDOVER_STATUS.DONE bit k is set when a hand-over of partition k ends, in the cycle after HANDOVER_BUSY bit k falls. HANDOVER_STATUS.SPLIT_DEFERRED bit k is set when a frame start meets a hand-over of partition k and keeps back a split that differs from the active one. With ``frame_start`` high at the block's input in cycle t, it is readable from cycle t + 2. ECC_CTRL.SINGLE_MASK keeps single-bit ECC events out of the error interrupt. They are still logged and counted. SCRUB_INTERVAL is the number of cycles between two scrub accesses of one quadrant, and zero stops scrub.
 
 Port registers
 ~~~~~~~~~~~~~~
@@ -385,6 +385,32 @@ Shadow sets and frame start
 Each partition has one shadow set (its partition registers and slot table) and the port classes form one global shadow set (CLASS). Writing a shadow register never changes the block's behaviour. Software writes the set, then arms it by writing a one to its ARM bit. ARM reads back the sets still armed.
 
 A frame start copies every armed set into its active set in one cycle and clears its ARM bit. A set that is not armed is left as it is, so a set half written at frame start is never applied. With ``frame_start`` high at the block's input in cycle t, the old active values are seen up to cycle t + 1 and the new ones from cycle t + 2. A shadow write or an ARM write whose first access cycle is t or earlier is part of that frame start. One whose first access cycle is t + 1 or later waits for the next frame start, and an ARM bit set in cycle t + 1 stays armed.
+
+The split is the exception to the whole-set copy. A frame start that meets a hand-over of partition k (HANDOVER_BUSY bit k set in cycle t + 1) leaves the active SPLIT as it is, so the active SPLIT always reads the split in force, which the ports decode with and the cache holds or hands over to. The split that the frame start would have applied is the shadow SPLIT if the set is armed, and otherwise a split kept back earlier. When it differs from the active SPLIT it is kept back and SPLIT_DEFERRED is set. A frame start that meets no hand-over applies it, whether or not the set is armed again, and an armed set brings its own shadow SPLIT instead. A kept split is dropped when an armed set brings the split already active.
+
+.. list-table::
+   :header-rows: 1
+
+   * - frame start meets
+     - set armed
+     - active SPLIT becomes
+     - kept split
+   * - no hand-over
+     - yes
+     - shadow SPLIT
+     - none
+   * - no hand-over
+     - no
+     - kept split if any, else unchanged
+     - none
+   * - hand-over
+     - yes
+     - unchanged
+     - shadow SPLIT if it differs
+   * - hand-over
+     - no
+     - unchanged
+     - unchanged
 
 At every frame start the block also keeps, for each partition, the set that was active before it (used by the ports to decode a burst with the modes active at its address handshake), and toggles a frame parity bit.
 
