@@ -36,7 +36,6 @@ module glg_cache
     input logic drain_busy,
     output logic handover_busy,
     output logic handover_done,
-    output logic split_deferred,
 
     output event_t evt,
     output logic   init_done
@@ -122,8 +121,7 @@ module glg_cache
       .drain_mark(drain_mark),
       .drain_busy(drain_busy),
       .busy(handover_busy),
-      .done(handover_done),
-      .split_deferred(split_deferred)
+      .done(handover_done)
   );
 
   // miss entries, matched in the read stage and viewed in the compare stage

@@ -4,6 +4,11 @@ module glg_cache_chk
 (
     input logic clk,
     input logic rst_n,
+    input logic frame_start,
+    input logic [4:0] cfg_split,
+    input logic [4:0] req_split,
+    input logic [4:0] eff_split,
+    input logic walk_busy,
     input logic rrsp_push,
     input logic rrsp_full,
     input logic rrsp_valid,
@@ -65,6 +70,23 @@ module glg_cache_chk
   direct_response_expected :
   assert property (dram_rd_push |-> dram_rd_slot_busy);
 
+  // split in force: the active split that the ports decode with, the split the cache
+  // heads for, and once no hand-over is pending, the split it has
+  logic frame_in_pipe;
+
+  assign frame_in_pipe = $past(frame_start) || $past(frame_start, 2);
+
+  split_requested :
+  assert property (!frame_in_pipe |-> req_split == cfg_split);
+
+  split_in_force :
+  assert property (!walk_busy && !frame_start && !frame_in_pipe && !$past(
+      frame_start, 3
+  ) |-> eff_split == cfg_split);
+
+  frame_start_in_handover :
+  cover property (frame_start && walk_busy);
+
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
     quad_room :
     assert property (quad_push[q] |-> !quad_full[q]);
@@ -111,6 +133,11 @@ endmodule
 bind glg_cache glg_cache_chk u_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .frame_start(frame_start),
+    .cfg_split(cfg.part[PART].split),
+    .req_split(u_walk.req_split),
+    .eff_split(u_walk.eff_split),
+    .walk_busy(handover_busy),
     .rrsp_push(u_rrsp.dram_push || u_rrsp.eng_push),
     .rrsp_full(u_rrsp.full),
     .rrsp_valid(rrsp.valid),

@@ -34,8 +34,7 @@ module glg_cache_walk
 
     // status
     output logic busy,
-    output logic done,
-    output logic split_deferred
+    output logic done
 );
 
   localparam int SPLIT_W = 5;
@@ -105,7 +104,11 @@ module glg_cache_walk
   // ratio decision during a walk waits for it like a mask update
   assign leaving = eff_cache & (~req_cache | ((eff_cpu ^ want_cpu) | (eff_acc ^ want_acc)));
   assign differ = eff_split != req_split || eff_cpu != want_cpu || eff_acc != want_acc;
-  assign start = !busy && !sample && differ;
+
+  // No walk starts between the frame start and the sampling of the new modes. The
+  // registers decide on the split from this busy flag at the frame start, and a walk
+  // begun in between would hold a split they have already applied.
+  assign start = !busy && !frame_start && frame_delay == '0 && differ;
 
   // step order: every walked way of set 0, then of set 1, and so on
   logic issuing;
@@ -155,7 +158,6 @@ module glg_cache_walk
       step_set <= '0;
       drain_mark <= 1'b0;
       done <= 1'b0;
-      split_deferred <= 1'b0;
     end else if (!loaded) begin
       loaded <= 1'b1;
       eff_split <= cfg_split;
@@ -171,18 +173,13 @@ module glg_cache_walk
     end else begin
       drain_mark <= 1'b0;
       done <= 1'b0;
-      split_deferred <= 1'b0;
 
-      // a frame start during a hand-over keeps the split for the next frame start
+      // the registers keep the split during a hand-over, so it is taken as it stands
       if (sample) begin
+        req_split <= cfg_split;
         req_cpu <= cfg_cpu;
         req_acc <= cfg_acc;
         req_ratio_en <= cfg_ratio_en;
-        if (!busy) begin
-          req_split <= cfg_split;
-        end else if (cfg_split != req_split) begin
-          split_deferred <= 1'b1;
-        end
       end
 
       if (start) begin

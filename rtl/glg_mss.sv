@@ -125,7 +125,6 @@ module glg_mss
   logic [NUM_PARTS-1:0] part_init_done;
   logic [NUM_PARTS-1:0] handover_busy;
   logic [NUM_PARTS-1:0] handover_done;
-  logic [NUM_PARTS-1:0] split_deferred;
   event_t [NUM_PARTS-1:0] part_evt;
   event_t [NUM_PORTS-1:0] port_evt;
   logic [NUM_PORTS-1:0][5:0] rd_bytes;
@@ -276,7 +275,6 @@ module glg_mss
         .evt(part_evt[k]),
         .handover_busy(handover_busy[k]),
         .handover_done(handover_done[k]),
-        .split_deferred(split_deferred[k]),
         .init_done(part_init_done[k])
     );
 
@@ -319,7 +317,6 @@ module glg_mss
       .full_table(full_table),
       .handover_busy(handover_busy),
       .handover_done(handover_done),
-      .split_deferred(split_deferred),
       .port_evt(port_evt),
       .part_evt(part_evt),
       .rd_bytes(rd_bytes),

@@ -33,7 +33,6 @@ module glg_partition
     output event_t evt,
     output logic   handover_busy,
     output logic   handover_done,
-    output logic   split_deferred,
     output logic   init_done
 );
 
@@ -119,7 +118,6 @@ module glg_partition
       .drain_busy(drain_busy),
       .handover_busy(handover_busy),
       .handover_done(handover_done),
-      .split_deferred(split_deferred),
       .evt(cache_evt),
       .init_done(cache_init_done)
   );

@@ -31,7 +31,6 @@ module glg_regs
     input logic [NUM_PARTS-1:0] full_table,
     input logic [NUM_PARTS-1:0] handover_busy,
     input logic [NUM_PARTS-1:0] handover_done,
-    input logic [NUM_PARTS-1:0] split_deferred,
     input event_t [NUM_PORTS-1:0] port_evt,
     input event_t [NUM_PARTS-1:0] part_evt,
     input logic [NUM_PORTS-1:0][5:0] rd_bytes,
@@ -167,6 +166,7 @@ module glg_regs
   logic [31:0] frame_hold;
   logic [31:0] chirp_count;
   logic frame_parity;
+  logic [NUM_PARTS-1:0] split_deferred;
   logic [NUM_PARTS-1:0] handover_status_done;
   logic [NUM_PARTS-1:0] handover_status_deferred;
   logic [NUM_PARTS-1:0] handover_irq_done;
@@ -446,6 +446,8 @@ module glg_regs
         .rdata(part_data[k]),
         .frame_start(frame_start),
         .apply(frame_start && arm_part[k]),
+        .handover_busy(handover_busy[k]),
+        .split_deferred(split_deferred[k]),
         .active(part_active[k]),
         .prev(part_prev[k]),
         .slots(part_slots[k])

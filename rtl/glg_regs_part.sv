@@ -16,6 +16,8 @@ module glg_regs_part
     // frame start, apply only when armed
     input logic frame_start,
     input logic apply,
+    input logic handover_busy,
+    output logic split_deferred,
 
     output part_cfg_t active,
     output part_cfg_t prev,
@@ -253,6 +255,34 @@ module glg_regs_part
     end
   end
 
+  // Split in force. A frame start that meets a hand-over keeps the active split and holds
+  // the new one for a later frame start. The cache takes the active split two cycles later
+  // and starts no walk in between, so it never sees a split this decision kept back.
+  logic pending;
+  logic [4:0] pending_split;
+  logic [4:0] wanted_split;
+  logic defer;
+  part_cfg_t applied;
+
+  assign wanted_split = apply ? shadow.split : pending ? pending_split : active.split;
+  assign defer = handover_busy && wanted_split != active.split;
+  assign split_deferred = frame_start && defer;
+
+  always_comb begin
+    applied = apply ? shadow : active;
+    applied.split = defer ? active.split : wanted_split;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+      pending_split <= '0;
+    end else if (frame_start) begin
+      pending <= defer;
+      pending_split <= wanted_split;
+    end
+  end
+
   // active and previous sets
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -260,10 +290,10 @@ module glg_regs_part
       prev   <= PART_RESET;
       slots  <= '0;
     end else if (frame_start) begin
-      prev <= active;
+      prev   <= active;
+      active <= applied;
       if (apply) begin
-        active <= shadow;
-        slots  <= shadow_slots;
+        slots <= shadow_slots;
       end
     end
   end
