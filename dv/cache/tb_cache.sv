@@ -60,7 +60,6 @@ module tb_cache
     output logic [WAYS-1:0] handover_ways,
     output logic handover_busy,
     output logic handover_done,
-    output logic split_deferred,
     output logic cache_init_done,
     output logic bank_init_done,
 
@@ -232,7 +231,6 @@ module tb_cache
       .drain_busy(drain_busy),
       .handover_busy(handover_busy),
       .handover_done(handover_done),
-      .split_deferred(split_deferred),
       .evt(cache_evt),
       .init_done(cache_init_done)
   );

@@ -56,7 +56,6 @@ class Tb:
         dut.full_table.value = 0
         dut.handover_busy.value = 0
         dut.handover_done.value = 0
-        dut.split_deferred.value = 0
         self.drive_inputs()
 
     @staticmethod
@@ -391,6 +390,78 @@ async def test_frame_mid_update(dut):
     sets.frame_start()
     check_cfg_part(tb, k_half, *sets.active[k_half], "completed set")
     check_cfg_part(tb, k_armed, *sets.active[k_armed], "armed set kept")
+
+
+@cocotb.test()
+async def test_split_held_in_handover(dut):
+    """A frame start keeps the split back when HANDOVER_BUSY is set in the cycle after the pin,
+    with the hand-over ending two cycles before to one cycle after that cycle; the kept split is
+    applied by the next frame start without a hand-over, armed or not."""
+    tb = Tb(dut)
+    await tb.start()
+    rng = random.Random(77)
+    sets = ShadowSets(m.NUM_PARTS, reset_words(), [0] * m.SLOT_ENTRIES)
+    status = addr("HANDOVER_STATUS")
+    k = m.NUM_PARTS - 1
+
+    async def write(short, value):
+        await tb.apb.write_ok(part_addr(short, k), value)
+        sets.write(k, short, value)
+
+    async def arm():
+        await tb.apb.write_ok(addr("ARM"), 1 << k)
+        sets.arm(1 << k)
+
+    async def frame(pin, last_busy):
+        """Frame pin high in cycle pin, HANDOVER_BUSY high up to cycle last_busy (-1 for none)."""
+        for cycle in range(max(pin, last_busy) + 2):
+            await RisingEdge(dut.clk)
+            dut.frame_start.value = int(cycle == pin)
+            dut.handover_busy.value = int(cycle <= last_busy) << k
+        await RisingEdge(dut.clk)
+        dut.frame_start.value = 0
+        dut.handover_busy.value = 0
+        deferred = sets.frame_start(busy=int(last_busy >= pin + 1) << k)
+        await tb.cycles(2)
+        return deferred
+
+    async def check(deferred, what):
+        check_cfg_part(tb, k, *sets.active[k], what)
+        await check_active_readback(tb, k, *sets.active[k])
+        flagged = await tb.apb.read_ok(status) >> HandoverStatus.DEFERRED_SHIFT
+        assert flagged == deferred, f"{what}: SPLIT_DEFERRED 0x{flagged:x}, expected 0x{deferred:x}"
+        await tb.apb.write_ok(status, 0xFFFF_FFFF)
+
+    splits = [2, 4, 6, 8, 10, 12, 14, 16]
+    for offset in range(-2, 3):
+        what = f"hand-over ending {offset:+d} cycles from the cycle after the pin"
+        active = sets.active[k][0]["SPLIT"]
+        await write("SPLIT", rng.choice([n for n in splits if n != active]))
+        await write("WAY_MASK", rng.getrandbits(32))
+        await arm()
+        deferred = await frame(4, 5 + offset)
+        assert deferred == (offset >= 0) << k
+        await check(deferred, what)
+
+        # the kept split goes in at the next frame start without a hand-over, unarmed
+        deferred = await frame(4, -1)
+        await check(deferred, what + ", next frame start")
+
+    # a second hand-over keeps the split again, and an armed set with the active split drops it
+    active = sets.active[k][0]["SPLIT"]
+    await write("SPLIT", 16 if active != 16 else 2)
+    await arm()
+    assert await frame(3, 6) == 1 << k
+    await check(1 << k, "first hand-over")
+    assert await frame(3, 6) == 1 << k
+    await check(1 << k, "second hand-over, unarmed")
+    await write("SPLIT", active)
+    await arm()
+    assert await frame(3, 6) == 0
+    await check(0, "armed with the active split")
+    assert await frame(3, -1) == 0
+    await check(0, "kept split dropped")
+    assert sets.active[k][0]["SPLIT"] == active
 
 
 @cocotb.test()
@@ -822,10 +893,18 @@ async def test_handover_status(dut):
         await tb.apb.write_ok(status, word, strb)
         model.step(clear=rules.merge(0, word, strb))
 
+    # a split armed while the partition's hand-over runs is kept back and flagged
+    async def hold_split(k, split):
+        await tb.apb.write_ok(part_addr("SPLIT", k), split)
+        await tb.apb.write_ok(addr("ARM"), 1 << k)
+        dut.handover_busy.value = 1 << k
+
     for k in range(m.NUM_PARTS):
         await pulse(dut.handover_done, k)
         model.step(done=1 << k)
-        await pulse(dut.split_deferred, k)
+        await hold_split(k, 8)
+        await tb.frame()
+        dut.handover_busy.value = 0
         model.step(deferred=1 << k)
         await tb.cycles(1)
         assert await tb.apb.read_ok(status) == model.status, f"partition {k}: status 0x{model.status:x} expected"
@@ -851,9 +930,12 @@ async def test_handover_status(dut):
     model.step(done=1, clear=0xFFFF_FFFF)
     await tb.cycles(1)
     assert await tb.apb.read_ok(status) == model.status, "clear in the pulse cycle won over the pulse"
-    await tb.apb.write(status, 0xFFFF_FFFF, on_access=lambda: pulse_now(dut.split_deferred, m.NUM_PARTS - 1))
+    # the frame pin in the setup cycle reaches the registers in the first access cycle
+    await hold_split(m.NUM_PARTS - 1, 4)
+    await tb.apb.write(status, 0xFFFF_FFFF, on_setup=lambda: pulse_now(dut.frame_start, 0))
     model.step(deferred=1 << (m.NUM_PARTS - 1), clear=0xFFFF_FFFF)
     await tb.cycles(1)
+    dut.handover_busy.value = 0
     assert await tb.apb.read_ok(status) == model.status
 
     # the interrupt follows the status bit down when it is cleared

@@ -232,7 +232,10 @@ class ShadowSets:
 
     A set is its register words (short name to value) and its slot words.
     frame_start() takes the writes and ARM bits that belong to that frame
-    start (first access cycle at or before the pulse cycle) as already made.
+    start (first access cycle at or before the pulse cycle) as already made,
+    and the HANDOVER_BUSY bits of the cycle after the pulse. A partition in
+    hand-over keeps its active SPLIT and keeps a differing split back for a
+    later frame start; frame_start() returns the SPLIT_DEFERRED bits.
     """
 
     PORT_ARM_BIT = 16
@@ -245,6 +248,7 @@ class ShadowSets:
         self.class_active = 0
         self.armed = 0
         self.parity = 0
+        self.kept_split = [None] * parts
 
     def write(self, part, short, value):
         self.shadow[part][0][short] = value
@@ -262,16 +266,27 @@ class ShadowSets:
     def arm(self, word):
         self.armed |= word
 
-    def frame_start(self):
+    def frame_start(self, busy=0):
+        deferred = 0
         for k in range(len(self.active)):
             self.prev[k] = self.active[k]
+            split = self.active[k][0]["SPLIT"]
+            wanted = self.kept_split[k] if self.kept_split[k] is not None else split
+            words, slots = self.shadow[k] if self.armed >> k & 1 else self.active[k]
             if self.armed >> k & 1:
-                words, slots = self.shadow[k]
-                self.active[k] = (dict(words), list(slots))
+                wanted = words["SPLIT"]
+            self.active[k] = (dict(words), list(slots))
+            self.kept_split[k] = None
+            if busy >> k & 1 and wanted != split:
+                self.kept_split[k] = wanted
+                deferred |= 1 << k
+                wanted = split
+            self.active[k][0]["SPLIT"] = wanted
         if self.armed >> self.PORT_ARM_BIT & 1:
             self.class_active = self.class_shadow
         self.armed = 0
         self.parity ^= 1
+        return deferred
 
 
 class HandoverStatus:
