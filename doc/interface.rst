@@ -182,9 +182,11 @@ Address bits above the three fields (up to bit 29) must be zero, and each coordi
 
 SRAM cube. The scratchpad holds a block of the cube, given by a start and an extent on each axis: r0 and RN = 2^j (4 to 256 range sectors), c0 and CN, v0 and VN. A coordinate outside the block is DECERR. Relative to the block, with r' = r - r0, c' = c - c0 and v' = v - v0, the dense index is n = (c' x VN + v') x RN + r'. The sector lies in row ``base_row + (n >> 2)``, which must be below the scratchpad size (S x ``SETS`` rows), or the access is DECERR. Its quadrant is
 
-   quad = {r'[0], r'[1]} XOR c'[1:0] XOR v'[1:0]
+   quad = {n[0], n[1]} XOR c'[1:0] XOR v'[1:0]
 
-The range bits enter the skew swapped. With the plain form (n[1:0] XOR c'[1:0] XOR v'[1:0]) a channel-major sweep of two channels demands one quadrant four times in eight cycles at every chirp boundary and needs a booking window of 11 cycles. With the swapped form, four ports sweeping their own blocks in any order, over every supported layout and every block extent, book every sector at most 8 cycles after the earliest bank cycle of its window, one cycle inside the 9-cycle window. The analysis is run by ``dv/analysis/booking_lag.py`` on the reference model's booking algorithm. It holds for tables in which each sweeping port keeps the same rotating slot in every entry. Tables whose entries move a port between rotating slots shift its quadrant phase and are not conflict-free for sweeps.
+For the supported extents (RN of 4 or more) n[1:0] equals r'[1:0]. The register accepts an RN of 1 or 2, which is not supported for sweeps, and the quadrant is then still taken from the swapped low bits of n.
+
+The low index bits enter the skew swapped. With the plain form (n[1:0] XOR c'[1:0] XOR v'[1:0]) a channel-major sweep of two channels demands one quadrant four times in eight cycles at every chirp boundary and needs a booking window of 11 cycles. With the swapped form, four ports sweeping their own blocks in any order, over every supported layout and every block extent, book every sector at most 8 cycles after the earliest bank cycle of its window, one cycle inside the 9-cycle window. The analysis is run by ``dv/analysis/booking_lag.py`` on the reference model's booking algorithm. It holds for tables in which each sweeping port keeps the same rotating slot in every entry. Tables whose entries move a port between rotating slots shift its quadrant phase and are not conflict-free for sweeps.
 
 DRAM cube. The tile shape gives power-of-two extents 2^tr, 2^tc and 2^tv in range, chirp and channel, with tr + tc + tv = 6, so a tile is 64 sectors, one 2 KiB DRAM row. With RT = R >> tr and VT = ceil(V / 2^tv), the tile index is T = ((c >> tc) x VT + (v >> tv)) x RT + (r >> tr), and the offset in the tile is u = ((c mod 2^tc) x 2^tv + (v mod 2^tv)) x 2^tr + (r mod 2^tr). The sector's DRAM linear address is ``dram_base + T x 2048 + u x 32``, which is then decoded as DRAM linear. An address beyond the DRAM linear window is DECERR. A tile extent larger than the cube on its axis is not supported: the registers do not reject it, and such a cube aliases in DRAM.
 
