@@ -177,3 +177,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - moderate
      - None in the bank mapping. Two cube bases whose difference folds to zero in the hash share every bank, and a chirp-major column uses all sixteen banks, so no fixed mapping avoids the case. The specification gives the range measured over ten placements per order and timing set. Listed in the known issues.
      - ``dv/dram`` util_sweep_range, util_sweep_chirp, util_sweep_channel, util_sweep_channel_824 (set B chirp-major and 8 x 2 x 4 expected to fail)
+   * - W15
+     - A frame start during a hand-over copied the armed split into the active set, so the ports decoded the scratchpad and SRAM cube windows with it while the cache kept the old split. Scratchpad writes landed in rows the cache still owned, and rows still in the scratchpad were DECERR. The cache also decided the deferral two cycles after the registers, so a hand-over ending, or a walk starting, in between gave the two sides different splits.
+     - serious
+     - The register block decides once, from HANDOVER_BUSY in the cycle the frame start reaches it. A frame start that meets a hand-over keeps the active split, holds the new one back and flags SPLIT_DEFERRED, and the next frame start without a hand-over applies it. The cache takes the active split as it stands and starts no walk between the frame start and its sampling of the new modes.
+     - ``dv/top`` random_deferred_split_1 to random_deferred_split_3; ``dv/regs`` test_split_held_in_handover; assertions split_requested and split_in_force

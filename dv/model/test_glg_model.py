@@ -400,6 +400,28 @@ def test_handover_status_pulse_beats_clear():
     assert status.status == 0x0001 and status.irq(0x0200) == 0 and status.irq(0x0001) == 1
 
 
+def test_split_kept_in_handover():
+    from glg_model.regs import ShadowSets
+    sets = ShadowSets(1, {"SPLIT": 16, "WAY_MASK": 0}, [])
+    sets.write(0, "SPLIT", 8)
+    sets.write(0, "WAY_MASK", 5)
+    sets.arm(1)
+    assert sets.frame_start(busy=1) == 1
+    assert sets.active[0][0] == {"SPLIT": 16, "WAY_MASK": 5}
+    assert sets.frame_start(busy=1) == 1
+    assert sets.frame_start() == 0 and sets.active[0][0]["SPLIT"] == 8
+    assert sets.prev[0][0]["SPLIT"] == 16
+
+    # an armed set with the active split drops a kept one
+    sets.write(0, "SPLIT", 4)
+    sets.arm(1)
+    assert sets.frame_start(busy=1) == 1
+    sets.write(0, "SPLIT", 8)
+    sets.arm(1)
+    assert sets.frame_start(busy=1) == 0
+    assert sets.frame_start() == 0 and sets.active[0][0]["SPLIT"] == 8
+
+
 def test_dram_masked_write_keeps_poison():
     from glg_model.cache_data import FULL_STRB, DramImage
     image = DramImage()

@@ -678,11 +678,6 @@ class ModeControl:
             raise TestFailure("split deferred (HANDOVER_STATUS 0x%x) by a frame start outside any hand-over" % status)
         for part in range(env.build.parts):
             active = await env.apb.read_ok(part_reg(part, SPLIT) + 0x400)
-            if during and part in kept:
-                # the register section copies an armed set whole, so the active SPLIT of a deferred
-                # split may show either value until the next frame start
-                env.dut._log.info("partition %d: deferred split, active SPLIT reads %d", part, active)
-                continue
             if active != final[part].split:
                 raise TestFailure("partition %d active split %d after frame start, %d expected" % (part, active, final[part].split))
 
@@ -860,22 +855,19 @@ async def random_modes_3(dut):
     await modes_body(dut, 3)
 
 
-# With a frame start during a hand-over, SPLIT_DEFERRED is flagged, but the ports decode the
-# scratchpad with the deferred split while the cache keeps the old one, so rows between the two
-# splits are answered as the deferred split says.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def random_deferred_split_1(dut):
     """frame starts during hand-overs with differing splits, then traffic in the kept split (seed 1)"""
     await modes_body(dut, 1, deferred=True)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def random_deferred_split_2(dut):
     """frame starts during hand-overs with differing splits, then traffic in the kept split (seed 2)"""
     await modes_body(dut, 2, deferred=True)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def random_deferred_split_3(dut):
     """frame starts during hand-overs with differing splits, then traffic in the kept split (seed 3)"""
     await modes_body(dut, 3, deferred=True)
