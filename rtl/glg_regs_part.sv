@@ -14,9 +14,9 @@ module glg_regs_part
     output logic [31:0] rdata,
 
     // frame start, apply only when armed
-    input logic frame_start,
-    input logic apply,
-    input logic handover_busy,
+    input  logic frame_start,
+    input  logic apply,
+    input  logic handover_busy,
     output logic split_deferred,
 
     output part_cfg_t active,
@@ -42,6 +42,7 @@ module glg_regs_part
 
   localparam int NUM_REGS = 12;
   localparam int MAX_SPLIT = 16;
+  localparam int SPLIT_W = 5;
   localparam int TILE_LOG2_SUM = 6;
 
   localparam cube_cfg_t CUBE_RESET = '{
@@ -259,8 +260,8 @@ module glg_regs_part
   // the new one for a later frame start. The cache takes the active split two cycles later
   // and starts no walk in between, so it never sees a split this decision kept back.
   logic pending;
-  logic [4:0] pending_split;
-  logic [4:0] wanted_split;
+  logic [SPLIT_W-1:0] pending_split;
+  logic [SPLIT_W-1:0] wanted_split;
   logic defer;
   part_cfg_t applied;
 
