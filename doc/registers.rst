@@ -386,7 +386,7 @@ Each partition has one shadow set (its partition registers and slot table) and t
 
 A frame start copies every armed set into its active set in one cycle and clears its ARM bit. A set that is not armed is left as it is, so a set half written at frame start is never applied. With ``frame_start`` high at the block's input in cycle t, the old active values are seen up to cycle t + 1 and the new ones from cycle t + 2. A shadow write or an ARM write whose first access cycle is t or earlier is part of that frame start. One whose first access cycle is t + 1 or later waits for the next frame start, and an ARM bit set in cycle t + 1 stays armed.
 
-The split is the exception to the whole-set copy. A frame start that meets a hand-over of partition k (HANDOVER_BUSY bit k set in cycle t + 1) leaves the active SPLIT as it is, so the active SPLIT always reads the split in force, which the ports decode with and the cache holds or hands over to. The split that the frame start would have applied is the shadow SPLIT if the set is armed, and otherwise a split kept back earlier. When it differs from the active SPLIT it is kept back and SPLIT_DEFERRED is set. A frame start that meets no hand-over applies it, whether or not the set is armed again, and an armed set brings its own shadow SPLIT instead. A kept split is dropped when an armed set brings the split already active.
+The split is the exception to the whole-set copy. A frame start that meets a hand-over of partition k (HANDOVER_BUSY bit k set in cycle t + 1) leaves the active SPLIT as it is, so the active SPLIT always reads the split in force, which the ports decode with and the cache holds or hands over to. The split that the frame start would have applied is the shadow SPLIT if the set is armed, and otherwise a split kept back earlier. When it differs from the active SPLIT it is kept back and SPLIT_DEFERRED is set. A later frame start that meets no hand-over applies the kept split even when the set is not armed. When the set is armed, its shadow SPLIT is applied instead, and a kept split is also dropped when an armed set brings the split already active.
 
 .. list-table::
    :header-rows: 1

@@ -150,6 +150,10 @@ Status is that of the last run of the reduced build.
      - mode binding of a burst
      - a frame start between the first and last beat of 128-beat read and write bursts, once changing the split (16 to 8, beats past the new split still served) and once moving the SRAM cube base row (0 to 64 and back); bursts after the frame start use the new layout
      - passes
+   * - ``frame_start_at_handover_end``
+     - split in force around the end of a hand-over
+     - a walk from split 8 to 10 with 12 armed during it, and a second frame start whose next cycle falls two cycles before to two cycles after the first cycle without HANDOVER_BUSY; SPLIT_DEFERRED, the active SPLIT and a read of a row of way 10 against the rule, and a kept split applied by the next unarmed frame start
+     - passes
    * - ``atomic_joins_miss``
      - atomic to a sector with a miss outstanding, corner case of the requirements
      - every opcode at 32 and 64 bits from one port to a sector whose line miss (a read or a partial write of another port) is held in flight by a busy DRAM read queue, and from another port to a second sector of the line; old values, final values and DRAM traffic against the model
@@ -180,8 +184,8 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``random_deferred_split_1`` to ``random_deferred_split_3``
      - a frame start during a hand-over with a differing split
-     - the traffic of ``random_modes`` with every frame start followed by a second one whose split differs, then traffic and reads of the rows between the two splits while the old split is kept, and the deferred split armed again at a third frame start
-     - expected to fail: the ports decode the scratchpad and SRAM cube windows with the deferred split while the cache keeps the old one, so rows between the two splits get OKAY where DECERR is due, or DECERR where the rows are still scratchpad
+     - the traffic of ``random_modes`` with every frame start followed by a second one whose split differs, then the active SPLIT against the kept split, traffic and reads of the rows between the two splits while the old split is kept, and the deferred split armed again at a third frame start
+     - passes
    * - ``stream_bytes_quota``
      - stream byte counters and quotas, deadline interrupt
      - random INCR, WRAP and FIXED bursts, narrow and unaligned, with random write strobes on every port over three chirps; RD_BYTES and WR_BYTES against the counting rule after every step, QUOTA_STATUS, DL_STATUS.QUOTA and ``irq_deadline`` against the quotas, W1C clearing, counters restarting at a chirp start
@@ -338,7 +342,7 @@ Requirements and corner cases
    * - scratchpad-to-cache switch with scratchpad bursts in flight
      - ``split_shrink_in_flight``; ``test_handover_shrink`` in ``dv/cache``
    * - a frame start during a hand-over (new masks applied, a differing split deferred and flagged)
-     - ``random_modes_1`` to ``random_modes_3``, ``random_deferred_split_1`` to ``random_deferred_split_3`` (expected to fail); ``test_handover_frame_during_walk`` in ``dv/cache`` and ``test_handover_status`` in ``dv/regs``
+     - ``random_modes_1`` to ``random_modes_3``, ``random_deferred_split_1`` to ``random_deferred_split_3``, ``frame_start_at_handover_end``; ``test_handover_frame_during_walk`` in ``dv/cache``, ``test_handover_status`` and ``test_split_held_in_handover`` in ``dv/regs``
    * - port class change with traffic in flight
      - ``class_change_in_flight``; ``test_class_change`` in ``dv/port``
    * - atomic to a sector with a miss outstanding

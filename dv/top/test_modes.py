@@ -9,7 +9,9 @@ from glg_model import CubeLayout, PartitionMode
 from glg_model.addrmap import OKAY
 from glg_model.params import SRAM_CUBE_BASE
 from mode_steps import (
+    ARM,
     CLASS_ACTIVE,
+    SPLIT,
     HANDOVER_STATUS,
     SEEDS,
     STATUS,
@@ -18,6 +20,7 @@ from mode_steps import (
     cache_mode,
     dram_load,
     handover_done,
+    part_reg,
     restart,
     zero_data,
 )
@@ -584,3 +587,92 @@ async def ratio_walks_three_ratios(dut):
             await env.drain()
 
     await each_seed(dut, body)
+
+
+@cocotb.test()
+async def frame_start_at_handover_end(dut):
+    """a second frame start whose next cycle falls two cycles before to two cycles after the end of a hand-over"""
+    env = await started(dut, 41)
+    model = env.model
+    modes = Modes(env)
+    cpu, acc = 0x0F00, 0xF000
+    probe = scratch(0, 4 * 10 * env.build.sets)
+    busy = {}
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            busy[env.cycle] = int(dut.u_mss.handover_busy.value) & 1
+
+    def end_after(start):
+        for cycle in range(start + 1, env.cycle):
+            if busy.get(cycle - 1) and not busy.get(cycle, 1):
+                return cycle
+        raise TestFailure("no hand-over ended between cycles %d and %d" % (start, env.cycle))
+
+    async def idle():
+        await env.clocks(4)
+        while await env.apb.read_ok(STATUS) >> HANDOVER_BUSY_BIT & 1:
+            await env.clocks(8)
+        model.end_handover(0)
+        status = await env.apb.read_ok(HANDOVER_STATUS)
+        await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
+        return status
+
+    async def expect(split, deferred, what):
+        status = await idle()
+        if status >> 8 & 1 != deferred:
+            raise TestFailure("%s: SPLIT_DEFERRED %d, expected %d" % (what, status >> 8 & 1, deferred))
+        active = await env.apb.read_ok(part_reg(0, SPLIT) + 0x400)
+        if active != split:
+            raise TestFailure("%s: active split %d, expected %d" % (what, active, split))
+        await env.wait_txn(env.ports[1].read(probe))
+
+    async def settle(split):
+        await modes.part(0, cache_mode(split, cpu, acc))
+        await modes.frame()
+        await idle()
+
+    cocotb.start_soon(watch())
+    await settle(8)
+
+    # length of the walk from split 8 to 10, from the frame start to the first cycle without HANDOVER_BUSY
+    await modes.part(0, cache_mode(10, cpu, acc))
+    start = await modes.frame()
+    await idle()
+    length = end_after(start) - start
+    env.dut._log.info("walk of split 8 to 10 ends %d cycles after its frame start", length)
+    await settle(8)
+
+    seen = set()
+    for offset in range(-2, 3):
+        await modes.part(0, cache_mode(10, cpu, acc))
+        start = await modes.frame()
+        await env.apb.write_ok(part_reg(0, SPLIT), 12)
+        await env.apb.write_ok(ARM, 1)
+        target = start + length - 1 + offset
+        if env.cycle >= target - 1:
+            raise TestFailure("walk of %d cycles too short to arm the second frame start" % length)
+        while env.cycle < target - 1:
+            await RisingEdge(dut.clk)
+        pulse, _ = await env.pulse("frame_start")
+        await env.clocks(4)
+        met = busy[pulse + 1] == 1
+        distance = pulse + 1 - end_after(start)
+        seen.add(distance)
+        what = "frame start with its next cycle %d cycles from the end of the hand-over" % distance
+        if not met:
+            model.apply_mode(0, cache_mode(12, cpu, acc))
+        await expect(10 if met else 12, int(met), what)
+
+        # a kept split goes in at the next frame start, armed or not
+        if met:
+            await env.pulse("frame_start")
+            model.apply_mode(0, cache_mode(12, cpu, acc))
+            await expect(12, 0, what + ", next frame start")
+        await settle(8)
+
+    if seen != set(range(-2, 3)):
+        raise TestFailure("second frame starts at %s cycles from the end of the hand-over, -2 to 2 wanted" % sorted(seen))
+    await env.drain()
