@@ -28,7 +28,7 @@ Properties
      - An entry is selected only while allocated and only when no older entry of its ID is outstanding, with the ID it was allocated with. No entry is allocated twice, ``alloc_ready`` is high exactly while an entry is free, and a selectable entry is passed by fewer than 4 other selections.
      - ``a_alloc_unused``, ``a_sel_in_use``, ``a_ready_when_free``, ``a_idle``, ``a_sel_oldest`` (``glg_port_order_chk``)
    * - ``mshr``
-     - ``glg_mshr``, 32 entries
+     - ``glg_mshr``, 4 entries
      - No two valid entries hold the same line. A lookup in the compare stage matches exactly when an entry holds its line, counting the entry that the write stage opens in that cycle, and the matched entry is one of them.
      - ``one_entry_per_line``, ``one_match`` (``glg_mshr_chk``)
 
@@ -56,10 +56,10 @@ Results
      - 5 s
    * - ``mshr``
      - smtbmc, yices
-     - bounded, 10 cycles from reset
-     - 110 s
+     - proved by k-induction at depth 10
+     - 5 s
 
-The MSHR proof is bounded. Ten cycles from reset cover back-to-back lookups of one line through the read, compare and write stages, an entry that is filled, applied and freed (reached at cycle 7), and lookups stalled behind it. A k-induction run with the invariants in the harness did not finish within the time limit, so longer sequences, such as an entry reused after many allocations, are covered only by simulation.
+The MSHR proof is made with a file of four entries, set by the ``GLG_FORMAL_MSHRS`` define of the cache package. Every entry has the same logic, and the entry count only sets the width of the valid and busy vectors, the free-entry priority and the round-robin pick, so four entries hold every case the property depends on: two entries with lines, a third opened in the write stage and a full file. A lookup that finds the file full is reached at cycle 7. With 32 entries the induction step had not finished after 6 minutes at length 1, 5 minutes at length 2 and 11 minutes at length 4, and a PDR run (abc ``pdr``) had not converged after 8 minutes, when each was stopped. The 32-entry file is checked by the SVA twins in every simulation. The base case of the proof is a 10-cycle bounded check, which finds a counterexample when the write-stage entry is left out of the match.
 
 Assumptions
 -----------

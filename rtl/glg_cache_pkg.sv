@@ -6,8 +6,12 @@ package glg_cache_pkg;
   localparam int LINE_TAG_W = LINE_W - SET_W;
   localparam int SEC_W = 2;
 
-  // miss status holding registers
+  // miss status holding registers; the formal harness sets a smaller file
+`ifdef GLG_FORMAL_MSHRS
+  localparam int MSHRS = `GLG_FORMAL_MSHRS;
+`else
   localparam int MSHRS = 32;
+`endif
   localparam int MSHR_W = $clog2(MSHRS);
   localparam int TARGETS = 8;
   localparam int TARGET_W = $clog2(TARGETS);

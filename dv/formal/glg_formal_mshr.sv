@@ -233,6 +233,7 @@ module glg_formal_mshr
       cover (w_open && do_join && w_line == c_line);
       cover (u_mshr.valid[0] && u_mshr.valid[1] && u_mshr.valid[2]);
       cover (u_mshr.s2_fire && u_mshr.s2_last);
+      cover (u_mshr.valid == '1 && act && want_open && !match);
     end
   end
 
