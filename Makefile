@@ -2,17 +2,18 @@
 
 SHELL := /bin/bash
 BUILD ?= build
-UNIT_TESTS := bank dram regs route port rsv cache sram_asap7
 export TMPDIR ?= /tmp
 
-
 .PHONY: ci
-.PHONY: all lint test elab elab-reduced elab-full model synth pnr clean $(addprefix test-,$(UNIT_TESTS)) test-top test-top-rsv
+.PHONY: all lint test elab elab-reduced elab-full model synth pnr clean
 
 all: lint test elab
 
-# the per-landing check
-ci: lint test elab formal
+# the per-landing check, as parallel jobs that share one pool with the C++
+# compiles of the testbenches and the mutant runs; the longest start first
+CI_JOBS ?= 8
+ci:
+	$(MAKE) -j $(CI_JOBS) --output-sync=target build-top mutants formal test lint elab coverage
 
 # lint: verilator -Wall and slang on both shipped builds
 lint:
@@ -23,17 +24,67 @@ lint:
 	slang --error-limit 20 -Weverything -Wno-unused-but-set-variable -f rtl/glg_reduced.f -f rtl/glg_chk.f --top glg_mss
 	slang --error-limit 20 -Weverything -Wno-unused-but-set-variable -f rtl/glg_full.f -f rtl/glg_chk.f --top glg_mss
 
-# test: unit testbenches, then the top-level suite
-test: $(addprefix test-,$(UNIT_TESTS)) test-top test-top-rsv
+# Every suite is built once with coverage counters and run once. Its log and
+# exit status are kept, and test and coverage both read them. The two
+# top-level suites use one testbench and share one build, and their tests run
+# as parallel jobs.
+SIM_DIR = $(abspath $(BUILD))/sim
+UNIT_SUITES := bank dram regs port rsv cache sram_asap7
+ROUTE_SUITES := $(foreach bench,cube_map slot_sched xbar,route_$(bench) route_$(bench)_full)
+TOP_SUITES := top top_rsv
+SUITES := $(UNIT_SUITES) $(ROUTE_SUITES) $(TOP_SUITES)
 
-$(addprefix test-,$(UNIT_TESTS)): test-%:
-	$(MAKE) -C dv/$*
+# a route suite runs one bench on the reduced build, or on the full one
+route_bench = $(patsubst route_%,%,$(patsubst %_full,%,$(1)))
+route_kind = $(if $(filter %_full,$(1)),full,reduced)
 
-test-top:
-	$(MAKE) -C dv/top
+.PHONY: $(addprefix run-,$(SUITES)) build-top
 
-test-top-rsv:
-	$(MAKE) -C dv/top_rsv
+$(addprefix run-,$(UNIT_SUITES)): run-%:
+	@mkdir -p $(SIM_DIR)/$*
+	@rm -f $(SIM_DIR)/$*.status $(SIM_DIR)/$*/*_coverage.dat
+	@echo "run dv/$*"
+	@$(MAKE) -C dv/$* SIM_BUILD=$(SIM_DIR)/$* COCOTB_RESULTS_FILE=$(SIM_DIR)/$*/results.xml \
+	  > $(SIM_DIR)/$*.log 2>&1; echo $$? > $(SIM_DIR)/$*.status
+
+$(addprefix run-,$(ROUTE_SUITES)): run-%:
+	@mkdir -p $(SIM_DIR)/$*
+	@rm -f $(SIM_DIR)/$*.status $(SIM_DIR)/$*/*_coverage.dat
+	@echo "run dv/route/$(call route_bench,$*) $(call route_kind,$*)"
+	@$(MAKE) -C dv/route/$(call route_bench,$*) BUILD=$(call route_kind,$*) SIM_BUILD=$(SIM_DIR)/$* \
+	  COCOTB_RESULTS_FILE=$(SIM_DIR)/$*/results.xml > $(SIM_DIR)/$*.log 2>&1; echo $$? > $(SIM_DIR)/$*.status
+
+build-top:
+	@mkdir -p $(SIM_DIR)/top
+	@echo "build dv/top"
+	@$(MAKE) -C dv/top SIM_BUILD=$(SIM_DIR)/top $(SIM_DIR)/top/Vtop > $(SIM_DIR)/top_build.log 2>&1 \
+	  || { echo "dv/top build failed (log $(SIM_DIR)/top_build.log)"; exit 1; }
+
+$(addprefix run-,$(TOP_SUITES)): run-%: build-top
+	@rm -f $(SIM_DIR)/$*.status
+	@echo "run dv/$*"
+	@$(MAKE) -C dv/$* SIM_BUILD=$(SIM_DIR)/top > $(SIM_DIR)/$*.log 2>&1; echo $$? > $(SIM_DIR)/$*.status
+
+# test: every suite passes; a top-level suite lists its tests
+define suite_verdict
+@for suite in $(1); do \
+  grep -hE '^(PASS|FAIL|XFAIL) ' $(SIM_DIR)/$$suite.log | sed "s/^/  /"; \
+  if [ "$$(cat $(SIM_DIR)/$$suite.status 2>/dev/null)" = 0 ]; then echo "pass $$suite"; \
+  else echo "FAIL $$suite (log $(SIM_DIR)/$$suite.log)"; failed=1; fi; \
+done; test -z "$$failed"
+endef
+
+.PHONY: $(addprefix test-,$(UNIT_SUITES)) test-route test-top test-top-rsv
+test: $(addprefix test-,$(UNIT_SUITES)) test-route test-top test-top-rsv
+
+$(addprefix test-,$(UNIT_SUITES)) test-top: test-%: run-%
+	$(call suite_verdict,$*)
+
+test-route: $(addprefix run-,$(ROUTE_SUITES))
+	$(call suite_verdict,$(ROUTE_SUITES))
+
+test-top-rsv: run-top_rsv
+	$(call suite_verdict,top_rsv)
 
 # elab: yosys reads the whole design and checks for latches, loops and bad nets.
 # An undriven net reaches the flattened netlist as an x constant, so any net
@@ -102,80 +153,51 @@ clean:
 
 $(shell mkdir -p $(BUILD))
 
-# mutants: the mutant table rows of the units whose own tests pass
+# mutants: the mutant table rows of the units whose own tests pass, each built
+# without coverage and run on a copy until its first failing test; the watchdog
+# limits come from the suites' own run of the unmutated design
 MUTANT_UNITS = bank dram port regs route rsv
-MUTANT_JOBS ?= 2
+MUTANT_SUITES = bank dram port regs rsv route_cube_map route_slot_sched route_xbar
+MUTANT_JOBS ?= 4
 
 .PHONY: mutants
-mutants:
-	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
+mutants: $(addprefix run-,$(MUTANT_SUITES))
+	+python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS) --suites $(SIM_DIR)
 
 # coverage: line and branch coverage of the design files over the unit and
 # top-level suites, merged with verilator_coverage, and the cover points of the
 # checkers. It fails below COV_MIN percent of lines or branches, on a cover
-# point never hit, and on a run that leaves no data. A suite with a failing test
-# is listed, and its data still counts. The figures cover the files of the
-# full-build list, measured on the builds the suites run (mostly reduced).
-# Packages are left out because they hold only types, constants and functions
-# that are counted where they are called, and checkers and testbenches are not
-# design files.
-#
-# Every simulator names its data file after its results file, so the top-level
-# suites, which start one simulator per test, keep one file per test. The two
-# top-level suites build the same testbench, so they share one build. Some
-# testbenches pass RTL files as arguments rather than sources, so every build
-# depends on all of rtl/ to keep it from going stale. Coverage counters keep
-# Verilator from splitting an always_comb block whose outputs feed back into it
-# through another block, which it then reports as UNOPTFLAT, so that warning is
-# off here (elab checks for real combinational loops). The coverage tables make
-# the constructor code too large for gcc to optimize in reasonable time, so it
-# is compiled at -O0 and the rest at -O1.
+# point never hit, and on a suite or test that leaves no data. A suite with a
+# failing test is listed, and its data still counts. The figures cover the
+# files of the full-build list, measured on the builds the suites run (mostly
+# reduced). Packages are left out because they hold only types, constants and
+# functions that are counted where they are called, and checkers and
+# testbenches are not design files.
 COV_DIR = $(abspath $(BUILD))/coverage
 COV_MIN ?= 90
-COV_UNITS = bank dram regs port rsv cache
-COV_ROUTE = cube_map slot_sched xbar
-COV_TOP = top top_rsv
-COV_ENV = COMPILE_ARGS='--coverage-line --coverage-user -Wno-UNOPTFLAT' \
-  SIM_ARGS='+verilator+coverage+file+$$(basename $$(COCOTB_RESULTS_FILE))_coverage.dat' \
-  BUILD_ARGS='-j 2 OPT_FAST=-O1 OPT_SLOW=-O0 VM_USER_CFLAGS=' \
-  CUSTOM_COMPILE_DEPS='$(wildcard $(CURDIR)/rtl/*.sv $(CURDIR)/rtl/*.f $(CURDIR)/dv/common/*.sv)'
+COV_SUITES = bank dram regs port rsv cache $(ROUTE_SUITES)
 
 .PHONY: coverage
-coverage:
-	@rm -f $(COV_DIR)/*/*_coverage.dat $(COV_DIR)/*/*.log $(COV_DIR)/failed.txt $(COV_DIR)/merged.dat
-	@mkdir -p $(COV_DIR)
-	@for unit in $(COV_UNITS); do \
-	  echo "coverage run dv/$$unit"; \
-	  $(COV_ENV) $(MAKE) -C dv/$$unit SIM_BUILD=$(COV_DIR)/$$unit \
-	    COCOTB_RESULTS_FILE=$(COV_DIR)/$$unit/results.xml > $(COV_DIR)/$$unit.log 2>&1 \
-	    || echo "dv/$$unit (log $(COV_DIR)/$$unit.log)" >> $(COV_DIR)/failed.txt; \
-	done
-	@for bench in $(COV_ROUTE); do for kind in reduced full; do \
-	  echo "coverage run dv/route/$$bench $$kind"; \
-	  $(COV_ENV) $(MAKE) -C dv/route/$$bench BUILD=$$kind SIM_BUILD=$(COV_DIR)/route_$${bench}_$$kind \
-	    > $(COV_DIR)/route_$${bench}_$$kind.log 2>&1 \
-	    || echo "dv/route/$$bench $$kind (log $(COV_DIR)/route_$${bench}_$$kind.log)" >> $(COV_DIR)/failed.txt; \
-	done; done
-	@for suite in $(COV_TOP); do \
-	  echo "coverage run dv/$$suite"; \
-	  $(COV_ENV) $(MAKE) -C dv/$$suite SIM_BUILD=$(COV_DIR)/top > $(COV_DIR)/$$suite.log 2>&1 \
-	    || echo "dv/$$suite (log $(COV_DIR)/$$suite.log)" >> $(COV_DIR)/failed.txt; \
-	done
-	@missing=0; \
-	for run in $(COV_UNITS) $(foreach b,$(COV_ROUTE),route_$(b)_reduced route_$(b)_full); do \
-	  test -s $(COV_DIR)/$$run/results_coverage.dat || { echo "no coverage data from $$run"; missing=1; }; \
+coverage: $(addprefix run-,$(COV_SUITES) $(TOP_SUITES))
+	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
+	@missing=0; files=; \
+	for suite in $(COV_SUITES); do \
+	  data=$(SIM_DIR)/$$suite/results_coverage.dat; \
+	  if test -s $$data; then files="$$files $$data"; else echo "no coverage data from $$suite"; missing=1; fi; \
 	done; \
-	for suite in $(COV_TOP); do \
-	  tests=$$(sed -nE 's/^(PASS|FAIL|XFAIL) ([a-z0-9_]+).*/\2/p' $(COV_DIR)/$$suite.log); \
+	for suite in $(TOP_SUITES); do \
+	  tests=$$(sed -nE 's/^(PASS|FAIL|XFAIL) ([a-z0-9_]+).*/\2/p' $(SIM_DIR)/$$suite.log); \
 	  test -n "$$tests" || { echo "no tests ran in dv/$$suite"; missing=1; }; \
 	  for test in $$tests; do \
-	    test -s $(COV_DIR)/top/$${test}_coverage.dat || { echo "no coverage data from $$suite $$test"; missing=1; }; \
+	    data=$(SIM_DIR)/top/$${test}_coverage.dat; \
+	    if test -s $$data; then files="$$files $$data"; else echo "no coverage data from $$suite $$test"; missing=1; fi; \
 	  done; \
 	done; \
-	test $$missing = 0
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/*/*_coverage.dat
+	test $$missing = 0 && verilator_coverage --write $(COV_DIR)/merged.dat $$files
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
-	@test ! -s $(COV_DIR)/failed.txt || { echo "suites with failing tests:"; cat $(COV_DIR)/failed.txt; }
+	@for suite in $(COV_SUITES) $(TOP_SUITES); do \
+	  test "$$(cat $(SIM_DIR)/$$suite.status)" = 0 || echo "suite with failing tests: $$suite"; \
+	done
 	python3 dv/coverage/report.py $(COV_DIR)/merged.dat --filelist rtl/glg_full.f \
 	  --exclusions dv/coverage/exclusions.txt --min $(COV_MIN) --uncovered $(COV_DIR)/uncovered.txt \
 	  | tee $(COV_DIR)/summary.txt; exit $${PIPESTATUS[0]}

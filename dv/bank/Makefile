@@ -17,4 +17,5 @@ MODULE = test_bank
 export COCOTB_RANDOM_SEED ?= 20240611
 export PYTHONPATH := $(ROOT)/dv/bank:$(PYTHONPATH)
 
+include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

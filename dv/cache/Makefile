@@ -19,4 +19,5 @@ COCOTB_RESULTS_FILE ?= $(SIM_BUILD)/results.xml
 export COCOTB_RANDOM_SEED ?= 20240611
 export PYTHONPATH := $(ROOT)/dv/cache:$(ROOT)/dv/model:$(PYTHONPATH)
 
+include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -24,4 +24,5 @@ VERILOG_SOURCES = \
 
 EXTRA_ARGS += --assert +define+GLG_REDUCED -Wno-fatal -Wno-lint -Wno-style -j 2
 
+include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

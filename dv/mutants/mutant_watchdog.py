@@ -20,4 +20,20 @@ def _arm():
         queued.timeout = (int(limit), "ns")
 
 
+
+def _stop_at_first_failure():
+    # a mutant is killed by its first failing test, so the tests queued behind it are skipped
+    manager = regression._manager_inst
+    record = manager._record_test_failed
+
+    def recorded(*args, **kwargs):
+        record(*args, **kwargs)
+        for queued in manager._test_queue:
+            queued.skip = True
+
+    manager._record_test_failed = recorded
+
+
 _arm()
+if os.environ.get("GLG_MUTANT_RUN"):
+    _stop_at_first_failure()

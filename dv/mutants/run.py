@@ -86,6 +86,7 @@ def bench_env(copy, bench):
     if "COCOTB_RANDOM_SEED" not in makefile:
         env["COCOTB_RANDOM_SEED"] = "1"
     env.setdefault("TMPDIR", "/tmp")
+    env["COVERAGE"] = "0"
     return env
 
 
@@ -118,7 +119,8 @@ def read_results(path):
         message = ""
         if problem is not None:
             message = (problem.get("message") or problem.text or "failed").strip().splitlines()[0]
-        outcome[case.get("name")] = (problem is None and not skipped, message, duration)
+        wall = float(case.get("time") or 0.0)
+        outcome[case.get("name")] = (problem is None and not skipped, message, duration, skipped, wall)
     return outcome
 
 
@@ -129,6 +131,8 @@ def build_and_run(copy, bench, module, tests, env, limits, run_limit):
     sim_build, results, args = make_args(copy, module, tests)
     env = dict(env)
     env["GLG_WATCHDOG_NS"] = json.dumps(limits)
+    if limits:
+        env["GLG_MUTANT_RUN"] = "1"
     start = time.monotonic()
 
     code, late = run_limited(
@@ -157,7 +161,9 @@ def build_and_run(copy, bench, module, tests, env, limits, run_limit):
         return "error", "no results written", wall, {}
     outcome = read_results(results)
     missing = [name for name in tests if name not in outcome]
-    failed = [name for name in tests if name in outcome and not outcome[name][0]]
+    failed = [
+        name for name in tests if name in outcome and not outcome[name][0] and not outcome[name][3]
+    ]
     if failed:
         name = failed[0]
         message = outcome[name][1]
@@ -172,6 +178,9 @@ def build_and_run(copy, bench, module, tests, env, limits, run_limit):
         return "killed", f"{name} ({kind}): {message[:160]}", wall, outcome
     if missing:
         return "error", "tests not run: " + ",".join(missing), wall, outcome
+    skipped = [name for name in tests if outcome[name][3]]
+    if skipped:
+        return "error", "tests skipped: " + ",".join(skipped), wall, outcome
     return "survived", "", wall, outcome
 
 
@@ -190,6 +199,23 @@ def baseline(bench, module, tests, work):
     }
     run_limit = max(RUN_MIN_S, RUN_FACTOR * wall)
     return (limits, run_limit), "", copy
+
+
+def suite_baseline(bench, tests, suites):
+    """Limits from the suite's own run of the unmutated design, as the test target left it."""
+    results = suites / bench.replace("/", "_") / "results.xml"
+    if not results.exists():
+        return None, f"no suite results in {results}"
+    outcome = read_results(results)
+    failed = [name for name in tests if name not in outcome or not outcome[name][0]]
+    if failed:
+        return None, "suite run failed: " + ",".join(failed)
+    limits = {
+        name: int(WATCHDOG_FACTOR * outcome[name][2] + WATCHDOG_MARGIN_NS)
+        for name in tests
+    }
+    wall = sum(outcome[name][4] for name in tests)
+    return (limits, max(RUN_MIN_S, RUN_FACTOR * wall)), ""
 
 
 def same_text(text, old):
@@ -241,6 +267,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--keep", action="store_true", help="keep mutant builds")
     parser.add_argument("--source", type=Path, default=ROOT, help="tree to copy")
+    parser.add_argument(
+        "--suites", type=Path,
+        help="results of the suite runs to take the baseline from, instead of running it here",
+    )
     args = parser.parse_args()
     global SOURCE
     SOURCE = args.source.resolve()
@@ -274,13 +304,17 @@ def main():
         bench, module, tests = parse_test(spec)
         groups.setdefault((bench, module), set()).update(tests)
     measured = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {
-            pool.submit(baseline, bench, module, sorted(tests), args.work): (bench, module)
-            for (bench, module), tests in groups.items()
-        }
-        for future in concurrent.futures.as_completed(futures):
-            measured[futures[future]] = future.result()[:2]
+    if args.suites:
+        for (bench, module), tests in groups.items():
+            measured[(bench, module)] = suite_baseline(bench, sorted(tests), args.suites.resolve())
+    else:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = {
+                pool.submit(baseline, bench, module, sorted(tests), args.work): (bench, module)
+                for (bench, module), tests in groups.items()
+            }
+            for future in concurrent.futures.as_completed(futures):
+                measured[futures[future]] = future.result()[:2]
     settings = {}
     broken = {}
     for spec in {row["test"] for row in rows}:

@@ -11,4 +11,5 @@ VERILOG_SOURCES = $(addprefix $(ROOT)/,$(filter-out +%,$(LIST_ENTRIES))) $(ROOT)
 EXTRA_ARGS += $(filter +%,$(LIST_ENTRIES)) --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1
 export COCOTB_RANDOM_SEED ?= 1234
 
+include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -27,13 +27,13 @@ endif
 EXTRA_ARGS += --assert
 COMPILE_ARGS += --x-assign unique --x-initial unique
 SIM_ARGS += +verilator+rand+reset+2 +verilator+seed+7
-BUILD_ARGS += -j 2
 
 export COCOTB_RANDOM_SEED ?= 1
 export GLG_BUILD := $(BUILD)
 export GLG_ROOT := $(ROOT)
 export PYTHONPATH := $(ROOT)/dv/common:$(CURDIR):$(PYTHONPATH)
 
+include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
 .PHONY: both

@@ -38,4 +38,5 @@ endif
 EXTRA_ARGS += --assert -Wno-fatal -j 2
 export PYTHONPATH := $(ROOT)/dv/rsv:$(PYTHONPATH)
 
+include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -17,4 +17,5 @@ MODULE = test_sram_asap7
 export COCOTB_RANDOM_SEED ?= 20240611
 export PYTHONPATH := $(ROOT)/dv/sram_asap7:$(PYTHONPATH)
 
+include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -27,21 +27,10 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
 export COCOTB_RANDOM_SEED ?= 7
 
 # assertion failures and dram model violations do not stop the simulator, so
-# every test runs to its end, and a test whose log shows one fails; a test
-# marked expect_fail that fails as expected is listed as XFAIL
+# every test runs to its end
 PLUSARGS += +verilator+error+limit+1000000
-.PHONY: suite full
-suite: $(SIM_BUILD)/Vtop
-	@rm -f $(SIM_BUILD)/failed.txt
-	@for t in $(TESTS); do \
-	  $(MAKE) --no-print-directory sim COCOTB_TEST_FILTER="\.$$t$$" \
-	    COCOTB_RESULTS_FILE=$(SIM_BUILD)/$$t.xml > $(SIM_BUILD)/$$t.log 2>&1; \
-	  if grep -q 'FAIL=0' $(SIM_BUILD)/$$t.log && grep -q 'PASS=1' $(SIM_BUILD)/$$t.log \
-	    && ! grep -q '%Error' $(SIM_BUILD)/$$t.log; then \
-	    if grep -q 'failed as expected' $(SIM_BUILD)/$$t.log; then echo "XFAIL $$t"; else echo "PASS $$t"; fi; \
-	  else echo "FAIL $$t (log $(SIM_BUILD)/$$t.log)"; echo $$t >> $(SIM_BUILD)/failed.txt; fi; \
-	done
-	@test ! -s $(SIM_BUILD)/failed.txt
+.PHONY: full
+include $(ROOT)/dv/common/suite.mk
 
 # short full-size run
 full:
@@ -49,4 +38,5 @@ full:
 
 export PYTHONPATH := $(ROOT)/dv/top:$(PYTHONPATH)
 
+include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

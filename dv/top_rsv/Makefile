@@ -25,24 +25,12 @@ VERILOG_SOURCES = $(addprefix $(RTL_ROOT)/,$(filter-out +%,$(LIST_ENTRIES))) \
   $(ROOT)/dv/common/glg_dram_model.sv $(ROOT)/dv/top/tb_glg.sv
 EXTRA_ARGS += $(filter +%,$(LIST_ENTRIES)) --assert --public-flat-rw -y $(RTL_ROOT)/rtl \
   -Wno-lint -Wno-style -j 2 -CFLAGS -O1
-BUILD_ARGS += -j 2
 
 export COCOTB_RANDOM_SEED ?= 5
 export PYTHONPATH := $(ROOT)/dv/top_rsv:$(ROOT)/dv/top:$(ROOT)/dv/model:$(ROOT)/dv/common:$(PYTHONPATH)
 
-# each test runs in its own simulator process, because an assertion or a dram
-# model violation stops the simulator and would take the later tests with it;
-# all of them use the binary built once at the start
-.PHONY: suite full
-suite: $(SIM_BUILD)/Vtop
-	@rm -f $(SIM_BUILD)/failed.txt
-	@for t in $(TESTS); do \
-	  $(MAKE) --no-print-directory sim -o $(SIM_BUILD)/Vtop.mk -o $(SIM_BUILD)/Vtop COCOTB_TEST_FILTER="\.$$t$$" \
-	    COCOTB_RESULTS_FILE=$(SIM_BUILD)/$$t.xml > $(SIM_BUILD)/$$t.log 2>&1; \
-	  if grep -q 'FAIL=0' $(SIM_BUILD)/$$t.log && grep -q 'PASS=1' $(SIM_BUILD)/$$t.log; then \
-	    echo "PASS $$t"; else echo "FAIL $$t (log $(SIM_BUILD)/$$t.log)"; echo $$t >> $(SIM_BUILD)/failed.txt; fi; \
-	done
-	@test ! -s $(SIM_BUILD)/failed.txt
+.PHONY: full
+include $(ROOT)/dv/common/suite.mk
 
 # SIM_BUILD and the test module are exported by the cocotb makefiles, so the
 # full build names them again
@@ -50,4 +38,5 @@ full:
 	$(MAKE) BUILD_KIND=full SIM_BUILD=$(ROOT)/build/rsvtop2/full COCOTB_TEST_MODULES=test_rsv_full \
 	  TESTS=latency_under_full_load suite
 
+include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

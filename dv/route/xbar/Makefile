@@ -31,10 +31,10 @@ ifeq ($(BUILD),reduced)
 COMPILE_ARGS += +define+GLG_REDUCED
 endif
 EXTRA_ARGS += --assert
-BUILD_ARGS += -j 2
 
 export COCOTB_RANDOM_SEED ?= 1
 export GLG_BUILD := $(BUILD)
 export PYTHONPATH := $(CURDIR)/..:$(PYTHONPATH)
 
+include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -1,0 +1,22 @@
+# Each test of a top-level suite runs in its own simulator process on the
+# binary built once, so a test that stops the simulator does not take the
+# later ones with it, and under make -j the tests run as parallel jobs. A test
+# whose log shows an assertion failure or a DRAM model violation fails, and a
+# test marked expect_fail that fails as expected is listed as XFAIL.
+RUNS := $(addprefix run-,$(TESTS))
+VERDICTS = $(addprefix $(SIM_BUILD)/,$(addsuffix .verdict,$(TESTS)))
+
+.PHONY: suite $(RUNS)
+suite: $(RUNS)
+	@! grep -h '^FAIL' $(VERDICTS)
+
+$(RUNS): run-%: $(SIM_BUILD)/Vtop
+	@rm -f $(SIM_BUILD)/$*.verdict $(SIM_BUILD)/$*_coverage.dat
+	@$(MAKE) --no-print-directory sim -o $(SIM_BUILD)/Vtop.mk -o $(SIM_BUILD)/Vtop \
+	  COCOTB_TEST_FILTER="\.$*$$" COCOTB_RESULTS_FILE=$(SIM_BUILD)/$*.xml \
+	  > $(SIM_BUILD)/$*.log 2>&1; \
+	if grep -q 'FAIL=0' $(SIM_BUILD)/$*.log && grep -q 'PASS=1' $(SIM_BUILD)/$*.log \
+	  && ! grep -q '%Error' $(SIM_BUILD)/$*.log; then \
+	  if grep -q 'failed as expected' $(SIM_BUILD)/$*.log; then echo "XFAIL $*"; else echo "PASS $*"; fi; \
+	else echo "FAIL $* (log $(SIM_BUILD)/$*.log)"; fi > $(SIM_BUILD)/$*.verdict
+	@cat $(SIM_BUILD)/$*.verdict
