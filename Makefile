@@ -13,7 +13,7 @@ all: lint test elab
 # compiles of the testbenches and the mutant runs; the longest start first
 CI_JOBS ?= 8
 ci:
-	$(MAKE) -j $(CI_JOBS) --output-sync=target build-top mutants formal test lint elab coverage
+	$(MAKE) -j $(CI_JOBS) --output-sync=target --no-print-directory build-top mutants formal test lint elab coverage
 
 # lint: verilator -Wall and slang on both shipped builds
 lint:

@@ -1,21 +1,25 @@
 # Every testbench is built with line and user coverage, so one run of a suite
 # gives its verdict and its coverage data. COVERAGE=0 builds without it, as the
 # mutant runs do.
-#
-# Coverage counters keep Verilator from splitting an always_comb block whose
-# outputs feed back into it through another block, which it then reports as
-# UNOPTFLAT, so that warning is off here (elab checks for real combinational
-# loops). The coverage tables make the constructor code too large for gcc to
-# optimize in reasonable time, so it is compiled at -O0 and the rest at -O1.
 COVERAGE ?= 1
 export COCOTB_RANDOM_SEED ?= 1
 COCOTB_RESULTS_FILE ?= $(SIM_BUILD)/results.xml
+
+# Verilator groups its output into as many files as it has jobs, which leaves
+# the top-level build waiting on one large file for many minutes, so every
+# file is compiled on its own
+COMPILE_ARGS += --output-groups 0
 
 # under a parallel make the C++ compile takes its jobs from the shared pool
 ifeq ($(findstring jobserver,$(MAKEFLAGS)),)
 BUILD_ARGS += -j 2
 endif
 
+# Coverage counters keep Verilator from splitting an always_comb block whose
+# outputs feed back into it through another block, which it then reports as
+# UNOPTFLAT, so that warning is off here (elab checks for real combinational
+# loops). The coverage tables make the constructor code too large for gcc to
+# optimize in reasonable time, so it is compiled at -O0 and the rest at -O1.
 ifeq ($(COVERAGE),1)
 COMPILE_ARGS += --coverage-line --coverage-user -Wno-UNOPTFLAT
 SIM_ARGS += +verilator+coverage+file+$(basename $(COCOTB_RESULTS_FILE))_coverage.dat
