@@ -31,7 +31,7 @@ SIM_ARGS += +verilator+rand+reset+2 +verilator+seed+7
 export COCOTB_RANDOM_SEED ?= 1
 export GLG_BUILD := $(BUILD)
 export GLG_ROOT := $(ROOT)
-export PYTHONPATH := $(ROOT)/dv/common:$(CURDIR):$(PYTHONPATH)
+export PYTHONPATH := $(ROOT)/dv/common:$(ROOT)/dv/model:$(CURDIR):$(PYTHONPATH)
 
 include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

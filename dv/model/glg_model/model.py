@@ -1,11 +1,13 @@
 from collections import Counter
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode, Target
 from .atomics import amo_compute, amo_malformed
-from .cache import ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, PartitionCache
+from .cache import (ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, Mode, PartitionCache,
+                    RatioController, cache_ways)
 from .cube import DEFAULT_SKEW
 from .params import SECTOR_BYTES, SECTOR_LOG2
+from .regs import beat_bytes, strobe_bytes
 
 GRANULES = SECTOR_BYTES // 4
 FIXED, INCR, WRAP = 0, 1, 2
@@ -54,12 +56,14 @@ def strb_to_bytes(strb):
 
 
 class Sector:
-    __slots__ = ("data", "poison", "known")
+    __slots__ = ("data", "poison", "known", "flips")
 
     def __init__(self):
         self.data = bytearray(SECTOR_BYTES)
         self.poison = 0
         self.known = True
+        # bits flipped in each stored granule since it was last written
+        self.flips = [0] * GRANULES
 
     def value(self):
         return int.from_bytes(self.data, "little")
@@ -93,22 +97,31 @@ class GlgModel:
     SRAM is held per partition by row and quadrant, DRAM space per channel by
     sector, each sector with a poison bit per 32-bit granule. For DRAM space
     the model keeps the value a read returns, the tags of every partition's
-    cache (fed in lookup order, so exact only while lookups are issued one at
-    a time) and the contents the DRAM device should hold.
+    cache and the contents the DRAM device should hold.
+
+    Each access is taken as one tag lookup at the moment it is called, so the
+    cache prediction is exact while a test issues DRAM-space accesses to one
+    partition one at a time. A test that overlaps them feeds the partition's
+    PartitionCache (caches[k]) from a monitor of the lookup stream instead.
+    Mode changes go through frame_start(), which performs the hand-over walk
+    at once, so no access may be in flight across it.
     """
 
     def __init__(self, build, skew=DEFAULT_SKEW):
         self.build = build
         self.amap = AddressMap(build, skew)
         self.modes = [PartitionMode() for _ in range(build.parts)]
+        self.prev_modes = list(self.modes)
         self.reserved = [False] * build.ports
         self.accel = [False] * build.ports
         self.mem = {}
-        self.caches = [PartitionCache(build.sets) for _ in range(build.parts)]
+        self.caches = self._new_caches()
+        self.handover_ways = [0] * build.parts
         self.dram = {}
         self.lookups = []
         self.dram_fetches = Counter()
         self.dram_writes = Counter()
+        self.ecc_events = Counter()
 
     # storage
     def sector(self, key):
@@ -128,9 +141,101 @@ class GlgModel:
         for d in self.dram.values():
             d.known = False
         self.modes = [PartitionMode() for _ in range(self.build.parts)]
+        self.prev_modes = list(self.modes)
         self.reserved = [False] * self.build.ports
         self.accel = [False] * self.build.ports
-        self.caches = [PartitionCache(self.build.sets) for _ in range(self.build.parts)]
+        self.caches = self._new_caches()
+        self.ecc_events = Counter()
+        self.handover_ways = [0] * self.build.parts
+
+    def _new_caches(self):
+        self._effective = [self._mode_key(part) for part in range(self.build.parts)]
+        return [PartitionCache(self.build.sets, part, self._cache_mode(part))
+                for part in range(self.build.parts)]
+
+    def _cache_mode(self, part):
+        mode = self.modes[part]
+        return Mode(mode.split, mode.cpu_mask, mode.acc_mask)
+
+    def _mode_key(self, part):
+        mode = self.modes[part]
+        return (mode.split, mode.cpu_mask, mode.acc_mask)
+
+    @property
+    def ratios(self):
+        """Ratio controller of each partition, None while disabled."""
+        return [cache.ratio for cache in self.caches]
+
+    def apply_mode(self, part, mode, ratio=None):
+        """Frame start of a partition: the new mode, and (enable, thr_low,
+        thr_high, interval) when the ratio registers are armed too. The ways
+        that leave the cache or change class are walked at once, and modes[part]
+        then holds the masks in effect. prev_modes[part] keeps the mode it
+        replaces, for bursts whose address handshake came before the frame
+        start (pass modes=prev_modes to read, write or atomic). Returns the
+        sectors written back."""
+        cache = self.caches[part]
+        self.prev_modes[part] = self.modes[part]
+        if ratio is not None:
+            enable, thr_low, thr_high, interval = ratio
+            if not enable:
+                cache.ratio = None
+            elif cache.ratio is None:
+                cache.ratio = RatioController(thr_low, thr_high, interval)
+            else:
+                cache.ratio.thr_low, cache.ratio.thr_high = thr_low, thr_high
+                cache.ratio.interval = interval
+        cache.frame_start(mode.split, mode.cpu_mask, mode.acc_mask)
+        self.modes[part] = mode
+        return self._finish_walk(part)
+
+    def frame_start(self, part, split, cpu_mask, acc_mask):
+        """apply_mode() with a new split and fixed way masks."""
+        mode = replace(self.modes[part], split=split, cpu_mask=cpu_mask, acc_mask=acc_mask)
+        return self.apply_mode(part, mode)
+
+    def begin_handover(self, part, old, new):
+        """A frame start moved a partition from mode old to mode new. The ways
+        leaving the cache refuse scratchpad and SRAM cube sectors with SLVERR
+        until end_handover(). The walk is performed at once if apply_mode() has
+        not done it yet. Returns the sectors written back."""
+        self.handover_ways[part] |= cache_ways(old.split) & ~cache_ways(new.split)
+        if self._effective[part] == (new.split, new.cpu_mask, new.acc_mask):
+            return []
+        return self.apply_mode(part, new)
+
+    def end_handover(self, part):
+        self.handover_ways[part] = 0
+
+    def _finish_walk(self, part):
+        cache = self.caches[part]
+        written = cache.walk_all()
+        for dsec in written:
+            self._write_back(part, dsec)
+        effective = cache.mode
+        self.modes[part] = replace(self.modes[part], cpu_mask=effective.cpu_mask,
+                                   acc_mask=effective.acc_mask)
+        self._effective[part] = self._mode_key(part)
+        return written
+
+    # ecc events of bank accesses to the SRAM windows
+    def _ecc_access(self, target, rmw):
+        """One bank access that reads the sector: one event per class found, however many
+        granules are in error. An RMW rewrites every granule in error, corrected or as poison."""
+        if target.dram:
+            return
+        s = self.sector(target.key)
+        self.ecc_events["single"] += any(n == 1 for n in s.flips)
+        self.ecc_events["double"] += any(n >= 2 for n in s.flips)
+        if rmw:
+            s.flips = [0] * GRANULES
+
+    def inject_flips(self, target, granule, bits):
+        """Bits flipped in one stored granule; two or more make it poisoned."""
+        s = self.sector(target.key)
+        s.flips[granule] += bits
+        if s.flips[granule] >= 2:
+            s.poison |= 1 << granule
 
     # dram device contents and cache lookups
     def dram_sector(self, part, dsec):
@@ -178,9 +283,16 @@ class GlgModel:
         return s
 
     def _lookup(self, port, target, kind, alloc):
-        cache = self.caches[target.part]
-        result = cache.lookup(self.modes[target.part], target.part, target.dsec, kind, alloc,
-                              self.accel[port], self._write_back)
+        part = target.part
+        # a test may set modes[part] directly, which counts as a frame start
+        if self._mode_key(part) != self._effective[part]:
+            mode = self.modes[part]
+            split, cpu_mask, acc_mask = self._effective[part]
+            self.modes[part] = replace(mode, split=split, cpu_mask=cpu_mask, acc_mask=acc_mask)
+            self.apply_mode(part, mode)
+        result = self.caches[part].lookup(target.dsec, kind, alloc, self.accel[port])
+        for dsec in result.writebacks:
+            self._write_back(part, dsec)
         self.lookups.append(result)
         return result
 
@@ -201,10 +313,35 @@ class GlgModel:
         target = self.amap.decode(addr, modes or self.modes)
         if target.ok and self.reserved[port] and target.dram:
             return Target(SLVERR, dram=True, part=target.part, dsec=target.dsec, window=target.window)
+        way = target.row // self.build.sets
+        if target.ok and not target.dram and self.handover_ways[target.part] >> way & 1:
+            return Target(SLVERR, part=target.part, row=target.row, quad=target.quad, window=target.window)
         return target
 
     # best-effort and reserved accesses, one beat each
+    def _settle(self):
+        # a ratio decision walks only after the access that ended its interval
+        for part, cache in enumerate(self.caches):
+            if cache.busy:
+                self._finish_walk(part)
+
     def read(self, port, addr, modes=None, alloc=False):
+        result = self._read(port, addr, modes, alloc)
+        self._settle()
+        return result
+
+    def write(self, port, addr, data, strb, modes=None, alloc=False):
+        resp = self._write(port, addr, data, strb, modes, alloc)
+        self._settle()
+        return resp
+
+    def atomic(self, port, addr, op, length, size, data, modes=None, alloc=False):
+        """Returns (resp, old value or None)."""
+        result = self._atomic(port, addr, op, length, size, data, modes, alloc)
+        self._settle()
+        return result
+
+    def _read(self, port, addr, modes, alloc):
         target = self.decode(port, addr, modes)
         if not target.ok:
             return ReadResult(target.resp, None, False, target)
@@ -213,11 +350,12 @@ class GlgModel:
             _, s = self._dram_access(port, target, READ, alloc)
         if s is None:
             s = self.sector(target.key)
+            self._ecc_access(target, False)
         if s.poison:
             return ReadResult(SLVERR, None, True, target)
         return ReadResult(OKAY, s.value() if s.known else None, False, target)
 
-    def write(self, port, addr, data, strb, modes=None, alloc=False):
+    def _write(self, port, addr, data, strb, modes, alloc):
         target = self.decode(port, addr, modes)
         if not target.ok:
             return target.resp
@@ -232,6 +370,9 @@ class GlgModel:
                 self.dram_writes[(target.part, target.dsec)] += 1
         s = self.sector(target.key)
         resp = OKAY
+        # a best-effort write covering part of a granule reads the row first
+        if not self.reserved[port] and any(strb >> (4 * g) & 0xF not in (0, 0xF) for g in range(GRANULES)):
+            self._ecc_access(target, True)
         # a partial write over a poisoned granule changes nothing at all
         for g in range(GRANULES):
             mask = strb >> (4 * g) & 0xF
@@ -250,10 +391,10 @@ class GlgModel:
                     s.data[j] = raw[j]
             if mask == 0xF:
                 s.poison &= ~(1 << g)
+                s.flips[g] = 0
         return resp
 
-    def atomic(self, port, addr, op, length, size, data, modes=None, alloc=False):
-        """Returns (resp, old value or None)."""
+    def _atomic(self, port, addr, op, length, size, data, modes, alloc):
         target = self.decode(port, addr, modes)
         if target.resp == DECERR:
             return DECERR, None
@@ -262,6 +403,7 @@ class GlgModel:
         result = None
         if target.dram:
             result, _ = self._dram_access(port, target, ATOMIC, alloc)
+        self._ecc_access(target, True)
         resp, old = self._atomic_apply(target, op, size, addr, data)
         if result is not None and result.dram_write:
             self._write_back(target.part, target.dsec)
@@ -307,3 +449,13 @@ def merge_bresp(resps):
 
 def sector_index(addr):
     return addr >> SECTOR_LOG2
+
+
+def read_bytes(addr, length, size, burst):
+    """Bytes a read burst adds to its stream counter."""
+    return sum(beat_bytes(beat.addr, size) for beat in burst_beats(addr, length, size, burst))
+
+
+def write_bytes(strbs):
+    """Bytes a write burst adds to its stream counter."""
+    return sum(strobe_bytes(strb) for strb in strbs)

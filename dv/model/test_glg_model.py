@@ -1,0 +1,400 @@
+from glg_model import REDUCED, GlgModel
+from glg_model.cache import (ATOMIC, HIT, LINE_MISS, READ, SECTOR_MISS, UNCACHED, WRITE,
+                             RATIO_1_1, RATIO_1_3, RATIO_1_7, Mode, PartitionCache,
+                             RatioController, TagSet, ratio_masks)
+from glg_model.cache_data import CachedPartition, Request
+
+SETS = REDUCED.sets
+
+
+def fill_sequence(accel, mask, count):
+    """Victims of count line misses to one set, each allocating."""
+    cache = PartitionCache(SETS, mode=Mode(0, mask, mask))
+    ways = []
+    for n in range(count):
+        result = cache.lookup((n + 1) * SETS * 4, READ, True, accel)
+        assert result.outcome == LINE_MISS
+        ways.append(result.way)
+    return ways
+
+
+# replacement order
+
+def test_lru_fills_highest_way_first():
+    assert fill_sequence(False, 0x00FF, 10) == [7, 6, 5, 4, 3, 2, 1, 0, 7, 6]
+
+
+def test_plru_order_full_upper_half():
+    # root points lower but the lower half holds no class way, so the walk goes
+    # upper, and each allocation flips the path away from its way
+    assert fill_sequence(True, 0xFF00, 9) == [8, 12, 10, 14, 9, 13, 11, 15, 8]
+
+
+def test_plru_order_sparse_mask():
+    # ways 5, 6 and 12: the lower subtree alternates between 5 and 6 while the
+    # root alternates between the halves
+    assert fill_sequence(True, 0x1060, 6) == [5, 12, 6, 12, 5, 12]
+
+
+def test_plru_hit_steers_away():
+    tags = TagSet()
+    tags.touch(8, True)
+    # nodes 0, 2, 5 and 11 lie on the path, and only the root points lower
+    assert tags.tree == (1 << 2) | (1 << 5) | (1 << 11)
+    assert tags.plru_victim(0xFF00) == 12
+
+
+def test_lru_hit_reorders_ranks():
+    tags = TagSet()
+    tags.touch(3, False)
+    assert tags.rank[:5] == [1, 2, 3, 0, 4]
+    assert tags.lru_victim(0x000F) == 2
+
+
+def test_cpu_lookups_leave_tree_alone():
+    cache = PartitionCache(SETS, mode=Mode(0, 0x00FF, 0xFF00))
+    cache.lookup(0x40, READ, True, False)
+    assert all(tags.tree == 0 for tags in cache.sets)
+    cache.lookup(0x80, READ, True, True)
+    assert cache.sets[0].rank[7] == 0 and cache.sets[0].rank[15] == 15
+
+
+# lookup outcomes
+
+def test_sector_miss_joins_line_and_hit():
+    cache = PartitionCache(SETS, mode=Mode(8, 0x0F00, 0xF000))
+    first = cache.lookup(0x100, READ, True, False)
+    assert (first.outcome, first.way, first.fetch) == (LINE_MISS, 11, True)
+    second = cache.lookup(0x101, WRITE, True, False)
+    assert (second.outcome, second.way, second.writebacks) == (SECTOR_MISS, 11, [])
+    third = cache.lookup(0x101, READ, False, True)
+    assert third.outcome == HIT and not third.fetch
+
+
+def test_non_allocating_miss_changes_nothing():
+    cache = PartitionCache(SETS, mode=Mode(8, 0x0F00, 0xF000))
+    write = cache.lookup(0x200, WRITE, False, False)
+    assert (write.outcome, write.fetch, write.dram_write) == (UNCACHED, False, True)
+    atomic = cache.lookup(0x200, ATOMIC, False, False)
+    assert (atomic.outcome, atomic.fetch, atomic.dram_write) == (UNCACHED, True, True)
+    assert not any(tags.valid[w] for tags in cache.sets for w in range(16))
+
+
+def test_atomic_to_present_line_takes_sector():
+    cache = PartitionCache(SETS, mode=Mode(8, 0x0F00, 0xF000))
+    cache.lookup(0x300, READ, True, False)
+    result = cache.lookup(0x302, ATOMIC, False, False)
+    assert result.outcome == SECTOR_MISS and cache.dirty(0x302)
+
+
+def test_class_without_ways_does_not_allocate():
+    cache = PartitionCache(SETS, mode=Mode(16, 0x00FF, 0xFF00))
+    assert cache.lookup(0x40, READ, True, False).outcome == UNCACHED
+
+
+def test_eviction_writes_each_dirty_sector_once():
+    cache = PartitionCache(SETS, mode=Mode(14, 0x4000, 0x8000))
+    line = 5
+    cache.lookup(line * 4 + 1, WRITE, True, False)
+    cache.lookup(line * 4 + 3, WRITE, True, False)
+    cache.lookup(line * 4 + 0, READ, True, False)
+    result = cache.lookup((line + SETS) * 4, READ, True, False)
+    assert result.way == 14 and result.evicted_line == line
+    assert result.writebacks == [line * 4 + 1, line * 4 + 3]
+    again = cache.lookup((line + 2 * SETS) * 4, READ, True, False)
+    assert again.writebacks == []
+
+
+def test_write_back_then_reload_sees_latest_data():
+    part = CachedPartition(SETS, 14, 0x4000, 0x8000)
+    part.arrive(Request(WRITE, 0, 0, 0x10, data=0x1234, alloc=True))
+    part.arrive(Request(READ, 0, 0, 0x10 + SETS * 4, alloc=True))
+    assert part.dram.data[0x10] == 0x1234
+    assert part.arrive(Request(READ, 0, 0, 0x10, alloc=True)) == ("r", 0x1234, False)
+
+
+# ratio controller
+
+def test_ratio_thresholds():
+    ratio = RatioController(thr_low=32, thr_high=96, interval=4)
+    # 256 x misses against 128 and 384
+    assert ratio.decide(4, 0) == RATIO_1_7
+    assert ratio.decide(4, 1) == RATIO_1_3
+    assert ratio.decide(4, 2) == RATIO_1_1
+    assert ratio.decide(8, 2) == RATIO_1_3
+    assert ratio.decide(8, 3) == RATIO_1_1
+
+
+def test_ratio_masks():
+    assert ratio_masks(4, RATIO_1_1) == (0x03F0, 0xFC00)
+    assert ratio_masks(4, RATIO_1_3) == (0x0070, 0xFF80)
+    assert ratio_masks(4, RATIO_1_7) == (0x0010, 0xFFE0)
+    assert ratio_masks(14, RATIO_1_7) == (0x4000, 0x8000)
+    assert ratio_masks(16, RATIO_1_1) == (0, 0)
+
+
+def test_ratio_decision_walks_changed_ways():
+    ratio = RatioController(thr_low=32, thr_high=96, interval=4)
+    cache = PartitionCache(SETS, mode=Mode(8, 0, 0), ratio=ratio)
+    assert cache.mode == Mode(8, 0x0F00, 0xF000)
+    for n in range(4):
+        cache.lookup(0x40, READ, True, True)
+    assert ratio.decisions == [RATIO_1_3]
+    assert cache.walk is not None and cache.walk.walked == 0x0C00
+    cache.walk_all()
+    assert cache.mode == Mode(8, 0x0300, 0xFC00)
+
+
+# hand-over walks
+
+def test_split_growth_walks_leaving_ways():
+    cache = PartitionCache(SETS, mode=Mode(8, 0x0F00, 0xF000))
+    cache.lookup(0x4, WRITE, True, False)
+    cache.lookup(0x4 + SETS * 4, WRITE, True, False)
+    cache.frame_start(12, 0x1000, 0xE000)
+    assert cache.walk.walked == 0x1F00 and cache.walk.leaving == 0x0F00
+    assert cache.class_ways(False) == 0
+    written = cache.walk_all()
+    assert sorted(written) == [0x4, 0x4 + SETS * 4]
+    assert cache.mode.split == 12 and not cache.busy
+    assert not list(cache.dirty_sectors())
+
+
+def test_frame_start_during_walk_defers_split():
+    cache = PartitionCache(SETS, mode=Mode(8, 0x0F00, 0xF000))
+    cache.frame_start(12, 0x3000, 0xC000)
+    cache.frame_start(14, 0x4000, 0x8000)
+    assert cache.deferred == 1
+    cache.walk_all()
+    assert cache.mode == Mode(12, 0x4000, 0x8000)
+
+
+# top-level model
+
+def test_top_model_allocates_for_accelerators():
+    model = GlgModel(REDUCED)
+    model.frame_start(0, 8, 0x0F00, 0xF000)
+    model.accel[1] = True
+    model.write(1, 0x0, 0xAB, 0xFFFFFFFF, alloc=True)
+    assert model.lookups[-1].outcome == LINE_MISS and model.lookups[-1].way == 12
+    written = model.frame_start(0, 16, 0, 0)
+    assert written == [0]
+    assert model.dram_writes[(0, 0)] == 1
+
+
+def test_top_model_ratio_decision_walks():
+    from glg_model.addrmap import PartitionMode
+    model = GlgModel(REDUCED)
+    model.apply_mode(0, PartitionMode(split=8), ratio=(True, 32, 96, 4))
+    assert (model.modes[0].cpu_mask, model.modes[0].acc_mask) == (0x0F00, 0xF000)
+    model.accel[1] = True
+    model.accel[2] = False
+    # a CPU line in way 11 of partition 0, dirtied by the lookup that ends the interval
+    model.read(2, 0x1800, alloc=True)
+    for n in range(3):
+        model.read(1, 0x0, alloc=True)
+    model.write(1, 0x1800, 0x5A, 0xFF, alloc=True)
+    # one miss in four is between the thresholds, so 1:3 moves ways 10 and 11
+    assert model.ratios[0].ratio == 3
+    assert (model.modes[0].cpu_mask, model.modes[0].acc_mask) == (0x0300, 0xFC00)
+    # the walk writes the line back with the data of that last write
+    dsec = model.decode(1, 0x1800).dsec
+    assert model.dram_writes[(model.decode(1, 0x1800).part, dsec)] == 1
+    assert model.dram_sector(model.decode(1, 0x1800).part, dsec).data[0] == 0x5A
+
+
+# ECC
+
+def test_ecc_columns_from_table():
+    from glg_model.ecc import codeword
+    # data bit 0 is in c0, c1 and c2, data bit 31 in c3, c5 and c6
+    assert codeword(1) == 0b0000111 << 32 | 1
+    assert codeword(1 << 31) == 0b1101000 << 32 | 1 << 31
+    assert codeword(0, poison=True) == 0x7F << 32
+
+
+def test_ecc_decode_cases():
+    from glg_model.ecc import CORRECTED, UNCORRECTABLE, codeword, decode
+    word = codeword(0xDEADBEEF)
+    assert decode(word) == (0xDEADBEEF, "clean")
+    assert decode(word ^ 1 << 7) == (0xDEADBEEF, CORRECTED)
+    assert decode(word ^ 1 << 35) == (0xDEADBEEF, CORRECTED)
+    assert decode(word ^ 0b11) == (0, UNCORRECTABLE)
+    poison = codeword(0, poison=True)
+    assert decode(poison)[1] == UNCORRECTABLE
+    for bit in range(39):
+        assert decode(poison ^ 1 << bit)[1] == UNCORRECTABLE
+
+
+def test_bank_rmw_keeps_poison_on_refused_write():
+    from glg_model.bank import ArrayModel
+    array = ArrayModel(4, 16, 0)
+    array.write_full(0, 3, 0xFFFFFFFF, 0x1111)
+    array.mem[0][3][1].flips = 2
+    err, _ = array.rmw(0, 3, 0, 0, 0x30, 0xAB00)
+    assert err
+    data, poison, event = array.read(0, 3)
+    assert poison and event is None
+    assert array.mem[0][3][1].pcode
+
+
+# slot schedule
+
+def test_slot_anchor_and_table_switch():
+    from glg_model.slots import SlotSchedule, SlotTable
+    first = SlotTable([(1, None, None, None), (2, None, None, None)], 2, 3)
+    second = SlotTable([(None, 3, None, None)], 1, 1)
+    schedule = SlotSchedule(first)
+    assert schedule.at(5) == (first, 1)
+    schedule.pulse(100, second)
+    # bank cycles before 116 keep the old table and index
+    assert schedule.at(115) == (first, (115 // 3) % 2)
+    assert schedule.at(116) == (second, 0)
+    # rotating slot 1 is physical quadrant (1 + b) mod 4
+    assert schedule.owner(116, (1 + 116) % 4) == 3
+
+
+def test_port_grants_limit():
+    from glg_model.slots import PortGrants
+    grants = PortGrants(2, 1)
+    grants.set_table(0, 2, 3, [(1, None, None, None), (None, None, None, None)])
+    assert grants.owns_any(0) and not grants.owns_any(1)
+    assert grants.limit(0) == 4 * 2 * 3
+    assert grants.own(0, 0, 0) and not grants.own(0, 0, 4)
+
+
+# registers
+
+def test_time_capture_same_cycle():
+    from glg_model.regs import TimeCapture
+    capture = TimeCapture()
+    capture.step(10, True, False)
+    capture.step(20, True, False)
+    assert capture.chirp_count == 2
+    capture.step(30, True, True)
+    assert (capture.chirp_time, capture.frame_time, capture.chirp_count) == (30, 30, 1)
+
+
+def test_stream_bytes_and_quota():
+    from glg_model.model import FIXED, INCR, read_bytes, write_bytes
+    from glg_model.regs import RD, WR, StreamQuotas
+    assert read_bytes(0x1003, 3, 2, INCR) == 1 + 3 * 4
+    assert read_bytes(0x1003, 3, 2, FIXED) == 4 * 1
+    assert read_bytes(0x1000, 0, 7, INCR) == 32
+    assert write_bytes([0x0F0F, 0xFFFFFFFF]) == 40
+    quotas = StreamQuotas([[64, 0]])
+    quotas.step(0, [[64, 32]])
+    quotas.step(0, [[1, 32]])
+    assert quotas.status[0][RD] == 0
+    quotas.step(0, [[0, 0]])
+    assert quotas.status[0][RD] == 1 and quotas.status[0][WR] == 0 and quotas.dl_quota
+    assert quotas.status_word() == 1
+
+
+def test_error_log_first_source():
+    from glg_model.regs import DL_CLASSES, ERR_CLASSES, ErrorLog
+    def event(addr=0, **bits):
+        e = {c: 0 for c in ERR_CLASSES + DL_CLASSES}
+        e.update(bits)
+        e["addr"] = addr
+        return e
+    log = ErrorLog(2)
+    log.step([event(), event(0x20, slverr=1)], [event(0x10, decerr=1)])
+    assert (log.log_source, log.log_addr, log.status) == (1, 0x20, 0b11)
+    log.step([event(0x40, decerr=1), event()], [event()])
+    assert log.log_addr == 0x20 and log.count[0] == 1
+    log.step([event(), event()], [event(0x80, ecc_single=3)], clear=0b11)
+    assert log.count[0] == 2 and log.status == 0b100 and log.log_source == 16
+    log.step([event(), event()], [event()])
+    assert log.count[2] == 3
+
+
+def test_top_model_mode_binding():
+    from glg_model.addrmap import DECERR, OKAY
+    from glg_model.params import SCRATCH_BASE
+    model = GlgModel(REDUCED)
+    addr = SCRATCH_BASE + 4 * 12 * SETS * 32
+    assert model.read(0, addr).resp == OKAY
+    model.frame_start(0, 12, 0x1000, 0xE000)
+    # a burst accepted before the frame start still decodes with split 16
+    assert model.read(0, addr).resp == DECERR
+    assert model.read(0, addr, modes=model.prev_modes).resp == OKAY
+
+
+def test_top_model_handover_refuses_leaving_rows():
+    from glg_model.addrmap import OKAY, SLVERR, PartitionMode
+    from glg_model.params import SCRATCH_BASE
+    model = GlgModel(REDUCED)
+    old = PartitionMode(split=8)
+    model.apply_mode(0, old)
+    new = PartitionMode(split=12, cpu_mask=0x3000, acc_mask=0xC000)
+    model.begin_handover(0, old, new)
+    row = 11 * SETS
+    addr = SCRATCH_BASE + 4 * row * 32
+    assert model.read(0, addr).resp == SLVERR
+    assert model.read(0, addr - 4 * SETS * 32 * 4).resp == OKAY
+    model.end_handover(0)
+    assert model.read(0, addr).resp == OKAY
+
+
+# address map
+
+def test_dram_linear_interleave():
+    from glg_model import FULL, AddressMap, PartitionMode
+    reduced = AddressMap(REDUCED).decode(0x1800, [PartitionMode()] * 2)
+    assert (reduced.part, reduced.dsec) == (0, 64)
+    full = AddressMap(FULL).decode(0x1800, [PartitionMode()] * 4)
+    assert (full.part, full.dsec) == (3, 0)
+
+
+def test_scratchpad_quadrant():
+    from glg_model import AddressMap, PartitionMode
+    from glg_model.params import SCRATCH_BASE, SCRATCH_WINDOW
+    target = AddressMap(REDUCED).decode(SCRATCH_BASE + SCRATCH_WINDOW + 5 * 32, [PartitionMode()] * 2)
+    assert (target.part, target.row, target.quad) == (1, 1, 0)
+
+
+def test_reset_cube_in_sram_and_dram():
+    from glg_model import AddressMap, PartitionMode
+    from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SRAM_CUBE_BASE
+    amap = AddressMap(REDUCED)
+    modes = [PartitionMode()] * 2
+    # r = 5, c = 3, v = 2 in the range-major window: fields r (4 bits), v (2), c (6)
+    offset = (5 | 2 << 4 | 3 << 6) << 5
+    sram = amap.decode(SRAM_CUBE_BASE + offset, modes)
+    # n = (3 x 4 + 2) x 16 + 5 = 229, quadrant {r'[0], r'[1]} ^ c' ^ v' = 2 ^ 3 ^ 2
+    assert (sram.part, sram.row, sram.quad) == (0, 57, 3)
+    # tile 4 of 8 x 8 x 1 tiles, offset 29, so linear 9120 lies in channel 1
+    dram = amap.decode(DRAM_CUBE_BASE + offset, modes)
+    assert (dram.part, dram.dsec) == (1, 157)
+    chirp_major = amap.decode(SRAM_CUBE_BASE + CUBE_WINDOW + ((3 | 5 << 6 | 2 << 10) << 5), modes)
+    assert (chirp_major.row, chirp_major.quad) == (57, 3)
+
+
+def test_interval_ending_write_is_written_back_with_its_data():
+    model = GlgModel(REDUCED)
+    model.accel[0] = True
+    full = (1 << 32) - 1
+    mode = model.modes[0].__class__(split=8, cpu_mask=0x0F00, acc_mask=0xF000)
+    model.apply_mode(0, mode, ratio=(True, 32, 96, 8))
+    # one miss in eight gives 1:3, then eight hits give 1:7
+    for n in range(16):
+        model.read(0, 0x000, alloc=True)
+    assert model.ratios[0].ratio == 7
+    # line 1 takes way 9, and the write ending the interval (1:3) is walked with its data
+    model.write(0, 0x080, 1, full, alloc=True)
+    assert model.caches[0].locate(0x080 >> 5)[1] == 9
+    for n in range(6):
+        model.read(0, 0x080, alloc=True)
+    model.write(0, 0x080, 2, full, alloc=True)
+    assert model.ratios[0].ratio == 3
+    assert int.from_bytes(model.dram_sector(0, 0x080 >> 5).data, "little") == 2
+
+
+def test_handover_status_pulse_beats_clear():
+    from glg_model.regs import HandoverStatus
+    status = HandoverStatus()
+    status.step(done=0b01, deferred=0b10)
+    assert status.status == 0x0201
+    status.step(done=0b01, clear=0xFFFF)
+    assert status.status == 0x0001 and status.irq(0x0200) == 0 and status.irq(0x0001) == 1
