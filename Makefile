@@ -38,7 +38,12 @@ SUITES := $(UNIT_SUITES) $(ROUTE_SUITES) $(TOP_SUITES)
 route_bench = $(patsubst route_%,%,$(patsubst %_full,%,$(1)))
 route_kind = $(if $(filter %_full,$(1)),full,reduced)
 
-.PHONY: $(addprefix run-,$(SUITES)) build-top
+.PHONY: $(addprefix run-,$(SUITES)) run-model build-top
+
+run-model:
+	@mkdir -p $(SIM_DIR)
+	@echo "run dv/model"
+	@$(MAKE) -C dv/model test > $(SIM_DIR)/model.log 2>&1; echo $$? > $(SIM_DIR)/model.status
 
 $(addprefix run-,$(UNIT_SUITES)): run-%:
 	@mkdir -p $(SIM_DIR)/$*
@@ -74,10 +79,10 @@ define suite_verdict
 done; test -z "$$failed"
 endef
 
-.PHONY: $(addprefix test-,$(UNIT_SUITES)) test-route test-top test-top-rsv
-test: $(addprefix test-,$(UNIT_SUITES)) test-route test-top test-top-rsv
+.PHONY: $(addprefix test-,$(UNIT_SUITES)) test-model test-route test-top test-top-rsv
+test: $(addprefix test-,$(UNIT_SUITES)) test-model test-route test-top test-top-rsv
 
-$(addprefix test-,$(UNIT_SUITES)) test-top: test-%: run-%
+$(addprefix test-,$(UNIT_SUITES)) test-model test-top: test-%: run-%
 	$(call suite_verdict,$*)
 
 test-route: $(addprefix run-,$(ROUTE_SUITES))
