@@ -127,8 +127,12 @@ class DramImage:
     def write(self, dsec, data, strb, poison):
         bits = strb_bits(strb)
         self.data[dsec] = (self.data.get(dsec, 0) & ~bits) | (data & bits)
-        self.poison[dsec] = poison
-        self.error[dsec] = False
+        if strb == FULL_STRB:
+            self.poison[dsec] = poison
+            self.error[dsec] = False
+        else:
+            # the bytes left in place keep the sector's poison and read error
+            self.poison[dsec] = poison or self.poison.get(dsec, False)
 
 
 class CachedPartition:
