@@ -1157,6 +1157,69 @@ async def test_handover_shrink(dut):
 
 
 @cocotb.test()
+async def test_handover_class_change_no_drain(dut):
+    """A hand-over that keeps the split does not wait for scratchpad requests in flight."""
+    env = Env(dut, 2121, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, range(SETS), 6)
+    fill_dirty(env, rng, lines, share_accel=0.9)
+    await env.drain()
+    for k in range(40):
+        env.push_sp(WRITE, k % 4, k % 4, rng.randrange(SETS), rng.randrange(4), rand_data(rng))
+    for _ in range(30):
+        env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8))
+    await ClockCycles(dut.clk, 12)
+    marks = 0
+    assert not await env.frame_start(cpu_mask=0x0FF0, acc_mask=0xF000)
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+        marks += int(dut.u_be_arb.drain_busy.value)
+    await env.wait_handover()
+    await env.drain()
+    dut._log.info(f"{marks} cycles draining, {len(env.walk_steps)} walk steps")
+    assert marks == 0, "a hand-over without a smaller split waited for scratchpad requests"
+    assert len(env.walk_steps) == SETS * 2
+    await cached_finish(env, sectors_of(lines))
+
+
+@cocotb.test()
+async def test_handover_walk_takes_turns(dut):
+    """Walk steps take turns with lookups while both wait for the tag pipeline."""
+    env = Env(dut, 2222, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, range(SETS), 6)
+    fill_dirty(env, rng, lines, share_accel=0.9)
+    await env.drain()
+    for _ in range(400):
+        env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8))
+    await ClockCycles(dut.clk, 20)
+    assert not await env.frame_start(cpu_mask=0x0FF0, acc_mask=0xF000)
+    tag = dut.u_cache.u_tag
+    contested = 0
+    skipped = 0
+    last_lane = False
+    while len(env.walk_steps) < SETS * 2:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        both = int(tag.r_load.value) and int(tag.walk_valid.value) and \
+            not int(tag.queue_empty.value) and int(tag.init_done.value)
+        lane = bool(int(tag.pick_lane.value))
+        if both:
+            contested += 1
+            if lane and last_lane:
+                skipped += 1
+        if int(tag.r_load.value) and (lane or int(tag.pick_walk.value)):
+            last_lane = lane
+    await env.wait_handover()
+    dut._log.info(f"{contested} contested picks, {skipped} walk turns skipped")
+    assert contested >= SETS, "lookups and walk steps seldom met"
+    assert skipped == 0, f"{skipped} lookups taken on the walk's turn"
+    await cached_finish(env, sectors_of(lines))
+
+
+@cocotb.test()
 async def test_ratio_controller(dut):
     """Miss-rate decisions of the accelerator class against the reference, with their walks."""
     ratio = RatioController(thr_low=32, thr_high=96, interval=48)
