@@ -7,7 +7,7 @@ export TMPDIR ?= /tmp
 
 
 .PHONY: ci
-.PHONY: all lint test elab elab-reduced elab-full model synth pnr clean $(addprefix test-,$(UNIT_TESTS)) test-top test-top-rsv
+.PHONY: all lint test elab elab-reduced elab-full model synth pnr netlist netlist-test netlist-reset clean $(addprefix test-,$(UNIT_TESTS)) test-top test-top-rsv
 
 all: lint test elab
 
@@ -59,7 +59,7 @@ FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NU
 SYNTH_FLOW = $(FLOW) GLG_BUILD=full GLG_TOP=glg_mss WORK_HOME=$(SYN_WORK)/full
 SYNTH_RESULTS = $(SYN_WORK)/full/results/asap7/glg_mss_full/base
 SYNTH_REPORTS = $(SYN_WORK)/full/reports/asap7/glg_mss_full/base
-PNR_UNITS ?= slot_sched bank_quad
+PNR_UNITS ?= bank_quad axi_port xbar be_arb dram_sched regs slot_sched
 
 synth:
 	$(SYNTH_FLOW) synth
@@ -89,6 +89,37 @@ synth-unit-%:
 	  --rtlil $(SYN_WORK)/units/results/asap7/$(call UNIT_TOP,$*)_full/base/1_1_yosys_canonicalize.rtlil \
 	  --dir $(SYN_WORK)/units/reports/asap7/$(call UNIT_TOP,$*)_full/base/units \
 	  --out $(SYN_WORK)/$(call UNIT_TOP,$*)_full_unit_paths.rpt
+
+# netlist checks on the reduced glg_mss after synthesis. Verilator cannot read
+# the library's flop primitives, so the flow's flop models stand in there, and
+# the reset check in icarus keeps the library models, which start from x.
+NETLIST_WORK = $(SYN_WORK)/netlist
+NETLIST = $(NETLIST_WORK)/results/asap7/glg_mss_reduced/base/1_2_yosys.v
+GATE_BUILD = $(abspath $(BUILD))/gate
+ASAP7_VERILOG = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_COMB = $(addprefix $(ASAP7_VERILOG)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+GATE_MACROS = $(wildcard $(CURDIR)/syn/models/*.v)
+NETLIST_TESTS ?= smoke_scratchpad cache_fill_evict
+
+netlist:
+	$(FLOW) GLG_BUILD=reduced GLG_TOP=glg_mss WORK_HOME=$(NETLIST_WORK) synth
+
+netlist-test: netlist
+	$(MAKE) -C dv/top suite TESTS="$(NETLIST_TESTS)" SIM_BUILD=$(GATE_BUILD)/top \
+	  VERILOG_SOURCES="$(CURDIR)/rtl/glg_pkg.sv $(NETLIST) $(ASAP7_COMB) $(ASAP7_VERILOG)/dff.v \
+	  $(CURDIR)/dv/gate/asap7_dff_verilator.v $(GATE_MACROS) $(CURDIR)/dv/common/glg_dram_model.sv \
+	  $(CURDIR)/dv/top/tb_glg.sv" \
+	  EXTRA_ARGS="+define+GLG_REDUCED -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1"
+
+netlist-reset: netlist
+	mkdir -p $(GATE_BUILD)
+	rm -f $(GATE_BUILD)/reset.vvp
+	iverilog -g2012 -DGLG_REDUCED -o $(GATE_BUILD)/reset.vvp rtl/glg_pkg.sv $(NETLIST) \
+	  $(ASAP7_COMB) $(ASAP7_VERILOG)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(GATE_MACROS) \
+	  dv/gate/tb_gate_reset.sv 2>&1 | grep -v 'sorry: ifnone' || true
+	vvp -n $(GATE_BUILD)/reset.vvp | tee $(GATE_BUILD)/reset.log
+	grep -q '^PASS' $(GATE_BUILD)/reset.log
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
