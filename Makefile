@@ -7,7 +7,7 @@ export TMPDIR ?= /tmp
 
 
 .PHONY: ci
-.PHONY: all lint test elab elab-reduced elab-full model synth pnr netlist netlist-test netlist-reset clean $(addprefix test-,$(UNIT_TESTS)) test-top test-top-rsv
+.PHONY: all lint test elab elab-reduced elab-full model synth synth-flat pnr netlist netlist-test netlist-reset clean $(addprefix test-,$(UNIT_TESTS)) test-top test-top-rsv
 
 all: lint test elab
 
@@ -61,7 +61,18 @@ SYNTH_RESULTS = $(SYN_WORK)/full/results/asap7/glg_mss_full/base
 SYNTH_REPORTS = $(SYN_WORK)/full/reports/asap7/glg_mss_full/base
 PNR_UNITS ?= bank_quad axi_port xbar be_arb dram_sched regs slot_sched
 
-synth:
+# The whole full-size design is about three million cells, more than flat
+# synthesis can take on one host, so make synth times each top-level unit at
+# full size from the same config and constraints. The partition carries the
+# cache, tag, miss handling, arbiter, banks, atomics, slot table and DRAM
+# scheduler. glg_mss itself adds only the timing-engine input flops.
+SYNTH_UNITS ?= partition axi_port xbar regs
+
+synth: $(addprefix synth-unit-,$(SYNTH_UNITS))
+	cat $(foreach u,$(SYNTH_UNITS),$(SYN_WORK)/$(call UNIT_TOP,$(u))_full_unit_paths.rpt)
+
+# flat synthesis of the whole design, kept for hosts with the memory for it
+synth-flat:
 	$(SYNTH_FLOW) synth
 	python3 syn/unit_paths.py units --rtlil $(SYNTH_RESULTS)/1_1_yosys_canonicalize.rtlil \
 	  --out $(SYN_WORK)/units_full.tcl

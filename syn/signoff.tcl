@@ -2,15 +2,20 @@ source $::env(SCRIPTS_DIR)/util.tcl
 source $::env(SCRIPTS_DIR)/read_liberty.tcl
 read_db $::env(RESULTS_DIR)/6_final.odb
 read_sdc $::env(RESULTS_DIR)/6_final.sdc
-if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
-  read_spef $::env(RESULTS_DIR)/6_final.spef
-} else {
-  source $::env(PLATFORM_DIR)/setRC.tcl
-  estimate_parasitics -placement
-}
 
 set report [open $::env(REPORTS_DIR)/signoff.rpt w]
 set failures {}
+
+# slack is taken only from extracted parasitics
+set spef $::env(RESULTS_DIR)/6_final.spef
+if { [file exists $spef] } {
+  read_spef $spef
+} else {
+  puts $report "parasitics missing"
+  lappend failures "no extracted parasitics"
+  source $::env(PLATFORM_DIR)/setRC.tcl
+  estimate_parasitics -placement
+}
 
 # nets with two or more pins and no wire
 set unrouted 0
@@ -33,12 +38,26 @@ if { $unrouted != 0 } {
 # router drc count from the last detailed route iteration
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 if { [file exists $drc_file] } {
+  # every line must belong to a violation entry, so a format change
+  # fails the check instead of hiding violations
+  set drc 0
+  set unknown 0
   set f [open $drc_file r]
-  set drc [regexp -all -line {^\s*violation type:} [read $f]]
+  foreach line [split [read $f] "\n"] {
+    if { [regexp {^\s*violation type:} $line] } {
+      incr drc
+    } elseif { ![regexp {^\s*$|^\s*(srcs:|bbox|congestion information:|layer|comment)} $line] } {
+      incr unknown
+    }
+  }
   close $f
   puts $report "router drc violations: $drc"
   if { $drc != 0 } {
     lappend failures "router drc"
+  }
+  if { $unknown != 0 } {
+    puts $report "router drc report: $unknown lines not understood"
+    lappend failures "unparsed drc report"
   }
 } else {
   puts $report "router drc report missing"

@@ -1,0 +1,160 @@
+module glg_partition_flat
+  import glg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // modes
+    input part_cfg_t [NUM_PARTS-1:0] part_cfg,
+    input part_cfg_t [NUM_PARTS-1:0] part_prev,
+    input slot_entry_t [NUM_PARTS-1:0][SLOT_ENTRIES-1:0] slots,
+    input port_cfg_t [NUM_PORTS-1:0] port_cfg,
+    input logic frame_parity,
+    input logic [NUM_PARTS-1:0] dram_enable,
+    input dram_timing_t [NUM_PARTS-1:0] dram_timing,
+    input logic [23:0] scrub_interval,
+    input logic ecc_single_mask,
+    input logic chirp_start,
+    input logic frame_start,
+
+    // best-effort lanes and responses
+    input logic [QUADS-1:0] sp_lane_valid,
+    output logic [QUADS-1:0] sp_lane_ready,
+    input sreq_t [QUADS-1:0] sp_lane_req,
+    input logic dram_lane_valid,
+    output logic dram_lane_ready,
+    input sreq_t dram_lane_req,
+    output logic [QUADS-1:0] sp_rrsp_valid,
+    input logic [QUADS-1:0] sp_rrsp_ready,
+    output rrsp_t [QUADS-1:0] sp_rrsp,
+    output logic [QUADS-1:0] sp_wrsp_valid,
+    input logic [QUADS-1:0] sp_wrsp_ready,
+    output wrsp_t [QUADS-1:0] sp_wrsp,
+    output logic dram_rrsp_valid,
+    input logic dram_rrsp_ready,
+    output rrsp_t dram_rrsp,
+    output logic dram_wrsp_valid,
+    input logic dram_wrsp_ready,
+    output wrsp_t dram_wrsp,
+
+    // reserved lanes and returns
+    input logic [QUADS-1:0] rsv_lane_valid,
+    input rsv_req_t [QUADS-1:0] rsv_lane_req,
+    output logic [QUADS-1:0] rsv_rsp_valid,
+    output rsv_rsp_t [QUADS-1:0] rsv_rsp,
+
+    // grant broadcast
+    output grant_t grant,
+    output logic [NUM_PORTS-1:0] owns_any,
+    output logic full_table,
+
+    // dram channel
+    output logic dram_row_valid,
+    output dram_row_t dram_row,
+    output logic dram_col_valid,
+    output dram_col_t dram_col,
+    output logic dram_wvalid,
+    output logic [DATA_W-1:0] dram_wdata,
+    output logic [STRB_W-1:0] dram_wmask,
+    output logic dram_wpoison,
+    input logic dram_rvalid,
+    input logic [DATA_W-1:0] dram_rdata,
+    input logic dram_rerr,
+
+    // status
+    output event_t evt,
+    output logic   handover_busy,
+    output logic   handover_done,
+    output logic   split_deferred,
+    output logic   init_done
+);
+
+  glg_cfg_if cfg ();
+  glg_sreq_if s_lane[QUADS] ();
+  glg_sreq_if d_lane ();
+  glg_rrsp_if s_rrsp[QUADS] ();
+  glg_wrsp_if s_wrsp[QUADS] ();
+  glg_rrsp_if d_rrsp ();
+  glg_wrsp_if d_wrsp ();
+  glg_rsv_lane_if r_lane[QUADS] ();
+  glg_rsv_rsp_if r_rsp[QUADS] ();
+  glg_dram_if phy ();
+
+  always_comb begin
+    cfg.part = part_cfg;
+    cfg.part_prev = part_prev;
+    cfg.slots = slots;
+    cfg.port = port_cfg;
+    cfg.frame_parity = frame_parity;
+    cfg.dram_enable = dram_enable;
+    cfg.dram_timing = dram_timing;
+    cfg.scrub_interval = scrub_interval;
+    cfg.ecc_single_mask = ecc_single_mask;
+  end
+
+  for (genvar q = 0; q < QUADS; q++) begin : g_quad
+    assign s_lane[q].valid = sp_lane_valid[q];
+    assign s_lane[q].req = sp_lane_req[q];
+    assign sp_lane_ready[q] = s_lane[q].ready;
+    assign sp_rrsp_valid[q] = s_rrsp[q].valid;
+    assign sp_rrsp[q] = s_rrsp[q].rsp;
+    assign s_rrsp[q].ready = sp_rrsp_ready[q];
+    assign sp_wrsp_valid[q] = s_wrsp[q].valid;
+    assign sp_wrsp[q] = s_wrsp[q].rsp;
+    assign s_wrsp[q].ready = sp_wrsp_ready[q];
+    assign r_lane[q].valid = rsv_lane_valid[q];
+    assign r_lane[q].req = rsv_lane_req[q];
+    assign rsv_rsp_valid[q] = r_rsp[q].valid;
+    assign rsv_rsp[q] = r_rsp[q].rsp;
+  end
+
+  assign d_lane.valid = dram_lane_valid;
+  assign d_lane.req = dram_lane_req;
+  assign dram_lane_ready = d_lane.ready;
+  assign dram_rrsp_valid = d_rrsp.valid;
+  assign dram_rrsp = d_rrsp.rsp;
+  assign d_rrsp.ready = dram_rrsp_ready;
+  assign dram_wrsp_valid = d_wrsp.valid;
+  assign dram_wrsp = d_wrsp.rsp;
+  assign d_wrsp.ready = dram_wrsp_ready;
+
+  assign dram_row_valid = phy.row_valid;
+  assign dram_row = phy.row;
+  assign dram_col_valid = phy.col_valid;
+  assign dram_col = phy.col;
+  assign dram_wvalid = phy.wdata_valid;
+  assign dram_wdata = phy.wdata;
+  assign dram_wmask = phy.wmask;
+  assign dram_wpoison = phy.wpoison;
+  assign phy.rdata_valid = dram_rvalid;
+  assign phy.rdata = dram_rdata;
+  assign phy.rerr = dram_rerr;
+
+  glg_partition #(
+      .PART(0)
+  ) u_partition (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .chirp_start   (chirp_start),
+      .frame_start   (frame_start),
+      .sp_lane       (s_lane),
+      .dram_lane     (d_lane),
+      .sp_rrsp       (s_rrsp),
+      .sp_wrsp       (s_wrsp),
+      .dram_rrsp     (d_rrsp),
+      .dram_wrsp     (d_wrsp),
+      .rsv_lane      (r_lane),
+      .rsv_rsp       (r_rsp),
+      .grant         (grant),
+      .owns_any      (owns_any),
+      .full_table    (full_table),
+      .phy           (phy),
+      .evt           (evt),
+      .handover_busy (handover_busy),
+      .handover_done (handover_done),
+      .split_deferred(split_deferred),
+      .init_done     (init_done)
+  );
+
+endmodule
