@@ -19,7 +19,18 @@ set_clock_uncertainty -hold 10 [get_clocks clk_io]
 set_input_delay -max [expr {$clk_period * 0.40}] -clock clk_io [all_inputs -no_clocks]
 
 # read data comes straight from a flop in the phy adapter beside the channel
-set_input_delay -max [expr {$clk_period * 0.25}] -clock clk_io [get_ports -quiet dram_*]
+set_input_delay -max [expr {$clk_period * 0.25}] -clock clk_io \
+  [get_ports -quiet -filter "direction == input" dram_*]
+
+# mode and grant inputs of a unit laid out alone come straight from flops:
+# the mode registers in glg_regs, the slot scheduler's grant and ownership
+# registers, and the crossbar's grant pipe
+set flop_ports [get_ports -quiet -filter "direction == input" \
+  {part_cfg* part_prev* slots* port_cfg* frame_parity dram_enable* dram_timing* \
+  scrub_interval* ecc_single_mask grant* owns_any* part_grant* part_owns* local_grant*}]
+if { [llength $flop_ports] > 0 } {
+  set_input_delay -max [expr {$clk_period * 0.10}] -clock clk_io $flop_ports
+}
 
 # reset leaves a synchronizer in this clock domain early in the cycle
 set_input_delay -max [expr {$clk_period * 0.20}] -clock clk_io [get_ports -quiet rst_n]
@@ -29,7 +40,8 @@ set_input_delay -max [expr {$clk_period * 0.20}] -clock clk_io [get_ports -quiet
 set_output_delay -max [expr {$clk_period * 0.40}] -clock clk_io [all_outputs]
 
 # the phy adapter registers commands and write data without logic in front
-set_output_delay -max [expr {$clk_period * 0.25}] -clock clk_io [get_ports -quiet dram_*]
+set_output_delay -max [expr {$clk_period * 0.25}] -clock clk_io \
+  [get_ports -quiet -filter "direction == output" dram_*]
 
 # hold: the fastest source is a flop beside the port, and the fastest sink
 # has no logic in front of its flop

@@ -1,7 +1,8 @@
 source $::env(SCRIPTS_DIR)/util.tcl
 source $::env(SCRIPTS_DIR)/read_liberty.tcl
 read_db $::env(RESULTS_DIR)/1_synth.odb
-read_sdc $::env(RESULTS_DIR)/1_synth.sdc
+# constraints from the source, so they can change without a new synthesis
+read_sdc $::env(SDC_FILE)
 
 # the synthesized netlist has no buffer trees yet, so time only data
 # pins, and leave the reset fan-out to the layout flow
