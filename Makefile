@@ -61,9 +61,9 @@ SYNTH_RESULTS = $(SYN_WORK)/full/results/asap7/glg_mss_full/base
 SYNTH_REPORTS = $(SYN_WORK)/full/reports/asap7/glg_mss_full/base
 PNR_UNITS ?= bank_quad axi_port xbar be_arb dram_sched regs slot_sched
 
-# The whole full-size design is about three million cells, more than flat
-# synthesis can take on one host, so make synth times each top-level unit at
-# full size from the same config and constraints. The partition carries the
+# The twelve ports alone come to well over a million cells, too many for flat
+# synthesis on one host, so make synth times each top-level unit at full size
+# from the same config and constraints. The partition carries the
 # cache, tag, miss handling, arbiter, banks, atomics, slot table and DRAM
 # scheduler. glg_mss itself adds only the timing-engine input flops.
 SYNTH_UNITS ?= partition axi_port xbar regs
@@ -126,7 +126,7 @@ netlist-test: netlist
 netlist-reset: netlist
 	mkdir -p $(GATE_BUILD)
 	rm -f $(GATE_BUILD)/reset.vvp
-	iverilog -g2012 -DGLG_REDUCED -o $(GATE_BUILD)/reset.vvp rtl/glg_pkg.sv $(NETLIST) \
+	iverilog -g2012 -DGLG_REDUCED -s tb_gate_reset -o $(GATE_BUILD)/reset.vvp rtl/glg_pkg.sv $(NETLIST) \
 	  $(ASAP7_COMB) $(ASAP7_VERILOG)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(GATE_MACROS) \
 	  dv/gate/tb_gate_reset.sv 2>&1 | grep -v 'sorry: ifnone' || true
 	vvp -n $(GATE_BUILD)/reset.vvp | tee $(GATE_BUILD)/reset.log

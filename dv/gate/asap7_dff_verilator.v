@@ -1,4 +1,4 @@
-// verilator cannot read the udp tables of the library model of this flop
+// the library model of this flop uses udp tables, which verilator cannot read
 module DFFHQx4_ASAP7_75t_R (
     output reg Q,
     input D,
