@@ -51,7 +51,10 @@ rtl/glg_cache_rspq.sv
 rtl/glg_cache_dram.sv
 rtl/glg_cache_walk.sv
 rtl/glg_cache_ratio.sv
+rtl/glg_cache_quad.sv
+rtl/glg_cache_decide.sv
 rtl/glg_tag_repl.sv
+rtl/glg_cache_victim.sv
 rtl/glg_mshr_wb.sv
 rtl/glg_tag.sv
 rtl/glg_mshr_apply.sv
@@ -60,6 +63,8 @@ rtl/glg_cache.sv
 rtl/glg_dram_bank.sv
 rtl/glg_dram_queue.sv
 rtl/glg_dram_refresh.sv
+rtl/glg_dram_write_data.sv
+rtl/glg_dram_response.sv
 rtl/glg_dram_sched.sv
 rtl/glg_partition.sv
 rtl/glg_regs_part.sv

@@ -17,11 +17,16 @@ VERILOG_SOURCES = \
 	$(ROOT)/rtl/glg_dram_bank.sv \
 	$(ROOT)/rtl/glg_dram_queue.sv \
 	$(ROOT)/rtl/glg_dram_refresh.sv \
+	$(ROOT)/rtl/glg_dram_write_data.sv \
+	$(ROOT)/rtl/glg_dram_response.sv \
 	$(ROOT)/rtl/glg_dram_sched.sv \
 	$(ROOT)/rtl/glg_dram_sched_chk.sv \
+	$(ROOT)/rtl/glg_dram_response_chk.sv \
 	$(ROOT)/dv/common/glg_dram_model.sv \
 	$(ROOT)/dv/dram/glg_dram_tb.sv
 
 EXTRA_ARGS += --assert +define+GLG_REDUCED -Wno-fatal -Wno-lint -Wno-style -j 2
+
+export PYTHONPATH := $(ROOT)/dv/dram:$(ROOT)/dv/model:$(PYTHONPATH)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
