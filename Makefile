@@ -59,7 +59,7 @@ FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NU
 SYNTH_FLOW = $(FLOW) GLG_BUILD=full GLG_TOP=glg_mss WORK_HOME=$(SYN_WORK)/full
 SYNTH_RESULTS = $(SYN_WORK)/full/results/asap7/glg_mss_full/base
 SYNTH_REPORTS = $(SYN_WORK)/full/reports/asap7/glg_mss_full/base
-PNR_UNITS ?= bank_quad axi_port xbar be_arb dram_sched regs slot_sched
+PNR_UNITS ?= cache axi_port be_arb xbar dram_sched regs bank_quad slot_sched
 
 # The twelve ports alone come to well over a million cells, too many for flat
 # synthesis on one host, so make synth times each top-level unit at full size
