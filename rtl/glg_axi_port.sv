@@ -54,6 +54,7 @@ module glg_axi_port
     glg_cfg_if.unit cfg,
     input grant_t [NUM_PARTS-1:0] grant,
     input logic [NUM_PARTS-1:0] owns_any,
+    input logic [NUM_PARTS-1:0][WAYS-1:0] handover_ways,
     input logic init_done,
 
     // best-effort sectors
@@ -66,6 +67,9 @@ module glg_axi_port
     glg_rsv_port_if.src rsv_rd,
     glg_rsv_port_if.src rsv_wr,
     glg_rsv_rsp_if.dst  rsv_rsp,
+
+    // sectors in flight per frame parity
+    output logic [1:0] inflight,
 
     // status
     output event_t evt,
@@ -116,6 +120,8 @@ module glg_axi_port
   logic [ADDR_W-1:0] be_map_wr_addr;
   logic be_map_wr_epoch;
   event_t be_evt;
+  logic [BE_DONE_N-1:0] be_done;
+  logic [BE_DONE_N-1:0] be_done_parity;
 
   // reserved engine
   logic rsv_awready;
@@ -137,6 +143,10 @@ module glg_axi_port
   logic [ADDR_W-1:0] rsv_map_wr_addr;
   logic rsv_map_wr_epoch;
   event_t rsv_evt;
+  logic rsv_rd_take;
+  logic rsv_rd_parity;
+  logic rsv_wr_take;
+  logic rsv_wr_parity;
 
   // shared decoders
   logic map_rd_out_valid;
@@ -234,6 +244,8 @@ module glg_axi_port
       .rrsp(rrsp.rsp),
       .wrsp_valid(wrsp.valid),
       .wrsp(wrsp.rsp),
+      .done(be_done),
+      .done_parity(be_done_parity),
       .evt(be_evt),
       .idle(be_idle)
   );
@@ -295,8 +307,31 @@ module glg_axi_port
       .rsv_rd(rsv_rd),
       .rsv_wr(rsv_wr),
       .rsv_rsp(rsv_rsp),
+      .handover_ways(handover_ways),
+      .rd_sector_take(rsv_rd_take),
+      .rd_sector_parity(rsv_rd_parity),
+      .wr_sector_take(rsv_wr_take),
+      .wr_sector_parity(rsv_wr_parity),
       .evt(rsv_evt),
       .idle(rsv_idle)
+  );
+
+  // sectors bound to each frame parity, held back from a hand-over until done
+  glg_port_inflight u_inflight (
+      .clk(clk),
+      .rst_n(rst_n),
+      .parity(cfg.frame_parity),
+      .ar_bind(arvalid && arready),
+      .ar_len(arlen),
+      .aw_bind(awvalid && awready),
+      .aw_len(awlen),
+      .be_done(be_done),
+      .be_done_parity(be_done_parity),
+      .rsv_rd_take(rsv_rd_take),
+      .rsv_rd_parity(rsv_rd_parity),
+      .rsv_wr_take(rsv_wr_take),
+      .rsv_wr_parity(rsv_wr_parity),
+      .busy(inflight)
   );
 
   // decoders, driven by the engine of the current class

@@ -69,7 +69,11 @@ module glg_axi_port_chk
     input logic rob_double_free,
     input logic wslot_double_free,
     input logic rd_order_double_free,
-    input logic wr_order_double_free
+    input logic wr_order_double_free,
+
+    // sectors in flight
+    input logic [1:0] inflight,
+    input logic engines_idle
 );
 
   localparam int IDS = 1 << ID_W;
@@ -294,6 +298,10 @@ module glg_axi_port_chk
   a_wr_order_free :
   assert property (@(posedge clk) disable iff (!rst_n) !wr_order_double_free);
 
+  // an idle port has no sector in flight
+  a_idle_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) engines_idle |-> inflight == '0);
+
 endmodule
 
 bind glg_axi_port glg_axi_port_chk #(
@@ -358,5 +366,7 @@ bind glg_axi_port glg_axi_port_chk #(
     .rob_double_free(u_be.u_rd.u_rob.u_free.give && u_be.u_rd.u_rob.u_free.all_free),
     .wslot_double_free(u_be.u_wr.u_free.give && u_be.u_wr.u_free.all_free),
     .rd_order_double_free(u_be.u_rd.u_order.u_free.give && u_be.u_rd.u_order.u_free.all_free),
-    .wr_order_double_free(u_be.u_wr.u_order.u_free.give && u_be.u_wr.u_order.u_free.all_free)
+    .wr_order_double_free(u_be.u_wr.u_order.u_free.give && u_be.u_wr.u_order.u_free.all_free),
+    .inflight(inflight),
+    .engines_idle(be_idle && rsv_idle && u_inflight.rsv_pipe == '0)
 );

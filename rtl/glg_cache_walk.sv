@@ -27,7 +27,8 @@ module glg_cache_walk
     output logic [WAYS-1:0] cpu_ways,
     output logic [WAYS-1:0] acc_ways,
 
-    // scratchpad side: rows refused during the walk, and the drain before ways join
+    // scratchpad side: ways still held by the cache that the active split gives to the
+    // scratchpad, and the drain before the ways change owner
     output logic [WAYS-1:0] handover_ways,
     output logic drain_mark,
     input logic drain_busy,
@@ -86,18 +87,17 @@ module glg_cache_walk
   logic [WAYS-1:0] nxt_cpu;
   logic [WAYS-1:0] nxt_acc;
   logic [WAYS-1:0] eff_cache;
-  logic [WAYS-1:0] nxt_cache;
   logic [WAYS-1:0] req_cache;
+  logic [WAYS-1:0] cfg_cache;
   logic [WAYS-1:0] walk_ways;
   logic [WAYS-1:0] leaving;
-  logic joining;
   logic differ;
   logic start;
   logic finish;
 
   assign eff_cache = cache_of(eff_split);
-  assign nxt_cache = cache_of(nxt_split);
   assign req_cache = cache_of(req_split);
+  assign cfg_cache = cache_of(cfg_split);
   assign want_cpu = req_ratio_en ? ratio_cpu(req_split, ratio) : req_cpu;
   assign want_acc = req_ratio_en ? req_cache & ~ratio_cpu(req_split, ratio) : req_acc;
 
@@ -126,8 +126,7 @@ module glg_cache_walk
 
   assign step_valid = issuing;
   assign left_after = remaining & ~step_onehot;
-  assign finish = busy && !issuing && !steps_in_pipe && !writebacks_busy
-               && !(joining && drain_busy);
+  assign finish = busy && !issuing && !steps_in_pipe && !writebacks_busy && !drain_busy;
 
   // The active set is reset at the same clock edge as this block, so its reset value
   // is only visible from the first cycle after reset. The mode is loaded then, and a
@@ -148,7 +147,6 @@ module glg_cache_walk
       nxt_cpu <= '0;
       nxt_acc <= '0;
       busy <= 1'b0;
-      joining <= 1'b0;
       issuing <= 1'b0;
       walk_ways <= '0;
       remaining <= '0;
@@ -194,7 +192,6 @@ module glg_cache_walk
         remaining <= leaving;
         issuing <= leaving != '0;
         step_set <= '0;
-        joining <= req_split < eff_split;
         drain_mark <= req_split < eff_split;
       end else if (issuing && step_ready) begin
         if (left_after != '0) begin
@@ -210,7 +207,6 @@ module glg_cache_walk
 
       if (finish) begin
         busy <= 1'b0;
-        joining <= 1'b0;
         walk_ways <= '0;
         eff_split <= nxt_split;
         eff_cpu <= nxt_cpu;
@@ -220,18 +216,20 @@ module glg_cache_walk
     end
   end
 
-  // allocation keeps the old mode, less the walked ways, until the hand-over ends
+  // allocation keeps the old mode, less the walked ways and the ways the active split
+  // takes away, until the hand-over ends
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cpu_ways <= '0;
       acc_ways <= '0;
     end else begin
-      cpu_ways <= eff_cpu & eff_cache & ~walk_ways;
-      acc_ways <= eff_acc & eff_cache & ~walk_ways;
+      cpu_ways <= eff_cpu & eff_cache & cfg_cache & ~walk_ways;
+      acc_ways <= eff_acc & eff_cache & cfg_cache & ~walk_ways;
     end
   end
 
-  // leaving rows are refused from the cycle after the frame start is sampled
-  assign handover_ways = eff_cache & ~(busy ? nxt_cache : req_cache);
+  // Refused from the first cycle with the new modes, and also while a deferred split
+  // waits, because the decode already gives those rows to the scratchpad.
+  assign handover_ways = eff_cache & ~cfg_cache;
 
 endmodule

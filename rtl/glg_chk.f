@@ -1,6 +1,7 @@
 rtl/glg_be_arb_chk.sv
 rtl/glg_bank_chk.sv
 rtl/glg_axi_port_chk.sv
+rtl/glg_port_inflight_chk.sv
 rtl/glg_dram_sched_chk.sv
 rtl/glg_cube_map_chk.sv
 rtl/glg_slot_sched_chk.sv

@@ -126,6 +126,11 @@ module glg_mss
   logic [NUM_PARTS-1:0] handover_busy;
   logic [NUM_PARTS-1:0] handover_done;
   logic [NUM_PARTS-1:0] split_deferred;
+  logic [NUM_PARTS-1:0][WAYS-1:0] part_handover_ways;
+  logic [NUM_PARTS-1:0][WAYS-1:0] handover_ways;
+  logic [NUM_PORTS-1:0][1:0] port_inflight;
+  logic [1:0] inflight;
+  logic [1:0] inflight_any;
   event_t [NUM_PARTS-1:0] part_evt;
   event_t [NUM_PORTS-1:0] port_evt;
   logic [NUM_PORTS-1:0][5:0] rd_bytes;
@@ -142,6 +147,25 @@ module glg_mss
       for (int k = 0; k < NUM_PARTS; k++) begin
         port_owns_of[p][k] = port_owns[k][p];
       end
+    end
+  end
+
+  // Hand-over state to the ports and sectors in flight to the partitions, one register
+  // each way. The ports see a refused way before any sector decoded with new modes books.
+  always_comb begin
+    inflight_any = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      inflight_any |= port_inflight[p];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handover_ways <= '0;
+      inflight <= '0;
+    end else begin
+      handover_ways <= part_handover_ways;
+      inflight <= inflight_any;
     end
   end
 
@@ -189,6 +213,7 @@ module glg_mss
         .cfg(cfg),
         .grant(port_grant),
         .owns_any(port_owns_of[p]),
+        .handover_ways(handover_ways),
         .init_done(init_done),
         .rd_req(port_rd_req[p]),
         .wr_req(port_wr_req[p]),
@@ -197,6 +222,7 @@ module glg_mss
         .rsv_rd(port_rsv_rd[p]),
         .rsv_wr(port_rsv_wr[p]),
         .rsv_rsp(port_rsv_rsp[p]),
+        .inflight(port_inflight[p]),
         .evt(port_evt[p]),
         .rd_bytes(rd_bytes[p]),
         .wr_bytes(wr_bytes[p])
@@ -272,6 +298,8 @@ module glg_mss
         .grant(part_grant[k]),
         .owns_any(part_owns[k]),
         .full_table(full_table[k]),
+        .inflight(inflight),
+        .handover_ways(part_handover_ways[k]),
         .phy(phy),
         .evt(part_evt[k]),
         .handover_busy(handover_busy[k]),

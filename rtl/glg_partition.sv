@@ -26,6 +26,10 @@ module glg_partition
     output logic [NUM_PORTS-1:0] owns_any,
     output logic full_table,
 
+    // sectors in flight per frame parity over all ports, and ways refused to the scratchpad
+    input logic [1:0] inflight,
+    output logic [WAYS-1:0] handover_ways,
+
     // dram channel
     glg_dram_if.ctrl phy,
 
@@ -50,8 +54,8 @@ module glg_partition
   glg_bank_if bank_bus ();
   glg_dreq_if dreq ();
   glg_sreq_if cache_req[QUADS] ();
-  logic [WAYS-1:0] handover_ways;
   logic drain_mark;
+  logic lane_drain_busy;
   logic drain_busy;
 
   glg_slot_sched #(
@@ -79,7 +83,7 @@ module glg_partition
       .bank(bank_bus),
       .handover_ways(handover_ways),
       .drain_mark(drain_mark),
-      .drain_busy(drain_busy),
+      .drain_busy(lane_drain_busy),
       .rrsp(sp_rrsp),
       .wrsp(sp_wrsp),
       .int_rd_valid(int_rd_valid),
@@ -87,6 +91,9 @@ module glg_partition
       .int_ack_valid(int_ack_valid),
       .int_ack(int_ack)
   );
+
+  // a hand-over ends only after every sector bound before the latest frame start is done
+  assign drain_busy = lane_drain_busy || inflight[!cfg.frame_parity];
 
   glg_bank #(
       .PART(PART)

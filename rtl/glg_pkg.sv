@@ -45,6 +45,10 @@ package glg_pkg;
   localparam int OUTSTANDING = 64;
   localparam int TAG_W = $clog2(OUTSTANDING);
 
+  // sectors bound to one frame parity per port, and the best-effort ways to finish one
+  localparam int INFLIGHT_W = 16;
+  localparam int BE_DONE_N = 4;
+
   // dram channel
   localparam int DSEC_W = DRAM_CHAN_LOG2 - SECTOR_LOG2;
   localparam int DRAM_BANKS = 16;

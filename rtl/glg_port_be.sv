@@ -74,6 +74,10 @@ module glg_port_be
     input  logic  wrsp_valid,
     input  wrsp_t wrsp,
 
+    // sectors done, with the frame parity of their burst
+    output logic [BE_DONE_N-1:0] done,
+    output logic [BE_DONE_N-1:0] done_parity,
+
     output event_t evt,
     output logic   idle
 );
@@ -250,6 +254,10 @@ module glg_port_be
       .evt_block(wr_evt_ack),
       .evt_decerr(rd_evt_decerr),
       .evt_addr(rd_evt_addr),
+      .done_local(done[0]),
+      .done_local_parity(done_parity[0]),
+      .done_rsp(done[1]),
+      .done_rsp_parity(done_parity[1]),
       .idle(rd_idle)
   );
 
@@ -292,6 +300,10 @@ module glg_port_be
       .evt_decerr(wr_evt_decerr),
       .evt_slverr(wr_evt_slverr),
       .evt_addr(wr_evt_addr),
+      .done_local(done[2]),
+      .done_local_parity(done_parity[2]),
+      .done_rsp(done[3]),
+      .done_rsp_parity(done_parity[3]),
       .idle(wr_idle)
   );
 

@@ -48,6 +48,12 @@ module glg_port_rd
     output logic evt_decerr,
     output logic [ADDR_W-1:0] evt_addr,
 
+    // sectors done, with the frame parity of their burst
+    output logic done_local,
+    output logic done_local_parity,
+    output logic done_rsp,
+    output logic done_rsp_parity,
+
     output logic idle
 );
 
@@ -61,6 +67,7 @@ module glg_port_rd
     logic last;
     logic [5:0] bytes;
     logic alloc;
+    logic epoch;
     logic [ADDR_W-1:0] addr;
   } beat_meta_t;
 
@@ -171,6 +178,7 @@ module glg_port_rd
     gen_meta.last  = gen_last;
     gen_meta.bytes = gen_bytes;
     gen_meta.alloc = cur_alloc;
+    gen_meta.epoch = cur_epoch;
     gen_meta.addr  = gen_addr;
   end
 
@@ -269,6 +277,22 @@ module glg_port_rd
       end
     end
   end
+
+  // frame parity of every slot sent to a partition
+  logic [OUTSTANDING-1:0] slot_parity;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_parity <= '0;
+    end else if (pop && !head.map.decerr) begin
+      slot_parity[rob_slot] <= head.meta.epoch;
+    end
+  end
+
+  assign done_local = local_done;
+  assign done_local_parity = head.meta.epoch;
+  assign done_rsp = rsp_valid;
+  assign done_rsp_parity = slot_parity[rsp.tag];
 
   assign idle = !gen_valid && mapq_drained && order_idle && rob_idle;
 

@@ -70,6 +70,13 @@ module glg_port_rsv
     glg_rsv_port_if.src rsv_wr,
     glg_rsv_rsp_if.dst  rsv_rsp,
 
+    // scratchpad ways still held by the cache, and sectors taken
+    input logic [NUM_PARTS-1:0][WAYS-1:0] handover_ways,
+    output logic rd_sector_take,
+    output logic rd_sector_parity,
+    output logic wr_sector_take,
+    output logic wr_sector_parity,
+
     // status
     output event_t evt,
     output logic   idle
@@ -185,6 +192,7 @@ module glg_port_rsv
       .clk(clk),
       .rst_n(rst_n),
       .part_cfg(cfg.part),
+      .handover_ways(handover_ways),
       .grant(grant),
       .owns_any(owns_any),
       .rd_valid(rd_head_valid),
@@ -222,6 +230,10 @@ module glg_port_rsv
   );
 
   assign rsp_valid = rsv_rsp.valid;
+  assign rd_sector_take = rd_take;
+  assign rd_sector_parity = rd_head.beat.epoch;
+  assign wr_sector_take = wr_take;
+  assign wr_sector_parity = wr_head.beat.epoch;
 
   // reserved sector release
   assign rsv_rd.valid = rel_rd_valid;

@@ -55,6 +55,12 @@ module glg_port_wr
     output logic evt_slverr,
     output logic [ADDR_W-1:0] evt_addr,
 
+    // sectors done, with the frame parity of their burst
+    output logic done_local,
+    output logic done_local_parity,
+    output logic done_rsp,
+    output logic done_rsp_parity,
+
     output logic idle
 );
 
@@ -72,6 +78,7 @@ module glg_port_wr
     logic bad;
     amo_op_e amo;
     logic dword;
+    logic epoch;
     logic [ADDR_W-1:0] addr;
   } beat_meta_t;
 
@@ -223,6 +230,7 @@ module glg_port_wr
     gen_meta.bad = cur_bad;
     gen_meta.amo = cur_amo;
     gen_meta.dword = cur_dword;
+    gen_meta.epoch = cur_epoch;
     gen_meta.addr = gen_addr;
   end
 
@@ -360,6 +368,22 @@ module glg_port_wr
       end
     end
   end
+
+  // frame parity of every slot sent to a partition
+  logic [SLOTS-1:0] slot_parity;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_parity <= '0;
+    end else if (issue) begin
+      slot_parity[slot] <= head.meta.epoch;
+    end
+  end
+
+  assign done_local = local_fire;
+  assign done_local_parity = head.meta.epoch;
+  assign done_rsp = rsp_valid;
+  assign done_rsp_parity = slot_parity[rsp.tag];
 
   always_comb begin
     for (int unsigned i = 0; i < BURSTS; i++) begin

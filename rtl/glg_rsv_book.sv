@@ -7,6 +7,7 @@ module glg_rsv_book
     input logic clk,
     input logic rst_n,
     input part_cfg_t [NUM_PARTS-1:0] part_cfg,
+    input logic [NUM_PARTS-1:0][WAYS-1:0] handover_ways,
     input grant_t [NUM_PARTS-1:0] grant,
     input logic [NUM_PARTS-1:0] owns_any,
 
@@ -123,6 +124,8 @@ module glg_rsv_book
   logic [GRANULES-1:0] gpartial;
   logic [PIDX_W-1:0] rd_pidx;
   logic [PIDX_W-1:0] wr_pidx;
+  logic rd_handover;
+  logic wr_handover;
 
   // the decode never names a partition beyond the build
   assign rd_pidx = rd_head.part[PIDX_W-1:0];
@@ -168,8 +171,12 @@ module glg_rsv_book
     wr_view[WN-1] = '0;
   end
 
+  // rows of ways the cache still holds are refused, whatever the grants
+  assign rd_handover = handover_ways[rd_pidx][rd_head.row[ROW_W-1-:WAY_W]];
+  assign wr_handover = handover_ways[wr_pidx][wr_head.row[ROW_W-1-:WAY_W]];
+
   // read candidates
-  assign rd_needs = !rd_head.decerr && !rd_head.dram && owns_any[rd_pidx];
+  assign rd_needs = !rd_head.decerr && !rd_head.dram && !rd_handover && owns_any[rd_pidx];
 
   always_comb begin
     for (int i = 0; i < WN; i++) begin
@@ -209,7 +216,8 @@ module glg_rsv_book
   end
 
   // write candidates, after the read that can book in this cycle
-  assign wr_needs = !wr_head.decerr && !wr_head.dram && !wr_head.beat.atomic && owns_any[wr_pidx];
+  assign wr_needs = !wr_head.decerr && !wr_head.dram && !wr_head.beat.atomic && !wr_handover &&
+      owns_any[wr_pidx];
 
   always_comb begin
     for (int i = 0; i < WN; i++) begin

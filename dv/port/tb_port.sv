@@ -104,7 +104,8 @@ module tb_port
     output logic evt_slverr,
     output logic [ADDR_W-1:0] evt_addr,
     output logic [5:0] rd_bytes,
-    output logic [5:0] wr_bytes
+    output logic [5:0] wr_bytes,
+    output logic [1:0] inflight
 );
 
   glg_cfg_if cfg ();
@@ -181,6 +182,7 @@ module tb_port
       .cfg(cfg),
       .grant('0),
       .owns_any('0),
+      .handover_ways('0),
       .init_done(init_done),
       .rd_req(rd_req),
       .wr_req(wr_req),
@@ -189,6 +191,7 @@ module tb_port
       .rsv_rd(rsv_rd),
       .rsv_wr(rsv_wr),
       .rsv_rsp(rsv_rsp),
+      .inflight(inflight),
       .evt(evt),
       .rd_bytes(rd_bytes),
       .wr_bytes(wr_bytes)

@@ -272,6 +272,11 @@ module tb_rsv
       .rsv_rd(rsv_rd),
       .rsv_wr(rsv_wr),
       .rsv_rsp(rsv_rsp),
+      .handover_ways('0),
+      .rd_sector_take(),
+      .rd_sector_parity(),
+      .wr_sector_take(),
+      .wr_sector_parity(),
       .evt(evt),
       .idle(idle)
   );
