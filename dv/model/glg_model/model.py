@@ -5,7 +5,7 @@ from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode, Target
 from .atomics import amo_compute, amo_malformed
 from .cache import ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, PartitionCache
 from .cube import DEFAULT_SKEW
-from .params import SECTOR_BYTES, SECTOR_LOG2
+from .params import LINE_SECTORS, SECTOR_BYTES, SECTOR_LOG2, WAYS
 
 GRANULES = SECTOR_BYTES // 4
 FIXED, INCR, WRAP = 0, 1, 2
@@ -105,6 +105,7 @@ class GlgModel:
         self.accel = [False] * build.ports
         self.mem = {}
         self.caches = [PartitionCache(build.sets) for _ in range(build.parts)]
+        self.handover_ways = [0] * build.parts
         self.dram = {}
         self.lookups = []
         self.dram_fetches = Counter()
@@ -131,6 +132,40 @@ class GlgModel:
         self.reserved = [False] * self.build.ports
         self.accel = [False] * self.build.ports
         self.caches = [PartitionCache(self.build.sets) for _ in range(self.build.parts)]
+        self.handover_ways = [0] * self.build.parts
+
+    # hand-over of ways between cache and scratchpad
+    def begin_handover(self, part, old, new):
+        """A frame start moved a partition from mode old to mode new.
+
+        Ways that stay in the cache only while the hand-over runs are refused to the
+        scratchpad until end_handover. Every walked way (leaving the cache or changing
+        class) has its dirty sectors written back and is invalidated, sets ascending and
+        ways ascending. Returns the written-back (dsec) list in walk order.
+        """
+        full = (1 << WAYS) - 1
+        old_cache = full & ~((1 << old.split) - 1)
+        new_cache = full & ~((1 << new.split) - 1)
+        moved = (old.cpu_mask ^ new.cpu_mask) | (old.acc_mask ^ new.acc_mask)
+        walked = old_cache & (~new_cache | moved)
+        self.handover_ways[part] |= old_cache & ~new_cache
+        written = []
+        for tags in self.caches[part].sets:
+            for way in range(WAYS):
+                if not walked >> way & 1 or not tags.valid[way]:
+                    continue
+                for sector in range(LINE_SECTORS):
+                    if tags.sector_dirty[way] >> sector & 1:
+                        dsec = tags.line[way] * LINE_SECTORS + sector
+                        self._write_back(part, dsec)
+                        written.append(dsec)
+                tags.valid[way] = False
+                tags.sector_valid[way] = 0
+                tags.sector_dirty[way] = 0
+        return written
+
+    def end_handover(self, part):
+        self.handover_ways[part] = 0
 
     # dram device contents and cache lookups
     def dram_sector(self, part, dsec):
@@ -201,6 +236,9 @@ class GlgModel:
         target = self.amap.decode(addr, modes or self.modes)
         if target.ok and self.reserved[port] and target.dram:
             return Target(SLVERR, dram=True, part=target.part, dsec=target.dsec, window=target.window)
+        way = target.row // self.build.sets
+        if target.ok and not target.dram and self.handover_ways[target.part] >> way & 1:
+            return Target(SLVERR, part=target.part, row=target.row, quad=target.quad, window=target.window)
         return target
 
     # best-effort and reserved accesses, one beat each
