@@ -7,7 +7,7 @@ export BUILD_KIND
 SIM_BUILD ?= $(ROOT)/build/verif2/top_$(BUILD_KIND)
 COCOTB_TOPLEVEL = tb_glg
 TOPLEVEL = tb_glg
-COCOTB_TEST_MODULES ?= test_top
+COCOTB_TEST_MODULES ?= test_top,test_handover
 MODULE = $(COCOTB_TEST_MODULES)
 
 # RTL_ROOT may point to a copy of the tree holding rtl/
@@ -22,7 +22,8 @@ EXTRA_ARGS += $(filter +%,$(LIST_ENTRIES)) --assert --public-flat-rw -y $(RTL_RO
 TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values \
   atomics_contention rmw_ordering reset_mid_traffic four_quadrant_throughput \
   burst_crossing_partition ecc_injection cache_fill_evict cache_non_allocating \
-  dram_atomics cached_burst_crossing_channel dram_read_error cache_poison_writeback
+  dram_atomics cached_burst_crossing_channel dram_read_error cache_poison_writeback \
+  handover_drain_seed1 handover_drain_seed2 handover_drain_seed3
 
 export COCOTB_RANDOM_SEED ?= 7
 

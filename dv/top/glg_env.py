@@ -36,6 +36,18 @@ def pause_generator(rng, probability):
         yield rng.random() < probability
 
 
+def dram_line_addr(build, chan, line, sector=0):
+    """DRAM linear address of a sector of a cache line of one channel."""
+    c = build.part_log2
+    x = line >> 4 << c
+    fold, y = 0, x
+    while y:
+        fold ^= y & ((1 << c) - 1)
+        y >>= c
+    x |= fold ^ chan
+    return x << 11 | (line & 15) << 7 | sector << 5
+
+
 class ReadTxn:
     def __init__(self, port, txid, addr, length, size, burst, cache, expected):
         self.port = port

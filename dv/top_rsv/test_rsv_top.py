@@ -1,6 +1,8 @@
 import cocotb
+from cocotb.triggers import ReadOnly
 
-from glg_env import TestFailure
+from glg_env import TestFailure, dram_line_addr
+from glg_model.addrmap import SLVERR
 from glg_model import SlotTable
 from rsv_env import (
     CONFLICT_COUNT,
@@ -779,4 +781,76 @@ async def no_grant_sectors(dut):
     for n in write_starts:
         d.read(env.scratch(0, 128 + n), length=3)
     await env.drain()
+    env.check()
+
+
+async def dram_peek(env, chan, dsec):
+    """(data, poison) held by the DRAM model of a channel, through its backdoor."""
+    dut, b = env.dut, env.build
+    mask = ((1 << b.dsec_bits) - 1) << (b.dsec_bits * chan)
+    dut.dram_bd_dsec.value = int(dut.dram_bd_dsec.value) & ~mask | dsec << (b.dsec_bits * chan)
+    await env.clocks(2)
+    await ReadOnly()
+    data = int(dut.dram_bd_rdata.value) >> (256 * chan) & ((1 << 256) - 1)
+    poison = int(dut.dram_bd_rpoison.value) >> chan & 1
+    await env.clocks(1)
+    return data, poison
+
+
+@cocotb.test()
+async def rsv_handover_refused(dut):
+    """reserved read and write to a row of a way being cleaned get SLVERR on time and never reach it"""
+    env = RsvEnv(dut, (0,), seed=61)
+    b = env.build
+    old = mode(split=8, cpu_mask=0x0F00, acc_mask=0xF000)
+    new = mode(split=12, cpu_mask=0x3000, acc_mask=0xC000)
+    await setup(env, {0: one_slot_table((0,))}, modes={0: old}, reserved=(0,))
+    await measure_leads(env, 0, 0)
+    cpu = env.be[2]
+
+    # a dirty line in way 11 of every set, one write at a time so that the model's tags are exact
+    lines = list(range(b.sets))
+    for line in lines:
+        txn = cpu.write(dram_line_addr(b, 0, line), [rand_data(env.rng) for _ in range(4)], length=3,
+                        cache=0b1111)
+        await txn.done.wait()
+    await env.drain()
+
+    # way 11 leaves the cache; its last set is the last one the walk cleans
+    await env.program_part(0, mode=new)
+    await env.frame()
+    env.model.begin_handover(0, old, new)
+    row = 11 * b.sets + b.sets - 1
+    d = env.drivers[0]
+    r = d.read(env.scratch(0, 4 * row), length=1)
+    w = d.write(env.scratch(0, 4 * row + 2), [rand_data(env.rng) for _ in range(2)])
+    walk = env.dut.u_mss.g_part[0].u_partition.u_cache.u_walk
+    await env.clocks(40)
+    busy, step_set = int(walk.busy.value), int(walk.step_set.value)
+    env.dut._log.info("walk busy %d at set %d when the reserved sectors were done", busy, step_set)
+    await env.drain()
+    if any(p.resp != SLVERR for p in r.beats + w.beats):
+        env.errors.append("the model does not refuse the row in hand-over")
+    if not busy or step_set >= b.sets - 1:
+        env.errors.append("walk at set %d (busy %d) when the reserved sectors were due, before set %d was wanted"
+                          % (step_set, busy, b.sets - 1))
+
+    # the hand-over ends, and the cleaned line holds its cached data in DRAM
+    for _ in range(200):
+        if not (await env.apb.read_ok(STATUS)) >> 16 & 1:
+            break
+        await env.clocks(16)
+    else:
+        env.errors.append("hand-over of partition 0 never ended")
+    env.model.end_handover(0)
+    await env.clocks(200)
+    dsec_line = b.sets - 1
+    for sector in range(4):
+        dsec = 4 * dsec_line + sector
+        want = env.model.dram_sector(0, dsec)
+        data, poison = await dram_peek(env, 0, dsec)
+        if poison or data != int.from_bytes(want.data, "little"):
+            env.errors.append("DRAM sector 0x%x holds 0x%064x poison %d, expected the cached 0x%064x"
+                              % (dsec, data, poison, int.from_bytes(want.data, "little")))
+    await env.check_dram()
     env.check()
