@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows W1 to W7 were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows W1 to W8 were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -153,7 +153,12 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Every row bit is folded into the bank hash and the bank-group bits are taken from the other half. An aged request forces a row switch only when no aged request hits the open row.
      - ``dv/dram`` util_tiled
    * - W7
-     - A reserved access to a row of a way in hand-over cannot be refused at the partition, because its response time is fixed.
-     - moderate
-     - None yet. Best-effort accesses to such rows get SLVERR; reserved ones are performed. Listed in the known issues.
-     - none
+     - A reserved write to a row of a way that the walk is cleaning is performed, and the walk then writes the row back to DRAM as the cached line. It cannot be refused at the partition, because its response time is fixed.
+     - serious
+     - The port refuses it when it books, with SLVERR at the reserved latency and no bank access. Every partition sends the ways it still holds for the cache to the ports, one cycle later, and they reach the ports before any sector decoded with the new modes can book. A deferred split keeps its ways refused.
+     - ``dv/top_rsv`` rsv_handover_refused; assertion rsv_write_not_handover
+   * - W8
+     - A scratchpad write burst accepted before a frame start that shrinks the split is decoded with the old split but sends its sectors after the hand-over has ended (its data comes late, or it waits in the port or the crossbar). It then overwrites a line that the cache has filled into a joining way. Draining only the partition's lane queues misses these sectors.
+     - serious
+     - Each port counts the sectors of the bursts bound to each frame parity from the address handshake until they are done. A hand-over of any kind ends only when no port holds a sector bound before the latest frame start.
+     - ``dv/top`` handover_drain_seed1 to handover_drain_seed3; assertions on the counts

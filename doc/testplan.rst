@@ -100,6 +100,10 @@ Status is that of the last run of the reduced build.
      - poison carried on write-back, R10
      - a double-bit error flipped into a dirty cached sector, the sector read poisoned, evicted with the DRAM poison flag and reloaded poisoned as a whole
      - passes
+   * - ``handover_drain_seed1`` to ``handover_drain_seed3``
+     - W8, split change with dirty lines and misses in flight, class change walk
+     - a 16-beat scratchpad write burst whose data comes 300 cycles late and scratchpad reads, all bound before a frame start that shrinks the split from 8 to 4 ways and moves way 11 to the accelerator class, with hits on dirty lines of the walked way and misses in flight; later fills go into the joining ways; every response, and the DRAM contents after a final walk of every way, against the model; three seeds with random backpressure
+     - passes
 
 Reserved-class tests
 --------------------
@@ -151,6 +155,9 @@ Reserved-class tests
    * - ``no_grant_sectors``
      - no grant within the limit
      - sectors given up with SLVERR at the specified cycles, no-grant status and interrupt
+   * - ``rsv_handover_refused``
+     - W7
+     - a reserved read and write to the last row of a way leaving the cache while the walk is still cleaning it; SLVERR at the exact cycles, and the dirty line of that row reaches DRAM with its cached data
    * - ``latency_under_full_load`` (full build)
      - the exact-latency target
      - 100,000 reserved sectors exact with eight best-effort ports loading scratchpad and cached DRAM space, refresh running
@@ -198,7 +205,13 @@ Review findings
      - ``full_table_stalls_be`` in ``dv/top_rsv``
      - passes
    * - R13 class change walk
-     - ``test_handover_class_change`` in ``dv/cache``
+     - ``test_handover_class_change`` in ``dv/cache``, ``handover_drain_seed1`` to ``handover_drain_seed3``
+     - passes
+   * - W7 reserved access to a way in hand-over
+     - ``rsv_handover_refused`` in ``dv/top_rsv``
+     - passes
+   * - W8 sectors bound before a frame start reach a joining way
+     - ``handover_drain_seed1`` to ``handover_drain_seed3``
      - passes
    * - R14 zero-fill after reset
      - ``reset_mid_traffic``
@@ -222,8 +235,8 @@ These are covered by unit testbenches (``dv/cache``, ``dv/regs``) but have no to
      - covers
    * - MSHR merging at the top level (atomic miss then same-ID store, read miss then write from another port)
      - R2, arrival order of targets
-   * - split change with dirty lines and misses in flight, class change walk
-     - hand-over walk, R13
+   * - split growth with best-effort misses in flight
+     - hand-over walk
    * - fixed-mask isolation
      - one CPU port's fills and evictions with and without accelerator traffic
    * - accelerator-class allocation
