@@ -369,9 +369,9 @@ A way is walked when a frame start moves it out of the cache (the split grows) o
 
 The hand-over ends when every step is done, every write-back of the walk has been accepted by the DRAM scheduler, and every sector of every burst whose address handshake came before the latest frame start is done. A best-effort sector is done when its read data has reached its port or its write has been acknowledged, or when the port has answered it without a partition (DECERR, or a malformed atomic). A reserved sector is done 16 cycles after it was booked or refused. Ways change owner or class only when the hand-over ends, so no sector decoded with the previous modes reaches a row after its way has changed owner, wherever it waited (in a port, the crossbar or a lane queue). The same holds for a walk started by a ratio decision. Because a burst must complete within one frame period, the wait adds at most one frame period to a hand-over.
 
-A way is in hand-over while the split of the active modes gives it to the scratchpad and the cache still holds it. For a frame start pulse at the block's input in cycle t this starts in cycle t + 2, the first cycle with the new modes, and lasts until the hand-over that moves the way out of the cache ends. Lookups from cycle t + 3 allocate in no way in hand-over. A scratchpad or SRAM cube sector to a row of a way in hand-over never touches the bank. A best-effort one gets SLVERR with zero data. A reserved one gets SLVERR at exactly its reserved latency, and so does a reserved sector booked in the cycle after the hand-over ends, because the ports see the hand-over state of every partition one cycle late.
+A way is in hand-over while the split of the active modes gives it to the scratchpad and the cache still holds it. For a frame start pulse at the block's input in cycle t this starts in cycle t + 2, the first cycle with the new modes, and lasts until the hand-over that moves the way out of the cache ends. A scratchpad or SRAM cube sector to a row of a way in hand-over never touches the bank. A best-effort one gets SLVERR with zero data. A reserved one gets SLVERR at exactly its reserved latency, and so does a reserved sector booked in the cycle after the hand-over ends, because the ports see the hand-over state of every partition one cycle late.
 
-A frame start during a hand-over applies the new masks and ratio enable (their walk follows at once), keeps a differing split for the next frame start and flags it. The ways that the deferred split gives to the scratchpad stay in hand-over until the hand-over that the next frame start begins for them ends.
+A frame start during a hand-over applies the new masks and ratio enable (their walk follows at once), keeps a differing split for the next frame start and flags it. The ways that the deferred split gives to the scratchpad stay cache ways, and stay in hand-over, until the hand-over that the next frame start begins for them ends.
 
 A reset starts no hand-over. The cache takes the reset modes of the active set in the first cycle after ``rst_n`` is released, however long the reset lasted.
 

@@ -37,7 +37,7 @@ module glg_cache_chk
     input logic ratio_decided,
     input logic [WAYS-1:0] cpu_ways,
     input logic [WAYS-1:0] acc_ways,
-    input logic [WAYS-1:0] handover_ways,
+    input logic [WAYS-1:0] walk_ways,
     input logic advance
 );
 
@@ -95,13 +95,9 @@ module glg_cache_chk
   ratio_decision :
   cover property (ratio_decided);
 
-  // a way refused to the scratchpad leaves both classes within two cycles
-  handover_not_allocated :
-  assert property (((cpu_ways | acc_ways) & handover_ways & $past(
-      handover_ways
-  ) & $past(
-      handover_ways, 2
-  )) == '0);
+  // a walked way leaves both classes in the next cycle
+  walked_not_allocated :
+  assert property (((cpu_ways | acc_ways) & $past(walk_ways)) == '0);
 
   walk_writeback :
   cover property (evict && walk_step);
@@ -144,6 +140,6 @@ bind glg_cache glg_cache_chk u_chk (
     .ratio_decided(ratio_decided),
     .cpu_ways(cpu_ways),
     .acc_ways(acc_ways),
-    .handover_ways(handover_ways),
+    .walk_ways(u_walk.walk_ways),
     .advance(advance)
 );

@@ -216,15 +216,14 @@ module glg_cache_walk
     end
   end
 
-  // allocation keeps the old mode, less the walked ways and the ways the active split
-  // takes away, until the hand-over ends
+  // allocation keeps the old mode, less the walked ways, until the hand-over ends
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cpu_ways <= '0;
       acc_ways <= '0;
     end else begin
-      cpu_ways <= eff_cpu & eff_cache & cfg_cache & ~walk_ways;
-      acc_ways <= eff_acc & eff_cache & cfg_cache & ~walk_ways;
+      cpu_ways <= eff_cpu & eff_cache & ~walk_ways;
+      acc_ways <= eff_acc & eff_cache & ~walk_ways;
     end
   end
 
