@@ -28,8 +28,11 @@ def data_beats(env, count):
     return [env.rng.getrandbits(256) for _ in range(count)]
 
 
-def write_held(env, port, addr, beats):
-    """AW now, W beats later: the burst binds to the modes of its address handshake."""
+def write_held(env, port, addr, beats, late):
+    """AW now, W beats later: the burst binds to the modes of its address handshake.
+
+    A hand-over already over when the data comes is noted in late.
+    """
     model = env.model
     length = len(beats) - 1
     resps = [model.write(port.index, b.addr, beats[k], b.lanes) for k, b in enumerate(burst_beats(addr, length, 5, 1))]
@@ -41,6 +44,9 @@ def write_held(env, port, addr, beats):
     port.aw.send_nowait(aw)
 
     def release():
+        walk = env.dut.u_mss.g_part[PART].u_partition.u_cache.u_walk
+        if not int(walk.busy.value):
+            late.append("hand-over of partition %d ended before the data of a burst bound before it" % PART)
         for k, data in enumerate(beats):
             w = port.w._transaction_obj()
             w.wdata, w.wstrb, w.wlast = data, (1 << 32) - 1, int(k == length)
@@ -105,7 +111,8 @@ async def handover_drain(dut, seed):
 
     # in flight at the frame start: a write burst to the joining way 7 whose data is held
     # back, reads of scratchpad rows, hits on dirty lines of the walked way and misses
-    held, release = write_held(env, spw, scratch(PART, row_sector(b, 7, 0)), data_beats(env, 16))
+    late = []
+    held, release = write_held(env, spw, scratch(PART, row_sector(b, 7, 0)), data_beats(env, 16), late)
     # the held burst's rows are left alone, because a read racing it may see either data
     reads = [spr.read(scratch(PART, row_sector(b, way, first)), length=15)
              for way, first in ((7, 4), (6, 0), (5, 0), (4, 0), (2, 0), (0, 0))]
@@ -159,6 +166,7 @@ async def handover_drain(dut, seed):
     await env.clocks(1000)
     await env.check_dram_contents()
     await env.check_dram_model()
+    env.errors += late
     env.check()
 
 

@@ -95,14 +95,17 @@ class RsvDriver:
         self.timing.queue_read(b)
         return b
 
-    def write(self, addr, data, strb=None, length=None, size=5, burst=1, txid=0, user=0, start=None, tag=None):
+    def write(self, addr, data, strb=None, length=None, size=5, burst=1, txid=0, user=0, start=None, tag=None,
+              w_start=None):
+        """w_start, when given, holds the W beats back until that cycle."""
         if length is None:
             length = len(data) - 1
         b = RsvBurst(addr, length, size, burst, txid, user, tag=tag, wdata=list(data), wstrb=list(strb or []))
         b.release = self.env.cycle if start is None else start
         self.timing.queue_write(b)
+        w_release = max(b.release, w_start or 0)
         for k in range(length + 1):
-            self.w_beats.append((b, k))
+            self.w_beats.append((b, k, w_release))
         return b
 
     def drive(self, cycle):
@@ -126,9 +129,9 @@ class RsvDriver:
             self.put("awcache", 0)
             self.put("awuser", aw.user)
         self.put("awvalid", int(aw is not None))
-        w = self.w_beats[0] if self.w_beats and self.w_beats[0][0].release <= cycle else None
+        w = self.w_beats[0] if self.w_beats and self.w_beats[0][2] <= cycle else None
         if w is not None:
-            b, k = w
+            b, k, _ = w
             self.put("wdata", b.wdata[k])
             self.put("wstrb", b.wstrb[k])
             self.put("wlast", int(k == b.length))

@@ -854,3 +854,65 @@ async def rsv_handover_refused(dut):
                               % (dsec, data, poison, int.from_bytes(want.data, "little")))
     await env.check_dram()
     env.check()
+
+
+@cocotb.test()
+async def rsv_drain_across_shrink(dut):
+    """a reserved write bound before a frame start that shrinks the split holds the hand-over until it is done"""
+    env = RsvEnv(dut, (0,), seed=67)
+    b = env.build
+    old = mode(split=8, cpu_mask=0x0F00, acc_mask=0xF000)
+    new = mode(split=4, cpu_mask=0x0FF0, acc_mask=0xF000)
+    await setup(env, {0: one_slot_table((0,))}, modes={0: old}, reserved=(0,))
+    await measure_leads(env, 0, 0)
+    cpu = env.be[2]
+
+    # ways 8 to 11 of sets 0 and 1 used, so that way 7 is the next victim there
+    for j in range(4):
+        for s in range(2):
+            txn = cpu.write(dram_line_addr(b, 0, 16 * j + s), [rand_data(env.rng) for _ in range(4)], length=3,
+                            cache=0b1111)
+            await txn.done.wait()
+    await env.drain()
+
+    # the address is accepted with the old split, the data comes long after the frame start
+    await env.program_part(0, mode=new)
+    hold = 200
+    d = env.drivers[0]
+    at = env.cycle + 4
+    w = d.write(env.scratch(0, 4 * 7 * b.sets), [rand_data(env.rng) for _ in range(8)], w_start=at + 4 + hold)
+    env.pulse(at + 4, "frame")
+    await env.until(at + 4)
+    if w.handshake is None or w.handshake >= at + 4:
+        env.errors.append("reserved AW not accepted before the frame start")
+    await env.clocks(8)
+
+    # fills in sets 0 and 1 while the data is held back, and after the hand-over
+    walk = env.dut.u_mss.g_part[0].u_partition.u_cache.u_walk
+    fills = []
+    for j in range(4, 8):
+        for s in range(2):
+            line = 16 * j + s
+            fills.append(line)
+            txn = cpu.write(dram_line_addr(b, 0, line), [rand_data(env.rng) for _ in range(4)], length=3,
+                            cache=0b1111)
+            await txn.done.wait()
+    busy_before = int(walk.busy.value)
+    await env.until(at + 4 + hold)
+    busy_at_data = int(walk.busy.value)
+    await env.drain()
+    for j in range(8, 12):
+        for s in range(2):
+            line = 16 * j + s
+            fills.append(line)
+            cpu.write(dram_line_addr(b, 0, line), [rand_data(env.rng) for _ in range(4)], length=3, cache=0b1111)
+    await env.drain()
+    for line in fills:
+        cpu.read(dram_line_addr(b, 0, line), length=3, cache=0b1111)
+    await env.drain()
+    env.dut._log.info("hand-over busy %d after the first fills and %d when the held data came", busy_before,
+                      busy_at_data)
+    if not busy_at_data:
+        env.errors.append("hand-over ended before the data of a reserved write bound before it")
+    await env.check_dram()
+    env.check()
