@@ -7,6 +7,7 @@ rtl/glg_slot_sched_chk.sv
 rtl/glg_xbar_chk.sv
 rtl/glg_regs_chk.sv
 rtl/glg_port_rsv_chk.sv
+rtl/glg_rsv_rd_front_chk.sv
 rtl/glg_tag_chk.sv
 rtl/glg_mshr_chk.sv
 rtl/glg_cache_chk.sv

@@ -30,35 +30,74 @@ module glg_rsv_rd_front
     output logic busy
 );
 
-  typedef struct packed {
-    logic valid;
-    logic pend;
-    rsv_beat_t beat;
-  } flight_t;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [DEC_CNT_W-1:0] DEC_FULL = DEC_CNT_W'($unsigned(DEC_DEPTH));
 
   logic pend_active;
   logic pend_epoch;
+  logic pend_open;
   logic cur_active;
   logic flush;
   logic commit;
   logic start;
   logic issue;
+  logic burst_done;
+  logic agu_start;
+  logic agu_abort;
   logic agu_busy;
+  logic agu_guess;
   rsv_beat_t agu_beat;
   logic [ADDR_W-1:0] agu_addr;
   rsv_burst_t ar_burst;
-  flight_t flight[CUBE_MAP_LAT];
+  rsv_burst_t guess_burst;
+  rsv_burst_t load_burst;
+  logic [CUBE_MAP_LAT-1:0] flight_valid;
+  logic [CUBE_MAP_LAT-1:0] flight_pend;
+  logic [CUBE_MAP_LAT-1:0] flight_guess;
+  rsv_beat_t flight_beat[CUBE_MAP_LAT];
+  logic push;
   logic [DEC_CNT_W-1:0] q_count;
   logic [DEC_CNT_W-1:0] in_flight;
   rsv_sector_t push_data;
+  logic q_head_guess;
+  rsv_sector_t q_head;
+
+  logic chain;
+  logic chain_epoch;
+  logic chain_set;
+  logic [SADDR_W-1:0] chain_base;
+  logic [SADDR_W-1:0] guess_next;
+  logic [SADDR_W-1:0] guess_saddr;
+  logic ar_hit;
+  logic guess_stop;
+  logic guess_flush;
+  logic guess_start;
+  logic guess_open;
+  logic guess_take;
 
   // a decoded but unaccepted burst is dropped when its ar leaves or the modes flip
   assign flush = pend_active && (!arvalid || !enable || frame_parity != pend_epoch);
-  // kept free of arvalid, so that no ready output depends on it
-  assign head_open = pend_active && enable && frame_parity == pend_epoch;
-  assign commit = take && head.beat.first;
+  // a pending burst opens without arvalid, a guess only for the ar that matches it
+  assign pend_open = pend_active && enable && frame_parity == pend_epoch;
+  assign commit = take && q_head.beat.first && !q_head_guess;
+  assign burst_done = issue && agu_beat.last;
   // the next burst loads as the last beat leaves, so sweep bursts follow without a gap
-  assign start = enable && arvalid && (!agu_busy || (issue && agu_beat.last)) && !pend_active;
+  assign start = enable && arvalid && !pend_active && !(chain && ar_hit) &&
+      (!agu_busy || agu_guess || burst_done);
+
+  // The sectors after a burst are decoded ahead as single-beat guesses, because the next AR is
+  // only seen after the handshake of the current one. A single-beat AR at the oldest guess can
+  // then be taken in its first valid cycle, and any other AR drops the guesses.
+  assign ar_hit = arlen == '0 && araddr[ADDR_W-1:SECTOR_LOG2] == chain_base;
+  assign guess_stop = flush || !enable || frame_parity != chain_epoch ||
+      (arvalid && !pend_active && !ar_hit);
+  assign guess_flush = chain && guess_stop;
+  assign chain_set = burst_done && !agu_guess && !start && enable && !flush;
+  assign guess_start = ((chain && !guess_stop) || chain_set) && (!agu_busy || burst_done) && !start;
+  // this puts ARADDR, ARLEN and ARVALID on the ARREADY path, one compare against a register deep
+  assign guess_open = chain && enable && arvalid && ar_hit && frame_parity == chain_epoch;
+  assign guess_take = take && q_head_guess;
+  assign guess_saddr = burst_done ? agu_beat.saddr + 1'b1 : guess_next;
 
   always_comb begin
     ar_burst.id = arid;
@@ -68,14 +107,27 @@ module glg_rsv_rd_front
     ar_burst.burst = arburst;
     ar_burst.atomic = 1'b0;
     ar_burst.epoch = frame_parity;
+
+    guess_burst.id = '0;
+    guess_burst.addr = {guess_saddr, SECTOR_LOG2'(0)};
+    guess_burst.len = '0;
+    guess_burst.size = 3'(SECTOR_LOG2);
+    guess_burst.burst = BURST_INCR;
+    guess_burst.atomic = 1'b0;
+    guess_burst.epoch = frame_parity;
+
+    load_burst = start ? ar_burst : guess_burst;
   end
+
+  assign agu_start = start || guess_start;
+  assign agu_abort = !agu_start && (flush || (guess_flush && agu_guess));
 
   glg_rsv_agu u_agu (
       .clk(clk),
       .rst_n(rst_n),
-      .abort(flush),
-      .start(start),
-      .start_burst(ar_burst),
+      .abort(agu_abort),
+      .start(agu_start),
+      .start_burst(load_burst),
       .step(issue),
       .busy(agu_busy),
       .beat(agu_beat),
@@ -86,11 +138,11 @@ module glg_rsv_rd_front
   always_comb begin
     in_flight = '0;
     for (int i = 0; i < CUBE_MAP_LAT; i++) begin
-      in_flight = in_flight + DEC_CNT_W'(flight[i].valid);
+      in_flight = in_flight + DEC_CNT_W'(flight_valid[i]);
     end
   end
 
-  assign issue = agu_busy && !flush && (q_count + in_flight) < DEC_CNT_W'($unsigned(DEC_DEPTH));
+  assign issue = agu_busy && !flush && !(guess_flush && agu_guess) && (q_count + in_flight) < DEC_FULL;
   assign map_valid = issue;
   assign map_addr = agu_addr;
   assign map_epoch = agu_beat.epoch;
@@ -100,6 +152,7 @@ module glg_rsv_rd_front
       pend_active <= 1'b0;
       pend_epoch  <= 1'b0;
       cur_active  <= 1'b0;
+      agu_guess   <= 1'b0;
     end else begin
       if (start) begin
         pend_active <= 1'b1;
@@ -113,35 +166,68 @@ module glg_rsv_rd_front
       end else if (commit) begin
         cur_active <= 1'b1;
       end
+
+      if (agu_start) begin
+        agu_guess <= guess_start;
+      end
+    end
+  end
+
+  // guessed sectors
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain <= 1'b0;
+      chain_epoch <= 1'b0;
+      chain_base <= '0;
+      guess_next <= '0;
+    end else begin
+      if (guess_flush) begin
+        chain <= 1'b0;
+      end else if (chain_set) begin
+        chain <= 1'b1;
+        chain_epoch <= frame_parity;
+        chain_base <= guess_saddr;
+      end else if (guess_take) begin
+        chain_base <= chain_base + 1'b1;
+      end
+
+      if (burst_done) begin
+        guess_next <= guess_saddr;
+      end
     end
   end
 
   // beats travelling beside the cube map
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < CUBE_MAP_LAT; i++) begin
-        flight[i].valid <= 1'b0;
-        flight[i].pend  <= 1'b0;
-      end
+      flight_valid <= '0;
+      flight_pend  <= '0;
+      flight_guess <= '0;
     end else begin
-      flight[0].valid <= issue;
-      flight[0].pend  <= pend_active && !commit;
+      flight_valid[0] <= issue;
+      flight_pend[0]  <= pend_active && !commit && !agu_guess;
+      flight_guess[0] <= agu_guess;
       for (int i = 1; i < CUBE_MAP_LAT; i++) begin
-        flight[i].valid <= flight[i-1].valid && !(flush && flight[i-1].pend);
-        flight[i].pend  <= flight[i-1].pend && !commit;
+        flight_valid[i] <= flight_valid[i-1] && !(flush && flight_pend[i-1]) &&
+            !(guess_flush && flight_guess[i-1]);
+        flight_pend[i] <= flight_pend[i-1] && !commit;
+        flight_guess[i] <= flight_guess[i-1];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    flight[0].beat <= agu_beat;
+    flight_beat[0] <= agu_beat;
     for (int i = 1; i < CUBE_MAP_LAT; i++) begin
-      flight[i].beat <= flight[i-1].beat;
+      flight_beat[i] <= flight_beat[i-1];
     end
   end
 
+  assign push = flight_valid[CUBE_MAP_LAT-1] && !(flush && flight_pend[CUBE_MAP_LAT-1]) &&
+      !(guess_flush && flight_guess[CUBE_MAP_LAT-1]);
+
   always_comb begin
-    push_data.beat = flight[CUBE_MAP_LAT-1].beat;
+    push_data.beat = flight_beat[CUBE_MAP_LAT-1];
     push_data.decerr = map_out.decerr;
     push_data.dram = map_out.dram;
     push_data.part = map_out.part;
@@ -152,16 +238,29 @@ module glg_rsv_rd_front
   glg_rsv_dec_q u_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push(flight[CUBE_MAP_LAT-1].valid && !(flush && flight[CUBE_MAP_LAT-1].pend)),
-      .push_pend(flight[CUBE_MAP_LAT-1].pend && !commit),
+      .push(push),
+      .push_pend(flight_pend[CUBE_MAP_LAT-1] && !commit),
+      .push_guess(flight_guess[CUBE_MAP_LAT-1]),
       .push_data(push_data),
       .pop(take),
       .commit(commit),
       .rollback(flush),
+      .guess_rollback(guess_flush),
       .head_valid(head_valid),
-      .head(head),
+      .head_guess(q_head_guess),
+      .head(q_head),
       .count(q_count)
   );
+
+  // a guess takes the id of the ar that matches it
+  always_comb begin
+    head = q_head;
+    if (q_head_guess) begin
+      head.beat.id = arid;
+    end
+  end
+
+  assign head_open = q_head_guess ? guess_open : pend_open;
 
   // an accepted burst still has sectors to book
   assign busy = cur_active;

@@ -50,6 +50,7 @@ module glg_rsv_wr_front
   logic [DEC_CNT_W-1:0] q_count;
   logic [DEC_CNT_W-1:0] in_flight;
   rsv_sector_t push_data;
+  logic unused_head_guess;
 
   // address queue, accepted ahead of the data
   assign awready = enable && !aw_full;
@@ -142,11 +143,14 @@ module glg_rsv_wr_front
       .rst_n(rst_n),
       .push(flight[CUBE_MAP_LAT-1].valid),
       .push_pend(1'b0),
+      .push_guess(1'b0),
       .push_data(push_data),
       .pop(take),
       .commit(1'b0),
       .rollback(1'b0),
+      .guess_rollback(1'b0),
       .head_valid(head_valid),
+      .head_guess(unused_head_guess),
       .head(head),
       .count(q_count)
   );
@@ -156,7 +160,7 @@ module glg_rsv_wr_front
   /* verilator lint_off UNUSEDSIGNAL */
   // dsec is only used by the best-effort engine, and the count by the checker
   logic unused_map;
-  assign unused_map = map_out_valid ^ (|map_out.dsec) ^ (|aw_count);
+  assign unused_map = map_out_valid ^ (|map_out.dsec) ^ (|aw_count) ^ unused_head_guess;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

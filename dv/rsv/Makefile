@@ -24,6 +24,7 @@ VERILOG_SOURCES = \
   $(RTL)/glg_rsv_wr_ret.sv \
   $(RTL)/glg_port_rsv.sv \
   $(RTL)/glg_port_rsv_chk.sv \
+  $(RTL)/glg_rsv_rd_front_chk.sv \
   $(ROOT)/dv/rsv/tb_rsv.sv
 
 COCOTB_TOPLEVEL = tb_rsv
