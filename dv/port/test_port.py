@@ -187,6 +187,7 @@ class PortBench:
         self.req_cycles = []
         self.stream_cycles = {"rd": [], "wr": []}
         self.r_cycles = []
+        self.b_cycles = []
         self.errors = []
         self.cycle = 0
         self.max_rd_out = 0
@@ -502,6 +503,7 @@ class PortBench:
         dut = self.dut
         bid = int(dut.s_axi_bid.value)
         self.b_count += 1
+        self.b_cycles.append(self.cycle)
         queue = self.b_by_id.get(bid)
         if not queue:
             self.fail(f"B for id {bid} with no write outstanding")
@@ -840,6 +842,40 @@ async def test_mixed_throughput(dut):
     assert span >= 128, f"reads and writes overlapped for only {span} cycles"
     assert read_count == span and write_count == span, \
         f"{read_count} reads and {write_count} writes in {span} cycles"
+    bench.finish()
+
+
+def steady_rate(cycles, first, last):
+    count = sum(first <= c <= last for c in cycles)
+    return count, count / (last - first + 1)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_single_beat_duplex(dut):
+    """Back-to-back single-beat reads and writes with random IDs move one sector a cycle each way."""
+    bench = await setup(dut, 13, req_ready_rate=1.0, min_delay=6, max_delay=6)
+    events = []
+    for n in range(384):
+        offset = bench.rng.randrange(sp_limit() // 32) * 32
+        events.append(read(bench, sp_addr(bench.rng.randrange(NUM_PARTS), offset), 1,
+                           arid=bench.rng.randrange(1 << 8)))
+        offset = bench.rng.randrange(sp_limit() // 32) * 32
+        events.append(write(bench, sp_addr(bench.rng.randrange(NUM_PARTS), offset), 1,
+                            awid=bench.rng.randrange(1 << 8)))
+    await wait_all(events)
+    await bench.drain()
+
+    # steady state, clear of the ramp at either end
+    streams = {"read requests": bench.stream_cycles["rd"], "write requests": bench.stream_cycles["wr"],
+               "R beats": bench.r_cycles, "B responses": bench.b_cycles}
+    first = max(cycles[0] for cycles in streams.values()) + 32
+    last = min(cycles[-1] for cycles in streams.values()) - 32
+    assert last - first + 1 >= 256, f"streams overlapped for only {last - first + 1} cycles"
+    for name, cycles in streams.items():
+        count, rate = steady_rate(cycles, first, last)
+        dut._log.info("single-beat %s: %d in %d cycles, %.3f a cycle", name, count,
+                      last - first + 1, rate)
+        assert rate == 1.0, f"{name} at {rate:.3f} a cycle"
     bench.finish()
 
 

@@ -619,6 +619,45 @@ async def test_burst_handoff(dut):
     assert len(w) == sum(lengths) and w[-1] - w[0] == len(w) - 1, f"W beats not back to back: {w}"
 
 
+@cocotb.test()
+async def test_single_beat_runs(dut):
+    """Single-beat reads of consecutive sectors are taken one a cycle; a jump, or a longer burst that
+    continues the sequence, waits for its own decode and the run then resumes at one a cycle."""
+    bench = Bench(dut, 17)
+    one_slot_table(bench.slots, 0, slot=1)
+    one_slot_table(bench.slots, 1, slot=3)
+    await bench.start()
+    sectors = bench.build.scratch_sectors()
+    runs = []
+    for part, start, length in ((0, 40, 48), (0, 700, 40), (1, 300, 4), (1, 304, 40)):
+        bursts = []
+        for n in range(length if length != 4 else 1):
+            if length == 4:
+                bench.read(random_id(bench.rng), bench.build.scratch_addr(part, start), 3)
+            else:
+                bench.read(random_id(bench.rng), bench.build.scratch_addr(part, (start + n) % sectors), 0)
+            bursts.append(bench.ar_queue[-1])
+        runs.append(bursts)
+    await bench.drain()
+    bench.finish()
+    assert not bench.model.conflicts, "a sequential sweep must not conflict"
+    assert bench.measured_first and set(bench.measured_first) == {16}
+
+    handshakes = [[bench.ar_handshakes[id(b)] for b in run] for run in runs]
+    for k, cycles in enumerate(handshakes):
+        gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+        assert set(gaps) <= {1}, f"run {k}: AR spacing {gaps}"
+    # a jump waits for its own decode, and a single beat after the four-beat burst it continues is
+    # taken as soon as that burst's last sector has booked
+    for k in (1, 2):
+        gap = handshakes[k][0] - handshakes[k - 1][-1]
+        assert gap > 1, f"run {k} taken {gap} cycle(s) after the run before it, without its decode"
+    gap = handshakes[3][0] - handshakes[2][0]
+    assert gap == 4, f"single beat after a four-beat burst taken {gap} cycles after it, expected 4"
+    dut._log.info("single-beat runs: %s AR handshakes in %s cycles",
+                  [len(c) for c in handshakes], [c[-1] - c[0] + 1 for c in handshakes])
+
+
 async def read_write_one_partition(dut, seed, two_slots):
     bench = Bench(dut, seed)
     if two_slots:
