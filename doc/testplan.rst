@@ -139,6 +139,9 @@ Reserved-class tests
    * - ``duplex_one_port``
      - R8
      - one port reading and writing one partition with one and two rotating slots
+   * - ``single_beat_rates``
+     - port rate with single-beat bursts
+     - one port with two rotating slots issues back-to-back single-beat reads of consecutive sectors and single-beat writes; one AR and one W handshake a cycle, each in the first cycle the model's slot schedule allows, R exactly 16 and B exactly 12 cycles later, zero conflicts
    * - ``be_rmw_under_tables``
      - R5
      - best-effort atomics, partial writes and scrub complete under three-owner and long-slot tables

@@ -13,7 +13,7 @@ else
 COCOTB_TEST_MODULES ?= test_rsv_top
 TESTS ?= smoke_reserved sweep_four_ports burst_handoff anchor_and_switch reserved_errors poisoned_reserved_read \
   ready_held_low conflicts_counted duplex_one_port be_rmw_under_tables full_table_stalls_be \
-  latency_under_load no_grant_sectors
+  latency_under_load no_grant_sectors single_beat_rates
 endif
 MODULE = $(COCOTB_TEST_MODULES)
 COCOTB_RESULTS_FILE ?= $(SIM_BUILD)/results.xml

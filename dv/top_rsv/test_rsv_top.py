@@ -20,6 +20,7 @@ from rsv_env import (
     port_reg,
     RsvEnv,
 )
+from glg_model.params import RSV_RD_LAT, RSV_WR_LAT
 from rsv_load import BeLoad, DramActivity, dram_region, latency_summary, reserved_stream, scratch_region
 from rsv_stim import (
     block_sweep,
@@ -488,6 +489,71 @@ async def duplex_one_port(dut):
             d.read(env.scratch(0, base_w + n), length=63)
         await env.drain()
         report_bubbles(env, (0,), "%d slots" % slots)
+    env.check()
+
+
+def rate_window(name, cycles, first, last):
+    count = sum(first <= c <= last for c in cycles)
+    return "%s %d in %d cycles (%.3f a cycle)" % (name, count, last - first + 1, count / (last - first + 1)), count
+
+
+@cocotb.test()
+async def single_beat_rates(dut):
+    """single-beat reads of consecutive sectors and single-beat writes back to back on one port with
+    two rotating slots: one read and one write a cycle, every latency exact"""
+    env = RsvEnv(dut, (0,), seed=91)
+    await setup(env, {0: one_slot_table((0, None, 0))}, reserved=(0,))
+    await measure_leads(env, 0, 0)
+    d = env.drivers[0]
+    t = env.timing[0]
+    count = 256
+    base_r, base_w = 64, 768
+    for n in range(0, count, 64):
+        d.write(env.scratch(0, base_r + n), [rand_data(env.rng) for _ in range(64)])
+    await env.drain()
+    await clear_counters(env, (0,))
+    report_bubbles(env, (0,), "preload")
+
+    # a single-beat AR that continues the sector sequence may be taken in its first valid cycle,
+    # so the model requires each handshake in the first cycle the slot schedule allows it
+    t.read_lead = 0
+    begin = env.cycle + 8
+    reads = [d.read(env.scratch(0, base_r + n), txid=env.rng.randrange(256), start=begin) for n in range(count)]
+    writes = [d.write(env.scratch(0, base_w + n), [rand_data(env.rng)], txid=env.rng.randrange(256), start=begin)
+              for n in range(count)]
+    await env.drain()
+
+    # the first AR starts the sequence and waits for its own decode
+    held = [b for b in t.bubbles if not (b[0] == "AR" and b[2] == reads[0].addr)]
+    if held:
+        kind, cycle, addr = held[0]
+        env.errors.append("%d handshakes held that the slot schedule allowed, first %s 0x%x in cycle %d"
+                          % (len(held), kind, addr, cycle))
+    t.bubbles.clear()
+
+    ar = [b.handshake for b in reads]
+    w = [b.first_w for b in writes]
+    first = max(ar[1], w[0])
+    last = min(ar[-1], w[-1])
+    if last - first + 1 < count // 2:
+        env.errors.append("reads and writes overlapped for only %d cycles" % (last - first + 1))
+    for name, cycles in (("AR handshakes", ar), ("W handshakes", w)):
+        text, seen = rate_window(name, cycles, first, last)
+        env.dut._log.info("single-beat rate: %s", text)
+        if seen != last - first + 1:
+            env.errors.append("single-beat rate: " + text + ", target one a cycle")
+
+    read_lat = set(t.read_latencies[-count:])
+    write_lat = set(t.write_latencies[-count:])
+    env.dut._log.info("single-beat latencies: R %s, B %s", sorted(read_lat), sorted(write_lat))
+    if read_lat != {RSV_RD_LAT} or write_lat != {RSV_WR_LAT}:
+        env.errors.append("latencies R %s B %s, expected exactly %d and %d"
+                          % (sorted(read_lat), sorted(write_lat), RSV_RD_LAT, RSV_WR_LAT))
+    await check_quiet(env, (0,), "single-beat rates")
+
+    for n in range(0, count, 64):
+        d.read(env.scratch(0, base_w + n), length=63)
+    await env.drain()
     env.check()
 
 
