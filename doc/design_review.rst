@@ -157,3 +157,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - moderate
      - None yet. Best-effort accesses to such rows get SLVERR; reserved ones are performed. Listed in the known issues.
      - none
+   * - W14
+     - Back-to-back single-beat reserved reads leave five idle cycles before every AR, because the next address is only seen after the current handshake and its decode takes five cycles. Reserved bursts of fewer than six beats cannot run at one sector a cycle.
+     - moderate
+     - The read front decodes the sectors after each burst ahead as guessed single-beat reads. A single-beat AR at the oldest guess is accepted in its first valid cycle when its sector can be booked, and any other AR drops the guesses and is decoded as before. Writes already ran at the full rate, because AWs are queued ahead of their data.
+     - ``dv/top_rsv`` single_beat_rates; ``dv/rsv`` test_read_sweep_exact (single-beat sweeps); ``dv/port`` test_single_beat_duplex
