@@ -658,6 +658,38 @@ async def test_single_beat_runs(dut):
                   [len(c) for c in handshakes], [c[-1] - c[0] + 1 for c in handshakes])
 
 
+@cocotb.test()
+async def test_single_beat_runs_random(dut):
+    """Runs of single-beat reads, narrow and full, with jumps, longer bursts, AR gaps and withdrawals,
+    mode flips and enable drops: every beat exact, whether the AR was decoded ahead or not."""
+    bench = Bench(dut, 37)
+    rng = bench.rng
+    for k in range(bench.build.num_parts):
+        one_slot_table(bench.slots, k, slot=rng.randrange(4))
+    bench.ar_gap = 0.1
+    bench.ar_withdraw = 0.05
+    sectors = bench.build.scratch_sectors()
+    await bench.start()
+    cocotb.start_soon(toggle_parity(bench, 97))
+    cocotb.start_soon(toggle_enable(bench, 0.01, 4))
+    k, sector = 0, 0
+    for _ in range(1500):
+        choice = rng.random()
+        if choice < 0.05:
+            k, sector = rng.randrange(bench.build.num_parts), rng.randrange(sectors)
+        length = rng.choice([1, 3]) if choice > 0.95 else 0
+        size = 5 if rng.random() < 0.8 else rng.randrange(5)
+        addr = bench.build.scratch_addr(k, sector) + (rng.randrange(32 >> size) << size)
+        bench.read(random_id(rng), addr, length, size if length == 0 else 5)
+        sector = (sector + length + 1) % sectors
+    await bench.drain(60000)
+    bench.finish()
+    ar = sorted(bench.ar_handshakes.values())
+    back_to_back = sum(b - a == 1 for a, b in zip(ar, ar[1:]))
+    dut._log.info("%d of %d ARs taken in the cycle after the previous one", back_to_back, len(ar))
+    assert back_to_back >= len(ar) // 4, "too few ARs taken back to back to exercise the decode ahead"
+
+
 async def read_write_one_partition(dut, seed, two_slots):
     bench = Bench(dut, seed)
     if two_slots:
