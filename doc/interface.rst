@@ -313,7 +313,7 @@ A port is reserved or best-effort, by a shadowed register. A reserved port may a
 
 A reserved port raises ARREADY only in a cycle in which sector 0 of the waiting burst can be booked, so the handshake cycle t is chosen by the block, and the latency is counted from it. Sector k of a read is booked at t + k. AWs are accepted ahead of their data, and WREADY is low until the next beat can be booked. Each sector is performed in the bank on one bank cycle in the window t + 3 to t + 11 of its booking cycle t (9 cycles).
 
-A reserved port books at most one read sector and one W beat per cycle, and it reaches that rate whenever the sectors find grants. The address of a burst is decoded before its handshake, and the next AR is decoded while the sectors of the current burst are booked. Because the next AR is only seen after the handshake of the current one, the port also decodes the sectors that follow the last sector of a burst in advance, each as a single-beat read. A single-beat AR for the oldest of these sectors, decoded with the modes active at its handshake, is accepted in the first cycle in which it is valid and its sector can be booked. Back-to-back single-beat reads of consecutive sectors (a sweep of one sector per burst in any order window) therefore move one read sector a cycle, each with its R beat exactly 16 cycles after its handshake. Any other AR waits for its own decode, which overlaps only the sectors of the burst before it, so it follows a burst of fewer than six beats after a gap. AWs are accepted ahead of their data and decoded in order, so back-to-back single-beat writes move one W beat a cycle at any addresses, each with its B response exactly 12 cycles after its W handshake. A port that owns two rotating slots in a partition can book one read and one write there every cycle.
+A reserved port books at most one read sector and one W beat per cycle, and it reaches that rate whenever the sectors find grants. The address of a burst is decoded before its handshake, and the next AR is decoded while the sectors of the current burst are booked. Because the next AR is only seen after the handshake of the current one, the port also decodes the sectors that follow the last sector of a burst in advance, each as a single-beat read. A single-beat AR for the oldest of these sectors, decoded with the modes active at its handshake, is accepted in the first cycle in which it is valid and its sector can be booked. Back-to-back single-beat reads of consecutive sectors (a sweep of one sector per burst in any order window) therefore move one read sector a cycle, each with its R beat exactly 16 cycles after its handshake. Any other AR waits for its own decode, which overlaps only the sectors of the burst before it, so it follows a burst of fewer than six beats after a gap. Write beats are decoded in order from the queued AWs, so back-to-back single-beat writes move one W beat a cycle at any addresses, each with its B response exactly 12 cycles after its W handshake. A port that owns two rotating slots in a partition can book one read and one write there every cycle.
 
 A reserved request that is not allowed is answered at exactly the reserved latency without touching a bank: DECERR for an address that is unmapped or outside the layout or block, SLVERR for DRAM space, an atomic, a row in hand-over, or a partition whose active table gives the port no rotating slot. A write beat whose strobes cover part of a 32-bit granule writes its whole granules, leaves the partial ones unchanged and gets SLVERR.
 
