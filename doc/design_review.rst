@@ -162,3 +162,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - serious
      - Each port counts the sectors of the bursts bound to each frame parity from the address handshake until they are done. A hand-over of any kind ends only when no port holds a sector bound before the latest frame start.
      - ``dv/top`` handover_drain_seed1 to handover_drain_seed3; assertions on the counts
+   * - W14
+     - Back-to-back single-beat reserved reads leave five idle cycles before every AR, because the next address is only seen after the current handshake and its decode takes five cycles. Reserved bursts of fewer than six beats cannot run at one sector a cycle.
+     - moderate
+     - The read front decodes the sectors after each burst ahead as guessed single-beat reads. A single-beat AR at the oldest guess is accepted in its first valid cycle when its sector can be booked, and any other AR drops the guesses and is decoded as before. Writes already ran at the full rate, because AWs are queued ahead of their data.
+     - ``dv/top_rsv`` single_beat_rates; ``dv/rsv`` test_single_beat_runs, test_single_beat_runs_random; ``dv/port`` test_single_beat_duplex; assertions of the read front on the guesses
