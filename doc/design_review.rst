@@ -161,7 +161,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A scratchpad write burst accepted before a frame start that shrinks the split is decoded with the old split but sends its sectors after the hand-over has ended (its data comes late, or it waits in the port or the crossbar). It then overwrites a line that the cache has filled into a joining way. Draining only the partition's lane queues misses these sectors.
      - serious
      - Each port counts the sectors of the bursts bound to each frame parity from the address handshake until they are done. A hand-over of any kind ends only when no port holds a sector bound before the latest frame start.
-     - ``dv/top`` handover_drain_seed1 to handover_drain_seed3; assertions on the counts
+     - ``dv/top`` handover_drain_seed1 to handover_drain_seed3; ``dv/top_rsv`` rsv_drain_across_shrink; assertions on the counts
    * - W14
      - Back-to-back single-beat reserved reads leave five idle cycles before every AR, because the next address is only seen after the current handshake and its decode takes five cycles. Reserved bursts of fewer than six beats cannot run at one sector a cycle.
      - moderate

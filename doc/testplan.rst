@@ -161,6 +161,9 @@ Reserved-class tests
    * - ``rsv_handover_refused``
      - W7
      - a reserved read and write to the last row of a way leaving the cache while the walk is still cleaning it; SLVERR at the exact cycles, and the dirty line of that row reaches DRAM with its cached data
+   * - ``rsv_drain_across_shrink``
+     - W8, reserved ports
+     - a reserved write accepted before a frame start that shrinks the split, with its data 200 cycles later; the hand-over is still running when the data comes, and lines filled into the joining way read back intact
    * - ``latency_under_full_load`` (full build)
      - the exact-latency target
      - 100,000 reserved sectors exact with eight best-effort ports loading scratchpad and cached DRAM space, refresh running
@@ -214,7 +217,7 @@ Review findings
      - ``rsv_handover_refused`` in ``dv/top_rsv``
      - passes
    * - W8 sectors bound before a frame start reach a joining way
-     - ``handover_drain_seed1`` to ``handover_drain_seed3``
+     - ``handover_drain_seed1`` to ``handover_drain_seed3``, ``rsv_drain_across_shrink`` in ``dv/top_rsv``
      - passes
    * - R14 zero-fill after reset
      - ``reset_mid_traffic``
