@@ -955,6 +955,13 @@ async def rsv_drain_across_shrink(dut):
 
     # fills in sets 0 and 1 while the data is held back, and after the hand-over
     walk = env.dut.u_mss.g_part[0].u_partition.u_cache.u_walk
+    busy_at_data = []
+
+    async def watch():
+        await env.until(at + 3 + hold)
+        busy_at_data.append(int(walk.busy.value))
+
+    cocotb.start_soon(watch())
     fills = []
     for j in range(4, 8):
         for s in range(2):
@@ -963,9 +970,6 @@ async def rsv_drain_across_shrink(dut):
             txn = cpu.write(dram_line_addr(b, 0, line), [rand_data(env.rng) for _ in range(4)], length=3,
                             cache=0b1111)
             await txn.done.wait()
-    busy_before = int(walk.busy.value)
-    await env.until(at + 4 + hold)
-    busy_at_data = int(walk.busy.value)
     await env.drain()
     for j in range(8, 12):
         for s in range(2):
@@ -976,9 +980,8 @@ async def rsv_drain_across_shrink(dut):
     for line in fills:
         cpu.read(dram_line_addr(b, 0, line), length=3, cache=0b1111)
     await env.drain()
-    env.dut._log.info("hand-over busy %d after the first fills and %d when the held data came", busy_before,
-                      busy_at_data)
-    if not busy_at_data:
+    env.dut._log.info("hand-over busy %s in the cycle before the held data came", busy_at_data)
+    if busy_at_data != [1]:
         env.errors.append("hand-over ended before the data of a reserved write bound before it")
     await env.check_dram()
     env.check()
