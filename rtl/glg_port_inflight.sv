@@ -45,6 +45,8 @@ module glg_port_inflight
   logic [1:0][INFLIGHT_W-1:0] count;
   logic [1:0][INFLIGHT_W-1:0] count_next;
   logic [1:0][DONE_W-1:0] done_count;
+  logic [1:0][INFLIGHT_W-1:0] ar_add;
+  logic [1:0][INFLIGHT_W-1:0] aw_add;
 
   // reserved hold line
   always_comb begin
@@ -77,10 +79,9 @@ module glg_port_inflight
       for (int i = 0; i < DONE_N; i++) begin
         done_count[e] += DONE_W'(done[i] && done_parity[i] == 1'($unsigned(e)));
       end
-      count_next[e] = count[e]
-          + ((ar_bind && parity == 1'($unsigned(e))) ? INFLIGHT_W'(ar_len) + 1'b1 : '0)
-          + ((aw_bind && parity == 1'($unsigned(e))) ? INFLIGHT_W'(aw_len) + 1'b1 : '0)
-          - INFLIGHT_W'(done_count[e]);
+      ar_add[e] = (ar_bind && parity == 1'($unsigned(e))) ? INFLIGHT_W'(ar_len) + 1'b1 : '0;
+      aw_add[e] = (aw_bind && parity == 1'($unsigned(e))) ? INFLIGHT_W'(aw_len) + 1'b1 : '0;
+      count_next[e] = count[e] + ar_add[e] + aw_add[e] - INFLIGHT_W'(done_count[e]);
     end
   end
 

@@ -23,9 +23,13 @@ module glg_port_inflight_chk
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
-      added[e] = (INFLIGHT_W + 2)'(count[e])
-          + ((ar_bind && parity == 1'($unsigned(e))) ? (INFLIGHT_W + 2)'(ar_len) + 1'b1 : '0)
-          + ((aw_bind && parity == 1'($unsigned(e))) ? (INFLIGHT_W + 2)'(aw_len) + 1'b1 : '0);
+      added[e] = (INFLIGHT_W + 2)'(count[e]);
+      if (ar_bind && parity == 1'($unsigned(e))) begin
+        added[e] += (INFLIGHT_W + 2)'(ar_len) + 1'b1;
+      end
+      if (aw_bind && parity == 1'($unsigned(e))) begin
+        added[e] += (INFLIGHT_W + 2)'(aw_len) + 1'b1;
+      end
     end
   end
 
