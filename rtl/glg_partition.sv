@@ -92,8 +92,20 @@ module glg_partition
       .int_ack(int_ack)
   );
 
-  // a hand-over ends only after every sector bound before the latest frame start is done
-  assign drain_busy = lane_drain_busy || inflight[!cfg.frame_parity];
+  // A hand-over ends only after every sector bound before the latest frame start is done.
+  // The counts of handshakes just before a frame start arrive two cycles after the parity
+  // flips, so those two cycles are held too.
+  logic [1:0] frame_recent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_recent <= '0;
+    end else begin
+      frame_recent <= {frame_recent[0], frame_start};
+    end
+  end
+
+  assign drain_busy = lane_drain_busy || inflight[!cfg.frame_parity] || frame_recent != '0;
 
   glg_bank #(
       .PART(PART)
