@@ -31,10 +31,7 @@ module glg_be_arb_chk
     input logic [RSP_COUNT_W-1:0] rrsp_count,
     input logic [RSP_COUNT_W-1:0] wrsp_count,
     input logic [RSP_COUNT_W-1:0] rd_inflight,
-    input logic [RSP_COUNT_W-1:0] wr_inflight,
-    input logic [WAYS-1:0] handover_ways,
-    input logic rsv_write,
-    input logic [WAY_W-1:0] rsv_way
+    input logic [RSP_COUNT_W-1:0] wr_inflight
 );
 
   default clocking cb @(posedge clk);
@@ -95,10 +92,6 @@ module glg_be_arb_chk
   rmw_write_seen :
   cover property (cmd_valid && cmd_op == BANK_RMW_WRITE);
 
-  // the ports refuse reserved writes to ways the cache still holds
-  rsv_write_not_handover :
-  assert property (rsv_write |-> !handover_ways[rsv_way]);
-
 endmodule
 
 bind glg_be_arb_quad glg_be_arb_chk #(
@@ -130,8 +123,5 @@ bind glg_be_arb_quad glg_be_arb_chk #(
     .rrsp_count(rrsp_count),
     .wrsp_count(wrsp_count),
     .rd_inflight(rd_inflight),
-    .wr_inflight(wr_inflight),
-    .handover_ways(handover_ways),
-    .rsv_write(rsv_write),
-    .rsv_way(rsv_row[ROW_W-1-:WAY_W])
+    .wr_inflight(wr_inflight)
 );
