@@ -4,6 +4,7 @@ rtl/glg_bank_chk.sv
 rtl/glg_axi_port_chk.sv
 rtl/glg_port_inflight_chk.sv
 rtl/glg_dram_sched_chk.sv
+rtl/glg_dram_response_chk.sv
 rtl/glg_cube_map_chk.sv
 rtl/glg_slot_sched_chk.sv
 rtl/glg_xbar_chk.sv

@@ -25,7 +25,7 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   dram_atomics cached_burst_crossing_channel dram_read_error cache_poison_writeback \
   split_grow_in_flight split_shrink_in_flight class_change_in_flight frame_start_mid_burst \
   atomic_joins_miss atomics_one_dram_word ratio_walks_three_ratios cpu_isolation time_capture \
-  stream_bytes_quota scrub_under_traffic reset_with_dram_in_flight \
+  stream_bytes_quota scrub_under_traffic reset_with_dram_in_flight dram_poison_partial_write \
   handover_drain_seed1 handover_drain_seed2 handover_drain_seed3
 
 export COCOTB_RANDOM_SEED ?= 7
