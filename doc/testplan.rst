@@ -43,6 +43,8 @@ The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which spli
 
 Tests that race writes from several ports on one address check the outcome against every serialization that keeps each port's issue order, as the ordering rules allow. A read that follows a write of the same sector on one port waits for the write's B response. Other random traffic gives each port its own addresses.
 
+The random tests (``test_random``) run every port at once on a small set of hot rows, lines and cube coordinates, so that reads race writes, partial writes and atomics meet in one row, misses merge and dirty lines are evicted. Their scoreboard does not depend on the lookup order. It keeps, per sector decoded by the model's address map, the bytes known at the last settling point and the writes since. A read byte must equal one of the writes that no write certainly ahead of the read follows, or the settled byte when no write is certainly ahead. A write is certainly ahead of a read when its B handshake came before the read was issued, and one write follows another when it is later in the same port's stream or was issued after the other's B handshake. Atomics go to bytes 8 to 15 of a third of the sectors, which plain writes never touch. Each contended word is checked against every serialization of its old values, and a read racing its atomics must return a value the word held at some point. At each settling point the traffic drains, every sector written is read back and checked, and the read values become known. A run ends by moving every way to the scratchpad, which writes back every dirty line, and then checks every known scratchpad sector through the ports and every known DRAM sector in the DRAM device. Traffic that crosses a frame start only uses addresses that decode alike in every mode it may meet, and rows that were ever cache ways are unknown until written. Scrub runs every 8 to 64 cycles, so its read-modify-writes meet those of partial writes and atomics. A run fails when it made no racing read, no contended atomic word or no DRAM sector to check.
+
 Model analyses
 --------------
 
@@ -166,12 +168,24 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``cpu_isolation``
      - the fixed-mask isolation target
-     - with split 8 and masks 0x0F00 and 0xF000, one CPU port makes 160 allocating reads and writes in two sets, once alone and once while an accelerator port allocates in the same sets and another writes there without allocating; the ordered fills and the write-backs of the CPU port's lines seen at the DRAM pins must equal the model's prediction and be the same in both runs, on three seeds. A line is never used again after its eviction, so no fill is answered from a queued write-back. Write-backs are compared as a set, because the DRAM scheduler may reorder posted writes to different sectors.
+     - with split 8 and masks 0x0F00 and 0xF000, one CPU port makes 160 allocating reads and writes in two sets, once alone and once while an accelerator port allocates in the same sets and another writes there without allocating; the ordered fills and the write-backs of the CPU port's lines seen at the DRAM pins must equal the model's prediction and be the same in both runs, on three seeds. A line is never used again after its eviction, so no fill is answered from a queued write-back. Write-backs are compared as a set, because the DRAM scheduler may reorder posted writes to different sectors. A control run with the CPU ways shared with the accelerator class must show a different sequence, so the comparison is known to see interference.
      - passes
    * - ``time_capture``
      - chirp and frame time capture, chirp count
      - 64-bit times captured at chirp and frame starts read over APB, a LO read then a pulse then a HI read returning one capture, chirp count after a frame start and after chirp and frame starts in one cycle
      - passes
+   * - ``random_mixed_1`` to ``random_mixed_3``
+     - ordering rules under contention, cache transparency, atomics, decode errors
+     - four ports with random valid gaps and ready backpressure issue random INCR, WRAP and FIXED bursts, narrow and unaligned, with random and partial-granule strobes and random AxCACHE, over the scratchpad, the SRAM and DRAM cube windows in all three orders and DRAM linear space, with atomics of every opcode and size, malformed atomics and decode errors, in split 8 with chirp starts; every response, every read byte under the race rule, every contended atomic word, final scratchpad and DRAM contents and DRAM timing
+     - passes
+   * - ``random_modes_1`` to ``random_modes_3``
+     - hand-over and ratio walks with traffic
+     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again
+     - passes
+   * - ``random_deferred_split_1`` to ``random_deferred_split_3``
+     - a frame start during a hand-over with a differing split
+     - the traffic of ``random_modes`` with every frame start followed by a second one whose split differs, then traffic and reads of the rows between the two splits while the old split is kept, and the deferred split armed again at a third frame start
+     - expected to fail: the ports decode the scratchpad and SRAM cube windows with the deferred split while the cache keeps the old one, so rows between the two splits get OKAY where DECERR is due, or DECERR where the rows are still scratchpad
    * - ``stream_bytes_quota``
      - stream byte counters and quotas, deadline interrupt
      - random INCR, WRAP and FIXED bursts, narrow and unaligned, with random write strobes on every port over three chirps; RD_BYTES and WR_BYTES against the counting rule after every step, QUOTA_STATUS, DL_STATUS.QUOTA and ``irq_deadline`` against the quotas, W1C clearing, counters restarting at a chirp start
@@ -333,7 +347,7 @@ Requirements and corner cases
    * - dirty sector written back exactly once before its way changes owner or mode
      - ``cache_fill_evict``, ``split_grow_in_flight``, ``ratio_walks_three_ratios``; ``test_handover_grow``, ``test_handover_class_change`` and ``test_cached_writeback_reuse`` in ``dv/cache``
    * - atomics to one address in arrival order, none lost
-     - ``atomics_contention``, ``dram_atomics``, ``atomic_joins_miss``, ``atomics_one_dram_word``
+     - ``atomics_contention``, ``dram_atomics``, ``atomic_joins_miss``, ``atomics_one_dram_word``, ``random_mixed_1`` to ``random_mixed_3``
    * - double-bit error returned poisoned, on time
      - ``ecc_injection``, ``poisoned_reserved_read``, ``dram_read_error``, ``cache_poison_writeback``
    * - modes applied only at a frame start, one burst one layout
@@ -342,6 +356,8 @@ Requirements and corner cases
      - ``split_grow_in_flight``
    * - scratchpad-to-cache switch with scratchpad bursts in flight
      - ``split_shrink_in_flight``; ``test_handover_shrink`` in ``dv/cache``
+   * - a frame start during a hand-over (new masks applied, a differing split deferred and flagged)
+     - ``random_modes_1`` to ``random_modes_3``, ``random_deferred_split_1`` to ``random_deferred_split_3`` (expected to fail); ``test_handover_frame_during_walk`` in ``dv/cache`` and ``test_handover_status`` in ``dv/regs``
    * - port class change with traffic in flight
      - ``class_change_in_flight``; ``test_class_change`` in ``dv/port``
    * - atomic to a sector with a miss outstanding
@@ -395,8 +411,6 @@ These cases have unit tests only, or no test.
      - covering tests
    * - MSHR merging of eight targets and the miss-entry limit
      - ``test_cached_merge_limits`` and ``test_mshr_limits`` in ``dv/cache``; no top-level test
-   * - a frame start during a hand-over (new masks applied, a differing split deferred and flagged)
-     - ``test_handover_frame_during_walk`` in ``dv/cache`` and ``test_handover_status`` in ``dv/regs``; no top-level test
    * - a frame start during a shadow update
      - ``test_frame_mid_update`` in ``dv/regs``; no top-level test
    * - reserved accesses to rows in hand-over
