@@ -239,8 +239,10 @@ module glg_be_arb_quad
                      || ((cache_cmd.op == BANK_READ) ? rd_credit : wr_credit);
   assign lane_refused = handover_ways[lane_cmd.row[ROW_W-1-:WAY_W]];
   assign refuse_take = !lane_empty && lane_refused && lane_credit && !refuse_valid;
-  assign cache_blocked = refuse_valid && !cache_cmd.src.internal
-                      && ((cache_cmd.op == BANK_READ) == refuse_read);
+  // a refusal taken in this cycle holds the last credit of its queue as well
+  assign cache_blocked = !cache_cmd.src.internal
+      && ((refuse_valid && ((cache_cmd.op == BANK_READ) == refuse_read))
+          || (refuse_take && ((cache_cmd.op == BANK_READ) == (lane_cmd.op == BANK_READ))));
   assign lane_ok = !lane_empty && !lane_refused && lane_credit && !refuse_valid
                 && !(rmw_open && (lane_cmd.op == BANK_RMW || lane_cmd.row == rmw_open_row));
   assign cache_ok = cache_valid && cache_credit && !cache_blocked
