@@ -55,6 +55,8 @@ module glg_axi_port_flat
     input logic frame_parity,
     input grant_t [NUM_PARTS-1:0] grant,
     input logic [NUM_PARTS-1:0] owns_any,
+    input logic [NUM_PARTS-1:0][WAYS-1:0] handover_ways,
+    output logic [1:0] inflight,
     input logic init_done,
 
     // best-effort sectors
@@ -177,6 +179,8 @@ module glg_axi_port_flat
       .cfg      (cfg),
       .grant    (grant),
       .owns_any (owns_any),
+      .handover_ways(handover_ways),
+      .inflight (inflight),
       .init_done(init_done),
       .rd_req   (rd_lane),
       .wr_req   (wr_lane),

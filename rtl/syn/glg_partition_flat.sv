@@ -47,6 +47,8 @@ module glg_partition_flat
     output grant_t grant,
     output logic [NUM_PORTS-1:0] owns_any,
     output logic full_table,
+    input logic [1:0] inflight,
+    output logic [WAYS-1:0] handover_ways,
 
     // dram channel
     output logic dram_row_valid,
@@ -149,6 +151,8 @@ module glg_partition_flat
       .grant         (grant),
       .owns_any      (owns_any),
       .full_table    (full_table),
+      .inflight      (inflight),
+      .handover_ways (handover_ways),
       .phy           (phy),
       .evt           (evt),
       .handover_busy (handover_busy),
