@@ -153,10 +153,15 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Every row bit is folded into the bank hash and the bank-group bits are taken from the other half. An aged request forces a row switch only when no aged request hits the open row.
      - ``dv/dram`` util_tiled
    * - W7
-     - A reserved access to a row of a way in hand-over cannot be refused at the partition, because its response time is fixed.
-     - moderate
-     - None yet. Best-effort accesses to such rows get SLVERR; reserved ones are performed. Listed in the known issues.
-     - none
+     - A reserved write to a row of a way that the walk is cleaning is performed, and the walk then writes the row back to DRAM as the cached line. It cannot be refused at the partition, because its response time is fixed.
+     - serious
+     - The port refuses it when it books, with SLVERR at the reserved latency and no bank access. Every partition sends the ways it still holds for the cache to the ports, one cycle later, and they reach the ports before any sector decoded with the new modes can book. A deferred split keeps its ways refused.
+     - ``dv/top_rsv`` rsv_handover_refused; assertion rsv_write_not_handover
+   * - W8
+     - A scratchpad write burst accepted before a frame start that shrinks the split is decoded with the old split but sends its sectors after the hand-over has ended (its data comes late, or it waits in the port or the crossbar). It then overwrites a line that the cache has filled into a joining way. Draining only the partition's lane queues misses these sectors.
+     - serious
+     - Each port counts the sectors of the bursts bound to each frame parity from the address handshake until they are done. A hand-over of any kind ends only when no port holds a sector bound before the latest frame start.
+     - ``dv/top`` handover_drain_seed1 to handover_drain_seed3; ``dv/top_rsv`` rsv_drain_across_shrink; assertions on the counts
    * - W10
      - Under a table whose free cycles of a quadrant each follow a grant of a reserved port, that port rewrites an atomic's operand in the bank cycle before every free cycle. The atomic's result, registered a cycle ahead of its write, would miss each of these writes, so the atomic deferred its write to the next free cycle and never completed.
      - serious
@@ -177,3 +182,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - moderate
      - None in the bank mapping. Two cube bases whose difference folds to zero in the hash share every bank, and a chirp-major column uses all sixteen banks, so no fixed mapping avoids the case. The specification gives the range measured over ten placements per order and timing set. Listed in the known issues.
      - ``dv/dram`` util_sweep_range, util_sweep_chirp, util_sweep_channel, util_sweep_channel_824 (set B chirp-major and 8 x 2 x 4 expected to fail)
+   * - W14
+     - Back-to-back single-beat reserved reads leave five idle cycles before every AR, because the next address is only seen after the current handshake and its decode takes five cycles. Reserved bursts of fewer than six beats cannot run at one sector a cycle.
+     - moderate
+     - The read front decodes the sectors after each burst ahead as guessed single-beat reads. A single-beat AR at the oldest guess is accepted in its first valid cycle when its sector can be booked, and any other AR drops the guesses and is decoded as before. Writes already ran at the full rate, because AWs are queued ahead of their data.
+     - ``dv/top_rsv`` single_beat_rates; ``dv/rsv`` test_single_beat_runs, test_single_beat_runs_random; ``dv/port`` test_single_beat_duplex; assertions of the read front on the guesses

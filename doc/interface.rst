@@ -197,7 +197,7 @@ Transactions
 
 Every AXI burst type is supported: INCR, WRAP and FIXED, with narrow and unaligned transfers, AxLEN up to 255 and no 4 KiB boundary check. The port splits each burst into one sector request per beat. Write beats use WSTRB as given. Sectors of one burst can go to different partitions or windows, and each is decoded alone. A read beat's RRESP is its own sector's response. A read beat whose sector holds any poisoned granule gets SLVERR with RUSER[0] set, even when its byte lanes avoid that granule. A write's BRESP is DECERR if any beat was DECERR, else SLVERR if any beat was SLVERR, else OKAY.
 
-A port raises WREADY only for beats of a burst whose AW handshake has completed. An AxSIZE above 5 is treated as 5. Each port holds up to 64 read sectors and 64 write sectors in flight. R and B return transactions in AXI order within an ID. Transactions with different IDs may complete out of order. The beats of one read burst are never interleaved with another burst's beats. A port accepts at most one sector per cycle in each direction, so it moves 32 bytes a cycle each way.
+A port raises WREADY only for beats of a burst whose AW handshake has completed. An AxSIZE above 5 is treated as 5. Each port holds up to 64 read sectors and 64 write sectors in flight. R and B return transactions in AXI order within an ID. Transactions with different IDs may complete out of order. The beats of one read burst are never interleaved with another burst's beats. A port accepts at most one sector per cycle in each direction, so it moves 32 bytes a cycle each way. A best-effort port sustains this rate with back-to-back single-beat bursts and any mix of IDs (one AR, one AW and one W beat a cycle, and one R beat and one B response a cycle), as long as the partitions take its sectors without waiting. The rate of a reserved port is given under the reserved class.
 
 Atomics
 ~~~~~~~
@@ -315,6 +315,8 @@ A port is reserved or best-effort, by a shadowed register. A reserved port may a
 
 A reserved port raises ARREADY only in a cycle in which sector 0 of the waiting burst can be booked, so the handshake cycle t is chosen by the block, and the latency is counted from it. Sector k of a read is booked at t + k. AWs are accepted ahead of their data, and WREADY is low until the next beat can be booked. Each sector is performed in the bank on one bank cycle in the window t + 3 to t + 11 of its booking cycle t (9 cycles).
 
+A reserved port books at most one read sector and one W beat per cycle, and it reaches that rate whenever the sectors find grants. The address of a burst is decoded before its handshake, and the next AR is decoded while the sectors of the current burst are booked. Because the next AR is only seen after the handshake of the current one, the port also decodes the sectors that follow the last sector of a burst in advance, each as a single-beat read. A single-beat AR for the oldest of these sectors, decoded with the modes active at its handshake, is accepted in the first cycle in which it is valid and its sector can be booked. Back-to-back single-beat reads of consecutive sectors (a sweep of one sector per burst in any order window) therefore move one read sector a cycle, each with its R beat exactly 16 cycles after its handshake. Any other AR waits for its own decode, which overlaps only the sectors of the burst before it, so it follows a burst of fewer than six beats after a gap. Write beats are decoded in order from the queued AWs, so back-to-back single-beat writes move one W beat a cycle at any addresses, each with its B response exactly 12 cycles after its W handshake. A port that owns two rotating slots in a partition can book one read and one write there every cycle.
+
 A reserved request that is not allowed is answered at exactly the reserved latency without touching a bank: DECERR for an address that is unmapped or outside the layout or block, SLVERR for DRAM space, an atomic, a row in hand-over, or a partition whose active table gives the port no rotating slot. A write beat whose strobes cover part of a 32-bit granule writes its whole granules, leaves the partial ones unchanged and gets SLVERR.
 
 The reads of a port book in order, and so do its write beats: a sector is booked only after the one before it, and only inside its own window of the cycle in which it books. A later sector that finds no grant in its window is a reserved conflict. It is booked on the first granted bank cycle, its beat and those after it are late, each conflict cycle is counted, and the deadline interrupt is raised. A sector that finds no grant of its port for its partition and quadrant in its window for 4 x L x D cycles in which it is offered is answered SLVERR (four table periods, so that short tables still show every quadrant). Cycles in which the port's grants are only taken by its own bookings do not count. A reserved port that holds RREADY or BREADY low delays its own later responses, each late cycle is counted, and the deadline interrupt is raised. Nothing else can delay a reserved response.
@@ -371,7 +373,13 @@ A non-allocating write with a partial byte mask that misses a poisoned DRAM sect
 Hand-over and ratio
 ~~~~~~~~~~~~~~~~~~~
 
-A way is walked when a frame start moves it out of the cache (the split grows) or changes its CPU or accelerator mask bit. The cache samples the new modes two cycles after the frame start pulse reaches it. Walk steps run one per set and walked way, sets ascending and then ways ascending, taking turns with lookups. A step writes back every dirty sector of its line, exactly once, and invalidates the line. A step waits while a miss entry still owns its way, and a sector miss to a line of a walked way still takes a miss entry. While the walk runs, each class allocates only in its old ways minus the walked ones. Best-effort scratchpad requests to rows of ways leaving the cache get SLVERR with zero data from frame start + 3 until the hand-over ends. The hand-over ends when every step is done, every write-back of the walk has been accepted by the DRAM scheduler, and, when the split shrinks, the requests that were in the partition's lane queues at the start have left for the bank. A frame start during a hand-over applies the new masks and ratio enable (their walk follows at once), keeps a differing split for the next frame start and flags it. Reserved accesses to rows in hand-over are not refused.
+A way is walked when a frame start moves it out of the cache (the split grows) or changes its CPU or accelerator mask bit. The cache samples the new modes two cycles after the frame start pulse reaches it. Walk steps run one per set and walked way, sets ascending and then ways ascending, taking turns with lookups. A step writes back every dirty sector of its line, exactly once, and invalidates the line. A step waits while a miss entry still owns its way, and a sector miss to a line of a walked way still takes a miss entry. While the walk runs, each class allocates only in its old ways minus the walked ones.
+
+The hand-over ends when every step is done, every write-back of the walk has been accepted by the DRAM scheduler, and every sector of every burst whose address handshake came before the latest frame start is done. A best-effort sector is done when its read data has reached its port or its write has been acknowledged, or when the port has answered it without a partition (DECERR, or a malformed atomic). A reserved sector is done 16 cycles after it was booked or refused. Ways change owner or class only when the hand-over ends, so no sector decoded with the previous modes reaches a row after its way has changed owner, wherever it waited (in a port, the crossbar or a lane queue). The same holds for a walk started by a ratio decision. Because a burst must complete within one frame period, the wait adds at most one frame period to a hand-over.
+
+A way is in hand-over while the split of the active modes gives it to the scratchpad and the cache still holds it. For a frame start pulse at the block's input in cycle t this starts in cycle t + 2, the first cycle with the new modes, and lasts until the hand-over that moves the way out of the cache ends. A scratchpad or SRAM cube sector to a row of a way in hand-over never touches the bank. A best-effort one gets SLVERR with zero data. A reserved one gets SLVERR at exactly its reserved latency, and so does a reserved sector booked in the cycle after the hand-over ends, because the ports see the hand-over state of every partition one cycle late.
+
+A frame start during a hand-over applies the new masks and ratio enable (their walk follows at once), keeps a differing split for the next frame start and flags it. The ways that the deferred split gives to the scratchpad stay cache ways, and stay in hand-over, until the hand-over that the next frame start begins for them ends.
 
 A reset starts no hand-over. The cache takes the reset modes of the active set in the first cycle after ``rst_n`` is released, however long the reset lasted.
 

@@ -134,6 +134,10 @@ Status is that of the last run of the reduced build.
      - poison carried on write-back, R10
      - a double-bit error flipped into a dirty cached sector, the sector read poisoned, evicted with the DRAM poison flag and reloaded poisoned as a whole
      - passes
+   * - ``handover_drain_seed1`` to ``handover_drain_seed3``
+     - W8, split change with dirty lines and misses in flight, class change walk
+     - a 16-beat scratchpad write burst whose data comes 300 cycles late and scratchpad reads, all bound before a frame start that shrinks the split from 8 to 4 ways and moves way 11 to the accelerator class, with hits on dirty lines of the walked way and misses in flight; later fills go into the joining ways; every response, and the DRAM contents after a final walk of every way, against the model; three seeds with random backpressure
+     - passes
    * - ``split_grow_in_flight``
      - cache to scratchpad hand-over, corner case of the requirements
      - split 8 to 10 on three seeds with dirty lines in the leaving ways and allocating read and write misses in flight behind a busy DRAM read queue, some of them in the leaving ways; HANDOVER_BUSY, leaving rows answered SLVERR with zero data during the walk, CPU traffic during the walk, HANDOVER_STATUS.DONE, the rows usable as scratchpad after it, walked lines reloaded with their written-back data; every response, every DRAM read and write per sector and the DRAM contents against the model
@@ -237,6 +241,9 @@ Reserved-class tests
    * - ``duplex_one_port``
      - R8
      - one port reading and writing one partition with one and two rotating slots
+   * - ``single_beat_rates``
+     - port rate with single-beat bursts
+     - one port with two rotating slots issues back-to-back single-beat reads of consecutive sectors and single-beat writes; one AR and one W handshake a cycle, each in the first cycle the model's slot schedule allows, R exactly 16 and B exactly 12 cycles later, zero conflicts
    * - ``be_rmw_under_tables``
      - R5
      - best-effort atomics, partial writes and scrub complete under three-owner and long-slot tables
@@ -249,6 +256,12 @@ Reserved-class tests
    * - ``no_grant_sectors``
      - no grant within the limit
      - sectors given up with SLVERR at the specified cycles, no-grant status and interrupt
+   * - ``rsv_handover_refused``
+     - W7
+     - a reserved read and write to the last row of a way leaving the cache while the walk is still cleaning it; SLVERR at the exact cycles, and the dirty line of that row reaches DRAM with its cached data
+   * - ``rsv_drain_across_shrink``
+     - W8, reserved ports
+     - a reserved write accepted before a frame start that shrinks the split, with its data 200 cycles later; the hand-over is still running when the data comes, and lines filled into the joining way read back intact
    * - ``atomic_progress_under_rewrites``
      - W10, atomics in arrival order
      - two best-effort ports run 48 atomics on one word while a reserved port rewrites its sector right before every free cycle of the quadrant; each atomic writes on the first free bank cycle four after its read, and its old value and the final sector match a replay in the specified order
@@ -299,7 +312,13 @@ Review findings
      - ``full_table_stalls_be`` in ``dv/top_rsv``
      - passes
    * - R13 class change walk
-     - ``test_handover_class_change`` in ``dv/cache``
+     - ``test_handover_class_change`` in ``dv/cache``, ``handover_drain_seed1`` to ``handover_drain_seed3``
+     - passes
+   * - W7 reserved access to a way in hand-over
+     - ``rsv_handover_refused`` in ``dv/top_rsv``
+     - passes
+   * - W8 sectors bound before a frame start reach a joining way
+     - ``handover_drain_seed1`` to ``handover_drain_seed3``, ``rsv_drain_across_shrink`` in ``dv/top_rsv``
      - passes
    * - R14 zero-fill after reset
      - ``reset_mid_traffic``
@@ -395,6 +414,8 @@ These cases have unit tests only, or no test.
    * - a frame start during a shadow update
      - ``test_frame_mid_update`` in ``dv/regs``; no top-level test
    * - reserved accesses to rows in hand-over
-     - no test
+     - ``rsv_handover_refused`` in ``dv/top_rsv``
+   * - sectors bound before a frame start that shrinks the split
+     - ``handover_drain_seed1`` to ``handover_drain_seed3``, ``rsv_drain_across_shrink`` in ``dv/top_rsv``
    * - a ratio decision arriving during a walk
      - no test

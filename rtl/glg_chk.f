@@ -1,6 +1,8 @@
 rtl/glg_be_arb_chk.sv
+rtl/glg_be_arb_rsv_chk.sv
 rtl/glg_bank_chk.sv
 rtl/glg_axi_port_chk.sv
+rtl/glg_port_inflight_chk.sv
 rtl/glg_dram_sched_chk.sv
 rtl/glg_dram_response_chk.sv
 rtl/glg_cube_map_chk.sv
@@ -8,6 +10,7 @@ rtl/glg_slot_sched_chk.sv
 rtl/glg_xbar_chk.sv
 rtl/glg_regs_chk.sv
 rtl/glg_port_rsv_chk.sv
+rtl/glg_rsv_rd_front_chk.sv
 rtl/glg_tag_chk.sv
 rtl/glg_mshr_chk.sv
 rtl/glg_cache_chk.sv
