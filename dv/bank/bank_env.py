@@ -7,7 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from glg_model.atomics import AMO_NONE
-from glg_model.bank import GRANULES, ArrayModel
+from glg_model.bank import GRANULES, ArrayModel, operand_granules, reserved_after_atomic
 from glg_model.ecc import codeword
 
 QUADS = 4
@@ -378,15 +378,15 @@ class BankEnv:
             del self.rsv_writes[q][c]
 
     def late_operand_write(self, q, pend, write):
-        """A reserved write in the bank cycle before an atomic's write to one of its operand
-        granules, which is ordered after the atomic."""
+        """The reserved write that is ordered after the atomic, if any."""
         if pend["amo"] == AMO_NONE:
             return None
-        late = self.rsv_writes[q].get(write - 1)
         operand = operand_granules(pend["strb"], pend["amo_dword"])
-        if late and late[0] == pend["row"] and late[1] & operand:
+        late = [(cycle, w) for cycle, w in self.rsv_writes[q].items()
+                if w[0] == pend["row"] and reserved_after_atomic(write, operand, cycle, w[1])]
+        if late:
             self.late_operand_writes += 1
-            return late
+            return late[0][1]
         return None
 
     def expect_ack(self, q, internal, src, err, old):
@@ -489,14 +489,6 @@ class BankEnv:
     def finish(self):
         self.check_events()
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
-
-
-def operand_granules(strb, dword):
-    # granules of an atomic operand, placed at the lowest strobe as the bank does
-    offset = (strb & -strb).bit_length() - 1 if strb else 0
-    if dword:
-        return (0x3 << (2 * (offset >> 3))) & 0xFF
-    return 1 << (offset >> 2)
 
 
 def granule_mask_strb(gmask):

@@ -238,6 +238,17 @@ def test_bank_rmw_keeps_poison_on_refused_write():
     assert array.mem[0][3][1].pcode
 
 
+def test_reserved_write_before_atomic_write_is_ordered_after():
+    from glg_model.bank import operand_granules, reserved_after_atomic
+    dword = operand_granules(0xFF << 8, 1)
+    word = operand_granules(0xF << 12, 0)
+    assert (dword, word) == (0xC, 0x8)
+    assert reserved_after_atomic(20, dword, 19, 0x04)
+    assert not reserved_after_atomic(20, dword, 18, 0xFF)
+    assert not reserved_after_atomic(20, dword, 19, 0x03)
+    assert not reserved_after_atomic(20, word, 19, 0x04)
+
+
 # slot schedule
 
 def test_slot_anchor_and_table_switch():

@@ -3,6 +3,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from glg_env import TestFailure
 from glg_model import GlgModel, SlotTable
+from glg_model.bank import operand_granules, reserved_after_atomic
 from glg_model.params import SECTOR_BYTES
 from rsv_env import SCRUB_INTERVAL, RsvEnv
 from rsv_stim import rand_data
@@ -146,10 +147,13 @@ async def atomic_progress_under_rewrites(dut):
                               % (len(missed), missed[0]))
     dut._log.info("%d atomics, %d of them right after a reserved write to their operand", len(monitor.atomics), late)
 
-    # replay in bank order: an atomic writing on bank cycle w comes after the reserved writes up
-    # to w - 2 and before the one on w - 1; per port, the bank sees atomics in issue order
+    # replay in bank order, each atomic ahead of the reserved writes ordered after it; per
+    # port, the bank sees atomics in issue order
     events = [(w["bank"], 0, w) for w in rsv_at.values()]
-    events += [(a["write"] - 1, -1, a) for a in monitor.atomics]
+    for a in monitor.atomics:
+        operand = operand_granules(a["strb"], a["amo_dword"])
+        after = [b for b, w in rsv_at.items() if reserved_after_atomic(a["write"], operand, b, w["gmask"])]
+        events.append((min(after + [a["write"]]), -1, a))
     taken = {2: 0, 3: 0}
     for _, kind, e in sorted(events, key=lambda x: (x[0], x[1])):
         if kind == 0:

@@ -5,6 +5,25 @@ GRANULES = SECTOR_BYTES // 4
 AMO_OPS = list(range(1, 8))
 
 
+def operand_granules(strb, dword):
+    """Granule mask of an atomic operand, placed at the lowest strobe as the bank does."""
+    offset = (strb & -strb).bit_length() - 1 if strb else 0
+    if dword:
+        return (0x3 << (2 * (offset >> 3))) & 0xFF
+    return 1 << (offset >> 2)
+
+
+def reserved_after_atomic(write, operand, rsv_bank, rsv_gmask):
+    """Whether a reserved write to an atomic's row takes effect after the atomic.
+
+    The atomic writes on bank cycle write and operates on its operand as it stands
+    after bank cycle write - 2. A reserved write on write - 1 that covers an operand
+    granule is ordered after the atomic and keeps its data. Reserved writes on
+    earlier cycles are merged into the held row first.
+    """
+    return rsv_bank == write - 1 and rsv_gmask & operand != 0
+
+
 class Granule:
     __slots__ = ("value", "poisoned", "flips", "pcode")
 
