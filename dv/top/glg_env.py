@@ -16,7 +16,10 @@ sys.path.insert(0, os.path.join(HERE, "..", "common"))
 from apb import ApbMaster  # noqa: E402
 from glg_model import FULL, REDUCED, GlgModel, burst_beats, merge_bresp  # noqa: E402
 from glg_model.addrmap import DECERR, OKAY, SLVERR  # noqa: E402
+from glg_model.cache import (LINE_MISS, LINE_SECTORS, PartitionCache,  # noqa: E402
+                             RatioController)
 from glg_model.dram import dram_sector  # noqa: E402
+from glg_model.params import WAYS  # noqa: E402
 
 CLOCK_NS = 10
 RESP_NAMES = {OKAY: "OKAY", 1: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
@@ -310,6 +313,227 @@ class DramMonitor:
                     self.log.append((self.env.cycle, c, "WR" if is_write else "RD", dsec))
 
 
+class LookupMonitor:
+    """DRAM-space requests as they enter each partition's cache, fed to a tag model in that
+    order, and the DRAM reads and writes it predicts against the column commands at the pins.
+
+    Walk steps are not seen at the cache boundary, so a lookup to a line of a walked way whose
+    step may still be pending leaves its set unsure, as does a line miss within a few cycles of
+    a mode change, whose allocation may have used either mask. The commands of unsure sets are
+    not compared. A partition whose ratio controller may have counted such a lookup, or that
+    meets a frame start during a hand-over, is unsure as a whole. A walk that empties the cache
+    makes its partition sure again.
+    """
+
+    # the cache samples new modes two cycles after the frame start pulse
+    SAMPLE_LAG = 2
+    EDGE = 6
+    QUIET = 300
+
+    def __init__(self, env):
+        self.env = env
+        b = env.build
+        self.build = b
+        self.caches = [PartitionCache(b.sets, part) for part in range(b.parts)]
+        self.armed = {}
+        self.starts = []
+        self.unsure = set()
+        self.unsure_parts = set()
+        self.resync = set()
+        self.edges = [[] for _ in range(b.parts)]
+        self.recent = deque()
+        self.busy = [0] * b.parts
+        self.walk_from = [None] * b.parts
+        self.reads = Counter()
+        self.writes = Counter()
+        self.seen_reads = Counter()
+        self.seen_writes = Counter()
+        self.lookups = 0
+        self.compared = 0
+        self.skipped = 0
+        # the simulator shows no signal of an interface port, so each cache's lane port is
+        # watched through the interface instance bound to it
+        mss = env.dut.u_mss
+        self.lanes = [mss.xb_dram_lane[k] for k in range(b.parts)]
+        self.handover = [mss.g_part[k].u_partition.u_cache.handover_busy for k in range(b.parts)]
+        row_w = 4 + (b.sets - 1).bit_length()
+        low = [("data", 256), ("strb", 32), ("dsec", b.dsec_bits), ("row", row_w), ("quad", 2), ("part", 2),
+               ("accel", 1), ("alloc", 1), ("dram", 1), ("amo_dword", 1), ("amo", 4), ("kind", 2)]
+        self.fields = []
+        shift = 0
+        for name, width in low:
+            self.fields.append((name, shift, (1 << width) - 1))
+            shift += width
+        cocotb.start_soon(self._run())
+
+    def unpack(self, value):
+        return {name: value >> shift & mask for name, shift, mask in self.fields}
+
+    def arm(self, part, split, cpu_mask, acc_mask, ratio=None):
+        """Modes programmed for the next frame start; ratio is (thr_low, thr_high, interval) or None."""
+        self.armed[part] = (split, cpu_mask, acc_mask, ratio)
+
+    def set_of(self, dsec):
+        return dsec // LINE_SECTORS % self.build.sets
+
+    def sure(self, part, dsec):
+        return part not in self.unsure_parts and (part, self.set_of(dsec)) not in self.unsure
+
+    # mode changes
+    def edge(self, part, cycle):
+        self.edges[part] = [e for e in self.edges[part] if e >= cycle - self.EDGE] + [cycle]
+        for when, p, index in self.recent:
+            if p == part and when >= cycle - self.EDGE:
+                self.doubt(part, index)
+
+    def doubt(self, part, index):
+        self.resync.discard(part)
+        self.unsure.add((part, index))
+        if self.caches[part].ratio is not None:
+            self.unsure_parts.add(part)
+
+    def apply(self, part, settings, cycle):
+        split, cpu_mask, acc_mask, ratio = settings
+        cache = self.caches[part]
+        if cache.busy or self.busy[part]:
+            self.unsure_parts.add(part)
+        if ratio is None:
+            cache.ratio = None
+        elif cache.ratio is None:
+            cache.ratio = RatioController(*ratio)
+        else:
+            cache.ratio.thr_low, cache.ratio.thr_high, cache.ratio.interval = ratio
+        cache.frame_start(split, cpu_mask, acc_mask)
+        if cache.busy and self.walk_from[part] is None:
+            self.walk_from[part] = cycle
+
+    def end_handover(self, part):
+        cache = self.caches[part]
+        walk = cache.walk
+        if walk is None:
+            return
+        for index, way in walk.steps:
+            if (index, way) in walk.remaining:
+                self.predict_writes(part, cache.walk_step(index, way))
+        cache.handover_done()
+        self.walk_from[part] = None
+        if cache.walk is not None:
+            self.unsure_parts.add(part)
+            self.walk_from[part] = self.env.cycle
+        elif cache.walk is None and cache.mode.split == WAYS and cache.ratio is None:
+            self.resync.add(part)
+
+    def predict_writes(self, part, dsecs):
+        for dsec in dsecs:
+            self.writes[(part, dsec)] += 1
+
+    # lookups
+    def lookup(self, part, req, cycle):
+        cache = self.caches[part]
+        dsec = req["dsec"]
+        index = self.set_of(dsec)
+        _, way = cache.locate(dsec)
+        walk = cache.walk
+        if walk is not None and way is not None and (index, way) in walk.remaining:
+            self.doubt(part, index)
+        decisions = len(cache.ratio.decisions) if cache.ratio is not None else 0
+        result = cache.lookup(dsec, req["kind"], bool(req["alloc"]), bool(req["accel"]))
+        self.lookups += 1
+        if result.outcome == LINE_MISS or (way is None and req["alloc"]):
+            if any(cycle - e <= self.EDGE for e in self.edges[part]):
+                self.doubt(part, index)
+            self.recent.append((cycle, part, index))
+        if cache.ratio is not None and len(cache.ratio.decisions) != decisions:
+            self.edge(part, cycle + 3)
+            if cache.busy and self.walk_from[part] is None:
+                self.walk_from[part] = cycle + 3
+        if result.fetch:
+            self.reads[(part, dsec)] += 1
+        if result.dram_write:
+            self.writes[(part, dsec)] += 1
+        self.predict_writes(part, result.writebacks)
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = self.env.cycle
+            while self.recent and self.recent[0][0] < cycle - self.EDGE:
+                self.recent.popleft()
+            if int(dut.frame_start.value) and self.armed:
+                self.starts.append((cycle + self.SAMPLE_LAG, self.armed))
+                self.armed = {}
+            while self.starts and self.starts[0][0] <= cycle:
+                when, armed = self.starts.pop(0)
+                for part, settings in armed.items():
+                    self.edge(part, when)
+                    self.apply(part, settings, when)
+            for part in range(self.build.parts):
+                # a walk with no step may end before the hand-over flag is ever seen
+                busy = int(self.handover[part].value)
+                started = self.walk_from[part]
+                if (self.busy[part] and not busy) or (
+                        not busy and started is not None and cycle > started + self.EDGE):
+                    if started is not None:
+                        self.edge(part, cycle)
+                        self.end_handover(part)
+                self.busy[part] = busy
+                if busy and started is not None:
+                    self.walk_from[part] = cycle
+                lane = self.lanes[part]
+                if int(lane.valid.value) and int(lane.ready.value):
+                    self.lookup(part, self.unpack(int(lane.req.value)), cycle)
+
+    async def check(self):
+        """Wait until the DRAM pins are quiet, then compare the commands since the last check with the
+        prediction: a queued write can absorb a later write to its sector and answer a later read of
+        it, so only those two may show fewer commands."""
+        seen = self.env.dram_monitor
+        start = self.env.cycle
+        last = len(seen.log)
+        quiet_since = self.env.cycle
+        while self.env.cycle - quiet_since < self.QUIET and self.env.cycle - start < 20 * self.QUIET:
+            await RisingEdge(self.env.dut.clk)
+            if len(seen.log) != last:
+                last, quiet_since = len(seen.log), self.env.cycle
+        reads = seen.reads - self.seen_reads
+        writes = seen.writes - self.seen_writes
+        self.seen_reads, self.seen_writes = Counter(seen.reads), Counter(seen.writes)
+        errors = []
+        if seen.unknown_rows:
+            errors.append("%d column commands to a bank with no row open" % seen.unknown_rows)
+        for key in sorted(set(self.writes) | set(writes)):
+            if not self.sure(*key):
+                self.skipped += 1
+                continue
+            self.compared += 1
+            want, got = self.writes[key], writes[key]
+            if got > want or (want and not got):
+                errors.append("channel %d sector 0x%x written %d times, predicted %d" % (key + (got, want)))
+        for key in sorted(set(self.reads) | set(reads)):
+            if not self.sure(*key):
+                self.skipped += 1
+                continue
+            self.compared += 1
+            want, got = self.reads[key], reads[key]
+            if got > want or (got < want and not self.writes[key]):
+                errors.append("channel %d sector 0x%x read %d times, predicted %d" % (key + (got, want)))
+        self.reads.clear()
+        self.writes.clear()
+        # an emptied cache is sure again from the next check on, after the commands of its walk
+        for part in self.resync:
+            self.unsure = {u for u in self.unsure if u[0] != part}
+            self.unsure_parts.discard(part)
+        self.resync.clear()
+        for error in errors:
+            self.env.errors.append("cycle %d: %s" % (self.env.cycle, error))
+        for cache in self.caches:
+            for problem in cache.problems:
+                self.env.errors.append("partition %d tag model: %s" % (cache.part, problem))
+            cache.problems.clear()
+
+
 class GlgEnv:
     def __init__(self, dut, seed=1, full=None):
         self.dut = dut
@@ -328,6 +552,7 @@ class GlgEnv:
         self.apb = None
         self.armed = {}
         self.dram_monitor = None
+        self.lookup_monitor = None
         self.time_offset = 0
 
     async def start(self, reset_cycles=8):
@@ -354,6 +579,10 @@ class GlgEnv:
             await RisingEdge(self.dut.clk)
             self.cycle += 1
             self.dut.time_now.value = self.cycle + self.time_offset
+
+    def monitor_lookups(self):
+        self.lookup_monitor = LookupMonitor(self)
+        return self.lookup_monitor
 
     def assert_reset(self):
         self.dut.rst_n.value = 0

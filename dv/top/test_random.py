@@ -515,6 +515,8 @@ class Traffic:
         for key, rec in self.board.sectors.items():
             if rec.writes or rec.atomics:
                 rec.forget()
+        if env.lookup_monitor is not None:
+            await env.lookup_monitor.check()
         env.check()
 
     def check_atomics(self, key, rec, raw):
@@ -608,6 +610,9 @@ class ModeControl:
                 await env.apb.write_ok(part_reg(part, WAY_INTERVAL), interval)
             if cubes:
                 await self.write_cube(part, self.traffic.cubes[part])
+        if env.lookup_monitor is not None:
+            for part, (split, cpu, acc, ratio) in settings.items():
+                env.lookup_monitor.arm(part, split, cpu, acc, ratio)
         arm = sum(1 << part for part in settings)
         if classes is not None:
             await env.apb.write_ok(CLASS, classes << 16)
@@ -737,6 +742,7 @@ async def setup(dut, seed):
     rng = env.rng
     for port in env.ports:
         port.set_backpressure(rng, rng.choice((0.0, 0.1, 0.3)), rng.choice((0.0, 0.2, 0.5)))
+    env.monitor_lookups()
     traffic = Traffic(env, rng)
     traffic.refocus()
     control = ModeControl(env, traffic)
@@ -756,6 +762,9 @@ async def finish(env, traffic, control):
     await control.change({part: (16, 0, 0, None) for part in parts})
     await env.clocks(1500)
     await traffic.settle(keys=[k for k, rec in traffic.board.sectors.items() if rec.known and k[0] == "sram"])
+    lookups = env.lookup_monitor
+    env.dut._log.info("%d lookups, %d sector counts compared at the DRAM pins, %d skipped in sets left unsure by "
+                      "a walk or mode change", lookups.lookups, lookups.compared, lookups.skipped)
     count = await traffic.check_dram()
     await env.check_dram_model()
     board = traffic.board
@@ -763,8 +772,8 @@ async def finish(env, traffic, control):
                       "racing writes, %d atomic words and %d reads racing atomics checked", traffic.issued,
                       len(board.sectors), count, board.bytes_checked, board.bytes_raced, board.words_checked,
                       board.amo_reads_checked)
-    if not (count and board.bytes_raced and board.words_checked):
-        raise TestFailure("the stimulus made no DRAM sector, racing read or contended atomic word to check")
+    if not (count and board.bytes_raced and board.words_checked and lookups.compared):
+        raise TestFailure("the stimulus made no DRAM sector, racing read, contended atomic word or DRAM command to check")
 
 
 async def mixed_body(dut, seed, phases=8, per_phase=100):
