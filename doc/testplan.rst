@@ -31,7 +31,9 @@ The block is verified against one transaction-level reference model (``dv/model/
      - the pulses, the bytes moved and the events of every cycle
      - ``dv/regs``
 
-The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order of one request stream. A top-level cache test therefore issues one transaction at a time, or gives each concurrent stream its own sets. The model performs the hand-over walk at once at the frame start that applies new modes, and the walk of a ratio decision after the data of the lookup that ends the interval. The mode-change tests wait for the address handshakes of the traffic in flight, and a few cycles for its lookups, before the frame start, so the walk follows those lookups. Traffic issued during a walk stays away from the lines of walked ways, whose outcome depends on the walk's progress. A full-sector write that misses still fetches its sector.
+The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order of one request stream. A directed top-level cache test therefore issues one transaction at a time, or gives each concurrent stream its own sets. The random top-level tests feed a separate tag model of each partition from a monitor of the DRAM-space lane into its cache, in arrival order, which is the lookup order. Walk steps are not seen at that lane, so a set whose line in a walked way is looked up during the walk, or whose line misses within six cycles of a mode change, is left out of the comparison, and so is a whole partition after a frame start during a hand-over or after such a lookup while its ratio controller counts. A walk that empties the cache brings its partition back from the next settling point on. The model performs the hand-over walk at once at the frame start that applies new modes, and the walk of a ratio decision after the data of the lookup that ends the interval. The mode-change tests wait for the address handshakes of the traffic in flight, and a few cycles for its lookups, before the frame start, so the walk follows those lookups. Traffic issued during a walk stays away from the lines of walked ways, whose outcome depends on the walk's progress. A full-sector write that misses still fetches its sector.
+
+The bank model holds the one ordering rule of a reserved write against an atomic (``reserved_after_atomic``). A reserved write on the bank cycle before the atomic's write that covers an operand granule is ordered after the atomic, and the bank and top-level reserved benches both replay bank cycles by it.
 
 The reserved port is predicted at two interfaces. ``rsv_timing`` follows a reserved port at the AXI pins for the top level, and ``rsv_engine`` follows the reserved engine at its own interface in ``dv/rsv``. Both book through the same booker on the same slot schedule, and only their cycle bookkeeping of beats and events is separate.
 
@@ -172,11 +174,11 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``random_mixed_1`` to ``random_mixed_3``
      - ordering rules under contention, cache transparency, atomics, decode errors
-     - four ports with random valid gaps and ready backpressure issue random INCR, WRAP and FIXED bursts, narrow and unaligned, with random and partial-granule strobes and random AxCACHE, over the scratchpad, the SRAM and DRAM cube windows in all three orders and DRAM linear space, with atomics of every opcode and size, malformed atomics and decode errors, in split 8 with chirp starts; every response, every read byte under the race rule, every contended atomic word, final scratchpad and DRAM contents and DRAM timing
+     - four ports with random valid gaps and ready backpressure issue random INCR, WRAP and FIXED bursts, narrow and unaligned, with random and partial-granule strobes and random AxCACHE, over the scratchpad, the SRAM and DRAM cube windows in all three orders and DRAM linear space, with atomics of every opcode and size, malformed atomics and decode errors, in split 8 with chirp starts; every response, every read byte under the race rule, every contended atomic word, final scratchpad and DRAM contents and DRAM timing, and at every settling point the DRAM reads and writes of each sector against the tag model fed from the lane monitor (about 4,000 sector counts a run, none left out)
      - passes
    * - ``random_modes_1`` to ``random_modes_3``
      - hand-over and ratio walks with traffic
-     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again
+     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again; the DRAM reads and writes of sets that no walk or mode change left unsure (900 to 1,400 sector counts a run, against 3,000 to 4,000 left out)
      - passes
    * - ``random_deferred_split_1`` to ``random_deferred_split_3``
      - a frame start during a hand-over with a differing split
