@@ -9,6 +9,7 @@ module glg_formal_rsv_book
     input part_cfg_t [NUM_PARTS-1:0] part_cfg,
     input grant_t [NUM_PARTS-1:0] grant,
     input logic [NUM_PARTS-1:0] owns_any,
+    input logic [NUM_PARTS-1:0][WAYS-1:0] handover_ways,
 
     input logic rd_valid,
     input rsv_sector_t rd_head,
@@ -66,6 +67,7 @@ module glg_formal_rsv_book
       .part_cfg(part_cfg),
       .grant(grant),
       .owns_any(owns_any),
+      .handover_ways(handover_ways),
       .rd_valid(rd_valid),
       .rd_head(rd_head),
       .rd_room(rd_room),
@@ -152,16 +154,31 @@ module glg_formal_rsv_book
     return result;
   endfunction
 
+  // rows of ways in hand-over are refused
+  function automatic logic in_handover(input logic [NUM_PARTS-1:0][WAYS-1:0] ways,
+                                       input logic [PART_W-1:0] part,
+                                       input logic [ROW_W-1:0] row);
+    logic result;
+    result = 1'b0;
+    for (int k = 0; k < NUM_PARTS; k++) begin
+      if (part == PART_W'(k)) begin
+        result = ways[k][row[ROW_W-1-:WAY_W]];
+      end
+    end
+    return result;
+  endfunction
+
   // a sector is performed unless it is refused or finds no grant in time
   logic rd_allowed;
   logic wr_allowed;
   logic rd_performed;
   logic wr_performed;
 
-  assign rd_allowed = !rd_head.decerr && !rd_head.dram && part_owned(owns_any, rd_head.part);
-  assign wr_allowed = !wr_head.decerr && !wr_head.dram && !wr_head.beat.atomic && part_owned(
-      owns_any, wr_head.part
-  );
+  assign rd_allowed = !rd_head.decerr && !rd_head.dram && part_owned(owns_any, rd_head.part)
+                    && !in_handover(handover_ways, rd_head.part, rd_head.row);
+  assign wr_allowed = !wr_head.decerr && !wr_head.dram && !wr_head.beat.atomic
+                    && part_owned(owns_any, wr_head.part)
+                    && !in_handover(handover_ways, wr_head.part, wr_head.row);
   assign rd_performed = rd_take && rd_allowed && !rd_nogrant;
   assign wr_performed = wr_take && wr_allowed && !wr_nogrant;
 
