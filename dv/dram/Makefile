@@ -29,4 +29,5 @@ EXTRA_ARGS += --assert +define+GLG_REDUCED -Wno-fatal -Wno-lint -Wno-style -j 2
 
 export PYTHONPATH := $(ROOT)/dv/dram:$(ROOT)/dv/model:$(PYTHONPATH)
 
+include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

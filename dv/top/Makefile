@@ -7,7 +7,7 @@ export BUILD_KIND
 SIM_BUILD ?= $(ROOT)/build/verif2/top_$(BUILD_KIND)
 COCOTB_TOPLEVEL = tb_glg
 TOPLEVEL = tb_glg
-COCOTB_TEST_MODULES ?= test_top,test_modes,test_system,test_random
+COCOTB_TEST_MODULES ?= test_top,test_modes,test_system,test_random,test_handover
 MODULE = $(COCOTB_TEST_MODULES)
 
 # RTL_ROOT may point to a copy of the tree holding rtl/
@@ -28,26 +28,16 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   atomic_joins_miss atomics_one_dram_word ratio_walks_three_ratios cpu_isolation time_capture \
   stream_bytes_quota scrub_under_traffic reset_with_dram_in_flight dram_poison_partial_write \
   random_mixed_1 random_mixed_2 random_mixed_3 random_modes_1 random_modes_2 random_modes_3 \
-  random_deferred_split_1 random_deferred_split_2 random_deferred_split_3
+  random_deferred_split_1 random_deferred_split_2 random_deferred_split_3 \
+  handover_drain_seed1 handover_drain_seed2 handover_drain_seed3
 
 export COCOTB_RANDOM_SEED ?= 7
 
 # assertion failures and dram model violations do not stop the simulator, so
-# every test runs to its end, and a test whose log shows one fails; a test
-# marked expect_fail that fails as expected is listed as XFAIL
+# every test runs to its end
 PLUSARGS += +verilator+error+limit+1000000
-.PHONY: suite full
-suite: $(SIM_BUILD)/Vtop
-	@rm -f $(SIM_BUILD)/failed.txt
-	@for t in $(TESTS); do \
-	  $(MAKE) --no-print-directory sim COCOTB_TEST_FILTER="\.$$t$$" \
-	    COCOTB_RESULTS_FILE=$(SIM_BUILD)/$$t.xml > $(SIM_BUILD)/$$t.log 2>&1; \
-	  if grep -q 'FAIL=0' $(SIM_BUILD)/$$t.log && grep -q 'PASS=1' $(SIM_BUILD)/$$t.log \
-	    && ! grep -q '%Error' $(SIM_BUILD)/$$t.log; then \
-	    if grep -q 'failed as expected' $(SIM_BUILD)/$$t.log; then echo "XFAIL $$t"; else echo "PASS $$t"; fi; \
-	  else echo "FAIL $$t (log $(SIM_BUILD)/$$t.log)"; echo $$t >> $(SIM_BUILD)/failed.txt; fi; \
-	done
-	@test ! -s $(SIM_BUILD)/failed.txt
+.PHONY: full
+include $(ROOT)/dv/common/suite.mk
 
 # short full-size run
 full:
@@ -55,4 +45,5 @@ full:
 
 export PYTHONPATH := $(ROOT)/dv/top:$(ROOT)/dv/model:$(PYTHONPATH)
 
+include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim
