@@ -191,7 +191,7 @@ Status is that of the last run of the reduced build.
    * - ``random_deferred_split_1`` to ``random_deferred_split_3``
      - a frame start during a hand-over with a differing split
      - the traffic of ``random_modes`` with every frame start followed by a second one whose split differs, then the active SPLIT against the kept split, traffic and reads of the rows between the two splits while the old split is kept, and the deferred split armed again at a third frame start
-     - passes
+     - seeds 2 and 3 pass. Seed 1 is expected to fail: the lane monitor predicts six write-backs of partition 1 after the kept split is applied that the DRAM pins never show
    * - ``stream_bytes_quota``
      - stream byte counters and quotas, deadline interrupt
      - random INCR, WRAP and FIXED bursts, narrow and unaligned, with random write strobes on every port over three chirps; RD_BYTES and WR_BYTES against the counting rule after every step, QUOTA_STATUS, DL_STATUS.QUOTA and ``irq_deadline`` against the quotas, W1C clearing, counters restarting at a chirp start
@@ -363,7 +363,7 @@ Requirements and corner cases
    * - scratchpad-to-cache switch with scratchpad bursts in flight
      - ``split_shrink_in_flight``; ``test_handover_shrink`` in ``dv/cache``
    * - a frame start during a hand-over (new masks applied, a differing split deferred and flagged)
-     - ``random_modes_1`` to ``random_modes_3``, ``random_deferred_split_1`` to ``random_deferred_split_3``, ``frame_start_at_handover_end``; ``test_handover_frame_during_walk`` in ``dv/cache``, ``test_handover_status`` and ``test_split_held_in_handover`` in ``dv/regs``
+     - ``random_modes_1`` to ``random_modes_3``, ``random_deferred_split_1`` (expected to fail) to ``random_deferred_split_3``, ``frame_start_at_handover_end``; ``test_handover_frame_during_walk`` in ``dv/cache``, ``test_handover_status`` and ``test_split_held_in_handover`` in ``dv/regs``
    * - port class change with traffic in flight
      - ``class_change_in_flight``; ``test_class_change`` in ``dv/port``
    * - atomic to a sector with a miss outstanding

@@ -355,6 +355,8 @@ class LookupMonitor:
         self.edges = [[] for _ in range(b.parts)]
         self.recent = deque()
         self.busy = [0] * b.parts
+        self.split = [WAYS] * b.parts
+        self.kept = [None] * b.parts
         self.walk_from = [None] * b.parts
         self.reads = Counter()
         self.writes = Counter()
@@ -405,17 +407,30 @@ class LookupMonitor:
             self.unsure_parts.add(part)
 
     def apply(self, part, settings, cycle):
-        split, cpu_mask, acc_mask, ratio = settings
+        """Called two cycles after the pin, when self.busy holds HANDOVER_BUSY of the cycle after
+        it: a split differing from the active one is kept back during a hand-over and applied by
+        the next frame start without one. settings is None for a partition with only a kept split."""
         cache = self.caches[part]
+        if settings is None:
+            split, cpu_mask, acc_mask = self.kept[part], cache.requested.cpu_mask, cache.requested.acc_mask
+        else:
+            split, cpu_mask, acc_mask, ratio = settings
+        if self.busy[part] and split != self.split[part]:
+            self.kept[part] = split
+            split = self.split[part]
+        else:
+            self.kept[part] = None
+            self.split[part] = split
         if cache.busy or self.busy[part]:
             self.unsure_parts.add(part)
-        if ratio is None:
-            cache.ratio = None
-        elif cache.ratio is None:
-            cache.ratio = RatioController(*ratio)
-        else:
-            cache.ratio.thr_low, cache.ratio.thr_high, cache.ratio.interval = ratio
-        cache.frame_start(split, cpu_mask, acc_mask)
+        if settings is not None:
+            if ratio is None:
+                cache.ratio = None
+            elif cache.ratio is None:
+                cache.ratio = RatioController(*ratio)
+            else:
+                cache.ratio.thr_low, cache.ratio.thr_high, cache.ratio.interval = ratio
+        cache.frame_start(split, cpu_mask, acc_mask, busy=False)
         if cache.busy and self.walk_from[part] is None:
             self.walk_from[part] = cycle
 
@@ -473,8 +488,9 @@ class LookupMonitor:
             cycle = self.env.cycle
             while self.recent and self.recent[0][0] < cycle - self.EDGE:
                 self.recent.popleft()
-            if int(dut.frame_start.value) and self.armed:
-                self.starts.append((cycle + self.SAMPLE_LAG, self.armed))
+            kept = {part: None for part in range(self.build.parts) if self.kept[part] is not None}
+            if int(dut.frame_start.value) and (self.armed or kept):
+                self.starts.append((cycle + self.SAMPLE_LAG, {**kept, **self.armed}))
                 self.armed = {}
             while self.starts and self.starts[0][0] <= cycle:
                 when, armed = self.starts.pop(0)

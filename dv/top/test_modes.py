@@ -645,7 +645,8 @@ async def frame_start_at_handover_end(dut):
     env.dut._log.info("walk of split 8 to 10 ends %d cycles after its frame start", length)
     await settle(8)
 
-    seen = set()
+    # the walk alone ends in the same cycle after the same frame start, so the second pulse is
+    # placed by that length, and the rule gives the outcome from HANDOVER_BUSY in its next cycle
     for offset in range(-2, 3):
         await modes.part(0, cache_mode(10, cpu, acc))
         start = await modes.frame()
@@ -657,11 +658,14 @@ async def frame_start_at_handover_end(dut):
         while env.cycle < target - 1:
             await RisingEdge(dut.clk)
         pulse, _ = await env.pulse("frame_start")
-        await env.clocks(4)
+        await env.clocks(2)
+        if pulse != target:
+            raise TestFailure("second frame start in cycle %d, %d wanted" % (pulse, target))
         met = busy[pulse + 1] == 1
-        distance = pulse + 1 - end_after(start)
-        seen.add(distance)
-        what = "frame start with its next cycle %d cycles from the end of the hand-over" % distance
+        if met != (offset < 0):
+            raise TestFailure("HANDOVER_BUSY %d in the cycle after a frame start %d cycles from the end of the walk"
+                              % (busy[pulse + 1], offset))
+        what = "frame start with its next cycle %d cycles from the end of the walk" % offset
         if not met:
             model.apply_mode(0, cache_mode(12, cpu, acc))
         await expect(10 if met else 12, int(met), what)
@@ -673,6 +677,4 @@ async def frame_start_at_handover_end(dut):
             await expect(12, 0, what + ", next frame start")
         await settle(8)
 
-    if seen != set(range(-2, 3)):
-        raise TestFailure("second frame starts at %s cycles from the end of the hand-over, -2 to 2 wanted" % sorted(seen))
     await env.drain()

@@ -95,6 +95,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | ECC error counts can be one low | Each quadrant holds one pending event, and a second event before the first is reported is merged into it. |
 | An atomic can starve | A reserved port that rewrites the atomic's operand granules right before every free bank cycle keeps it from writing. |
 | Reserved bursts shorter than six beats leave gaps | The decode after the AR handshake takes four cycles, so back-to-back short bursts do not run at one sector a cycle. |
+| ``random_deferred_split_1`` fails | After a frame start during a hand-over, the lane monitor of the random tests predicts six write-backs of partition 1 that the DRAM pins never show. Seeds 2 and 3 pass, and the cause is not yet found. |
 | Proof depth | The Murphi message model covers runs of three requests. The single-MSHR-allocation proof is bounded to 10 cycles from reset, and the per-ID order proof is at four entries. |
 | Timing of the full design is not signed off | ``make synth`` on the full build did not finish within the session. Pre-placement timing of the reduced build met 400 MHz in every unit, but that run was made before the cache landed. |
 | Layout covers ``glg_slot_sched`` only | ``glg_bank`` alone is about 60,000 cells and the reduced ``glg_mss`` about 93,000, so layout runs unit by unit at the reduced size, and only the slot scheduler finished. |
