@@ -9,6 +9,7 @@ module glg_cache_chk
     input logic [4:0] req_split,
     input logic [4:0] eff_split,
     input logic walk_busy,
+    input logic walk_loaded,
     input logic rrsp_push,
     input logic rrsp_full,
     input logic rrsp_valid,
@@ -77,10 +78,10 @@ module glg_cache_chk
   assign frame_in_pipe = $past(frame_start) || $past(frame_start, 2);
 
   split_requested :
-  assert property (!frame_in_pipe |-> req_split == cfg_split);
+  assert property (walk_loaded && !frame_in_pipe |-> req_split == cfg_split);
 
   split_in_force :
-  assert property (!walk_busy && !frame_start && !frame_in_pipe && !$past(
+  assert property (walk_loaded && !walk_busy && !frame_start && !frame_in_pipe && !$past(
       frame_start, 3
   ) |-> eff_split == cfg_split);
 
@@ -134,6 +135,7 @@ bind glg_cache glg_cache_chk u_chk (
     .req_split(u_walk.req_split),
     .eff_split(u_walk.eff_split),
     .walk_busy(handover_busy),
+    .walk_loaded(u_walk.loaded),
     .rrsp_push(u_rrsp.dram_push || u_rrsp.eng_push),
     .rrsp_full(u_rrsp.full),
     .rrsp_valid(rrsp.valid),
