@@ -224,8 +224,7 @@ module glg_cache_walk
     end
   end
 
-  // Refused from the first cycle with the new modes, and also while a deferred split
-  // waits, because the decode already gives those rows to the scratchpad.
+  // ways the active split gives away, refused until their walk ends
   assign handover_ways = eff_cache & ~cfg_cache;
 
 endmodule
