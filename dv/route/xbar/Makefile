@@ -15,6 +15,7 @@ VERILOG_SOURCES = \
 	$(RTL)/glg_rsv_rsp_if.sv \
 	$(RTL)/glg_fifo.sv \
 	$(RTL)/glg_rr_arb.sv \
+	$(RTL)/glg_port_skid.sv \
 	$(RTL)/glg_xbar_req.sv \
 	$(RTL)/glg_xbar_rsp.sv \
 	$(RTL)/glg_xbar_rsv.sv \

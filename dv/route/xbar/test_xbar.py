@@ -82,8 +82,8 @@ class Bench:
         self.expect_lane = defaultdict(deque)
         self.rrsp_src = [deque() for _ in range(n)]
         self.wrsp_src = [deque() for _ in range(n)]
-        self.rrsp_due = {}
-        self.wrsp_due = {}
+        self.rrsp_due = defaultdict(lambda: [deque() for _ in range(n)])
+        self.wrsp_due = defaultdict(lambda: [deque() for _ in range(n)])
         self.rsv_lane_due = {}
         self.rsv_ret_due = [{}, {}]
         self.grant_due = None
@@ -133,17 +133,18 @@ class Bench:
     def check_outputs(self):
         """Outputs of this cycle against what earlier cycles put in."""
         lay, dut = self.lay, self.dut
-        # response crossbars: popped last cycle, at the port now
+        # response crossbars: each port gets the oldest popped response of some source
         for name, width, due in (("rrsp", lay.rrsp_w, self.rrsp_due), ("wrsp", lay.wrsp_w, self.wrsp_due)):
             valid = int(getattr(dut, name + "_valid").value)
             data = self.read(name, self.ports, width)
             for p in range(self.ports):
-                want = due.pop(p, None)
-                got = data[p] if (valid >> p) & 1 else None
-                assert got == want, f"cycle {self.cycle}: port {p} {name} {got} expected {want}"
-                if want is not None:
-                    self.stats[name] += 1
-        assert not self.rrsp_due and not self.wrsp_due
+                if not (valid >> p) & 1:
+                    continue
+                heads = [q for q in due[p] if q]
+                match = [q for q in heads if q[0] == data[p]]
+                assert match, f"cycle {self.cycle}: port {p} {name} {data[p]} is no source's oldest for it"
+                match[0].popleft()
+                self.stats[name] += 1
         # reserved lanes: one register stage
         valid = int(dut.rsv_lane_valid.value)
         data = self.read("rsv_lane_req", self.sp_lanes, lay.rsv_req_w)
@@ -243,8 +244,7 @@ class Bench:
                 if (ready >> s) & 1:
                     assert srcs[s], f"cycle {self.cycle}: {name} source {s} popped while empty"
                     value, port = srcs[s].popleft()
-                    assert port not in due, f"cycle {self.cycle}: two {name} for port {port}"
-                    due[port] = value
+                    due[port][s].append(value)
 
     def drive_reserved(self):
         dut, lay, rng = self.dut, self.lay, self.rng
@@ -305,7 +305,8 @@ class Bench:
 
     def outstanding(self):
         return (sum(len(q) for q in self.expect_lane.values()) + sum(h is not None for h in self.head)
-                + sum(len(q) for q in self.rrsp_src) + sum(len(q) for q in self.wrsp_src))
+                + sum(len(q) for q in self.rrsp_src) + sum(len(q) for q in self.wrsp_src)
+                + sum(len(q) for due in (self.rrsp_due, self.wrsp_due) for lists in due.values() for q in lists))
 
     async def drain(self, limit=2000):
         self.issue = False
