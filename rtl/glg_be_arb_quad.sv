@@ -94,10 +94,8 @@ module glg_be_arb_quad
   logic lane_pop;
   bank_cmd_t lane_in;
   bank_cmd_t lane_cmd;
-  bank_cmd_t cache_cmd;
 
-  assign lane_in   = to_cmd(lane_req);
-  assign cache_cmd = to_cmd(cache_req);
+  assign lane_in = to_cmd(lane_req);
 
   glg_fifo #(
       .WIDTH($bits(bank_cmd_t)),
@@ -115,6 +113,32 @@ module glg_be_arb_quad
   );
 
   assign lane_ready = !lane_full;
+
+  // cache requests enter a skid so that cache_ready comes from a flop and not
+  // from the decode and hazard checks on the request. Ready is still gated by
+  // valid because the cache advances its pipeline on it.
+  logic cache_skid_ready;
+  logic cache_head_valid;
+  logic cache_pop;
+  bank_cmd_t cache_in;
+  bank_cmd_t cache_cmd;
+
+  assign cache_in = to_cmd(cache_req);
+
+  glg_port_skid #(
+      .WIDTH($bits(bank_cmd_t))
+  ) u_cache_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cache_valid),
+      .in_ready(cache_skid_ready),
+      .in_data(cache_in),
+      .out_valid(cache_head_valid),
+      .out_ready(cache_pop),
+      .out_data(cache_cmd)
+  );
+
+  assign cache_ready = cache_valid && cache_skid_ready;
 
   // response queues and their credits
   logic rrsp_push;
@@ -243,7 +267,7 @@ module glg_be_arb_quad
                       && ((cache_cmd.op == BANK_READ) == refuse_read);
   assign lane_ok = !lane_empty && !lane_refused && lane_credit && !refuse_valid
                 && !(rmw_open && (lane_cmd.op == BANK_RMW || lane_cmd.row == rmw_open_row));
-  assign cache_ok = cache_valid && cache_credit && !cache_blocked
+  assign cache_ok = cache_head_valid && cache_credit && !cache_blocked
                  && !(rmw_open && (cache_cmd.op == BANK_RMW || cache_cmd.row == rmw_open_row));
   assign scrub_ok = scrub_valid && !rmw_open;
 
@@ -297,9 +321,9 @@ module glg_be_arb_quad
     end
   end
 
-  assign pick_any = pick_rmw_write || pick_scrub || pick_lane || pick_cache;
-  assign lane_pop = pick_lane || refuse_take;
-  assign cache_ready = pick_cache;
+  assign pick_any  = pick_rmw_write || pick_scrub || pick_lane || pick_cache;
+  assign lane_pop  = pick_lane || refuse_take;
+  assign cache_pop = pick_cache;
 
   always_comb begin
     if (pick_rmw_write) begin
