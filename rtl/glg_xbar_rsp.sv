@@ -26,7 +26,7 @@ module glg_xbar_rsp
   logic [SRCS-1:0][PORT_W-1:0] head_port;
   logic [SRCS-1:0][WIDTH-1:0] head_data;
 
-  // Every source enters a skid so that its ready comes from a flop. Ready is
+  // every source enters a skid so that its ready comes from a flop. Ready is
   // still gated by valid because the sources pop their queues on it.
   for (genvar s = 0; s < SRCS; s++) begin : g_src
     glg_port_skid #(
