@@ -31,7 +31,9 @@ The block is verified against one transaction-level reference model (``dv/model/
      - the pulses, the bytes moved and the events of every cycle
      - ``dv/regs``
 
-The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order of one request stream. A top-level cache test therefore issues one transaction at a time, or gives each concurrent stream its own sets. The model performs the hand-over walk at once at the frame start that applies new modes, and the walk of a ratio decision after the data of the lookup that ends the interval. The mode-change tests wait for the address handshakes of the traffic in flight, and a few cycles for its lookups, before the frame start, so the walk follows those lookups. Traffic issued during a walk stays away from the lines of walked ways, whose outcome depends on the walk's progress. A full-sector write that misses still fetches its sector.
+The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order of one request stream. A directed top-level cache test therefore issues one transaction at a time, or gives each concurrent stream its own sets. The random top-level tests feed a separate tag model of each partition from a monitor of the DRAM-space lane into its cache, in arrival order, which is the lookup order. Walk steps are not seen at that lane, so a set whose line in a walked way is looked up during the walk, or whose line misses within six cycles of a mode change, is left out of the comparison, and so is a whole partition after a frame start during a hand-over or after such a lookup while its ratio controller counts. A walk that empties the cache brings its partition back from the next settling point on. The model performs the hand-over walk at once at the frame start that applies new modes, and the walk of a ratio decision after the data of the lookup that ends the interval. The mode-change tests wait for the address handshakes of the traffic in flight, and a few cycles for its lookups, before the frame start, so the walk follows those lookups. Traffic issued during a walk stays away from the lines of walked ways, whose outcome depends on the walk's progress. A full-sector write that misses still fetches its sector.
+
+The bank model holds the one ordering rule of a reserved write against an atomic (``reserved_after_atomic``). A reserved write on the bank cycle before the atomic's write that covers an operand granule is ordered after the atomic, and the bank and top-level reserved benches both replay bank cycles by it.
 
 The reserved port is predicted at two interfaces. ``rsv_timing`` follows a reserved port at the AXI pins for the top level, and ``rsv_engine`` follows the reserved engine at its own interface in ``dv/rsv``. Both book through the same booker on the same slot schedule, and only their cycle bookkeeping of beats and events is separate.
 
@@ -134,6 +136,10 @@ Status is that of the last run of the reduced build.
      - poison carried on write-back, R10
      - a double-bit error flipped into a dirty cached sector, the sector read poisoned, evicted with the DRAM poison flag and reloaded poisoned as a whole
      - passes
+   * - ``handover_drain_seed1`` to ``handover_drain_seed3``
+     - W8, split change with dirty lines and misses in flight, class change walk
+     - a 16-beat scratchpad write burst whose data comes 300 cycles late and scratchpad reads, all bound before a frame start that shrinks the split from 8 to 4 ways and moves way 11 to the accelerator class, with hits on dirty lines of the walked way and misses in flight; later fills go into the joining ways; every response, and the DRAM contents after a final walk of every way, against the model; three seeds with random backpressure
+     - passes
    * - ``split_grow_in_flight``
      - cache to scratchpad hand-over, corner case of the requirements
      - split 8 to 10 on three seeds with dirty lines in the leaving ways and allocating read and write misses in flight behind a busy DRAM read queue, some of them in the leaving ways; HANDOVER_BUSY, leaving rows answered SLVERR with zero data during the walk, CPU traffic during the walk, HANDOVER_STATUS.DONE, the rows usable as scratchpad after it, walked lines reloaded with their written-back data; every response, every DRAM read and write per sector and the DRAM contents against the model
@@ -172,11 +178,11 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``random_mixed_1`` to ``random_mixed_3``
      - ordering rules under contention, cache transparency, atomics, decode errors
-     - four ports with random valid gaps and ready backpressure issue random INCR, WRAP and FIXED bursts, narrow and unaligned, with random and partial-granule strobes and random AxCACHE, over the scratchpad, the SRAM and DRAM cube windows in all three orders and DRAM linear space, with atomics of every opcode and size, malformed atomics and decode errors, in split 8 with chirp starts; every response, every read byte under the race rule, every contended atomic word, final scratchpad and DRAM contents and DRAM timing
+     - four ports with random valid gaps and ready backpressure issue random INCR, WRAP and FIXED bursts, narrow and unaligned, with random and partial-granule strobes and random AxCACHE, over the scratchpad, the SRAM and DRAM cube windows in all three orders and DRAM linear space, with atomics of every opcode and size, malformed atomics and decode errors, in split 8 with chirp starts; every response, every read byte under the race rule, every contended atomic word, final scratchpad and DRAM contents and DRAM timing, and at every settling point the DRAM reads and writes of each sector against the tag model fed from the lane monitor (about 4,000 sector counts a run, none left out)
      - passes
    * - ``random_modes_1`` to ``random_modes_3``
      - hand-over and ratio walks with traffic
-     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again
+     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again; the DRAM reads and writes of sets that no walk or mode change left unsure (900 to 1,400 sector counts a run, against 3,000 to 4,000 left out)
      - passes
    * - ``random_deferred_split_1`` to ``random_deferred_split_3``
      - a frame start during a hand-over with a differing split
@@ -237,6 +243,9 @@ Reserved-class tests
    * - ``duplex_one_port``
      - R8
      - one port reading and writing one partition with one and two rotating slots
+   * - ``single_beat_rates``
+     - port rate with single-beat bursts
+     - one port with two rotating slots issues back-to-back single-beat reads of consecutive sectors and single-beat writes; one AR and one W handshake a cycle, each in the first cycle the model's slot schedule allows, R exactly 16 and B exactly 12 cycles later, zero conflicts
    * - ``be_rmw_under_tables``
      - R5
      - best-effort atomics, partial writes and scrub complete under three-owner and long-slot tables
@@ -249,6 +258,12 @@ Reserved-class tests
    * - ``no_grant_sectors``
      - no grant within the limit
      - sectors given up with SLVERR at the specified cycles, no-grant status and interrupt
+   * - ``rsv_handover_refused``
+     - W7
+     - a reserved read and write to the last row of a way leaving the cache while the walk is still cleaning it; SLVERR at the exact cycles, and the dirty line of that row reaches DRAM with its cached data
+   * - ``rsv_drain_across_shrink``
+     - W8, reserved ports
+     - a reserved write accepted before a frame start that shrinks the split, with its data 200 cycles later; the hand-over is still running when the data comes, and lines filled into the joining way read back intact
    * - ``atomic_progress_under_rewrites``
      - W10, atomics in arrival order
      - two best-effort ports run 48 atomics on one word while a reserved port rewrites its sector right before every free cycle of the quadrant; each atomic writes on the first free bank cycle four after its read, and its old value and the final sector match a replay in the specified order
@@ -299,7 +314,13 @@ Review findings
      - ``full_table_stalls_be`` in ``dv/top_rsv``
      - passes
    * - R13 class change walk
-     - ``test_handover_class_change`` in ``dv/cache``
+     - ``test_handover_class_change`` in ``dv/cache``, ``handover_drain_seed1`` to ``handover_drain_seed3``
+     - passes
+   * - W7 reserved access to a way in hand-over
+     - ``rsv_handover_refused`` in ``dv/top_rsv``
+     - passes
+   * - W8 sectors bound before a frame start reach a joining way
+     - ``handover_drain_seed1`` to ``handover_drain_seed3``, ``rsv_drain_across_shrink`` in ``dv/top_rsv``
      - passes
    * - R14 zero-fill after reset
      - ``reset_mid_traffic``
@@ -395,6 +416,8 @@ These cases have unit tests only, or no test.
    * - a frame start during a shadow update
      - ``test_frame_mid_update`` in ``dv/regs``; no top-level test
    * - reserved accesses to rows in hand-over
-     - no test
+     - ``rsv_handover_refused`` in ``dv/top_rsv``
+   * - sectors bound before a frame start that shrinks the split
+     - ``handover_drain_seed1`` to ``handover_drain_seed3``, ``rsv_drain_across_shrink`` in ``dv/top_rsv``
    * - a ratio decision arriving during a walk
      - no test

@@ -12,4 +12,5 @@ EXTRA_ARGS += $(filter +%,$(LIST_ENTRIES)) --assert -Wno-fatal -Wno-lint -Wno-st
 export COCOTB_RANDOM_SEED ?= 1234
 export PYTHONPATH := $(ROOT)/dv/port:$(ROOT)/dv/model:$(PYTHONPATH)
 
+include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -24,6 +24,7 @@ VERILOG_SOURCES = \
   $(RTL)/glg_rsv_wr_ret.sv \
   $(RTL)/glg_port_rsv.sv \
   $(RTL)/glg_port_rsv_chk.sv \
+  $(RTL)/glg_rsv_rd_front_chk.sv \
   $(ROOT)/dv/rsv/tb_rsv.sv
 
 COCOTB_TOPLEVEL = tb_rsv
@@ -38,4 +39,5 @@ endif
 EXTRA_ARGS += --assert -Wno-fatal -j 2
 export PYTHONPATH := $(ROOT)/dv/rsv:$(ROOT)/dv/model:$(PYTHONPATH)
 
+include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

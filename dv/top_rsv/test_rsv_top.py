@@ -1,6 +1,8 @@
 import cocotb
+from cocotb.triggers import ReadOnly
 
-from glg_env import TestFailure
+from glg_env import TestFailure, dram_line_addr
+from glg_model.addrmap import SLVERR
 from glg_model import SlotTable
 from rsv_env import (
     CONFLICT_COUNT,
@@ -20,6 +22,7 @@ from rsv_env import (
     port_reg,
     RsvEnv,
 )
+from glg_model.params import RSV_RD_LAT, RSV_WR_LAT
 from rsv_load import BeLoad, DramActivity, dram_region, latency_summary, reserved_stream, scratch_region
 from rsv_stim import (
     block_sweep,
@@ -491,6 +494,71 @@ async def duplex_one_port(dut):
     env.check()
 
 
+def rate_window(name, cycles, first, last):
+    count = sum(first <= c <= last for c in cycles)
+    return "%s %d in %d cycles (%.3f a cycle)" % (name, count, last - first + 1, count / (last - first + 1)), count
+
+
+@cocotb.test()
+async def single_beat_rates(dut):
+    """single-beat reads of consecutive sectors and single-beat writes back to back on one port with
+    two rotating slots: one read and one write a cycle, every latency exact"""
+    env = RsvEnv(dut, (0,), seed=91)
+    await setup(env, {0: one_slot_table((0, None, 0))}, reserved=(0,))
+    await measure_leads(env, 0, 0)
+    d = env.drivers[0]
+    t = env.timing[0]
+    count = 256
+    base_r, base_w = 64, 768
+    for n in range(0, count, 64):
+        d.write(env.scratch(0, base_r + n), [rand_data(env.rng) for _ in range(64)])
+    await env.drain()
+    await clear_counters(env, (0,))
+    report_bubbles(env, (0,), "preload")
+
+    # a single-beat AR that continues the sector sequence may be taken in its first valid cycle,
+    # so the model requires each handshake in the first cycle the slot schedule allows it
+    t.read_lead = 0
+    begin = env.cycle + 8
+    reads = [d.read(env.scratch(0, base_r + n), txid=env.rng.randrange(256), start=begin) for n in range(count)]
+    writes = [d.write(env.scratch(0, base_w + n), [rand_data(env.rng)], txid=env.rng.randrange(256), start=begin)
+              for n in range(count)]
+    await env.drain()
+
+    # the first AR starts the sequence and waits for its own decode
+    held = [b for b in t.bubbles if not (b[0] == "AR" and b[2] == reads[0].addr)]
+    if held:
+        kind, cycle, addr = held[0]
+        env.errors.append("%d handshakes held that the slot schedule allowed, first %s 0x%x in cycle %d"
+                          % (len(held), kind, addr, cycle))
+    t.bubbles.clear()
+
+    ar = [b.handshake for b in reads]
+    w = [b.first_w for b in writes]
+    first = max(ar[1], w[0])
+    last = min(ar[-1], w[-1])
+    if last - first + 1 < count // 2:
+        env.errors.append("reads and writes overlapped for only %d cycles" % (last - first + 1))
+    for name, cycles in (("AR handshakes", ar), ("W handshakes", w)):
+        text, seen = rate_window(name, cycles, first, last)
+        env.dut._log.info("single-beat rate: %s", text)
+        if seen != last - first + 1:
+            env.errors.append("single-beat rate: " + text + ", target one a cycle")
+
+    read_lat = set(t.read_latencies[-count:])
+    write_lat = set(t.write_latencies[-count:])
+    env.dut._log.info("single-beat latencies: R %s, B %s", sorted(read_lat), sorted(write_lat))
+    if read_lat != {RSV_RD_LAT} or write_lat != {RSV_WR_LAT}:
+        env.errors.append("latencies R %s B %s, expected exactly %d and %d"
+                          % (sorted(read_lat), sorted(write_lat), RSV_RD_LAT, RSV_WR_LAT))
+    await check_quiet(env, (0,), "single-beat rates")
+
+    for n in range(0, count, 64):
+        d.read(env.scratch(0, base_w + n), length=63)
+    await env.drain()
+    env.check()
+
+
 async def be_rmw_round(env, port, addrs):
     """Atomics, partial and full writes to distinct sectors, then every sector read back."""
     rng = env.rng
@@ -779,4 +847,141 @@ async def no_grant_sectors(dut):
     for n in write_starts:
         d.read(env.scratch(0, 128 + n), length=3)
     await env.drain()
+    env.check()
+
+
+async def dram_peek(env, chan, dsec):
+    """(data, poison) held by the DRAM model of a channel, through its backdoor."""
+    dut, b = env.dut, env.build
+    mask = ((1 << b.dsec_bits) - 1) << (b.dsec_bits * chan)
+    dut.dram_bd_dsec.value = int(dut.dram_bd_dsec.value) & ~mask | dsec << (b.dsec_bits * chan)
+    await env.clocks(2)
+    await ReadOnly()
+    data = int(dut.dram_bd_rdata.value) >> (256 * chan) & ((1 << 256) - 1)
+    poison = int(dut.dram_bd_rpoison.value) >> chan & 1
+    await env.clocks(1)
+    return data, poison
+
+
+@cocotb.test()
+async def rsv_handover_refused(dut):
+    """reserved read and write to a row of a way being cleaned get SLVERR on time and never reach it"""
+    env = RsvEnv(dut, (0,), seed=61)
+    b = env.build
+    old = mode(split=8, cpu_mask=0x0F00, acc_mask=0xF000)
+    new = mode(split=12, cpu_mask=0x3000, acc_mask=0xC000)
+    await setup(env, {0: one_slot_table((0,))}, modes={0: old}, reserved=(0,))
+    await measure_leads(env, 0, 0)
+    cpu = env.be[2]
+
+    # a dirty line in way 11 of every set, one write at a time so that the model's tags are exact
+    lines = list(range(b.sets))
+    for line in lines:
+        txn = cpu.write(dram_line_addr(b, 0, line), [rand_data(env.rng) for _ in range(4)], length=3,
+                        cache=0b1111)
+        await txn.done.wait()
+    await env.drain()
+
+    # way 11 leaves the cache; its last set is the last one the walk cleans
+    await env.program_part(0, mode=new)
+    await env.frame()
+    env.model.begin_handover(0, old, new)
+    row = 11 * b.sets + b.sets - 1
+    d = env.drivers[0]
+    r = d.read(env.scratch(0, 4 * row), length=1)
+    w = d.write(env.scratch(0, 4 * row + 2), [rand_data(env.rng) for _ in range(2)])
+    walk = env.dut.u_mss.g_part[0].u_partition.u_cache.u_walk
+    await env.clocks(40)
+    busy, step_set = int(walk.busy.value), int(walk.step_set.value)
+    env.dut._log.info("walk busy %d at set %d when the reserved sectors were done", busy, step_set)
+    await env.drain()
+    if any(p.resp != SLVERR for p in r.beats + w.beats):
+        env.errors.append("the model does not refuse the row in hand-over")
+    if not busy or step_set >= b.sets - 1:
+        env.errors.append("walk at set %d (busy %d) when the reserved sectors were due, before set %d was wanted"
+                          % (step_set, busy, b.sets - 1))
+
+    # the hand-over ends, and the cleaned line holds its cached data in DRAM
+    for _ in range(200):
+        if not (await env.apb.read_ok(STATUS)) >> 16 & 1:
+            break
+        await env.clocks(16)
+    else:
+        env.errors.append("hand-over of partition 0 never ended")
+    env.model.end_handover(0)
+    await env.clocks(200)
+    dsec_line = b.sets - 1
+    for sector in range(4):
+        dsec = 4 * dsec_line + sector
+        want = env.model.dram_sector(0, dsec)
+        data, poison = await dram_peek(env, 0, dsec)
+        if poison or data != int.from_bytes(want.data, "little"):
+            env.errors.append("DRAM sector 0x%x holds 0x%064x poison %d, expected the cached 0x%064x"
+                              % (dsec, data, poison, int.from_bytes(want.data, "little")))
+    await env.check_dram()
+    env.check()
+
+
+@cocotb.test()
+async def rsv_drain_across_shrink(dut):
+    """a reserved write bound before a frame start that shrinks the split holds the hand-over until it is done"""
+    env = RsvEnv(dut, (0,), seed=67)
+    b = env.build
+    old = mode(split=8, cpu_mask=0x0F00, acc_mask=0xF000)
+    new = mode(split=4, cpu_mask=0x0FF0, acc_mask=0xF000)
+    await setup(env, {0: one_slot_table((0,))}, modes={0: old}, reserved=(0,))
+    await measure_leads(env, 0, 0)
+    cpu = env.be[2]
+
+    # ways 8 to 11 of sets 0 and 1 used, so that way 7 is the next victim there
+    for j in range(4):
+        for s in range(2):
+            txn = cpu.write(dram_line_addr(b, 0, 16 * j + s), [rand_data(env.rng) for _ in range(4)], length=3,
+                            cache=0b1111)
+            await txn.done.wait()
+    await env.drain()
+
+    # the address is accepted with the old split, the data comes long after the frame start
+    await env.program_part(0, mode=new)
+    hold = 200
+    d = env.drivers[0]
+    at = env.cycle + 4
+    w = d.write(env.scratch(0, 4 * 7 * b.sets), [rand_data(env.rng) for _ in range(8)], w_start=at + 4 + hold)
+    env.pulse(at + 4, "frame")
+    await env.until(at + 4)
+    if w.handshake is None or w.handshake >= at + 4:
+        env.errors.append("reserved AW not accepted before the frame start")
+    await env.clocks(8)
+
+    # fills in sets 0 and 1 while the data is held back, and after the hand-over
+    walk = env.dut.u_mss.g_part[0].u_partition.u_cache.u_walk
+    busy_at_data = []
+
+    async def watch():
+        await env.until(at + 3 + hold)
+        busy_at_data.append(int(walk.busy.value))
+
+    cocotb.start_soon(watch())
+    fills = []
+    for j in range(4, 8):
+        for s in range(2):
+            line = 16 * j + s
+            fills.append(line)
+            txn = cpu.write(dram_line_addr(b, 0, line), [rand_data(env.rng) for _ in range(4)], length=3,
+                            cache=0b1111)
+            await txn.done.wait()
+    await env.drain()
+    for j in range(8, 12):
+        for s in range(2):
+            line = 16 * j + s
+            fills.append(line)
+            cpu.write(dram_line_addr(b, 0, line), [rand_data(env.rng) for _ in range(4)], length=3, cache=0b1111)
+    await env.drain()
+    for line in fills:
+        cpu.read(dram_line_addr(b, 0, line), length=3, cache=0b1111)
+    await env.drain()
+    env.dut._log.info("hand-over busy %s in the cycle before the held data came", busy_at_data)
+    if busy_at_data != [1]:
+        env.errors.append("hand-over ended before the data of a reserved write bound before it")
+    await env.check_dram()
     env.check()
