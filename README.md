@@ -87,15 +87,16 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | line and branch coverage of the design files, every suite merged | 90% | 100.0% of lines (3,249 of 3,250), 99.5% of branches (1,305 of 1,312), every checker cover point hit | ``make coverage`` |
 | formal proofs | | four proved by k-induction; the MSHR proof on a file of four entries | ``make formal`` |
 | mutants | every one killed, at most two waived | 37 rows: 35 killed, 2 waived (one row dropped because its line is gone) | ``make mutants`` |
-| layout of ``glg_slot_sched``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +937 ps and hold +30 ps (WC), setup +1,230 ps and hold +8.9 ps (BC), before the constraint change of this release | ``make pnr`` |
-SIGNOFF_ROWS
+| layout of ``glg_slot_sched``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +792.1 ps and hold +78.8 ps (WC), setup +1,152.9 ps and hold +30.8 ps (BC) | ``make pnr-slot_sched`` |
+| layout of ``glg_bank_quad``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +612.2 ps and hold +47.7 ps (WC), setup +1,032.2 ps and hold +0.2 ps (BC) | ``make pnr-bank_quad`` |
+| pre-placement worst slack at WC, reduced build, 2,500 ps clock | 0 or more | ``glg_xbar`` +253.0 ps, ``glg_be_arb`` +365.3 ps, ``glg_axi_port`` +144.4 ps, ``glg_bank_quad`` +552.1 ps, ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` +784.4 ps (the last three before the final constraint and skid-buffer changes) | synthesis of ``make pnr-<unit>``, timed with ``syn/timing.tcl`` |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | Flat synthesis of the full build did not finish (stopped after 20 minutes), and the unit-by-unit run of one full-size partition was still in technology mapping after 98 minutes. At the reduced size the twelve ports alone come to over a million cells. |
-| Layout covers only small units | ``glg_cache`` (169,000 cells at the reduced size), ``glg_axi_port`` (117,000), ``glg_be_arb`` (96,000), ``glg_xbar`` (88,000) and ``glg_regs`` (49,000) are beyond the memory of the layout host, and ``glg_dram_sched`` did not finish technology mapping. KNOWN_SIGNOFF |
+| Timing of the full design is not signed off | Flat synthesis of the full build did not finish (stopped after 20 minutes), and the unit-by-unit run of one full-size partition was still in technology mapping after 98 minutes. At about 117,000 cells a port, the twelve ports of the full build alone come to over a million cells. |
+| Layout covers only small units | ``glg_cache`` (169,000 cells at the reduced size), ``glg_xbar`` (118,000), ``glg_axi_port`` (117,000), ``glg_be_arb`` (105,000) and ``glg_regs`` (49,000) are beyond the memory of the layout host, and ``glg_dram_sched`` did not finish technology mapping. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. |
 | The netlist checks have not been run on ``glg_mss`` | The reduced ``glg_mss`` netlist was never synthesized, so ``make netlist-test`` and ``make netlist-reset`` were run on no top-level netlist. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
