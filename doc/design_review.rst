@@ -162,32 +162,32 @@ The architecture was reviewed before design work by reviewers who had only the r
      - serious
      - Each port counts the sectors of the bursts bound to each frame parity from the address handshake until they are done. A hand-over of any kind ends only when no port holds a sector bound before the latest frame start.
      - ``dv/top`` handover_drain_seed1 to handover_drain_seed3; ``dv/top_rsv`` rsv_drain_across_shrink; assertions on the counts
-   * - W10
+   * - W9
      - Under a table whose free cycles of a quadrant each follow a grant of a reserved port, that port rewrites an atomic's operand in the bank cycle before every free cycle. The atomic's result, registered a cycle ahead of its write, would miss each of these writes, so the atomic deferred its write to the next free cycle and never completed.
      - serious
      - The atomic writes on the first free cycle at least four after its read. A reserved write to an operand granule in the bank cycle just before is ordered after the atomic and keeps its data, and the atomic returns the value it operated on. An RMW therefore ends within G plus the longest owned run of its quadrant.
      - ``dv/bank`` atomic_progress, reserved_absorb; ``dv/top_rsv`` atomic_progress_under_rewrites
-   * - W11
+   * - W10
      - Reads that find ECC errors in several quadrants of a partition in one cycle, or back to back while a quadrant's earlier event waits, merge into one pending event, so ERR_COUNT_ECC_SINGLE and ERR_COUNT_ECC_DOUBLE count one event for two.
      - moderate
      - A partition reports the events of all its quadrants in one cycle as counts per class, with the address of the lowest quadrant, and the error block adds the counts. Nothing is queued or merged.
      - ``dv/bank`` ecc_counts; ``dv/regs`` error tests; ``dv/top`` ecc_injection
-   * - W12
+   * - W11
      - A non-allocating partial write to a poisoned DRAM sector stored the write's clean poison flag, so the sector read back good with its unwritten bytes bad.
      - serious
      - A DRAM write with a full mask sets the sector's poison to its flag, and a masked write keeps the poison and ORs its flag in. Such a write still gets OKAY, because it is acknowledged before the sector is read, and the sector stays poisoned until a full write. Merging it through a miss entry, as the non-allocating atomics are, would give SLVERR but cost a DRAM read per partial write, and was not needed to keep poison.
      - ``dv/dram`` poison; ``dv/top`` dram_poison_partial_write
-   * - W13
+   * - W12
      - Two cubes swept together, in chirp-major order in 4 x 4 x 4 tiles or channel-major in 8 x 2 x 4 tiles, share banks at different rows. Every visit of four sectors then needs its own activate, and set B reaches about 80% of the bus at half of the placements.
      - moderate
      - None in the bank mapping. Two cube bases whose difference folds to zero in the hash share every bank, and a chirp-major column uses all sixteen banks, so no fixed mapping avoids the case. The specification gives the range measured over ten placements per order and timing set. Listed in the known issues.
      - ``dv/dram`` util_sweep_range, util_sweep_chirp, util_sweep_channel, util_sweep_channel_824 (set B chirp-major and 8 x 2 x 4 expected to fail)
-   * - W14
+   * - W13
      - Back-to-back single-beat reserved reads leave five idle cycles before every AR, because the next address is only seen after the current handshake and its decode takes five cycles. Reserved bursts of fewer than six beats cannot run at one sector a cycle.
      - moderate
      - The read front decodes the sectors after each burst ahead as guessed single-beat reads. A single-beat AR at the oldest guess is accepted in its first valid cycle when its sector can be booked, and any other AR drops the guesses and is decoded as before. Writes already ran at the full rate, because AWs are queued ahead of their data.
      - ``dv/top_rsv`` single_beat_rates; ``dv/rsv`` test_single_beat_runs, test_single_beat_runs_random; ``dv/port`` test_single_beat_duplex; assertions of the read front on the guesses
-   * - W15
+   * - W14
      - A frame start during a hand-over copied the armed split into the active set, so the ports decoded the scratchpad and SRAM cube windows with it while the cache kept the old split. Scratchpad writes landed in rows the cache still owned, and rows still in the scratchpad were DECERR. The cache also decided the deferral two cycles after the registers, so a hand-over ending, or a walk starting, in between gave the two sides different splits.
      - serious
      - The register block decides once, from HANDOVER_BUSY in the cycle the frame start reaches it. A frame start that meets a hand-over keeps the active split, holds the new one back and flags SPLIT_DEFERRED, and the next frame start without a hand-over applies it. The cache takes the active split as it stands and starts no walk between the frame start and its sampling of the new modes.

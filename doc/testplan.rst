@@ -205,7 +205,7 @@ Status is that of the last run of the reduced build.
      - reset of the cached configuration with dirty lines, allocating and non-allocating misses and DRAM commands in flight, then a DRAM read, a DRAM write and a scratchpad write presented in the first cycle after reset; responses, DRAM contents of the sectors written after reset and the DRAM model's timing checks
      - passes
    * - ``dram_poison_partial_write``
-     - poison kept through masked DRAM writes, W12
+     - poison kept through masked DRAM writes, W11
      - non-allocating partial writes to a sector written poisoned and to one with a DRAM read error, acknowledged OKAY and merged, then uncached and allocating reads that return poisoned, and a full write that clears the error
      - passes
 
@@ -269,7 +269,7 @@ Reserved-class tests
      - W8, reserved ports
      - a reserved write accepted before a frame start that shrinks the split, with its data 200 cycles later; the hand-over is still running when the data comes, and lines filled into the joining way read back intact
    * - ``atomic_progress_under_rewrites``
-     - W10, atomics in arrival order
+     - W9, atomics in arrival order
      - two best-effort ports run 48 atomics on one word while a reserved port rewrites its sector right before every free cycle of the quadrant; each atomic writes on the first free bank cycle four after its read, and its old value and the final sector match a replay in the specified order
    * - ``latency_under_full_load`` (full build)
      - the exact-latency target
@@ -313,7 +313,7 @@ Review findings
      - passes
    * - R11 channel-major DRAM streams
      - DRAM unit testbench, 8 x 2 x 4 tiles, and cube sweeps in three orders at ten placements
-     - passes at unit level, except the set B placements of W13
+     - passes at unit level, except the set B placements of W12
    * - R12 fully reserved partition
      - ``full_table_stalls_be`` in ``dv/top_rsv``
      - passes
