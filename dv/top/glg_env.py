@@ -334,7 +334,8 @@ class LookupMonitor:
     a mode change, whose allocation may have used either mask. The commands of unsure sets are
     not compared. A partition whose ratio controller may have counted such a lookup, or that
     meets a frame start during a hand-over, is unsure as a whole. A walk that empties the cache
-    makes its partition sure again.
+    makes its partition sure again, except for the sets that were doubted or looked up while it
+    was unsure, because a walk leaves the LRU ranks and the PLRU tree of every set as they are.
     """
 
     # the cache samples new modes two cycles after the frame start pulse
@@ -352,6 +353,7 @@ class LookupMonitor:
         self.unsure = set()
         self.unsure_parts = set()
         self.resync = set()
+        self.touched = [set() for _ in range(b.parts)]
         self.edges = [[] for _ in range(b.parts)]
         self.recent = deque()
         self.busy = [0] * b.parts
@@ -449,6 +451,8 @@ class LookupMonitor:
             self.walk_from[part] = self.env.cycle
         elif cache.walk is None and cache.mode.split == WAYS and cache.ratio is None:
             self.resync.add(part)
+            self.unsure |= {(part, index) for index in self.touched[part]}
+            self.touched[part].clear()
 
     def predict_writes(self, part, dsecs):
         for dsec in dsecs:
@@ -463,6 +467,8 @@ class LookupMonitor:
         walk = cache.walk
         if walk is not None and way is not None and (index, way) in walk.remaining:
             self.doubt(part, index)
+        if part in self.unsure_parts:
+            self.touched[part].add(index)
         decisions = len(cache.ratio.decisions) if cache.ratio is not None else 0
         result = cache.lookup(dsec, req["kind"], bool(req["alloc"]), bool(req["accel"]))
         self.lookups += 1
@@ -549,10 +555,11 @@ class LookupMonitor:
                 errors.append("channel %d sector 0x%x read %d times, predicted %d" % (key + (got, want)))
         self.reads.clear()
         self.writes.clear()
-        # an emptied cache is sure again from the next check on, after the commands of its walk
+        # an emptied cache is sure again from the next check on, after the commands of its walk,
+        # but a doubted set keeps replacement state that may differ from the model
         for part in self.resync:
-            self.unsure = {u for u in self.unsure if u[0] != part}
             self.unsure_parts.discard(part)
+            self.touched[part].clear()
         self.resync.clear()
         for error in errors:
             self.env.errors.append("cycle %d: %s" % (self.env.cycle, error))

@@ -864,9 +864,7 @@ async def random_modes_3(dut):
     await modes_body(dut, 3)
 
 
-# The lane monitor merged from the hand-over work predicts six write-backs of partition 1 after
-# the kept split is applied that the DRAM pins never show; the cause is not yet found.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def random_deferred_split_1(dut):
     """frame starts during hand-overs with differing splits, then traffic in the kept split (seed 1)"""
     await modes_body(dut, 1, deferred=True)
