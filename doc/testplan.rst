@@ -31,7 +31,7 @@ The block is verified against one transaction-level reference model (``dv/model/
      - the pulses, the bytes moved and the events of every cycle
      - ``dv/regs``
 
-The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order of one request stream. A directed top-level cache test therefore issues one transaction at a time, or gives each concurrent stream its own sets. The random top-level tests feed a separate tag model of each partition from a monitor of the DRAM-space lane into its cache, in arrival order, which is the lookup order. Walk steps are not seen at that lane, so a set whose line in a walked way is looked up during the walk, or whose line misses within six cycles of a mode change, is left out of the comparison, and so is a whole partition after a frame start during a hand-over or after such a lookup while its ratio controller counts. A walk that empties the cache brings its partition back from the next settling point on. The model performs the hand-over walk at once at the frame start that applies new modes, and the walk of a ratio decision after the data of the lookup that ends the interval. The mode-change tests wait for the address handshakes of the traffic in flight, and a few cycles for its lookups, before the frame start, so the walk follows those lookups. Traffic issued during a walk stays away from the lines of walked ways, whose outcome depends on the walk's progress. A full-sector write that misses still fetches its sector.
+The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order of one request stream. A directed top-level cache test therefore issues one transaction at a time, or gives each concurrent stream its own sets. The random top-level tests feed a separate tag model of each partition from a monitor of the DRAM-space lane into its cache, in arrival order, which is the lookup order. Walk steps are not seen at that lane, so a set whose line in a walked way is looked up during the walk, or whose line misses within six cycles of a mode change, is left out of the comparison, and so is a whole partition after a frame start during a hand-over or after such a lookup while its ratio controller counts. A walk that empties the cache brings its partition back from the next settling point on, except for the sets left out before and those looked up while the whole partition was, because a walk keeps the LRU ranks and PLRU tree of every set. The model performs the hand-over walk at once at the frame start that applies new modes, and the walk of a ratio decision after the data of the lookup that ends the interval. The mode-change tests wait for the address handshakes of the traffic in flight, and a few cycles for its lookups, before the frame start, so the walk follows those lookups. Traffic issued during a walk stays away from the lines of walked ways, whose outcome depends on the walk's progress. A full-sector write that misses still fetches its sector.
 
 The bank model holds the one ordering rule of a reserved write against an atomic (``reserved_after_atomic``). A reserved write on the bank cycle before the atomic's write that covers an operand granule is ordered after the atomic, and the bank and top-level reserved benches both replay bank cycles by it.
 
@@ -186,7 +186,7 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``random_modes_1`` to ``random_modes_3``
      - hand-over and ratio walks with traffic
-     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again; the DRAM reads and writes of sets that no walk or mode change left unsure (900 to 1,400 sector counts a run, against 3,000 to 4,000 left out)
+     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again; the DRAM reads and writes of sets that no walk or mode change left unsure (850 to 1,750 sector counts a run, against 3,600 to 4,800 left out)
      - passes
    * - ``random_deferred_split_1`` to ``random_deferred_split_3``
      - a frame start during a hand-over with a differing split
@@ -363,7 +363,7 @@ Requirements and corner cases
    * - scratchpad-to-cache switch with scratchpad bursts in flight
      - ``split_shrink_in_flight``; ``test_handover_shrink`` in ``dv/cache``
    * - a frame start during a hand-over (new masks applied, a differing split deferred and flagged)
-     - ``random_modes_1`` to ``random_modes_3``, ``random_deferred_split_1`` (expected to fail) to ``random_deferred_split_3``, ``frame_start_at_handover_end``; ``test_handover_frame_during_walk`` in ``dv/cache``, ``test_handover_status`` and ``test_split_held_in_handover`` in ``dv/regs``
+     - ``random_modes_1`` to ``random_modes_3``, ``random_deferred_split_1`` to ``random_deferred_split_3``, ``frame_start_at_handover_end``; ``test_handover_frame_during_walk`` in ``dv/cache``, ``test_handover_status`` and ``test_split_held_in_handover`` in ``dv/regs``
    * - port class change with traffic in flight
      - ``class_change_in_flight``; ``test_class_change`` in ``dv/port``
    * - atomic to a sector with a miss outstanding

@@ -100,8 +100,7 @@ SIGNOFF_ROWS
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
 | Reserved read bursts of two to five beats, and single-beat reads that do not continue the previous burst, leave gaps | The next AR is seen only after the current handshake and takes five cycles to decode. Only a single-beat read of the next sector is decoded ahead. Reserved writes and best-effort ports run at one sector a cycle with any single-beat bursts. |
-| random_deferred_split_1 fails | The lane monitor predicts six write-backs of partition 1 that the DRAM pins never show, in the state a deferred split creates (split 16 with non-zero way masks). The cause, in the RTL or in the monitor, is not found. Seeds 2 and 3 pass. The test is marked expected to fail. |
 | Hand-overs wait for every sector bound before the frame start | The drain counts DRAM-space sectors too, and a burst left open for more than one frame period delays every hand-over until it completes. This costs hand-over time only. |
-| Top-level cache predictions skip sets walked during traffic | The lane monitor sees lookups but not walk steps, so a set whose line is looked up during a walk, and a partition after a frame start during a hand-over, are left out of the fill and eviction comparison until a walk empties them. The random mode tests compare about a quarter of their sectors. |
+| Top-level cache predictions skip sets walked during traffic | The lane monitor sees lookups but not walk steps, so a set whose line is looked up during a walk, and a partition after a frame start during a hand-over, are left out of the fill and eviction comparison. A walk that empties the cache brings back only the sets not looked up in that time, because a walk keeps each set's LRU ranks and PLRU tree. The random mode tests compare 9 to 33% of their sector counts. |
 | Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The SVA twins check the full sizes in every simulation. |
 | The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037) and m038 were committed before their runs. |
