@@ -33,7 +33,7 @@ Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, writt
 
 ## Running
 
-The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1.0, cocotbext-axi 0.1.28 and pytest. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and SymbiYosys on the path. It runs lint, test, elab, coverage, formal and mutants as parallel jobs: each testbench is built once with coverage counters, and one run of its suite gives both the verdicts and the coverage data. The two top-level suites share one build. The last run from a clean clone took 25.5 minutes on an eight-core host that was running other builds at the same time.
+The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1.0, cocotbext-axi 0.1.28 and pytest. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and SymbiYosys on the path. It runs lint, test, elab, coverage, formal and mutants as parallel jobs: each testbench is built once with coverage counters, and one run of its suite gives both the verdicts and the coverage data. The two top-level suites share one build. The last run from a clean clone took 17.2 minutes on an eight-core host.
 
 | target | what it does |
 |---|---|
@@ -84,7 +84,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | DRAM cube sweeps at ten placements each, channel-major 8 x 2 x 4 | 85% | 86.3 to 96.9% (A), 79.7 to 90.8% (B), below target in B | ``make -C dv/dram`` (test_util_sweep_channel_824_b expected to fail) |
 | DRAM bus utilization, random sector reads | 50% | 47.2% (A), 30.8% (B), below target | ``make -C dv/dram`` (test_util_random_a, _b) |
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical | identical on three seeds, at the DRAM pins and in the model | ``make -C dv/top`` (cpu_isolation), ``make -C dv/cache`` (test_cpu_isolation) |
-| line and branch coverage of the design files, every suite merged | 90% | 100.0% of lines (3,249 of 3,250), 99.5% of branches (1,305 of 1,312), every checker cover point hit | ``make coverage`` |
+| line and branch coverage of the design files, every suite merged | 90% | 100.0% of lines (3,255 of 3,256), 99.5% of branches (1,313 of 1,320), every checker cover point hit | ``make coverage`` |
 | formal proofs | | four proved by k-induction; the MSHR proof on a file of four entries | ``make formal`` |
 | mutants | every one killed, at most two waived | 37 rows: 35 killed, 2 waived (one row dropped because its line is gone) | ``make mutants`` |
 | layout of ``glg_slot_sched``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +792.1 ps and hold +78.8 ps (WC), setup +1,152.9 ps and hold +30.8 ps (BC) | ``make pnr-slot_sched`` |
