@@ -315,7 +315,7 @@ A port is reserved or best-effort, by a shadowed register. A reserved port may a
 
 A reserved port raises ARREADY only in a cycle in which sector 0 of the waiting burst can be booked, so the handshake cycle t is chosen by the block, and the latency is counted from it. Sector k of a read is booked at t + k. AWs are accepted ahead of their data, and WREADY is low until the next beat can be booked. Each sector is performed in the bank on one bank cycle in the window t + 3 to t + 11 of its booking cycle t (9 cycles).
 
-A reserved port books at most one read sector and one W beat per cycle, and it reaches that rate whenever the sectors find grants. Every read sector is decoded before it is booked, and the decode of the first sector of an AR takes five cycles. Because the next AR is only seen after the handshake of the current one, the port also decodes in advance the sectors that follow the sector of the last beat of each read burst, as one run of consecutive sectors with the modes active at the time. An AR continues the previous read burst of its port when it starts in the sector after the sector of that burst's last beat, and it has a single beat or is an INCR burst with an AxSIZE of 5 or more. The first AR after reset, and the first after the port becomes reserved, does not continue. For an AR first valid in cycle a, whose previous read burst had its last sector booked in cycle L, the handshake is in the first cycle in which sector 0 can be booked that is at or after L + 1 and at or after a for a continuing AR, or a + 5 for any other AR. A non-continuing AR therefore waits at most 5 cycles beyond the first cycle in which its sector 0 could be booked, as long as sector 0 can still be booked in cycle a + 5. No AR is accepted in the first five cycles with the modes of a frame start (t + 2 to t + 6 for a pulse in cycle t), because the decodes made with the previous modes are discarded, and an AR waiting at that point counts as first valid in cycle t + 2. A port also holds back its next AR while 31 of its read bursts have not returned their last beat, and such an AR counts as first valid in the cycle after the last beat of one of them is taken. Sweeps in bursts of any lengths, in the scratchpad or in any order window, therefore move one read sector a cycle, each burst with its first R beat exactly 16 cycles after its handshake. Write beats are decoded in order from the queued AWs, so back-to-back single-beat writes move one W beat a cycle at any addresses, each with its B response exactly 12 cycles after its W handshake. A port that owns two rotating slots in a partition can book one read and one write there every cycle.
+A reserved port books at most one read sector and one W beat per cycle, and it reaches that rate whenever the sectors find grants. Every read sector is decoded before it is booked, and the decode of the first sector of an AR takes five cycles. Because the next AR is only seen after the handshake of the current one, the port also decodes in advance the sectors that follow the sector of the last beat of each read burst, as one run of consecutive sectors with the modes active at the time. An AR continues the previous read burst of its port when it starts in the sector after the sector of that burst's last beat, and it has a single beat or is an INCR burst with an AxSIZE of 5 or more. The first AR after reset, and the first after the port becomes reserved, does not continue. For an AR first valid in cycle a, whose previous read burst had its last sector booked in cycle L, the handshake is in the first cycle in which sector 0 can be booked that is at or after L + 1 and at or after a for a continuing AR, or a + 5 for any other AR. A non-continuing AR therefore waits at most 5 cycles beyond the first cycle in which its sector 0 could be booked, as long as sector 0 can still be booked in cycle a + 5. No AR is accepted in the first five cycles with the modes of a frame start (t + 2 to t + 6 for a pulse in cycle t), because the decodes made with the previous modes are discarded, and an AR waiting at that point counts as first valid in cycle t + 2. A port also holds back its next AR while 31 of its read bursts have not returned their last beat. Taking a as the cycle after the last beat of one of them is taken, such an AR is accepted no earlier than the rule above gives and no later than it gives for a non-continuing AR. Sweeps in bursts of any lengths, in the scratchpad or in any order window, therefore move one read sector a cycle, each burst with its first R beat exactly 16 cycles after its handshake. Write beats are decoded in order from the queued AWs, so back-to-back single-beat writes move one W beat a cycle at any addresses, each with its B response exactly 12 cycles after its W handshake. A port that owns two rotating slots in a partition can book one read and one write there every cycle.
 
 A reserved request that is not allowed is answered at exactly the reserved latency without touching a bank: DECERR for an address that is unmapped or outside the layout or block, SLVERR for DRAM space, an atomic, a row in hand-over, or a partition whose active table gives the port no rotating slot. A write beat whose strobes cover part of a 32-bit granule writes its whole granules, leaves the partial ones unchanged and gets SLVERR.
 
