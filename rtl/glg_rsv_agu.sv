@@ -15,6 +15,7 @@ module glg_rsv_agu
 
   localparam logic [1:0] BURST_FIXED = 2'b00;
   localparam logic [1:0] BURST_WRAP = 2'b10;
+  localparam logic [2:0] SIZE_MAX = 3'(SECTOR_LOG2);
 
   logic [ID_W-1:0] id_q;
   logic [7:0] len_q;
@@ -65,7 +66,7 @@ module glg_rsv_agu
     if (start) begin
       id_q <= start_burst.id;
       len_q <= start_burst.len;
-      size_q <= start_burst.size;
+      size_q <= start_burst.size > SIZE_MAX ? SIZE_MAX : start_burst.size;
       burst_q <= start_burst.burst;
       atomic_q <= start_burst.atomic;
       epoch_q <= start_burst.epoch;
