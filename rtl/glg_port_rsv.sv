@@ -137,6 +137,7 @@ module glg_port_rsv
       .rst_n(rst_n),
       .enable(enable),
       .frame_parity(cfg.frame_parity),
+      .ret_busy(rd_ret_busy),
       .arvalid(arvalid),
       .arid(arid),
       .araddr(araddr),

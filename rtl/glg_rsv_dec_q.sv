@@ -4,17 +4,16 @@ module glg_rsv_dec_q
     input logic clk,
     input logic rst_n,
     input logic push,
-    input logic push_pend,
-    input logic push_guess,
+    input logic push_spec,
     input rsv_sector_t push_data,
     input logic pop,
-    input logic commit,
+    input logic claim,
+    input logic [DEC_CNT_W-1:0] claim_keep,
     input logic rollback,
-    input logic guess_rollback,
     output logic head_valid,
-    output logic head_guess,
     output rsv_sector_t head,
-    output logic [DEC_CNT_W-1:0] count
+    output logic [DEC_CNT_W-1:0] count,
+    output logic [DEC_CNT_W-1:0] spec_count
 );
 
   localparam int PTR_W = $clog2(DEC_DEPTH);
@@ -22,17 +21,16 @@ module glg_rsv_dec_q
   rsv_sector_t slots[DEC_DEPTH];
   logic [PTR_W-1:0] rd_ptr;
   logic [PTR_W-1:0] wr_ptr;
-  logic [DEC_CNT_W-1:0] pend_count;
-  logic [DEC_CNT_W-1:0] guess_count;
   logic [DEC_CNT_W-1:0] drop_count;
   logic do_push;
+  logic spec_in;
 
-  // the tail holds the pending burst, then the guesses behind it, and each group is
-  // dropped from the tail; a rollback of the pending burst takes the guesses with it
-  assign drop_count = rollback ? pend_count + guess_count : (guess_rollback ? guess_count : '0);
-  assign do_push = push && !(rollback && (push_pend || push_guess)) && !(guess_rollback && push_guess);
+  // the speculative entries sit at the tail and are dropped from there; a claim turns every
+  // entry but the last claim_keep into committed ones
+  assign drop_count = rollback ? spec_count : '0;
+  assign do_push = push && !(rollback && push_spec);
+  assign spec_in = do_push && push_spec;
   assign head_valid = count != '0;
-  assign head_guess = count != '0 && count == guess_count;
   assign head = slots[rd_ptr];
 
   always_ff @(posedge clk) begin
@@ -40,8 +38,7 @@ module glg_rsv_dec_q
       rd_ptr <= '0;
       wr_ptr <= '0;
       count <= '0;
-      pend_count <= '0;
-      guess_count <= '0;
+      spec_count <= '0;
     end else begin
       if (pop) begin
         rd_ptr <= rd_ptr + 1'b1;
@@ -51,17 +48,12 @@ module glg_rsv_dec_q
 
       count  <= count + DEC_CNT_W'(do_push) - DEC_CNT_W'(pop) - drop_count;
 
-      if (rollback || commit) begin
-        pend_count <= '0;
-      end else if (do_push && push_pend) begin
-        pend_count <= pend_count + 1'b1;
-      end
-
-      if (rollback || guess_rollback) begin
-        guess_count <= '0;
+      if (rollback) begin
+        spec_count <= '0;
+      end else if (claim) begin
+        spec_count <= claim_keep + DEC_CNT_W'(spec_in);
       end else begin
-        guess_count <= guess_count + DEC_CNT_W'(do_push && push_guess) -
-            DEC_CNT_W'(pop && head_guess);
+        spec_count <= spec_count + DEC_CNT_W'(spec_in);
       end
     end
   end

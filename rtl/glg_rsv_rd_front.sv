@@ -6,6 +6,7 @@ module glg_rsv_rd_front
     input logic rst_n,
     input logic enable,
     input logic frame_parity,
+    input logic ret_busy,
 
     // waiting read address
     input logic arvalid,
@@ -31,74 +32,132 @@ module glg_rsv_rd_front
 );
 
   localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [2:0] SIZE_SECTOR = 3'(SECTOR_LOG2);
+  localparam int BEAT_W = 8;
+  localparam int LEN_W = BEAT_W + 1;
   localparam logic [DEC_CNT_W-1:0] DEC_FULL = DEC_CNT_W'($unsigned(DEC_DEPTH));
 
-  logic pend_active;
-  logic pend_epoch;
-  logic pend_open;
-  logic cur_active;
+  // The decoded sectors form one stream in address-handshake order: the committed sectors of
+  // accepted bursts, then the uncommitted ones, which are either the waiting AR's own beats
+  // (pending) or the run of sectors after the last committed one. A handshake commits the
+  // next AxLEN + 1 sectors of the stream, whichever way they were decoded.
+  logic parity_q;
+  logic flip;
+  logic ar_stream;
+  logic ar_cont;
+  logic want_pend;
+  logic pend_flush;
+  logic kill;
   logic flush;
-  logic commit;
-  logic start;
-  logic issue;
-  logic burst_done;
-  logic agu_start;
-  logic agu_abort;
+  logic rewind;
+  logic gen_free;
+  logic start_pend;
+  logic boundary;
+  logic hs;
+
+  logic [BEAT_W-1:0] cur_left;
+  logic [ID_W-1:0] cur_id;
+  logic commit_epoch;
+  logic [BEAT_W-1:0] gen_commit;
+  logic pend_active;
+  logic pend_done;
+  logic [SADDR_W-1:0] pend_end;
+  logic chain_valid;
+  logic [SADDR_W-1:0] chain_base;
+  logic run_on;
+  logic [SADDR_W-1:0] run_saddr;
+
   logic agu_busy;
-  logic agu_guess;
+  logic agu_abort;
   rsv_beat_t agu_beat;
   logic [ADDR_W-1:0] agu_addr;
   rsv_burst_t ar_burst;
-  rsv_burst_t guess_burst;
-  rsv_burst_t load_burst;
-  logic [CUBE_MAP_LAT-1:0] flight_valid;
-  logic [CUBE_MAP_LAT-1:0] flight_pend;
-  logic [CUBE_MAP_LAT-1:0] flight_guess;
-  rsv_beat_t flight_beat[CUBE_MAP_LAT];
-  logic push;
-  logic [DEC_CNT_W-1:0] q_count;
+  logic agu_last_issue;
+
+  logic credit;
+  logic issue;
+  logic tag_commit;
+  logic [SADDR_W-1:0] issue_saddr;
+  logic issue_epoch;
   logic [DEC_CNT_W-1:0] in_flight;
+  logic [DEC_CNT_W-1:0] pos[CUBE_MAP_LAT];
+  logic [DEC_CNT_W-1:0] issue_pos;
+  logic [CUBE_MAP_LAT-1:0] claim_stage;
+  logic claim_issue;
+  logic [LEN_W-1:0] ar_count;
+  logic [LEN_W-1:0] issued;
+  logic [BEAT_W-1:0] gen_left;
+  logic [DEC_CNT_W-1:0] claim_keep;
+
+  logic [CUBE_MAP_LAT-1:0] flight_valid;
+  logic [CUBE_MAP_LAT-1:0] flight_spec;
+  logic [SADDR_W-1:0] flight_saddr[CUBE_MAP_LAT];
+  logic [CUBE_MAP_LAT-1:0] flight_epoch;
+  logic push;
+  logic push_spec;
   rsv_sector_t push_data;
-  logic q_head_guess;
+  logic [DEC_CNT_W-1:0] q_count;
+  logic [DEC_CNT_W-1:0] q_spec;
   rsv_sector_t q_head;
 
-  logic chain;
-  logic chain_epoch;
-  logic chain_set;
-  logic [SADDR_W-1:0] chain_base;
-  logic [SADDR_W-1:0] guess_next;
-  logic [SADDR_W-1:0] guess_saddr;
-  logic ar_hit;
-  logic guess_stop;
-  logic guess_flush;
-  logic guess_start;
-  logic guess_open;
-  logic guess_take;
+  // continuing ar: one sector per beat, starting at the sector after the last committed one
+  assign ar_stream = arlen == '0 || (arburst == BURST_INCR && arsize >= SIZE_SECTOR);
+  assign ar_cont = chain_valid && ar_stream && araddr[ADDR_W-1:SECTOR_LOG2] == chain_base;
 
-  // a decoded but unaccepted burst is dropped when its ar leaves or the modes flip
-  assign flush = pend_active && (!arvalid || !enable || frame_parity != pend_epoch);
-  // a pending burst opens without arvalid, a guess only for the ar that matches it
-  assign pend_open = pend_active && enable && frame_parity == pend_epoch;
-  assign commit = take && q_head.beat.first && !q_head_guess;
-  assign burst_done = issue && agu_beat.last;
-  // the next burst loads as the last beat leaves, so sweep bursts follow without a gap
-  assign start = enable && arvalid && !pend_active && !(chain && ar_hit) &&
-      (!agu_busy || agu_guess || burst_done);
+  // uncommitted sectors are dropped when the modes flip, the pending ar leaves, another ar needs
+  // its own decode, or the port leaves the reserved class
+  assign flip = frame_parity != parity_q;
+  assign pend_flush = pend_active && (flip || !arvalid || !enable);
+  assign want_pend = enable && arvalid && !ar_cont && (!pend_active || flip);
+  assign kill = !enable && cur_left == '0 && !ret_busy;
+  assign flush = flip || pend_flush || want_pend || kill;
 
-  // The sectors after a burst are decoded ahead as single-beat guesses, because the next AR is
-  // only seen after the handshake of the current one. A single-beat AR at the oldest guess can
-  // then be taken in its first valid cycle, and any other AR drops the guesses.
-  assign ar_hit = arlen == '0 && araddr[ADDR_W-1:SECTOR_LOG2] == chain_base;
-  assign guess_stop = flush || !enable || frame_parity != chain_epoch ||
-      (arvalid && !pend_active && !ar_hit);
-  assign guess_flush = chain && guess_stop;
-  assign chain_set = burst_done && !agu_guess && !start && enable && !flush;
-  assign guess_start = ((chain && !guess_stop) || chain_set) && (!agu_busy || burst_done) && !start;
-  // this puts ARADDR, ARLEN and ARVALID on the ARREADY path, one compare against a register deep
-  assign guess_open = chain && enable && arvalid && ar_hit && frame_parity == chain_epoch;
-  assign guess_take = take && q_head_guess;
-  assign guess_saddr = burst_done ? agu_beat.saddr + 1'b1 : guess_next;
+  // the generator reaches the uncommitted part once every committed sector is issued
+  assign gen_free = gen_commit == '0 || (gen_commit == BEAT_W'(1) && issue);
+  assign start_pend = want_pend && gen_free;
+  assign rewind = flush && gen_commit == '0;
 
+  assign boundary = cur_left == '0;
+  assign hs = take && boundary;
+
+  // issue, one sector a cycle within the decode credit
+  always_comb begin
+    in_flight = '0;
+    for (int i = 0; i < CUBE_MAP_LAT; i++) begin
+      in_flight = in_flight + DEC_CNT_W'(flight_valid[i]);
+    end
+  end
+
+  assign credit = (q_count + in_flight) < DEC_FULL;
+  assign issue = (agu_busy || run_on) && credit && (gen_commit != '0 || !flush);
+  assign agu_last_issue = issue && agu_busy && agu_beat.last;
+  assign issue_saddr = agu_busy ? agu_beat.saddr : run_saddr;
+  assign issue_epoch = agu_busy ? agu_beat.epoch : (gen_commit != '0 ? commit_epoch : frame_parity);
+
+  assign map_valid = issue;
+  assign map_addr = agu_busy ? agu_addr : {run_saddr, SECTOR_LOG2'(0)};
+  assign map_epoch = issue_epoch;
+
+  // stream positions from the head, which a handshake commits up to AxLEN
+  always_comb begin
+    pos[CUBE_MAP_LAT-1] = q_count;
+    for (int i = CUBE_MAP_LAT - 2; i >= 0; i--) begin
+      pos[i] = pos[i+1] + DEC_CNT_W'(flight_valid[i+1]);
+    end
+    issue_pos = pos[0] + DEC_CNT_W'(flight_valid[0]);
+    for (int i = 0; i < CUBE_MAP_LAT; i++) begin
+      claim_stage[i] = LEN_W'(pos[i]) <= LEN_W'(arlen);
+    end
+    claim_issue = LEN_W'(issue_pos) <= LEN_W'(arlen);
+  end
+
+  assign tag_commit = gen_commit != '0 || (hs && claim_issue);
+  assign ar_count = LEN_W'(arlen) + 1'b1;
+  assign issued = LEN_W'(issue_pos) + LEN_W'(issue);
+  assign gen_left = ar_count > issued ? BEAT_W'(ar_count - issued) : '0;
+  assign claim_keep = LEN_W'(q_count) > ar_count ? DEC_CNT_W'(LEN_W'(q_count) - ar_count) : '0;
+
+  // address generator for the pending ar
   always_comb begin
     ar_burst.id = arid;
     ar_burst.addr = araddr;
@@ -107,127 +166,128 @@ module glg_rsv_rd_front
     ar_burst.burst = arburst;
     ar_burst.atomic = 1'b0;
     ar_burst.epoch = frame_parity;
-
-    guess_burst.id = '0;
-    guess_burst.addr = {guess_saddr, SECTOR_LOG2'(0)};
-    guess_burst.len = '0;
-    guess_burst.size = 3'(SECTOR_LOG2);
-    guess_burst.burst = BURST_INCR;
-    guess_burst.atomic = 1'b0;
-    guess_burst.epoch = frame_parity;
-
-    load_burst = start ? ar_burst : guess_burst;
   end
 
-  assign agu_start = start || guess_start;
-  assign agu_abort = !agu_start && (flush || (guess_flush && agu_guess));
+  assign agu_abort = rewind && !start_pend;
 
   glg_rsv_agu u_agu (
       .clk(clk),
       .rst_n(rst_n),
       .abort(agu_abort),
-      .start(agu_start),
-      .start_burst(load_burst),
-      .step(issue),
+      .start(start_pend),
+      .start_burst(ar_burst),
+      .step(issue && agu_busy),
       .busy(agu_busy),
       .beat(agu_beat),
       .beat_addr(agu_addr)
   );
 
-  // decode credit
-  always_comb begin
-    in_flight = '0;
-    for (int i = 0; i < CUBE_MAP_LAT; i++) begin
-      in_flight = in_flight + DEC_CNT_W'(flight_valid[i]);
+  // committed sectors
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parity_q <= frame_parity;
+      cur_left <= '0;
+      cur_id <= '0;
+      commit_epoch <= 1'b0;
+      gen_commit <= '0;
+    end else begin
+      parity_q <= frame_parity;
+      if (hs) begin
+        cur_left <= arlen;
+        cur_id <= arid;
+        commit_epoch <= frame_parity;
+        gen_commit <= gen_left;
+      end else begin
+        if (take && !boundary) begin
+          cur_left <= cur_left - 1'b1;
+        end
+        if (issue && gen_commit != '0) begin
+          gen_commit <= gen_commit - 1'b1;
+        end
+      end
     end
   end
 
-  assign issue = agu_busy && !flush && !(guess_flush && agu_guess) && (q_count + in_flight) < DEC_FULL;
-  assign map_valid = issue;
-  assign map_addr = agu_addr;
-  assign map_epoch = agu_beat.epoch;
-
+  // pending ar and the run of sectors after the committed ones
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pend_active <= 1'b0;
-      pend_epoch  <= 1'b0;
-      cur_active  <= 1'b0;
-      agu_guess   <= 1'b0;
-    end else begin
-      if (start) begin
-        pend_active <= 1'b1;
-        pend_epoch  <= frame_parity;
-      end else if (flush || commit) begin
-        pend_active <= 1'b0;
-      end
-
-      if (take && head.beat.last) begin
-        cur_active <= 1'b0;
-      end else if (commit) begin
-        cur_active <= 1'b1;
-      end
-
-      if (agu_start) begin
-        agu_guess <= guess_start;
-      end
-    end
-  end
-
-  // guessed sectors
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      chain <= 1'b0;
-      chain_epoch <= 1'b0;
+      pend_done <= 1'b0;
+      pend_end <= '0;
+      chain_valid <= 1'b0;
       chain_base <= '0;
-      guess_next <= '0;
+      run_on <= 1'b0;
+      run_saddr <= '0;
     end else begin
-      if (guess_flush) begin
-        chain <= 1'b0;
-      end else if (chain_set) begin
-        chain <= 1'b1;
-        chain_epoch <= frame_parity;
-        chain_base <= guess_saddr;
-      end else if (guess_take) begin
-        chain_base <= chain_base + 1'b1;
+      if (start_pend) begin
+        pend_active <= 1'b1;
+        pend_done   <= 1'b0;
+      end else begin
+        if (hs || pend_flush) begin
+          pend_active <= 1'b0;
+        end
+        if (agu_last_issue && !tag_commit) begin
+          pend_done <= 1'b1;
+          pend_end  <= agu_beat.saddr + 1'b1;
+        end
       end
 
-      if (burst_done) begin
-        guess_next <= guess_saddr;
+      if (kill) begin
+        chain_valid <= 1'b0;
+      end else if (agu_last_issue && tag_commit) begin
+        chain_valid <= 1'b1;
+        chain_base  <= agu_beat.saddr + 1'b1;
+      end else if (hs && ar_stream) begin
+        chain_valid <= 1'b1;
+        chain_base  <= araddr[ADDR_W-1:SECTOR_LOG2] + SADDR_W'(ar_count);
+      end else if (hs) begin
+        chain_valid <= pend_done;
+        chain_base  <= pend_end;
+      end
+
+      if (agu_last_issue) begin
+        run_on <= 1'b1;
+        run_saddr <= agu_beat.saddr + 1'b1;
+      end else if (rewind) begin
+        run_on <= chain_valid && !kill;
+        run_saddr <= chain_base;
+      end else if (issue && !agu_busy) begin
+        run_saddr <= run_saddr + 1'b1;
       end
     end
   end
 
-  // beats travelling beside the cube map
+  // sectors travelling beside the cube map
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flight_valid <= '0;
-      flight_pend  <= '0;
-      flight_guess <= '0;
+      flight_spec  <= '0;
     end else begin
       flight_valid[0] <= issue;
-      flight_pend[0]  <= pend_active && !commit && !agu_guess;
-      flight_guess[0] <= agu_guess;
+      flight_spec[0]  <= !tag_commit;
       for (int i = 1; i < CUBE_MAP_LAT; i++) begin
-        flight_valid[i] <= flight_valid[i-1] && !(flush && flight_pend[i-1]) &&
-            !(guess_flush && flight_guess[i-1]);
-        flight_pend[i] <= flight_pend[i-1] && !commit;
-        flight_guess[i] <= flight_guess[i-1];
+        flight_valid[i] <= flight_valid[i-1] && !(flush && flight_spec[i-1]);
+        flight_spec[i]  <= flight_spec[i-1] && !(hs && claim_stage[i-1]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    flight_beat[0] <= agu_beat;
+    flight_saddr[0] <= issue_saddr;
+    flight_epoch[0] <= issue_epoch;
     for (int i = 1; i < CUBE_MAP_LAT; i++) begin
-      flight_beat[i] <= flight_beat[i-1];
+      flight_saddr[i] <= flight_saddr[i-1];
+      flight_epoch[i] <= flight_epoch[i-1];
     end
   end
 
-  assign push = flight_valid[CUBE_MAP_LAT-1] && !(flush && flight_pend[CUBE_MAP_LAT-1]) &&
-      !(guess_flush && flight_guess[CUBE_MAP_LAT-1]);
+  assign push = flight_valid[CUBE_MAP_LAT-1] && !(flush && flight_spec[CUBE_MAP_LAT-1]);
+  assign push_spec = flight_spec[CUBE_MAP_LAT-1] && !(hs && claim_stage[CUBE_MAP_LAT-1]);
 
   always_comb begin
-    push_data.beat = flight_beat[CUBE_MAP_LAT-1];
+    push_data = '0;
+    push_data.beat.epoch = flight_epoch[CUBE_MAP_LAT-1];
+    push_data.beat.saddr = flight_saddr[CUBE_MAP_LAT-1];
     push_data.decerr = map_out.decerr;
     push_data.dram = map_out.dram;
     push_data.part = map_out.part;
@@ -239,36 +299,39 @@ module glg_rsv_rd_front
       .clk(clk),
       .rst_n(rst_n),
       .push(push),
-      .push_pend(flight_pend[CUBE_MAP_LAT-1] && !commit),
-      .push_guess(flight_guess[CUBE_MAP_LAT-1]),
+      .push_spec(push_spec),
       .push_data(push_data),
       .pop(take),
-      .commit(commit),
+      .claim(hs),
+      .claim_keep(claim_keep),
       .rollback(flush),
-      .guess_rollback(guess_flush),
       .head_valid(head_valid),
-      .head_guess(q_head_guess),
       .head(q_head),
-      .count(q_count)
+      .count(q_count),
+      .spec_count(q_spec)
   );
 
-  // a guess takes the id of the ar that matches it
+  // burst fields of the head come from the handshake
   always_comb begin
     head = q_head;
-    if (q_head_guess) begin
-      head.beat.id = arid;
-    end
+    head.beat.first = boundary;
+    head.beat.last = boundary ? arlen == '0 : cur_left == BEAT_W'(1);
+    head.beat.id = boundary ? arid : cur_id;
   end
 
-  assign head_open = q_head_guess ? guess_open : pend_open;
+  // this puts ARADDR, ARLEN and ARVALID on the ARREADY path, one compare against a register deep
+  assign head_open = enable && arvalid && !flip && q_head.beat.epoch == frame_parity &&
+      (pend_active || ar_cont);
 
   // an accepted burst still has sectors to book
-  assign busy = cur_active;
+  assign busy = !boundary;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // dsec is only used by the best-effort engine
+  // dsec is only used by the best-effort engine, the tail count by the checker, and the burst
+  // fields of a beat come from the handshake
   logic unused_map;
-  assign unused_map = map_out_valid ^ (|map_out.dsec);
+  assign unused_map = map_out_valid ^ (|map_out.dsec) ^ (|q_spec) ^ agu_beat.first ^
+      agu_beat.atomic ^ (|agu_beat.id);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -50,7 +50,7 @@ module glg_rsv_wr_front
   logic [DEC_CNT_W-1:0] q_count;
   logic [DEC_CNT_W-1:0] in_flight;
   rsv_sector_t push_data;
-  logic unused_head_guess;
+  logic [DEC_CNT_W-1:0] unused_spec_count;
 
   // address queue, accepted ahead of the data
   assign awready = enable && !aw_full;
@@ -142,17 +142,16 @@ module glg_rsv_wr_front
       .clk(clk),
       .rst_n(rst_n),
       .push(flight[CUBE_MAP_LAT-1].valid),
-      .push_pend(1'b0),
-      .push_guess(1'b0),
+      .push_spec(1'b0),
       .push_data(push_data),
       .pop(take),
-      .commit(1'b0),
+      .claim(1'b0),
+      .claim_keep('0),
       .rollback(1'b0),
-      .guess_rollback(1'b0),
       .head_valid(head_valid),
-      .head_guess(unused_head_guess),
       .head(head),
-      .count(q_count)
+      .count(q_count),
+      .spec_count(unused_spec_count)
   );
 
   assign busy = !aw_empty || agu_busy || in_flight != '0 || q_count != '0;
@@ -160,7 +159,7 @@ module glg_rsv_wr_front
   /* verilator lint_off UNUSEDSIGNAL */
   // dsec is only used by the best-effort engine, and the count by the checker
   logic unused_map;
-  assign unused_map = map_out_valid ^ (|map_out.dsec) ^ (|aw_count) ^ unused_head_guess;
+  assign unused_map = map_out_valid ^ (|map_out.dsec) ^ (|aw_count) ^ (|unused_spec_count);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

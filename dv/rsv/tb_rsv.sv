@@ -9,6 +9,8 @@ module tb_rsv
     input logic frame_parity,
     input logic [NUM_PARTS*SLOT_IDX_W-1:0] slot_len_m1,
     input logic [NUM_PARTS*SLOT_DUR_W-1:0] slot_dur_m1,
+    input logic [NUM_PARTS*$bits(cube_cfg_t)-1:0] cube_flat,
+    input logic [NUM_PARTS*$bits(cube_cfg_t)-1:0] cube_prev_flat,
 
     // axi
     input logic awvalid,
@@ -122,7 +124,9 @@ module tb_rsv
       cfg.part[k].split = 5'd16;
       cfg.part[k].slot_len_m1 = slot_len_m1[k*SLOT_IDX_W+:SLOT_IDX_W];
       cfg.part[k].slot_dur_m1 = slot_dur_m1[k*SLOT_DUR_W+:SLOT_DUR_W];
+      cfg.part[k].cube = cube_flat[k*$bits(cube_cfg_t)+:$bits(cube_cfg_t)];
       cfg.part_prev[k] = cfg.part[k];
+      cfg.part_prev[k].cube = cube_prev_flat[k*$bits(cube_cfg_t)+:$bits(cube_cfg_t)];
     end
     cfg.slots = '0;
     cfg.port = '0;

@@ -1,5 +1,6 @@
 """Cycle-exact testbench of the reserved engine (glg_port_rsv)."""
 
+import copy
 import random
 from collections import deque
 
@@ -7,6 +8,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
+from glg_model.cube import CubeLayout
+from glg_model.params import CUBE_WINDOW, SRAM_CUBE_BASE
 from glg_model.rsv_engine import (
     BOOK_MIN,
     BURST_FIXED,
@@ -14,6 +17,7 @@ from glg_model.rsv_engine import (
     BURST_WRAP,
     GRANT_AHEAD,
     REQ_LEAD,
+    RET_SLOTS,
     RSP_LAG,
     BookingModel,
     Build,
@@ -29,6 +33,40 @@ PORT = 1
 OTHER = 2
 FULL_STRB = (1 << 32) - 1
 QUADS = 4
+SECTOR_ADDR_MASK = (1 << 35) - 1
+
+# decode time of an AR's first sector, and of the first sector after a frame start
+DECODE = 5
+
+
+def log2(x):
+    return (x - 1).bit_length()
+
+
+def cube_word(cube, row_w):
+    """A CubeLayout packed as the RTL's cube_cfg_t, first field in the top bits."""
+    fields = (
+        (log2(cube.bins), 4),
+        (log2(cube.chirps), 4),
+        (cube.chans, 9),
+        (int(cube.elem == 8), 1),
+        (cube.r0, 8),
+        (log2(cube.rn), 4),
+        (cube.c0, 9),
+        (cube.cn, 10),
+        (cube.v0, 8),
+        (cube.vn, 9),
+        (cube.base_row, row_w),
+        (cube.dram_base >> 11, 29),
+        (cube.tile_r_log2, 3),
+        (cube.tile_c_log2, 3),
+        (cube.tile_v_log2, 3),
+    )
+    word = 0
+    for value, width in fields:
+        assert 0 <= value < (1 << width)
+        word = (word << width) | value
+    return word, sum(w for _, w in fields)
 
 
 def init_value(part, quad, row):
@@ -87,6 +125,14 @@ class Bench:
         self.released_reads = 0
         self.w_handshakes = []
         self.released_writes = 0
+        self.prev_modes = copy.deepcopy(self.build.modes)
+        self.next_modes = None
+        self.ar_rule = False
+        self.ar_log = []
+        self.flip_cycle = -100
+        self.seen_parity = None
+        self.frame_parity_flips = 0
+        self.ar_at_flip_plus_decode = 0
 
     def reset_state(self):
         self.ar_queue = deque()
@@ -109,6 +155,8 @@ class Bench:
         self.rready = 1
         self.bready = 1
         self.ar_handshakes = {}
+        self.prev_last = None
+        self.seen_parity = None
 
     # stimulus
     def read(self, ident, addr, length, size=5, burst=BURST_INCR):
@@ -186,6 +234,18 @@ class Bench:
             durs |= (self.slots.table(k).duration - 1) << (8 * k)
         dut.slot_len_m1.value = lens
         dut.slot_dur_m1.value = durs
+        row_w = len(dut.rsv_rd_row)
+        for name, modes in (("cube_flat", self.build.modes), ("cube_prev_flat", self.prev_modes)):
+            flat = 0
+            for k in reversed(range(self.build.num_parts)):
+                word, width = cube_word(modes[k].cube, row_w)
+                flat = (flat << width) | word
+            assert width * self.build.num_parts == len(getattr(dut, name))
+            getattr(dut, name).value = flat
+
+    def frame_start(self, modes=None):
+        """Flip the frame parity in the next cycle, with new modes if given."""
+        self.next_modes = modes if modes is not None else copy.deepcopy(self.build.modes)
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -211,6 +271,11 @@ class Bench:
     def drive_cycle(self):
         dut = self.dut
         c = self.cycle
+        if self.next_modes is not None:
+            self.prev_modes = copy.deepcopy(self.build.modes)
+            self.build.modes[:] = self.next_modes
+            self.next_modes = None
+            self.frame_parity ^= 1
         self.enable_driven = self.enable
         dut.enable.value = self.enable
         dut.frame_parity.value = self.frame_parity
@@ -245,6 +310,7 @@ class Bench:
         rng = self.rng
         if self.ar_cur is not None and rng.random() < self.ar_withdraw:
             # the port withdraws a waiting address while it drains or its tracker is full
+            self.ar_cur.held = True
             self.ar_queue.appendleft(self.ar_cur)
             self.ar_cur = None
         elif self.ar_cur is None and self.ar_queue and rng.random() >= self.ar_gap:
@@ -327,6 +393,12 @@ class Bench:
             # the engine offered a handshake for an address that was withdrawn
             m.phantom_read(c, self.ar_presented)
             self.phantoms += 1
+        parity = int(dut.frame_parity.value)
+        if self.seen_parity is not None and parity != self.seen_parity:
+            self.flip_cycle = c
+            self.frame_parity_flips += 1
+        self.seen_parity = parity
+        self.check_ar_rule(c, arvalid, arready)
         ar_burst = None
         if arvalid and arready:
             ar_burst = self.ar_cur
@@ -355,6 +427,50 @@ class Bench:
         self.check_r(c, rvalid)
         self.check_b(c, bvalid)
         self.sample_events(c)
+
+    def continues(self, b):
+        """The AR starts in the sector after the last beat of the previous read burst, one sector a beat."""
+        if self.prev_last is None:
+            return False
+        stream = b.length == 0 or (b.kind == BURST_INCR and b.size >= 5)
+        return stream and (b.addr >> 5) == (self.prev_last + 1) & SECTOR_ADDR_MASK
+
+    def check_ar_rule(self, c, arvalid, arready):
+        """AR handshake cycles by the interface specification: the first cycle in which sector 0 can be
+        booked, at or after the cycle the AR is valid (five later unless it continues the previous
+        burst), and at least five cycles after a frame start."""
+        m = self.model
+        if not arvalid or self.ar_cur is None:
+            return
+        b = self.ar_cur
+        addr = beat_addrs(b.addr, b.length, b.size, b.kind)[0]
+        s0 = Sector(b, 0, addr, self.build)
+        could = (
+            not m.rd_pending
+            and m.slots_used < RET_SLOTS
+            and (not m.needs_bank(s0, False) or m.find(s0, c, False) is not None)
+        )
+        if could and getattr(b, "first_could", None) is None:
+            b.first_could = c
+        cont = self.continues(b)
+        eligible = could and c >= self.ar_since + (0 if cont else DECODE) and c >= self.flip_cycle + DECODE
+        if getattr(b, "held", False):
+            # a held-back AR is taken no earlier than the rule allows, and no later than a non-continuing one
+            latest = could and c >= self.ar_since + DECODE and c >= self.flip_cycle + DECODE
+            wrong = (arready and not eligible) or (not arready and latest)
+        else:
+            wrong = bool(arready) != eligible
+        if self.ar_rule and wrong:
+            m.error(
+                f"cycle {c}: AR {b.addr:#x} len {b.length} {'continuing' if cont else 'not continuing'} "
+                f"valid since {self.ar_since}, could book {could}, ARREADY {arready}"
+            )
+        if arready:
+            self.ar_at_flip_plus_decode += c == self.flip_cycle + DECODE
+            self.ar_log.append(
+                {"a": self.ar_since, "could": getattr(b, "first_could", None), "hs": c, "cont": cont, "beats": b.length + 1}
+            )
+            self.prev_last = beat_addrs(b.addr, b.length, b.size, b.kind)[-1] >> 5
 
     def check_releases(self, c):
         dut = self.dut
@@ -971,3 +1087,271 @@ async def test_enable_and_reset(dut):
     bench.frame_parity = 0
     await bench.drain()
     bench.finish()
+
+
+# cube layouts whose blocks are contiguous in the order windows swept: partition 0 in range- and
+# channel-major order, partition 1 in chirp-major order, 1024 sectors each
+def cube_modes(bench, part0=None):
+    bench.build.modes[0].cube = part0 or CubeLayout(bins=128, chirps=64, chans=4, rn=16, cn=16, vn=4)
+    bench.build.modes[1].cube = CubeLayout(bins=128, chirps=64, chans=4, rn=16, cn=64, vn=1)
+    bench.prev_modes = copy.deepcopy(bench.build.modes)
+
+
+def cube_addr(part, order, n):
+    return SRAM_CUBE_BASE + (4 * part + order) * CUBE_WINDOW + (n << 5)
+
+
+def sweep_windows(bench):
+    scratch = bench.build.scratch_addr
+    return [
+        ("scratchpad", lambda n: scratch(0, n)),
+        ("range-major", lambda n: cube_addr(0, 0, n)),
+        ("chirp-major", lambda n: cube_addr(1, 1, n)),
+        ("channel-major", lambda n: cube_addr(0, 2, n)),
+    ]
+
+
+def read_run(bench, addr_of, start, lengths):
+    """Reads of the given lengths in beats, each starting at the sector after the one before."""
+    sector = start
+    for length in lengths:
+        bench.read(random_id(bench.rng), addr_of(sector), length - 1)
+        sector += length
+    return sector
+
+
+def rate(log):
+    """Sectors and cycles from the first handshake to the booking of the last sector."""
+    sectors = sum(e["beats"] for e in log)
+    return sectors, log[-1]["hs"] + log[-1]["beats"] - log[0]["hs"]
+
+
+def one_slot_each(bench):
+    one_slot_table(bench.slots, 0, slot=1)
+    one_slot_table(bench.slots, 1, slot=3)
+
+
+def check_decoded(bench, addr_of, sectors):
+    for n in sectors:
+        assert decode(bench.build, addr_of(n))[0] == 0, f"sector {n} of the sweep does not decode"
+
+
+@cocotb.test()
+async def test_continuing_burst_rates(dut):
+    """Sweeps in continuing bursts of 1 to 8 beats and of 256 beats, in the scratchpad and the three
+    order windows: every AR is taken in the first cycle its sector 0 can be booked, so the port books
+    one read sector a cycle, and every R beat is exact."""
+    bench = Bench(dut, 101)
+    cube_modes(bench)
+    one_slot_each(bench)
+    bench.ar_rule = True
+    await bench.start()
+    runs = []
+    for name, addr_of in sweep_windows(bench):
+        check_decoded(bench, addr_of, range(1024))
+        for length in range(1, 9):
+            runs.append((name, length, len(bench.ar_log)))
+            read_run(bench, addr_of, 100 * length, [length] * (48 // length))
+            await bench.drain()
+        runs.append((name, "256, 3, 256, 1, 7", len(bench.ar_log)))
+        read_run(bench, addr_of, 0, [256, 3, 256, 1, 7])
+        await bench.drain()
+    runs.append((None, None, len(bench.ar_log)))
+    bench.finish()
+    assert not bench.model.conflicts and not bench.model.decerrs
+    assert bench.measured_first and set(bench.measured_first) == {16}
+    for (name, lengths, first), (_, _, end) in zip(runs, runs[1:]):
+        log = bench.ar_log[first:end]
+        # the first burst of each run is a jump and waits for its decode
+        assert not log[0]["cont"] and all(e["cont"] for e in log[1:])
+        assert all(e["hs"] == e["could"] for e in log[1:]), f"{name} {lengths}: a continuing AR waited"
+        sectors, cycles = rate(log[1:])
+        dut._log.info(
+            "%s, bursts of %s beats: %d sectors in %d cycles (%.3f a cycle), %d AR handshakes",
+            name, lengths, sectors, cycles, sectors / cycles, len(log) - 1,
+        )
+        assert sectors == cycles, f"{name} {lengths}: {sectors} sectors in {cycles} cycles"
+
+
+@cocotb.test()
+async def test_jump_burst_waits(dut):
+    """Bursts of 1 to 8 beats that do not continue the previous burst, alone and each followed by
+    continuing ones, in the scratchpad and the three order windows: a jump is taken in the first
+    cycle its sector 0 can be booked at least five cycles after it is valid, so it waits at most
+    five cycles beyond the first cycle it could be booked, and the bursts after it do not wait."""
+    bench = Bench(dut, 102)
+    rng = bench.rng
+    cube_modes(bench)
+    one_slot_each(bench)
+    bench.ar_rule = True
+    await bench.start()
+    for name, addr_of in sweep_windows(bench):
+        first = len(bench.ar_log)
+        last = None
+        for n in range(48):
+            length = 1 + n % 8
+            sector = rng.randrange(1024 - 64)
+            while last is not None and sector == last + 1:
+                sector = rng.randrange(1024 - 64)
+            follow = [rng.randrange(1, 9) for _ in range(rng.randrange(4))] if n >= 24 else []
+            last = read_run(bench, addr_of, sector, [length] + follow) - 1
+        await bench.drain()
+        log = bench.ar_log[first:]
+        jumps = [e["hs"] - e["could"] for e in log if not e["cont"]]
+        follows = [e["hs"] - e["could"] for e in log if e["cont"]]
+        sectors, cycles = rate(log)
+        dut._log.info(
+            "%s: %d jumps wait %s cycles beyond their first bookable cycle (mean %.2f), %d continuing "
+            "bursts wait %s; %d sectors in %d cycles (%.3f a cycle)",
+            name, len(jumps), sorted(set(jumps)), sum(jumps) / len(jumps), len(follows),
+            sorted(set(follows)), sectors, cycles, sectors / cycles,
+        )
+        assert max(jumps) <= DECODE and follows and set(follows) == {0}
+    bench.finish()
+    # a jump changes the quadrant phase of the sweep, so its later sectors may conflict
+    assert not bench.model.decerrs
+    assert bench.measured_first and set(bench.measured_first) == {16}
+
+
+async def frame_starts(bench, spacings, layouts, count):
+    """Frame starts at the given spacings, switching partition 0 between the layouts."""
+    for n in range(count):
+        for _ in range(spacings[n % len(spacings)]):
+            await FallingEdge(bench.dut.clk)
+        modes = copy.deepcopy(bench.build.modes)
+        modes[0].cube = layouts[(n + 1) % len(layouts)]
+        bench.frame_start(modes)
+
+
+@cocotb.test()
+async def test_frame_start_lookahead(dut):
+    """Frame starts that move the block to other rows land at every offset from the handshakes of a
+    sweep in bursts of 1 to 8 beats, mostly continuing: every burst is decoded with the modes active
+    at its handshake, no AR is taken in the five cycles after the modes change, and the first one
+    that can be booked after that is taken."""
+    bench = Bench(dut, 103)
+    rng = bench.rng
+    layouts = [
+        CubeLayout(bins=128, chirps=64, chans=4, rn=16, cn=8, vn=4, base_row=0),
+        CubeLayout(bins=128, chirps=64, chans=4, rn=16, cn=8, vn=4, base_row=128),
+    ]
+    cube_modes(bench, layouts[0])
+    one_slot_each(bench)
+    bench.ar_rule = True
+    await bench.start()
+    flips = 60
+    cocotb.start_soon(frame_starts(bench, [7, 11, 13, 6, 17, 19, 5, 23, 9, 8], layouts, flips))
+    sector = 0
+    while len(bench.ar_log) < 400:
+        lengths = [rng.randrange(1, 9) for _ in range(8)]
+        if rng.random() < 0.2:
+            sector = rng.randrange(256)
+        if sector + sum(lengths) > 512:
+            sector = 0
+        sector = read_run(bench, lambda n: cube_addr(0, 0, n), sector, lengths)
+        while len(bench.ar_queue) > 4:
+            await bench.step()
+    await bench.drain()
+    bench.finish()
+    assert not bench.model.decerrs
+    assert bench.measured_first and set(bench.measured_first) == {16}
+    assert bench.frame_parity_flips >= flips // 2, "too few frame starts during the sweep"
+    dut._log.info(
+        "%d frame starts, %d ARs (%d continuing), %d taken exactly five cycles after a frame start",
+        bench.frame_parity_flips, len(bench.ar_log), sum(e["cont"] for e in bench.ar_log),
+        bench.ar_at_flip_plus_decode,
+    )
+    assert bench.ar_at_flip_plus_decode > 0
+
+
+@cocotb.test()
+async def test_lookahead_decode_error(dut):
+    """Continuing bursts that run off the end of a cube block into decode errors, across the end of
+    one partition's scratchpad window into the next partition, and past the last partition: every
+    error sector is answered at the exact latency, and the sweep keeps one sector a cycle."""
+    bench = Bench(dut, 104)
+    cube_modes(bench)
+    one_slot_each(bench)
+    bench.ar_rule = True
+    await bench.start()
+    window = 1 << 16
+    runs = [
+        (lambda n: cube_addr(0, 0, n), 1000, [1, 2, 3, 4, 5, 6, 7, 8] * 2 + [64, 1, 3]),
+        (lambda n: cube_addr(1, 1, n), 1020, [3, 8, 2, 7, 256, 4]),
+        (lambda n: bench.build.scratch_addr(0, n), window - 13, [3, 4, 5, 1, 2, 8, 8, 8]),
+        (lambda n: bench.build.scratch_addr(1, n), window - 6, [2, 3, 4, 5, 6, 7]),
+    ]
+    bounds = []
+    for addr_of, start, lengths in runs:
+        bounds.append(len(bench.ar_log))
+        read_run(bench, addr_of, start, lengths)
+        await bench.drain()
+    bounds.append(len(bench.ar_log))
+    bench.finish()
+    assert bench.model.decerrs, "the runs must reach decode errors"
+    assert bench.measured_first and set(bench.measured_first) == {16}
+    for first, end in zip(bounds, bounds[1:]):
+        log = bench.ar_log[first + 1:end]
+        assert all(e["cont"] and e["hs"] == e["could"] for e in log)
+        sectors, cycles = rate(log)
+        dut._log.info("%d sectors in %d cycles across a decode boundary", sectors, cycles)
+        assert sectors == cycles
+
+
+@cocotb.test()
+async def test_ar_rule_random(dut):
+    """Random reads in every window, continuing or not, of any length, narrow, WRAP and FIXED, with AR
+    gaps and withdrawals, frame starts that change the cube layout, and writes to the scratchpad of
+    the other partition: every AR handshake in the cycle the specification gives, every beat exact."""
+    bench = Bench(dut, 105)
+    rng = bench.rng
+    layouts = [
+        CubeLayout(bins=128, chirps=64, chans=4, rn=16, cn=16, vn=4, base_row=0),
+        CubeLayout(bins=128, chirps=64, chans=4, rn=16, cn=8, vn=4, base_row=64),
+    ]
+    cube_modes(bench, layouts[0])
+    one_slot_each(bench)
+    bench.ar_rule = True
+    bench.ar_gap = 0.1
+    bench.ar_withdraw = 0.03
+    bench.w_gap = 0.1
+    await bench.start()
+    cocotb.start_soon(frame_starts(bench, [41, 97, 63, 150, 29, 77], layouts, 40))
+    windows = sweep_windows(bench)
+    addr_of = windows[0][1]
+    sector = 0
+    for _ in range(900):
+        choice = rng.random()
+        if choice < 0.15:
+            addr_of = rng.choice(windows)[1]
+            sector = rng.randrange(1100)
+        pick = rng.random()
+        if pick < 0.7:
+            length, size, kind = rng.randrange(1, 9), 5, BURST_INCR
+        elif pick < 0.8:
+            length, size, kind = rng.choice([16, 33, 64, 128, 256]), 5, BURST_INCR
+        elif pick < 0.88:
+            length, size, kind = 1, rng.randrange(5), rng.choice([BURST_INCR, BURST_FIXED])
+        elif pick < 0.94:
+            length, size, kind = rng.choice([2, 4]), rng.randrange(5), BURST_INCR
+        else:
+            length, size, kind = rng.choice([2, 4, 8]), 5, rng.choice([BURST_WRAP, BURST_FIXED])
+        addr = addr_of(sector)
+        if size < 5 and kind != BURST_WRAP:
+            addr += rng.randrange(32 >> size) << size
+        bench.read(random_id(rng), addr, length - 1, size, kind)
+        sector = beat_addrs(addr, length - 1, size, kind)[-1] - addr_of(0)
+        sector = (sector >> 5) + 1
+        if rng.random() < 0.1:
+            bench.write(random_id(rng), bench.build.scratch_addr(1, rng.randrange(1024)), rng.randrange(8))
+        while len(bench.ar_queue) > 6:
+            await bench.step()
+    await bench.drain(60000)
+    bench.finish()
+    log = bench.ar_log
+    cont = [e for e in log if e["cont"]]
+    dut._log.info(
+        "%d ARs, %d continuing, %d frame starts, %d taken five cycles after a frame start",
+        len(log), len(cont), bench.frame_parity_flips, bench.ar_at_flip_plus_decode,
+    )
+    assert len(cont) > len(log) // 2 and bench.frame_parity_flips >= 20
