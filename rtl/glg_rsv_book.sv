@@ -103,11 +103,20 @@ module glg_rsv_book
   logic [LIMIT_W-1:0] wr_wait;
 
   logic [WN-1:0] rd_cand;
-  logic [WN-1:0] wr_cand;
+  logic [WN-1:0] wr_cand_alone;
+  logic [WN-1:0] wr_cand_after;
   logic [SEL_W-1:0] rd_sel;
   logic [SEL_W-1:0] wr_sel;
+  logic [SEL_W-1:0] wr_sel_alone;
+  logic [SEL_W-1:0] wr_sel_after;
   logic rd_found;
   logic wr_found;
+  logic wr_found_alone;
+  logic wr_found_after;
+  logic rd_book_ready;
+  logic wr_can_alone;
+  logic wr_can_after;
+  logic wr_can_open;
   logic rd_granted;
   logic wr_granted;
   logic rd_needs;
@@ -200,7 +209,8 @@ module glg_rsv_book
   assign rd_can = rd_valid && rd_room && (!rd_needs || rd_found || rd_timeout);
   assign rd_take = rd_can && rd_offer;
   assign rd_book_now = rd_take && rd_needs && rd_found;
-  assign rd_would_book = rd_valid && rd_room && rd_open && rd_needs && rd_found;
+  assign rd_book_ready = rd_valid && rd_room && rd_needs && rd_found;
+  assign rd_would_book = rd_book_ready && rd_open;
   assign rd_nogrant = rd_take && rd_needs && !rd_found;
   assign rd_conflict = rd_valid && rd_room && rd_offer && rd_needs && !rd_found &&
       !rd_timeout && !rd_head.beat.first;
@@ -215,26 +225,36 @@ module glg_rsv_book
     end
   end
 
-  // write candidates, after the read that can book in this cycle
+  // write candidates, alone and after the read that can book in this cycle; whether the read
+  // books follows the AR channel when it is a first sector, so it only selects at the end to keep
+  // the AR inputs off a long path to WREADY
   assign wr_needs = !wr_head.decerr && !wr_head.dram && !wr_head.beat.atomic && !wr_handover &&
       owns_any[wr_pidx];
 
   always_comb begin
     for (int i = 0; i < WN; i++) begin
-      wr_cand[i] = mine[wr_pidx][wr_head.quad][i] && !wr_view[i].valid &&
+      wr_cand_alone[i] = mine[wr_pidx][wr_head.quad][i] && !wr_view[i].valid &&
           !(rd_view[i].valid && rd_view[i].pay.part == wr_head.part &&
-            rd_view[i].pay.quad == wr_head.quad) &&
-          !(rd_would_book && rd_sel == SEL_W'($unsigned(i)) && rd_head.part == wr_head.part &&
-          rd_head.quad == wr_head.quad);
+            rd_view[i].pay.quad == wr_head.quad);
+      wr_cand_after[i] = wr_cand_alone[i] && !(rd_sel == SEL_W'($unsigned(i)) && rd_head.part ==
+                                               wr_head.part && rd_head.quad == wr_head.quad);
     end
-    wr_found = |wr_cand;
-    wr_sel   = '0;
+    wr_found_alone = |wr_cand_alone;
+    wr_found_after = |wr_cand_after;
+    wr_sel_alone   = '0;
+    wr_sel_after   = '0;
     for (int i = WN - 1; i >= 0; i--) begin
-      if (wr_cand[i]) begin
-        wr_sel = SEL_W'($unsigned(i));
+      if (wr_cand_alone[i]) begin
+        wr_sel_alone = SEL_W'($unsigned(i));
+      end
+      if (wr_cand_after[i]) begin
+        wr_sel_after = SEL_W'($unsigned(i));
       end
     end
   end
+
+  assign wr_found = rd_would_book ? wr_found_after : wr_found_alone;
+  assign wr_sel   = rd_would_book ? wr_sel_after : wr_sel_alone;
 
   always_comb begin
     for (int g = 0; g < GRANULES; g++) begin
@@ -245,7 +265,10 @@ module glg_rsv_book
 
   assign wr_granted = mine[wr_pidx][wr_head.quad][WN-1:0] != '0;
   assign wr_timeout = wr_wait >= limit[wr_pidx];
-  assign wr_can = wr_valid && wr_room && (!wr_needs || wr_found || wr_timeout);
+  assign wr_can_alone = wr_valid && wr_room && (!wr_needs || wr_found_alone || wr_timeout);
+  assign wr_can_after = wr_valid && wr_room && (!wr_needs || wr_found_after || wr_timeout);
+  assign wr_can_open = rd_book_ready ? wr_can_after : wr_can_alone;
+  assign wr_can = rd_open ? wr_can_open : wr_can_alone;
   assign wr_take = wr_can && wr_offer;
   assign wr_book_now = wr_take && wr_needs && wr_found;
   assign wr_nogrant = wr_take && wr_needs && !wr_found;
