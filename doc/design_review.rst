@@ -185,8 +185,8 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - W13
      - Back-to-back single-beat reserved reads leave five idle cycles before every AR, because the next address is only seen after the current handshake and its decode takes five cycles. Reserved bursts of fewer than six beats cannot run at one sector a cycle.
      - moderate
-     - The read front decodes the sectors after each burst ahead as guessed single-beat reads. A single-beat AR at the oldest guess is accepted in its first valid cycle when its sector can be booked, and any other AR drops the guesses and is decoded as before. Writes already ran at the full rate, because AWs are queued ahead of their data.
-     - ``dv/top_rsv`` single_beat_rates; ``dv/rsv`` test_single_beat_runs, test_single_beat_runs_random; ``dv/port`` test_single_beat_duplex; assertions of the read front on the guesses
+     - The read front decodes the sectors after each read burst ahead as one run, with the modes active at the time. An AR that starts in the next sector with a single beat or full-width INCR beats takes the next sectors of the run at its handshake and is accepted in the first cycle its sector 0 can be booked. Any other AR drops the run and is decoded on its own, and a frame start drops it and decodes it again with the new modes. Writes already ran at the full rate, because AWs are queued ahead of their data.
+     - ``dv/top_rsv`` single_beat_rates; ``dv/rsv`` test_single_beat_runs, test_continuing_burst_rates, test_jump_burst_waits, test_frame_start_lookahead, test_lookahead_decode_error, test_ar_rule_random; ``dv/port`` test_single_beat_duplex; assertions of the read front on the run
    * - W14
      - A frame start during a hand-over copied the armed split into the active set, so the ports decoded the scratchpad and SRAM cube windows with it while the cache kept the old split. Scratchpad writes landed in rows the cache still owned, and rows still in the scratchpad were DECERR. The cache also decided the deferral two cycles after the registers, so a hand-over ending, or a walk starting, in between gave the two sides different splits.
      - serious

@@ -52,7 +52,7 @@ The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1
 |---|---|
 | ports | AXI4 INCR, WRAP and FIXED bursts, narrow and unaligned; one read and one write sector a cycle, also with back-to-back single-beat bursts; 64 read and 64 write sectors in flight; 64-slot reorder buffer; per-ID order with other IDs passing; DECERR decode errors in order |
 | address map | DRAM linear with a 2 KiB channel hash, scratchpad by split, SRAM cube windows in three orders with the swapped-range XOR skew and a resident block per axis, DRAM cube windows in 2 KiB tiles of a programmable shape; each burst bound to the modes of its address handshake |
-| reserved class | first R beat exactly 16 cycles after AR, B exactly 12 cycles after the last W; booking on the port's own rotating-slot grants in a 9-cycle window; consecutive single-beat reads decoded ahead; conflicts, late and no-grant cycles counted; errors, rows in hand-over included, answered at the exact latency |
+| reserved class | first R beat exactly 16 cycles after AR, B exactly 12 cycles after the last W; booking on the port's own rotating-slot grants in a 9-cycle window; the sectors after each read burst decoded ahead, so continuing bursts of any length follow without a gap; conflicts, late and no-grant cycles counted; errors, rows in hand-over included, answered at the exact latency |
 | slot scheduler | 64-entry tables of four rotating quadrant slots, length and duration, re-anchored 16 cycles after each chirp or frame start, tables switched at the same point, full-table flag |
 | data array | four quadrants of four 64-bit banks, (39,32) Hsiao SECDED per granule, read-merge-write with busy rows and absorption of reserved writes, poison kept through RMW, scrub and DRAM (a masked DRAM write keeps the sector's poison), every ECC event counted, background scrub, zero-fill after reset |
 | atomics | add, signed and unsigned min and max, swap, compare-and-swap at 32 and 64 bits, in scratchpad and DRAM space, in arrival order, old value on BUSER, written within a stated bound whatever reserved ports write |
@@ -72,6 +72,8 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | worst booking lag over every layout, block extent and order (window 9) | below 9 | 8 | ``python3 dv/analysis/booking_lag.py`` |
 | exact latency under load, full build | 100,000 requests, no variation | 100,000 sectors (50,000 reads, 50,000 writes) all exact, 0 conflicts, with eight best-effort ports loading scratchpad and cached DRAM space and refresh running | ``make -C dv/top_rsv full`` |
 | one reserved port, back-to-back single-beat reads and writes of consecutive sectors, two rotating slots | 1 sector a cycle each way | 255 AR and 255 W handshakes in 255 cycles, every latency exact | ``make -C dv/top_rsv`` (single_beat_rates) |
+| one reserved port, read sweeps in continuing bursts of 1 to 8 beats and of 256 beats, scratchpad and the three order windows, one rotating slot | 1 sector a cycle | 1.000 sectors a cycle in each of 36 runs, every AR taken in the first cycle its sector 0 can be booked, every R beat exact | ``make -C dv/rsv`` (test_continuing_burst_rates) |
+| one reserved port, read bursts of 1 to 8 beats that jump to random sectors (half of them followed by up to three continuing bursts), scratchpad and the three order windows | a jump accepted at most 5 cycles after its first bookable cycle (specification) | jumps 0 to 5 cycles after it (mean 1.85 to 2.17), continuing bursts 0, 0.77 to 0.82 sectors a cycle | ``make -C dv/rsv`` (test_jump_burst_waits) |
 | one best-effort port, back-to-back single-beat reads and writes, random IDs | 1 sector a cycle each way | 1.00 each way (307 in 307 cycles) | ``make -C dv/port`` (test_single_beat_duplex) |
 | one port, mixed reads and writes | 1 sector a cycle each way | 1.00 each way | ``make -C dv/port`` (test_mixed_throughput) |
 | one partition, four best-effort ports on four quadrants | 4 sectors a cycle | at least 3.9 | ``make -C dv/top`` (four_quadrant_throughput) |
@@ -100,7 +102,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | The netlist checks have not been run on ``glg_mss`` | The reduced ``glg_mss`` netlist was never synthesized, so ``make netlist-test`` and ``make netlist-reset`` were run on no top-level netlist. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
-| Reserved read bursts of two to five beats, and single-beat reads that do not continue the previous burst, leave gaps | The next AR is seen only after the current handshake and takes five cycles to decode. Only a single-beat read of the next sector is decoded ahead. Reserved writes and best-effort ports run at one sector a cycle with any single-beat bursts. |
+| Reserved read ARs that do not continue the previous burst wait up to five cycles | The address of a jump is only seen at its AR, and its first sector takes five cycles to decode, so a sweep that jumps after bursts of fewer than six beats leaves gaps (0.77 to 0.82 sectors a cycle with random jumps among bursts of 1 to 8 beats, ``make -C dv/rsv`` test_jump_burst_waits). Continuing bursts of any length run at one sector a cycle. |
 | Hand-overs wait for every sector bound before the frame start | The drain counts DRAM-space sectors too, and a burst left open for more than one frame period delays every hand-over until it completes. This costs hand-over time only. |
 | Top-level cache predictions skip sets walked during traffic | The lane monitor sees lookups but not walk steps, so a set whose line is looked up during a walk, and a partition after a frame start during a hand-over, are left out of the fill and eviction comparison. A walk that empties the cache brings back only the sets not looked up in that time, because a walk keeps each set's LRU ranks and PLRU tree. The random mode tests compare 9 to 33% of their sector counts. |
 | Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The SVA twins check the full sizes in every simulation. |
