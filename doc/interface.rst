@@ -325,7 +325,7 @@ Conflicts are counted on sectors after the first. Waiting for sector 0 of a read
 
 With conflicts or backpressure, beat k of a read is valid at the latest of t + 16 + k, b_k + 5 (b_k being sector k's bank cycle) and the cycle after beat k - 1 was taken. The conflict count of a read burst grows by the number of cycles its last beat is later than its first beat already was, and late cycles are counted against these conflict-shifted cycles, so a conflict alone is never late. A reserved AR waiting when a frame start applies new modes is decoded again with the new modes, and the cycle of its handshake is then chosen by the block as usual.
 
-When a read and a write of one port book in the same cycle, the read chooses first. A port that becomes best-effort stops accepting reserved addresses, but every reserved burst already accepted completes.
+When a read sector and a W beat of one port book in the same cycle, the read sector chooses first, except for sector 0 of a burst, which chooses after the W beat. The AR channel therefore never decides whether a W beat is taken. A port that becomes best-effort stops accepting reserved addresses, but every reserved burst already accepted completes.
 
 Slot table
 ~~~~~~~~~~
