@@ -200,7 +200,6 @@ module glg_port_rsv
       .rd_head(rd_head),
       .rd_room(rd_room),
       .rd_offer(rd_offer),
-      .rd_open(!rd_head.beat.first || rd_head_open),
       .rd_slot(rd_slot),
       .rd_can(rd_can),
       .rd_take(rd_take),

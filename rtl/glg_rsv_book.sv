@@ -16,7 +16,6 @@ module glg_rsv_book
     input rsv_sector_t rd_head,
     input logic rd_room,
     input logic rd_offer,
-    input logic rd_open,
     input logic [SLOT_W-1:0] rd_slot,
     output logic rd_can,
     output logic rd_take,
@@ -102,21 +101,30 @@ module glg_rsv_book
   logic [LIMIT_W-1:0] rd_wait;
   logic [LIMIT_W-1:0] wr_wait;
 
-  logic [WN-1:0] rd_cand;
+  logic [WN-1:0] rd_cand_alone;
+  logic [WN-1:0] rd_cand_after;
   logic [WN-1:0] wr_cand_alone;
   logic [WN-1:0] wr_cand_after;
   logic [SEL_W-1:0] rd_sel;
+  logic [SEL_W-1:0] rd_sel_alone;
+  logic [SEL_W-1:0] rd_sel_after;
   logic [SEL_W-1:0] wr_sel;
   logic [SEL_W-1:0] wr_sel_alone;
   logic [SEL_W-1:0] wr_sel_after;
   logic rd_found;
+  logic rd_found_alone;
+  logic rd_found_after;
   logic wr_found;
   logic wr_found_alone;
   logic wr_found_after;
-  logic rd_book_ready;
+  logic rd_first;
+  logic same_quad;
+  logic rd_yield;
+  logic wr_yield;
+  logic rd_can_alone;
+  logic rd_can_after;
   logic wr_can_alone;
   logic wr_can_after;
-  logic wr_can_open;
   logic rd_granted;
   logic wr_granted;
   logic rd_needs;
@@ -124,7 +132,6 @@ module glg_rsv_book
   logic rd_timeout;
   logic wr_timeout;
   logic rd_book_now;
-  logic rd_would_book;
   logic wr_book_now;
   rd_pay_t rd_new;
   wr_pay_t wr_new;
@@ -184,36 +191,82 @@ module glg_rsv_book
   assign rd_handover = handover_ways[rd_pidx][rd_head.row[ROW_W-1-:WAY_W]];
   assign wr_handover = handover_ways[wr_pidx][wr_head.row[ROW_W-1-:WAY_W]];
 
-  // read candidates
+  // Priority between the read and the write of one cycle comes from registered state: a later
+  // sector of a read burst chooses before the W beat, and sector 0 chooses after it. Each side
+  // is found alone and after the other, and the other side's decision only selects at the end,
+  // so neither WREADY nor ARREADY waits on a long path from the other channel.
+  assign rd_first = rd_head.beat.first;
   assign rd_needs = !rd_head.decerr && !rd_head.dram && !rd_handover && owns_any[rd_pidx];
+  assign wr_needs = !wr_head.decerr && !wr_head.dram && !wr_head.beat.atomic && !wr_handover &&
+      owns_any[wr_pidx];
 
+  // candidates alone
   always_comb begin
     for (int i = 0; i < WN; i++) begin
-      rd_cand[i] = mine[rd_pidx][rd_head.quad][i] && !rd_view[i].valid &&
+      rd_cand_alone[i] = mine[rd_pidx][rd_head.quad][i] && !rd_view[i].valid &&
           !(wr_view[i].valid && wr_view[i].pay.part == rd_head.part &&
             wr_view[i].pay.quad == rd_head.quad);
+      wr_cand_alone[i] = mine[wr_pidx][wr_head.quad][i] && !wr_view[i].valid &&
+          !(rd_view[i].valid && rd_view[i].pay.part == wr_head.part &&
+            rd_view[i].pay.quad == wr_head.quad);
     end
-    rd_found = |rd_cand;
-    rd_sel   = '0;
+    rd_found_alone = |rd_cand_alone;
+    wr_found_alone = |wr_cand_alone;
+    rd_sel_alone   = '0;
+    wr_sel_alone   = '0;
     for (int i = WN - 1; i >= 0; i--) begin
-      if (rd_cand[i]) begin
-        rd_sel = SEL_W'($unsigned(i));
+      if (rd_cand_alone[i]) begin
+        rd_sel_alone = SEL_W'($unsigned(i));
+      end
+      if (wr_cand_alone[i]) begin
+        wr_sel_alone = SEL_W'($unsigned(i));
       end
     end
   end
+
+  // candidates after the other side's booking of this cycle
+  assign same_quad = rd_head.part == wr_head.part && rd_head.quad == wr_head.quad;
+
+  always_comb begin
+    for (int i = 0; i < WN; i++) begin
+      rd_cand_after[i] = rd_cand_alone[i] && !(same_quad && wr_sel_alone == SEL_W'($unsigned(i)));
+      wr_cand_after[i] = wr_cand_alone[i] && !(same_quad && rd_sel_alone == SEL_W'($unsigned(i)));
+    end
+    rd_found_after = |rd_cand_after;
+    wr_found_after = |wr_cand_after;
+    rd_sel_after   = '0;
+    wr_sel_after   = '0;
+    for (int i = WN - 1; i >= 0; i--) begin
+      if (rd_cand_after[i]) begin
+        rd_sel_after = SEL_W'($unsigned(i));
+      end
+      if (wr_cand_after[i]) begin
+        wr_sel_after = SEL_W'($unsigned(i));
+      end
+    end
+  end
+
+  // the read of a later sector books whenever it can, and the W beat of sector 0's cycle
+  // books whenever it is offered and can
+  assign rd_yield = rd_first && wr_offer && wr_valid && wr_room && wr_needs && wr_found_alone;
+  assign wr_yield = !rd_first && rd_valid && rd_room && rd_needs && rd_found_alone;
+
+  // read
+  assign rd_found = rd_yield ? rd_found_after : rd_found_alone;
+  assign rd_sel = rd_yield ? rd_sel_after : rd_sel_alone;
 
   // grants already booked by this port still serve the sector later, so only a window
   // without any grant of the port counts towards the limit
   assign rd_granted = mine[rd_pidx][rd_head.quad][WN-1:0] != '0;
   assign rd_timeout = rd_wait >= limit[rd_pidx];
-  assign rd_can = rd_valid && rd_room && (!rd_needs || rd_found || rd_timeout);
+  assign rd_can_alone = rd_valid && rd_room && (!rd_needs || rd_found_alone || rd_timeout);
+  assign rd_can_after = rd_valid && rd_room && (!rd_needs || rd_found_after || rd_timeout);
+  assign rd_can = rd_yield ? rd_can_after : rd_can_alone;
   assign rd_take = rd_can && rd_offer;
   assign rd_book_now = rd_take && rd_needs && rd_found;
-  assign rd_book_ready = rd_valid && rd_room && rd_needs && rd_found;
-  assign rd_would_book = rd_book_ready && rd_open;
   assign rd_nogrant = rd_take && rd_needs && !rd_found;
   assign rd_conflict = rd_valid && rd_room && rd_offer && rd_needs && !rd_found &&
-      !rd_timeout && !rd_head.beat.first;
+      !rd_timeout && !rd_first;
 
   always_comb begin
     if (rd_head.decerr) begin
@@ -225,36 +278,9 @@ module glg_rsv_book
     end
   end
 
-  // write candidates, alone and after the read that can book in this cycle; whether the read
-  // books follows the AR channel when it is a first sector, so it only selects at the end to keep
-  // the AR inputs off a long path to WREADY
-  assign wr_needs = !wr_head.decerr && !wr_head.dram && !wr_head.beat.atomic && !wr_handover &&
-      owns_any[wr_pidx];
-
-  always_comb begin
-    for (int i = 0; i < WN; i++) begin
-      wr_cand_alone[i] = mine[wr_pidx][wr_head.quad][i] && !wr_view[i].valid &&
-          !(rd_view[i].valid && rd_view[i].pay.part == wr_head.part &&
-            rd_view[i].pay.quad == wr_head.quad);
-      wr_cand_after[i] = wr_cand_alone[i] && !(rd_sel == SEL_W'($unsigned(i)) && rd_head.part ==
-                                               wr_head.part && rd_head.quad == wr_head.quad);
-    end
-    wr_found_alone = |wr_cand_alone;
-    wr_found_after = |wr_cand_after;
-    wr_sel_alone   = '0;
-    wr_sel_after   = '0;
-    for (int i = WN - 1; i >= 0; i--) begin
-      if (wr_cand_alone[i]) begin
-        wr_sel_alone = SEL_W'($unsigned(i));
-      end
-      if (wr_cand_after[i]) begin
-        wr_sel_after = SEL_W'($unsigned(i));
-      end
-    end
-  end
-
-  assign wr_found = rd_would_book ? wr_found_after : wr_found_alone;
-  assign wr_sel   = rd_would_book ? wr_sel_after : wr_sel_alone;
+  // write
+  assign wr_found = wr_yield ? wr_found_after : wr_found_alone;
+  assign wr_sel   = wr_yield ? wr_sel_after : wr_sel_alone;
 
   always_comb begin
     for (int g = 0; g < GRANULES; g++) begin
@@ -267,8 +293,7 @@ module glg_rsv_book
   assign wr_timeout = wr_wait >= limit[wr_pidx];
   assign wr_can_alone = wr_valid && wr_room && (!wr_needs || wr_found_alone || wr_timeout);
   assign wr_can_after = wr_valid && wr_room && (!wr_needs || wr_found_after || wr_timeout);
-  assign wr_can_open = rd_book_ready ? wr_can_after : wr_can_alone;
-  assign wr_can = rd_open ? wr_can_open : wr_can_alone;
+  assign wr_can = wr_yield ? wr_can_after : wr_can_alone;
   assign wr_take = wr_can && wr_offer;
   assign wr_book_now = wr_take && wr_needs && wr_found;
   assign wr_nogrant = wr_take && wr_needs && !wr_found;

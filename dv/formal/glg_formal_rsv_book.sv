@@ -15,7 +15,6 @@ module glg_formal_rsv_book
     input rsv_sector_t rd_head,
     input logic rd_room,
     input logic rd_offer,
-    input logic rd_open,
     input logic [SLOT_W-1:0] rd_slot,
 
     input logic wr_valid,
@@ -72,7 +71,6 @@ module glg_formal_rsv_book
       .rd_head(rd_head),
       .rd_room(rd_room),
       .rd_offer(rd_offer),
-      .rd_open(rd_open),
       .rd_slot(rd_slot),
       .rd_can(rd_can),
       .rd_take(rd_take),
@@ -241,7 +239,6 @@ module glg_formal_rsv_book
   // booking per tag
   always_comb begin
     if (checking && rst_n) begin
-      assume (!rd_offer || rd_open);
       assume (32'(rd_head.part) < NUM_PARTS);
       assume (32'(wr_head.part) < NUM_PARTS);
       assume (!(rd_tagged && rd_armed));

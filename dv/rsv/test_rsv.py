@@ -389,38 +389,48 @@ class Bench:
         if not self.enable_driven and (arready or awready):
             m.error(f"cycle {c}: address accepted while the engine is disabled")
 
-        if arready and not arvalid and self.ar_presented is not None:
-            # the engine offered a handshake for an address that was withdrawn
-            m.phantom_read(c, self.ar_presented)
-            self.phantoms += 1
         parity = int(dut.frame_parity.value)
         if self.seen_parity is not None and parity != self.seen_parity:
             self.flip_cycle = c
             self.frame_parity_flips += 1
         self.seen_parity = parity
-        self.check_ar_rule(c, arvalid, arready)
-        ar_burst = None
-        if arvalid and arready:
-            ar_burst = self.ar_cur
-            self.ar_handshakes[id(ar_burst)] = c
-            self.ar_cur = None
-        m.read_cycle(c, ar_burst, self.ar_since)
 
-        if awvalid and awready:
-            self.aw_cur = None
+        def read_side():
+            if arready and not arvalid and self.ar_presented is not None:
+                # the engine offered a handshake for an address that was withdrawn
+                m.phantom_read(c, self.ar_presented)
+                self.phantoms += 1
+            self.check_ar_rule(c, arvalid, arready)
+            ar_burst = None
+            if arvalid and arready:
+                ar_burst = self.ar_cur
+                self.ar_handshakes[id(ar_burst)] = c
+                self.ar_cur = None
+            m.read_cycle(c, ar_burst, self.ar_since)
 
-        w_sector = self.w_sector_queue[0] if self.w_sector_queue else None
-        w_taken = bool(wvalid and wready)
-        wdata = wstrb = 0
-        if w_taken:
-            b, i = self.w_cur
-            wdata, wstrb = b.data[i], b.strb[i]
-            self.w_cur = None
-            self.w_sector_queue.popleft()
-            self.w_handshakes.append(c)
-            if i == b.length:
-                self.last_w_hs = c
-        m.write_cycle(c, w_sector, bool(wvalid), w_taken, wdata, wstrb)
+        def write_side():
+            if awvalid and awready:
+                self.aw_cur = None
+            w_sector = self.w_sector_queue[0] if self.w_sector_queue else None
+            w_taken = bool(wvalid and wready)
+            wdata = wstrb = 0
+            if w_taken:
+                b, i = self.w_cur
+                wdata, wstrb = b.data[i], b.strb[i]
+                self.w_cur = None
+                self.w_sector_queue.popleft()
+                self.w_handshakes.append(c)
+                if i == b.length:
+                    self.last_w_hs = c
+            m.write_cycle(c, w_sector, bool(wvalid), w_taken, wdata, wstrb)
+
+        # a later sector of a read burst chooses its bank cycle before the W beat, sector 0 after it
+        if m.rd_pending:
+            read_side()
+            write_side()
+        else:
+            write_side()
+            read_side()
         m.end_cycle()
 
         self.check_releases(c)

@@ -142,7 +142,7 @@ class RsvPortTiming:
     """Lockstep timing reference of one reserved port.
 
     The port has one read booking and one write booking per cycle, the read
-    first. A read burst is booked from its AR handshake t, sector k in cycle
+    first unless it is sector 0 of its burst. A read burst is booked from its AR handshake t, sector k in cycle
     t + k when every sector finds a grant. A W beat is booked in its handshake
     cycle. A sector that is not allowed (decode error, DRAM space, atomic, no
     slot in the partition) is answered at the same latency without a booking.
@@ -309,6 +309,11 @@ class RsvPortTiming:
         aw_hs = awvalid and awready
         w_hs = wvalid and wready
 
+        # a later sector of a read burst chooses its bank cycle before the W beat, sector 0 after it
+        write_first = self.reading is None
+        if write_first:
+            self._step_write(cycle, aw_hs, wvalid, w_hs)
+
         # read booking
         if arvalid and self.ar_queue and self.ar_queue[0].valid_from is None:
             self.ar_queue[0].valid_from = cycle
@@ -340,6 +345,11 @@ class RsvPortTiming:
         elif ar_hs:
             self.error("AR handshake in cycle %d with nothing queued" % cycle)
 
+        if not write_first:
+            self._step_write(cycle, aw_hs, wvalid, w_hs)
+
+    def _step_write(self, cycle, aw_hs, wvalid, w_hs):
+        """AW bookkeeping and the booking of the W beat offered in this cycle."""
         # write address
         if aw_hs:
             if not self.aw_queue:
