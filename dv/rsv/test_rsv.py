@@ -1365,3 +1365,32 @@ async def test_ar_rule_random(dut):
         len(log), len(cont), bench.frame_parity_flips, bench.ar_at_flip_plus_decode,
     )
     assert len(cont) > len(log) // 2 and bench.frame_parity_flips >= 20
+
+
+@cocotb.test()
+async def test_reset_drops_run(dut):
+    """A reset in the middle of a continuing sweep drops the decoded run: the AR for the next
+    sector in the first cycle after reset does not continue and waits for its own decode, and the
+    sweep then runs at one sector a cycle again."""
+    bench = Bench(dut, 106)
+    cube_modes(bench)
+    one_slot_each(bench)
+    bench.ar_rule = True
+    await bench.start()
+    addr_of = sweep_windows(bench)[2][1]
+    read_run(bench, addr_of, 0, [3, 5, 2, 8] * 4)
+    await bench.run(30)
+    assert bench.ar_queue or bench.ar_cur is not None, "the sweep ended before the reset"
+    # the sector the decoded run continues from
+    sector = bench.prev_last + 1 - (addr_of(0) >> 5)
+    await bench.reset(2)
+    first = len(bench.ar_log)
+    read_run(bench, addr_of, sector, [1, 4, 2, 7, 3])
+    await bench.drain()
+    bench.finish()
+    log = bench.ar_log[first:]
+    assert not log[0]["cont"] and log[0]["hs"] == log[0]["a"] + DECODE
+    assert all(e["cont"] and e["hs"] == e["could"] for e in log[1:])
+    sectors, cycles = rate(log[1:])
+    assert sectors == cycles
+    assert bench.measured_first and set(bench.measured_first) == {16}
