@@ -67,7 +67,7 @@ Assumptions
 Each harness constrains its inputs only as the neighbouring unit guarantees.
 
 * ``slot_excl``: a reserved lane request arrives only for a bank cycle whose quadrant has an owner in the grant that the slot scheduler broadcast ``GRANT_LEAD - 1`` cycles earlier. This is what ``rsv_book`` proves for every port, together with the fixed delay of the reserved crossbar lanes. The slot table, its length and duration, the chirp and frame pulses, the lane traffic and every bank response are free.
-* ``rsv_book``: decoded partitions lie inside the build, and a read is offered only in a cycle in which it may book (``rd_offer`` implies ``rd_open``, which ``glg_port_rsv`` ensures by construction). Grants, table sizes, port ownership and the queue heads are free. The table period multiplier is cut to a free value, so the timeout is checked for every period.
+* ``rsv_book``: decoded partitions lie inside the build. Grants, table sizes, port ownership and the queue heads are free. The table period multiplier is cut to a free value, so the timeout is checked for every period.
 * ``port_order``: allocated IDs take one of four values. The table only compares IDs for equality, so four values give every pattern of equal and different IDs among its four entries.
 * ``mshr``: the harness holds the compare and write stages of the tag pipeline. A lookup opens an entry only when nothing matches and an entry is free, and joins only a matched entry that is neither full nor being applied. Fills arrive only for sectors that an entry has fetched. Lines, stalls, walk steps and all downstream ready signals are free, and the target and fill memories read as free data.
 

@@ -235,8 +235,7 @@ module glg_formal_rsv_book
     end
   end
 
-  // legal inputs: partitions of the build, a read offered only when it may book, one
-  // booking per tag
+  // legal inputs: partitions of the build, one booking per tag
   always_comb begin
     if (checking && rst_n) begin
       assume (32'(rd_head.part) < NUM_PARTS);
