@@ -88,7 +88,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical | identical on three seeds, at the DRAM pins and in the model | ``make -C dv/top`` (cpu_isolation), ``make -C dv/cache`` (test_cpu_isolation) |
 | line and branch coverage of the design files, every suite merged | 90% | 100.0% of lines (3,255 of 3,256), 99.5% of branches (1,313 of 1,320), every checker cover point hit | ``make coverage`` |
 | formal proofs | | four proved by k-induction; the MSHR proof on a file of four entries | ``make formal`` |
-| mutants | every one killed, at most two waived | 37 rows: 35 killed, 2 waived (three rows dropped because their lines are gone, each replaced by a new draw; the latest two, m039 and m040, killed by ``python3 dv/mutants/run.py --ids m039 m040``) | ``make mutants`` |
+| mutants | every one killed, at most two waived | 37 rows: 35 killed, 2 waived (three rows dropped because their lines are gone and replaced by new draws, of which m039 and m040 were run alone) | ``make mutants`` |
 | layout of ``glg_slot_sched``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +792.1 ps and hold +78.8 ps (WC), setup +1,152.9 ps and hold +30.8 ps (BC) | ``make pnr-slot_sched`` |
 | layout of ``glg_bank_quad``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +612.2 ps and hold +47.7 ps (WC), setup +1,032.2 ps and hold +0.2 ps (BC) | ``make pnr-bank_quad`` |
 | pre-placement worst slack at WC, reduced build, 2,500 ps clock | 0 or more | ``glg_xbar`` +253.0 ps, ``glg_be_arb`` +365.3 ps, ``glg_axi_port`` +144.4 ps, ``glg_bank_quad`` +552.1 ps, ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` +784.4 ps (the last three before the final constraint and skid-buffer changes) | synthesis of ``make pnr-<unit>``, timed with ``syn/timing.tcl`` |
