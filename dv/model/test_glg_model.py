@@ -274,6 +274,37 @@ def test_port_grants_limit():
     assert grants.own(0, 0, 0) and not grants.own(0, 0, 4)
 
 
+def ar_handshakes(accept, frame=None):
+    """A reserved port granted every quadrant on every bank cycle, its ARs taken in the given cycles."""
+    from glg_model.rsv_timing import RsvBurst, RsvPortTiming, RsvSchedules, fixed_table
+    model = GlgModel(REDUCED)
+    schedules = RsvSchedules(REDUCED.parts, [fixed_table((0, 0, 0, 0))] * REDUCED.parts)
+    timing = RsvPortTiming(0, model, schedules)
+    timing.exact_ar = True
+    base = 0x10_0000_0000
+    # sectors 0-3, 4-5 (continuing), 16 (not), 17 (continuing, after idle), 18 (continuing, in the frame start's decode)
+    for sector, length, release in ((0, 3, 10), (4, 1, 10), (16, 0, 10), (17, 0, 40), (18, 0, 53)):
+        burst = RsvBurst(base + 32 * sector, length)
+        burst.release = release
+        timing.queue_read(burst)
+    for cycle in range(70):
+        if cycle == frame:
+            timing.frame_start(cycle)
+        valid = bool(timing.ar_queue) and timing.ar_queue[0].release <= cycle
+        timing.step(cycle, valid, valid and cycle in accept, 0, 0, 0, 0)
+    return timing
+
+
+def test_reserved_ar_handshake_cycles():
+    # first AR at a + 5, a continuing one right after the last sector before it, a jump five cycles after it is valid
+    assert ar_handshakes({15, 19, 25, 40, 53}).errors == []
+    assert len(ar_handshakes({15, 19, 24, 40, 53}).errors) == 1
+    assert len(ar_handshakes({15, 20, 26, 40, 53}).errors) == 1
+    # a frame start in cycle 50 holds every AR in cycles 52 to 56
+    assert ar_handshakes({15, 19, 25, 40, 57}, frame=50).errors == []
+    assert len(ar_handshakes({15, 19, 25, 40, 53}, frame=50).errors) == 1
+
+
 # registers
 
 def test_time_capture_same_cycle():

@@ -269,11 +269,15 @@ class RsvEnv:
         self.schedules.frame(cycle, self.frame_tables)
         for t in self.timing.values():
             t.decode_epoch = cycle + MODE_DELAY
+            t.frame_start(cycle)
         for k, mode in self.frame_modes.items():
             self.model.modes[k] = mode
         if self.frame_class is not None:
             for p in range(self.build.ports):
-                self.model.reserved[p] = bool(self.frame_class >> p & 1)
+                reserved = bool(self.frame_class >> p & 1)
+                if reserved and not self.model.reserved[p] and p in self.timing:
+                    self.timing[p].class_reserved()
+                self.model.reserved[p] = reserved
         self.frame_tables = {}
         self.frame_modes = {}
         self.frame_class = None

@@ -21,6 +21,12 @@ RSV_BOOK_MIN = 3
 RSV_BOOK_MAX = 11
 RSV_WINDOW = RSV_BOOK_MAX - RSV_BOOK_MIN + 1
 ANCHOR_DELAY = 16
+# decode of the first sector of a reserved AR
+RSV_AR_DECODE = 5
+# first cycle with the modes of a frame start, after the pulse
+RSV_MODE_DELAY = 2
+# read bursts of a reserved port without their last beat, at which its next AR is held
+RSV_OPEN_READS = 31
 SLOT_ENTRIES = 64
 
 

@@ -3,7 +3,8 @@ from dataclasses import dataclass, field
 
 from .addrmap import OKAY, SLVERR, Target
 from .model import burst_beats, merge_bresp
-from .params import QUADS, RSV_BOOK_MAX, RSV_BOOK_MIN, RSV_RD_LAT, RSV_WR_LAT, SLOT_ENTRIES
+from .params import (QUADS, RSV_AR_DECODE, RSV_BOOK_MAX, RSV_BOOK_MIN, RSV_MODE_DELAY, RSV_OPEN_READS, RSV_RD_LAT,
+                     RSV_WR_LAT, SECTOR_LOG2, SLOT_ENTRIES)
 from .slots import ReservedBooker, SlotSchedule, SlotTable
 
 # cycles from the last booking cycle of a sector's window to its R beat
@@ -136,6 +137,11 @@ class RsvBurst:
     first_w: int | None = None
     release: int = 0
     slip: int = 0
+    continues: bool = False
+    # first cycle it could be booked with no decode of its own, and the cycle it counts as first valid from
+    ready_at: int | None = None
+    counts_from: int = 0
+    first_valid: int | None = None
 
 
 class RsvPortTiming:
@@ -157,9 +163,15 @@ class RsvPortTiming:
     cycle and g + 16.
 
     read_lead and write_lead are the port's decode times (AR valid to the
-    first cycle it may be accepted, AW handshake to the first W beat), which
-    the specification leaves to the design. They only decide when a
-    handshake is required, never when one is allowed.
+    first cycle it may be accepted, AW handshake to the first W beat). They
+    only decide when a handshake is required, never when one is allowed.
+
+    With exact_ar set, the AR handshake cycle is checked both ways instead:
+    an AR first valid in cycle a, after a previous read whose last sector
+    booked in cycle L, is taken in the first cycle at or after L + 1 and a
+    (a + 5 unless it continues that read) in which its sector 0 can be
+    booked, outside the five cycles from the first cycle with the modes of a
+    frame start and while fewer than 31 read bursts lack their last beat.
     """
 
     def __init__(self, port, model, schedules, read_lead=None, write_lead=None):
@@ -169,6 +181,14 @@ class RsvPortTiming:
         self.booker = RsvBooker(port, schedules.parts)
         self.read_lead = read_lead
         self.write_lead = write_lead
+        self.exact_ar = False
+        # sector after that of the last beat of the latest accepted read, which the port decodes ahead
+        self.read_next_sector = None
+        self.mode_starts = []
+        self.open_reads = 0
+        self.open_limit_waits = 0
+        self.ar_early = 0
+        self.ar_held = 0
         # a waiting AR is decoded again once the modes of a frame start are active
         self.decode_epoch = 0
         self.ar_queue = deque()
@@ -245,6 +265,51 @@ class RsvPortTiming:
     def queue_write(self, burst):
         self.aw_queue.append(self.decode_write(burst))
 
+    def continues(self, burst):
+        """The AR starts in the sector after that of the previous read's last beat, and has one beat or
+        is INCR with full-width beats."""
+        if self.read_next_sector is None or burst.addr >> SECTOR_LOG2 != self.read_next_sector:
+            return False
+        return burst.length == 0 or (burst.burst == 1 and burst.size >= 5)
+
+    def _read_accepted(self, burst):
+        last = burst_beats(burst.addr, burst.length, burst.size, burst.burst)[-1]
+        self.read_next_sector = (last.addr >> SECTOR_LOG2) + 1
+        self.open_reads += 1
+
+    def frame_start(self, cycle):
+        """A frame start pulse in cycle; its modes are active from cycle + RSV_MODE_DELAY."""
+        self.mode_starts.append(cycle + RSV_MODE_DELAY)
+
+    def class_reserved(self):
+        """The port has just become reserved: its first AR continues nothing."""
+        self.read_next_sector = None
+
+    def _ar_blocked(self, cycle):
+        if self.open_reads >= RSV_OPEN_READS:
+            return True
+        return any(m <= cycle < m + RSV_AR_DECODE for m in self.mode_starts)
+
+    def _check_ar(self, cycle, burst, ok, arvalid, ar_hs):
+        """Exact AR handshake cycle."""
+        first = max([burst.valid_from, burst.counts_from] + [m for m in self.mode_starts if m <= cycle])
+        free = arvalid and ok and not self._ar_blocked(cycle)
+        if first != burst.first_valid:
+            # a frame start or the open-burst limit moves the cycle it counts as first valid
+            burst.first_valid = first
+            burst.ready_at = None
+        if free and burst.ready_at is None:
+            burst.ready_at = cycle
+        due = free and cycle >= first + (0 if burst.continues else RSV_AR_DECODE)
+        if ar_hs and not due:
+            self.ar_early += 1
+            self.error("AR 0x%x (%s) accepted in cycle %d, first valid %d, before its decode or booking allows"
+                       % (burst.addr, "continuing" if burst.continues else "not continuing", cycle, first))
+        elif due and not ar_hs:
+            self.ar_held += 1
+            self.error("AR 0x%x (%s) not accepted in cycle %d, first valid %d, where it is due"
+                       % (burst.addr, "continuing" if burst.continues else "not continuing", cycle, first))
+
     def error(self, text):
         self.errors.append("port %d: %s" % (self.port, text))
 
@@ -320,7 +385,11 @@ class RsvPortTiming:
         elif self.ar_queue:
             burst = self.ar_queue[0]
             ok = self._bookable(cycle, burst.beats[0], False)
+            burst.continues = self.continues(burst)
+            if self.exact_ar and arvalid:
+                self._check_ar(cycle, burst, ok, arvalid, ar_hs)
             required = (
+                not self.exact_ar and
                 ok
                 and burst.beats[0].book
                 and arvalid
@@ -332,6 +401,7 @@ class RsvPortTiming:
                     self.error("AR 0x%x accepted in cycle %d, where sector 0 cannot be booked" % (burst.addr, cycle))
                 self.ar_queue.popleft()
                 burst.handshake = cycle
+                self._read_accepted(burst)
                 self.reading = burst
                 self.read_next = 0
                 self._read_sector(cycle)
@@ -462,6 +532,12 @@ class RsvPortTiming:
         late, head = self._present(self.r_expect, cycle, rvalid, "R beat")
         if rvalid and rready and head is not None:
             self._accepted(self.r_expect, cycle)
+            if head.last:
+                # an AR held by the open-burst limit counts as first valid in the next cycle
+                if self.open_reads == RSV_OPEN_READS and self.ar_queue and self.ar_queue[0].valid_from is not None:
+                    self.ar_queue[0].counts_from = cycle + 1
+                    self.open_limit_waits += 1
+                self.open_reads -= 1
             self._check_r_beat(head, rdata, rresp, rlast, ruser, rid)
             self.read_beats_done += 1
             self.read_latencies.append(head.presented - head.tag.handshake - head.index)
