@@ -212,7 +212,7 @@ Status is that of the last run of the reduced build.
 Reserved-class tests
 --------------------
 
-``make -C dv/top_rsv`` runs the reduced-build reserved suite, and ``make -C dv/top_rsv full`` the full-build latency target. The reserved timing model (``rsv_timing.py``) predicts the cycle of every handshake, R beat and B response, and every conflict, late and no-grant count. Every test passed in the last run.
+``make -C dv/top_rsv`` runs the reduced-build reserved suite, and ``make -C dv/top_rsv full`` the full-build latency target. The reserved timing model (``rsv_timing.py``) predicts the cycle of every handshake, R beat and B response, and every conflict, late and no-grant count. In the burst sweep tests and ``mixed_ar_wait_bound`` it also holds each AR handshake to the exact cycle of the Reserved class section, and fails an AR taken earlier or later. Every test passed in the last run.
 
 .. list-table::
    :header-rows: 1
@@ -250,6 +250,15 @@ Reserved-class tests
    * - ``single_beat_rates``
      - port rate with single-beat bursts
      - one port with two rotating slots issues back-to-back single-beat reads of consecutive sectors and single-beat writes; one AR and one W handshake a cycle, each in the first cycle the model's slot schedule allows, R exactly 16 and B exactly 12 cycles later, zero conflicts
+   * - ``burst_sweep_range_major``, ``burst_sweep_chirp_major``, ``burst_sweep_channel_major``
+     - one sector a cycle per port in sweeps, reserved AR handshake cycle
+     - one port with one rotating slot sweeps three blocks of its order's SRAM cube window (both element sizes, 1 to 8 channels), each one address range read in INCR bursts of 1 to 8 beats drawn at random, each continuing the last; every AR taken in the cycle the model gives, every beat's data and its latency of exactly 16 cycles plus its index, zero conflicts, and 1.00 read sector a cycle from the first AR handshake to the last sector's booking with RREADY held high
+   * - ``mixed_ar_wait_bound``
+     - reserved AR handshake cycle and its bound
+     - 600 read bursts in two partitions, about half continuing the last (INCR of 1 to 8 full-width beats, or a single beat of any size) and the rest jumping, or starting at the next sector as a FIXED, WRAP or narrow INCR burst, with random idle gaps and frame and chirp starts among them; every AR taken in the cycle the model gives, a continuing AR with no wait and any other at most five cycles after the first cycle its sector 0 could be booked, every beat exact; then 400 single-beat reads under RREADY held low in three windows, each AR held at 31 open bursts taken in the cycle the model gives, late cycles counted
+   * - ``four_ports_burst_sweep``
+     - the zero-conflict target with bursts of any length, one sector a cycle per port
+     - four ports with one rotating slot each sweep the nine blocks of the three sweep tests at once, each starting a quarter further on and wrapping, in INCR bursts of 1 to 8 beats, under tables of 1 to 4 entries and chirp starts; zero conflicts, every AR cycle and beat exact, and 1.00 read sector a cycle per port over every run of continuing bursts
    * - ``be_rmw_under_tables``
      - R5
      - best-effort atomics, partial writes and scrub complete under three-owner and long-slot tables
@@ -401,7 +410,11 @@ Requirements and corner cases
    * - exact reserved latency over 100,000 requests under load
      - ``latency_under_full_load`` (full build)
    * - zero conflict cycles for four sweeping ports
-     - ``sweep_four_ports``, ``dv/analysis/booking_lag.py``
+     - ``sweep_four_ports``, ``four_ports_burst_sweep``, ``dv/analysis/booking_lag.py``
+   * - sweeps of one sector a cycle per port in each order, in bursts of any length
+     - ``burst_sweep_range_major``, ``burst_sweep_chirp_major``, ``burst_sweep_channel_major``, ``four_ports_burst_sweep``; ``single_beat_rates`` for single-beat bursts
+   * - reserved AR handshake cycle, continuing or not, and the wait bound of a non-continuing AR
+     - ``mixed_ar_wait_bound``, and every AR of the sweep tests
    * - DRAM utilization on tiled and random streams
      - ``test_util_tiled_a``, ``test_util_tiled_b``, ``test_util_random_a`` and ``test_util_random_b`` in ``dv/dram`` (unit level only; no top-level test)
 
