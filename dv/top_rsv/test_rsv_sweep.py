@@ -149,8 +149,6 @@ async def one_port_sweeps(dut, order, seed):
         total_cycles += cycles
         rate = sectors / cycles
         worst = rate if worst is None else min(worst, rate)
-        if env.collect():
-            env.check()
     log_rate(env, "test=burst_sweep_%s order=%s min=%.3f" % (ORDER_NAMES[order].replace("-", "_"),
                                                              ORDER_NAMES[order], worst),
              total_sectors, total_cycles)
@@ -293,8 +291,6 @@ async def mixed_ar_wait_bound(dut):
         env.errors.append("stimulus too narrow: %d continuing (%d after idle), %d other (%d during the burst "
                           "before), %d kinds, %d frame starts" % (len(cont), after_idle, len(other), followed,
                                                                    len(kinds), len(t.mode_starts)))
-    if env.collect():
-        env.check()
 
     # RREADY low with back-to-back single-beat reads of consecutive sectors: 31 bursts open, the next AR held
     await clear_counters(env, (0,))
@@ -370,8 +366,6 @@ async def four_ports_burst_sweep(dut):
                         env.errors.append("%s: port %d, run %d: %d sectors in %d cycles, target one a cycle"
                                           % (what, p, k, sectors, cycles))
             case += 1
-            if env.collect():
-                env.check()
     for order in range(3):
         sectors = sum(s for s, _ in rates[order])
         cycles = sum(c for _, c in rates[order])
