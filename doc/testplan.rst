@@ -255,7 +255,7 @@ Reserved-class tests
      - one port with one rotating slot sweeps three blocks of its order's SRAM cube window (both element sizes, 1 to 8 channels), each one address range read in INCR bursts of 1 to 8 beats drawn at random, each continuing the last; every AR taken in the cycle the model gives, every beat's data and its latency of exactly 16 cycles plus its index, zero conflicts, and 1.00 read sector a cycle from the first AR handshake to the last sector's booking with RREADY held high
    * - ``mixed_ar_wait_bound``
      - reserved AR handshake cycle and its bound
-     - 600 read bursts in two partitions, about half continuing the last (INCR of 1 to 8 full-width beats, or a single beat of any size) and the rest jumping, or starting at the next sector as a FIXED, WRAP or narrow INCR burst, with random idle gaps and frame and chirp starts among them; every AR taken in the cycle the model gives, a continuing AR with no wait and any other at most five cycles after the first cycle its sector 0 could be booked, every beat exact; then 400 single-beat reads under RREADY held low in three windows, each AR held at 31 open bursts taken in the cycle the model gives, late cycles counted
+     - 600 read bursts in two partitions, about half continuing the last (INCR of 1 to 8 full-width beats, or a single beat of any size) and the rest jumping, or starting at the next sector as a FIXED, WRAP or narrow INCR burst, with random idle gaps and frame and chirp starts among them; every AR taken in the cycle the model gives, a continuing AR with no wait and any other at most five cycles after the first cycle its sector 0 could be booked, every beat exact; then 400 single-beat reads under RREADY held low in three windows, each AR held at 31 open bursts taken no earlier than its own rule and no later than the rule of an AR that does not continue, late cycles counted
    * - ``four_ports_burst_sweep``
      - the zero-conflict target with bursts of any length, one sector a cycle per port
      - four ports with one rotating slot each sweep the nine blocks of the three sweep tests at once, each starting a quarter further on and wrapping, in INCR bursts of 1 to 8 beats, under tables of 1 to 4 entries and chirp starts; zero conflicts, every AR cycle and beat exact, and 1.00 read sector a cycle per port over every run of continuing bursts

@@ -305,6 +305,36 @@ def test_reserved_ar_handshake_cycles():
     assert len(ar_handshakes({15, 19, 25, 40, 53}, frame=50).errors) == 1
 
 
+def ar_after_open_limit(last_accept):
+    """32 single-beat reads of consecutive sectors; R beats are refused until cycle 50, so the last AR meets 31
+    open bursts. ARs before it are taken as they become due (cycle 5, then one a cycle)."""
+    from glg_model.rsv_timing import RsvBurst, RsvPortTiming, RsvSchedules, fixed_table
+    model = GlgModel(REDUCED)
+    schedules = RsvSchedules(REDUCED.parts, [fixed_table((0, 0, 0, 0))] * REDUCED.parts)
+    timing = RsvPortTiming(0, model, schedules)
+    timing.exact_ar = True
+    for sector in range(32):
+        timing.queue_read(RsvBurst(0x10_0000_0000 + 32 * sector, 0))
+    accept = set(range(5, 36)) | {last_accept}
+    for cycle in range(80):
+        valid = bool(timing.ar_queue)
+        timing.step(cycle, valid, valid and cycle in accept, 0, 0, 0, 0)
+        head = timing.r_expect[0] if timing.r_expect else None
+        rvalid = head is not None and cycle >= head.present_at
+        if rvalid:
+            timing.check_r(cycle, 1, int(cycle >= 50), head.data or 0, head.resp, int(head.last), 0, head.txid)
+    return timing
+
+
+def test_reserved_ar_at_open_burst_limit():
+    # the beat taken in cycle 50 frees the continuing AR from cycle 51, and it is due by cycle 56
+    for cycle in (51, 53, 56):
+        timing = ar_after_open_limit(cycle)
+        assert timing.errors == [] and timing.open_limit_waits == 1
+    assert len(ar_after_open_limit(50).errors) == 1
+    assert len(ar_after_open_limit(57).errors) == 1
+
+
 # registers
 
 def test_time_capture_same_cycle():

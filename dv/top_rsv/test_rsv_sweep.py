@@ -228,7 +228,7 @@ async def frame_starts(env, rng, modes, stop):
 async def mixed_ar_wait_bound(dut):
     """continuing and other reserved read bursts with idle gaps and frame starts: every AR taken in the cycle the
     specification gives (at once when it continues, at most five cycles later otherwise) and every latency exact;
-    then reads held back at 31 open bursts under RREADY low"""
+    then reads held back at 31 open bursts under RREADY low, each taken within the window the specification gives"""
     env = RsvEnv(dut, (0,), seed=211)
     table = one_slot_table((0,))
     modes = {0: mode(), 1: mode()}

@@ -142,6 +142,7 @@ class RsvBurst:
     ready_at: int | None = None
     counts_from: int = 0
     first_valid: int | None = None
+    limit_held: bool = False
 
 
 class RsvPortTiming:
@@ -171,7 +172,10 @@ class RsvPortTiming:
     booked in cycle L, is taken in the first cycle at or after L + 1 and a
     (a + 5 unless it continues that read) in which its sector 0 can be
     booked, outside the five cycles from the first cycle with the modes of a
-    frame start and while fewer than 31 read bursts lack their last beat.
+    frame start and while fewer than 31 read bursts lack their last beat. An
+    AR held at that limit counts as first valid in the cycle after a last
+    beat is taken, and may be taken up to the cycle of an AR that does not
+    continue.
     """
 
     def __init__(self, port, model, schedules, read_lead=None, write_lead=None):
@@ -300,8 +304,11 @@ class RsvPortTiming:
             burst.ready_at = None
         if free and burst.ready_at is None:
             burst.ready_at = cycle
-        due = free and cycle >= first + (0 if burst.continues else RSV_AR_DECODE)
-        if ar_hs and not due:
+        lead = 0 if burst.continues else RSV_AR_DECODE
+        allowed = free and cycle >= first + lead
+        # an AR held at the open-burst limit may take up to the decode time of one that does not continue
+        due = free and cycle >= first + (RSV_AR_DECODE if burst.limit_held else lead)
+        if ar_hs and not allowed:
             self.ar_early += 1
             self.error("AR 0x%x (%s) accepted in cycle %d, first valid %d, before its decode or booking allows"
                        % (burst.addr, "continuing" if burst.continues else "not continuing", cycle, first))
@@ -536,6 +543,7 @@ class RsvPortTiming:
                 # an AR held by the open-burst limit counts as first valid in the next cycle
                 if self.open_reads == RSV_OPEN_READS and self.ar_queue and self.ar_queue[0].valid_from is not None:
                     self.ar_queue[0].counts_from = cycle + 1
+                    self.ar_queue[0].limit_held = True
                     self.open_limit_waits += 1
                 self.open_reads -= 1
             self._check_r_beat(head, rdata, rresp, rlast, ruser, rid)
