@@ -294,21 +294,22 @@ async def mixed_ar_wait_bound(dut):
 
     # RREADY low with back-to-back single-beat reads of consecutive sectors: 31 bursts open, the next AR held
     await clear_counters(env, (0,))
-    limited = t.open_limit_waits
     begin = env.cycle + 8
     low = set()
     for start, length in ((begin + 12, 40), (begin + 140, 64), (begin + 260, rng.randint(30, 50))):
         low |= set(range(start, start + length))
     d.rready = lambda c: c not in low
-    for n in range(400):
-        d.read(env.scratch(0, 64 + n) if n < 200 else env.scratch(n % 2, 200 + n // 2), start=begin)
+    singles = [d.read(env.scratch(0, 64 + n) if n < 200 else env.scratch(n % 2, 200 + n // 2), start=begin)
+               for n in range(400)]
     await env.drain()
     d.rready = lambda c: 1
     conflict, late = await env.port_counters(0)
-    env.dut._log.info("open-burst limit: %d ARs held at %d open bursts, LATE_COUNT %d model %d, CONFLICT_COUNT %d",
-                      t.open_limit_waits - limited, RSV_OPEN_READS, late, t.late_cycles, conflict)
-    if t.open_limit_waits - limited < 3:
-        env.errors.append("RREADY low held back only %d ARs at the open-burst limit" % (t.open_limit_waits - limited))
+    held = [b for b in singles if b.limit_held]
+    env.dut._log.info("open-burst limit: %d ARs held at %d open bursts, taken %s cycles after the freeing beat, "
+                      "LATE_COUNT %d model %d, CONFLICT_COUNT %d", len(held), RSV_OPEN_READS,
+                      [b.handshake - b.counts_from + 1 for b in held], late, t.late_cycles, conflict)
+    if len(held) < 3:
+        env.errors.append("RREADY low held back only %d ARs at the open-burst limit" % len(held))
     if late != t.late_cycles or not late or conflict != t.conflicts or conflict:
         env.errors.append("RREADY low: LATE_COUNT %d CONFLICT_COUNT %d, model %d and %d"
                           % (late, conflict, t.late_cycles, t.conflicts))

@@ -69,6 +69,10 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | reserved read, first beat after AR | exactly 16 cycles | exactly 16 on every read | ``make -C dv/top_rsv`` (every test), ``make -C dv/rsv`` |
 | reserved write, B after last W | exactly 12 cycles | exactly 12 on every write | ``make -C dv/top_rsv`` (every test), ``make -C dv/rsv`` |
 | conflict cycles, four reserved ports sweeping one partition in each order | 0 | 0 over 37 layout and order cases (1 to 256 channels, both element sizes, chirp starts at every phase) | ``make -C dv/top_rsv`` (sweep_four_ports) |
+| range-major SRAM cube sweeps in random INCR bursts of 1 to 8 beats, each continuing the last, one rotating slot a port, RREADY high | 1 sector a cycle per port, every latency exact | 1.000 for one port (2,816 sectors in 2,816 cycles over three blocks) and for each of four ports at once (11,264 sectors in 11,264 cycles), 0 conflicts, every AR in the cycle the specification gives | ``make -C dv/top_rsv`` (burst_sweep_range_major, four_ports_burst_sweep) |
+| chirp-major SRAM cube sweeps, as above | 1 sector a cycle per port, every latency exact | 1.000 for one port (2,560 in 2,560 cycles) and for each of four ports (10,240 in 10,240), 0 conflicts | ``make -C dv/top_rsv`` (burst_sweep_chirp_major, four_ports_burst_sweep) |
+| channel-major SRAM cube sweeps, as above | 1 sector a cycle per port, every latency exact | 1.000 for one port (2,816 in 2,816 cycles) and for each of four ports (11,264 in 11,264), 0 conflicts | ``make -C dv/top_rsv`` (burst_sweep_channel_major, four_ports_burst_sweep) |
+| reserved ARs that do not continue the previous burst, among continuing ones, idle gaps and frame starts | at most 5 cycles beyond the first cycle sector 0 can be booked (specification) | 0 to 5 cycles over 320 such ARs, 0 over 280 continuing ARs, every AR in the cycle the specification gives | ``make -C dv/top_rsv`` (mixed_ar_wait_bound) |
 | worst booking lag over every layout, block extent and order (window 9) | below 9 | 8 | ``python3 dv/analysis/booking_lag.py`` |
 | exact latency under load, full build | 100,000 requests, no variation | 100,000 sectors (50,000 reads, 50,000 writes) all exact, 0 conflicts, with eight best-effort ports loading scratchpad and cached DRAM space and refresh running | ``make -C dv/top_rsv full`` |
 | one reserved port, back-to-back single-beat reads and writes of consecutive sectors, two rotating slots | 1 sector a cycle each way | 255 AR and 255 W handshakes in 255 cycles, every latency exact | ``make -C dv/top_rsv`` (single_beat_rates) |
