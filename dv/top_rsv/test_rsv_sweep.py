@@ -269,15 +269,19 @@ async def mixed_ar_wait_bound(dut):
                           % (conflict, late, t.conflicts, t.late_cycles))
     cont = [b for b in reads if b.continues]
     other = [b for b in reads if not b.continues]
-    waits_cont = [b.handshake - b.ready_at for b in cont]
-    waits_other = [b.handshake - b.ready_at for b in other]
-    after_idle = sum(1 for prev, b in zip(reads, reads[1:]) if b.continues and b.valid_from > prev.handshake + prev.length + 1)
+    # an AR taken where it could not be booked has no first bookable cycle, and the model has failed it
+    waits_cont = [b.handshake - b.ready_at for b in cont if b.ready_at is not None] or [0]
+    waits_other = [b.handshake - b.ready_at for b in other if b.ready_at is not None] or [0]
+    after_idle = sum(1 for prev, b in zip(reads, reads[1:])
+                     if b.continues and b.valid_from > prev.handshake + prev.length + 1)
     followed = sum(1 for prev, b in zip(reads, reads[1:]) if not b.continues
                    and b.valid_from <= prev.handshake + prev.length)
+    # ARs that were waiting when the modes of a frame start became active
+    restarted = sum(1 for b in reads if b.first_valid is not None and b.first_valid > max(b.valid_from, b.counts_from))
     env.dut._log.info("WAIT test=mixed_ar_wait_bound continuing=%d max_wait=%d other=%d max_wait=%d bound=%d "
-                      "continuing_after_idle=%d other_during_previous=%d frames=%d reads_on_time=%d conflicts=%d",
-                      len(cont), max(waits_cont), len(other), max(waits_other), RSV_AR_DECODE, after_idle, followed,
-                      len(t.mode_starts), exact, t.conflicts)
+                      "continuing_after_idle=%d other_during_previous=%d frames=%d restarted=%d reads_on_time=%d "
+                      "conflicts=%d", len(cont), max(waits_cont), len(other), max(waits_other), RSV_AR_DECODE,
+                      after_idle, followed, len(t.mode_starts), restarted, exact, t.conflicts)
     sectors, cycles = run_rate(reads)
     log_rate(env, "test=mixed_ar_wait_bound bursts=%d" % len(reads), sectors, cycles)
     if max(waits_cont):
@@ -287,10 +291,11 @@ async def mixed_ar_wait_bound(dut):
                           % (max(waits_other), RSV_AR_DECODE))
     kinds = {(b.burst, b.size == 5, b.length > 0) for b in other}
     if min(len(cont), len(other)) < MIX_BURSTS // 4 or min(after_idle, followed) < 20 or len(kinds) < 4 \
-            or len(t.mode_starts) < 4 or exact < MIX_BURSTS * 3 // 4:
+            or len(t.mode_starts) < 4 or not restarted or exact < MIX_BURSTS * 3 // 4:
         env.errors.append("stimulus too narrow: %d continuing (%d after idle), %d other (%d during the burst "
-                          "before), %d kinds, %d frame starts" % (len(cont), after_idle, len(other), followed,
-                                                                   len(kinds), len(t.mode_starts)))
+                          "before), %d kinds, %d frame starts (%d ARs waiting at one), %d reads on time"
+                          % (len(cont), after_idle, len(other), followed, len(kinds), len(t.mode_starts), restarted,
+                             exact))
 
     # RREADY low with back-to-back single-beat reads of consecutive sectors: 31 bursts open, the next AR held
     await clear_counters(env, (0,))
