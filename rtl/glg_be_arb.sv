@@ -21,10 +21,8 @@ module glg_be_arb
     // data array
     glg_bank_if.arb bank,
 
-    // scratchpad rows in hand-over, and the drain before ways join the cache
+    // scratchpad rows in hand-over
     input logic [WAYS-1:0] handover_ways,
-    input logic drain_mark,
-    output logic drain_busy,
 
     // responses to ports, and internal results to the cache side
     glg_rrsp_if.src rrsp[QUADS],
@@ -34,10 +32,6 @@ module glg_be_arb
     output logic [QUADS-1:0] int_ack_valid,
     output bank_ack_t [QUADS-1:0] int_ack
 );
-
-  logic [QUADS-1:0] quad_drain_busy;
-
-  assign drain_busy = quad_drain_busy != '0;
 
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
     logic  lane_valid;
@@ -78,8 +72,6 @@ module glg_be_arb
         .init_done(bank.init_done),
         .owned(local_grant.valid[q]),
         .handover_ways(handover_ways),
-        .drain_mark(drain_mark),
-        .drain_busy(quad_drain_busy[q]),
         .lane_valid(lane_valid),
         .lane_req(lane_req),
         .lane_ready(lane_ready),

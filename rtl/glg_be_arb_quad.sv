@@ -12,11 +12,8 @@ module glg_be_arb_quad
     input logic init_done,
     input logic owned,
 
-    // rows of ways in hand-over are refused, and the requests queued before a
-    // split shrink are tracked until they have left for the bank
+    // rows of ways in hand-over are refused
     input logic [WAYS-1:0] handover_ways,
-    input logic drain_mark,
-    output logic drain_busy,
 
     // requests
     input  logic  lane_valid,
@@ -404,21 +401,5 @@ module glg_be_arb_quad
       refuse_tag  <= lane_cmd.src.tag;
     end
   end
-
-  // requests in the lane queue when a split shrink is marked
-  logic [$clog2(LANE_DEPTH+1)-1:0] drain_left;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      drain_left <= '0;
-    end else if (drain_mark) begin
-      drain_left <= lane_count + $bits(lane_count)'(lane_valid && !lane_full) -
-          $bits(lane_count)'(lane_pop);
-    end else if (lane_pop && drain_left != '0) begin
-      drain_left <= drain_left - 1'b1;
-    end
-  end
-
-  assign drain_busy = drain_left != '0;
 
 endmodule

@@ -32,7 +32,6 @@ module glg_cache
 
     // hand-over of ways between cache and scratchpad
     output logic [WAYS-1:0] handover_ways,
-    output logic drain_mark,
     input logic drain_busy,
     output logic handover_busy,
     output logic handover_done,
@@ -118,7 +117,6 @@ module glg_cache
       .cpu_ways(cpu_ways),
       .acc_ways(acc_ways),
       .handover_ways(handover_ways),
-      .drain_mark(drain_mark),
       .drain_busy(drain_busy),
       .busy(handover_busy),
       .done(handover_done)

@@ -28,9 +28,8 @@ module glg_cache_walk
     output logic [WAYS-1:0] acc_ways,
 
     // scratchpad side: ways still held by the cache that the active split gives to the
-    // scratchpad, and the drain before the ways change owner
+    // scratchpad, and sectors bound before the latest frame start still in flight
     output logic [WAYS-1:0] handover_ways,
-    output logic drain_mark,
     input logic drain_busy,
 
     // status
@@ -154,7 +153,6 @@ module glg_cache_walk
       walk_ways <= '0;
       remaining <= '0;
       step_set <= '0;
-      drain_mark <= 1'b0;
       done <= 1'b0;
     end else if (!loaded) begin
       loaded <= 1'b1;
@@ -169,7 +167,6 @@ module glg_cache_walk
       nxt_cpu <= cfg_cpu;
       nxt_acc <= cfg_acc;
     end else begin
-      drain_mark <= 1'b0;
       done <= 1'b0;
 
       // the registers keep the split during a hand-over, so it is taken as it stands
@@ -189,7 +186,6 @@ module glg_cache_walk
         remaining <= leaving;
         issuing <= leaving != '0;
         step_set <= '0;
-        drain_mark <= req_split < eff_split;
       end else if (issuing && step_ready) begin
         if (left_after != '0) begin
           remaining <= left_after;

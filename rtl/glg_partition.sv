@@ -53,8 +53,6 @@ module glg_partition
   glg_bank_if bank_bus ();
   glg_dreq_if dreq ();
   glg_sreq_if cache_req[QUADS] ();
-  logic drain_mark;
-  logic lane_drain_busy;
   logic drain_busy;
 
   glg_slot_sched #(
@@ -81,8 +79,6 @@ module glg_partition
       .local_grant(local_grant),
       .bank(bank_bus),
       .handover_ways(handover_ways),
-      .drain_mark(drain_mark),
-      .drain_busy(lane_drain_busy),
       .rrsp(sp_rrsp),
       .wrsp(sp_wrsp),
       .int_rd_valid(int_rd_valid),
@@ -104,7 +100,7 @@ module glg_partition
     end
   end
 
-  assign drain_busy = lane_drain_busy || inflight[!cfg.frame_parity] || frame_recent != '0;
+  assign drain_busy = inflight[!cfg.frame_parity] || frame_recent != '0;
 
   glg_bank #(
       .PART(PART)
@@ -133,7 +129,6 @@ module glg_partition
       .wrsp(dram_wrsp),
       .dram(dreq),
       .handover_ways(handover_ways),
-      .drain_mark(drain_mark),
       .drain_busy(drain_busy),
       .handover_busy(handover_busy),
       .handover_done(handover_done),

@@ -11,6 +11,7 @@ module tb_cache
     input logic [WAYS-1:0] cpu_mask,
     input logic [WAYS-1:0] acc_mask,
     input logic frame_start,
+    input logic drain_busy,
     input logic ratio_en,
     input logic [7:0] thr_low,
     input logic [7:0] thr_high,
@@ -177,9 +178,6 @@ module tb_cache
   assign wrsp[0] = dram_wrsp.rsp;
   assign dram_wrsp.ready = wrsp_ready[0];
 
-  logic drain_mark;
-  logic drain_busy;
-
   glg_be_arb u_be_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -190,8 +188,6 @@ module tb_cache
       .local_grant('0),
       .bank(bank_bus),
       .handover_ways(handover_ways),
-      .drain_mark(drain_mark),
-      .drain_busy(drain_busy),
       .rrsp(sp_rrsp),
       .wrsp(sp_wrsp),
       .int_rd_valid(int_rd_valid),
@@ -227,7 +223,6 @@ module tb_cache
       .wrsp(dram_wrsp),
       .dram(dreq),
       .handover_ways(handover_ways),
-      .drain_mark(drain_mark),
       .drain_busy(drain_busy),
       .handover_busy(handover_busy),
       .handover_done(handover_done),

@@ -89,6 +89,12 @@ class Env:
         self.sp_refused = 0
         self.sp_refusals = 0
         self.owned_waits = 0
+        self.epoch = 0
+        self.open = defaultdict(int)
+        self.frame_hold = 0
+        self.drain_level = 0
+        self.drain_cycles = 0
+        self.sp_hold = False
 
     # setup
     async def start(self):
@@ -101,6 +107,7 @@ class Env:
         dut.cpu_mask.value = self.cpu_mask
         dut.acc_mask.value = self.acc_mask
         dut.frame_start.value = 0
+        dut.drain_busy.value = 0
         dut.ratio_en.value = int(self.ratio is not None)
         dut.thr_low.value = self.ratio.thr_low if self.ratio else 32
         dut.thr_high.value = self.ratio.thr_high if self.ratio else 96
@@ -156,6 +163,7 @@ class Env:
         self.events = []
         self.writebacks = []
         self.completed = 0
+        self.open.clear()
         dut.rst_n.value = 1
         await self.wait_init()
 
@@ -171,6 +179,7 @@ class Env:
         for key in list(self.outstanding):
             self.free[key[:2]].append(key[2])
         self.outstanding.clear()
+        self.open.clear()
         dut.rst_n.value = 1
         await self.wait_init()
 
@@ -180,7 +189,18 @@ class Env:
         return tags.popleft() if tags else None
 
     def push(self, req):
+        self.bind(req)
         self.pending.append(req)
+
+    def bind(self, req):
+        """Queuing a request stands for its burst's address handshake, which binds it to the
+        frame of that cycle until it is done."""
+        req.epoch = self.epoch
+        self.open[self.epoch] += 1
+
+    def bound(self):
+        """Sectors bound before the latest frame start and not yet done."""
+        return sum(count for epoch, count in self.open.items() if epoch < self.epoch)
 
     async def _drive(self):
         dut = self.dut
@@ -225,7 +245,7 @@ class Env:
                 current = None
                 dut.sp_valid.value = 0
                 continue
-            if current is None and self.sp_pending:
+            if current is None and self.sp_pending and not self.sp_hold:
                 req = self.sp_pending[0]
                 tag = self.tag_for(req.kind, req.port)
                 if tag is not None:
@@ -264,6 +284,7 @@ class Env:
         req = Request(kind, port, 0, 0, FULL_STRB, data)
         req.row = way * SETS + index
         req.quad = quad
+        self.bind(req)
         self.sp_pending.append(req)
 
     async def frame_start(self, split=None, cpu_mask=None, acc_mask=None):
@@ -277,6 +298,8 @@ class Env:
         self.acc_mask = self.acc_mask if acc_mask is None else acc_mask
         await RisingEdge(dut.clk)
         dut.frame_start.value = 1
+        self.epoch += 1
+        self.frame_hold = 2
         await ReadOnly()
         busy = bool(int(dut.handover_busy.value))
         await RisingEdge(dut.clk)
@@ -343,6 +366,7 @@ class Env:
             self.errors.append(f"cycle {self.cycle}: {req} answered before its lookup")
         self.free[key[:2]].append(key[2])
         self.completed += 1
+        self.open[req.epoch] -= 1
 
     async def _monitor(self):
         dut = self.dut
@@ -351,6 +375,7 @@ class Env:
             await RisingEdge(dut.clk)
             dut.rrsp_ready.value = rr
             dut.wrsp_ready.value = ww
+            dut.drain_busy.value = self.drain_level
             await ReadOnly()
             self.cycle += 1
             if not int(dut.rst_n.value):
@@ -398,14 +423,27 @@ class Env:
             if int(dut.handover_done.value):
                 self.done_cycles.append(self.cycle)
                 self.model.handover_done()
+                if self.bound():
+                    self.errors.append(f"cycle {self.cycle}: hand-over ended with {self.bound()} "
+                                       f"sectors bound before the frame start not done")
             if int(cache.ratio_decided.value):
                 self.ratio_seen.append(int(cache.ratio.value))
             self.lookup()
             if int(dut.violations.value):
                 self.errors.append(f"dram model violation {int(dut.first_violation.value)}")
             self.observe()
+            self.track_drain()
             rr = sum(1 << s for s in range(QUADS + 1) if self.rng.random() < self.ready_rate)
             ww = sum(1 << s for s in range(QUADS + 1) if self.rng.random() < self.ready_rate)
+
+    def track_drain(self):
+        """Drive the drain input as the partition computes it from the ports' counts: high
+        while a sector bound before the latest frame start is not done, and in the two
+        cycles after the pulse."""
+        self.drain_level = int(self.bound() > 0 or self.frame_hold > 0)
+        self.drain_cycles += self.drain_level
+        if self.frame_hold:
+            self.frame_hold -= 1
 
     def look_accel(self):
         return bool(int(self.dut.u_cache.w_req.value) >> ACCEL_BIT & 1)
@@ -1134,9 +1172,15 @@ async def test_handover_frame_during_walk(dut):
     await cached_finish(env, sectors_of(lines))
 
 
+# cycles the port holds back scratchpad writes bound before a frame start, longer than
+# any walk of these tests takes on its own
+HOLD_CYCLES = 300
+
+
 @cocotb.test()
 async def test_handover_shrink(dut):
-    """Split shrinks with scratchpad writes in flight; the joining ways then fill."""
+    """Split shrinks while scratchpad writes to the joining ways wait in the port; the
+    hand-over waits for them, and the joining ways then fill."""
     env = Env(dut, 2020, split=8, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
     await env.start()
     rng = env.rng
@@ -1149,25 +1193,33 @@ async def test_handover_shrink(dut):
     for _ in range(30):
         env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8))
     await ClockCycles(dut.clk, 12)
-    marks = 0
+    env.sp_hold = True
+    held = len(env.sp_pending)
+    before = env.drain_cycles
     assert not await env.frame_start(split=4)
-    for _ in range(40):
-        await RisingEdge(dut.clk)
-        marks += int(dut.u_be_arb.drain_busy.value)
+    await ClockCycles(dut.clk, HOLD_CYCLES)
+    waiting = bool(int(dut.handover_busy.value))
+    env.sp_hold = False
     await env.wait_handover()
+    waited = env.drain_cycles - before
     more = set_lines(rng, range(SETS), 6)
     fill_dirty(env, rng, more)
     await env.drain()
     used = {w for index in range(SETS) for w in range(4, 8) if env.model.sets[index].valid[w]}
-    dut._log.info(f"{marks} cycles draining, joined ways in use {sorted(used)}")
-    assert marks > 0, "no scratchpad request was in flight at the frame start"
+    dut._log.info(f"{held} scratchpad writes held, {waited} cycles bound, "
+                  f"joined ways in use {sorted(used)}")
+    assert held > 0, "no scratchpad write was in flight at the frame start"
+    assert waiting, "the hand-over ended while bound scratchpad writes were held"
+    assert waited > HOLD_CYCLES
+    assert len(env.done_cycles) == 1
     assert used, "the joining ways were never allocated"
     await cached_finish(env, sectors_of(lines + more))
 
 
 @cocotb.test()
-async def test_handover_class_change_no_drain(dut):
-    """A hand-over that keeps the split does not wait for scratchpad requests in flight."""
+async def test_handover_class_change_bound(dut):
+    """A class change that keeps the split also waits for sectors bound before its frame
+    start, here scratchpad writes held in the port after the last walk step."""
     env = Env(dut, 2121, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
     await env.start()
     rng = env.rng
@@ -1179,16 +1231,29 @@ async def test_handover_class_change_no_drain(dut):
     for _ in range(30):
         env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8))
     await ClockCycles(dut.clk, 12)
-    marks = 0
+    env.sp_hold = True
+    held = len(env.sp_pending)
     assert not await env.frame_start(cpu_mask=0x0FF0, acc_mask=0xF000)
-    for _ in range(40):
+    for _ in range(HOLD_CYCLES):
         await RisingEdge(dut.clk)
-        marks += int(dut.u_be_arb.drain_busy.value)
+        if len(env.walk_steps) == SETS * 2 and not env.pending and not env.outstanding:
+            break
+    steps_done = len(env.walk_steps)
+    await ClockCycles(dut.clk, 100)
+    await ReadOnly()
+    waiting = bool(int(dut.handover_busy.value))
+    bound = env.bound()
+    await RisingEdge(dut.clk)
+    env.sp_hold = False
     await env.wait_handover()
     await env.drain()
-    dut._log.info(f"{marks} cycles draining, {len(env.walk_steps)} walk steps")
-    assert marks == 0, "a hand-over without a smaller split waited for scratchpad requests"
+    dut._log.info(f"{held} scratchpad writes held, {bound} bound sectors open after "
+                  f"{steps_done} walk steps")
+    assert held > 0 and bound == held, f"{bound} bound sectors open, {held} held"
+    assert steps_done == SETS * 2, "the walk did not reach its last step while writes were held"
+    assert waiting, "a class change ended while scratchpad writes bound before it were held"
     assert len(env.walk_steps) == SETS * 2
+    assert len(env.done_cycles) == 1
     await cached_finish(env, sectors_of(lines))
 
 

@@ -40,8 +40,6 @@ module glg_be_arb_flat
 
     // hand-over
     input logic [WAYS-1:0] handover_ways,
-    input logic drain_mark,
-    output logic drain_busy,
 
     // responses
     output logic [QUADS-1:0] rrsp_valid,
@@ -110,8 +108,6 @@ module glg_be_arb_flat
       .local_grant  (local_grant),
       .bank         (bank),
       .handover_ways(handover_ways),
-      .drain_mark   (drain_mark),
-      .drain_busy   (drain_busy),
       .rrsp         (rsp_rd),
       .wrsp         (rsp_wr),
       .int_rd_valid (int_rd_valid),

@@ -39,7 +39,6 @@ module glg_cache_flat
 
     // hand-over
     output logic [WAYS-1:0] handover_ways,
-    output logic drain_mark,
     input logic drain_busy,
     output logic handover_busy,
     output logic handover_done,
@@ -110,7 +109,6 @@ module glg_cache_flat
       .wrsp          (rsp_wr),
       .dram          (dram),
       .handover_ways (handover_ways),
-      .drain_mark    (drain_mark),
       .drain_busy    (drain_busy),
       .handover_busy (handover_busy),
       .handover_done (handover_done),
