@@ -32,6 +32,9 @@ module glg_cache_chk
     input logic [QUADS-1:0] bank_ready,
     input logic wb_alloc,
     input logic wb_free,
+    input logic [QUADS-1:0] wb_rd_valid,
+    input bank_rd_t [QUADS-1:0] wb_rd,
+    input logic [WBS-1:0][LINE_W-1:0] wb_line,
     input logic evict,
     input logic evict_owned,
     input logic walk_step,
@@ -125,6 +128,25 @@ module glg_cache_chk
   walk_writeback :
   cover property (evict && walk_step);
 
+  // the write-back buffer keeps victim data by the quadrant it came from
+  logic wb_rd_astray;
+  logic [WB_W-1:0] wb_rd_entry;
+  logic [QUAD_W-1:0] wb_rd_quad;
+
+  always_comb begin
+    wb_rd_astray = 1'b0;
+    for (int q = 0; q < QUADS; q++) begin
+      wb_rd_entry = wb_rd[q].src.tag[SEC_W+:WB_W];
+      wb_rd_quad  = wb_rd[q].src.tag[SEC_W-1:0] ^ wb_line[wb_rd_entry][QUAD_W-1:0];
+      if (wb_rd_valid[q] && wb_rd_quad != QUAD_W'($unsigned(q))) begin
+        wb_rd_astray = 1'b1;
+      end
+    end
+  end
+
+  wb_sector_from_its_quadrant :
+  assert property (!wb_rd_astray);
+
 endmodule
 
 bind glg_cache glg_cache_chk u_chk (
@@ -158,6 +180,9 @@ bind glg_cache glg_cache_chk u_chk (
     .bank_ready(bank_ready),
     .wb_alloc(w_evict),
     .wb_free(wb_free),
+    .wb_rd_valid(int_rd_valid),
+    .wb_rd(int_rd),
+    .wb_line(u_wb.line),
     .evict(do_evict),
     .evict_owned(evict_owned),
     .walk_step(do_walk),

@@ -36,8 +36,8 @@ module glg_mshr_wb
   logic [WBS-1:0][LINE_W-1:0] line;
   sec_mask_t [WBS-1:0] need;
   sec_mask_t [WBS-1:0] have;
-  logic [WBS-1:0][LINE_SECTORS-1:0][DATA_W-1:0] data;
-  sec_mask_t [WBS-1:0] poison;
+  logic [QUADS-1:0][WBS-1:0][DATA_W-1:0] data;
+  logic [QUADS-1:0][WBS-1:0] poison;
   logic [WBS-1:0] walk;
   logic [WBS-1:0] valid_view;
 
@@ -68,6 +68,7 @@ module glg_mshr_wb
   // oldest-index first; every sector leaves once
   logic [WB_W-1:0] out_entry;
   logic [SEC_W-1:0] out_sector;
+  logic [QUAD_W-1:0] out_quad;
   logic out_fire;
 
   always_comb begin
@@ -86,12 +87,13 @@ module glg_mshr_wb
   end
 
   assign out_fire = out_valid && out_ready;
+  assign out_quad = out_sector ^ line[out_entry][QUAD_W-1:0];
   assign out_req.write = 1'b1;
   assign out_req.dsec = {line[out_entry], out_sector};
   assign out_req.tag = '0;
   assign out_req.mask = '1;
-  assign out_req.poison = poison[out_entry][out_sector];
-  assign out_req.data = data[out_entry][out_sector];
+  assign out_req.poison = poison[out_quad][out_entry];
+  assign out_req.data = data[out_quad][out_entry];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -130,10 +132,15 @@ module glg_mshr_wb
       line[alloc_idx] <= alloc_line;
       walk[alloc_idx] <= alloc_walk;
     end
+  end
+
+  // Quadrant q holds sector q ^ set of every line, so each quadrant returns one sector
+  // of an entry and writes an array of its own, without a write port per quadrant.
+  always_ff @(posedge clk) begin
     for (int q = 0; q < QUADS; q++) begin
       if (rd_valid[q]) begin
-        data[rd[q].src.tag[SEC_W+:WB_W]][rd[q].src.tag[SEC_W-1:0]]   <= rd[q].data;
-        poison[rd[q].src.tag[SEC_W+:WB_W]][rd[q].src.tag[SEC_W-1:0]] <= rd[q].poison;
+        data[q][rd[q].src.tag[SEC_W+:WB_W]]   <= rd[q].data;
+        poison[q][rd[q].src.tag[SEC_W+:WB_W]] <= rd[q].poison;
       end
     end
   end
