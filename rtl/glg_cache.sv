@@ -557,7 +557,8 @@ module glg_cache
   // response queues toward the ports
   glg_cache_rspq #(
       .WIDTH($bits(rrsp_t)),
-      .DEPTH(RSP_DEPTH)
+      .DEPTH(RSP_DEPTH),
+      .USE_RAM(1'b1)
   ) u_rrsp (
       .clk(clk),
       .rst_n(rst_n),

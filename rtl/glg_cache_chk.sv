@@ -15,6 +15,7 @@ module glg_cache_chk
     input logic rrsp_valid,
     input logic rrsp_ready,
     input rrsp_t rrsp,
+    input logic rrsp_ram_read,
     input logic wrsp_push,
     input logic wrsp_full,
     input logic wrsp_valid,
@@ -147,6 +148,9 @@ module glg_cache_chk
   wb_sector_from_its_quadrant :
   assert property (!wb_rd_astray);
 
+  rrsp_backlog :
+  cover property (rrsp_ram_read);
+
 endmodule
 
 bind glg_cache glg_cache_chk u_chk (
@@ -163,6 +167,7 @@ bind glg_cache glg_cache_chk u_chk (
     .rrsp_valid(rrsp.valid),
     .rrsp_ready(rrsp.ready),
     .rrsp(rrsp.rsp),
+    .rrsp_ram_read(u_rrsp.g_ram.read_back),
     .wrsp_push(u_wrsp.dram_push || u_wrsp.eng_push),
     .wrsp_full(u_wrsp.full),
     .wrsp_valid(wrsp.valid),

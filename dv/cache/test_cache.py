@@ -450,6 +450,13 @@ class Env:
 
     def observe(self):
         mshr = self.dut.u_cache.u_mshr
+        rrsp = self.dut.u_cache.u_rrsp
+        try:
+            self.rsp_peak = max(getattr(self, "rsp_peak", 0), int(rrsp.count.value))
+            self.rsp_ram_reads = getattr(self, "rsp_ram_reads", 0) + \
+                int(rrsp.g_ram.read_back.value)
+        except (AttributeError, ValueError):
+            pass
         try:
             used = bin(int(mshr.valid.value)).count("1")
             self.mshr_peak = max(getattr(self, "mshr_peak", 0), used)
@@ -1046,6 +1053,31 @@ async def test_lookup_rate(dut):
     dut._log.info(f"{len(burst)} hits accepted in {span} cycles")
     assert span <= len(burst) + 4, f"{len(burst)} hits took {span} cycles"
     await cached_finish(env, sectors_of(lines))
+
+
+@cocotb.test()
+async def test_response_backlog(dut):
+    """DRAM-side read responses held back by the port fill the response queue to its credit
+    limit, pass through its RAM and leave with the data the reference expects."""
+    env = Env(dut, 2424, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK, ready_rate=1.0)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, (12, 13), 6)
+    dsecs = sectors_of(lines)
+    for dsec in dsecs:
+        if rng.random() < 0.5:
+            await env.preload(dsec, rand_data(rng))
+    for rounds in range(3):
+        env.ready_rate = 0.0
+        for _ in range(80):
+            env.push(rand_request(rng, dsecs, alloc_share=0.4, mix=(0.8, 0.15, 0.05)))
+        await ClockCycles(dut.clk, 600)
+        env.ready_rate = 1.0 if rounds != 1 else 0.3
+        await env.drain()
+    dut._log.info(f"response queue peak {env.rsp_peak}, {env.rsp_ram_reads} reads from its RAM")
+    assert env.rsp_peak >= 8, f"response queue peak {env.rsp_peak}"
+    assert env.rsp_ram_reads > 0, "no response passed through the queue RAM"
+    await cached_finish(env, dsecs)
 
 
 # hand-over of ways between cache and scratchpad
