@@ -119,8 +119,8 @@ module glg_mshr
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      r_line_vec[e] = valid_view[e] && line_view[e] == r_line;
       r_set_vec[e]  = valid_view[e] && line_view[e][SET_W-1:0] == r_line[SET_W-1:0];
+      r_line_vec[e] = r_set_vec[e] && line_view[e][LINE_W-1:SET_W] == r_line[LINE_W-1:SET_W];
     end
   end
 
@@ -301,6 +301,7 @@ module glg_mshr
   fill_sector_t [LINE_SECTORS-1:0] line_src;
   fill_sector_t [LINE_SECTORS-1:0] line_new;
   logic [SEC_W-1:0] exec_sector;
+  fill_sector_t exec_src;
   fill_sector_t exec_new;
   logic exec_err;
   logic [BUSER_W-1:0] exec_old;
@@ -313,21 +314,23 @@ module glg_mshr
   assign fill_rd_en = s1_fire && seq_first;
   assign fill_rd_addr = seq_entry;
 
+  // A step reads one sector of the line, a target's or the one written out, through a
+  // single select that the responses, the drain and the fill write share.
   assign line_src = s2_first ? fill_rd : work;
   assign exec_sector = s2_target ? target_rd.sector : s2_sector;
+  assign exec_src = line_src[exec_sector];
 
   glg_mshr_apply u_apply (
       .target(target_rd),
-      .old_sector(line_src[exec_sector]),
+      .old_sector(exec_src),
       .new_sector(exec_new),
       .err(exec_err),
       .old_value(exec_old)
   );
 
   always_comb begin
-    line_new = line_src;
-    if (s2_target) begin
-      line_new[exec_sector] = exec_new;
+    for (int s = 0; s < LINE_SECTORS; s++) begin
+      line_new[s] = (s2_target && exec_sector == SEC_W'($unsigned(s))) ? exec_new : line_src[s];
     end
   end
 
@@ -336,7 +339,7 @@ module glg_mshr
   assign rd_rsp.tag = target_rd.tag;
   assign rd_rsp.err = exec_err;
   assign rd_rsp.poison = exec_err;
-  assign rd_rsp.data = line_src[exec_sector].data;
+  assign rd_rsp.data = exec_src.data;
 
   assign wr_push = s2_valid && s2_target && target_rd.kind != REQ_READ && wr_ok;
   assign wr_rsp.port = target_rd.port;
@@ -349,8 +352,8 @@ module glg_mshr
   assign drain_req.dsec = {line[s2_entry], s2_sector};
   assign drain_req.tag = '0;
   assign drain_req.mask = '1;
-  assign drain_req.poison = line_src[s2_sector].poison != '0;
-  assign drain_req.data = line_src[s2_sector].data;
+  assign drain_req.poison = exec_src.poison != '0;
+  assign drain_req.data = exec_src.data;
 
   // fill write: a sector with any poisoned granule is written poisoned whole
   logic [SET_W-1:0] s2_set;
@@ -365,9 +368,9 @@ module glg_mshr
     fill_out_req.quad = s2_sector ^ s2_set[QUAD_W-1:0];
     fill_out_req.row = {way[s2_entry], s2_set};
     fill_out_req.dsec = {line[s2_entry], s2_sector};
-    fill_out_req.poison = line_src[s2_sector].poison != '0;
+    fill_out_req.poison = exec_src.poison != '0;
     fill_out_req.strb = '1;
-    fill_out_req.data = line_src[s2_sector].data;
+    fill_out_req.data = exec_src.data;
   end
 
   assign fill_out_valid = s2_valid && !s2_target && s2_alloc;
