@@ -170,18 +170,17 @@ module glg_tag
       .wr_en(ram_wr_en),
       .wr_addr(ram_wr_addr),
       .wr_data(ram_wr_data),
-      .rd_en(1'b1),
+      .rd_en(move),
       .rd_addr(r_set_idx),
       .rd_data(ram_q)
   );
 
-  // compare stage row: the read data, replaced by the last write and then by the write
-  // stage when they hit the same set; the selects are decided a cycle early
-  logic c_from_ram;
+  // Compare stage row: the read data, replaced by the last write and then by the write
+  // stage when they hit the same set. The selects are decided a cycle early. A held
+  // compare stage keeps its selects, and the read port and both bypass rows stand still.
   logic sel_last;
   logic sel_write;
   set_t last_row;
-  set_t held_row;
   logic [SET_W-1:0] c_set_idx;
 
   assign c_set_idx = c_line[SET_W-1:0];
@@ -191,30 +190,22 @@ module glg_tag
       c_set = w_row;
     end else if (sel_last) begin
       c_set = last_row;
-    end else if (c_from_ram) begin
-      c_set = ram_q;
     end else begin
-      c_set = held_row;
+      c_set = ram_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      c_valid <= 1'b0;
-      c_from_ram <= 1'b0;
-      sel_last <= 1'b0;
+      c_valid   <= 1'b0;
+      sel_last  <= 1'b0;
       sel_write <= 1'b0;
-      w_write <= 1'b0;
+      w_write   <= 1'b0;
     end else begin
       if (move) begin
-        c_valid <= r_valid;
-        c_from_ram <= 1'b1;
+        c_valid   <= r_valid;
         sel_write <= c_write && c_set_idx == r_set_idx;
-        sel_last <= w_write && w_set_idx == r_set_idx;
-      end else begin
-        c_from_ram <= 1'b0;
-        sel_write  <= 1'b0;
-        sel_last   <= 1'b0;
+        sel_last  <= w_write && w_set_idx == r_set_idx;
       end
       w_write <= c_write;
     end
@@ -225,14 +216,12 @@ module glg_tag
       c_walk <= r_walk;
       c_walk_way <= r_walk_way;
       c_req <= r_req;
-    end else begin
-      held_row <= c_set;
     end
     if (c_write) begin
       w_set_idx <= c_set_idx;
       w_row <= c_new_set;
     end
-    if (w_write) begin
+    if (w_write && move) begin
       last_row <= w_row;
     end
   end
