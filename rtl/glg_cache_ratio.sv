@@ -26,11 +26,19 @@ module glg_cache_ratio
   logic [INTERVAL_W-1:0] misses;
   logic [INTERVAL_W-1:0] lookups_next;
   logic [INTERVAL_W-1:0] misses_next;
+  logic [INTERVAL_W-1:0] lookups_inc;
+  logic [INTERVAL_W-1:0] misses_inc;
+  logic at_interval;
   logic last;
 
-  assign lookups_next = lookups + INTERVAL_W'(lookup);
-  assign misses_next = misses + INTERVAL_W'(lookup && miss);
-  assign last = lookup && lookups_next == interval;
+  // The lookup and miss flags settle late in the compare stage, so the increments and
+  // the interval compare are taken from the counters alone and the flags only select.
+  assign lookups_inc = lookups + 1'b1;
+  assign misses_inc = misses + 1'b1;
+  assign at_interval = lookups_inc == interval;
+  assign lookups_next = lookup ? lookups_inc : lookups;
+  assign misses_next = (lookup && miss) ? misses_inc : misses;
+  assign last = lookup && at_interval;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !enable || interval == '0) begin
