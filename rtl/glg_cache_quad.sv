@@ -38,8 +38,58 @@ module glg_cache_quad
     input  logic  [QUADS-1:0] out_ready
 );
 
+  // The quadrant takes the row, response address, opcode, strobes and data only, so the
+  // address mapping fields are not queued.
+  typedef struct packed {
+    logic poison;
+    logic internal;
+    logic [PORT_W-1:0] port;
+    logic [TAG_W-1:0] tag;
+    req_kind_e kind;
+    amo_op_e amo;
+    logic amo_dword;
+    logic [ROW_W-1:0] row;
+    logic [STRB_W-1:0] strb;
+    logic [DATA_W-1:0] data;
+  } bank_req_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the mapping fields stay behind
+  function automatic bank_req_t to_bank(sreq_t req);
+    /* verilator lint_on UNUSEDSIGNAL */
+    bank_req_t view;
+    view.poison = req.poison;
+    view.internal = req.internal;
+    view.port = req.port;
+    view.tag = req.tag;
+    view.kind = req.kind;
+    view.amo = req.amo;
+    view.amo_dword = req.amo_dword;
+    view.row = req.row;
+    view.strb = req.strb;
+    view.data = req.data;
+    return view;
+  endfunction
+
+  function automatic sreq_t from_bank(bank_req_t view);
+    sreq_t req;
+    req = '0;
+    req.poison = view.poison;
+    req.internal = view.internal;
+    req.port = view.port;
+    req.tag = view.tag;
+    req.kind = view.kind;
+    req.amo = view.amo;
+    req.amo_dword = view.amo_dword;
+    req.row = view.row;
+    req.strb = view.strb;
+    req.data = view.data;
+    return req;
+  endfunction
+
   logic [QUADS-1:0] push;
-  sreq_t [QUADS-1:0] push_data;
+  bank_req_t [QUADS-1:0] push_data;
+  bank_req_t [QUADS-1:0] queue_head;
   logic [QUADS-1:0] full;
   logic [QUADS-1:0] empty;
   logic [QUADS-1:0][QCOUNT_W-1:0] count;
@@ -91,10 +141,10 @@ module glg_cache_quad
 
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
     assign push[q] = w_push[q] || (fill_valid && fill_ready && fill_req.quad == QUAD_W'(q));
-    assign push_data[q] = w_push[q] ? (w_hit ? hit_req : victim_req[q]) : fill_req;
+    assign push_data[q] = to_bank(w_push[q] ? (w_hit ? hit_req : victim_req[q]) : fill_req);
 
     glg_fifo #(
-        .WIDTH($bits(sreq_t)),
+        .WIDTH($bits(bank_req_t)),
         .DEPTH(QUAD_DEPTH)
     ) u_queue (
         .clk(clk),
@@ -103,12 +153,13 @@ module glg_cache_quad
         .push_data(push_data[q]),
         .full(full[q]),
         .pop(out_ready[q]),
-        .pop_data(out_req[q]),
+        .pop_data(queue_head[q]),
         .empty(empty[q]),
         .count(count[q])
     );
 
     assign out_valid[q] = !empty[q];
+    assign out_req[q]   = from_bank(queue_head[q]);
   end
 
 endmodule
