@@ -324,7 +324,7 @@ Review findings
      - ``rsv_handover_refused`` in ``dv/top_rsv``
      - passes
    * - W8 sectors bound before a frame start reach a joining way
-     - ``handover_drain_seed1`` to ``handover_drain_seed3``, ``rsv_drain_across_shrink`` in ``dv/top_rsv``
+     - ``handover_drain_seed1`` to ``handover_drain_seed3``, ``rsv_drain_across_shrink`` in ``dv/top_rsv``; ``test_handover_shrink`` and ``test_handover_class_change_bound`` in ``dv/cache``
      - passes
    * - R14 zero-fill after reset
      - ``reset_mid_traffic``
@@ -395,7 +395,7 @@ Requirements and corner cases
    * - DRAM poison and read errors
      - ``dram_read_error``, ``cache_poison_writeback``; ``test_poison`` in ``dv/dram``
    * - MSHR merging, write-back buffer and lookup order
-     - ``cache_fill_evict``, ``cache_non_allocating``, ``atomic_joins_miss``; ``test_cached_merge_limits``, ``test_mshr_limits``, ``test_cached_ordering_cases`` and ``test_cached_writeback_reuse`` in ``dv/cache``; single miss allocation proof in ``dv/formal``
+     - ``cache_fill_evict``, ``cache_non_allocating``, ``atomic_joins_miss``; ``test_cached_merge_limits``, ``test_mshr_limits``, ``test_cached_ordering_cases``, ``test_cached_writeback_reuse`` and ``test_response_backlog`` in ``dv/cache``; single miss allocation proof in ``dv/formal``
    * - registers, shadow sets and error logging
      - ``register_reset_values``, ``scrub_under_traffic``, ``decode_errors``; every test in ``dv/regs``
    * - exact reserved latency over 100,000 requests under load
