@@ -1,7 +1,6 @@
 module glg_port_freelist #(
     parameter int unsigned N = 64,
-    localparam int IDX_W = $clog2(N),
-    localparam int COUNT_W = $clog2(N + 1)
+    localparam int IDX_W = $clog2(N)
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,42 +12,34 @@ module glg_port_freelist #(
     input logic give,
     input logic [IDX_W-1:0] give_idx,
 
-    output logic [COUNT_W-1:0] count,
     output logic all_free
 );
 
-  // circular list of free indices, holding every index after reset
-  logic [IDX_W-1:0] list[N];
-  logic [IDX_W-1:0] rd_ptr;
-  logic [IDX_W-1:0] wr_ptr;
-  logic do_take;
+  // one bit per index, the lowest free index handed out first
+  logic [N-1:0] free;
+  logic [N-1:0] lowest;
+  logic [N-1:0] taken;
+  logic [N-1:0] given;
 
-  assign avail = count != '0;
-  assign all_free = count == COUNT_W'(N);
-  assign head = list[rd_ptr];
-  assign do_take = take && avail;
+  assign avail = free != '0;
+  assign all_free = free == '1;
+  assign lowest = free & ~(free - 1'b1);
+
+  always_comb begin
+    head = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      head |= lowest[i] ? IDX_W'(i) : '0;
+    end
+  end
+
+  assign taken = take ? lowest : '0;
+  assign given = give ? N'(1) << give_idx : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int unsigned i = 0; i < N; i++) begin
-        list[i] <= IDX_W'(i);
-      end
-      rd_ptr <= '0;
-      wr_ptr <= '0;
-      count  <= COUNT_W'(N);
+      free <= '1;
     end else begin
-      if (give) begin
-        list[wr_ptr] <= give_idx;
-        wr_ptr <= wr_ptr + 1'b1;
-      end
-      if (do_take) begin
-        rd_ptr <= rd_ptr + 1'b1;
-      end
-      if (give && !do_take) begin
-        count <= count + 1'b1;
-      end else if (do_take && !give) begin
-        count <= count - 1'b1;
-      end
+      free <= (free & ~taken) | given;
     end
   end
 

@@ -38,7 +38,6 @@ module glg_port_order
   logic alloc_fire;
   logic sel_fire;
   logic list_all_free;
-  logic [IDX_W:0] unused_count;
 
   // entry allocation
   glg_port_freelist #(
@@ -51,7 +50,6 @@ module glg_port_order
       .head(alloc_idx),
       .give(sel_fire),
       .give_idx(sel_idx),
-      .count(unused_count),
       .all_free(list_all_free)
   );
 

@@ -76,7 +76,6 @@ module glg_port_rob
   logic free_valid;
   logic [TAG_W-1:0] free_slot;
   logic slots_all_free;
-  logic [TAG_W:0] unused_free_count;
   logic unused_out_full;
 
   // burst being returned, and the one after it
@@ -121,7 +120,6 @@ module glg_port_rob
       .head(alloc_slot),
       .give(free_valid),
       .give_idx(free_slot),
-      .count(unused_free_count),
       .all_free(slots_all_free)
   );
 

@@ -119,7 +119,6 @@ module glg_port_wr
   logic [STRB_W-1:0] amo_lanes;
   logic unused_first;
   logic [5:0] unused_bytes;
-  logic [TAG_W:0] unused_slot_count;
   logic [1:0] unused_aw_cache;
   logic [PORT_W-1:0] unused_rsp_port;
 
@@ -296,7 +295,6 @@ module glg_port_wr
       .head(slot),
       .give(rsp_valid),
       .give_idx(rsp.tag),
-      .count(unused_slot_count),
       .all_free(slots_all_free)
   );
 

@@ -135,8 +135,6 @@ module glg_formal_port_order
   logic [N-1:0] has_younger;
   logic [IDX_W-1:0] start;
   logic [N-1:0] start_mask;
-  logic [IDX_W-1:0] free_slot[N];
-  logic [IDX_W:0] free_count;
 
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
@@ -156,24 +154,13 @@ module glg_formal_port_order
       end
     end
     start_mask = ~((N'(1) << start) - 1'b1);
-    for (int unsigned k = 0; k < N; k++) begin
-      free_slot[k] = u_order.u_free.list[u_order.u_free.rd_ptr+IDX_W'(k)];
-    end
-    free_count = (IDX_W + 1)'(N) - (IDX_W + 1)'($countones(in_use));
   end
 
   always_comb begin
     if (checking && rst_n) begin
       assert (u_order.valid == in_use);
       assert (u_order.u_arb.mask == '0 || u_order.u_arb.mask == start_mask);
-      assert (u_order.u_free.count == free_count);
-      assert (u_order.u_free.wr_ptr == u_order.u_free.rd_ptr + IDX_W'(free_count));
-      for (int unsigned k = 0; k < N; k++) begin
-        assert (k >= free_count || !in_use[free_slot[k]]);
-        for (int unsigned m = 0; m < k; m++) begin
-          assert (k >= free_count || free_slot[k] != free_slot[m]);
-        end
-      end
+      assert (u_order.u_free.free == ~in_use);
       for (int unsigned i = 0; i < N; i++) begin
         assert (!older[i][i]);
         assert (!in_use[i] || 32'(passed[i]) + 32'(IDX_W'(i - start)) < N || passed[i] == '0);
