@@ -65,7 +65,6 @@ module glg_axi_port_chk
     // internal queues and lists
     input logic rd_mapq_overflow,
     input logic wr_mapq_overflow,
-    input logic rob_out_overflow,
     input logic rob_double_free,
     input logic wslot_double_free,
     input logic rd_order_double_free,
@@ -287,8 +286,6 @@ module glg_axi_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) !rd_mapq_overflow);
   a_wr_mapq :
   assert property (@(posedge clk) disable iff (!rst_n) !wr_mapq_overflow);
-  a_rob_out :
-  assert property (@(posedge clk) disable iff (!rst_n) !rob_out_overflow);
   a_rob_free :
   assert property (@(posedge clk) disable iff (!rst_n) !rob_double_free);
   a_wslot_free :
@@ -362,7 +359,6 @@ bind glg_axi_port glg_axi_port_chk #(
     .map_wr_out_valid(u_map_wr.out_valid),
     .rd_mapq_overflow(u_be.u_rd.u_mapq.u_mapq.push && u_be.u_rd.u_mapq.u_mapq.full),
     .wr_mapq_overflow(u_be.u_wr.u_mapq.u_mapq.push && u_be.u_wr.u_mapq.u_mapq.full),
-    .rob_out_overflow(u_be.u_rd.u_rob.u_out.push && u_be.u_rd.u_rob.u_out.full),
     .rob_double_free(u_be.u_rd.u_rob.u_free.give && u_be.u_rd.u_rob.u_free.all_free),
     .wslot_double_free(u_be.u_wr.u_free.give && u_be.u_wr.u_free.all_free),
     .rd_order_double_free(u_be.u_rd.u_order.u_free.give && u_be.u_rd.u_order.u_free.all_free),

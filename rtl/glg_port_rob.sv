@@ -48,17 +48,6 @@ module glg_port_rob
 );
 
   localparam int SLOTS = OUTSTANDING;
-  localparam int unsigned OUT_DEPTH = 4;
-  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-
-  typedef struct packed {
-    logic [ID_W-1:0] id;
-    logic [DATA_W-1:0] data;
-    logic [1:0] resp;
-    logic last;
-    logic poison;
-    logic [5:0] bytes;
-  } beat_t;
 
   // slot state
   logic [SLOTS-1:0] filled;
@@ -76,7 +65,6 @@ module glg_port_rob
   logic free_valid;
   logic [TAG_W-1:0] free_slot;
   logic slots_all_free;
-  logic unused_out_full;
 
   // burst being returned, and the one after it
   logic cur_valid;
@@ -92,23 +80,12 @@ module glg_port_rob
   logic head_last;
   logic head_has_next;
   logic [TAG_W-1:0] head_next;
-  logic credit_ok;
   logic can_read;
   logic advance_wait;
 
-  // read pipe
-  logic p1_valid;
-  logic [ID_W-1:0] p1_id;
-  logic [1:0] p1_resp;
-  logic p1_last;
-  logic p1_poison;
-  logic [5:0] p1_bytes;
+  // read data channel, whose data is the ram's output
   logic [DATA_W-1:0] ram_data;
-  beat_t push_beat;
-  beat_t pop_beat;
-  logic out_empty;
-  logic [OUT_COUNT_W-1:0] out_count;
-  logic out_load;
+  logic data_keep;
 
   glg_port_freelist #(
       .N(SLOTS)
@@ -132,11 +109,6 @@ module glg_port_rob
       last <= '0;
       has_next <= '0;
       is_first <= '0;
-      poison <= '0;
-      next <= '0;
-      resp <= '0;
-      bytes <= '0;
-      burst_of <= '0;
       tail <= '0;
     end else begin
       if (alloc_fire) begin
@@ -144,20 +116,13 @@ module glg_port_rob
         last[alloc_slot] <= alloc_last;
         has_next[alloc_slot] <= 1'b0;
         is_first[alloc_slot] <= alloc_first;
-        poison[alloc_slot] <= 1'b0;
-        resp[alloc_slot] <= alloc_decerr ? RESP_DECERR : RESP_OKAY;
-        bytes[alloc_slot] <= alloc_bytes;
-        burst_of[alloc_slot] <= alloc_burst;
         tail <= alloc_slot;
         if (!alloc_first) begin
-          next[tail] <= alloc_slot;
           has_next[tail] <= 1'b1;
         end
       end
       if (rsp_valid) begin
         filled[rsp_tag] <= 1'b1;
-        resp[rsp_tag]   <= rsp_err ? RESP_SLVERR : RESP_OKAY;
-        poison[rsp_tag] <= rsp_poison;
       end
       if (can_read) begin
         filled[cur_head] <= 1'b0;
@@ -165,9 +130,28 @@ module glg_port_rob
     end
   end
 
+  // slot contents, written before the slot is filled
+  always_ff @(posedge clk) begin
+    if (alloc_fire) begin
+      poison[alloc_slot] <= 1'b0;
+      resp[alloc_slot] <= alloc_decerr ? RESP_DECERR : RESP_OKAY;
+      bytes[alloc_slot] <= alloc_bytes;
+      burst_of[alloc_slot] <= alloc_burst;
+      if (!alloc_first) begin
+        next[tail] <= alloc_slot;
+      end
+    end
+    if (rsp_valid) begin
+      resp[rsp_tag]   <= rsp_err ? RESP_SLVERR : RESP_OKAY;
+      poison[rsp_tag] <= rsp_poison;
+    end
+  end
+
   assign first_fill = rsp_valid && is_first[rsp_tag];
   assign first_fill_burst = burst_of[rsp_tag];
 
+  // The ram's output register is the R channel's data register. It is read only when the
+  // channel is free or its beat is taken, and holds its word in between.
   glg_sram_1r1w #(
       .DEPTH(SLOTS),
       .WIDTH(DATA_W)
@@ -186,8 +170,7 @@ module glg_port_rob
   assign head_last = last[cur_head];
   assign head_has_next = has_next[cur_head];
   assign head_next = next[cur_head];
-  assign credit_ok = (out_count + OUT_COUNT_W'(p1_valid)) < OUT_COUNT_W'(OUT_DEPTH);
-  assign can_read = cur_valid && !cur_wait && head_filled && credit_ok;
+  assign can_read = cur_valid && !cur_wait && head_filled && (!rvalid || rready);
   assign advance_wait = cur_valid && cur_wait && head_has_next;
   assign nb_take = nb_valid && ((can_read && head_last) || !cur_valid);
   assign next_ready = !nb_valid || nb_take;
@@ -238,76 +221,31 @@ module glg_port_rob
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p1_valid <= 1'b0;
-      p1_id <= '0;
-      p1_resp <= '0;
-      p1_last <= 1'b0;
-      p1_poison <= 1'b0;
-      p1_bytes <= '0;
-    end else begin
-      p1_valid <= can_read;
-      if (can_read) begin
-        p1_id <= cur_id;
-        p1_resp <= resp[cur_head];
-        p1_last <= head_last;
-        p1_poison <= poison[cur_head];
-        p1_bytes <= bytes[cur_head];
-      end
-    end
-  end
-
-  // decode errors return zero data
-  always_comb begin
-    push_beat.id = p1_id;
-    push_beat.data = (p1_resp == RESP_DECERR) ? '0 : ram_data;
-    push_beat.resp = p1_resp;
-    push_beat.last = p1_last;
-    push_beat.poison = p1_poison;
-    push_beat.bytes = p1_bytes;
-  end
-
-  glg_fifo #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(p1_valid),
-      .push_data(push_beat),
-      .full(unused_out_full),
-      .pop(out_load),
-      .pop_data(pop_beat),
-      .empty(out_empty),
-      .count(out_count)
-  );
-
-  // registered read channel
-  assign out_load = (!rvalid || rready) && !out_empty;
-
+  // read data channel; decode errors and an empty channel show zero data
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rvalid <= 1'b0;
       rid <= '0;
-      rdata <= '0;
       rresp <= '0;
       rlast <= 1'b0;
       ruser <= '0;
       rbytes <= '0;
+      data_keep <= 1'b0;
     end else if (!rvalid || rready) begin
-      rvalid <= !out_empty;
-      if (!out_empty) begin
-        rid <= pop_beat.id;
-        rdata <= pop_beat.data;
-        rresp <= pop_beat.resp;
-        rlast <= pop_beat.last;
-        ruser <= pop_beat.poison;
-        rbytes <= pop_beat.bytes;
+      rvalid <= can_read;
+      data_keep <= can_read && resp[cur_head] != RESP_DECERR;
+      if (can_read) begin
+        rid <= cur_id;
+        rresp <= resp[cur_head];
+        rlast <= head_last;
+        ruser <= poison[cur_head];
+        rbytes <= bytes[cur_head];
       end
     end
   end
 
-  assign idle = slots_all_free && !cur_valid && !nb_valid && !p1_valid && out_empty && !rvalid;
+  assign rdata = data_keep ? ram_data : '0;
+
+  assign idle  = slots_all_free && !cur_valid && !nb_valid && !rvalid;
 
 endmodule
