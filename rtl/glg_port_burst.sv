@@ -73,15 +73,9 @@ module glg_port_burst
     end
   end
 
+  // beat state, loaded with the burst
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat_addr <= '0;
-      beat_first <= 1'b0;
-      remaining <= '0;
-      size <= '0;
-      burst <= '0;
-      wrap_mask <= '0;
-    end else if (load && load_ready) begin
+    if (load && load_ready) begin
       beat_addr <= load_addr;
       beat_first <= 1'b1;
       remaining <= load_len;

@@ -94,8 +94,6 @@ module glg_port_order
       valid <= '0;
       tail <= '0;
       pred_valid <= '0;
-      pred <= '0;
-      id <= '0;
     end else begin
       for (int unsigned i = 0; i < N; i++) begin
         if (sel_fire && gnt[i]) begin
@@ -111,10 +109,16 @@ module glg_port_order
       if (alloc_fire) begin
         valid[alloc_idx] <= 1'b1;
         tail[alloc_idx] <= 1'b1;
-        id[alloc_idx] <= alloc_id;
-        pred[alloc_idx] <= match_idx;
         pred_valid[alloc_idx] <= match != '0;
       end
+    end
+  end
+
+  // entry contents, read only while the entry is valid
+  always_ff @(posedge clk) begin
+    if (alloc_fire) begin
+      id[alloc_idx]   <= alloc_id;
+      pred[alloc_idx] <= match_idx;
     end
   end
 

@@ -261,16 +261,12 @@ module glg_port_rd
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first_ready <= '0;
-      first_slot  <= '0;
     end else begin
       if (load_fire) begin
         first_ready[order_alloc_idx] <= 1'b0;
       end
-      if (pop && head.meta.first) begin
-        first_slot[head.meta.burst] <= rob_slot;
-        if (head.map.decerr) begin
-          first_ready[head.meta.burst] <= 1'b1;
-        end
+      if (pop && head.meta.first && head.map.decerr) begin
+        first_ready[head.meta.burst] <= 1'b1;
       end
       if (first_fill) begin
         first_ready[first_fill_burst] <= 1'b1;
@@ -278,13 +274,17 @@ module glg_port_rd
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (pop && head.meta.first) begin
+      first_slot[head.meta.burst] <= rob_slot;
+    end
+  end
+
   // frame parity of every slot sent to a partition
   logic [OUTSTANDING-1:0] slot_parity;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_parity <= '0;
-    end else if (pop && !head.map.decerr) begin
+    if (pop && !head.map.decerr) begin
       slot_parity[rob_slot] <= head.meta.epoch;
     end
   end

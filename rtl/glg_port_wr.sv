@@ -323,26 +323,29 @@ module glg_port_wr
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_burst <= '0;
-    end else if (issue) begin
+    if (issue) begin
       slot_burst[slot] <= head.meta.burst;
     end
   end
 
-  // burst completion
+  // burst completion, counts and flags set up when the burst is allocated
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < BURSTS; i++) begin
+      pending[i] <= pending[i] + PENDING_W'(issue && head.meta.burst == BURST_W'(i))
+          - PENDING_W'(rsp_valid && rsp_burst == BURST_W'(i));
+    end
+    if (load_fire) begin
+      pending[order_alloc_idx]   <= '0;
+      is_atomic[order_alloc_idx] <= load_atomic && !load_bad;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending <= '0;
       issued_all <= '0;
       any_decerr <= '0;
       any_slverr <= '0;
-      is_atomic <= '0;
     end else begin
-      for (int unsigned i = 0; i < BURSTS; i++) begin
-        pending[i] <= pending[i] + PENDING_W'(issue && head.meta.burst == BURST_W'(i))
-            - PENDING_W'(rsp_valid && rsp_burst == BURST_W'(i));
-      end
       if (pop) begin
         if (head.meta.last) begin
           issued_all[head.meta.burst] <= 1'b1;
@@ -358,11 +361,9 @@ module glg_port_wr
         any_slverr[rsp_burst] <= 1'b1;
       end
       if (load_fire) begin
-        pending[order_alloc_idx] <= '0;
         issued_all[order_alloc_idx] <= 1'b0;
         any_decerr[order_alloc_idx] <= 1'b0;
         any_slverr[order_alloc_idx] <= 1'b0;
-        is_atomic[order_alloc_idx] <= load_atomic && !load_bad;
       end
     end
   end
@@ -371,9 +372,7 @@ module glg_port_wr
   logic [SLOTS-1:0] slot_parity;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_parity <= '0;
-    end else if (issue) begin
+    if (issue) begin
       slot_parity[slot] <= head.meta.epoch;
     end
   end
