@@ -25,50 +25,57 @@ module glg_port_mapq
 
   localparam int COUNT_W = $clog2(DEPTH + 1);
 
-  logic [COUNT_W-1:0] credit;
+  // A beat's entry is taken with its meta data when it enters the cube map, and its map
+  // result joins it CUBE_MAP_LAT cycles later.
   logic [CUBE_MAP_LAT-1:0] pipe_valid;
-  logic [CUBE_MAP_LAT-1:0][META_W-1:0] pipe_meta;
-  logic empty;
-  logic unused_full;
-  logic [COUNT_W-1:0] unused_count;
+  logic meta_full;
+  logic meta_empty;
+  logic map_empty;
+  logic unused_map_full;
+  logic [COUNT_W-1:0] unused_meta_count;
+  logic [COUNT_W-1:0] unused_map_count;
 
-  assign gen_take = gen_valid && credit != '0;
-  assign drained  = credit == COUNT_W'(DEPTH);
+  assign gen_take = gen_valid && !meta_full;
+  assign drained  = meta_empty;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      credit <= COUNT_W'(DEPTH);
-    end else begin
-      credit <= credit - COUNT_W'(gen_take) + COUNT_W'(pop);
-    end
-  end
-
-  // beat data in step with the cube map
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pipe_valid <= '0;
-      pipe_meta  <= '0;
     end else begin
       pipe_valid <= {pipe_valid[CUBE_MAP_LAT-2:0], gen_take};
-      pipe_meta  <= {pipe_meta[CUBE_MAP_LAT-2:0], gen_meta};
     end
   end
 
   glg_fifo #(
-      .WIDTH(META_W + $bits(map_t)),
+      .WIDTH(META_W),
+      .DEPTH(DEPTH)
+  ) u_meta (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(gen_take),
+      .push_data(gen_meta),
+      .full(meta_full),
+      .pop(pop),
+      .pop_data(head_meta),
+      .empty(meta_empty),
+      .count(unused_meta_count)
+  );
+
+  glg_fifo #(
+      .WIDTH($bits(map_t)),
       .DEPTH(DEPTH)
   ) u_mapq (
       .clk(clk),
       .rst_n(rst_n),
       .push(pipe_valid[CUBE_MAP_LAT-1]),
-      .push_data({pipe_meta[CUBE_MAP_LAT-1], map_out}),
-      .full(unused_full),
+      .push_data(map_out),
+      .full(unused_map_full),
       .pop(pop),
-      .pop_data({head_meta, head_map}),
-      .empty(empty),
-      .count(unused_count)
+      .pop_data(head_map),
+      .empty(map_empty),
+      .count(unused_map_count)
   );
 
-  assign head_valid = !empty;
+  assign head_valid = !map_empty;
 
 endmodule

@@ -59,7 +59,7 @@ module glg_port_rd
 
   localparam int BURSTS = OUTSTANDING;
   localparam int BURST_W = $clog2(BURSTS);
-  localparam int unsigned MAPQ_DEPTH = 8;
+  localparam int unsigned MAPQ_DEPTH = 6;
 
   typedef struct packed {
     logic [BURST_W-1:0] burst;

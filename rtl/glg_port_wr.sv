@@ -68,7 +68,7 @@ module glg_port_wr
   localparam int BURST_W = $clog2(BURSTS);
   localparam int SLOTS = OUTSTANDING;
   localparam int PENDING_W = $clog2(SLOTS + 1);
-  localparam int unsigned MAPQ_DEPTH = 8;
+  localparam int unsigned MAPQ_DEPTH = 6;
 
   typedef struct packed {
     logic [BURST_W-1:0] burst;
