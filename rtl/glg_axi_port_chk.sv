@@ -70,6 +70,10 @@ module glg_axi_port_chk
     input logic rd_order_double_free,
     input logic wr_order_double_free,
 
+    // write data buffer: beats held, and those of them not yet issued
+    input logic [4:0] w_held,
+    input logic [4:0] w_waiting,
+
     // sectors in flight
     input logic [1:0] inflight,
     input logic engines_idle
@@ -295,6 +299,12 @@ module glg_axi_port_chk
   a_wr_order_free :
   assert property (@(posedge clk) disable iff (!rst_n) !wr_order_double_free);
 
+  // issued beats in the buffer are exactly those in the write sector skid
+  a_w_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_held >= w_waiting && w_held - w_waiting <= 5'd2
+    && (w_held == w_waiting || wr_req_valid));
+
   // an idle port has no sector in flight
   a_idle_inflight :
   assert property (@(posedge clk) disable iff (!rst_n) engines_idle |-> inflight == '0);
@@ -363,6 +373,8 @@ bind glg_axi_port glg_axi_port_chk #(
     .wslot_double_free(u_be.u_wr.u_free.give && u_be.u_wr.u_free.all_free),
     .rd_order_double_free(u_be.u_rd.u_order.u_free.give && u_be.u_rd.u_order.u_free.all_free),
     .wr_order_double_free(u_be.u_wr.u_order.u_free.give && u_be.u_wr.u_order.u_free.all_free),
+    .w_held(5'(u_be.w_held)),
+    .w_waiting(5'(u_be.w_waiting)),
     .inflight(inflight),
     .engines_idle(be_idle && rsv_idle && u_inflight.rsv_pipe == '0)
 );

@@ -96,36 +96,75 @@ module glg_port_be
     logic epoch;
   } addr_beat_t;
 
+  localparam int W_PTR_W = $clog2(W_DEPTH);
+  localparam int W_COUNT_W = $clog2(W_DEPTH + 1);
+
+  // sector fields that vary, the rest being fixed per stream
   typedef struct packed {
-    logic [DATA_W-1:0] data;
+    logic [TAG_W-1:0] tag;
+    logic dram;
+    logic alloc;
+    logic accel;
+    logic [PART_W-1:0] part;
+    logic [QUAD_W-1:0] quad;
+    logic [ROW_W-1:0] row;
+    logic [DSEC_W-1:0] dsec;
+  } rd_sector_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    req_kind_e kind;
+    amo_op_e amo;
+    logic amo_dword;
+    logic dram;
+    logic alloc;
+    logic accel;
+    logic [PART_W-1:0] part;
+    logic [QUAD_W-1:0] quad;
+    logic [ROW_W-1:0] row;
+    logic [DSEC_W-1:0] dsec;
     logic [STRB_W-1:0] strb;
-  } data_beat_t;
+  } wr_sector_t;
 
   addr_beat_t ar_in;
   addr_beat_t ar_q;
   addr_beat_t aw_in;
   addr_beat_t aw_q;
-  data_beat_t w_in;
-  data_beat_t w_q;
   logic ar_q_valid;
   logic ar_q_ready;
   logic aw_q_valid;
   logic aw_q_ready;
   logic w_q_valid;
   logic w_q_ready;
-  logic w_full;
-  logic w_empty;
-  logic [$clog2(W_DEPTH+1)-1:0] unused_w_count;
   logic w_open;
+
+  // write data buffer
+  logic [DATA_W-1:0] w_data[W_DEPTH];
+  logic [STRB_W-1:0] w_strb[W_DEPTH];
+  logic [W_PTR_W-1:0] w_tail;
+  logic [W_PTR_W-1:0] w_issue;
+  logic [W_PTR_W-1:0] w_send;
+  logic [W_COUNT_W-1:0] w_held;
+  logic [W_COUNT_W-1:0] w_waiting;
+  logic w_push;
+  logic w_local;
+  logic w_release;
+  logic w_local_ok;
   logic [OWED_W-1:0] owed;
   logic [OWED_W-1:0] owed_next;
 
   logic rd_cand_valid;
   sreq_t rd_cand;
+  rd_sector_t rd_in;
+  rd_sector_t rd_out;
   logic rd_room;
   logic wr_cand_valid;
   sreq_t wr_cand;
+  wr_sector_t wr_in;
+  wr_sector_t wr_out;
   logic wr_room;
+  sreq_t unused_rd_cand;
+  sreq_t unused_wr_cand;
   logic rd_evt_decerr;
   logic [ADDR_W-1:0] rd_evt_addr;
   logic wr_evt_ack;
@@ -154,8 +193,6 @@ module glg_port_be
     aw_in.cache = awcache;
     aw_in.user = awuser;
     aw_in.epoch = epoch;
-    w_in.data = wdata;
-    w_in.strb = wstrb;
   end
 
   glg_port_skid #(
@@ -189,7 +226,7 @@ module glg_port_be
   // write data is taken only for bursts whose address was accepted
   assign owed_next = owed + ((awvalid && awready) ? OWED_W'(awlen) + 1'b1 : '0)
       - OWED_W'(wvalid && wready);
-  assign wready = !w_full && w_open;
+  assign wready = w_held != W_COUNT_W'(W_DEPTH) && w_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -201,23 +238,37 @@ module glg_port_be
     end
   end
 
-  // deep enough to cover address decode when AW arrives with its first W beat
-  glg_fifo #(
-      .WIDTH($bits(data_beat_t)),
-      .DEPTH(W_DEPTH)
-  ) u_w_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(wvalid && wready),
-      .push_data(w_in),
-      .full(w_full),
-      .pop(w_q_ready),
-      .pop_data(w_q),
-      .empty(w_empty),
-      .count(unused_w_count)
-  );
+  // A beat stays in the buffer until its sector leaves, so the sector stream carries no
+  // copy of the data. Beats leave in order because a beat answered locally waits until
+  // every issued beat has left.
+  assign w_push = wvalid && wready;
+  assign w_local = w_q_ready && !(wr_cand_valid && wr_room);
+  assign w_release = (wr_req_valid && wr_req_ready) || w_local;
+  assign w_q_valid = w_waiting != '0;
+  assign w_local_ok = w_held == w_waiting;
 
-  assign w_q_valid = !w_empty;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_tail <= '0;
+      w_issue <= '0;
+      w_send <= '0;
+      w_held <= '0;
+      w_waiting <= '0;
+    end else begin
+      w_tail <= w_tail + W_PTR_W'(w_push);
+      w_issue <= w_issue + W_PTR_W'(w_q_ready);
+      w_send <= w_send + W_PTR_W'(w_release);
+      w_held <= w_held + W_COUNT_W'(w_push) - W_COUNT_W'(w_release);
+      w_waiting <= w_waiting + W_COUNT_W'(w_push) - W_COUNT_W'(w_q_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_push) begin
+      w_data[w_tail] <= wdata;
+      w_strb[w_tail] <= wstrb;
+    end
+  end
 
   glg_port_rd #(
       .PORT(PORT)
@@ -278,8 +329,8 @@ module glg_port_be
       .aw_epoch(aw_q.epoch),
       .w_valid(w_q_valid),
       .w_ready(w_q_ready),
-      .w_data(w_q.data),
-      .w_strb(w_q.strb),
+      .w_strb(w_strb[w_issue]),
+      .w_local_ok(w_local_ok),
       .map_valid(map_wr_valid),
       .map_addr(map_wr_addr),
       .map_epoch(map_wr_epoch),
@@ -308,31 +359,87 @@ module glg_port_be
   );
 
   // one sector stream per direction
+  always_comb begin
+    rd_in.tag = rd_cand.tag;
+    rd_in.dram = rd_cand.dram;
+    rd_in.alloc = rd_cand.alloc;
+    rd_in.accel = rd_cand.accel;
+    rd_in.part = rd_cand.part;
+    rd_in.quad = rd_cand.quad;
+    rd_in.row = rd_cand.row;
+    rd_in.dsec = rd_cand.dsec;
+    wr_in.tag = wr_cand.tag;
+    wr_in.kind = wr_cand.kind;
+    wr_in.amo = wr_cand.amo;
+    wr_in.amo_dword = wr_cand.amo_dword;
+    wr_in.dram = wr_cand.dram;
+    wr_in.alloc = wr_cand.alloc;
+    wr_in.accel = wr_cand.accel;
+    wr_in.part = wr_cand.part;
+    wr_in.quad = wr_cand.quad;
+    wr_in.row = wr_cand.row;
+    wr_in.dsec = wr_cand.dsec;
+    wr_in.strb = wr_cand.strb;
+  end
+
+  assign unused_rd_cand = rd_cand;
+  assign unused_wr_cand = wr_cand;
+
   glg_port_skid #(
-      .WIDTH($bits(sreq_t))
+      .WIDTH($bits(rd_sector_t))
   ) u_rd_skid (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(rd_cand_valid),
       .in_ready(rd_room),
-      .in_data(rd_cand),
+      .in_data(rd_in),
       .out_valid(rd_req_valid),
       .out_ready(rd_req_ready),
-      .out_data(rd_req)
+      .out_data(rd_out)
   );
 
   glg_port_skid #(
-      .WIDTH($bits(sreq_t))
+      .WIDTH($bits(wr_sector_t))
   ) u_wr_skid (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(wr_cand_valid),
       .in_ready(wr_room),
-      .in_data(wr_cand),
+      .in_data(wr_in),
       .out_valid(wr_req_valid),
       .out_ready(wr_req_ready),
-      .out_data(wr_req)
+      .out_data(wr_out)
   );
+
+  always_comb begin
+    rd_req = '0;
+    rd_req.port = PORT_W'(PORT);
+    rd_req.tag = rd_out.tag;
+    rd_req.kind = REQ_READ;
+    rd_req.amo = AMO_NONE;
+    rd_req.dram = rd_out.dram;
+    rd_req.alloc = rd_out.alloc;
+    rd_req.accel = rd_out.accel;
+    rd_req.part = rd_out.part;
+    rd_req.quad = rd_out.quad;
+    rd_req.row = rd_out.row;
+    rd_req.dsec = rd_out.dsec;
+    wr_req = '0;
+    wr_req.port = PORT_W'(PORT);
+    wr_req.tag = wr_out.tag;
+    wr_req.kind = wr_out.kind;
+    wr_req.amo = wr_out.amo;
+    wr_req.amo_dword = wr_out.amo_dword;
+    wr_req.dram = wr_out.dram;
+    wr_req.alloc = wr_out.alloc;
+    wr_req.accel = wr_out.accel;
+    wr_req.part = wr_out.part;
+    wr_req.quad = wr_out.quad;
+    wr_req.row = wr_out.row;
+    wr_req.dsec = wr_out.dsec;
+    wr_req.strb = wr_out.strb;
+    wr_req.data = w_data[w_send];
+  end
 
   // error events
   always_ff @(posedge clk) begin

@@ -18,11 +18,12 @@ module glg_port_wr
     input logic [AWUSER_W-1:0] aw_user,
     input logic aw_epoch,
 
-    // accepted write data
+    // accepted write data, whose payload joins the sector after it is issued; a beat
+    // answered locally waits for every issued beat to leave
     input logic w_valid,
     output logic w_ready,
-    input logic [DATA_W-1:0] w_data,
     input logic [STRB_W-1:0] w_strb,
+    input logic w_local_ok,
 
     // address decode
     output logic map_valid,
@@ -251,7 +252,7 @@ module glg_port_wr
   );
 
   assign head_local = head.map.decerr || head.meta.bad;
-  assign local_fire = head_valid && w_valid && head_local && !evt_block && !evt_ack;
+  assign local_fire = head_valid && w_valid && w_local_ok && head_local && !evt_block && !evt_ack;
   assign cand_valid = head_valid && w_valid && !head_local && slot_avail;
   assign issue = cand_valid && cand_take;
   assign pop = local_fire || issue;
@@ -282,7 +283,6 @@ module glg_port_wr
     cand.row = head.map.row;
     cand.dsec = head.map.dsec;
     cand.strb = head.meta.atomic ? amo_lanes : w_strb;
-    cand.data = w_data;
   end
 
   glg_port_freelist #(
