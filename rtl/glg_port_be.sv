@@ -83,21 +83,13 @@ module glg_port_be
 );
 
   localparam int OWED_W = 12;
-  localparam int W_DEPTH = 8;
-
-  typedef struct packed {
-    logic [ID_W-1:0] id;
-    logic [ADDR_W-1:0] addr;
-    logic [7:0] len;
-    logic [2:0] size;
-    logic [1:0] burst;
-    logic [3:0] cache;
-    logic [AWUSER_W-1:0] user;
-    logic epoch;
-  } addr_beat_t;
+  // a beat is held from its W handshake until its sector leaves, six cycles for a single-beat
+  // write whose AW comes with it, so seven beats keep one a cycle moving
+  localparam int W_DEPTH = 7;
 
   localparam int W_PTR_W = $clog2(W_DEPTH);
   localparam int W_COUNT_W = $clog2(W_DEPTH + 1);
+  localparam logic [W_PTR_W-1:0] W_LAST = W_PTR_W'(W_DEPTH - 1);
 
   // sector fields that vary, the rest being fixed per stream
   typedef struct packed {
@@ -126,14 +118,6 @@ module glg_port_be
     logic [STRB_W-1:0] strb;
   } wr_sector_t;
 
-  addr_beat_t ar_in;
-  addr_beat_t ar_q;
-  addr_beat_t aw_in;
-  addr_beat_t aw_q;
-  logic ar_q_valid;
-  logic ar_q_ready;
-  logic aw_q_valid;
-  logic aw_q_ready;
   logic w_q_valid;
   logic w_q_ready;
   logic w_open;
@@ -173,55 +157,6 @@ module glg_port_be
   logic [ADDR_W-1:0] wr_evt_addr;
   logic rd_idle;
   logic wr_idle;
-  logic [AWUSER_W-1:0] unused_ar_user;
-
-  // address skid buffers, epoch taken at the handshake
-  always_comb begin
-    ar_in = '0;
-    ar_in.id = arid;
-    ar_in.addr = araddr;
-    ar_in.len = arlen;
-    ar_in.size = arsize;
-    ar_in.burst = arburst;
-    ar_in.cache = arcache;
-    ar_in.epoch = epoch;
-    aw_in.id = awid;
-    aw_in.addr = awaddr;
-    aw_in.len = awlen;
-    aw_in.size = awsize;
-    aw_in.burst = awburst;
-    aw_in.cache = awcache;
-    aw_in.user = awuser;
-    aw_in.epoch = epoch;
-  end
-
-  glg_port_skid #(
-      .WIDTH($bits(addr_beat_t))
-  ) u_ar_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(arvalid),
-      .in_ready(arready),
-      .in_data(ar_in),
-      .out_valid(ar_q_valid),
-      .out_ready(ar_q_ready),
-      .out_data(ar_q)
-  );
-
-  assign unused_ar_user = ar_q.user;
-
-  glg_port_skid #(
-      .WIDTH($bits(addr_beat_t))
-  ) u_aw_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(awvalid),
-      .in_ready(awready),
-      .in_data(aw_in),
-      .out_valid(aw_q_valid),
-      .out_ready(aw_q_ready),
-      .out_data(aw_q)
-  );
 
   // write data is taken only for bursts whose address was accepted
   assign owed_next = owed + ((awvalid && awready) ? OWED_W'(awlen) + 1'b1 : '0)
@@ -255,9 +190,15 @@ module glg_port_be
       w_held <= '0;
       w_waiting <= '0;
     end else begin
-      w_tail <= w_tail + W_PTR_W'(w_push);
-      w_issue <= w_issue + W_PTR_W'(w_q_ready);
-      w_send <= w_send + W_PTR_W'(w_release);
+      if (w_push) begin
+        w_tail <= (w_tail == W_LAST) ? '0 : w_tail + 1'b1;
+      end
+      if (w_q_ready) begin
+        w_issue <= (w_issue == W_LAST) ? '0 : w_issue + 1'b1;
+      end
+      if (w_release) begin
+        w_send <= (w_send == W_LAST) ? '0 : w_send + 1'b1;
+      end
       w_held <= w_held + W_COUNT_W'(w_push) - W_COUNT_W'(w_release);
       w_waiting <= w_waiting + W_COUNT_W'(w_push) - W_COUNT_W'(w_q_ready);
     end
@@ -275,15 +216,15 @@ module glg_port_be
   ) u_rd (
       .clk(clk),
       .rst_n(rst_n),
-      .ar_valid(ar_q_valid),
-      .ar_ready(ar_q_ready),
-      .ar_id(ar_q.id),
-      .ar_addr(ar_q.addr),
-      .ar_len(ar_q.len),
-      .ar_size(ar_q.size),
-      .ar_burst(ar_q.burst),
-      .ar_cache(ar_q.cache),
-      .ar_epoch(ar_q.epoch),
+      .ar_valid(arvalid),
+      .ar_ready(arready),
+      .ar_id(arid),
+      .ar_addr(araddr),
+      .ar_len(arlen),
+      .ar_size(arsize),
+      .ar_burst(arburst),
+      .ar_cache(arcache),
+      .ar_epoch(epoch),
       .map_valid(map_rd_valid),
       .map_addr(map_rd_addr),
       .map_epoch(map_rd_epoch),
@@ -317,16 +258,16 @@ module glg_port_be
   ) u_wr (
       .clk(clk),
       .rst_n(rst_n),
-      .aw_valid(aw_q_valid),
-      .aw_ready(aw_q_ready),
-      .aw_id(aw_q.id),
-      .aw_addr(aw_q.addr),
-      .aw_len(aw_q.len),
-      .aw_size(aw_q.size),
-      .aw_burst(aw_q.burst),
-      .aw_cache(aw_q.cache),
-      .aw_user(aw_q.user),
-      .aw_epoch(aw_q.epoch),
+      .aw_valid(awvalid),
+      .aw_ready(awready),
+      .aw_id(awid),
+      .aw_addr(awaddr),
+      .aw_len(awlen),
+      .aw_size(awsize),
+      .aw_burst(awburst),
+      .aw_cache(awcache),
+      .aw_user(awuser),
+      .aw_epoch(epoch),
       .w_valid(w_q_valid),
       .w_ready(w_q_ready),
       .w_strb(w_strb[w_issue]),
@@ -457,7 +398,6 @@ module glg_port_be
     end
   end
 
-  assign idle = !ar_q_valid && !aw_q_valid && !w_q_valid && owed == '0 && rd_idle &&
-      wr_idle && !rd_req_valid && !wr_req_valid;
+  assign idle = !w_q_valid && owed == '0 && rd_idle && wr_idle && !rd_req_valid && !wr_req_valid;
 
 endmodule
