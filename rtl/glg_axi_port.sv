@@ -410,14 +410,14 @@ module glg_axi_port
     end
   end
 
-  // status
+  // status; both engines register their events, and neither is idle while one is pending
+  assign evt = mode_rsv ? rsv_evt : be_evt;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      evt <= '0;
       rd_bytes <= '0;
       wr_bytes <= '0;
     end else begin
-      evt <= mode_rsv ? rsv_evt : be_evt;
       rd_bytes <= '0;
       if (rvalid && rready) begin
         rd_bytes <= mode_rsv ? rsv_rbytes : be_rbytes;

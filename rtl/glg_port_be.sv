@@ -398,6 +398,8 @@ module glg_port_be
     end
   end
 
-  assign idle = !w_q_valid && owed == '0 && rd_idle && wr_idle && !rd_req_valid && !wr_req_valid;
+  // an error event still on its way holds the engine busy, so a class change cannot drop it
+  assign idle = !w_q_valid && owed == '0 && rd_idle && wr_idle && !rd_req_valid && !wr_req_valid &&
+      !wr_evt_ack && !evt.decerr && !evt.slverr;
 
 endmodule
