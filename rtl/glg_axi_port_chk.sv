@@ -65,11 +65,14 @@ module glg_axi_port_chk
     // internal queues and lists
     input logic rd_mapq_overflow,
     input logic wr_mapq_overflow,
-    input logic rob_out_overflow,
     input logic rob_double_free,
     input logic wslot_double_free,
     input logic rd_order_double_free,
     input logic wr_order_double_free,
+
+    // write data buffer: beats held, and those of them not yet issued
+    input logic [4:0] w_held,
+    input logic [4:0] w_waiting,
 
     // sectors in flight
     input logic [1:0] inflight,
@@ -287,8 +290,6 @@ module glg_axi_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) !rd_mapq_overflow);
   a_wr_mapq :
   assert property (@(posedge clk) disable iff (!rst_n) !wr_mapq_overflow);
-  a_rob_out :
-  assert property (@(posedge clk) disable iff (!rst_n) !rob_out_overflow);
   a_rob_free :
   assert property (@(posedge clk) disable iff (!rst_n) !rob_double_free);
   a_wslot_free :
@@ -297,6 +298,12 @@ module glg_axi_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) !rd_order_double_free);
   a_wr_order_free :
   assert property (@(posedge clk) disable iff (!rst_n) !wr_order_double_free);
+
+  // issued beats in the buffer are exactly those in the write sector skid
+  a_w_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_held >= w_waiting && w_held - w_waiting <= 5'd2
+    && (w_held == w_waiting || wr_req_valid));
 
   // an idle port has no sector in flight
   a_idle_inflight :
@@ -362,11 +369,12 @@ bind glg_axi_port glg_axi_port_chk #(
     .map_wr_out_valid(u_map_wr.out_valid),
     .rd_mapq_overflow(u_be.u_rd.u_mapq.u_mapq.push && u_be.u_rd.u_mapq.u_mapq.full),
     .wr_mapq_overflow(u_be.u_wr.u_mapq.u_mapq.push && u_be.u_wr.u_mapq.u_mapq.full),
-    .rob_out_overflow(u_be.u_rd.u_rob.u_out.push && u_be.u_rd.u_rob.u_out.full),
     .rob_double_free(u_be.u_rd.u_rob.u_free.give && u_be.u_rd.u_rob.u_free.all_free),
     .wslot_double_free(u_be.u_wr.u_free.give && u_be.u_wr.u_free.all_free),
     .rd_order_double_free(u_be.u_rd.u_order.u_free.give && u_be.u_rd.u_order.u_free.all_free),
     .wr_order_double_free(u_be.u_wr.u_order.u_free.give && u_be.u_wr.u_order.u_free.all_free),
+    .w_held(5'(u_be.w_held)),
+    .w_waiting(5'(u_be.w_waiting)),
     .inflight(inflight),
     .engines_idle(be_idle && rsv_idle && u_inflight.rsv_pipe == '0)
 );

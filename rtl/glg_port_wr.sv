@@ -18,11 +18,12 @@ module glg_port_wr
     input logic [AWUSER_W-1:0] aw_user,
     input logic aw_epoch,
 
-    // accepted write data
+    // accepted write data, whose payload joins the sector after it is issued; a beat
+    // answered locally waits for every issued beat to leave
     input logic w_valid,
     output logic w_ready,
-    input logic [DATA_W-1:0] w_data,
     input logic [STRB_W-1:0] w_strb,
+    input logic w_local_ok,
 
     // address decode
     output logic map_valid,
@@ -68,7 +69,7 @@ module glg_port_wr
   localparam int BURST_W = $clog2(BURSTS);
   localparam int SLOTS = OUTSTANDING;
   localparam int PENDING_W = $clog2(SLOTS + 1);
-  localparam int unsigned MAPQ_DEPTH = 8;
+  localparam int unsigned MAPQ_DEPTH = 6;
 
   typedef struct packed {
     logic [BURST_W-1:0] burst;
@@ -119,7 +120,6 @@ module glg_port_wr
   logic [STRB_W-1:0] amo_lanes;
   logic unused_first;
   logic [5:0] unused_bytes;
-  logic [TAG_W:0] unused_slot_count;
   logic [1:0] unused_aw_cache;
   logic [PORT_W-1:0] unused_rsp_port;
 
@@ -252,7 +252,7 @@ module glg_port_wr
   );
 
   assign head_local = head.map.decerr || head.meta.bad;
-  assign local_fire = head_valid && w_valid && head_local && !evt_block && !evt_ack;
+  assign local_fire = head_valid && w_valid && w_local_ok && head_local && !evt_block && !evt_ack;
   assign cand_valid = head_valid && w_valid && !head_local && slot_avail;
   assign issue = cand_valid && cand_take;
   assign pop = local_fire || issue;
@@ -283,7 +283,6 @@ module glg_port_wr
     cand.row = head.map.row;
     cand.dsec = head.map.dsec;
     cand.strb = head.meta.atomic ? amo_lanes : w_strb;
-    cand.data = w_data;
   end
 
   glg_port_freelist #(
@@ -296,7 +295,6 @@ module glg_port_wr
       .head(slot),
       .give(rsp_valid),
       .give_idx(rsp.tag),
-      .count(unused_slot_count),
       .all_free(slots_all_free)
   );
 
@@ -325,26 +323,29 @@ module glg_port_wr
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_burst <= '0;
-    end else if (issue) begin
+    if (issue) begin
       slot_burst[slot] <= head.meta.burst;
     end
   end
 
-  // burst completion
+  // burst completion, counts and flags set up when the burst is allocated
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < BURSTS; i++) begin
+      pending[i] <= pending[i] + PENDING_W'(issue && head.meta.burst == BURST_W'(i))
+          - PENDING_W'(rsp_valid && rsp_burst == BURST_W'(i));
+    end
+    if (load_fire) begin
+      pending[order_alloc_idx]   <= '0;
+      is_atomic[order_alloc_idx] <= load_atomic && !load_bad;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending <= '0;
       issued_all <= '0;
       any_decerr <= '0;
       any_slverr <= '0;
-      is_atomic <= '0;
     end else begin
-      for (int unsigned i = 0; i < BURSTS; i++) begin
-        pending[i] <= pending[i] + PENDING_W'(issue && head.meta.burst == BURST_W'(i))
-            - PENDING_W'(rsp_valid && rsp_burst == BURST_W'(i));
-      end
       if (pop) begin
         if (head.meta.last) begin
           issued_all[head.meta.burst] <= 1'b1;
@@ -360,11 +361,9 @@ module glg_port_wr
         any_slverr[rsp_burst] <= 1'b1;
       end
       if (load_fire) begin
-        pending[order_alloc_idx] <= '0;
         issued_all[order_alloc_idx] <= 1'b0;
         any_decerr[order_alloc_idx] <= 1'b0;
         any_slverr[order_alloc_idx] <= 1'b0;
-        is_atomic[order_alloc_idx] <= load_atomic && !load_bad;
       end
     end
   end
@@ -373,9 +372,7 @@ module glg_port_wr
   logic [SLOTS-1:0] slot_parity;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_parity <= '0;
-    end else if (issue) begin
+    if (issue) begin
       slot_parity[slot] <= head.meta.epoch;
     end
   end
