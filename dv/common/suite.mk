@@ -3,6 +3,9 @@
 # later ones with it, and under make -j the tests run as parallel jobs. A test
 # whose log shows an assertion failure or a DRAM model violation fails, and a
 # test marked expect_fail that fails as expected is listed as XFAIL.
+# The results file of an earlier run is removed first, because cocotb's sim
+# target removes it in a job that a parallel make may run after it has found
+# the file up to date, which skips the simulation.
 RUNS := $(addprefix run-,$(TESTS))
 VERDICTS = $(addprefix $(SIM_BUILD)/,$(addsuffix .verdict,$(TESTS)))
 
@@ -11,7 +14,7 @@ suite: $(RUNS)
 	@! grep -h '^FAIL' $(VERDICTS)
 
 $(RUNS): run-%: $(SIM_BUILD)/Vtop
-	@rm -f $(SIM_BUILD)/$*.verdict $(SIM_BUILD)/$*_coverage.dat
+	@rm -f $(SIM_BUILD)/$*.verdict $(SIM_BUILD)/$*_coverage.dat $(SIM_BUILD)/$*.xml
 	@$(MAKE) --no-print-directory sim -o $(SIM_BUILD)/Vtop.mk -o $(SIM_BUILD)/Vtop \
 	  COCOTB_TEST_FILTER="\.$*$$" COCOTB_RESULTS_FILE=$(SIM_BUILD)/$*.xml \
 	  > $(SIM_BUILD)/$*.log 2>&1; \
