@@ -169,6 +169,36 @@ def test_frame_start_during_walk_defers_split():
     assert cache.mode == Mode(12, 0x4000, 0x8000)
 
 
+def test_walk_without_steps_takes_later_modes():
+    ratio = RatioController(thr_low=32, thr_high=96, interval=4)
+    cache = PartitionCache(SETS, mode=Mode(8, 0, 0), ratio=ratio)
+    for n in range(4):
+        cache.lookup(0x40, READ, True, True)
+    assert cache.walk.walked == 0x0C00
+    cache.ratio = None
+    cache.frame_start(10, 0x0300, 0xFC00, busy=False)
+    assert cache.walk.walked == 0x0C00
+    cache.replan()
+    assert cache.walk.walked == 0x0F00 and cache.walk.new == Mode(10, 0x0300, 0xFC00)
+    cache.walk_step(0, 8)
+    cache.frame_start(12, 0x0300, 0xFC00, busy=False)
+    cache.replan()
+    assert cache.walk.walked == 0x0F00 and len(cache.walk.remaining) == len(cache.walk.steps) - 1
+
+
+def test_line_allocated_behind_the_walk_is_a_problem():
+    cache = PartitionCache(SETS, mode=Mode(8, 0x0100, 0xF000))
+    cache.frame_start(10, 0x0C00, 0xF000)
+    cache.walk_step(0, 8)
+    cache.lookup(0x0, READ, True, False, class_ways=0x0100)
+    assert cache.sets[0].valid[8]
+    for index, way in cache.walk.steps:
+        if (index, way) in cache.walk.remaining:
+            cache.walk_step(index, way)
+    cache.handover_done()
+    assert cache.problems == [("line left in a way that leaves the cache", 0, 8)]
+
+
 # top-level model
 
 def test_top_model_allocates_for_accelerators():

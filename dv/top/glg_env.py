@@ -16,8 +16,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "common"))
 from apb import ApbMaster  # noqa: E402
 from glg_model import FULL, REDUCED, GlgModel, burst_beats, merge_bresp  # noqa: E402
 from glg_model.addrmap import DECERR, OKAY, SLVERR  # noqa: E402
-from glg_model.cache import (LINE_MISS, LINE_SECTORS, PartitionCache,  # noqa: E402
-                             RatioController)
+from glg_model.cache import PartitionCache, RatioController  # noqa: E402
 from glg_model.dram import dram_sector  # noqa: E402
 from glg_model.params import WAYS  # noqa: E402
 
@@ -325,53 +324,52 @@ class DramMonitor:
                     self.log.append((self.env.cycle, c, "WR" if is_write else "RD", dsec))
 
 
-class LookupMonitor:
-    """DRAM-space requests as they enter each partition's cache, fed to a tag model in that
-    order, and the DRAM reads and writes it predicts against the column commands at the pins.
+KEEP = "keep"
 
-    Walk steps are not seen at the cache boundary, so a lookup to a line of a walked way whose
-    step may still be pending leaves its set unsure, as does a line miss within a few cycles of
-    a mode change, whose allocation may have used either mask. The commands of unsure sets are
-    not compared. A partition whose ratio controller may have counted such a lookup, or that
-    meets a frame start during a hand-over, is unsure as a whole. A walk that empties the cache
-    makes its partition sure again, except for the sets that were doubted or looked up while it
-    was unsure, because a walk leaves the LRU ranks and the PLRU tree of every set as they are.
+
+class LookupMonitor:
+    """Lookups and walk steps as they leave the compare stage of each partition's tag pipeline,
+    fed in that order to a tag model, and the DRAM reads and writes it predicts against the
+    column commands at the pins.
+
+    Requests are taken at the lane into the cache and walk steps at the walk port of the tag
+    pipeline, and each is matched with its exit from the compare stage, where it acts. The class
+    ways a lookup allocates in are read from the walk unit and must be the model's, or, within
+    GRACE cycles of a change in the model, the ones it replaced, because the specification does
+    not fix the cycle at which a lookup first sees masks that a frame start, a ratio decision or
+    the end of a walk changes.
     """
 
     # the cache samples new modes two cycles after the frame start pulse
     SAMPLE_LAG = 2
-    EDGE = 6
+    # a ratio decision takes effect three cycles after the lookup that ends the interval
+    RATIO_LAG = 3
+    GRACE = 6
     QUIET = 300
 
     def __init__(self, env):
         self.env = env
         b = env.build
         self.build = b
-        self.caches = [PartitionCache(b.sets, part) for part in range(b.parts)]
-        self.armed = {}
-        self.starts = []
-        self.unsure = set()
-        self.unsure_parts = set()
-        self.resync = set()
-        self.touched = [set() for _ in range(b.parts)]
-        self.edges = [[] for _ in range(b.parts)]
-        self.recent = deque()
-        self.busy = [0] * b.parts
-        self.split = [WAYS] * b.parts
-        self.kept = [None] * b.parts
-        self.walk_from = [None] * b.parts
         self.reads = Counter()
         self.writes = Counter()
         self.seen_reads = Counter()
         self.seen_writes = Counter()
         self.lookups = 0
+        self.steps = 0
+        self.stepless = 0
         self.compared = 0
-        self.skipped = 0
+        self.dropped = 0
+        self.reset_state()
         # the simulator shows no signal of an interface port, so each cache's lane port is
         # watched through the interface instance bound to it
         mss = env.dut.u_mss
         self.lanes = [mss.xb_dram_lane[k] for k in range(b.parts)]
-        self.handover = [mss.g_part[k].u_partition.u_cache.handover_busy for k in range(b.parts)]
+        caches = [mss.g_part[k].u_partition.u_cache for k in range(b.parts)]
+        self.tags = [cache.u_tag for cache in caches]
+        self.walks = [cache.u_walk for cache in caches]
+        self.handover = [cache.handover_busy for cache in caches]
+        self.done = [cache.handover_done for cache in caches]
         row_w = 4 + (b.sets - 1).bit_length()
         low = [("data", 256), ("strb", 32), ("dsec", b.dsec_bits), ("row", row_w), ("quad", 2), ("part", 2),
                ("accel", 1), ("alloc", 1), ("dram", 1), ("amo_dword", 1), ("amo", 4), ("kind", 2)]
@@ -382,39 +380,60 @@ class LookupMonitor:
             shift += width
         cocotb.start_soon(self._run())
 
+    def reset_state(self):
+        """Tag models and mode tracking as a reset leaves them; predictions not yet checked are dropped."""
+        parts = self.build.parts
+        if self.env.dram_monitor is not None and hasattr(self, "caches"):
+            self.dropped += self.pending()
+        self.caches = [PartitionCache(self.build.sets, part) for part in range(parts)]
+        self.armed = {}
+        self.starts = []
+        self.busy = [0] * parts
+        self.split = [WAYS] * parts
+        self.kept = [None] * parts
+        self.arrivals = [deque() for _ in range(parts)]
+        self.entered = [deque() for _ in range(parts)]
+        self.began = [None] * parts
+        self.history = [deque([(0, 0, 0)]) for _ in range(parts)]
+        self.reads.clear()
+        self.writes.clear()
+        if self.env.dram_monitor is not None:
+            self.seen_reads = Counter(self.env.dram_monitor.reads)
+            self.seen_writes = Counter(self.env.dram_monitor.writes)
+
     def unpack(self, value):
         return {name: value >> shift & mask for name, shift, mask in self.fields}
 
-    def arm(self, part, split, cpu_mask, acc_mask, ratio=None):
-        """Modes programmed for the next frame start; ratio is (thr_low, thr_high, interval) or None."""
+    def arm(self, part, split, cpu_mask, acc_mask, ratio=KEEP):
+        """Modes programmed for the next frame start; ratio is (thr_low, thr_high, interval), None
+        for a disabled controller, or KEEP when the ratio registers are left as they are."""
         self.armed[part] = (split, cpu_mask, acc_mask, ratio)
 
-    def set_of(self, dsec):
-        return dsec // LINE_SECTORS % self.build.sets
+    def error(self, text):
+        self.env.errors.append("cycle %d: %s" % (self.env.cycle, text))
 
-    def sure(self, part, dsec):
-        return part not in self.unsure_parts and (part, self.set_of(dsec)) not in self.unsure
+    # class ways in force
+    def note_masks(self, part, cycle, masks=None):
+        cache = self.caches[part]
+        if masks is None:
+            masks = (cache.class_ways(False), cache.class_ways(True))
+        history = self.history[part]
+        if history[-1][1:] != masks:
+            history.append((cycle,) + masks)
+        while len(history) > 1 and history[1][0] <= cycle - self.GRACE:
+            history.popleft()
+
+    def allowed(self, part, accel):
+        return {entry[2 if accel else 1] for entry in self.history[part]}
 
     # mode changes
-    def edge(self, part, cycle):
-        self.edges[part] = [e for e in self.edges[part] if e >= cycle - self.EDGE] + [cycle]
-        for when, p, index in self.recent:
-            if p == part and when >= cycle - self.EDGE:
-                self.doubt(part, index)
-
-    def doubt(self, part, index):
-        self.resync.discard(part)
-        self.unsure.add((part, index))
-        if self.caches[part].ratio is not None:
-            self.unsure_parts.add(part)
-
     def apply(self, part, settings, cycle):
         """Called two cycles after the pin, when self.busy holds HANDOVER_BUSY of the cycle after
         it: a split differing from the active one is kept back during a hand-over and applied by
         the next frame start without one. settings is None for a partition with only a kept split."""
         cache = self.caches[part]
         if settings is None:
-            split, cpu_mask, acc_mask = self.kept[part], cache.requested.cpu_mask, cache.requested.acc_mask
+            split, cpu_mask, acc_mask, ratio = self.kept[part], cache.requested.cpu_mask, cache.requested.acc_mask, KEEP
         else:
             split, cpu_mask, acc_mask, ratio = settings
         if self.busy[part] and split != self.split[part]:
@@ -423,77 +442,103 @@ class LookupMonitor:
         else:
             self.kept[part] = None
             self.split[part] = split
-        if cache.busy or self.busy[part]:
-            self.unsure_parts.add(part)
-        if settings is not None:
-            if ratio is None:
-                cache.ratio = None
-            elif cache.ratio is None:
-                cache.ratio = RatioController(*ratio)
-            else:
-                cache.ratio.thr_low, cache.ratio.thr_high, cache.ratio.interval = ratio
+        if ratio is None:
+            cache.ratio = None
+        elif ratio is not KEEP and cache.ratio is None:
+            cache.ratio = RatioController(*ratio)
+        elif ratio is not KEEP:
+            cache.ratio.thr_low, cache.ratio.thr_high, cache.ratio.interval = ratio
+        # no walk starts in the three cycles after the pin, so one that a ratio decision or the
+        # end of the previous walk would begin there waits and takes the new modes with it
+        walk = cache.walk
         cache.frame_start(split, cpu_mask, acc_mask, busy=False)
-        if cache.busy and self.walk_from[part] is None:
-            self.walk_from[part] = cycle
+        if self.began[part] is not None and self.began[part] > cycle - self.SAMPLE_LAG:
+            cache.replan()
+        self.started(part, walk, cycle)
 
-    def end_handover(self, part):
+    def started(self, part, before, cycle):
+        """Notes the cycle from which a walk the model has just begun runs in the hardware."""
+        if self.caches[part].walk is not None and self.caches[part].walk is not before:
+            self.began[part] = cycle
+        self.note_masks(part, cycle)
+
+    def end_handover(self, part, cycle):
         cache = self.caches[part]
         walk = cache.walk
         if walk is None:
+            self.stepless += 1
             return
-        for index, way in walk.steps:
-            if (index, way) in walk.remaining:
-                self.predict_writes(part, cache.walk_step(index, way))
         cache.handover_done()
-        self.walk_from[part] = None
+        # the next walk may begin a few cycles later, so the modes it leaves are in force meanwhile
         if cache.walk is not None:
-            self.unsure_parts.add(part)
-            self.walk_from[part] = self.env.cycle
-        elif cache.walk is None and cache.mode.split == WAYS and cache.ratio is None:
-            self.resync.add(part)
-            self.unsure |= {(part, index) for index in self.touched[part]}
-            self.touched[part].clear()
+            self.note_masks(part, cycle, (walk.new.ways(False), walk.new.ways(True)))
+        self.started(part, walk, cycle)
 
     def predict_writes(self, part, dsecs):
         for dsec in dsecs:
             self.writes[(part, dsec)] += 1
 
-    # lookups
-    def lookup(self, part, req, cycle):
+    # lookups and walk steps
+    def walk_step(self, part, index, way):
+        self.steps += 1
+        self.predict_writes(part, self.caches[part].walk_step(index, way))
+
+    def lookup(self, part, req, cycle, class_ways):
         cache = self.caches[part]
         dsec = req["dsec"]
-        index = self.set_of(dsec)
-        _, way = cache.locate(dsec)
+        accel = bool(req["accel"])
+        if class_ways not in self.allowed(part, accel):
+            self.error("partition %d lookup of sector 0x%x allocates in ways 0x%04x, the model allows %s"
+                       % (part, dsec, class_ways, ["0x%04x" % w for w in sorted(self.allowed(part, accel))]))
         walk = cache.walk
-        if walk is not None and way is not None and (index, way) in walk.remaining:
-            self.doubt(part, index)
-        if part in self.unsure_parts:
-            self.touched[part].add(index)
         decisions = len(cache.ratio.decisions) if cache.ratio is not None else 0
-        result = cache.lookup(dsec, req["kind"], bool(req["alloc"]), bool(req["accel"]))
+        result = cache.lookup(dsec, req["kind"], bool(req["alloc"]), accel, class_ways)
         self.lookups += 1
-        if result.outcome == LINE_MISS or (way is None and req["alloc"]):
-            if any(cycle - e <= self.EDGE for e in self.edges[part]):
-                self.doubt(part, index)
-            self.recent.append((cycle, part, index))
         if cache.ratio is not None and len(cache.ratio.decisions) != decisions:
-            self.edge(part, cycle + 3)
-            if cache.busy and self.walk_from[part] is None:
-                self.walk_from[part] = cycle + 3
+            self.started(part, walk, cycle + self.RATIO_LAG)
         if result.fetch:
             self.reads[(part, dsec)] += 1
         if result.dram_write:
             self.writes[(part, dsec)] += 1
         self.predict_writes(part, result.writebacks)
 
+    def leave_compare(self, part, cycle):
+        tag = self.tags[part]
+        if int(tag.c_walk.value):
+            if not self.entered[part]:
+                self.error("partition %d: a walk step leaves the compare stage without having entered" % part)
+                return
+            index, way = self.entered[part].popleft()
+            shown = int(tag.c_line.value) % self.build.sets, int(tag.c_walk_way.value)
+            if shown != (index, way):
+                self.error("partition %d: walk step of set %d way %d entered, set %d way %d acts"
+                           % ((part, index, way) + shown))
+            self.walk_step(part, index, way)
+            return
+        if not self.arrivals[part]:
+            self.error("partition %d: a lookup leaves the compare stage without a request" % part)
+            return
+        req = self.arrivals[part].popleft()
+        shown = self.unpack(int(tag.c_req.value))
+        if any(shown[name] != req[name] for name in ("dsec", "kind", "alloc", "accel")):
+            self.error("partition %d: request %s entered, %s looked up" % (part, req, shown))
+        walk = self.walks[part]
+        ways = int((walk.acc_ways if req["accel"] else walk.cpu_ways).value)
+        self.lookup(part, req, cycle, ways)
+
     async def _run(self):
         dut = self.env.dut
+        in_reset = False
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
             cycle = self.env.cycle
-            while self.recent and self.recent[0][0] < cycle - self.EDGE:
-                self.recent.popleft()
+            if not int(dut.rst_n.value):
+                in_reset = True
+                continue
+            if in_reset:
+                in_reset = False
+                self.reset_state()
             kept = {part: None for part in range(self.build.parts) if self.kept[part] is not None}
             if int(dut.frame_start.value) and (self.armed or kept):
                 self.starts.append((cycle + self.SAMPLE_LAG, {**kept, **self.armed}))
@@ -501,28 +546,27 @@ class LookupMonitor:
             while self.starts and self.starts[0][0] <= cycle:
                 when, armed = self.starts.pop(0)
                 for part, settings in armed.items():
-                    self.edge(part, when)
                     self.apply(part, settings, when)
             for part in range(self.build.parts):
-                # a walk with no step may end before the hand-over flag is ever seen
-                busy = int(self.handover[part].value)
-                started = self.walk_from[part]
-                if (self.busy[part] and not busy) or (
-                        not busy and started is not None and cycle > started + self.EDGE):
-                    if started is not None:
-                        self.edge(part, cycle)
-                        self.end_handover(part)
-                self.busy[part] = busy
-                if busy and started is not None:
-                    self.walk_from[part] = cycle
+                self.caches[part].tick()
+                if int(self.done[part].value):
+                    self.end_handover(part, cycle)
+                self.busy[part] = int(self.handover[part].value)
+                tag = self.tags[part]
+                if int(tag.c_valid.value) and int(tag.c_advance.value):
+                    self.leave_compare(part, cycle)
+                if int(tag.walk_valid.value) and int(tag.walk_ready.value):
+                    self.entered[part].append((int(tag.walk_set.value), int(tag.walk_way.value)))
                 lane = self.lanes[part]
                 if int(lane.valid.value) and int(lane.ready.value):
-                    self.lookup(part, self.unpack(int(lane.req.value)), cycle)
+                    self.arrivals[part].append(self.unpack(int(lane.req.value)))
+                self.note_masks(part, cycle)
 
     async def check(self):
         """Wait until the DRAM pins are quiet, then compare the commands since the last check with the
         prediction: a queued write can absorb a later write to its sector and answer a later read of
-        it, so only those two may show fewer commands."""
+        it, so only those two may show fewer commands. Every sector predicted or seen at the pins is
+        compared, and the model's problems are reported."""
         seen = self.env.dram_monitor
         start = self.env.cycle
         last = len(seen.log)
@@ -537,36 +581,45 @@ class LookupMonitor:
         errors = []
         if seen.unknown_rows:
             errors.append("%d column commands to a bank with no row open" % seen.unknown_rows)
-        for key in sorted(set(self.writes) | set(writes)):
-            if not self.sure(*key):
-                self.skipped += 1
-                continue
-            self.compared += 1
+        if any(self.arrivals) or any(self.entered):
+            errors.append("requests or walk steps still in the tag pipeline at a quiet point: %s, %s"
+                          % ([len(q) for q in self.arrivals], [len(q) for q in self.entered]))
+        write_keys = set(self.writes) | set(writes)
+        read_keys = set(self.reads) | set(reads)
+        for key in sorted(write_keys):
             want, got = self.writes[key], writes[key]
             if got > want or (want and not got):
                 errors.append("channel %d sector 0x%x written %d times, predicted %d" % (key + (got, want)))
-        for key in sorted(set(self.reads) | set(reads)):
-            if not self.sure(*key):
-                self.skipped += 1
-                continue
-            self.compared += 1
+        for key in sorted(read_keys):
             want, got = self.reads[key], reads[key]
             if got > want or (got < want and not self.writes[key]):
                 errors.append("channel %d sector 0x%x read %d times, predicted %d" % (key + (got, want)))
+        self.compared += len(write_keys) + len(read_keys)
         self.reads.clear()
         self.writes.clear()
-        # an emptied cache is sure again from the next check on, after the commands of its walk,
-        # but a doubted set keeps replacement state that may differ from the model
-        for part in self.resync:
-            self.unsure_parts.discard(part)
-            self.touched[part].clear()
-        self.resync.clear()
         for error in errors:
             self.env.errors.append("cycle %d: %s" % (self.env.cycle, error))
         for cache in self.caches:
             for problem in cache.problems:
                 self.env.errors.append("partition %d tag model: %s" % (cache.part, problem))
             cache.problems.clear()
+
+    def pending(self):
+        """Sector counts (a sector read, or written) predicted or seen at the pins since the last check."""
+        seen = self.env.dram_monitor
+        reads = set(seen.reads - self.seen_reads) | set(self.reads)
+        writes = set(seen.writes - self.seen_writes) | set(self.writes)
+        return len(reads) + len(writes)
+
+    def report(self, log):
+        """Logs the compared share in one parseable line and returns it in percent. Sector counts
+        of commands after the last check, or dropped by a reset before one, count as not compared."""
+        total = self.compared + self.dropped + self.pending()
+        share = 100.0 * self.compared / total if total else 0.0
+        log.info("lookup monitor: %d lookups, %d walk steps, %d stepless hand-overs, compared %d of %d "
+                 "DRAM-space sector counts (%.1f%%)", self.lookups, self.steps, self.stepless, self.compared,
+                 total, share)
+        return share
 
 
 class GlgEnv:
@@ -618,6 +671,17 @@ class GlgEnv:
     def monitor_lookups(self):
         self.lookup_monitor = LookupMonitor(self)
         return self.lookup_monitor
+
+    async def check_lookups(self):
+        """Compare the DRAM commands since the last check with the lookup monitor's prediction and
+        fail unless every DRAM-space sector was compared."""
+        monitor = self.lookup_monitor
+        await monitor.check()
+        self.check()
+        share = monitor.report(self.dut._log)
+        if not monitor.lookups or share < 100.0:
+            raise TestFailure("the lookup monitor compared %.1f%% of the DRAM-space sector counts after %d lookups"
+                              % (share, monitor.lookups))
 
     def assert_reset(self):
         self.dut.rst_n.value = 0
@@ -727,6 +791,8 @@ class GlgEnv:
         await self.apb.write_ok(base + 0x024, cpu_mask | acc_mask << 16)
         await self.apb.write_ok(0x00C, 1 << part)
         self.armed[part] = (split, cpu_mask, acc_mask)
+        if self.lookup_monitor is not None:
+            self.lookup_monitor.arm(part, split, cpu_mask, acc_mask)
 
     # dram device backdoor, one channel at a time
     def _bd_set(self, name, chan, value, width):

@@ -64,6 +64,13 @@ class Modes:
                 await apb.write_ok(part_reg(part, SLOT0 + 4 * e), word)
         await apb.write_ok(ARM, 1 << part)
         self.parts[part] = (mode, ratio)
+        monitor = self.env.lookup_monitor
+        if monitor is not None:
+            if ratio is None:
+                monitor.arm(part, mode.split, mode.cpu_mask, mode.acc_mask)
+            else:
+                enable, low, high, interval = ratio
+                monitor.arm(part, mode.split, mode.cpu_mask, mode.acc_mask, (low, high, interval) if enable else None)
 
     async def port_classes(self, reserved=0, accel=0):
         await self.env.apb.write_ok(CLASS, reserved | accel << 16)

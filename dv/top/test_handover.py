@@ -83,6 +83,7 @@ async def frame(env):
 async def handover_drain(dut, seed):
     env = GlgEnv(dut, seed=seed)
     await env.start()
+    env.monitor_lookups()
     await env.wait_init()
     b = env.build
     cpu, spw, spr = env.ports[2], env.ports[1], env.ports[3]
@@ -168,6 +169,7 @@ async def handover_drain(dut, seed):
     await env.check_dram_model()
     env.errors += late
     env.check()
+    await env.check_lookups()
 
 
 @cocotb.test()

@@ -54,12 +54,16 @@ def peek(model, addr):
     return 0 if d is None else int.from_bytes(d.data, "little")
 
 
-async def each_seed(dut, body):
-    """Run body once per seed; GLG_WATCH_SECTOR names a DRAM sector whose history is logged on a failure."""
+async def each_seed(dut, body, lookups=False):
+    """Run body once per seed; GLG_WATCH_SECTOR names a DRAM sector whose history is logged on a failure.
+    With lookups, the lookup monitor also predicts the DRAM commands from the lookups and walk steps
+    the tag pipelines perform."""
     env = None
     for index, seed in enumerate(SEEDS):
         if env is None:
             env = await started(dut, seed)
+            if lookups:
+                env.monitor_lookups()
         else:
             await restart(env, seed)
         watch = int(os.environ.get("GLG_WATCH_SECTOR", "-1"), 0)
@@ -85,6 +89,8 @@ async def each_seed(dut, body):
                     env.dut._log.info("lookup %d 0x%x %s alloc %d: %s way %s writes back %s", n, lk.dsec, lk.kind, lk.alloc,
                                       lk.outcome, lk.way, [hex(d) for d in lk.writebacks])
             raise
+        if lookups:
+            await env.check_lookups()
 
 
 def access(env, port, addr, cache=ALLOC, write=None, txid=0):
@@ -176,7 +182,7 @@ async def split_grow_in_flight(dut):
                 env.ports[0].read(dram_addr(b, 0, line, sector), cache=ALLOC)
             await env.drain()
 
-    await each_seed(dut, body)
+    await each_seed(dut, body, lookups=True)
 
 
 @cocotb.test()
@@ -230,7 +236,7 @@ async def split_shrink_in_flight(dut):
             env.ports[0].read(dram_addr(b, 0, line, 0), length=3, cache=ALLOC)
         await env.drain()
 
-    await each_seed(dut, body)
+    await each_seed(dut, body, lookups=True)
 
 
 class LatencyMonitor:
@@ -369,7 +375,7 @@ async def class_change_in_flight(dut):
             raise TestFailure("only %d reserved bursts were timed" % checked)
         env.ports[1].set_backpressure(rng, 0.25, 0.25)
 
-    await each_seed(dut, body)
+    await each_seed(dut, body, lookups=True)
 
 
 def small_cube(base_row):
@@ -586,7 +592,7 @@ async def ratio_walks_three_ratios(dut):
             env.ports[0 if rng.random() < 0.5 else 2].read(dram_addr(b, 0, line, 0), length=3, cache=NO_ALLOC)
             await env.drain()
 
-    await each_seed(dut, body)
+    await each_seed(dut, body, lookups=True)
 
 
 @cocotb.test()

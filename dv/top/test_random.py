@@ -758,8 +758,7 @@ async def finish(env, traffic, control):
     await env.clocks(1500)
     await traffic.settle(keys=[k for k, rec in traffic.board.sectors.items() if rec.known and k[0] == "sram"])
     lookups = env.lookup_monitor
-    env.dut._log.info("%d lookups, %d sector counts compared at the DRAM pins, %d skipped in sets left unsure by "
-                      "a walk or mode change", lookups.lookups, lookups.compared, lookups.skipped)
+    share = lookups.report(env.dut._log)
     count = await traffic.check_dram()
     await env.check_dram_model()
     board = traffic.board
@@ -769,6 +768,8 @@ async def finish(env, traffic, control):
                       board.amo_reads_checked)
     if not (count and board.bytes_raced and board.words_checked and lookups.compared):
         raise TestFailure("the stimulus made no DRAM sector, racing read, contended atomic word or DRAM command to check")
+    if share < 100.0:
+        raise TestFailure("the lookup monitor compared only %.1f%% of the DRAM-space sector counts" % share)
 
 
 async def mixed_body(dut, seed, phases=8, per_phase=100):

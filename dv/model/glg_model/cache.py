@@ -260,10 +260,12 @@ class PartitionCache:
 
     def allowed_ways(self, accel):
         """Class ways a lookup may use; the switch to the walk's masks is seen a few
-        cycles after the model starts the walk, so both are allowed."""
+        cycles after the model starts the walk, and the end of a walk a few cycles after
+        the hand-over ends, so the masks before each switch are allowed too."""
         if self.walk is not None:
-            return {self.walk.old.ways(accel), self.walk.during(accel)}
-        allowed = {self.mode.ways(accel)}
+            allowed = {self.walk.old.ways(accel), self.walk.during(accel)}
+        else:
+            allowed = {self.mode.ways(accel)}
         if self.last_walk is not None and self.after_done > 0:
             allowed.add(self.last_walk.during(accel))
         return allowed
@@ -297,6 +299,14 @@ class PartitionCache:
         if self.walk is None and want != self.mode:
             self.walk = Walk(self.mode, want, self.nsets)
 
+    def replan(self):
+        """A walk that has taken no step yet starts again toward the modes wanted now; the
+        hardware starts no walk in the cycles a frame start takes to apply its modes."""
+        walk = self.walk
+        if walk is not None and len(walk.remaining) == len(walk.steps):
+            self.walk = None
+            self._maybe_start()
+
     def walk_step(self, index, way):
         """One walk step; returns the dirty sectors it writes back."""
         walk = self.walk
@@ -319,6 +329,10 @@ class PartitionCache:
             return
         if walk.remaining:
             self.problems.append(("walk steps missing", len(walk.remaining)))
+        for index, tags in enumerate(self.sets):
+            for way in range(WAYS):
+                if walk.leaving >> way & 1 and tags.valid[way]:
+                    self.problems.append(("line left in a way that leaves the cache", index, way))
         self.done.append(walk)
         self.last_walk = walk
         self.after_done = 4
