@@ -31,13 +31,13 @@ The block is verified against one transaction-level reference model (``dv/model/
      - the pulses, the bytes moved and the events of every cycle
      - ``dv/regs``
 
-The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order of one request stream. A directed top-level cache test therefore issues one transaction at a time, or gives each concurrent stream its own sets. The random top-level tests feed a separate tag model of each partition from a monitor of the DRAM-space lane into its cache, in arrival order, which is the lookup order. Walk steps are not seen at that lane, so a set whose line in a walked way is looked up during the walk, or whose line misses within six cycles of a mode change, is left out of the comparison, and so is a whole partition after a frame start during a hand-over or after such a lookup while its ratio controller counts. A walk that empties the cache brings its partition back from the next settling point on, except for the sets left out before and those looked up while the whole partition was, because a walk keeps the LRU ranks and PLRU tree of every set. The model performs the hand-over walk at once at the frame start that applies new modes, and the walk of a ratio decision after the data of the lookup that ends the interval. The mode-change tests wait for the address handshakes of the traffic in flight, and a few cycles for its lookups, before the frame start, so the walk follows those lookups. Traffic issued during a walk stays away from the lines of walked ways, whose outcome depends on the walk's progress. A full-sector write that misses still fetches its sector.
+The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order of one request stream. A directed top-level cache test therefore issues one transaction at a time, or gives each concurrent stream its own sets. The model performs the hand-over walk at once at the frame start that applies new modes, and the walk of a ratio decision after the data of the lookup that ends the interval. The mode-change tests wait for the address handshakes of the traffic in flight, and a few cycles for its lookups, before the frame start, so the walk follows those lookups. Traffic issued during a walk stays away from the lines of walked ways, whose outcome depends on the walk's progress. The random top-level tests, the hand-over drain tests and the split, class change and ratio walk tests also feed a separate tag model of each partition from the lookup monitor. It takes each request at the DRAM-space lane into the cache and each walk step at the walk port of the tag pipeline, and feeds both to the model in the order in which they leave the compare stage, where they act. It reads the class ways of each lookup from the walk unit. These must be the model's, or within six cycles of a change in the model the ways before it, because the specification does not fix the first cycle in which a lookup sees masks changed by a frame start, a ratio decision or the end of a walk. A walk that a ratio decision or the end of an earlier walk begins in the cycles a frame start takes to apply its modes is started again toward the new modes. At every settling point the DRAM reads and writes of every sector are compared with the prediction, and each of these tests logs the compared share of its sector counts (a sector read, or written, in one interval between two checks) and fails below 100%. A full-sector write that misses still fetches its sector.
 
 The bank model holds the one ordering rule of a reserved write against an atomic (``reserved_after_atomic``). A reserved write on the bank cycle before the atomic's write that covers an operand granule is ordered after the atomic, and the bank and top-level reserved benches both replay bank cycles by it.
 
 The reserved port is predicted at two interfaces. ``rsv_timing`` follows a reserved port at the AXI pins for the top level, and ``rsv_engine`` follows the reserved engine at its own interface in ``dv/rsv``. Both book through the same booker on the same slot schedule, and only their cycle bookkeeping of beats and events is separate.
 
-``make -C dv/model`` runs plain checks of the model against cases worked by hand from the specification: the LRU and tree PLRU victim order for given masks, the ratio thresholds and masks, the walks of a split or class change with each dirty sector written back once, SECDED codewords and decode including the poison code, slot anchoring and table switches, time capture, byte counts, quotas and the error log.
+``make -C dv/model`` runs plain checks of the model against cases worked by hand from the specification: the LRU and tree PLRU victim order for given masks, the ratio thresholds and masks, the walks of a split or class change with each dirty sector written back once, a walk without a step started again toward later modes, a line allocated behind the walk in a way that leaves the cache, SECDED codewords and decode including the poison code, slot anchoring and table switches, time capture, byte counts, quotas and the error log.
 
 The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. A queued write can absorb a later write to its sector and answer a later read of it, so for such sectors fewer commands than predicted are accepted. Each test runs in its own simulator process with assertions on.
 
@@ -138,19 +138,19 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``handover_drain_seed1`` to ``handover_drain_seed3``
      - W8, split change with dirty lines and misses in flight, class change walk
-     - a 16-beat scratchpad write burst whose data comes 300 cycles late and scratchpad reads, all bound before a frame start that shrinks the split from 8 to 4 ways and moves way 11 to the accelerator class, with hits on dirty lines of the walked way and misses in flight; later fills go into the joining ways; every response, and the DRAM contents after a final walk of every way, against the model; three seeds with random backpressure
+     - a 16-beat scratchpad write burst whose data comes 300 cycles late and scratchpad reads, all bound before a frame start that shrinks the split from 8 to 4 ways and moves way 11 to the accelerator class, with hits on dirty lines of the walked way and misses in flight; later fills go into the joining ways; every response, and the DRAM contents after a final walk of every way, against the model, and every DRAM read and write per sector against the lookup monitor (456 sector counts a seed, every one compared); three seeds with random backpressure
      - passes
    * - ``split_grow_in_flight``
      - cache to scratchpad hand-over, corner case of the requirements
-     - split 8 to 10 on three seeds with dirty lines in the leaving ways and allocating read and write misses in flight behind a busy DRAM read queue, some of them in the leaving ways; HANDOVER_BUSY, leaving rows answered SLVERR with zero data during the walk, CPU traffic during the walk, HANDOVER_STATUS.DONE, the rows usable as scratchpad after it, walked lines reloaded with their written-back data; every response, every DRAM read and write per sector and the DRAM contents against the model
+     - split 8 to 10 on three seeds with dirty lines in the leaving ways and allocating read and write misses in flight behind a busy DRAM read queue, some of them in the leaving ways; HANDOVER_BUSY, leaving rows answered SLVERR with zero data during the walk, CPU traffic during the walk, HANDOVER_STATUS.DONE, the rows usable as scratchpad after it, walked lines reloaded with their written-back data; every response, every DRAM read and write per sector and the DRAM contents against the model, and every DRAM read and write per sector against the lookup monitor as well
      - passes
    * - ``split_shrink_in_flight``
      - scratchpad to cache hand-over
-     - split 12 to 8 on three seeds with scratchpad read and write bursts to the joining rows accepted just before the frame start; the bursts complete with the old split, later bursts to those rows are DECERR, hits and non-allocating misses run during the hand-over, and lines filled into the joining ways after it keep their data
+     - split 12 to 8 on three seeds with scratchpad read and write bursts to the joining rows accepted just before the frame start; the bursts complete with the old split, later bursts to those rows are DECERR, hits and non-allocating misses run during the hand-over, and lines filled into the joining ways after it keep their data; every DRAM read and write per sector against the model and the lookup monitor
      - passes
    * - ``class_change_in_flight``
      - port class change
-     - port 1 becomes reserved and then best-effort again, with bursts of the old class in flight each time and best-effort traffic on the other ports; first R beat exactly 16 cycles after AR and B exactly 12 cycles after the last W for every burst accepted while reserved; DRAM space, atomics and partial granules refused while reserved and served while best-effort
+     - port 1 becomes reserved and then best-effort again, with bursts of the old class in flight each time and best-effort traffic on the other ports; first R beat exactly 16 cycles after AR and B exactly 12 cycles after the last W for every burst accepted while reserved; DRAM space, atomics and partial granules refused while reserved and served while best-effort; every DRAM read and write per sector against the model and the lookup monitor
      - passes
    * - ``frame_start_mid_burst``
      - mode binding of a burst
@@ -170,7 +170,7 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``ratio_walks_three_ratios``
      - ratio controller
-     - intervals of 32 accelerator lookups with 2, 8 and 16 misses move the ratio from 1:1 to 1:7, 1:3 and back to 1:1; CPU fills between the intervals, the walks of the ways that change class and the PLRU victims of the accelerator class checked at the DRAM pins and in the DRAM contents
+     - intervals of 32 accelerator lookups with 2, 8 and 16 misses move the ratio from 1:1 to 1:7, 1:3 and back to 1:1; CPU fills between the intervals, the walks of the ways that change class and the PLRU victims of the accelerator class checked at the DRAM pins, against the model and the lookup monitor, and in the DRAM contents
      - passes
    * - ``cpu_isolation``
      - the fixed-mask isolation target
@@ -182,16 +182,16 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``random_mixed_1`` to ``random_mixed_3``
      - ordering rules under contention, cache transparency, atomics, decode errors
-     - four ports with random valid gaps and ready backpressure issue random INCR, WRAP and FIXED bursts, narrow and unaligned, with random and partial-granule strobes and random AxCACHE, over the scratchpad, the SRAM and DRAM cube windows in all three orders and DRAM linear space, with atomics of every opcode and size, malformed atomics and decode errors, in split 8 with chirp starts; every response, every read byte under the race rule, every contended atomic word, final scratchpad and DRAM contents and DRAM timing, and at every settling point the DRAM reads and writes of each sector against the tag model fed from the lane monitor (about 4,000 sector counts a run, none left out)
+     - four ports with random valid gaps and ready backpressure issue random INCR, WRAP and FIXED bursts, narrow and unaligned, with random and partial-granule strobes and random AxCACHE, over the scratchpad, the SRAM and DRAM cube windows in all three orders and DRAM linear space, with atomics of every opcode and size, malformed atomics and decode errors, in split 8 with chirp starts; every response, every read byte under the race rule, every contended atomic word, final scratchpad and DRAM contents and DRAM timing, and at every settling point the DRAM reads and writes of each sector against the tag model fed from the lookup monitor (3,987 to 4,636 sector counts a run, every one compared)
      - passes
    * - ``random_modes_1`` to ``random_modes_3``
      - hand-over and ratio walks with traffic
-     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again; the DRAM reads and writes of sets that no walk or mode change left unsure (850 to 1,750 sector counts a run, against 3,600 to 4,800 left out)
+     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again; at every settling point the DRAM reads and writes of every sector against the lookup monitor, walk steps included (4,154 to 5,724 sector counts a run, every one compared)
      - passes
    * - ``random_deferred_split_1`` to ``random_deferred_split_3``
      - a frame start during a hand-over with a differing split
-     - the traffic of ``random_modes`` with every frame start followed by a second one whose split differs, then the active SPLIT against the kept split, traffic and reads of the rows between the two splits while the old split is kept, and the deferred split armed again at a third frame start
-     - seeds 2 and 3 pass. Seed 1 is expected to fail: the lane monitor predicts six write-backs of partition 1 after the kept split is applied that the DRAM pins never show
+     - the traffic of ``random_modes`` with every frame start followed by a second one whose split differs, then the active SPLIT against the kept split, traffic and reads of the rows between the two splits while the old split is kept, and the deferred split armed again at a third frame start; the checks of ``random_modes`` (7,645 to 8,632 sector counts a run, every one compared)
+     - passes
    * - ``stream_bytes_quota``
      - stream byte counters and quotas, deadline interrupt
      - random INCR, WRAP and FIXED bursts, narrow and unaligned, with random write strobes on every port over three chirps; RD_BYTES and WR_BYTES against the counting rule after every step, QUOTA_STATUS, DL_STATUS.QUOTA and ``irq_deadline`` against the quotas, W1C clearing, counters restarting at a chirp start

@@ -83,6 +83,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | DRAM cube sweeps at ten placements each, channel-major 4 x 4 x 4 | 85% | 92.9 to 97.2% (A), 89.5 to 93.2% (B) | ``make -C dv/dram`` (cube sweep tests) |
 | DRAM cube sweeps at ten placements each, channel-major 8 x 2 x 4 | 85% | 86.3 to 96.9% (A), 79.7 to 90.8% (B), below target in B | ``make -C dv/dram`` (test_util_sweep_channel_824_b expected to fail) |
 | DRAM bus utilization, random sector reads | 50% | 47.2% (A), 30.8% (B), below target | ``make -C dv/dram`` (test_util_random_a, _b) |
+| DRAM-space sector counts checked against the tag model fed from the tag pipelines | every one | 100% in every test with the lookup monitor: 3,987 to 4,636 a run in ``random_mixed``, 4,154 to 5,724 in ``random_modes``, 7,645 to 8,632 in ``random_deferred_split``, 456 a seed in ``handover_drain`` | ``make -C dv/top`` (random_mixed_*, random_modes_*, random_deferred_split_*, handover_drain_seed*, split_grow_in_flight, split_shrink_in_flight, class_change_in_flight, ratio_walks_three_ratios) |
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical | identical on three seeds, at the DRAM pins and in the model | ``make -C dv/top`` (cpu_isolation), ``make -C dv/cache`` (test_cpu_isolation) |
 | line and branch coverage of the design files, every suite merged | 90% | 100.0% of lines (3,255 of 3,256), 99.5% of branches (1,313 of 1,320), every checker cover point hit | ``make coverage`` |
 | formal proofs | | four proved by k-induction; the MSHR proof on a file of four entries | ``make formal`` |
@@ -102,6 +103,5 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
 | Reserved read bursts of two to five beats, and single-beat reads that do not continue the previous burst, leave gaps | The next AR is seen only after the current handshake and takes five cycles to decode. Only a single-beat read of the next sector is decoded ahead. Reserved writes and best-effort ports run at one sector a cycle with any single-beat bursts. |
 | Hand-overs wait for every sector bound before the frame start | The drain counts DRAM-space sectors too, and a burst left open for more than one frame period delays every hand-over until it completes. This costs hand-over time only. |
-| Top-level cache predictions skip sets walked during traffic | The lane monitor sees lookups but not walk steps, so a set whose line is looked up during a walk, and a partition after a frame start during a hand-over, are left out of the fill and eviction comparison. A walk that empties the cache brings back only the sets not looked up in that time, because a walk keeps each set's LRU ranks and PLRU tree. The random mode tests compare 9 to 33% of their sector counts. |
 | Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The SVA twins check the full sizes in every simulation. |
 | The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037) and m038 were committed before their runs. |
