@@ -89,8 +89,6 @@ async def each_seed(dut, body, lookups=False):
                     env.dut._log.info("lookup %d 0x%x %s alloc %d: %s way %s writes back %s", n, lk.dsec, lk.kind, lk.alloc,
                                       lk.outcome, lk.way, [hex(d) for d in lk.writebacks])
             raise
-        if lookups:
-            await env.check_lookups()
 
 
 def access(env, port, addr, cache=ALLOC, write=None, txid=0):
@@ -488,7 +486,7 @@ async def atomic_joins_miss(dut):
             await env.wait_txn(env.ports[1].read(dram_addr(b, 0, line, sector), cache=ALLOC))
             await env.wait_txn(env.ports[1].read(dram_addr(b, 0, line, sector ^ 1), cache=NO_ALLOC))
 
-    await each_seed(dut, body)
+    await each_seed(dut, body, lookups=True)
 
 
 @cocotb.test()
@@ -537,7 +535,7 @@ async def atomics_one_dram_word(dut):
             if cache != ALLOC:
                 model.dram_writes[(target.part, target.dsec)] -= 1
 
-    await each_seed(dut, body)
+    await each_seed(dut, body, lookups=True)
 
 
 @cocotb.test()

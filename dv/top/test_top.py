@@ -504,6 +504,7 @@ def outcomes(env, start):
 async def cached(dut, seed):
     """Environment with both partitions in cache mode: split 8, cpu ways 8 to 11, accelerator ways 12 to 15."""
     env = await started(dut, seed, backpressure=False)
+    env.monitor_lookups()
     b = env.build
     for part in range(b.parts):
         await env.set_cache_mode(part, 8, 0x0F00, 0xF000)
@@ -553,6 +554,11 @@ async def finish_dram(env):
             result = check(env) if check is check_dram_traffic else check()
             if result is not None:
                 await result
+        except TestFailure as failure:
+            failures.append(str(failure))
+    if env.lookup_monitor is not None:
+        try:
+            await env.check_lookups()
         except TestFailure as failure:
             failures.append(str(failure))
     if failures:

@@ -83,7 +83,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | DRAM cube sweeps at ten placements each, channel-major 4 x 4 x 4 | 85% | 92.9 to 97.2% (A), 89.5 to 93.2% (B) | ``make -C dv/dram`` (cube sweep tests) |
 | DRAM cube sweeps at ten placements each, channel-major 8 x 2 x 4 | 85% | 86.3 to 96.9% (A), 79.7 to 90.8% (B), below target in B | ``make -C dv/dram`` (test_util_sweep_channel_824_b expected to fail) |
 | DRAM bus utilization, random sector reads | 50% | 47.2% (A), 30.8% (B), below target | ``make -C dv/dram`` (test_util_random_a, _b) |
-| DRAM-space sector counts checked against the tag model fed from the tag pipelines | every one | 100% in every test with the lookup monitor: 3,987 to 4,636 a run in ``random_mixed``, 4,154 to 5,724 in ``random_modes``, 7,645 to 8,632 in ``random_deferred_split``, 456 a seed in ``handover_drain`` | ``make -C dv/top`` (random_mixed_*, random_modes_*, random_deferred_split_*, handover_drain_seed*, split_grow_in_flight, split_shrink_in_flight, class_change_in_flight, ratio_walks_three_ratios) |
+| DRAM-space sector counts checked against the tag model fed from the tag pipelines | every one | 100% in every test with the lookup monitor: 3,987 to 4,636 a run in ``random_mixed``, 4,154 to 5,724 in ``random_modes``, 7,645 to 8,632 in ``random_deferred_split``, 456 a seed in ``handover_drain`` | ``make -C dv/top`` (random_mixed_*, random_modes_*, random_deferred_split_*, handover_drain_seed*, the cache tests of test_top, and the walk and atomic tests of test_modes) |
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical | identical on three seeds, at the DRAM pins and in the model | ``make -C dv/top`` (cpu_isolation), ``make -C dv/cache`` (test_cpu_isolation) |
 | line and branch coverage of the design files, every suite merged | 90% | 100.0% of lines (3,255 of 3,256), 99.5% of branches (1,313 of 1,320), every checker cover point hit | ``make coverage`` |
 | formal proofs | | four proved by k-induction; the MSHR proof on a file of four entries | ``make formal`` |
