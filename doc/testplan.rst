@@ -31,7 +31,7 @@ The block is verified against one transaction-level reference model (``dv/model/
      - the pulses, the bytes moved and the events of every cycle
      - ``dv/regs``
 
-The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order of one request stream. A directed top-level cache test therefore issues one transaction at a time, or gives each concurrent stream its own sets. The model performs the hand-over walk at once at the frame start that applies new modes, and the walk of a ratio decision after the data of the lookup that ends the interval. The mode-change tests wait for the address handshakes of the traffic in flight, and a few cycles for its lookups, before the frame start, so the walk follows those lookups. Traffic issued during a walk stays away from the lines of walked ways, whose outcome depends on the walk's progress. The random top-level tests, the cache tests of ``test_top``, the hand-over drain tests, and the split, class change, atomic and ratio walk tests of ``test_modes`` also feed a separate tag model of each partition from the lookup monitor. It takes each request at the DRAM-space lane into the cache and each walk step at the walk port of the tag pipeline, and feeds both to the model in the order in which they leave the compare stage, where they act. It reads the class ways of each lookup from the walk unit. These must be the model's, or within six cycles of a change in the model the ways before it, because the specification does not fix the first cycle in which a lookup sees masks changed by a frame start, a ratio decision or the end of a walk. A walk that a ratio decision or the end of an earlier walk begins in the cycles a frame start takes to apply its modes is started again toward the new modes. At every settling point the DRAM reads and writes of every sector are compared with the prediction, and each of these tests logs the compared share of its sector counts (a sector read, or written, in one interval between two checks) and fails below 100%. A full-sector write that misses still fetches its sector.
+The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order of one request stream. A directed top-level cache test therefore issues one transaction at a time, or gives each concurrent stream its own sets. The model performs the hand-over walk at once at the frame start that applies new modes, and the walk of a ratio decision after the data of the lookup that ends the interval. The mode-change tests wait for the address handshakes of the traffic in flight, and a few cycles for its lookups, before the frame start, so the walk follows those lookups. Traffic issued during a walk stays away from the lines of walked ways, whose outcome depends on the walk's progress. The random top-level tests, the cache tests of ``test_top``, the hand-over drain tests, and the split, class change, atomic and ratio walk tests of ``test_modes`` also feed a separate tag model of each partition from the lookup monitor. It takes each request at the DRAM-space lane into the cache and each walk step at the walk port of the tag pipeline, and feeds both to the model in the order in which they leave the compare stage, where they act. It reads the class ways of each lookup from the walk unit. These must be the model's, or within six cycles of a change in the model the ways before it, because the specification does not fix the first cycle in which a lookup sees masks changed by a frame start, a ratio decision or the end of a walk. The random mode tests log how many lookups use the ways before a change and how late (11 to 39 lookups a run, up to four cycles after the change). A walk that a ratio decision or the end of an earlier walk begins in the cycles a frame start takes to apply its modes is started again toward the new modes. At every settling point the DRAM reads and writes of every sector are compared with the prediction, and each of these tests logs the compared share of its sector counts (a sector read, or written, in one interval between two checks) and fails below 100%. A full-sector write that misses still fetches its sector.
 
 The bank model holds the one ordering rule of a reserved write against an atomic (``reserved_after_atomic``). A reserved write on the bank cycle before the atomic's write that covers an operand granule is ordered after the atomic, and the bank and top-level reserved benches both replay bank cycles by it.
 

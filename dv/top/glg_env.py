@@ -358,6 +358,8 @@ class LookupMonitor:
         self.lookups = 0
         self.steps = 0
         self.stepless = 0
+        self.late = 0
+        self.lag = 0
         self.compared = 0
         self.dropped = 0
         self.reset_state()
@@ -490,6 +492,12 @@ class LookupMonitor:
         if class_ways not in self.allowed(part, accel):
             self.error("partition %d lookup of sector 0x%x allocates in ways 0x%04x, the model allows %s"
                        % (part, dsec, class_ways, ["0x%04x" % w for w in sorted(self.allowed(part, accel))]))
+        elif class_ways != cache.class_ways(accel):
+            entries = list(self.history[part])
+            index = max(i for i, entry in enumerate(entries) if entry[2 if accel else 1] == class_ways)
+            if index + 1 < len(entries):
+                self.late += 1
+                self.lag = max(self.lag, cycle - entries[index + 1][0])
         walk = cache.walk
         decisions = len(cache.ratio.decisions) if cache.ratio is not None else 0
         result = cache.lookup(dsec, req["kind"], bool(req["alloc"]), accel, class_ways)
@@ -616,9 +624,9 @@ class LookupMonitor:
         of commands after the last check, or dropped by a reset before one, count as not compared."""
         total = self.compared + self.dropped + self.pending()
         share = 100.0 * self.compared / total if total else 0.0
-        log.info("lookup monitor: %d lookups, %d walk steps, %d stepless hand-overs, compared %d of %d "
-                 "DRAM-space sector counts (%.1f%%)", self.lookups, self.steps, self.stepless, self.compared,
-                 total, share)
+        log.info("lookup monitor: %d lookups, %d walk steps, %d stepless hand-overs, %d lookups in the ways "
+                 "before a change (up to %d cycles after it), compared %d of %d DRAM-space sector counts (%.1f%%)",
+                 self.lookups, self.steps, self.stepless, self.late, self.lag, self.compared, total, share)
         return share
 
 
