@@ -54,12 +54,16 @@ def peek(model, addr):
     return 0 if d is None else int.from_bytes(d.data, "little")
 
 
-async def each_seed(dut, body):
-    """Run body once per seed; GLG_WATCH_SECTOR names a DRAM sector whose history is logged on a failure."""
+async def each_seed(dut, body, lookups=False):
+    """Run body once per seed; GLG_WATCH_SECTOR names a DRAM sector whose history is logged on a failure.
+    With lookups, the lookup monitor also predicts the DRAM commands from the lookups and walk steps
+    the tag pipelines perform."""
     env = None
     for index, seed in enumerate(SEEDS):
         if env is None:
             env = await started(dut, seed)
+            if lookups:
+                env.monitor_lookups()
         else:
             await restart(env, seed)
         watch = int(os.environ.get("GLG_WATCH_SECTOR", "-1"), 0)
@@ -176,7 +180,7 @@ async def split_grow_in_flight(dut):
                 env.ports[0].read(dram_addr(b, 0, line, sector), cache=ALLOC)
             await env.drain()
 
-    await each_seed(dut, body)
+    await each_seed(dut, body, lookups=True)
 
 
 @cocotb.test()
@@ -230,7 +234,7 @@ async def split_shrink_in_flight(dut):
             env.ports[0].read(dram_addr(b, 0, line, 0), length=3, cache=ALLOC)
         await env.drain()
 
-    await each_seed(dut, body)
+    await each_seed(dut, body, lookups=True)
 
 
 class LatencyMonitor:
@@ -369,7 +373,7 @@ async def class_change_in_flight(dut):
             raise TestFailure("only %d reserved bursts were timed" % checked)
         env.ports[1].set_backpressure(rng, 0.25, 0.25)
 
-    await each_seed(dut, body)
+    await each_seed(dut, body, lookups=True)
 
 
 def small_cube(base_row):
@@ -482,7 +486,7 @@ async def atomic_joins_miss(dut):
             await env.wait_txn(env.ports[1].read(dram_addr(b, 0, line, sector), cache=ALLOC))
             await env.wait_txn(env.ports[1].read(dram_addr(b, 0, line, sector ^ 1), cache=NO_ALLOC))
 
-    await each_seed(dut, body)
+    await each_seed(dut, body, lookups=True)
 
 
 @cocotb.test()
@@ -531,7 +535,7 @@ async def atomics_one_dram_word(dut):
             if cache != ALLOC:
                 model.dram_writes[(target.part, target.dsec)] -= 1
 
-    await each_seed(dut, body)
+    await each_seed(dut, body, lookups=True)
 
 
 @cocotb.test()
@@ -586,7 +590,7 @@ async def ratio_walks_three_ratios(dut):
             env.ports[0 if rng.random() < 0.5 else 2].read(dram_addr(b, 0, line, 0), length=3, cache=NO_ALLOC)
             await env.drain()
 
-    await each_seed(dut, body)
+    await each_seed(dut, body, lookups=True)
 
 
 @cocotb.test()
