@@ -60,7 +60,16 @@ module glg_xbar
   logic [NUM_PORTS-1:0] rsv_ret_valid;
   rsv_rsp_t [NUM_PORTS-1:0] rsv_ret;
 
+  logic [NUM_PORTS-1:0] port_rd_valid;
+  logic [NUM_PORTS-1:0] port_rd_ready;
+  logic [NUM_PORTS-1:0] port_wr_valid;
+  logic [NUM_PORTS-1:0] port_wr_ready;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign port_rd_valid[p] = port_rd_req[p].valid;
+    assign port_wr_valid[p] = port_wr_req[p].valid;
+    assign req_ready[2*p] = port_rd_ready[p];
+    assign req_ready[2*p+1] = port_wr_ready[p];
     assign req_valid[2*p] = port_rd_req[p].valid;
     assign req[2*p] = port_rd_req[p].req;
     assign port_rd_req[p].ready = req_ready[2*p];
@@ -146,21 +155,52 @@ module glg_xbar
     assign src_wrsp_port[s] = src_wrsp[s].port;
   end
 
-  // best-effort requests
+  // best-effort requests; a read carries no strobes or data, so only the
+  // write streams feed the body select (strb and data are the low fields of sreq_t)
+  localparam int BODY_W = STRB_W + DATA_W;
+  localparam int HEAD_W = $bits(sreq_t) - BODY_W;
+
+  logic [NUM_PORTS-1:0][LANE_W-1:0] rd_lane;
+  logic [NUM_PORTS-1:0][HEAD_W-1:0] rd_head;
+  logic [NUM_PORTS-1:0][LANE_W-1:0] wr_lane;
+  logic [NUM_PORTS-1:0][HEAD_W-1:0] wr_head;
+  logic [NUM_PORTS-1:0][BODY_W-1:0] wr_body;
+  logic [LANES-1:0][HEAD_W-1:0] lane_head;
+  logic [LANES-1:0][BODY_W-1:0] lane_body;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_split
+    assign rd_lane[p] = req_lane[2*p];
+    assign rd_head[p] = HEAD_W'(req[2*p] >> BODY_W);
+    assign wr_lane[p] = req_lane[2*p+1];
+    assign wr_head[p] = HEAD_W'(req[2*p+1] >> BODY_W);
+    assign wr_body[p] = {req[2*p+1].strb, req[2*p+1].data};
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_join
+    assign lane_req[l] = {lane_head[l], lane_body[l]};
+  end
+
   glg_xbar_req #(
-      .STREAMS(STREAMS),
-      .LANES  (LANES),
-      .WIDTH  ($bits(sreq_t))
+      .PORTS (NUM_PORTS),
+      .LANES (LANES),
+      .HEAD_W(HEAD_W),
+      .BODY_W(BODY_W)
   ) u_req (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(req_valid),
-      .in_ready(req_ready),
-      .in_lane(req_lane),
-      .in_data(req),
+      .rd_valid(port_rd_valid),
+      .rd_ready(port_rd_ready),
+      .rd_lane(rd_lane),
+      .rd_head(rd_head),
+      .wr_valid(port_wr_valid),
+      .wr_ready(port_wr_ready),
+      .wr_lane(wr_lane),
+      .wr_head(wr_head),
+      .wr_body(wr_body),
       .out_valid(lane_valid),
       .out_ready(lane_ready),
-      .out_data(lane_req)
+      .out_head(lane_head),
+      .out_body(lane_body)
   );
 
   // read and write responses

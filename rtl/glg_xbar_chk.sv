@@ -15,6 +15,7 @@ module glg_xbar_chk
     input logic [NUM_PORTS-1:0] rrsp_ready,
     input logic [NUM_PORTS-1:0] wrsp_ready,
     input logic [NUM_PORTS-1:0] rsv_rd_valid,
+    input rsv_req_t [NUM_PORTS-1:0] rsv_rd_req,
     input logic [NUM_PORTS-1:0][PART_W-1:0] rsv_rd_part,
     input logic [NUM_PORTS-1:0][QUAD_W-1:0] rsv_rd_quad,
     input logic [NUM_PORTS-1:0] rsv_wr_valid,
@@ -66,6 +67,13 @@ module glg_xbar_chk
     a_req_direction :
     assert property (@(posedge clk) disable iff (!rst_n)
         req_valid[s] |-> (req[s].kind == REQ_READ) == (s % 2 == 0));
+
+    // the lanes carry no strobes or data for reads
+    if (s % 2 == 0) begin : g_read
+      a_read_no_body :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          req_valid[s] |-> req[s].strb == '0 && req[s].data == '0);
+    end
   end
 
   // port side
@@ -73,6 +81,12 @@ module glg_xbar_chk
     a_rsv_rd_partition :
     assert property (@(posedge clk) disable iff (!rst_n)
         rsv_rd_valid[p] |-> 32'(rsv_rd_part[p]) < NUM_PARTS);
+
+    // the reserved lanes carry no granule mask or data for reads
+    a_rsv_rd_no_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsv_rd_valid[p] |-> !rsv_rd_req[p].write && rsv_rd_req[p].gmask == '0
+        && rsv_rd_req[p].data == '0);
 
     a_rsv_wr_partition :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -180,6 +194,7 @@ bind glg_xbar glg_xbar_chk u_xbar_chk (
     .rrsp_ready(rrsp_ready),
     .wrsp_ready(wrsp_ready),
     .rsv_rd_valid(rsv_rd_valid),
+    .rsv_rd_req(rsv_rd_req),
     .rsv_rd_part(rsv_rd_part),
     .rsv_rd_quad(rsv_rd_quad),
     .rsv_wr_valid(rsv_wr_valid),

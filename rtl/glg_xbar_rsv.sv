@@ -11,7 +11,10 @@ module glg_xbar_rsv
     input logic [PORTS-1:0] rd_valid,
     input logic [PORTS-1:0][PART_W-1:0] rd_part,
     input logic [PORTS-1:0][QUAD_W-1:0] rd_quad,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the granule mask and data of a read are zero, which the checker asserts
     input rsv_req_t [PORTS-1:0] rd_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [PORTS-1:0] wr_valid,
     input logic [PORTS-1:0][PART_W-1:0] wr_part,
     input logic [PORTS-1:0][QUAD_W-1:0] wr_quad,
@@ -28,7 +31,8 @@ module glg_xbar_rsv
     output rsv_rsp_t [PORTS-1:0] port_rsp
 );
 
-  // request lanes
+  // request lanes; a read carries no granule mask or data, so only the writes
+  // feed the data select
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     localparam logic [PART_W-1:0] LANE_PART = PART_W'(l / QUADS);
     localparam logic [QUAD_W-1:0] LANE_QUAD = QUAD_W'(l % QUADS);
@@ -42,7 +46,11 @@ module glg_xbar_rsv
       for (int p = 0; p < PORTS; p++) begin
         rd_hit[p] = rd_valid[p] && (rd_part[p] == LANE_PART) && (rd_quad[p] == LANE_QUAD);
         wr_hit[p] = wr_valid[p] && (wr_part[p] == LANE_PART) && (wr_quad[p] == LANE_QUAD);
-        merged |= rd_hit[p] ? rd_req[p] : '0;
+        if (rd_hit[p]) begin
+          merged.write |= rd_req[p].write;
+          merged.port |= rd_req[p].port;
+          merged.row |= rd_req[p].row;
+        end
         merged |= wr_hit[p] ? wr_req[p] : '0;
       end
     end

@@ -8,6 +8,9 @@ from route_common import build, pack_array, start
 
 QUADS = 4
 ID_BITS = 32
+# request identity in the dsec and row fields, which reads carry as well
+REQ_ID_LSB = 256 + 32
+REQ_ID_BITS = 24
 REQ_READ = 0
 WRITE_KINDS = (1, 2)
 
@@ -117,7 +120,10 @@ class Bench:
             req = put(req, lay.req_dram, 1, 0)
             req = put(req, lay.req_part, 2, lane // QUADS)
             req = put(req, lay.req_quad, 2, lane % QUADS)
-        req = put(req, 0, ID_BITS, self.new_id())
+        if stream % 2 == 0:
+            # a port sends reads with zero strobes and data
+            req = put(req, 0, 256 + 32, 0)
+        req = put(req, REQ_ID_LSB, REQ_ID_BITS, self.new_id())
         assert self.lane_of(req) == lane
         return req
 
@@ -184,7 +190,7 @@ class Bench:
         for lane in range(self.lanes):
             if (valid >> lane) & 1 and (ready >> lane) & 1:
                 req = data[lane]
-                ident = field(req, 0, ID_BITS)
+                ident = field(req, REQ_ID_LSB, REQ_ID_BITS)
                 stream = self.id_stream[ident]
                 queue = self.expect_lane[(stream, lane)]
                 assert queue, f"cycle {self.cycle}: lane {lane} got request {ident:#x} of stream {stream} twice or wrongly"
@@ -203,7 +209,7 @@ class Bench:
         for s in range(self.streams):
             if self.head[s] is None and self.issue and self.rng.random() < self.req_rate:
                 self.head[s] = self.new_request(s)
-                self.id_stream[field(self.head[s], 0, ID_BITS)] = s
+                self.id_stream[field(self.head[s], REQ_ID_LSB, REQ_ID_BITS)] = s
             if self.head[s] is not None:
                 valid |= 1 << s
         for d, name in enumerate(("rd", "wr")):
@@ -259,6 +265,10 @@ class Bench:
                 if free and self.issue and rng.random() < self.rsv_rate:
                     lane = free.pop()
                     req = put(rng.getrandbits(lay.rsv_req_w), 0, ID_BITS, self.new_id())
+                    # a reserved read has no write flag, granule mask or data
+                    write = int(kind == "wr")
+                    req = put(req, 0, 256 + 8, 0) if not write else req
+                    req = put(req, lay.rsv_req_w - 1, 1, write)
                     valid |= 1 << p
                     part |= (lane // QUADS) << (2 * p)
                     quad |= (lane % QUADS) << (2 * p)
