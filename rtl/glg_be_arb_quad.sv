@@ -197,7 +197,8 @@ module glg_be_arb_quad
     end
   end
 
-  glg_fifo #(
+  // read responses are queued in a RAM
+  glg_fifo_ram #(
       .WIDTH($bits(rrsp_t)),
       .DEPTH(RSP_DEPTH)
   ) u_rrsp_fifo (

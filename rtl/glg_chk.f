@@ -1,4 +1,5 @@
 rtl/glg_be_arb_chk.sv
+rtl/glg_fifo_ram_chk.sv
 rtl/glg_be_arb_rsv_chk.sv
 rtl/glg_bank_chk.sv
 rtl/glg_axi_port_chk.sv

@@ -39,6 +39,7 @@ rtl/glg_xbar_rsv.sv
 rtl/glg_xbar.sv
 rtl/glg_slot_sched.sv
 rtl/glg_fifo.sv
+rtl/glg_fifo_ram.sv
 rtl/glg_sram_1p.sv
 rtl/glg_ecc_enc.sv
 rtl/glg_ecc_dec.sv
