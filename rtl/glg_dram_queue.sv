@@ -38,9 +38,6 @@ module glg_dram_queue
     input logic [IDX_W-1:0] issue_idx,
     input logic release_en,
     input logic [IDX_W-1:0] release_idx,
-    input logic [IDX_W-1:0] data_idx,
-    output logic [STRB_W-1:0] data_mask,
-    output logic data_poison,
 
     // bank state
     input logic [DRAM_BANKS-1:0] open,
@@ -89,7 +86,7 @@ module glg_dram_queue
   logic [DRAM_TAG_W-1:0] tag[ENTRIES];
   logic [IDX_W-1:0] block_idx[ENTRIES];
   logic [7:0] age[ENTRIES];
-  logic [STRB_W-1:0] mask[ENTRIES];
+  vec_t full;
   vec_t poison;
 
   localparam int ROW_LSB = DRAM_COL_W + DRAM_BANK_W;
@@ -143,11 +140,8 @@ module glg_dram_queue
     youngest_idx   = encode(youngest_match);
   end
   assign cam_youngest = youngest_idx;
-  assign cam_youngest_full = &mask[youngest_idx];
+  assign cam_youngest_full = full[youngest_idx];
   assign cam_youngest_poison = poison[youngest_idx];
-
-  assign data_mask = mask[data_idx];
-  assign data_poison = poison[data_idx];
 
   // entry update
   always_ff @(posedge clk) begin
@@ -196,7 +190,7 @@ module glg_dram_queue
       bank[free_idx] <= alloc_bank;
       tag[free_idx] <= alloc_tag;
       block_idx[free_idx] <= alloc_block_idx;
-      mask[free_idx] <= WRITE ? alloc_mask : '0;
+      full[free_idx] <= WRITE && (&alloc_mask);
       poison[free_idx] <= WRITE && alloc_poison;
     end
   end

@@ -81,7 +81,7 @@ module glg_dram_response
     end
   end
 
-  glg_fifo #(
+  glg_fifo_ram #(
       .WIDTH(FWD_W),
       .DEPTH(FWD_DEPTH)
   ) u_forward_fifo (

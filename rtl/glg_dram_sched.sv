@@ -165,15 +165,11 @@ module glg_dram_sched
   logic wq_issue;
   logic wq_release;
   logic [IDX_W-1:0] wq_release_idx;
-  logic [STRB_W-1:0] wq_data_mask;
-  logic wq_data_poison;
   logic wq_col_valid;
   logic [IDX_W-1:0] wq_col_idx;
   logic [DRAM_BANK_W-1:0] wq_col_bank;
   logic [DRAM_COL_W-1:0] wq_col_col;
   logic rq_any_promoted_unused;
-  logic [STRB_W-1:0] rq_data_mask_unused;
-  logic rq_data_poison_unused;
   logic rq_youngest_full_unused;
   logic rq_youngest_poison_unused;
   logic [DRAM_TAG_W-1:0] wq_col_tag_unused;
@@ -307,9 +303,6 @@ module glg_dram_sched
       .issue_idx(rq_col_idx),
       .release_en(rq_release),
       .release_idx(rq_release_idx),
-      .data_idx('0),
-      .data_mask(rq_data_mask_unused),
-      .data_poison(rq_data_poison_unused),
       .open(open),
       .open_row(open_row),
       .bank_col_ok(bank_col_ok),
@@ -366,9 +359,6 @@ module glg_dram_sched
       .issue_idx(wq_col_idx),
       .release_en(wq_release),
       .release_idx(wq_release_idx),
-      .data_idx(wq_release_idx),
-      .data_mask(wq_data_mask),
-      .data_poison(wq_data_poison),
       .open(open),
       .open_row(open_row),
       .bank_col_ok(bank_col_ok),
@@ -532,12 +522,12 @@ module glg_dram_sched
       .alloc(wq_alloc),
       .alloc_idx(wq_free_idx),
       .alloc_data(in_req.data),
+      .alloc_mask(in_req.mask),
+      .alloc_poison(in_req.poison),
       .issue(wq_issue),
       .issue_idx(wq_col_idx),
       .release_en(wq_release),
       .release_idx(wq_release_idx),
-      .entry_mask(wq_data_mask),
-      .entry_poison(wq_data_poison),
       .wdata_valid(phy.wdata_valid),
       .wdata(phy.wdata),
       .wmask(phy.wmask),

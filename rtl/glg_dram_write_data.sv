@@ -12,16 +12,16 @@ module glg_dram_write_data
     input logic alloc,
     input logic [IDX_W-1:0] alloc_idx,
     input logic [DATA_W-1:0] alloc_data,
+    input logic [STRB_W-1:0] alloc_mask,
+    input logic alloc_poison,
 
     // write column command
     input logic issue,
     input logic [IDX_W-1:0] issue_idx,
 
-    // queue entry whose data is read, and its mask and poison
+    // queue entry whose data is read
     output logic release_en,
     output logic [IDX_W-1:0] release_idx,
-    input logic [STRB_W-1:0] entry_mask,
-    input logic entry_poison,
 
     // data pins
     output logic wdata_valid,
@@ -38,9 +38,9 @@ module glg_dram_write_data
   logic [IDX_W-1:0] wpipe_idx[WL_SLOTS];
   logic [$clog2(WL_SLOTS)-1:0] wpipe_slot;
   logic wdata_stage;
-  logic [STRB_W-1:0] wmask_stage;
-  logic wpoison_stage;
   logic [DATA_W-1:0] wbuf_data;
+  logic [STRB_W-1:0] wbuf_mask;
+  logic wbuf_poison;
 
   assign wpipe_slot  = $clog2(WL_SLOTS)'(wl - 8'd2);
   assign release_en  = wpipe_valid[0];
@@ -63,24 +63,23 @@ module glg_dram_write_data
     for (int s = 0; s < WL_SLOTS - 1; s++) wpipe_idx[s] <= wpipe_idx[s+1];
     wpipe_idx[WL_SLOTS-1] <= '0;
     if (issue) wpipe_idx[wpipe_slot] <= issue_idx;
-    wmask_stage <= entry_mask;
-    wpoison_stage <= entry_poison;
-    wdata <= wbuf_data;
-    wmask <= wmask_stage;
-    wpoison <= wpoison_stage;
+    wdata   <= wbuf_data;
+    wmask   <= wbuf_mask;
+    wpoison <= wbuf_poison;
   end
 
+  // the byte mask and poison flag are kept beside the data
   glg_sram_1r1w #(
       .DEPTH(ENTRIES),
-      .WIDTH(DATA_W)
+      .WIDTH(1 + STRB_W + DATA_W)
   ) u_write_data (
       .clk(clk),
       .wr_en(alloc),
       .wr_addr(alloc_idx),
-      .wr_data(alloc_data),
+      .wr_data({alloc_poison, alloc_mask, alloc_data}),
       .rd_en(wpipe_valid[0]),
       .rd_addr(wpipe_idx[0]),
-      .rd_data(wbuf_data)
+      .rd_data({wbuf_poison, wbuf_mask, wbuf_data})
   );
 
 endmodule

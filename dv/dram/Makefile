@@ -13,6 +13,7 @@ VERILOG_SOURCES = \
 	$(ROOT)/rtl/glg_dreq_if.sv \
 	$(ROOT)/rtl/glg_dram_if.sv \
 	$(ROOT)/rtl/glg_fifo.sv \
+	$(ROOT)/rtl/glg_fifo_ram.sv \
 	$(ROOT)/rtl/glg_sram_1r1w.sv \
 	$(ROOT)/rtl/glg_dram_bank.sv \
 	$(ROOT)/rtl/glg_dram_queue.sv \
@@ -22,6 +23,7 @@ VERILOG_SOURCES = \
 	$(ROOT)/rtl/glg_dram_sched.sv \
 	$(ROOT)/rtl/glg_dram_sched_chk.sv \
 	$(ROOT)/rtl/glg_dram_response_chk.sv \
+	$(ROOT)/rtl/glg_fifo_ram_chk.sv \
 	$(ROOT)/dv/common/glg_dram_model.sv \
 	$(ROOT)/dv/dram/glg_dram_tb.sv
 
