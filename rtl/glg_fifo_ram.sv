@@ -36,8 +36,7 @@ module glg_fifo_ram #(
   logic bypass;
   logic ram_write;
   logic ram_read;
-  logic append;
-  logic [WIDTH-1:0] append_data;
+  logic [HEAD_W-1:0] head_next;
 
   assign full = count == FULL_COUNT;
   assign empty = head_count == '0;
@@ -47,13 +46,13 @@ module glg_fifo_ram #(
   assign do_pop = pop && !empty;
   assign head_kept = head_count - HEAD_W'(do_pop);
 
-  // older entries in the RAM or on its way out keep a push from skipping it
-  assign bypass = do_push && ram_count == '0 && !read_pending && head_kept < HEAD_W'(HEAD_SLOTS);
+  // A push skips the RAM when nothing older waits in it. It then lands behind
+  // the word the RAM returns this cycle, so the head never runs dry while an
+  // entry is still on its way out.
+  assign head_next = head_kept + HEAD_W'(read_pending);
+  assign bypass = do_push && ram_count == '0 && head_next < HEAD_W'(HEAD_SLOTS);
   assign ram_write = do_push && !bypass;
-  assign ram_read = ram_count != '0 && (head_kept + HEAD_W'(read_pending)) < HEAD_W'(HEAD_SLOTS);
-
-  assign append = read_pending || bypass;
-  assign append_data = read_pending ? ram_data : push_data;
+  assign ram_read = ram_count != '0 && head_next < HEAD_W'(HEAD_SLOTS);
 
   glg_sram_1r1w #(
       .DEPTH(DEPTH),
@@ -77,7 +76,7 @@ module glg_fifo_ram #(
       read_pending <= 1'b0;
       count <= '0;
     end else begin
-      head_count   <= head_kept + HEAD_W'(append);
+      head_count   <= head_next + HEAD_W'(bypass);
       read_pending <= ram_read;
       if (ram_write) begin
         wr_ptr <= (wr_ptr == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr + 1'b1;
@@ -90,13 +89,17 @@ module glg_fifo_ram #(
     end
   end
 
-  // head registers: shift on a pop, then append behind what is kept
+  // head registers: shift on a pop, then append the RAM word and the bypassed
+  // push behind what is kept
   always_ff @(posedge clk) begin
     if (do_pop) begin
       head_data[0] <= head_data[1];
     end
-    if (append) begin
-      head_data[head_kept[0]] <= append_data;
+    if (read_pending) begin
+      head_data[head_kept[0]] <= ram_data;
+    end
+    if (bypass) begin
+      head_data[head_next[0]] <= push_data;
     end
   end
 

@@ -38,7 +38,7 @@ module glg_fifo_ram_chk #(
 
   // a push skips the RAM only when nothing older waits in it
   bypass_order :
-  assert property (bypass |-> ram_count == '0 && !read_pending);
+  assert property (bypass |-> ram_count == '0);
 
   read_has_entry :
   assert property (ram_read |-> ram_count != '0);
