@@ -107,6 +107,21 @@ module glg_dram_queue
     return chosen;
   endfunction
 
+  // banks named by at least two rows, by a pairwise tree
+  function automatic logic [DRAM_BANKS-1:0] more_than_one(logic [ENTRIES-1:0][DRAM_BANKS-1:0] rows);
+    logic [ENTRIES-1:0][DRAM_BANKS-1:0] any_set;
+    logic [ENTRIES-1:0][DRAM_BANKS-1:0] two_set;
+    any_set = rows;
+    two_set = '0;
+    for (int width = ENTRIES / 2; width >= 1; width = width / 2) begin
+      for (int k = 0; k < width; k++) begin
+        two_set[k] = two_set[2*k] | two_set[2*k+1] | (any_set[2*k] & any_set[2*k+1]);
+        any_set[k] = any_set[2*k] | any_set[2*k+1];
+      end
+    end
+    return two_set[0];
+  endfunction
+
   vec_t younger[ENTRIES];
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -208,23 +223,24 @@ module glg_dram_queue
     end
   end
 
-  // per-bank summaries
+  // per-bank summaries, reduced over one-hot banks so no entry waits on the one before it
   vec_t live;
   logic [DRAM_BANKS-1:0] bank_aged_hit;
+  logic [ENTRIES-1:0][DRAM_BANKS-1:0] bank_onehot;
+  logic [ENTRIES-1:0][DRAM_BANKS-1:0] hit_rows;
   assign live = queued & ~blocked;
   always_comb begin
     bank_hit_any  = '0;
-    bank_hit_two  = '0;
     bank_aged_hit = '0;
     bank_demand   = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      if (queued[i] && hit[i]) begin
-        bank_hit_two[bank[i]] = bank_hit_two[bank[i]] | bank_hit_any[bank[i]];
-        bank_hit_any[bank[i]] = 1'b1;
-      end
-      if (live[i] && aged[i] && hit[i]) bank_aged_hit[bank[i]] = 1'b1;
-      if (queued[i]) bank_demand[bank[i]] = 1'b1;
+      bank_onehot[i] = DRAM_BANKS'(1) << bank[i];
+      hit_rows[i] = (queued[i] && hit[i]) ? bank_onehot[i] : '0;
+      bank_hit_any = bank_hit_any | hit_rows[i];
+      bank_aged_hit = bank_aged_hit | ((live[i] && aged[i] && hit[i]) ? bank_onehot[i] : '0);
+      bank_demand = bank_demand | (queued[i] ? bank_onehot[i] : '0);
     end
+    bank_hit_two = more_than_one(hit_rows);
   end
 
   assign any_ready = |live;
