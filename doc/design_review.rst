@@ -192,3 +192,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - serious
      - The register block decides once, from HANDOVER_BUSY in the cycle the frame start reaches it. A frame start that meets a hand-over keeps the active split, holds the new one back and flags SPLIT_DEFERRED, and the next frame start without a hand-over applies it. The cache takes the active split as it stands and starts no walk between the frame start and its sampling of the new modes.
      - ``dv/top`` random_deferred_split_1 to random_deferred_split_3, frame_start_at_handover_end; ``dv/regs`` test_split_held_in_handover; assertions split_requested and split_in_force
+   * - W15
+     - A reserved read's sector 0 chose its bank cycle before a W beat of the same port in the same cycle, so WREADY depended on ARVALID, ARADDR and ARLEN through the read decode and the booking logic. At full size this input-to-output path missed the 2,500 ps clock by 479 ps, and it cannot be registered without moving the write's exact latency.
+     - moderate
+     - A W beat chooses before sector 0 of a read in the same cycle, and later sectors of a read still choose first. The read handshake is the cycle that the latency counts from, so the read loses nothing, and WREADY now depends on registered state only.
+     - ``dv/rsv`` (every test), ``dv/top_rsv`` duplex_one_port, single_beat_rates; ``make formal-rsv_book-prove``; ``make synth-unit-axi_port``
