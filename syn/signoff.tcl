@@ -64,6 +64,62 @@ if { [file exists $drc_file] } {
   lappend failures "no router drc report"
 }
 
+# min and max port delays of the final constraints. A delay given without
+# -min or -max is written that way only when both are equal, so it counts
+# as neither.
+set port_delays [dict create]
+set sdc_unknown 0
+set f [open $::env(RESULTS_DIR)/6_final.sdc r]
+foreach line [split [read $f] "\n"] {
+  if { ![regexp {^set_(input|output)_delay\s} $line] } {
+    continue
+  }
+  if { ![regexp {\[get_ports \{([^\}]*)\}\]\s*$} $line -> patterns] } {
+    incr sdc_unknown
+    continue
+  }
+  set kinds {}
+  foreach kind {min max} {
+    if { [regexp "\\s-$kind\\s" $line] } {
+      lappend kinds $kind
+    }
+  }
+  foreach pattern $patterns {
+    set ports [get_ports -quiet $pattern]
+    if { [llength $ports] == 0 } {
+      incr sdc_unknown
+    }
+    foreach port $ports {
+      dict lappend port_delays [get_full_name $port] {*}$kinds
+    }
+  }
+}
+close $f
+
+set ports_checked 0
+set ports_missing 0
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  incr ports_checked
+  set kinds {}
+  if { [dict exists $port_delays [get_full_name $port]] } {
+    set kinds [dict get $port_delays [get_full_name $port]]
+  }
+  if { "min" ni $kinds || "max" ni $kinds } {
+    incr ports_missing
+    if { $ports_missing <= 10 } {
+      puts $report "port [get_full_name $port]: no separate min and max delay"
+    }
+  }
+}
+puts $report "ports without separate min and max delays: $ports_missing of $ports_checked"
+if { $ports_checked == 0 || $ports_missing != 0 } {
+  lappend failures "port delays"
+}
+if { $sdc_unknown != 0 } {
+  puts $report "final sdc: $sdc_unknown port delays not understood"
+  lappend failures "unparsed port delays"
+}
+
 foreach corner $::env(CORNERS) {
   set setup [sta::worst_slack -max -scene $corner]
   set hold [sta::worst_slack -min -scene $corner]
