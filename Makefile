@@ -115,7 +115,9 @@ FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NU
 SYNTH_FLOW = $(FLOW) GLG_BUILD=full GLG_TOP=glg_mss WORK_HOME=$(SYN_WORK)/full
 SYNTH_RESULTS = $(SYN_WORK)/full/results/asap7/glg_mss_full/base
 SYNTH_REPORTS = $(SYN_WORK)/full/reports/asap7/glg_mss_full/base
-PNR_UNITS ?= cache axi_port be_arb xbar dram_sched regs bank_quad slot_sched
+# the units that pass layout at the reduced size. A unit over about 40,000
+# cells is laid out as its sub-units, and the README lists those not yet done.
+PNR_UNITS ?= slot_sched bank_quad cache_walk regs_err
 
 # The twelve ports alone come to well over a million cells, too many for flat
 # synthesis on one host, so make synth times each top-level unit at full size
