@@ -91,6 +91,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_bank_quad``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +612.2 ps and hold +47.7 ps (WC), setup +1,032.2 ps and hold +0.2 ps (BC) | ``make pnr-bank_quad`` |
 | layout of ``glg_cache_walk`` (1,571 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +236.9 ps and hold +83.4 ps (WC), setup +352.2 ps and hold +36.2 ps (BC) | ``make pnr-cache_walk`` |
 | layout of ``glg_regs_err`` (2,294 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +40.8 ps and hold +95.0 ps (WC), setup +255.5 ps and hold +42.0 ps (BC) | ``make pnr-regs_err`` |
+| layout of ``glg_regs_stream`` (1,499 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +48.0 ps and hold +103.8 ps (WC), setup +264.2 ps and hold +45.1 ps (BC) | ``make pnr-regs_stream`` |
 | pre-placement worst slack at WC, reduced build, 2,500 ps clock | 0 or more | ``glg_xbar`` +253.0 ps, ``glg_be_arb`` +365.3 ps, ``glg_axi_port`` +144.4 ps, ``glg_bank_quad`` +552.1 ps, ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` +784.4 ps (the last three before the final constraint and skid-buffer changes) | synthesis of ``make pnr-<unit>``, timed with ``syn/timing.tcl`` |
 
 ## Known issues
@@ -98,7 +99,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | issue | reason |
 |---|---|
 | Timing of the full design is not signed off | Flat synthesis of the full build did not finish (stopped after 20 minutes), and the unit-by-unit run of one full-size partition was still in technology mapping after 98 minutes. At about 117,000 cells a port, the twelve ports of the full build alone come to over a million cells. |
-| Layout covers only some units | At the reduced size ``glg_cache`` (169,000 cells), ``glg_xbar`` (118,000), ``glg_axi_port`` (117,000), ``glg_be_arb`` (105,000) and ``glg_regs`` (49,000) are over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these only ``glg_cache_walk`` and ``glg_regs_err`` have been laid out so far, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` (26,367 cells) had +11.2 ps of WC setup slack after global routing and was still in detailed routing when this release was cut. ``glg_port_rd`` (36,549) was stopped in global routing for lack of time, at -22.4 ps WC setup after the clock-tree repair. Both ports are limited by the path from ``rsp.tag`` through ``slot_parity`` to ``done_rsp_parity``, which runs from input to output of the unit laid out alone although ``rsp`` comes from a flop of the response crossbar and ``done_rsp_parity`` ends in a flop of ``glg_axi_port``. ``glg_port_rsv`` (29,851), ``glg_xbar_rsp`` (31,905, read network), ``glg_xbar_rsv`` (25,757), ``glg_be_arb_quad`` (25,690), ``glg_tag`` (15,103), ``glg_mshr`` (29,495), ``glg_regs_part`` (20,297), ``glg_regs_stream`` (1,499) and ``glg_regs_dram`` (1,212) were synthesized but not laid out, because a layout of 25,000 cells took about two hours on the shared host. ``glg_xbar_req`` (51,652) and ``glg_dram_queue`` (46,487) are too large even alone and have no smaller unit of their own, and ``glg_dram_sched`` did not finish technology mapping. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
+| Layout covers only some units | At the reduced size ``glg_cache`` (169,000 cells), ``glg_xbar`` (118,000), ``glg_axi_port`` (117,000), ``glg_be_arb`` (105,000) and ``glg_regs`` (49,000) are over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these only ``glg_cache_walk``, ``glg_regs_err`` and ``glg_regs_stream`` have been laid out so far, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` (26,367 cells) had +11.2 ps of WC setup slack after global routing and was still in detailed routing when this release was cut. ``glg_port_rd`` (36,549) was stopped in global routing for lack of time, at -22.4 ps WC setup after the clock-tree repair. Both ports are limited by the path from ``rsp.tag`` through ``slot_parity`` to ``done_rsp_parity``, which runs from input to output of the unit laid out alone although ``rsp`` comes from a flop of the response crossbar and ``done_rsp_parity`` ends in a flop of ``glg_axi_port``. ``glg_port_rsv`` (29,851), ``glg_xbar_rsp`` (31,905, read network), ``glg_xbar_rsv`` (25,757), ``glg_be_arb_quad`` (25,690), ``glg_tag`` (15,103), ``glg_mshr`` (29,495), ``glg_regs_part`` (20,297) and ``glg_regs_dram`` (1,212) were synthesized but not laid out, because a layout of 25,000 cells took about two hours on the shared host. ``glg_xbar_req`` (51,652) and ``glg_dram_queue`` (46,487) are too large even alone and have no smaller unit of their own, and ``glg_dram_sched`` did not finish technology mapping. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
 | The netlist checks have not been run on ``glg_mss`` | The reduced ``glg_mss`` netlist was never synthesized, so ``make netlist-test`` and ``make netlist-reset`` were run on no top-level netlist. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
