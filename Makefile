@@ -93,17 +93,36 @@ test-top-rsv: run-top_rsv
 
 # elab: yosys reads the whole design and checks for latches, loops and bad nets.
 # An undriven net reaches the flattened netlist as an x constant, so any net
-# tied to x fails the check.
-ELAB_CHECK = hierarchy -top glg_mss; proc; flatten; opt_expr -mux_undef; opt_clean; \
+# tied to x fails the check. Every synthesis wrapper in rtl/syn is checked the
+# same way on both builds, with the macro-backed RAM wrappers and the macro
+# models in place of the behavioural RAMs, so that a wrapper cannot fall
+# behind the ports of its unit.
+ELAB_CHECK = proc; flatten; opt_expr -mux_undef; opt_clean; \
   check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr
+ELAB_WRAPPERS := $(sort $(basename $(notdir $(wildcard rtl/syn/*_flat.sv))))
+ELAB_SYN_FILES = $(filter-out rtl/glg_sram_1p.sv rtl/glg_sram_1r1w.sv,$(shell grep -v '^+' rtl/glg_$(1).f)) \
+  rtl/syn/glg_sram_1p_asap7.sv rtl/syn/glg_sram_1r1w_asap7.sv $(wildcard syn/models/*.v) \
+  $(addprefix rtl/syn/,$(addsuffix .sv,$(ELAB_WRAPPERS)))
+ELAB_SYN_DEFINES = $(patsubst +define+%,-D %,$(shell grep '^+define+' rtl/glg_$(1).f))
+ELAB_WRAPPER_SCRIPT = read_slang $(call ELAB_SYN_DEFINES,$(1)) $(call ELAB_SYN_FILES,$(1)) \
+  $(addprefix --top ,$(ELAB_WRAPPERS)); \
+  $(foreach top,$(ELAB_WRAPPERS),log -header $(top); design -push-copy; hierarchy -top $(top); \
+    $(ELAB_CHECK); write_rtlil $(BUILD)/elab_$(1)_$(top).il; design -pop;)
+x_nets_check = ! grep -E "^  connect .*[0-9]+'[01]*x" $(1) | cut -c1-160 | grep . \
+  || { echo "$(2): nets tied to x (undriven)"; exit 1; }
 
-elab: elab-reduced elab-full
+elab: elab-reduced elab-full elab-wrappers-reduced elab-wrappers-full
 
 elab-reduced elab-full: elab-%:
 	yosys -q -l $(BUILD)/elab_$*.log \
-	  -p 'read_slang -f rtl/glg_$*.f --top glg_mss; $(ELAB_CHECK); write_rtlil $(BUILD)/elab_$*.il'
-	@! grep -E "^  connect .*[0-9]+'[01]*x" $(BUILD)/elab_$*.il | cut -c1-160 | grep . \
-	  || { echo "elab-$*: nets tied to x (undriven)"; exit 1; }
+	  -p 'read_slang -f rtl/glg_$*.f --top glg_mss; hierarchy -top glg_mss; $(ELAB_CHECK); write_rtlil $(BUILD)/elab_$*.il'
+	@$(call x_nets_check,$(BUILD)/elab_$*.il,elab-$*)
+
+.PHONY: elab-wrappers-reduced elab-wrappers-full
+elab-wrappers-reduced elab-wrappers-full: elab-wrappers-%:
+	test -n "$(ELAB_WRAPPERS)"
+	yosys -q -l $(BUILD)/elab_wrappers_$*.log -p '$(call ELAB_WRAPPER_SCRIPT,$*)'
+	@for top in $(ELAB_WRAPPERS); do $(call x_nets_check,$(BUILD)/elab_$*_$$top.il,elab-wrappers-$* $$top); done
 
 model:
 	$(MAKE) -f model/model.mk model

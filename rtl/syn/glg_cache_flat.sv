@@ -43,7 +43,6 @@ module glg_cache_flat
     input logic drain_busy,
     output logic handover_busy,
     output logic handover_done,
-    output logic split_deferred,
 
     output event_t evt,
     output logic   init_done
@@ -96,27 +95,26 @@ module glg_cache_flat
   glg_cache #(
       .PART(0)
   ) u_cache (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg           (cfg),
-      .frame_start   (frame_start),
-      .lane          (lane),
-      .bank_req      (bank),
-      .int_rd_valid  (int_rd_valid),
-      .int_rd        (int_rd),
-      .int_ack_valid (int_ack_valid),
-      .int_ack       (int_ack),
-      .rrsp          (rsp_rd),
-      .wrsp          (rsp_wr),
-      .dram          (dram),
-      .handover_ways (handover_ways),
-      .drain_mark    (drain_mark),
-      .drain_busy    (drain_busy),
-      .handover_busy (handover_busy),
-      .handover_done (handover_done),
-      .split_deferred(split_deferred),
-      .evt           (evt),
-      .init_done     (init_done)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .frame_start  (frame_start),
+      .lane         (lane),
+      .bank_req     (bank),
+      .int_rd_valid (int_rd_valid),
+      .int_rd       (int_rd),
+      .int_ack_valid(int_ack_valid),
+      .int_ack      (int_ack),
+      .rrsp         (rsp_rd),
+      .wrsp         (rsp_wr),
+      .dram         (dram),
+      .handover_ways(handover_ways),
+      .drain_mark   (drain_mark),
+      .drain_busy   (drain_busy),
+      .handover_busy(handover_busy),
+      .handover_done(handover_done),
+      .evt          (evt),
+      .init_done    (init_done)
   );
 
 endmodule

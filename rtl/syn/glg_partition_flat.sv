@@ -67,7 +67,6 @@ module glg_partition_flat
     output event_t evt,
     output logic   handover_busy,
     output logic   handover_done,
-    output logic   split_deferred,
     output logic   init_done
 );
 
@@ -135,30 +134,29 @@ module glg_partition_flat
   glg_partition #(
       .PART(0)
   ) u_partition (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg           (cfg),
-      .chirp_start   (chirp_start),
-      .frame_start   (frame_start),
-      .sp_lane       (s_lane),
-      .dram_lane     (d_lane),
-      .sp_rrsp       (s_rrsp),
-      .sp_wrsp       (s_wrsp),
-      .dram_rrsp     (d_rrsp),
-      .dram_wrsp     (d_wrsp),
-      .rsv_lane      (r_lane),
-      .rsv_rsp       (r_rsp),
-      .grant         (grant),
-      .owns_any      (owns_any),
-      .full_table    (full_table),
-      .inflight      (inflight),
-      .handover_ways (handover_ways),
-      .phy           (phy),
-      .evt           (evt),
-      .handover_busy (handover_busy),
-      .handover_done (handover_done),
-      .split_deferred(split_deferred),
-      .init_done     (init_done)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .chirp_start  (chirp_start),
+      .frame_start  (frame_start),
+      .sp_lane      (s_lane),
+      .dram_lane    (d_lane),
+      .sp_rrsp      (s_rrsp),
+      .sp_wrsp      (s_wrsp),
+      .dram_rrsp    (d_rrsp),
+      .dram_wrsp    (d_wrsp),
+      .rsv_lane     (r_lane),
+      .rsv_rsp      (r_rsp),
+      .grant        (grant),
+      .owns_any     (owns_any),
+      .full_table   (full_table),
+      .inflight     (inflight),
+      .handover_ways(handover_ways),
+      .phy          (phy),
+      .evt          (evt),
+      .handover_busy(handover_busy),
+      .handover_done(handover_done),
+      .init_done    (init_done)
   );
 
 endmodule
