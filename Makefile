@@ -137,14 +137,28 @@ SYNTH_REPORTS = $(SYN_WORK)/full/reports/asap7/glg_mss_full/base
 PNR_UNITS ?= cache axi_port be_arb xbar dram_sched regs bank_quad slot_sched
 
 # The twelve ports alone come to well over a million cells, too many for flat
-# synthesis on one host, so make synth times each top-level unit at full size
-# from the same config and constraints. The partition carries the
-# cache, tag, miss handling, arbiter, banks, atomics, slot table and DRAM
-# scheduler. glg_mss itself adds only the timing-engine input flops.
-SYNTH_UNITS ?= partition axi_port xbar regs
+# synthesis on one host, so make synth maps and times each unit at full size
+# from the same config and constraints: the port, the crossbar, the registers,
+# and the units of a partition (the cache with its tag and miss handling, the
+# quadrant arbiter, the banks with the atomics, the DRAM scheduler and the slot
+# table). glg_mss and glg_partition add only wiring and the timing-engine
+# input flops. Every run keeps the modules above the platform's minimum size
+# and maps them one at a time (SYNTH_HIERARCHICAL), because technology mapping
+# of a flat port or partition did not finish in 98 minutes.
+SYNTH_UNITS ?= axi_port xbar cache regs be_arb bank dram_sched slot_sched
+SYNTH_DETAIL_UNITS ?= axi_port xbar cache
+SYNTH_HIER_ARGS = SYNTH_HIERARCHICAL=1
+UNIT_WORK = $(SYN_WORK)/units
+unit_results = $(UNIT_WORK)/results/asap7/$(call UNIT_TOP,$(1))_full/base
+unit_reports = $(UNIT_WORK)/reports/asap7/$(call UNIT_TOP,$(1))_full/base
+unit_logs = $(UNIT_WORK)/logs/asap7/$(call UNIT_TOP,$(1))_full/base
+# the flow's run target logs no run time, so it is measured the flow's way
+RUN_TIME = /usr/bin/time -f 'Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB.'
 
 synth: $(addprefix synth-unit-,$(SYNTH_UNITS))
-	cat $(foreach u,$(SYNTH_UNITS),$(SYN_WORK)/$(call UNIT_TOP,$(u))_full_unit_paths.rpt)
+	python3 syn/synth_summary.py --work $(UNIT_WORK) --syn $(SYN_WORK) \
+	  --units $(foreach u,$(SYNTH_UNITS),$(u):$(call UNIT_TOP,$(u))) --detail $(SYNTH_DETAIL_UNITS) \
+	  --out $(SYN_WORK)/synth_summary.txt
 
 # flat synthesis of the whole design, kept for hosts with the memory for it
 synth-flat:
@@ -165,37 +179,50 @@ UNIT_ARGS = GLG_TOP=$(call UNIT_TOP,$(1)) \
 
 # one unit alone at full size, timed like the whole design
 synth-unit-%:
-	$(FLOW) GLG_BUILD=full $(call UNIT_ARGS,$*) WORK_HOME=$(SYN_WORK)/units synth
-	python3 syn/unit_paths.py units \
-	  --rtlil $(SYN_WORK)/units/results/asap7/$(call UNIT_TOP,$*)_full/base/1_1_yosys_canonicalize.rtlil \
+	$(FLOW) GLG_BUILD=full $(call UNIT_ARGS,$*) $(SYNTH_HIER_ARGS) WORK_HOME=$(UNIT_WORK) synth
+	python3 syn/unit_paths.py units --rtlil $(call unit_results,$*)/1_1_yosys_canonicalize.rtlil \
 	  --out $(SYN_WORK)/units_$*.tcl
-	GLG_UNITS_TCL=$(SYN_WORK)/units_$*.tcl $(FLOW) GLG_BUILD=full $(call UNIT_ARGS,$*) \
-	  WORK_HOME=$(SYN_WORK)/units run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing
-	python3 syn/unit_paths.py report \
-	  --rtlil $(SYN_WORK)/units/results/asap7/$(call UNIT_TOP,$*)_full/base/1_1_yosys_canonicalize.rtlil \
-	  --dir $(SYN_WORK)/units/reports/asap7/$(call UNIT_TOP,$*)_full/base/units \
-	  --out $(SYN_WORK)/$(call UNIT_TOP,$*)_full_unit_paths.rpt
+	GLG_UNITS_TCL=$(SYN_WORK)/units_$*.tcl $(RUN_TIME) -o $(call unit_logs,$*)/synth_timing.time $(FLOW) GLG_BUILD=full $(call UNIT_ARGS,$*) $(SYNTH_HIER_ARGS) \
+	  WORK_HOME=$(UNIT_WORK) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing
+	python3 syn/unit_paths.py report --rtlil $(call unit_results,$*)/1_1_yosys_canonicalize.rtlil \
+	  --dir $(call unit_reports,$*)/units --out $(SYN_WORK)/$(call UNIT_TOP,$*)_full_unit_paths.rpt
 
-# netlist checks on the reduced glg_mss after synthesis. Verilator cannot read
-# the library's flop primitives, so the flow's flop models stand in there, and
-# the reset check in icarus keeps the library models, which start from x.
+# netlist checks on the reduced glg_mss after synthesis. Verilator takes many
+# minutes per hundred thousand library cell instances, so for the top-level
+# test yosys puts each cell's liberty function in its place and Verilator reads
+# that netlist. The reset check in icarus keeps the library models, which start
+# from x.
 NETLIST_WORK = $(SYN_WORK)/netlist
 NETLIST = $(NETLIST_WORK)/results/asap7/glg_mss_reduced/base/1_2_yosys.v
 GATE_BUILD = $(abspath $(BUILD))/gate
+GATE_SIM_NETLIST = $(GATE_BUILD)/glg_mss_cells.v
 ASAP7_VERILOG = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_COMB = $(addprefix $(ASAP7_VERILOG)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
   asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_CELL_LIBS = $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz \
+  asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib)
 GATE_MACROS = $(wildcard $(CURDIR)/syn/models/*.v)
+GATE_MACRO_LIBS = $(addprefix $(ASAP7_LIB)/,$(addsuffix .lib,$(basename $(notdir $(GATE_MACROS)))))
 NETLIST_TESTS ?= smoke_scratchpad cache_fill_evict
+GATE_CELLS_SCRIPT = $(foreach lib,$(ASAP7_CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
+  read_liberty -lib $(GATE_MACRO_LIBS); read_verilog $(NETLIST); hierarchy -check -top glg_mss; \
+  flatten; opt_clean -purge; check -assert; write_verilog -noattr $(GATE_SIM_NETLIST)
 
+# The reduced glg_mss is mapped module by module like the units. The netlist
+# serves only simulation, so ABC's area script stands in for the speed script,
+# whose five mapping rounds take most of the run time.
 netlist:
-	$(FLOW) GLG_BUILD=reduced GLG_TOP=glg_mss WORK_HOME=$(NETLIST_WORK) synth
+	$(FLOW) GLG_BUILD=reduced GLG_TOP=glg_mss WORK_HOME=$(NETLIST_WORK) $(SYNTH_HIER_ARGS) ABC_AREA=1 \
+	  $(NETLIST)
 
 netlist-test: netlist
+	mkdir -p $(GATE_BUILD)
+	yosys -q -l $(GATE_BUILD)/cells.log -p '$(GATE_CELLS_SCRIPT)'
 	$(MAKE) -C dv/top suite COVERAGE=0 TESTS="$(NETLIST_TESTS)" SIM_BUILD=$(GATE_BUILD)/top \
-	  VERILOG_SOURCES="$(CURDIR)/rtl/glg_pkg.sv $(NETLIST) $(ASAP7_COMB) $(ASAP7_VERILOG)/dff.v \
-	  $(CURDIR)/dv/gate/asap7_dff_verilator.v $(GATE_MACROS) $(CURDIR)/dv/common/glg_dram_model.sv \
-	  $(CURDIR)/dv/top/tb_glg.sv" \
+	  VERILOG_SOURCES="$(CURDIR)/rtl/glg_pkg.sv $(GATE_SIM_NETLIST) $(GATE_MACROS) \
+	  $(CURDIR)/dv/common/glg_dram_model.sv $(CURDIR)/dv/top/tb_glg.sv" \
 	  EXTRA_ARGS="+define+GLG_REDUCED -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1"
 
 netlist-reset: netlist
@@ -203,8 +230,9 @@ netlist-reset: netlist
 	rm -f $(GATE_BUILD)/reset.vvp
 	iverilog -g2012 -DGLG_REDUCED -s tb_gate_reset -o $(GATE_BUILD)/reset.vvp rtl/glg_pkg.sv $(NETLIST) \
 	  $(ASAP7_COMB) $(ASAP7_VERILOG)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(GATE_MACROS) \
-	  dv/gate/tb_gate_reset.sv 2>&1 | grep -v 'sorry: ifnone' || true
-	vvp -n $(GATE_BUILD)/reset.vvp | tee $(GATE_BUILD)/reset.log
+	  dv/gate/tb_gate_reset.sv > $(GATE_BUILD)/reset_build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(GATE_BUILD)/reset_build.log; exit 1; }
+	set -o pipefail; vvp -n $(GATE_BUILD)/reset.vvp | tee $(GATE_BUILD)/reset.log
 	grep -q '^PASS' $(GATE_BUILD)/reset.log
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))

@@ -40,6 +40,13 @@ if { [llength $flop_ports] > 0 } {
   set_input_delay -max [expr {$clk_period * 0.10}] {*}$io_clock $flop_ports
 }
 
+# glg_mss registers the hand-over ways on their way to the ports, so a port
+# laid out alone sees them from a flop too. The quadrant arbiter gets them
+# through the cache's split decode and keeps the 40% input delay.
+if { [llength [get_ports -quiet arready]] > 0 } {
+  set_input_delay -max [expr {$clk_period * 0.10}] {*}$io_clock [get_ports -quiet handover_ways*]
+}
+
 # reset leaves a synchronizer in this clock domain early in the cycle
 set_input_delay -max [expr {$clk_period * 0.20}] {*}$io_clock [get_ports -quiet rst_n]
 

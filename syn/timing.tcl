@@ -18,7 +18,8 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
 source $::env(GLG_UNITS_TCL)
 set members [dict create]
 foreach reg [all_registers -cells] {
-  set name [get_full_name $reg]
+  # a netlist with kept modules names its instances with / between levels
+  set name [string map {/ .} [get_full_name $reg]]
   foreach entry $units {
     lassign $entry unit include exclude
     if { [regexp $include $name] && ![regexp $exclude $name] } {
@@ -38,5 +39,9 @@ dict for {unit cells} $members {
     -group_path_count 1000000 -endpoint_path_count 1]
   set f [open $unit_dir/failing_$unit.txt w]
   puts $f "[llength $failing] [llength $cells]"
+  foreach path $failing {
+    puts $f [format "%s %s %s" [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+  }
   close $f
 }

@@ -97,12 +97,25 @@ def write_report(args):
             rows.append((unit, None, 0))
             continue
         failing = 0
+        groups = {}
         count_file = os.path.join(args.dir, f"failing_{unit}.txt")
         if os.path.exists(count_file):
-            failing = int(open(count_file).read().split()[0])
+            count_lines = open(count_file).read().splitlines()
+            failing = int(count_lines[0].split()[0])
+            for line in count_lines[1:]:
+                slack, start, end = line.split()
+                shape = tuple(re.sub(r"\[\d+\]", "[]", p) for p in (start, end))
+                worst, count = groups.get(shape, (0.0, 0))
+                groups[shape] = (min(worst, float(slack)), count + 1)
+            if len(count_lines) - 1 != failing:
+                sys.exit(f"{count_file}: {failing} failing endpoints but {len(count_lines) - 1} listed")
         worst = min(c["slack"] for c in checks) * 1e12
         rows.append((unit, worst, failing))
         lines = [f"== {unit}"]
+        if groups:
+            lines.append("failing endpoints by start and end (worst slack ps, endpoints):")
+            for (start, end), (worst, count) in sorted(groups.items(), key=lambda g: g[1][0]):
+                lines.append(f"  {worst:8.1f} {count:5d}  {start} -> {end}")
         seen = set()
         for check in sorted(checks, key=lambda c: c["slack"]):
             shape = tuple(re.sub(r"\[\d+\]", "[]", check[k]) for k in ("startpoint", "endpoint"))
@@ -113,7 +126,7 @@ def write_report(args):
             cells = {p["instance"] for p in points if p.get("instance")}
             start = check["startpoint"]
             end = check["endpoint"]
-            start_unit = owner(re.sub(r"\$.*$", "", start), paths, top)
+            start_unit = owner(re.sub(r"\$.*$", "", start.replace("/", ".")), paths, top)
             lines.append(f"slack {check['slack'] * 1e12:.1f} ps, {len(cells)} cells")
             lines.append(f"  from {start} ({start_unit})")
             lines.append(f"  to   {end}")
