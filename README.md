@@ -39,7 +39,7 @@ The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | unit testbenches, the reference model's own checks and the two top-level suites (cocotb on Verilator, assertions on) |
-| `make elab` | Yosys reads both builds and rejects latches, combinational loops and undriven or multiply driven nets |
+| `make elab` | Yosys reads both builds, and every synthesis wrapper in `rtl/syn` on both, and rejects latches, combinational loops and undriven or multiply driven nets |
 | `make coverage` | line and branch coverage of the design files over every suite, merged, with the checkers' cover points |
 | `make formal` | SymbiYosys proofs of slot exclusivity, reserved booking, per-ID order and single MSHR allocation (`doc/formal.rst`) |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
@@ -91,13 +91,96 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_bank_quad``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +612.2 ps and hold +47.7 ps (WC), setup +1,032.2 ps and hold +0.2 ps (BC) | ``make pnr-bank_quad`` |
 | pre-placement worst slack at WC, reduced build, 2,500 ps clock | 0 or more | ``glg_xbar`` +253.0 ps, ``glg_be_arb`` +365.3 ps, ``glg_axi_port`` +144.4 ps, ``glg_bank_quad`` +552.1 ps, ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` +784.4 ps (the last three before the final constraint and skid-buffer changes) | synthesis of ``make pnr-<unit>``, timed with ``syn/timing.tcl`` |
 
+## Synthesis
+
+`make synth` maps and times every unit alone at full size (the full build, 1,024 sets a partition) on ASAP7 at the slow corner (WC), with the block's constraints and the 2,500 ps clock, before placement. A unit with interface ports is synthesized through its wrapper in `rtl/syn`, which brings the interface signals out to ports. Every run uses the flow's hierarchical synthesis: modules above the platform's minimum size are kept and mapped one at a time, because technology mapping of a flat port or partition did not finish. RAMs above 2 Kib go to the fakeram and fakeregfile macros. `glg_mss` and `glg_partition` add only wiring and the timing-engine input flops, so they are not synthesized as a whole. `make synth-unit-<unit>` runs one unit, and `make synth` runs them in turn (at most two at once with `make -j 2 synth`) and ends with one summary table and the failing paths of every unit, grouped by start and end point. The run times are wall-clock times on a shared eight-core host and include the timing step.
+
+| unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
+|---|---|---|---|---|---|---|
+| ``glg_axi_port`` | 131,206 | 21,736 | 21,854 | -478.9 ps | 19 min | ``make synth-unit-axi_port`` |
+| ``glg_xbar`` | 513,034 | 69,448 | 55,680 | not timed | 91 min, and the timing step stopped after 29 min | ``make synth-unit-xbar`` |
+| ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 181,275 | 45,703 | 23,957 | -156.5 ps | 18 min | ``make synth-unit-cache`` |
+| ``glg_be_arb`` | 110,318 | 15,296 | 20,304 | +221.5 ps | 10 min | ``make synth-unit-be_arb`` |
+| ``glg_slot_sched`` | 9,013 | 919 | 269 | +965.8 ps | 2 min | ``make synth-unit-slot_sched`` |
+
+Cells and flops of the kept modules of the three largest units, each including its own kept submodules:
+
+| unit | instance | module | cells | flops |
+|---|---|---|---|---|
+| ``glg_axi_port`` | ``u_axi_port`` | ``glg_axi_port`` | 131,205 | 21,854 |
+|  | ``u_axi_port.u_be.u_rd`` | ``glg_port_rd`` | 38,227 | 6,598 |
+|  | ``u_axi_port.u_be.u_rd.u_gen`` | ``glg_port_burst`` | 587 | 68 |
+|  | ``u_axi_port.u_be.u_rd.u_mapq`` | ``glg_port_mapq`` | 4,456 | 1,004 |
+|  | ``u_axi_port.u_be.u_rd.u_order`` | ``glg_port_order`` | 10,376 | 1,561 |
+|  | ``u_axi_port.u_be.u_rd.u_rob`` | ``glg_port_rob`` | 18,993 | 3,445 |
+|  | ``u_axi_port.u_be.u_rd_skid`` | ``glg_port_skid`` | 2,881 | 710 |
+|  | ``u_axi_port.u_be.u_w_fifo`` | ``glg_fifo`` | 11,292 | 2,317 |
+|  | ``u_axi_port.u_be.u_wr`` | ``glg_port_wr`` | 28,009 | 4,297 |
+|  | ``u_axi_port.u_be.u_wr.u_gen`` | ``glg_port_burst`` | 587 | 68 |
+|  | ``u_axi_port.u_be.u_wr.u_mapq`` | ``glg_port_mapq`` | 4,897 | 1,004 |
+|  | ``u_axi_port.u_be.u_wr.u_order`` | ``glg_port_order`` | 10,399 | 1,561 |
+|  | ``u_axi_port.u_be.u_wr_skid`` | ``glg_port_skid`` | 2,881 | 710 |
+|  | ``u_axi_port.u_map_rd`` | ``glg_cube_map`` | 4,932 | 248 |
+|  | ``u_axi_port.u_map_wr`` | ``glg_cube_map`` | 4,826 | 248 |
+|  | ``u_axi_port.u_rsv`` | ``glg_port_rsv`` | 32,499 | 5,922 |
+|  | ``u_axi_port.u_rsv.u_book`` | ``glg_rsv_book`` | 7,177 | 1,060 |
+|  | ``u_axi_port.u_rsv.u_rd_front`` | ``glg_rsv_rd_front`` | 4,604 | 856 |
+|  | ``u_axi_port.u_rsv.u_rd_front.u_agu`` | ``glg_rsv_agu`` | 618 | 73 |
+|  | ``u_axi_port.u_rsv.u_rd_ret`` | ``glg_rsv_rd_ret`` | 11,299 | 2,173 |
+|  | ``u_axi_port.u_rsv.u_wr_front`` | ``glg_rsv_wr_front`` | 5,079 | 1,027 |
+|  | ``u_axi_port.u_rsv.u_wr_front.u_agu`` | ``glg_rsv_agu`` | 618 | 73 |
+| ``glg_xbar`` | ``u_xbar`` | ``glg_xbar`` | 512,898 | 55,680 |
+|  | ``u_xbar.u_req`` | ``glg_xbar_req`` | 231,933 | 24,932 |
+|  | ``u_xbar.u_rrsp`` | ``glg_xbar_rsp`` | 102,578 | 14,388 |
+|  | ``u_xbar.u_rsv`` | ``glg_xbar_rsv`` | 146,124 | 11,880 |
+|  | ``u_xbar.u_wrsp`` | ``glg_xbar_rsp`` | 31,825 | 4,352 |
+| ``glg_cache`` | ``u_cache`` | ``glg_cache`` | 181,270 | 23,957 |
+|  | ``u_cache.u_dram`` | ``glg_cache_dram`` | 13,362 | 2,232 |
+|  | ``u_cache.u_dram.u_queue`` | ``glg_fifo`` | 6,963 | 1,345 |
+|  | ``u_cache.u_mshr`` | ``glg_mshr`` | 30,668 | 2,691 |
+|  | ``u_cache.u_mshr.u_apply`` | ``glg_mshr_apply`` | 5,727 | 0 |
+|  | ``u_cache.u_mshr.u_apply.u_alu`` | ``glg_amo_alu`` | 4,263 | 0 |
+|  | ``u_cache.u_mshr.u_pick`` | ``glg_rr_arb`` | 366 | 32 |
+|  | ``u_cache.u_mshr.u_targets`` | ``glg_sram_1r1w`` | 702 | 1 |
+|  | ``u_cache.u_quad`` | ``glg_cache_quad`` | 32,980 | 5,700 |
+|  | ``u_cache.u_quad.g_quad[0].u_queue`` | ``glg_fifo`` | 7,379 | 1,425 |
+|  | ``u_cache.u_quad.g_quad[1].u_queue`` | ``glg_fifo`` | 7,379 | 1,425 |
+|  | ``u_cache.u_quad.g_quad[2].u_queue`` | ``glg_fifo`` | 7,379 | 1,425 |
+|  | ``u_cache.u_quad.g_quad[3].u_queue`` | ``glg_fifo`` | 7,379 | 1,425 |
+|  | ``u_cache.u_ratio`` | ``glg_cache_ratio`` | 1,960 | 133 |
+|  | ``u_cache.u_rrsp.u_fifo`` | ``glg_fifo`` | 22,603 | 4,305 |
+|  | ``u_cache.u_tag`` | ``glg_tag`` | 21,463 | 2,803 |
+|  | ``u_cache.u_tag.u_tags`` | ``glg_sram_1r1w`` | 6,504 | 3 |
+|  | ``u_cache.u_victim.u_repl`` | ``glg_tag_repl`` | 2,750 | 0 |
+|  | ``u_cache.u_walk`` | ``glg_cache_walk`` | 1,594 | 193 |
+|  | ``u_cache.u_wb`` | ``glg_mshr_wb`` | 43,349 | 4,248 |
+|  | ``u_cache.u_wrsp.u_fifo`` | ``glg_fifo`` | 6,462 | 1,217 |
+
+The failing paths at WC are these, all in the RTL of `main` at the time of the run:
+
+| unit | path | slack | endpoints |
+|---|---|---|---|
+| ``glg_axi_port`` | ``arlen`` to ``wready``: the reserved read front end decodes ``arlen`` into ``rd_head_open``, the booking logic turns that into ``rsv_wready``, and the W ready mux follows (20 cells) | -478.9 ps | 1 |
+| ``glg_axi_port`` | ``arlen`` to ``arready`` through the same ``rd_head_open`` decode and ``rsv_arready`` (9 cells) | -46.9 ps | 1 |
+| ``glg_cache`` | ``u_tag.sel_last`` through its fan-out buffers, the set select, victim choice in ``glg_tag_repl``, ``evict_room`` of the quadrant queues and the lookup accept, to the incrementers of the miss-rate counters in ``glg_cache_ratio`` (``snap_lookups``, ``snap_misses``, ``lookups``, ``misses``, ``snap_valid``), 61 cells | -156.5 to -120.4 ps | 65 |
+
+Both port paths are input to output, which the constraints give 20% of the period.
+
+The following was not measured in this release:
+
+| item | reason |
+|---|---|
+| worst slack of ``glg_xbar`` | The crossbar was synthesized (87 minutes, most of it technology mapping of ``glg_xbar_req``), but the first timing update of its 513,034 cells had not ended after 29 minutes and was stopped. |
+| ``glg_regs``, ``glg_bank`` and ``glg_dram_sched`` at full size | Not run for lack of time. The targets (``make synth-unit-regs``, ``make synth-unit-bank``, ``make synth-unit-dram_sched``) exist. |
+| ``glg_mss`` and ``glg_partition`` as a whole | Not synthesized. Their own logic is wiring and input flops, and paths between units are covered only by the port delays of the constraints. |
+
 ## Known issues
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | Flat synthesis of the full build did not finish (stopped after 20 minutes), and the unit-by-unit run of one full-size partition was still in technology mapping after 98 minutes. At about 117,000 cells a port, the twelve ports of the full build alone come to over a million cells. |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole. At WC before placement ``glg_axi_port`` fails by 478.9 ps and ``glg_cache`` by 156.5 ps, the timing of ``glg_xbar`` did not finish, and ``glg_regs``, ``glg_bank`` and ``glg_dram_sched`` were not run at full size in this release. |
 | Layout covers only small units | ``glg_cache`` (169,000 cells at the reduced size), ``glg_xbar`` (118,000), ``glg_axi_port`` (117,000), ``glg_be_arb`` (105,000) and ``glg_regs`` (49,000) are beyond the memory of the layout host, and ``glg_dram_sched`` did not finish technology mapping. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. |
-| The netlist checks have not been run on ``glg_mss`` | The reduced ``glg_mss`` netlist was never synthesized, so ``make netlist-test`` and ``make netlist-reset`` were run on no top-level netlist. |
+| The netlist checks have not been run on ``glg_mss`` | Synthesis of the reduced ``glg_mss`` for the checks (``make netlist``, hierarchical, ABC's area script) was still in technology mapping at the end of this release's session, so ``make netlist-test`` and ``make netlist-reset`` have run on no top-level netlist. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
 | Reserved read bursts of two to five beats, and single-beat reads that do not continue the previous burst, leave gaps | The next AR is seen only after the current handshake and takes five cycles to decode. Only a single-beat read of the next sector is decoded ahead. Reserved writes and best-effort ports run at one sector a cycle with any single-beat bursts. |
