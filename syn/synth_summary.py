@@ -160,7 +160,7 @@ def main():
         lines.append(f"{unit}: modules kept by hierarchical synthesis, cells and flops including "
                      "their own kept submodules")
         lines.append(f"  {'instance':44} {'module':20} {'cells':>8} {'flops':>7}")
-        lines.append(f"  {'(top, not kept)':44} {top:20} {local['cells']:8d} {local['flops']:7d}")
+        lines.append(f"  {'(top, own cells)':44} {top:20} {local['cells']:8d} {local['flops']:7d}")
         for path, module, sub, _ in rows:
             lines.append(f"  {path:44} {module:20} {sub['cells']:8d} {sub['flops']:7d}")
     lines.append("")
