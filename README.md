@@ -102,6 +102,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 181,275 | 45,703 | 23,957 | -156.5 ps | 18 min | ``make synth-unit-cache`` |
 | ``glg_regs`` | 110,039 | 14,434 | 16,377 | +159.4 ps | 6 min | ``make synth-unit-regs`` |
 | ``glg_be_arb`` | 110,318 | 15,296 | 20,304 | +221.5 ps | 10 min | ``make synth-unit-be_arb`` |
+| ``glg_dram_sched`` | 144,497 | 18,920 | 11,584 | -1,419.0 ps | 11 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 9,013 | 919 | 269 | +965.8 ps | 2 min | ``make synth-unit-slot_sched`` |
 
 Cells and flops of the kept modules of the three largest units, each including its own kept submodules:
@@ -163,6 +164,7 @@ The failing paths at WC are these, all in the RTL of `main` at the time of the r
 |---|---|---|---|
 | ``glg_axi_port`` | ``arlen`` to ``wready``: the reserved read front end decodes ``arlen`` into ``rd_head_open``, the booking logic turns that into ``rsv_wready``, and the W ready mux follows (20 cells) | -478.9 ps | 1 |
 | ``glg_axi_port`` | ``arlen`` to ``arready`` through the same ``rd_head_open`` decode and ``rsv_arready`` (9 cells) | -46.9 ps | 1 |
+| ``glg_dram_sched`` | ``u_read_queue.queued`` through the read queue's age and conflict search (``rq_aged_conflict``), the forced precharge and column eligibility of each bank (``rq_pre_force``, ``bank_col_ok``), the write queue's column choice (``wq_col_bank``) and the bank timer update, to ``u_bank.wtr_count`` (84 cells). The same decision reaches the other bank timers, the open rows, the command outputs and the queues, from ``u_read_queue.queued`` and ``u_write_queue.promoted`` | -1,419.0 to -153.3 ps | 1,505 |
 | ``glg_cache`` | ``u_tag.sel_last`` through its fan-out buffers, the set select, victim choice in ``glg_tag_repl``, ``evict_room`` of the quadrant queues and the lookup accept, to the incrementers of the miss-rate counters in ``glg_cache_ratio`` (``snap_lookups``, ``snap_misses``, ``lookups``, ``misses``, ``snap_valid``), 61 cells | -156.5 to -120.4 ps | 65 |
 
 Both port paths are input to output, which the constraints give 20% of the period.
@@ -172,14 +174,14 @@ The following was not measured in this release:
 | item | reason |
 |---|---|
 | worst slack of ``glg_xbar`` | The crossbar was synthesized (87 minutes, most of it technology mapping of ``glg_xbar_req``), but the first timing update of its 513,034 cells had not ended after 29 minutes and was stopped. |
-| ``glg_bank`` and ``glg_dram_sched`` at full size | Not run for lack of time. The targets (``make synth-unit-bank``, ``make synth-unit-dram_sched``) exist. |
+| ``glg_bank`` at full size | Not run for lack of time. The targets (``make synth-unit-bank``) exist. |
 | ``glg_mss`` and ``glg_partition`` as a whole | Not synthesized. Their own logic is wiring and input flops, and paths between units are covered only by the port delays of the constraints. |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole. At WC before placement ``glg_axi_port`` fails by 478.9 ps and ``glg_cache`` by 156.5 ps, the timing of ``glg_xbar`` did not finish, and ``glg_bank`` and ``glg_dram_sched`` were not run at full size in this release. |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole. At WC before placement ``glg_dram_sched`` fails by 1,419.0 ps, ``glg_axi_port`` by 478.9 ps and ``glg_cache`` by 156.5 ps, the timing of ``glg_xbar`` did not finish, and ``glg_bank`` was not run at full size in this release. |
 | Layout covers only small units | ``glg_cache`` (169,000 cells at the reduced size), ``glg_xbar`` (118,000), ``glg_axi_port`` (117,000), ``glg_be_arb`` (105,000) and ``glg_regs`` (49,000) are beyond the memory of the layout host, and ``glg_dram_sched`` did not finish technology mapping. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. |
 | The netlist checks have not been run on ``glg_mss`` | Synthesis of the reduced ``glg_mss`` for the checks (``make netlist``, hierarchical, ABC's area script) was still in technology mapping at the end of this release's session, so ``make netlist-test`` and ``make netlist-reset`` have run on no top-level netlist. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
