@@ -93,7 +93,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 
 ## Synthesis
 
-`make synth` maps and times every unit alone at full size (the full build, 1,024 sets a partition) on ASAP7 at the slow corner (WC), with the block's constraints and the 2,500 ps clock, before placement. A unit with interface ports is synthesized through its wrapper in `rtl/syn`, which brings the interface signals out to ports. Every run uses the flow's hierarchical synthesis: modules above the platform's minimum size are kept and mapped one at a time, because technology mapping of a flat port or partition did not finish. RAMs above 2 Kib go to the fakeram and fakeregfile macros. `glg_mss` and `glg_partition` add only wiring and the timing-engine input flops, so they are not synthesized as a whole. `make synth-unit-<unit>` runs one unit, and `make synth` runs them in turn (at most two at once with `make -j 2 synth`) and ends with one summary table and the failing paths of every unit, grouped by start and end point. It exits with an error when a unit has negative slack. The run times are wall-clock times on a shared eight-core host and include the timing step.
+`make synth` maps and times every unit alone at full size (the full build, 1,024 sets a partition) on ASAP7 at the slow corner (WC), with the block's constraints and the 2,500 ps clock, before placement. A unit with interface ports is synthesized through its wrapper in `rtl/syn`, which brings the interface signals out to ports. Every run uses the flow's hierarchical synthesis: modules above the platform's minimum size are kept and mapped one at a time, because technology mapping of a flat port or partition did not finish. RAMs above 2 Kib go to the fakeram and fakeregfile macros. `glg_mss` and `glg_partition` add only wiring and the timing-engine input flops, so they are not synthesized as a whole. `make synth-unit-<unit>` runs one unit, and `make synth` runs them in turn (at most two at once with `make -j 2 synth`) and ends with one summary table and the failing paths of every unit, grouped by start and end point. It exits with an error when a unit has negative slack. The area includes the RAM macros, which make up most of that of ``glg_bank``. The run times are wall-clock times on a shared eight-core host and include the timing step.
 
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
@@ -102,6 +102,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 181,275 | 45,703 | 23,957 | -156.5 ps | 18 min | ``make synth-unit-cache`` |
 | ``glg_regs`` | 110,039 | 14,434 | 16,377 | +159.4 ps | 6 min | ``make synth-unit-regs`` |
 | ``glg_be_arb`` | 110,318 | 15,296 | 20,304 | +221.5 ps | 10 min | ``make synth-unit-be_arb`` |
+| ``glg_bank`` | 76,787 | 868,978 | 7,331 | +766.4 ps | 6 min | ``make synth-unit-bank`` |
 | ``glg_dram_sched`` | 144,497 | 18,920 | 11,584 | -1,419.0 ps | 11 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 9,013 | 919 | 269 | +965.8 ps | 2 min | ``make synth-unit-slot_sched`` |
 
@@ -174,14 +175,13 @@ The following was not measured in this release:
 | item | reason |
 |---|---|
 | worst slack of ``glg_xbar`` | The crossbar was synthesized (87 minutes, most of it technology mapping of ``glg_xbar_req``), but the first timing update of its 513,034 cells had not ended after 29 minutes and was stopped. |
-| ``glg_bank`` at full size | Not run for lack of time. The targets (``make synth-unit-bank``) exist. |
 | ``glg_mss`` and ``glg_partition`` as a whole | Not synthesized. Their own logic is wiring and input flops, and paths between units are covered only by the port delays of the constraints. |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole. At WC before placement ``glg_dram_sched`` fails by 1,419.0 ps, ``glg_axi_port`` by 478.9 ps and ``glg_cache`` by 156.5 ps, the timing of ``glg_xbar`` did not finish, and ``glg_bank`` was not run at full size in this release. |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole. At WC before placement ``glg_dram_sched`` fails by 1,419.0 ps, ``glg_axi_port`` by 478.9 ps and ``glg_cache`` by 156.5 ps, and the timing of ``glg_xbar`` did not finish. |
 | Layout covers only small units | ``glg_cache`` (169,000 cells at the reduced size), ``glg_xbar`` (118,000), ``glg_axi_port`` (117,000), ``glg_be_arb`` (105,000) and ``glg_regs`` (49,000) are beyond the memory of the layout host, and ``glg_dram_sched`` did not finish technology mapping. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. |
 | The netlist checks have not been run on ``glg_mss`` | Synthesis of the reduced ``glg_mss`` for the checks (``make netlist``, hierarchical, ABC's area script) was still in technology mapping at the end of this release's session, so ``make netlist-test`` and ``make netlist-reset`` have run on no top-level netlist. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
