@@ -183,7 +183,7 @@ The following was not measured in this release:
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole. At WC before placement ``glg_dram_sched`` fails by 1,419.0 ps, ``glg_axi_port`` by 478.9 ps and ``glg_cache`` by 156.5 ps, and the timing of ``glg_xbar`` did not finish. |
 | Layout covers only small units | ``glg_cache`` (169,000 cells at the reduced size), ``glg_xbar`` (118,000), ``glg_axi_port`` (117,000), ``glg_be_arb`` (105,000) and ``glg_regs`` (49,000) are beyond the memory of the layout host, and ``glg_dram_sched`` did not finish technology mapping. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. |
-| The netlist checks have not been run on ``glg_mss`` | Synthesis of the reduced ``glg_mss`` for the checks (``make netlist``, hierarchical, ABC's area script) was still in technology mapping at the end of this release's session, so ``make netlist-test`` and ``make netlist-reset`` have run on no top-level netlist. |
+| The netlist checks have not been run on ``glg_mss`` | ``make netlist`` synthesized the reduced ``glg_mss`` (1,779,918 cells and 240,796 flops, hierarchical with ABC's area script, 95 minutes and 3.5 GB). Icarus used over 11 GB compiling it for ``make netlist-reset`` and was stopped, and ``make netlist-test`` was not started, because Verilator took 2.5 minutes only to lint a 131,000-cell unit netlist. Neither check has run on a top-level netlist. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
 | Reserved read bursts of two to five beats, and single-beat reads that do not continue the previous burst, leave gaps | The next AR is seen only after the current handshake and takes five cycles to decode. Only a single-beat read of the next sector is decoded ahead. Reserved writes and best-effort ports run at one sector a cycle with any single-beat bursts. |
