@@ -217,6 +217,11 @@ async def stream_bytes_quota(dut):
         quotas = {}
         for p in range(b.ports):
             quotas[p] = (rng.choice((0, rng.randrange(400, 4000))), rng.choice((0, rng.randrange(400, 4000))))
+        # a chirp reads at least one byte in each of eight bursts a port, so one read
+        # quota under eight goes over in every chirp, whatever the random lengths
+        tight = rng.randrange(b.ports)
+        quotas[tight] = (rng.randrange(1, 8), quotas[tight][1])
+        for p in range(b.ports):
             await env.apb.write_ok(port_reg(p, RD_QUOTA), quotas[p][0])
             await env.apb.write_ok(port_reg(p, WR_QUOTA), quotas[p][1])
         for chirp in range(3):
