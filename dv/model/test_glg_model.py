@@ -145,6 +145,22 @@ def test_ratio_decision_walks_changed_ways():
     assert cache.mode == Mode(8, 0x0300, 0xFC00)
 
 
+def test_ratio_kept_while_disabled():
+    ratio = RatioController(thr_low=32, thr_high=96, interval=4)
+    cache = PartitionCache(SETS, mode=Mode(8, 0, 0), ratio=ratio)
+    for n in range(4):
+        cache.lookup(0x40, READ, True, True)
+    cache.walk_all()
+    cache.set_ratio(False)
+    cache.frame_start(8, 0x0100, 0xFE00)
+    cache.walk_all()
+    cache.set_ratio(True, 32, 96, 16)
+    assert cache.ratio.share_log2 == RATIO_1_3 and cache.ratio.lookups == 0
+    cache.frame_start(6, 0x0100, 0xFE00)
+    cache.walk_all()
+    assert cache.mode == Mode(6, 0x00C0, 0xFF00)
+
+
 # hand-over walks
 
 def test_split_growth_walks_leaving_ways():

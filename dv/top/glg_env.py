@@ -16,7 +16,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "common"))
 from apb import ApbMaster  # noqa: E402
 from glg_model import FULL, REDUCED, GlgModel, burst_beats, merge_bresp  # noqa: E402
 from glg_model.addrmap import DECERR, OKAY, SLVERR  # noqa: E402
-from glg_model.cache import PartitionCache, RatioController  # noqa: E402
+from glg_model.cache import PartitionCache  # noqa: E402
 from glg_model.dram import dram_sector  # noqa: E402
 from glg_model.params import WAYS  # noqa: E402
 
@@ -445,11 +445,9 @@ class LookupMonitor:
             self.kept[part] = None
             self.split[part] = split
         if ratio is None:
-            cache.ratio = None
-        elif ratio is not KEEP and cache.ratio is None:
-            cache.ratio = RatioController(*ratio)
+            cache.set_ratio(False)
         elif ratio is not KEEP:
-            cache.ratio.thr_low, cache.ratio.thr_high, cache.ratio.interval = ratio
+            cache.set_ratio(True, *ratio)
         # no walk starts in the three cycles after the pin, so one that a ratio decision or the
         # end of the previous walk would begin there waits and takes the new modes with it
         walk = cache.walk

@@ -235,6 +235,7 @@ class PartitionCache:
         self.part = part
         self.sets = [TagSet() for _ in range(sets)]
         self.ratio = ratio
+        self.kept_share = RATIO_1_1
         self.requested = mode or Mode()
         self.mode = self.wanted()
         self.walk = None
@@ -270,6 +271,20 @@ class PartitionCache:
             allowed.add(self.last_walk.during(accel))
         return allowed
 
+    def set_ratio(self, enable, thr_low=32, thr_high=96, interval=1024):
+        """Ratio registers applied by a frame start. Only a reset returns the ratio to 1:1, so
+        a disabled controller keeps its last decision and starts from it when enabled again,
+        with a new interval."""
+        if not enable:
+            if self.ratio is not None:
+                self.kept_share = self.ratio.share_log2
+            self.ratio = None
+        elif self.ratio is None:
+            self.ratio = RatioController(thr_low, thr_high, interval)
+            self.ratio.share_log2 = self.kept_share
+        else:
+            self.ratio.thr_low, self.ratio.thr_high, self.ratio.interval = thr_low, thr_high, interval
+
     @property
     def busy(self):
         return self.walk is not None
@@ -285,7 +300,7 @@ class PartitionCache:
         masks apply at once and a differing split waits for the next frame start."""
         busy = self.busy if busy is None else busy
         if ratio_enable is not None and ratio_enable != (self.ratio is not None):
-            self.ratio = RatioController() if ratio_enable else None
+            self.set_ratio(ratio_enable)
         if busy:
             if split != self.requested.split:
                 self.deferred += 1

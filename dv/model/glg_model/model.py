@@ -3,8 +3,7 @@ from dataclasses import dataclass, replace
 
 from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode, Target
 from .atomics import amo_compute, amo_malformed
-from .cache import (ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, Mode, PartitionCache,
-                    RatioController, cache_ways)
+from .cache import ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, Mode, PartitionCache, cache_ways
 from .cube import DEFAULT_SKEW
 from .params import SECTOR_BYTES, SECTOR_LOG2
 from .regs import beat_bytes, strobe_bytes
@@ -177,14 +176,7 @@ class GlgModel:
         cache = self.caches[part]
         self.prev_modes[part] = self.modes[part]
         if ratio is not None:
-            enable, thr_low, thr_high, interval = ratio
-            if not enable:
-                cache.ratio = None
-            elif cache.ratio is None:
-                cache.ratio = RatioController(thr_low, thr_high, interval)
-            else:
-                cache.ratio.thr_low, cache.ratio.thr_high = thr_low, thr_high
-                cache.ratio.interval = interval
+            cache.set_ratio(*ratio)
         cache.frame_start(mode.split, mode.cpu_mask, mode.acc_mask)
         self.modes[part] = mode
         return self._finish_walk(part)
