@@ -192,11 +192,15 @@ The following was not measured in this release:
 | issue | reason |
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole. At WC before placement ``glg_dram_sched`` fails by 1,419.0 ps, ``glg_axi_port`` by 478.9 ps and ``glg_cache`` by 156.5 ps, and the timing of ``glg_xbar`` did not finish. |
-| Layout covers only some units | At the reduced size ``glg_cache`` (169,000 cells), ``glg_xbar`` (118,000), ``glg_axi_port`` (117,000), ``glg_be_arb`` (105,000) and ``glg_regs`` (49,000) are over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these only ``glg_cache_walk``, ``glg_regs_err`` and ``glg_regs_stream`` have been laid out so far, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` (26,367 cells) had +11.2 ps of WC setup slack after global routing and was still in detailed routing when this release was cut. ``glg_port_rd`` (36,549) was stopped in global routing for lack of time, at -22.4 ps WC setup after the clock-tree repair. Both ports are limited by the path from ``rsp.tag`` through ``slot_parity`` to ``done_rsp_parity``, which runs from input to output of the unit laid out alone although ``rsp`` comes from a flop of the response crossbar and ``done_rsp_parity`` ends in a flop of ``glg_axi_port``. ``glg_port_rsv`` (29,851), ``glg_xbar_rsp`` (31,905, read network), ``glg_xbar_rsv`` (25,757), ``glg_be_arb_quad`` (25,690), ``glg_tag`` (15,103), ``glg_mshr`` (29,495), ``glg_regs_part`` (20,297) and ``glg_regs_dram`` (1,212) were synthesized but not laid out, because a layout of 25,000 cells took about two hours on the shared host. ``glg_xbar_req`` (51,652) and ``glg_dram_queue`` (46,487) are too large even alone and have no smaller unit of their own, and ``glg_dram_sched`` did not finish technology mapping. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
+| Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these only ``glg_cache_walk``, ``glg_regs_err`` and ``glg_regs_stream`` have been laid out so far, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` (26,367 cells) had +11.2 ps of WC setup slack after global routing and was still in detailed routing when this release was cut. ``glg_port_rd`` (36,549) was stopped in global routing for lack of time, at -22.4 ps WC setup after the clock-tree repair. Both ports are limited by the path from ``rsp.tag`` through ``slot_parity`` to ``done_rsp_parity``, which runs from input to output of the unit laid out alone although ``rsp`` comes from a flop of the response crossbar and ``done_rsp_parity`` ends in a flop of ``glg_axi_port``. ``glg_port_rsv`` (29,851), ``glg_xbar_rsp`` (31,905, read network), ``glg_xbar_rsv`` (25,757), ``glg_be_arb_quad`` (25,690), ``glg_tag`` (15,103), ``glg_mshr`` (29,495), ``glg_regs_part`` (20,297) and ``glg_regs_dram`` (1,212) were synthesized but not laid out, because a layout of 25,000 cells took about two hours on the shared host. ``glg_xbar_req`` (51,652) and ``glg_dram_queue`` (46,487) are too large even alone and have no smaller unit of their own, and ``glg_dram_sched`` did not finish technology mapping. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
 | The netlist checks have not been run on ``glg_mss`` | ``make netlist`` synthesized the reduced ``glg_mss`` (1,779,918 cells and 240,796 flops, hierarchical with ABC's area script, 95 minutes and 3.5 GB). Icarus used over 11 GB compiling it for ``make netlist-reset`` and was stopped, and ``make netlist-test`` was not started, because Verilator took 2.5 minutes only to lint a 131,000-cell unit netlist. Neither check has run on a top-level netlist. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
 | Reserved read ARs that do not continue the previous burst wait up to five cycles | The address of a jump is only seen at its AR, and its first sector takes five cycles to decode, so a sweep that jumps after bursts of fewer than six beats leaves gaps (0.77 to 0.82 sectors a cycle with random jumps among bursts of 1 to 8 beats, ``make -C dv/rsv`` test_jump_burst_waits). Continuing bursts of any length run at one sector a cycle. |
 | Hand-overs wait for every sector bound before the frame start | The drain counts DRAM-space sectors too, and a burst left open for more than one frame period delays every hand-over until it completes. This costs hand-over time only. |
+| Top-level seeds do not fix the traffic | The random stimulus and the AXI backpressure of a top-level test draw from one generator, so a change of the design's timing changes the traffic of a seed. ``stream_bytes_quota`` had reached its over-quota check only by chance, and now gives one read stream a quota below any chirp's traffic. |
+| Class ways are compared with a tolerance at mode changes | The lookup monitor accepts the class ways from before a mask, split or ratio change for six cycles after it, because the specification does not fix the first cycle in which a lookup sees the new ways. A lookup that allocated in stale ways within that window would not be caught. |
+| An AR held back at 31 open read bursts is accepted within a window | The specification gives the handshake of such an AR only between the continuing and the non-continuing rule, not as one cycle. It arises only while RREADY is held low. The latency counted from the handshake is exact. |
+| The first AR after a port becomes reserved is not tested at the top level | The model treats it as not continuing, as the specification states, but no top-level test changes a port's class between reserved read bursts. |
 | Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The SVA twins check the full sizes in every simulation. |
 | The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037) and m038 were committed before their runs. |
