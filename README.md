@@ -202,5 +202,6 @@ The following was not measured in this release:
 | Class ways are compared with a tolerance at mode changes | The lookup monitor accepts the class ways from before a mask, split or ratio change for six cycles after it, because the specification does not fix the first cycle in which a lookup sees the new ways. A lookup that allocated in stale ways within that window would not be caught. |
 | An AR held back at 31 open read bursts is accepted within a window | The specification gives the handshake of such an AR only between the continuing and the non-continuing rule, not as one cycle. It arises only while RREADY is held low. The latency counted from the handshake is exact. |
 | The first AR after a port becomes reserved is not tested at the top level | The model treats it as not continuing, as the specification states, but no top-level test changes a port's class between reserved read bursts. |
+| A ratio decision pending when the controller is disabled | The specification does not say whether a decision that a frame start meets in the three cycles before it takes effect is kept. The cache drops it and the reference model keeps it. The random tests do not reach the case. |
 | Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The SVA twins check the full sizes in every simulation. |
 | The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037) and m038 were committed before their runs. |
