@@ -195,5 +195,5 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - W15
      - A reserved read's sector 0 chose its bank cycle before a W beat of the same port in the same cycle, so WREADY depended on ARVALID, ARADDR and ARLEN through the read decode and the booking logic. At full size this input-to-output path missed the 2,500 ps clock by 479 ps, and it cannot be registered without moving the write's exact latency.
      - moderate
-     - A W beat chooses before sector 0 of a read in the same cycle, and later sectors of a read still choose first. The read handshake is the cycle that the latency counts from, so the read loses nothing, and WREADY now depends on registered state only.
+     - A W beat chooses before sector 0 of a read in the same cycle, and later sectors of a read still choose first. The read handshake is the cycle that the latency counts from, so the read loses nothing, and WREADY now depends on registered state only. ARREADY depends on WVALID instead, and that path still misses by 221.9 ps at full size (a known issue).
      - ``dv/rsv`` (every test), ``dv/top_rsv`` duplex_one_port, single_beat_rates; ``make formal-rsv_book-prove``; ``make synth-unit-axi_port``
