@@ -109,11 +109,11 @@ Each figure names the make target (and test) that measured it. Targets are the r
 |---|---|---|---|---|---|---|
 | ``glg_axi_port`` | 103,227 | 17,611 | 16,562 | -221.9 ps | 35 min | ``make synth-unit-axi_port`` |
 | ``glg_xbar`` | 513,034 | 69,448 | 55,680 | not timed | 91 min, and the timing step stopped after 29 min | ``make synth-unit-xbar`` |
-| ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 181,275 | 45,703 | 23,957 | -156.5 ps | 18 min | ``make synth-unit-cache`` |
+| ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 134,011 | 41,455 | 19,501 | +148.0 ps | 27 min | ``make synth-unit-cache`` |
 | ``glg_regs`` | 110,039 | 14,434 | 16,377 | +159.4 ps | 6 min | ``make synth-unit-regs`` |
 | ``glg_be_arb`` | 110,318 | 15,296 | 20,304 | +221.5 ps | 10 min | ``make synth-unit-be_arb`` |
 | ``glg_bank`` | 76,787 | 868,978 | 7,331 | +766.4 ps | 6 min | ``make synth-unit-bank`` |
-| ``glg_dram_sched`` | 144,497 | 18,920 | 11,584 | -1,419.0 ps | 11 min | ``make synth-unit-dram_sched`` |
+| ``glg_dram_sched`` | 132,434 | 18,617 | 9,005 | -1,307.0 ps | 46 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 9,013 | 919 | 269 | +965.8 ps | 2 min | ``make synth-unit-slot_sched`` |
 
 Cells and flops of the kept modules of the three largest units, each including its own kept submodules:
@@ -149,35 +149,34 @@ Cells and flops of the kept modules of the three largest units, each including i
 |  | ``u_xbar.u_rrsp`` | ``glg_xbar_rsp`` | 102,578 | 14,388 |
 |  | ``u_xbar.u_rsv`` | ``glg_xbar_rsv`` | 146,124 | 11,880 |
 |  | ``u_xbar.u_wrsp`` | ``glg_xbar_rsp`` | 31,825 | 4,352 |
-| ``glg_cache`` | ``u_cache`` | ``glg_cache`` | 181,270 | 23,957 |
-|  | ``u_cache.u_dram`` | ``glg_cache_dram`` | 13,362 | 2,232 |
+| ``glg_cache`` | ``u_cache`` | ``glg_cache`` | 134,006 | 19,501 |
+|  | ``u_cache.u_dram`` | ``glg_cache_dram`` | 13,335 | 2,232 |
 |  | ``u_cache.u_dram.u_queue`` | ``glg_fifo`` | 6,963 | 1,345 |
-|  | ``u_cache.u_mshr`` | ``glg_mshr`` | 30,668 | 2,691 |
-|  | ``u_cache.u_mshr.u_apply`` | ``glg_mshr_apply`` | 5,727 | 0 |
+|  | ``u_cache.u_mshr`` | ``glg_mshr`` | 28,803 | 2,691 |
+|  | ``u_cache.u_mshr.u_apply`` | ``glg_mshr_apply`` | 5,879 | 0 |
 |  | ``u_cache.u_mshr.u_apply.u_alu`` | ``glg_amo_alu`` | 4,263 | 0 |
 |  | ``u_cache.u_mshr.u_pick`` | ``glg_rr_arb`` | 366 | 32 |
 |  | ``u_cache.u_mshr.u_targets`` | ``glg_sram_1r1w`` | 702 | 1 |
-|  | ``u_cache.u_quad`` | ``glg_cache_quad`` | 32,980 | 5,700 |
-|  | ``u_cache.u_quad.g_quad[0].u_queue`` | ``glg_fifo`` | 7,379 | 1,425 |
-|  | ``u_cache.u_quad.g_quad[1].u_queue`` | ``glg_fifo`` | 7,379 | 1,425 |
-|  | ``u_cache.u_quad.g_quad[2].u_queue`` | ``glg_fifo`` | 7,379 | 1,425 |
-|  | ``u_cache.u_quad.g_quad[3].u_queue`` | ``glg_fifo`` | 7,379 | 1,425 |
-|  | ``u_cache.u_ratio`` | ``glg_cache_ratio`` | 1,960 | 133 |
-|  | ``u_cache.u_rrsp.u_fifo`` | ``glg_fifo`` | 22,603 | 4,305 |
-|  | ``u_cache.u_tag`` | ``glg_tag`` | 21,463 | 2,803 |
+|  | ``u_cache.u_quad`` | ``glg_cache_quad`` | 30,035 | 5,172 |
+|  | ``u_cache.u_quad.g_quad[0].u_queue`` | ``glg_fifo`` | 6,695 | 1,293 |
+|  | ``u_cache.u_quad.g_quad[1].u_queue`` | ``glg_fifo`` | 6,695 | 1,293 |
+|  | ``u_cache.u_quad.g_quad[2].u_queue`` | ``glg_fifo`` | 6,695 | 1,293 |
+|  | ``u_cache.u_quad.g_quad[3].u_queue`` | ``glg_fifo`` | 6,695 | 1,293 |
+|  | ``u_cache.u_ratio`` | ``glg_cache_ratio`` | 2,006 | 133 |
+|  | ``u_cache.u_rrsp`` | ``glg_cache_rspq`` | 5,447 | 831 |
+|  | ``u_cache.u_tag`` | ``glg_tag`` | 19,134 | 2,355 |
 |  | ``u_cache.u_tag.u_tags`` | ``glg_sram_1r1w`` | 6,504 | 3 |
-|  | ``u_cache.u_victim.u_repl`` | ``glg_tag_repl`` | 2,750 | 0 |
-|  | ``u_cache.u_walk`` | ``glg_cache_walk`` | 1,594 | 193 |
-|  | ``u_cache.u_wb`` | ``glg_mshr_wb`` | 43,349 | 4,248 |
-|  | ``u_cache.u_wrsp.u_fifo`` | ``glg_fifo`` | 6,462 | 1,217 |
+|  | ``u_cache.u_victim.u_repl`` | ``glg_tag_repl`` | 2,799 | 0 |
+|  | ``u_cache.u_walk`` | ``glg_cache_walk`` | 1,768 | 192 |
+|  | ``u_cache.u_wb`` | ``glg_mshr_wb`` | 20,706 | 4,248 |
+|  | ``u_cache.u_wrsp.g_flops.u_fifo`` | ``glg_fifo`` | 6,462 | 1,217 |
 
-The ``glg_axi_port`` rows are of this release's RTL. The other rows were measured before this release's reductions of ``glg_cache``, ``glg_xbar``, ``glg_be_arb`` and ``glg_dram_sched`` and its change to the ratio counters of ``glg_cache``, and have not been rerun. The failing paths at WC are these:
+The ``glg_axi_port``, ``glg_cache`` and ``glg_dram_sched`` rows are of this release's RTL. The ``glg_xbar`` and ``glg_be_arb`` rows were measured before this release's reductions of those units and have not been rerun, and ``glg_regs``, ``glg_bank`` and ``glg_slot_sched`` did not change. Before the reductions ``glg_axi_port`` had 131,206 cells and 21,854 flops, ``glg_cache`` 181,275 and 23,957, and ``glg_dram_sched`` 144,497 and 11,584. The failing paths at WC are these:
 
 | unit | path | slack | endpoints |
 |---|---|---|---|
 | ``glg_axi_port`` | ``wvalid`` to ``arready``: a W beat chooses its bank cycle before a read's sector 0, so the booking logic turns ``wvalid`` into ``rd_can`` and ``rsv_arready`` before the AR ready mux (15 cells) | -221.9 ps | 1 |
-| ``glg_dram_sched`` | ``u_read_queue.queued`` through the read queue's age and conflict search (``rq_aged_conflict``), the forced precharge and column eligibility of each bank (``rq_pre_force``, ``bank_col_ok``), the write queue's column choice (``wq_col_bank``) and the bank timer update, to ``u_bank.wtr_count`` (84 cells). The same decision reaches the other bank timers, the open rows, the command outputs and the queues, from ``u_read_queue.queued`` and ``u_write_queue.promoted`` | -1,419.0 to -153.3 ps | 1,505 |
-| ``glg_cache`` | ``u_tag.sel_last`` through its fan-out buffers, the set select, victim choice in ``glg_tag_repl``, ``evict_room`` of the quadrant queues and the lookup accept, to the incrementers of the miss-rate counters in ``glg_cache_ratio`` (``snap_lookups``, ``snap_misses``, ``lookups``, ``misses``, ``snap_valid``), 61 cells | -156.5 to -120.4 ps | 65 |
+| ``glg_dram_sched`` | ``u_write_queue.queued`` through the queues' oldest-entry and column choices, the mode choice and the bank timer update, to ``u_bank.ccd_count`` (84 cells). The same issue decision reaches the other bank timers, the open rows and the command outputs | -1,307.0 ps (the least failing start and end pair at -89.8 ps) | 1,508 |
 
 The port path is input to output, which the constraints give 20% of the period. It replaced a worse path from ``arlen`` to ``wready`` (-478.9 ps), which the booking order of the reserved port removed.
 
@@ -192,7 +191,7 @@ The following was not measured in this release:
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole. At WC before placement ``glg_dram_sched`` fails by 1,419.0 ps, ``glg_axi_port`` by 221.9 ps (from ``wvalid`` to ``arready``) and ``glg_cache`` by 156.5 ps before its ratio counters were changed, and the timing of ``glg_xbar`` did not finish. The scheduling decision of ``glg_dram_sched`` must be split over two cycles. |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole. At WC before placement ``glg_dram_sched`` fails by 1,307.0 ps and ``glg_axi_port`` by 221.9 ps (from ``wvalid`` to ``arready``), and the timing of ``glg_xbar`` did not finish. The scheduling decision of ``glg_dram_sched`` must be split over two cycles. |
 | Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these only ``glg_cache_walk``, ``glg_regs_err`` and ``glg_regs_stream`` have been laid out so far, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` (26,367 cells) had +11.2 ps of WC setup slack after global routing and was still in detailed routing when this release was cut. ``glg_port_rd`` (36,549) was stopped in global routing for lack of time, at -22.4 ps WC setup after the clock-tree repair. Both ports are limited by the path from ``rsp.tag`` through ``slot_parity`` to ``done_rsp_parity``, which runs from input to output of the unit laid out alone although ``rsp`` comes from a flop of the response crossbar and ``done_rsp_parity`` ends in a flop of ``glg_axi_port``. ``glg_port_rsv`` (29,851), ``glg_xbar_rsp`` (31,905, read network), ``glg_xbar_rsv`` (25,757), ``glg_be_arb_quad`` (25,690), ``glg_tag`` (15,103), ``glg_mshr`` (29,495), ``glg_regs_part`` (20,297) and ``glg_regs_dram`` (1,212) were synthesized but not laid out, because a layout of 25,000 cells took about two hours on the shared host. ``glg_xbar_req`` (51,652) and ``glg_dram_queue`` (46,487) are too large even alone and have no smaller unit of their own, and ``glg_dram_sched`` did not finish technology mapping. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
 | The netlist checks have not been run on ``glg_mss`` | ``make netlist`` synthesized the reduced ``glg_mss`` (1,779,918 cells and 240,796 flops, hierarchical with ABC's area script, 95 minutes and 3.5 GB). Icarus used over 11 GB compiling it for ``make netlist-reset`` and was stopped, and ``make netlist-test`` was not started, because Verilator took 2.5 minutes only to lint a 131,000-cell unit netlist. Neither check has run on a top-level netlist. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
