@@ -43,11 +43,12 @@ module glg_fifo_ram_chk #(
   read_has_entry :
   assert property (ram_read |-> ram_count != '0);
 
+  // a push at full is dropped, so every user must hold a credit for its push
+  no_overflow :
+  assert property (push |-> !full);
+
   c_through_ram :
   cover property (read_pending && pop);
-
-  c_full :
-  cover property (full && pop && push);
 
 endmodule
 
