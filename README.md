@@ -91,9 +91,9 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | DRAM bus utilization, random sector reads | 50% | 47.2% (A), 30.8% (B), below target | ``make -C dv/dram`` (test_util_random_a, _b) |
 | DRAM-space sector counts checked against the tag model fed from the tag pipelines | every one | 100% in every test with the lookup monitor: 3,987 to 4,636 a run in ``random_mixed``, 4,154 to 5,724 in ``random_modes``, 7,645 to 8,632 in ``random_deferred_split``, 456 a seed in ``handover_drain`` | ``make -C dv/top`` (random_mixed_*, random_modes_*, random_deferred_split_*, handover_drain_seed*, the cache tests of test_top, and the walk and atomic tests of test_modes) |
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical | identical on three seeds, at the DRAM pins and in the model | ``make -C dv/top`` (cpu_isolation), ``make -C dv/cache`` (test_cpu_isolation) |
-| line and branch coverage of the design files, every suite merged | 90% | 100.0% of lines (3,255 of 3,256), 99.5% of branches (1,313 of 1,320), every checker cover point hit | ``make coverage`` |
+| line and branch coverage of the design files, every suite merged | 90% | 99.8% of lines (3,347 of 3,353), 99.3% of branches (1,373 of 1,383), every checker cover point hit | ``make coverage`` |
 | formal proofs | | four proved by k-induction; the MSHR proof on a file of four entries | ``make formal`` |
-| mutants | every one killed, at most two waived | 37 rows: 35 killed, 2 waived (three rows dropped because their lines are gone and replaced by new draws, of which m039 and m040 were run alone) | ``make mutants`` |
+| mutants | every one killed, at most two waived | 37 rows: 35 killed, 2 waived (m005, m018). Four rows whose lines are gone were dropped and replaced by new draws (m039 to m042), each committed before its first run | ``make mutants`` |
 | layout of ``glg_slot_sched``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +792.1 ps and hold +78.8 ps (WC), setup +1,152.9 ps and hold +30.8 ps (BC) | ``make pnr-slot_sched`` |
 | layout of ``glg_bank_quad``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +612.2 ps and hold +47.7 ps (WC), setup +1,032.2 ps and hold +0.2 ps (BC) | ``make pnr-bank_quad`` |
 | layout of ``glg_cache_walk`` (1,571 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +236.9 ps and hold +83.4 ps (WC), setup +352.2 ps and hold +36.2 ps (BC) | ``make pnr-cache_walk`` |
