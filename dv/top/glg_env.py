@@ -127,6 +127,10 @@ class AxiPort:
     def flush(self):
         """Forget everything in flight (reset); beats seen until reset ends are dropped."""
         self.in_reset = True
+        # the channel sources keep their queues through a reset, and W beats left in them would be
+        # sent after it as the data of the next burst
+        for channel in (self.aw, self.w, self.ar, self.b, self.r):
+            channel.clear()
         for q in list(self.reads.values()) + list(self.writes.values()):
             for t in q:
                 t.done.set()
