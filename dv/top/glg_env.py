@@ -38,6 +38,12 @@ def pause_generator(rng, probability):
         yield rng.random() < probability
 
 
+def derived_rng(seed, *names):
+    """A generator of its own for one use of a test's seed. A string seed is hashed with SHA-512, so
+    the stream does not depend on the interpreter's hash seed."""
+    return random.Random("/".join(str(name) for name in (seed,) + names))
+
+
 def dram_line_addr(build, chan, line, sector=0):
     """DRAM linear address of a sector of a cache line of one channel."""
     c = build.part_log2
@@ -106,18 +112,26 @@ class AxiPort:
         self.completed = 0
         self.outstanding = 0
         self.in_reset = False
+        self.backpressure = (0.0, 0.0)
+        self.backpressure_sets = 0
         cocotb.start_soon(self._r_loop())
         cocotb.start_soon(self._b_loop())
 
-    def set_backpressure(self, rng, valid_gap=0.0, ready_low=0.0):
-        for source in (self.aw, self.w, self.ar):
+    def set_backpressure(self, valid_gap=0.0, ready_low=0.0):
+        """Random VALID gaps and READY-low cycles, each channel drawing once a cycle from its own
+        generator, so the pattern depends only on the seed and the cycle."""
+        self.backpressure = (valid_gap, ready_low)
+        self.backpressure_sets += 1
+        for name, source in (("aw", self.aw), ("w", self.w), ("ar", self.ar)):
             if valid_gap:
+                rng = derived_rng(self.env.seed, "backpressure", self.index, name, self.backpressure_sets)
                 source.set_pause_generator(pause_generator(rng, valid_gap))
             else:
                 source.clear_pause_generator()
                 source.pause = False
-        for sink in (self.b, self.r):
+        for name, sink in (("b", self.b), ("r", self.r)):
             if ready_low:
+                rng = derived_rng(self.env.seed, "backpressure", self.index, name, self.backpressure_sets)
                 sink.set_pause_generator(pause_generator(rng, ready_low))
             else:
                 # a cleared generator leaves the last pause level in place
@@ -641,6 +655,7 @@ class GlgEnv:
         wanted = os.environ.get("BUILD_KIND")
         if wanted and wanted != self.build.name:
             raise TestFailure("simulating the %s build, %s was asked for" % (self.build.name, wanted))
+        self.seed = seed
         self.rng = random.Random(seed)
         self.model = GlgModel(self.build)
         self.errors = []
@@ -729,7 +744,21 @@ class GlgEnv:
 
     def set_backpressure(self, valid_gap=0.2, ready_low=0.2):
         for p in self.ports:
-            p.set_backpressure(self.rng, valid_gap, ready_low)
+            p.set_backpressure(valid_gap, ready_low)
+
+    def reseed(self, seed):
+        """Stimulus and backpressure of a new seed, with each port's backpressure levels kept."""
+        self.seed = seed
+        self.rng.seed(seed)
+        for p in self.ports:
+            p.backpressure_sets = 0
+            p.set_backpressure(*p.backpressure)
+
+    def stream_rng(self, *names):
+        """A generator seeded from the test's seed, for draws made concurrently with other stimulus or
+        a number of times that the design's timing sets. Sharing env.rng with them would let a change
+        of timing change the traffic of a seed."""
+        return derived_rng(self.seed, *names)
 
     async def requests_accepted(self, ports=None, limit=20000):
         """Wait until every address and write beat queued on the given ports has been handed over."""

@@ -114,7 +114,7 @@ async def cached_env(dut, seed, split, cpu, acc, parts=None):
 
 async def restart(env, seed):
     """Reset between seeds: the model forgets DRAM contents, so each seed uses fresh lines."""
-    env.rng.seed(seed)
+    env.reseed(seed)
     await env.reset()
     await env.wait_init()
 

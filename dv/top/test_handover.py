@@ -105,7 +105,7 @@ async def handover_drain(dut, seed):
     await env.drain()
 
     env.set_backpressure(0.25, 0.25)
-    spr.set_backpressure(env.rng, 0.1, 0.6)
+    spr.set_backpressure(0.1, 0.6)
 
     # ways 4 to 7 join the cpu class, and way 11 moves to the accelerator class
     await env.set_cache_mode(PART, 4, 0x07F0, 0xF800)

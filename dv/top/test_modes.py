@@ -317,7 +317,7 @@ async def class_change_in_flight(dut):
     async def body(env, index):
         b, rng = env.build, env.rng
         port = env.ports[1]
-        port.set_backpressure(rng, 0.2, 0.0)
+        port.set_backpressure(0.2, 0.0)
         monitor = LatencyMonitor(env, 1)
         modes = Modes(env)
         area = 512
@@ -371,7 +371,7 @@ async def class_change_in_flight(dut):
         checked = monitor.check(on + 1, off)
         if checked < 10:
             raise TestFailure("only %d reserved bursts were timed" % checked)
-        env.ports[1].set_backpressure(rng, 0.25, 0.25)
+        env.ports[1].set_backpressure(0.25, 0.25)
 
     await each_seed(dut, body, lookups=True)
 
@@ -387,7 +387,7 @@ async def frame_start_mid_burst(dut):
     async def body(env, index):
         b, rng = env.build, env.rng
         port = env.ports[0]
-        port.set_backpressure(rng, 0.5, 0.6)
+        port.set_backpressure(0.5, 0.6)
         modes = Modes(env)
 
         async def read_straddles(txn):
@@ -448,7 +448,7 @@ async def frame_start_mid_burst(dut):
                 port.read(scratch(0, 4 * base_row + 32 * k), length=31, txid=1)
                 port.read(scratch(0, 4 * nxt + 32 * k), length=31, txid=1)
             await env.drain()
-        port.set_backpressure(rng, 0.25, 0.25)
+        port.set_backpressure(0.25, 0.25)
 
     await each_seed(dut, body)
 

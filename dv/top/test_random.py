@@ -158,6 +158,8 @@ class Traffic:
     def __init__(self, env, rng):
         self.env = env
         self.rng = rng
+        # every port draws its own stream, so a port's traffic does not depend on when the others issue
+        self.port_rngs = [env.stream_rng("traffic", port) for port in range(env.build.ports)]
         b = env.build
         self.build = b
         self.modes = [PartitionMode() for _ in range(b.parts)]
@@ -225,8 +227,8 @@ class Traffic:
         return targets
 
     # addresses
-    def hot_address(self, window=None):
-        rng, b = self.rng, self.build
+    def hot_address(self, rng, window=None):
+        b = self.build
         part = rng.randrange(b.parts)
         window = window or rng.choices(("scratch", "sram_cube", "dram", "dram_cube", "bad"), (25, 20, 30, 15, 10))[0]
         if window == "scratch":
@@ -252,8 +254,7 @@ class Traffic:
             return dram_addr(b, part, line, rng.randrange(4))
         return rng.choice(self.bad)
 
-    def burst(self, addr):
-        rng = self.rng
+    def burst(self, rng, addr):
         burst = rng.choices((FIXED, INCR, WRAP), (15, 60, 25))[0]
         size = rng.choice((0, 1, 2, 3, 4, 5, 5, 5))
         nbytes = 1 << size
@@ -273,8 +274,7 @@ class Traffic:
                 addr -= addr % nbytes
         return addr, length, size, burst
 
-    def strobe(self, lanes):
-        rng = self.rng
+    def strobe(self, rng, lanes):
         pick = rng.random()
         if pick < 0.6:
             return lanes
@@ -351,28 +351,28 @@ class Traffic:
                                                                   target.key, "; ".join(wrong[:4])))
 
     def random_access(self, port):
-        rng = self.rng
+        rng = self.port_rngs[port]
         kind = rng.choices(("read", "write", "atomic", "malformed"), (40, 40, 15, 5))[0]
         cache = rng.choice(CACHE_ATTRS)
         txid = rng.randrange(8)
         for _ in range(20):
             if kind == "atomic":
-                if self.atomic(port, cache, txid):
+                if self.atomic(rng, port, cache, txid):
                     return True
                 continue
-            addr, length, size, burst = self.burst(self.hot_address())
+            addr, length, size, burst = self.burst(rng, self.hot_address(rng))
             if addr >> 12 == (1 << 40) - 1 >> 12:
                 # a burst running past the top of the address space is not legal AXI
                 length = 0
             if kind == "malformed":
-                return self.malformed(port, addr, cache, txid)
+                return self.malformed(rng, port, addr, cache, txid)
             targets = self.stable(port, addr, length, size, burst)
             if targets is None:
                 continue
             if kind == "read":
                 self.new_read(port, addr, length, size, burst, cache, txid, targets)
                 return True
-            self.plain_write(port, addr, length, size, burst, cache, txid, targets)
+            self.plain_write(rng, port, addr, length, size, burst, cache, txid, targets)
             return True
         return False
 
@@ -382,11 +382,10 @@ class Traffic:
         if targets is not None:
             self.new_read(self.rng.randrange(self.build.ports), addr, 3, 5, INCR, 0, self.rng.randrange(8), targets)
 
-    def plain_write(self, port, addr, length, size, burst, cache, txid, targets):
-        rng = self.rng
+    def plain_write(self, rng, port, addr, length, size, burst, cache, txid, targets):
         beats_data, strbs, resp = [], [], OKAY
         for beat, target in targets:
-            strb = self.strobe(beat.lanes)
+            strb = self.strobe(rng, beat.lanes)
             if target.ok and amo_sector(target.key):
                 strb &= ~AMO_BYTES
             beats_data.append(rng.getrandbits(256))
@@ -398,13 +397,12 @@ class Traffic:
             if target.ok:
                 self.board.add_write(port, target.key, data, strb, txn)
 
-    def atomic(self, port, cache, txid):
-        rng = self.rng
+    def atomic(self, rng, port, cache, txid):
         window = rng.choices(("scratch", "sram_cube", "dram", "dram_cube"), (30, 15, 40, 15))[0]
         if rng.random() < 0.6:
             sector = rng.choice(self.amo_hot)
         else:
-            sector = self.hot_address(window) & ~(SECTOR - 1)
+            sector = self.hot_address(rng, window) & ~(SECTOR - 1)
         target = self.decode(port, sector)
         if target is None or not target.ok or not amo_sector(target.key):
             return False
@@ -424,8 +422,7 @@ class Traffic:
         rec.atomics.append((WriteRecord(port, 0, self.env.cycle, None, 0, txn), txn))
         return True
 
-    def malformed(self, port, addr, cache, txid):
-        rng = self.rng
+    def malformed(self, rng, port, addr, cache, txid):
         op = rng.randrange(1, 16)
         size = rng.choice((2, 3)) if op >= 8 else rng.choice((0, 1, 4, 5, 2, 3))
         length = 0 if rng.random() < 0.7 else rng.randrange(1, 4)
@@ -445,7 +442,7 @@ class Traffic:
         return True
 
     async def run_port(self, port, count):
-        rng = self.rng
+        rng = self.port_rngs[port]
         p = self.env.ports[port]
         for _ in range(count):
             while p.outstanding >= self.limit:
@@ -580,6 +577,7 @@ class ModeControl:
         self.env = env
         self.traffic = traffic
         self.ratio = [False] * env.build.parts
+        self.pacing = env.stream_rng("mode pacing")
 
     async def write_cube(self, part, cube):
         apb = self.env.apb
@@ -659,7 +657,7 @@ class ModeControl:
             self.ratio[part] = settings[part][3] is not None
         final = first
         if during:
-            await env.clocks(self.traffic.rng.randrange(2, 40))
+            await env.clocks(self.pacing.randrange(2, 40))
             await self.program(during)
             await env.pulse("frame_start")
             for part in during:
@@ -736,7 +734,7 @@ async def setup(dut, seed):
     env = await started(dut, seed, backpressure=False)
     rng = env.rng
     for port in env.ports:
-        port.set_backpressure(rng, rng.choice((0.0, 0.1, 0.3)), rng.choice((0.0, 0.2, 0.5)))
+        port.set_backpressure(rng.choice((0.0, 0.1, 0.3)), rng.choice((0.0, 0.2, 0.5)))
     env.monitor_lookups()
     traffic = Traffic(env, rng)
     traffic.refocus()
@@ -775,7 +773,7 @@ async def finish(env, traffic, control):
 async def mixed_body(dut, seed, phases=8, per_phase=100):
     env, traffic, control = await setup(dut, seed)
     stop = [False]
-    cocotb.start_soon(chirps(env, env.rng, stop))
+    cocotb.start_soon(chirps(env, env.stream_rng("chirps"), stop))
     for _ in range(phases):
         await traffic.run(per_phase)
         await traffic.settle()
@@ -805,7 +803,7 @@ async def modes_body(dut, seed, changes=7, per_phase=60, deferred=False):
     env, traffic, control = await setup(dut, seed)
     rng = env.rng
     stop = [False]
-    cocotb.start_soon(chirps(env, rng, stop))
+    cocotb.start_soon(chirps(env, env.stream_rng("chirps"), stop))
     for _ in range(changes):
         await traffic.run(per_phase)
         await traffic.settle()

@@ -61,16 +61,18 @@ async def isolation_run(env, base, accel_traffic, seed, acc_mask=0xF000):
     async def accelerators():
         acc_lines = [base + 16 * (600 + j) + s for j in range(10) for s in sets]
         other = [base + 16 * (700 + j) + s for j in range(10) for s in sets]
-        k = 0
+        reads, writes, pacing = (env.stream_rng("accelerators", name) for name in ("reads", "writes", "pacing"))
+        read_count = write_count = 0
         while not done:
-            port = env.ports[2]
-            if port.outstanding < 6:
-                port.read(dram_addr(b, 0, env.rng.choice(acc_lines), env.rng.randrange(4)), cache=ALLOC, txid=k % 4)
+            if env.ports[2].outstanding < 6:
+                env.ports[2].read(dram_addr(b, 0, reads.choice(acc_lines), reads.randrange(4)), cache=ALLOC,
+                                  txid=read_count % 4)
+                read_count += 1
             if env.ports[3].outstanding < 4:
-                env.ports[3].write(dram_addr(b, 0, env.rng.choice(other), env.rng.randrange(4)), [lane_image(env.rng)],
-                                   cache=NO_ALLOC, txid=k % 4)
-            k += 1
-            await env.clocks(env.rng.randrange(1, 4))
+                env.ports[3].write(dram_addr(b, 0, writes.choice(other), writes.randrange(4)), [lane_image(writes)],
+                                   cache=NO_ALLOC, txid=write_count % 4)
+                write_count += 1
+            await env.clocks(pacing.randrange(1, 4))
 
     if accel_traffic:
         cocotb.start_soon(accelerators())

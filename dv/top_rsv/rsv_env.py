@@ -6,7 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from apb import ApbMaster
-from glg_env import AxiPort, TestFailure
+from glg_env import AxiPort, TestFailure, derived_rng
 from glg_model import FULL, REDUCED, GlgModel
 from glg_model.params import CUBE_WINDOW, SCRATCH_BASE, SCRATCH_WINDOW, SRAM_CUBE_BASE
 from glg_model.rsv_timing import RsvBurst, RsvPortTiming, RsvSchedules, table_entries
@@ -176,6 +176,7 @@ class RsvEnv:
         if full is None:
             full = hasattr(dut, "s4_axi_awvalid")
         self.build = FULL if full else REDUCED
+        self.seed = seed
         self.rng = random.Random(seed)
         self.model = GlgModel(self.build)
         self.reserved_ports = list(reserved)
@@ -281,6 +282,11 @@ class RsvEnv:
         self.frame_tables = {}
         self.frame_modes = {}
         self.frame_class = None
+
+    def stream_rng(self, *names):
+        """A generator seeded from the test's seed, for draws made concurrently with other stimulus or
+        a number of times that the design's timing sets."""
+        return derived_rng(self.seed, *names)
 
     # time
     async def until(self, cycle):

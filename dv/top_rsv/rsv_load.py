@@ -41,7 +41,7 @@ class BeLoad:
                 self.classes.append((depth, reads, writes, []))
         self.running = False
         self.issued = 0
-        self.rng = env.rng
+        self.rng = env.stream_rng("best effort", port)
 
     async def fill(self):
         for addr in self.read_addrs:

@@ -49,7 +49,8 @@ async def latency_under_full_load(dut):
     activity = DramActivity(env)
     for load in loads:
         cocotb.start_soon(load.run())
-    streams = [cocotb.start_soon(reserved_stream(env, p, p, 0, 1024, 1024, SECTORS, env.rng)) for p in RESERVED]
+    streams = [cocotb.start_soon(reserved_stream(env, p, p, 0, 1024, 1024, SECTORS,
+                                                  env.stream_rng("reserved", p))) for p in RESERVED]
     for s in streams:
         await s
     while not all(t.idle() for t in env.timing.values()):

@@ -256,7 +256,7 @@ async def mixed_ar_wait_bound(dut):
         part = (addr - SCRATCH_BASE) // SCRATCH_WINDOW
         follow = (part, last_sector(addr, length, size, kind) - (env.scratch(part, 0) >> 5) + 1)
     done = []
-    pulses = cocotb.start_soon(frame_starts(env, rng, modes, lambda: bool(done)))
+    pulses = cocotb.start_soon(frame_starts(env, env.stream_rng("frame starts"), modes, lambda: bool(done)))
     await env.drain()
     done.append(True)
     await pulses

@@ -705,8 +705,8 @@ async def latency_under_load(dut):
     for load in loads:
         cocotb.start_soon(load.run())
     streams = [
-        cocotb.start_soon(reserved_stream(env, 0, 0, 0, 256, 256, LOAD_SECTORS, env.rng)),
-        cocotb.start_soon(reserved_stream(env, 1, 1, 0, 256, 256, LOAD_SECTORS, env.rng)),
+        cocotb.start_soon(reserved_stream(env, 0, 0, 0, 256, 256, LOAD_SECTORS, env.stream_rng("reserved", 0))),
+        cocotb.start_soon(reserved_stream(env, 1, 1, 0, 256, 256, LOAD_SECTORS, env.stream_rng("reserved", 1))),
     ]
     for s in streams:
         await s
