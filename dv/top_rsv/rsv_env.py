@@ -171,6 +171,8 @@ class RsvDriver:
 class RsvEnv:
     """Top-level environment with cycle-exact reserved ports and cocotbext-axi best-effort ports."""
 
+    driver_class = RsvDriver
+
     def __init__(self, dut, reserved, seed=1, full=None):
         self.dut = dut
         if full is None:
@@ -215,7 +217,7 @@ class RsvEnv:
             if p in self.reserved_ports:
                 t = RsvPortTiming(p, self.model, self.schedules, read_lead, write_lead)
                 self.timing[p] = t
-                self.drivers[p] = RsvDriver(self, p, t)
+                self.drivers[p] = self.driver_class(self, p, t)
             else:
                 self.be[p] = AxiPort(self, p)
         self.outputs = {
