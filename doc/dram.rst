@@ -119,7 +119,7 @@ The scheduler is in read mode or write mode. It is in write mode while a write d
 
 In each mode, the column command goes to the oldest request of that mode's queue whose row is open and whose timing is met (row hit first, then oldest). A promoted write goes before any other write. The column command carries an auto-precharge when no other queued or just-accepted request hits its row, so random traffic costs one row command per sector. The row command, in priority order, is the start-up precharge, a refresh precharge or REF, the ACT of the oldest request of the current mode whose bank is closed, and a PRE for the oldest request whose bank is open at another row and has no queued hit of the current mode.
 
-A request older than ``age_cap`` goes first: when the oldest such request of the current mode needs another row of an open bank, and no request of that mode older than ``age_cap`` hits the open row, column commands to that bank stop and the bank is precharged even if hits are queued. The aged hits of the open row are served before the switch, so two streams that have aged in one bank change rows once per batch of aged requests rather than once per column. The age cap should be set well above the queue latency (more than four times the 32-entry queue depth in cycles), because each switch costs a row cycle.
+A request older than ``age_cap`` goes first: when the oldest such request of the current mode needs another row of an open bank, and no request of that mode older than ``age_cap`` hits the open row, column commands to that bank stop and the bank is precharged even if hits are queued. The aged hits of the open row are served before the switch, so two streams that have aged in one bank change rows once per batch of aged requests rather than once per column. The search for the oldest aged request is registered, so the hold and the forced precharge act on the queue state of the previous cycle, and every command they allow is still checked against the current bank timers. The age cap should be set well above the queue latency (more than four times the 32-entry queue depth in cycles), because each switch costs a row cycle.
 
 The choice among 32 entries is pipelined. Row hit bits are computed one cycle after the bank state, timing counters keep one ready flag per bank and bank group, and the pick is an age-matrix priority over 32 ready bits. A command issued in one cycle is seen by every ready bit of the next.
 

@@ -84,42 +84,60 @@ module glg_dram_bank
       end
     end else begin
       for (int b = 0; b < DRAM_BANKS; b++) begin
+        count_t act_base;
+        count_t pre_base;
+        count_t pre_act;
         count_t act_next;
         count_t pre_next;
         count_t rcd_next;
-        act_next = tick(act_count[b]);
-        pre_next = tick(pre_count[b]);
+        logic   row_here;
+        logic   col_here;
+
+        // Every candidate load is formed before the command is known and
+        // the command only selects, to keep the decision off the compares.
+        act_base = tick(act_count[b]);
+        pre_base = tick(pre_count[b]);
+        pre_act  = later(pre_base, count_t'(timing.t_ras));
         rcd_next = tick(rcd_count[b]);
+        row_here = row_issue && row_cmd.bank == 4'(b);
+        col_here = col_issue && col_cmd.bank == 4'(b);
 
         // auto-precharge starts on the first cycle a precharge would be legal
         if (ap_pending[b] && pre_count[b] == '0) begin
           ap_pending[b] <= 1'b0;
-          act_next = later(act_next, count_t'(timing.t_rp));
+          act_base = later(act_base, count_t'(timing.t_rp));
         end
 
-        if (row_issue && row_cmd.bank == 4'(b)) begin
+        act_next = act_base;
+        pre_next = pre_base;
+        if (row_here) begin
           unique case (row_cmd.cmd)
             ROW_ACT: begin
               open[b] <= 1'b1;
               open_row[b] <= row_cmd.row;
-              act_next = later(act_next, count_t'(timing.t_rc));
-              pre_next = later(pre_next, count_t'(timing.t_ras));
+              act_next = later(act_base, count_t'(timing.t_rc));
+              pre_next = pre_act;
               rcd_next = later(rcd_next, count_t'(timing.t_rcd));
             end
             ROW_PRE: begin
               open[b] <= 1'b0;
-              act_next = later(act_next, count_t'(timing.t_rp));
+              act_next = later(act_base, count_t'(timing.t_rp));
             end
             ROW_REF: begin
-              act_next = later(act_next, timing.t_rfcpb);
+              act_next = later(act_base, timing.t_rfcpb);
             end
             default: ;
           endcase
         end
 
-        if (col_issue && col_cmd.bank == 4'(b)) begin
-          if (col_cmd.write) pre_next = later(pre_next, wr_to_pre);
-          else pre_next = later(pre_next, count_t'(timing.t_rtp));
+        if (col_here) begin
+          if (row_here && row_cmd.cmd == ROW_ACT) begin
+            pre_next = col_cmd.write ? later(pre_act, wr_to_pre) :
+                later(pre_act, count_t'(timing.t_rtp));
+          end else begin
+            pre_next = col_cmd.write ? later(pre_base, wr_to_pre) :
+                later(pre_base, count_t'(timing.t_rtp));
+          end
           if (col_cmd.auto_pre) begin
             open[b] <= 1'b0;
             ap_pending[b] <= 1'b1;
@@ -161,14 +179,15 @@ module glg_dram_bank
         ccd_next = tick(ccd_count[g]);
         wtr_next = tick(wtr_count[g]);
         if (act_like) begin
-          rrd_next = later(
-              rrd_next, (row_group == 2'(g)) ? count_t'(timing.t_rrd_l) : count_t'(timing.t_rrd_s));
+          rrd_next = (row_group == 2'(g)) ? later(rrd_next, count_t'(timing.t_rrd_l)) :
+              later(rrd_next, count_t'(timing.t_rrd_s));
         end
         if (col_issue) begin
-          ccd_next = later(
-              ccd_next, (col_group == 2'(g)) ? count_t'(timing.t_ccd_l) : count_t'(timing.t_ccd_s));
+          ccd_next = (col_group == 2'(g)) ? later(ccd_next, count_t'(timing.t_ccd_l)) :
+              later(ccd_next, count_t'(timing.t_ccd_s));
           if (col_cmd.write) begin
-            wtr_next = later(wtr_next, (col_group == 2'(g)) ? wr_to_rd_l : wr_to_rd_s);
+            wtr_next = (col_group == 2'(g)) ? later(wtr_next, wr_to_rd_l) :
+                later(wtr_next, wr_to_rd_s);
           end
         end
         rrd_count[g] <= rrd_next;

@@ -272,28 +272,61 @@ module glg_dram_queue
     aged_pick = pick_oldest(live & (any_promoted ? promoted : aged), older);
   end
 
-  logic [IDX_W-1:0] act_idx;
-  logic [IDX_W-1:0] pre_idx;
-  logic [IDX_W-1:0] aged_idx;
+  // fields of a one-hot pick, by and-or so the bank is not muxed behind an encoder
+  function automatic logic [DRAM_BANK_W-1:0] bank_at(vec_t onehot);
+    logic [DRAM_BANK_W-1:0] value;
+    value = '0;
+    for (int i = 0; i < ENTRIES; i++) value = value | (onehot[i] ? bank[i] : '0);
+    return value;
+  endfunction
+
+  function automatic logic [DRAM_COL_W-1:0] col_at(vec_t onehot);
+    logic [DRAM_COL_W-1:0] value;
+    value = '0;
+    for (int i = 0; i < ENTRIES; i++) value = value | (onehot[i] ? dsec[i][DRAM_COL_W-1:0] : '0);
+    return value;
+  endfunction
+
+  function automatic logic [DRAM_ROW_W-1:0] row_at(vec_t onehot);
+    logic [DRAM_ROW_W-1:0] value;
+    value = '0;
+    for (int i = 0; i < ENTRIES; i++) value = value | (onehot[i] ? dsec[i][DSEC_W-1:ROW_LSB] : '0);
+    return value;
+  endfunction
+
   assign col_valid = |col_pick;
-  assign col_idx = encode(col_pick);
-  assign col_bank = bank[col_idx];
-  assign col_col = dsec[col_idx][DRAM_COL_W-1:0];
-  assign col_tag = tag[col_idx];
+  assign col_idx   = encode(col_pick);
+  assign col_bank  = bank_at(col_pick);
+  assign col_col   = col_at(col_pick);
+  assign col_tag   = tag[col_idx];
   assign act_valid = |act_pick;
-  assign act_idx = encode(act_pick);
-  assign act_bank = bank[act_idx];
-  assign act_row = dsec[act_idx][DSEC_W-1:ROW_LSB];
+  assign act_bank  = bank_at(act_pick);
+  assign act_row   = row_at(act_pick);
   assign pre_valid = |pre_pick;
-  assign pre_idx = encode(pre_pick);
-  assign pre_bank = bank[pre_idx];
-  assign aged_valid = |aged_pick;
-  assign aged_idx = encode(aged_pick);
-  assign aged_bank = bank[aged_idx];
+  assign pre_bank  = bank_at(pre_pick);
 
   // An aged request switches the row of its bank only once no aged request
   // hits the open row. Otherwise two streams aged in one bank would swap rows
-  // after every column.
-  assign aged_conflict = open[aged_bank] && !hit[aged_idx] && !bank_aged_hit[aged_bank];
+  // after every column. The search is registered and so one cycle old when it
+  // is used, which only delays a hold or forced precharge by a cycle, because
+  // every command is still checked against the current bank timers.
+  logic [DRAM_BANK_W-1:0] aged_bank_next;
+  logic aged_hit_next;
+  always_comb begin
+    aged_bank_next = bank_at(aged_pick);
+    aged_hit_next  = |(aged_pick & hit);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aged_valid <= 1'b0;
+      aged_conflict <= 1'b0;
+      aged_bank <= '0;
+    end else begin
+      aged_valid <= |aged_pick;
+      aged_conflict <= open[aged_bank_next] && !aged_hit_next && !bank_aged_hit[aged_bank_next];
+      aged_bank <= aged_bank_next;
+    end
+  end
 
 endmodule

@@ -414,25 +414,35 @@ module glg_dram_sched
     recent_row   = {fresh_row, in_req.dsec[DSEC_W-1:ROW_LSB], req.req.dsec[DSEC_W-1:ROW_LSB]};
   end
 
+  // row reuse per bank, ahead of the column choice
+  bank_vec_t recent_hit;
+  bank_vec_t rd_keep;
+  bank_vec_t wr_keep;
+
+  always_comb begin
+    for (int b = 0; b < DRAM_BANKS; b++) begin
+      recent_hit[b] = 1'b0;
+      for (int k = 0; k < 3; k++) begin
+        if (recent_valid[k] && recent_bank[k] == DRAM_BANK_W'(b) && recent_row[k] == open_row[b]) begin
+          recent_hit[b] = 1'b1;
+        end
+      end
+    end
+    rd_keep = recent_hit | rq_hit_two | wq_hit_any;
+    wr_keep = recent_hit | wq_hit_two | rq_hit_any;
+  end
+
   // column command: one queue per cycle, chosen by the mode
   logic col_pick;
   logic [DRAM_BANK_W-1:0] col_bank;
   logic keep_open;
-  logic recent_hit;
 
   always_comb begin
-    col_pick   = enable && (write_mode ? wq_col_valid : rq_col_valid);
-    col_bank   = write_mode ? wq_col_bank : rq_col_bank;
+    col_pick = enable && (write_mode ? wq_col_valid : rq_col_valid);
+    col_bank = write_mode ? wq_col_bank : rq_col_bank;
 
     // keep the row open only for another queued hit to it
-    recent_hit = 1'b0;
-    for (int k = 0; k < 3; k++) begin
-      if (recent_valid[k] && recent_bank[k] == col_bank && recent_row[k] == open_row[col_bank]) begin
-        recent_hit = 1'b1;
-      end
-    end
-    keep_open = recent_hit || (write_mode ? (wq_hit_two[col_bank] || rq_hit_any[col_bank])
-        : (rq_hit_two[col_bank] || wq_hit_any[col_bank]));
+    keep_open = write_mode ? wr_keep[wq_col_bank] : rd_keep[rq_col_bank];
 
     col_issue = col_pick;
     col_cmd.write = write_mode;
