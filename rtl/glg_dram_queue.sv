@@ -252,6 +252,16 @@ module glg_dram_queue
   vec_t pre_cand;
   vec_t col_pick;
   vec_t act_pick;
+  vec_t ahead[ENTRIES];
+
+  // a promoted entry goes ahead of every entry that is not, and age decides
+  // within each class
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      ahead[i] = promoted[i] ? older[i] & promoted : older[i] | promoted;
+    end
+  end
+
   vec_t pre_pick;
   vec_t aged_pick;
   always_comb begin
@@ -262,10 +272,8 @@ module glg_dram_queue
       pre_cand[i] = live[i] && !hit[i] && open[bank[i]] && bank_pre_ok[bank[i]]
           && (!bank_hit_any[bank[i]] || pre_force[bank[i]]);
     end
-    if (|(col_cand & promoted)) col_cand = col_cand & promoted;
-    if (|(act_cand & promoted)) act_cand = act_cand & promoted;
-    col_pick  = pick_oldest(col_cand, older);
-    act_pick  = pick_oldest(act_cand, older);
+    col_pick  = pick_oldest(col_cand, ahead);
+    act_pick  = pick_oldest(act_cand, ahead);
     pre_pick  = pick_oldest(pre_cand, older);
 
     // a promoted write outranks age, so the two never fight over one bank
