@@ -219,8 +219,8 @@ The cube sweeps place two cubes (64 range sectors, 128 chirps and 32 channels) a
      - target
    * - four tiled read streams, four placements
      - ``test_util_tiled_a``, ``test_util_tiled_b``
-     - 98.7, 98.1, 98.9, 99.6%
-     - 94.8, 98.0, 98.0, 98.4%
+     - 99.1, 99.0, 99.5, 99.4%
+     - 97.0, 96.5, 94.5, 99.0%
      - 85%
    * - channel-major sweep in 8 x 2 x 4 tiles, two streams
      - ``test_util_channel_major_a``, ``test_util_channel_major_b``
