@@ -167,7 +167,7 @@ bind glg_cache glg_cache_chk u_chk (
     .rrsp_valid(rrsp.valid),
     .rrsp_ready(rrsp.ready),
     .rrsp(rrsp.rsp),
-    .rrsp_ram_read(u_rrsp.g_ram.read_back),
+    .rrsp_ram_read(u_rrsp.g_ram.u_fifo.read_pending),
     .wrsp_push(u_wrsp.dram_push || u_wrsp.eng_push),
     .wrsp_full(u_wrsp.full),
     .wrsp_valid(wrsp.valid),

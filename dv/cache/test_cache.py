@@ -451,12 +451,9 @@ class Env:
     def observe(self):
         mshr = self.dut.u_cache.u_mshr
         rrsp = self.dut.u_cache.u_rrsp
-        try:
-            self.rsp_peak = max(getattr(self, "rsp_peak", 0), int(rrsp.count.value))
-            self.rsp_ram_reads = getattr(self, "rsp_ram_reads", 0) + \
-                int(rrsp.g_ram.read_back.value)
-        except (AttributeError, ValueError):
-            pass
+        self.rsp_peak = max(getattr(self, "rsp_peak", 0), int(rrsp.count.value))
+        self.rsp_ram_reads = getattr(self, "rsp_ram_reads", 0) + \
+            int(rrsp.g_ram.u_fifo.read_pending.value)
         try:
             used = bin(int(mshr.valid.value)).count("1")
             self.mshr_peak = max(getattr(self, "mshr_peak", 0), used)
