@@ -36,6 +36,9 @@ module glg_cache_chk
     input logic [QUADS-1:0] wb_rd_valid,
     input bank_rd_t [QUADS-1:0] wb_rd,
     input logic [WBS-1:0][LINE_W-1:0] wb_line,
+    input logic wb_out_valid,
+    input logic wb_out_ready,
+    input dreq_t wb_out_req,
     input logic evict,
     input logic evict_owned,
     input logic walk_step,
@@ -105,6 +108,9 @@ module glg_cache_chk
 
   writeback_taken :
   assert property (evict |=> wb_alloc);
+
+  writeback_held :
+  assert property (wb_out_valid && !wb_out_ready |=> wb_out_valid && $stable(wb_out_req));
 
   victim_not_filling :
   assert property (evict |-> !evict_owned);
@@ -188,6 +194,9 @@ bind glg_cache glg_cache_chk u_chk (
     .wb_rd_valid(int_rd_valid),
     .wb_rd(int_rd),
     .wb_line(u_wb.line),
+    .wb_out_valid(wb_valid),
+    .wb_out_ready(wb_ready),
+    .wb_out_req(wb_req),
     .evict(do_evict),
     .evict_owned(evict_owned),
     .walk_step(do_walk),

@@ -36,8 +36,6 @@ module glg_mshr_wb
   logic [WBS-1:0][LINE_W-1:0] line;
   sec_mask_t [WBS-1:0] need;
   sec_mask_t [WBS-1:0] have;
-  logic [QUADS-1:0][WBS-1:0][DATA_W-1:0] data;
-  logic [QUADS-1:0][WBS-1:0] poison;
   logic [WBS-1:0] walk;
   logic [WBS-1:0] valid_view;
 
@@ -65,35 +63,82 @@ module glg_mshr_wb
     end
   end
 
-  // oldest-index first; every sector leaves once
+  // Sector data sits in RAM, so the next sector is picked, oldest index first, a cycle
+  // before it reaches the output register. The sector held there is not picked again.
+  logic pick_valid;
+  logic [WB_W-1:0] pick_entry;
+  logic [SEC_W-1:0] pick_sector;
+  logic [QUAD_W-1:0] pick_quad;
+  logic load;
   logic [WB_W-1:0] out_entry;
   logic [SEC_W-1:0] out_sector;
   logic [QUAD_W-1:0] out_quad;
   logic out_fire;
 
   always_comb begin
-    out_valid  = 1'b0;
-    out_entry  = '0;
-    out_sector = '0;
+    pick_valid  = 1'b0;
+    pick_entry  = '0;
+    pick_sector = '0;
     for (int e = WBS - 1; e >= 0; e--) begin
       for (int s = LINE_SECTORS - 1; s >= 0; s--) begin
-        if (valid[e] && need[e][s] && have[e][s]) begin
-          out_valid  = 1'b1;
-          out_entry  = WB_W'(e);
-          out_sector = SEC_W'(s);
+        if (valid[e] && need[e][s] && have[e][s]
+            && !(out_valid && out_entry == WB_W'(e) && out_sector == SEC_W'(s))) begin
+          pick_valid  = 1'b1;
+          pick_entry  = WB_W'(e);
+          pick_sector = SEC_W'(s);
         end
       end
     end
   end
 
+  assign pick_quad = pick_sector ^ line[pick_entry][QUAD_W-1:0];
+  assign load = pick_valid && (!out_valid || out_ready);
   assign out_fire = out_valid && out_ready;
-  assign out_quad = out_sector ^ line[out_entry][QUAD_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid  <= 1'b0;
+      out_entry  <= '0;
+      out_sector <= '0;
+      out_quad   <= '0;
+    end else begin
+      if (load) begin
+        out_valid  <= 1'b1;
+        out_entry  <= pick_entry;
+        out_sector <= pick_sector;
+        out_quad   <= pick_quad;
+      end else if (out_fire) begin
+        out_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Quadrant q holds sector q ^ set of every line, so each quadrant returns one sector
+  // of an entry and writes a RAM of its own. A sector is picked only after its have bit
+  // is set, which is after its RAM write.
+  logic [QUADS-1:0][DATA_W:0] sector_q;
+
+  for (genvar q = 0; q < QUADS; q++) begin : g_data
+    glg_sram_1r1w #(
+        .DEPTH(WBS),
+        .WIDTH(DATA_W + 1)
+    ) u_data (
+        .clk(clk),
+        .wr_en(rd_valid[q]),
+        .wr_addr(rd[q].src.tag[SEC_W+:WB_W]),
+        .wr_data({rd[q].poison, rd[q].data}),
+        .rd_en(load && pick_quad == QUAD_W'(q)),
+        .rd_addr(pick_entry),
+        .rd_data(sector_q[q])
+    );
+  end
+
   assign out_req.write = 1'b1;
   assign out_req.dsec = {line[out_entry], out_sector};
   assign out_req.tag = '0;
   assign out_req.mask = '1;
-  assign out_req.poison = poison[out_quad][out_entry];
-  assign out_req.data = data[out_quad][out_entry];
+  assign out_req.poison = sector_q[out_quad][DATA_W];
+  assign out_req.data = sector_q[out_quad][DATA_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,17 +176,6 @@ module glg_mshr_wb
     if (alloc) begin
       line[alloc_idx] <= alloc_line;
       walk[alloc_idx] <= alloc_walk;
-    end
-  end
-
-  // Quadrant q holds sector q ^ set of every line, so each quadrant returns one sector
-  // of an entry and writes an array of its own, without a write port per quadrant.
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < QUADS; q++) begin
-      if (rd_valid[q]) begin
-        data[q][rd[q].src.tag[SEC_W+:WB_W]]   <= rd[q].data;
-        poison[q][rd[q].src.tag[SEC_W+:WB_W]] <= rd[q].poison;
-      end
     end
   end
 
