@@ -388,12 +388,10 @@ module glg_cache
   logic w_read;
   logic w_write_direct;
   logic w_evict;
-  logic w_line_miss;
   logic [WB_W-1:0] w_wb_idx;
   logic [LINE_TAG_W-1:0] w_evict_tag;
   logic [LINE_SECTORS-1:0] w_evict_sd;
   logic [WAY_W-1:0] w_evict_idx;
-  logic w_evict_valid;
   logic [QUAD_W-1:0] w_quad;
   logic [SET_W-1:0] w_set;
 
@@ -408,7 +406,6 @@ module glg_cache
       w_read <= 1'b0;
       w_write_direct <= 1'b0;
       w_evict <= 1'b0;
-      w_line_miss <= 1'b0;
     end else begin
       w_valid <= advance;
       w_walk <= do_walk;
@@ -419,7 +416,6 @@ module glg_cache
       w_read <= do_read;
       w_write_direct <= do_write;
       w_evict <= do_evict;
-      w_line_miss <= do_line_miss;
     end
   end
 
@@ -437,7 +433,6 @@ module glg_cache
       w_evict_idx <= evict_idx;
       w_evict_tag <= evict_tag;
       w_evict_sd <= evict_sd;
-      w_evict_valid <= evict_valid;
     end
   end
 

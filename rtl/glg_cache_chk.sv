@@ -45,8 +45,7 @@ module glg_cache_chk
     input logic [WAYS-1:0] victim,
     input logic [WAYS-1:0] class_ways,
     input logic line_miss,
-    input logic w_line_miss,
-    input logic w_evict_valid,
+    input logic evict_valid,
     input logic ratio_decided,
     input logic [WAYS-1:0] cpu_ways,
     input logic [WAYS-1:0] acc_ways,
@@ -123,7 +122,7 @@ module glg_cache_chk
   cover property (wb_alloc);
 
   valid_victim :
-  cover property (w_line_miss && w_evict_valid);
+  cover property (line_miss && evict_valid);
 
   ratio_decision :
   cover property (ratio_decided);
@@ -203,8 +202,7 @@ bind glg_cache glg_cache_chk u_chk (
     .victim(victim),
     .class_ways(class_ways),
     .line_miss(do_line_miss),
-    .w_line_miss(w_line_miss),
-    .w_evict_valid(w_evict_valid),
+    .evict_valid(evict_valid),
     .ratio_decided(ratio_decided),
     .cpu_ways(cpu_ways),
     .acc_ways(acc_ways),

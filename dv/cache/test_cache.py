@@ -409,12 +409,12 @@ class Env:
             if int(cache.u_wb.out_valid.value) and int(cache.u_wb.out_ready.value):
                 self.writebacks.append(int(cache.u_wb.out_req.value) >> (8 + 32 + 1 + 256)
                                        & ((1 << DSEC_W) - 1))
-            if int(cache.w_line_miss.value):
-                line = int(cache.w_line.value)
-                victim = int(cache.w_evict_idx.value)
+            if int(cache.do_line_miss.value):
+                line = int(cache.c_line.value)
+                victim = int(cache.evict_idx.value)
                 evicted = None
-                if int(cache.w_evict_valid.value):
-                    evicted = int(cache.w_evict_tag.value) * SETS + line % SETS
+                if int(cache.evict_valid.value):
+                    evicted = int(cache.evict_tag.value) * SETS + line % SETS
                 self.events.append((self.look_accel(), line, victim, evicted))
             self.model.tick()
             if int(cache.c_valid.value) and int(cache.c_walk.value) and \
@@ -446,7 +446,7 @@ class Env:
             self.frame_hold -= 1
 
     def look_accel(self):
-        return bool(int(self.dut.u_cache.w_req.value) >> ACCEL_BIT & 1)
+        return bool(int(self.dut.u_cache.c_req.value) >> ACCEL_BIT & 1)
 
     def observe(self):
         mshr = self.dut.u_cache.u_mshr
