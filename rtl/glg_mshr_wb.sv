@@ -81,8 +81,11 @@ module glg_mshr_wb
     pick_sector = '0;
     for (int e = WBS - 1; e >= 0; e--) begin
       for (int s = LINE_SECTORS - 1; s >= 0; s--) begin
-        if (valid[e] && need[e][s] && have[e][s]
-            && !(out_valid && out_entry == WB_W'(e) && out_sector == SEC_W'(s))) begin
+        if (valid[e] && need[e][s] && have[e][s] && !(out_valid && out_entry == WB_W'($unsigned(
+                e
+            )) && out_sector == SEC_W'($unsigned(
+                s
+            )))) begin
           pick_valid  = 1'b1;
           pick_entry  = WB_W'(e);
           pick_sector = SEC_W'(s);
@@ -127,7 +130,7 @@ module glg_mshr_wb
         .wr_en(rd_valid[q]),
         .wr_addr(rd[q].src.tag[SEC_W+:WB_W]),
         .wr_data({rd[q].poison, rd[q].data}),
-        .rd_en(load && pick_quad == QUAD_W'(q)),
+        .rd_en(load && pick_quad == QUAD_W'($unsigned(q))),
         .rd_addr(pick_entry),
         .rd_data(sector_q[q])
     );
