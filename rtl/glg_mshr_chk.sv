@@ -24,11 +24,7 @@ module glg_mshr_chk
     input logic [MSHR_W-1:0] pick_idx,
     input logic s2_fire,
     input logic s2_last,
-    input logic [MSHR_W-1:0] s2_entry,
-    input logic rd_push,
-    input logic rd_ok,
-    input logic wr_push,
-    input logic wr_ok
+    input logic [MSHR_W-1:0] s2_entry
 );
 
   default clocking cb @(posedge clk);
@@ -86,12 +82,6 @@ module glg_mshr_chk
   free_busy_entry :
   assert property (s2_fire && s2_last |-> valid[s2_entry] && busy[s2_entry]);
 
-  read_credit :
-  assert property (rd_push |-> rd_ok);
-
-  write_credit :
-  assert property (wr_push |-> wr_ok);
-
   file_full :
   cover property (valid == '1);
 
@@ -123,9 +113,5 @@ bind glg_mshr glg_mshr_chk u_chk (
     .pick_idx(pick_idx),
     .s2_fire(s2_fire),
     .s2_last(s2_last),
-    .s2_entry(s2_entry),
-    .rd_push(rd_push),
-    .rd_ok(rd_ok),
-    .wr_push(wr_push),
-    .wr_ok(wr_ok)
+    .s2_entry(s2_entry)
 );

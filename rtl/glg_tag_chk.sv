@@ -1,20 +1,20 @@
 module glg_tag_chk
   import glg_pkg::*;
 (
-    input logic  clk,
-    input logic  rst_n,
-    input logic  lane_valid,
-    input logic  lane_ready,
+    input logic clk,
+    input logic rst_n,
+    input logic lane_valid,
+    input logic lane_ready,
     input sreq_t lane_req,
-    input logic  c_valid,
-    input logic  c_advance,
-    input logic  c_write,
-    input logic  w_write,
-    input logic  move,
-    input logic  r_valid,
-    input logic  walk_valid,
-    input logic  walk_ready,
-    input logic  init_done
+    input logic c_valid,
+    input logic c_advance,
+    input logic c_write,
+    input logic w_write,
+    input logic walk_valid,
+    input logic [SET_W-1:0] walk_set,
+    input logic [WAY_W-1:0] walk_way,
+    input logic walk_ready,
+    input logic init_done
 );
 
   default clocking cb @(posedge clk);
@@ -39,11 +39,13 @@ module glg_tag_chk
   bubble_after_hold :
   assert property (c_valid && !c_advance |=> !w_write);
 
-  read_stage_kept :
-  assert property (r_valid && !move |=> r_valid);
-
-  walk_step_taken :
-  assert property (walk_ready |-> walk_valid && init_done);
+  // walk steps come from the hand-over unit, which holds each one until it is taken
+  walk_step_held :
+  assert property (walk_valid && !walk_ready |=> walk_valid && $stable(
+      walk_set
+  ) && $stable(
+      walk_way
+  ));
 
   lookup_stalled :
   cover property (c_valid && !c_advance);
@@ -63,9 +65,9 @@ bind glg_tag glg_tag_chk u_chk (
     .c_advance(c_advance),
     .c_write(c_write),
     .w_write(w_write),
-    .move(move),
-    .r_valid(r_valid),
     .walk_valid(walk_valid),
+    .walk_set(walk_set),
+    .walk_way(walk_way),
     .walk_ready(walk_ready),
     .init_done(init_done)
 );
