@@ -7,7 +7,7 @@ module glg_cache_walk
 
     // active mode, new from two cycles after frame start
     input logic frame_start,
-    input logic [4:0] cfg_split,
+    input logic [SPLIT_W-1:0] cfg_split,
     input logic [WAYS-1:0] cfg_cpu,
     input logic [WAYS-1:0] cfg_acc,
     input logic cfg_ratio_en,
@@ -36,8 +36,6 @@ module glg_cache_walk
     output logic busy,
     output logic done
 );
-
-  localparam int SPLIT_W = 5;
 
   function automatic logic [WAYS-1:0] cache_of(logic [SPLIT_W-1:0] split);
     logic [WAYS-1:0] ways;

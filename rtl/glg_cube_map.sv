@@ -97,7 +97,7 @@ module glg_cube_map
   logic [PART_W-1:0] in_part;
   logic in_window_ok;
   logic use_active;
-  logic [4:0] split;
+  logic [SPLIT_W-1:0] split;
   cube_cfg_t cube;
   order_e order;
   logic [SEC_W-1:0] sector;

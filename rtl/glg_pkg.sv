@@ -84,31 +84,34 @@ package glg_pkg;
   localparam int PART_RSP_SRCS = QUADS + 1;
   localparam int PART_LANES = QUADS + 1;
 
+  // scratchpad split, in ways
+  localparam int SPLIT_W = $clog2(WAYS + 1);
+
   // slot table
   localparam int SLOT_ENTRIES = 64;
   localparam int SLOT_IDX_W = 6;
   localparam int SLOT_DUR_W = 8;
 
   typedef enum logic [1:0] {
-    REQ_READ = 2'd0,
-    REQ_WRITE = 2'd1,
+    REQ_READ   = 2'd0,
+    REQ_WRITE  = 2'd1,
     REQ_ATOMIC = 2'd2
   } req_kind_e;
 
   // awuser opcode
   typedef enum logic [AWUSER_W-1:0] {
     AMO_NONE = 4'd0,
-    AMO_ADD = 4'd1,
+    AMO_ADD  = 4'd1,
     AMO_SMIN = 4'd2,
     AMO_SMAX = 4'd3,
     AMO_UMIN = 4'd4,
     AMO_UMAX = 4'd5,
     AMO_SWAP = 4'd6,
-    AMO_CAS = 4'd7
+    AMO_CAS  = 4'd7
   } amo_op_e;
 
   typedef enum logic [1:0] {
-    RESP_OKAY = 2'b00,
+    RESP_OKAY   = 2'b00,
     RESP_EXOKAY = 2'b01,
     RESP_SLVERR = 2'b10,
     RESP_DECERR = 2'b11
@@ -267,28 +270,28 @@ package glg_pkg;
 
   // dram timing set, one per channel, in cycles
   typedef struct packed {
-    logic [7:0] t_rcd;
-    logic [7:0] t_rp;
-    logic [7:0] t_ras;
-    logic [7:0] t_rc;
-    logic [7:0] t_rrd_s;
-    logic [7:0] t_rrd_l;
-    logic [7:0] t_faw;
-    logic [7:0] t_ccd_s;
-    logic [7:0] t_ccd_l;
-    logic [7:0] t_wtr_s;
-    logic [7:0] t_wtr_l;
-    logic [7:0] t_rtw;
-    logic [7:0] t_wr;
-    logic [7:0] t_rtp;
-    logic [7:0] rl;
-    logic [7:0] wl;
-    logic [9:0] t_rfcpb;
+    logic [7:0]  t_rcd;
+    logic [7:0]  t_rp;
+    logic [7:0]  t_ras;
+    logic [7:0]  t_rc;
+    logic [7:0]  t_rrd_s;
+    logic [7:0]  t_rrd_l;
+    logic [7:0]  t_faw;
+    logic [7:0]  t_ccd_s;
+    logic [7:0]  t_ccd_l;
+    logic [7:0]  t_wtr_s;
+    logic [7:0]  t_wtr_l;
+    logic [7:0]  t_rtw;
+    logic [7:0]  t_wr;
+    logic [7:0]  t_rtp;
+    logic [7:0]  rl;
+    logic [7:0]  wl;
+    logic [9:0]  t_rfcpb;
     logic [15:0] t_refipb;
-    logic [3:0] ref_postpone;
-    logic [7:0] age_cap;
-    logic [5:0] wr_high;
-    logic [5:0] wr_low;
+    logic [3:0]  ref_postpone;
+    logic [7:0]  age_cap;
+    logic [5:0]  wr_high;
+    logic [5:0]  wr_low;
   } dram_timing_t;
 
   // cube layout of one partition
@@ -312,7 +315,7 @@ package glg_pkg;
 
   // active mode of one partition
   typedef struct packed {
-    logic [4:0] split;
+    logic [SPLIT_W-1:0] split;
     cube_cfg_t cube;
     logic [SLOT_IDX_W-1:0] slot_len_m1;
     logic [SLOT_DUR_W-1:0] slot_dur_m1;

@@ -27,8 +27,6 @@ module glg_regs_chk
     input dram_timing_t [NUM_PARTS-1:0] dram_timing
 );
 
-  localparam int MAX_SPLIT = 16;
-
   // requester rules
   a_penable_in_transfer :
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
@@ -83,7 +81,7 @@ module glg_regs_chk
   for (genvar k = 0; k < NUM_PARTS; k++) begin : g_part
     a_split_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !part_active[k].split[0] && part_active[k].split <= 5'(MAX_SPLIT));
+        !part_active[k].split[0] && part_active[k].split <= SPLIT_W'(WAYS));
 
     a_timing_frozen :
     assert property (@(posedge clk) disable iff (!rst_n) dram_enable[k] |=> $stable(

@@ -41,8 +41,6 @@ module glg_regs_part
   } part_reg_e;
 
   localparam int NUM_REGS = 12;
-  localparam int MAX_SPLIT = 16;
-  localparam int SPLIT_W = 5;
   localparam int TILE_LOG2_SUM = 6;
 
   localparam cube_cfg_t CUBE_RESET = '{
@@ -80,7 +78,7 @@ module glg_regs_part
     logic [31:0] word;
     word = '0;
     unique case (field_index)
-      REG_SPLIT: word[4:0] = c.split;
+      REG_SPLIT: word[SPLIT_W-1:0] = c.split;
       REG_CUBE0: begin
         word[3:0]  = c.cube.bins_log2;
         word[7:4]  = c.cube.chirps_log2;
@@ -128,7 +126,7 @@ module glg_regs_part
     part_cfg_t next;
     next = c;
     unique case (field_index)
-      REG_SPLIT: next.split = word[4:0];
+      REG_SPLIT: next.split = word[SPLIT_W-1:0];
       REG_CUBE0: begin
         next.cube.bins_log2 = word[3:0];
         next.cube.chirps_log2 = word[7:4];
@@ -228,7 +226,7 @@ module glg_regs_part
   logic tile_ok;
   logic legal;
 
-  assign split_ok = !merged[0] && merged[7:0] <= 8'(MAX_SPLIT);
+  assign split_ok = !merged[0] && merged[7:0] <= 8'(WAYS);
   assign cube0_ok = merged[3:0] inside {[4'd7 : 4'd10]} && merged[7:4] inside {[4'd6 : 4'd9]}
       && merged[16:8] inside {[9'd1 : 9'd256]};
   assign tile_ok = {1'b0, merged[18:16]} + {1'b0, merged[22:20]} + {1'b0, merged[26:24]}
