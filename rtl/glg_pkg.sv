@@ -348,4 +348,17 @@ package glg_pkg;
     logic [ADDR_W-1:0] addr;
   } event_t;
 
+  // register write: the byte lanes selected by the strobes take the new data
+  localparam int REG_W = 32;
+  localparam int REG_STRB_W = REG_W / 8;
+
+  function automatic logic [REG_W-1:0] strobe_merge(logic [REG_W-1:0] old, logic [REG_W-1:0] data,
+                                                    logic [REG_STRB_W-1:0] strb);
+    logic [REG_W-1:0] word;
+    for (int b = 0; b < REG_STRB_W; b++) begin
+      word[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    end
+    return word;
+  endfunction
+
 endpackage

@@ -74,12 +74,6 @@ module glg_regs
   localparam logic [15:7] CHAN_WINDOW = 9'h008;
   localparam logic [15:13] PART_WINDOW = 3'b001;
 
-  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
-    logic [31:0] word;
-    for (int b = 0; b < 4; b++) word[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
-    return word;
-  endfunction
-
   function automatic logic [31:0] pack_class(port_cfg_t [NUM_PORTS-1:0] ports);
     logic [31:0] word;
     word = '0;
@@ -245,7 +239,7 @@ module glg_regs
     endcase
   end
 
-  assign global_merged = merge(global_data, pwdata, pstrb);
+  assign global_merged = strobe_merge(global_data, pwdata, pstrb);
   assign global_write  = write_ok && sel_global;
   assign global_read   = access && !pwrite && sel_global;
 

@@ -101,16 +101,10 @@ module glg_regs_dram
     return next;
   endfunction
 
-  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
-    logic [31:0] word;
-    for (int b = 0; b < 4; b++) word[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
-    return word;
-  endfunction
-
   logic [31:0] merged;
 
   assign rdata = pack(timing, enable, addr);
-  assign merged = merge(rdata, wdata, wstrb);
+  assign merged = strobe_merge(rdata, wdata, wstrb);
   assign hit = addr < 3'(NUM_REGS);
 
   // the timing set is frozen while the channel runs

@@ -189,12 +189,6 @@ module glg_regs_part
     return e;
   endfunction
 
-  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
-    logic [31:0] word;
-    for (int b = 0; b < 4; b++) word[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
-    return word;
-  endfunction
-
   part_cfg_t shadow;
   slot_entry_t [SLOT_ENTRIES-1:0] shadow_slots;
 
@@ -218,7 +212,7 @@ module glg_regs_part
   assign active_word = is_slot ? pack_slot(slots[entry]) : pack(active, index);
   assign rdata = is_active ? active_word : shadow_word;
 
-  assign merged = merge(shadow_word, wdata, wstrb);
+  assign merged = strobe_merge(shadow_word, wdata, wstrb);
 
   // value checks on the merged word
   logic split_ok;

@@ -1,4 +1,6 @@
-module glg_regs_stream (
+module glg_regs_stream
+  import glg_pkg::*;
+(
     input logic clk,
     input logic rst_n,
 
@@ -41,12 +43,6 @@ module glg_regs_stream (
     return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
   endfunction
 
-  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
-    logic [31:0] word;
-    for (int b = 0; b < 4; b++) word[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
-    return word;
-  endfunction
-
   logic [COUNT_W-1:0] rd_quota;
   logic [COUNT_W-1:0] wr_quota;
   logic [COUNT_W-1:0] rd_count;
@@ -80,8 +76,8 @@ module glg_regs_stream (
       rd_quota <= '0;
       wr_quota <= '0;
     end else if (write_en) begin
-      if (addr == REG_RD_QUOTA) rd_quota <= merge(rd_quota, wdata, wstrb);
-      if (addr == REG_WR_QUOTA) wr_quota <= merge(wr_quota, wdata, wstrb);
+      if (addr == REG_RD_QUOTA) rd_quota <= strobe_merge(rd_quota, wdata, wstrb);
+      if (addr == REG_WR_QUOTA) wr_quota <= strobe_merge(wr_quota, wdata, wstrb);
     end
   end
 
