@@ -64,9 +64,6 @@ module glg_cache_dram
   // direct read slots
   logic [DIRECT_SLOTS-1:0] slot_busy;
   logic [SLOT_W-1:0] slot_pick;
-  logic [DIRECT_SLOTS-1:0][PORT_W-1:0] slot_port;
-  logic [DIRECT_SLOTS-1:0][TAG_W-1:0] slot_tag;
-  logic [DIRECT_SLOTS-1:0][DSEC_W-1:0] slot_dsec;
 
   always_comb begin
     slot_pick = '0;
@@ -161,9 +158,37 @@ module glg_cache_dram
   assign rsp_fill = rsp.tag[FILL_TAG_BIT];
   assign rsp_slot = rsp.tag[SLOT_W-1:0];
 
+  // Response address of each direct read, read from RAM as its data arrives. A slot is
+  // taken again only after its response, so the read never meets the write of its slot.
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [TAG_W-1:0]  tag;
+    logic [DSEC_W-1:0] dsec;
+  } slot_t;
+
+  slot_t slot_in;
+  slot_t slot_out;
+
+  assign slot_in.port = push_req.port;
+  assign slot_in.tag  = push_req.ptag;
+  assign slot_in.dsec = push_req.dreq.dsec;
+
+  glg_sram_1r1w #(
+      .DEPTH(DIRECT_SLOTS),
+      .WIDTH($bits(slot_t))
+  ) u_slots (
+      .clk(clk),
+      .wr_en(push && push_direct_read),
+      .wr_addr(slot_pick),
+      .wr_data(slot_in),
+      .rd_en(dram.rsp_valid && !dram.rsp.tag[FILL_TAG_BIT]),
+      .rd_addr(dram.rsp.tag[SLOT_W-1:0]),
+      .rd_data(slot_out)
+  );
+
   assign rd_push = rsp_valid && !rsp_fill;
-  assign rd_rsp.port = slot_port[rsp_slot];
-  assign rd_rsp.tag = slot_tag[rsp_slot];
+  assign rd_rsp.port = slot_out.port;
+  assign rd_rsp.tag = slot_out.tag;
   assign rd_rsp.err = rsp.err;
   assign rd_rsp.poison = rsp.err;
   assign rd_rsp.data = rsp.err ? '0 : rsp.data;
@@ -188,14 +213,6 @@ module glg_cache_dram
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (push && push_direct_read) begin
-      slot_port[slot_pick] <= push_req.port;
-      slot_tag[slot_pick]  <= push_req.ptag;
-      slot_dsec[slot_pick] <= push_req.dreq.dsec;
-    end
-  end
-
   // read error event
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -204,7 +221,7 @@ module glg_cache_dram
     end else begin
       err_valid <= rsp_valid && rsp.err;
       if (rsp_valid && rsp.err) begin
-        err_addr <= linear_addr(rsp_fill ? {fill_line, fill_sector} : slot_dsec[rsp_slot]);
+        err_addr <= linear_addr(rsp_fill ? {fill_line, fill_sector} : slot_out.dsec);
       end
     end
   end
