@@ -149,12 +149,12 @@ module glg_cache
   logic [SEC_W-1:0] fill_sector;
   fill_sector_t fill_data;
   logic [LINE_W-1:0] fill_line;
-  logic eng_rd_push;
-  rrsp_t eng_rd_rsp;
-  logic eng_rd_ok;
-  logic eng_wr_push;
-  wrsp_t eng_wr_rsp;
-  logic eng_wr_ok;
+  logic engine_rd_push;
+  rrsp_t engine_rd_rsp;
+  logic engine_rd_ok;
+  logic engine_wr_push;
+  wrsp_t engine_wr_rsp;
+  logic engine_wr_ok;
   logic drain_valid;
   dreq_t drain_req;
   logic drain_ready;
@@ -205,12 +205,12 @@ module glg_cache
       .fill_sector(fill_sector),
       .fill_data(fill_data),
       .fill_line(fill_line),
-      .rd_push(eng_rd_push),
-      .rd_rsp(eng_rd_rsp),
-      .rd_ok(eng_rd_ok),
-      .wr_push(eng_wr_push),
-      .wr_rsp(eng_wr_rsp),
-      .wr_ok(eng_wr_ok),
+      .rd_push(engine_rd_push),
+      .rd_rsp(engine_rd_rsp),
+      .rd_ok(engine_rd_ok),
+      .wr_push(engine_wr_push),
+      .wr_rsp(engine_wr_rsp),
+      .wr_ok(engine_wr_ok),
       .drain_valid(drain_valid),
       .drain_req(drain_req),
       .drain_ready(drain_ready),
@@ -371,15 +371,15 @@ module glg_cache
     if (act_line_miss) begin
       c_new_set.way[victim_idx].valid = 1'b1;
       c_new_set.way[victim_idx].tag = c_line[LINE_W-1:SET_W];
-      c_new_set.way[victim_idx].sv = '0;
-      c_new_set.way[victim_idx].sd = '0;
+      c_new_set.way[victim_idx].sector_valid = '0;
+      c_new_set.way[victim_idx].sector_dirty = '0;
     end
     if (act_line_miss || act_sector_miss || (act_join && match_has_way)) begin
-      c_new_set.way[act_line_miss?victim_idx : c_way].sv[c_sector] = 1'b1;
+      c_new_set.way[act_line_miss?victim_idx : c_way].sector_valid[c_sector] = 1'b1;
     end
     if ((act_hit || act_line_miss || act_sector_miss || (act_join && match_has_way))
         && !is_read) begin
-      c_new_set.way[act_line_miss?victim_idx : c_way].sd[c_sector] = 1'b1;
+      c_new_set.way[act_line_miss?victim_idx : c_way].sector_dirty[c_sector] = 1'b1;
     end
   end
 
@@ -498,10 +498,10 @@ module glg_cache
   // dram side
   logic dram_push;
   cache_dreq_t dram_push_req;
-  logic dir_rd_push;
-  rrsp_t dir_rd_rsp;
-  logic dir_wr_push;
-  wrsp_t dir_wr_rsp;
+  logic direct_rd_push;
+  rrsp_t direct_rd_rsp;
+  logic direct_wr_push;
+  wrsp_t direct_wr_rsp;
   logic err_valid;
   logic [ADDR_W-1:0] err_addr;
 
@@ -528,18 +528,18 @@ module glg_cache
       .push_req(dram_push_req),
       .space(dram_space),
       .slot_avail(slot_avail),
-      .eng_valid(drain_valid),
-      .eng_req(drain_req),
-      .eng_ready(drain_ready),
-      .wr_hold(eng_wr_push),
+      .drain_valid(drain_valid),
+      .drain_req(drain_req),
+      .drain_ready(drain_ready),
+      .wr_hold(engine_wr_push),
       .wb_valid(wb_valid),
       .wb_req(wb_req),
       .wb_ready(wb_ready),
       .dram(dram),
-      .rd_push(dir_rd_push),
-      .rd_rsp(dir_rd_rsp),
-      .wr_push(dir_wr_push),
-      .wr_rsp(dir_wr_rsp),
+      .rd_push(direct_rd_push),
+      .rd_rsp(direct_rd_rsp),
+      .wr_push(direct_wr_push),
+      .wr_rsp(direct_wr_rsp),
       .fill_valid(fill_valid),
       .fill_entry(fill_entry),
       .fill_sector(fill_sector),
@@ -551,19 +551,19 @@ module glg_cache
 
   // response queues toward the ports
   glg_cache_rspq #(
-      .WIDTH($bits(rrsp_t)),
-      .DEPTH(RSP_DEPTH),
+      .WIDTH  ($bits(rrsp_t)),
+      .DEPTH  (RSP_DEPTH),
       .USE_RAM(1'b1)
   ) u_rrsp (
       .clk(clk),
       .rst_n(rst_n),
       .reserve(w_read),
       .reserve_ok(rd_reserve_ok),
-      .dram_push(dir_rd_push),
-      .dram_data(dir_rd_rsp),
-      .eng_push(eng_rd_push),
-      .eng_data(eng_rd_rsp),
-      .eng_ok(eng_rd_ok),
+      .dram_push(direct_rd_push),
+      .dram_data(direct_rd_rsp),
+      .engine_push(engine_rd_push),
+      .engine_data(engine_rd_rsp),
+      .engine_ok(engine_rd_ok),
       .out_valid(rrsp.valid),
       .out_data(rrsp.rsp),
       .out_ready(rrsp.ready)
@@ -578,11 +578,11 @@ module glg_cache
       .rst_n(rst_n),
       .reserve(w_write_direct),
       .reserve_ok(wr_reserve_ok),
-      .dram_push(dir_wr_push),
-      .dram_data(dir_wr_rsp),
-      .eng_push(eng_wr_push),
-      .eng_data(eng_wr_rsp),
-      .eng_ok(eng_wr_ok),
+      .dram_push(direct_wr_push),
+      .dram_data(direct_wr_rsp),
+      .engine_push(engine_wr_push),
+      .engine_data(engine_wr_rsp),
+      .engine_ok(engine_wr_ok),
       .out_valid(wrsp.valid),
       .out_data(wrsp.rsp),
       .out_ready(wrsp.ready)

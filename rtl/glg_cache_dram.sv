@@ -19,9 +19,9 @@ module glg_cache_dram
     output logic slot_avail,
 
     // write-back of non-allocating entries, ahead of the queue
-    input  logic  eng_valid,
-    input  dreq_t eng_req,
-    output logic  eng_ready,
+    input  logic  drain_valid,
+    input  dreq_t drain_req,
+    output logic  drain_ready,
     input  logic  wr_hold,
 
     // write-back buffer, next in line
@@ -118,16 +118,16 @@ module glg_cache_dram
 
   assign space = queue_count + $clog2(DEPTH + 1)'(push) < $clog2(DEPTH + 1)'(DEPTH);
 
-  // channel port: engine, then write-backs, then the queue; a queued write also waits
+  // channel port: drain writes, then write-backs, then the queue; a queued write also waits
   // while the engine acknowledges
   logic head_ok;
 
   assign head_ok = !queue_empty && !(head.dreq.write && wr_hold);
-  assign dram.req_valid = eng_valid || wb_valid || head_ok;
-  assign dram.req = eng_valid ? eng_req : wb_valid ? wb_req : head.dreq;
-  assign eng_ready = dram.req_ready;
-  assign wb_ready = dram.req_ready && !eng_valid;
-  assign queue_pop = !eng_valid && !wb_valid && head_ok && dram.req_ready;
+  assign dram.req_valid = drain_valid || wb_valid || head_ok;
+  assign dram.req = drain_valid ? drain_req : wb_valid ? wb_req : head.dreq;
+  assign drain_ready = dram.req_ready;
+  assign wb_ready = dram.req_ready && !drain_valid;
+  assign queue_pop = !drain_valid && !wb_valid && head_ok && dram.req_ready;
 
   assign wr_push = queue_pop && head.dreq.write;
   assign wr_rsp.port = head.port;

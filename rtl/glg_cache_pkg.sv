@@ -35,8 +35,8 @@ package glg_cache_pkg;
   typedef struct packed {
     logic valid;
     logic [LINE_TAG_W-1:0] tag;
-    logic [LINE_SECTORS-1:0] sv;
-    logic [LINE_SECTORS-1:0] sd;
+    logic [LINE_SECTORS-1:0] sector_valid;
+    logic [LINE_SECTORS-1:0] sector_dirty;
   } way_tag_t;
 
   // replacement state of a set: true lru ranks for the cpu class, tree plru for accelerators

@@ -16,9 +16,9 @@ module glg_cache_rspq #(
     input logic [WIDTH-1:0] dram_data,
 
     // engine pushes need one spare credit, and a free cycle unless the dram side yields
-    input logic eng_push,
-    input logic [WIDTH-1:0] eng_data,
-    output logic eng_ok,
+    input logic engine_push,
+    input logic [WIDTH-1:0] engine_data,
+    output logic engine_ok,
 
     output logic out_valid,
     output logic [WIDTH-1:0] out_data,
@@ -38,9 +38,9 @@ module glg_cache_rspq #(
 
   assign used = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(reserved);
   assign reserve_ok = used + (COUNT_W + 1)'(reserve) < (COUNT_W + 1)'(DEPTH - 1);
-  assign eng_ok = used < (COUNT_W + 1)'(DEPTH - 1) && (ENGINE_FIRST || !dram_push);
-  assign push = dram_push || eng_push;
-  assign push_data = dram_push ? dram_data : eng_data;
+  assign engine_ok = used < (COUNT_W + 1)'(DEPTH - 1) && (ENGINE_FIRST || !dram_push);
+  assign push = dram_push || engine_push;
+  assign push_data = dram_push ? dram_data : engine_data;
 
   if (!USE_RAM) begin : g_flops
     glg_fifo #(

@@ -55,11 +55,11 @@ module glg_cache_victim
       if (evict_sel[w]) begin
         evict_valid = evict_valid | c_set.way[w].valid;
         evict_tag = evict_tag | c_set.way[w].tag;
-        evict_sd = evict_sd | c_set.way[w].sd;
+        evict_sd = evict_sd | c_set.way[w].sector_dirty;
         evict_owned = evict_owned | way_owned[w];
       end
       if (c_hit_way[w]) begin
-        sector_valid = sector_valid | c_set.way[w].sv[c_sector];
+        sector_valid = sector_valid | c_set.way[w].sector_valid[c_sector];
       end
     end
     if (!evict_valid) begin
