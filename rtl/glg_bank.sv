@@ -10,8 +10,6 @@ module glg_bank
     output event_t evt
 );
 
-  localparam int INTERVAL_W = 24;
-
   // zero-fill after reset
   logic init_busy;
   logic [ROW_W-1:0] init_row;
@@ -36,7 +34,7 @@ module glg_bank
   assign bus.init_done = init_done;
 
   // scrub pacing, one access per quadrant per interval
-  logic [INTERVAL_W-1:0] scrub_count;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_count;
   logic scrub_tick;
 
   always_ff @(posedge clk) begin

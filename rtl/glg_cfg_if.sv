@@ -13,7 +13,7 @@ interface glg_cfg_if;
   dram_timing_t [NUM_PARTS-1:0] dram_timing;
 
   // scrub and ecc
-  logic [23:0] scrub_interval;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval;
   logic ecc_single_mask;
 
   modport regs(

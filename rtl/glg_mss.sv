@@ -132,8 +132,8 @@ module glg_mss
   logic [1:0] inflight_any;
   event_t [NUM_PARTS-1:0] part_evt;
   event_t [NUM_PORTS-1:0] port_evt;
-  logic [NUM_PORTS-1:0][5:0] rd_bytes;
-  logic [NUM_PORTS-1:0][5:0] wr_bytes;
+  logic [NUM_PORTS-1:0][BEAT_BYTES_W-1:0] rd_bytes;
+  logic [NUM_PORTS-1:0][BEAT_BYTES_W-1:0] wr_bytes;
   logic init_done;
 
   assign init_done = &part_init_done;

@@ -34,6 +34,10 @@ package glg_pkg;
   localparam int SECTOR_LOG2 = $clog2(SECTOR_BYTES);
   localparam int LINE_SECTORS = 4;
 
+  // bytes one beat moves (0 to 32), and the scrub interval register
+  localparam int BEAT_BYTES_W = $clog2(STRB_W + 1);
+  localparam int SCRUB_INTERVAL_W = 24;
+
   // granule ecc: (39,32) secded, two granules per 64-bit bank word
   localparam int GRANULES = DATA_W / 32;
   localparam int CHECK_W = 7;

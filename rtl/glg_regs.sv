@@ -33,8 +33,8 @@ module glg_regs
     input logic [NUM_PARTS-1:0] handover_done,
     input event_t [NUM_PORTS-1:0] port_evt,
     input event_t [NUM_PARTS-1:0] part_evt,
-    input logic [NUM_PORTS-1:0][5:0] rd_bytes,
-    input logic [NUM_PORTS-1:0][5:0] wr_bytes,
+    input logic [NUM_PORTS-1:0][BEAT_BYTES_W-1:0] rd_bytes,
+    input logic [NUM_PORTS-1:0][BEAT_BYTES_W-1:0] wr_bytes,
 
     output logic irq_error,
     output logic irq_deadline
@@ -60,7 +60,7 @@ module glg_regs
 
   localparam logic [31:0] ID_VALUE = 32'h474c_4701;
   localparam logic [31:0] BUILD_VALUE = {16'(SETS), 8'(NUM_PARTS), 8'(NUM_PORTS)};
-  localparam logic [23:0] SCRUB_RESET = 24'h00_1000;
+  localparam logic [SCRUB_INTERVAL_W-1:0] SCRUB_RESET = SCRUB_INTERVAL_W'('h1000);
   localparam int FULL_TABLE_SHIFT = 8;
   localparam int HANDOVER_BUSY_SHIFT = 16;
   localparam int SPLIT_DEFERRED_SHIFT = 8;
@@ -150,7 +150,7 @@ module glg_regs
   // global registers
   logic [NUM_PARTS-1:0] arm_part;
   logic arm_port;
-  logic [23:0] scrub_interval;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval;
   logic ecc_single_mask;
   port_cfg_t [NUM_PORTS-1:0] class_shadow;
   port_cfg_t [NUM_PORTS-1:0] class_active;
@@ -200,7 +200,7 @@ module glg_regs
         global_data[NUM_PARTS-1:0] = arm_part;
         global_data[ARM_PORT_BIT]  = arm_port;
       end
-      REG_SCRUB_INTERVAL: global_data[23:0] = scrub_interval;
+      REG_SCRUB_INTERVAL: global_data[SCRUB_INTERVAL_W-1:0] = scrub_interval;
       REG_ECC_CTRL: global_data[0] = ecc_single_mask;
       REG_CLASS: global_data = pack_class(class_shadow);
       REG_CLASS_ACTIVE: begin
@@ -249,7 +249,7 @@ module glg_regs
       ecc_single_mask <= 1'b0;
       class_shadow <= '0;
     end else if (global_write) begin
-      if (global_index == REG_SCRUB_INTERVAL) scrub_interval <= global_merged[23:0];
+      if (global_index == REG_SCRUB_INTERVAL) scrub_interval <= global_merged[SCRUB_INTERVAL_W-1:0];
       if (global_index == REG_ECC_CTRL) ecc_single_mask <= global_merged[0];
       if (global_index == REG_CLASS) class_shadow <= unpack_class(global_merged);
     end

@@ -15,8 +15,8 @@ module glg_regs_stream
 
     // traffic and reserved events of this port
     input logic chirp_start,
-    input logic [5:0] rd_bytes,
-    input logic [5:0] wr_bytes,
+    input logic [BEAT_BYTES_W-1:0] rd_bytes,
+    input logic [BEAT_BYTES_W-1:0] wr_bytes,
     input logic rsv_conflict,
     input logic rsv_late,
 
@@ -37,9 +37,10 @@ module glg_regs_stream
   localparam int NUM_REGS = 6;
   localparam int COUNT_W = 32;
 
-  function automatic logic [COUNT_W-1:0] add_sat(logic [COUNT_W-1:0] count, logic [5:0] inc);
+  function automatic logic [COUNT_W-1:0] add_sat(logic [COUNT_W-1:0] count,
+                                                 logic [BEAT_BYTES_W-1:0] inc);
     logic [COUNT_W:0] sum;
-    sum = {1'b0, count} + {{(COUNT_W - 5) {1'b0}}, inc};
+    sum = {1'b0, count} + (COUNT_W + 1)'(inc);
     return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
   endfunction
 
@@ -118,9 +119,9 @@ module glg_regs_stream
       late_count <= '0;
     end else begin
       if (write_en && addr == REG_CONFLICT_COUNT) conflict_count <= COUNT_W'(rsv_conflict);
-      else conflict_count <= add_sat(conflict_count, 6'(rsv_conflict));
+      else conflict_count <= add_sat(conflict_count, BEAT_BYTES_W'(rsv_conflict));
       if (write_en && addr == REG_LATE_COUNT) late_count <= COUNT_W'(rsv_late);
-      else late_count <= add_sat(late_count, 6'(rsv_late));
+      else late_count <= add_sat(late_count, BEAT_BYTES_W'(rsv_late));
     end
   end
 
