@@ -5,9 +5,9 @@ module glg_cache_chk
     input logic clk,
     input logic rst_n,
     input logic frame_start,
-    input logic [4:0] cfg_split,
-    input logic [4:0] req_split,
-    input logic [4:0] eff_split,
+    input logic [SPLIT_W-1:0] cfg_split,
+    input logic [SPLIT_W-1:0] req_split,
+    input logic [SPLIT_W-1:0] eff_split,
     input logic walk_busy,
     input logic walk_loaded,
     input logic rrsp_push,
@@ -36,14 +36,16 @@ module glg_cache_chk
     input logic [QUADS-1:0] wb_rd_valid,
     input bank_rd_t [QUADS-1:0] wb_rd,
     input logic [WBS-1:0][LINE_W-1:0] wb_line,
+    input logic wb_out_valid,
+    input logic wb_out_ready,
+    input dreq_t wb_out_req,
     input logic evict,
     input logic evict_owned,
     input logic walk_step,
     input logic [WAYS-1:0] victim,
     input logic [WAYS-1:0] class_ways,
     input logic line_miss,
-    input logic w_line_miss,
-    input logic w_evict_valid,
+    input logic evict_valid,
     input logic ratio_decided,
     input logic [WAYS-1:0] cpu_ways,
     input logic [WAYS-1:0] acc_ways,
@@ -106,6 +108,9 @@ module glg_cache_chk
   writeback_taken :
   assert property (evict |=> wb_alloc);
 
+  writeback_held :
+  assert property (wb_out_valid && !wb_out_ready |=> wb_out_valid && $stable(wb_out_req));
+
   victim_not_filling :
   assert property (evict |-> !evict_owned);
 
@@ -117,7 +122,7 @@ module glg_cache_chk
   cover property (wb_alloc);
 
   valid_victim :
-  cover property (w_line_miss && w_evict_valid);
+  cover property (line_miss && evict_valid);
 
   ratio_decision :
   cover property (ratio_decided);
@@ -162,13 +167,13 @@ bind glg_cache glg_cache_chk u_chk (
     .eff_split(u_walk.eff_split),
     .walk_busy(handover_busy),
     .walk_loaded(u_walk.loaded),
-    .rrsp_push(u_rrsp.dram_push || u_rrsp.eng_push),
+    .rrsp_push(u_rrsp.dram_push || u_rrsp.engine_push),
     .rrsp_full(u_rrsp.full),
     .rrsp_valid(rrsp.valid),
     .rrsp_ready(rrsp.ready),
     .rrsp(rrsp.rsp),
-    .rrsp_ram_read(u_rrsp.g_ram.read_back),
-    .wrsp_push(u_wrsp.dram_push || u_wrsp.eng_push),
+    .rrsp_ram_read(u_rrsp.g_ram.u_fifo.read_pending),
+    .wrsp_push(u_wrsp.dram_push || u_wrsp.engine_push),
     .wrsp_full(u_wrsp.full),
     .wrsp_valid(wrsp.valid),
     .wrsp_ready(wrsp.ready),
@@ -177,7 +182,7 @@ bind glg_cache glg_cache_chk u_chk (
     .dram_space(!u_dram.queue_full),
     .direct_read(w_read),
     .slot_avail(u_dram.slot_busy != '1),
-    .dram_rd_push(dir_rd_push),
+    .dram_rd_push(direct_rd_push),
     .dram_rd_slot_busy(u_dram.slot_busy[u_dram.rsp_slot]),
     .quad_push(u_quad.push),
     .quad_full(u_quad.full),
@@ -188,14 +193,16 @@ bind glg_cache glg_cache_chk u_chk (
     .wb_rd_valid(int_rd_valid),
     .wb_rd(int_rd),
     .wb_line(u_wb.line),
+    .wb_out_valid(wb_valid),
+    .wb_out_ready(wb_ready),
+    .wb_out_req(wb_req),
     .evict(do_evict),
     .evict_owned(evict_owned),
     .walk_step(do_walk),
     .victim(victim),
     .class_ways(class_ways),
     .line_miss(do_line_miss),
-    .w_line_miss(w_line_miss),
-    .w_evict_valid(w_evict_valid),
+    .evict_valid(evict_valid),
     .ratio_decided(ratio_decided),
     .cpu_ways(cpu_ways),
     .acc_ways(acc_ways),

@@ -34,6 +34,10 @@ package glg_pkg;
   localparam int SECTOR_LOG2 = $clog2(SECTOR_BYTES);
   localparam int LINE_SECTORS = 4;
 
+  // bytes one beat moves (0 to 32), and the scrub interval register
+  localparam int BEAT_BYTES_W = $clog2(STRB_W + 1);
+  localparam int SCRUB_INTERVAL_W = 24;
+
   // granule ecc: (39,32) secded, two granules per 64-bit bank word
   localparam int GRANULES = DATA_W / 32;
   localparam int CHECK_W = 7;
@@ -84,31 +88,34 @@ package glg_pkg;
   localparam int PART_RSP_SRCS = QUADS + 1;
   localparam int PART_LANES = QUADS + 1;
 
+  // scratchpad split, in ways
+  localparam int SPLIT_W = $clog2(WAYS + 1);
+
   // slot table
   localparam int SLOT_ENTRIES = 64;
   localparam int SLOT_IDX_W = 6;
   localparam int SLOT_DUR_W = 8;
 
   typedef enum logic [1:0] {
-    REQ_READ = 2'd0,
-    REQ_WRITE = 2'd1,
+    REQ_READ   = 2'd0,
+    REQ_WRITE  = 2'd1,
     REQ_ATOMIC = 2'd2
   } req_kind_e;
 
   // awuser opcode
   typedef enum logic [AWUSER_W-1:0] {
     AMO_NONE = 4'd0,
-    AMO_ADD = 4'd1,
+    AMO_ADD  = 4'd1,
     AMO_SMIN = 4'd2,
     AMO_SMAX = 4'd3,
     AMO_UMIN = 4'd4,
     AMO_UMAX = 4'd5,
     AMO_SWAP = 4'd6,
-    AMO_CAS = 4'd7
+    AMO_CAS  = 4'd7
   } amo_op_e;
 
   typedef enum logic [1:0] {
-    RESP_OKAY = 2'b00,
+    RESP_OKAY   = 2'b00,
     RESP_EXOKAY = 2'b01,
     RESP_SLVERR = 2'b10,
     RESP_DECERR = 2'b11
@@ -267,28 +274,28 @@ package glg_pkg;
 
   // dram timing set, one per channel, in cycles
   typedef struct packed {
-    logic [7:0] t_rcd;
-    logic [7:0] t_rp;
-    logic [7:0] t_ras;
-    logic [7:0] t_rc;
-    logic [7:0] t_rrd_s;
-    logic [7:0] t_rrd_l;
-    logic [7:0] t_faw;
-    logic [7:0] t_ccd_s;
-    logic [7:0] t_ccd_l;
-    logic [7:0] t_wtr_s;
-    logic [7:0] t_wtr_l;
-    logic [7:0] t_rtw;
-    logic [7:0] t_wr;
-    logic [7:0] t_rtp;
-    logic [7:0] rl;
-    logic [7:0] wl;
-    logic [9:0] t_rfcpb;
+    logic [7:0]  t_rcd;
+    logic [7:0]  t_rp;
+    logic [7:0]  t_ras;
+    logic [7:0]  t_rc;
+    logic [7:0]  t_rrd_s;
+    logic [7:0]  t_rrd_l;
+    logic [7:0]  t_faw;
+    logic [7:0]  t_ccd_s;
+    logic [7:0]  t_ccd_l;
+    logic [7:0]  t_wtr_s;
+    logic [7:0]  t_wtr_l;
+    logic [7:0]  t_rtw;
+    logic [7:0]  t_wr;
+    logic [7:0]  t_rtp;
+    logic [7:0]  rl;
+    logic [7:0]  wl;
+    logic [9:0]  t_rfcpb;
     logic [15:0] t_refipb;
-    logic [3:0] ref_postpone;
-    logic [7:0] age_cap;
-    logic [5:0] wr_high;
-    logic [5:0] wr_low;
+    logic [3:0]  ref_postpone;
+    logic [7:0]  age_cap;
+    logic [5:0]  wr_high;
+    logic [5:0]  wr_low;
   } dram_timing_t;
 
   // cube layout of one partition
@@ -312,7 +319,7 @@ package glg_pkg;
 
   // active mode of one partition
   typedef struct packed {
-    logic [4:0] split;
+    logic [SPLIT_W-1:0] split;
     cube_cfg_t cube;
     logic [SLOT_IDX_W-1:0] slot_len_m1;
     logic [SLOT_DUR_W-1:0] slot_dur_m1;
@@ -344,5 +351,18 @@ package glg_pkg;
     logic rsv_nogrant;
     logic [ADDR_W-1:0] addr;
   } event_t;
+
+  // register write: the byte lanes selected by the strobes take the new data
+  localparam int REG_W = 32;
+  localparam int REG_STRB_W = REG_W / 8;
+
+  function automatic logic [REG_W-1:0] strobe_merge(logic [REG_W-1:0] old, logic [REG_W-1:0] data,
+                                                    logic [REG_STRB_W-1:0] strb);
+    logic [REG_W-1:0] word;
+    for (int b = 0; b < REG_STRB_W; b++) begin
+      word[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    end
+    return word;
+  endfunction
 
 endpackage

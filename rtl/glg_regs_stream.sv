@@ -1,4 +1,6 @@
-module glg_regs_stream (
+module glg_regs_stream
+  import glg_pkg::*;
+(
     input logic clk,
     input logic rst_n,
 
@@ -13,8 +15,8 @@ module glg_regs_stream (
 
     // traffic and reserved events of this port
     input logic chirp_start,
-    input logic [5:0] rd_bytes,
-    input logic [5:0] wr_bytes,
+    input logic [BEAT_BYTES_W-1:0] rd_bytes,
+    input logic [BEAT_BYTES_W-1:0] wr_bytes,
     input logic rsv_conflict,
     input logic rsv_late,
 
@@ -35,16 +37,11 @@ module glg_regs_stream (
   localparam int NUM_REGS = 6;
   localparam int COUNT_W = 32;
 
-  function automatic logic [COUNT_W-1:0] add_sat(logic [COUNT_W-1:0] count, logic [5:0] inc);
+  function automatic logic [COUNT_W-1:0] add_sat(logic [COUNT_W-1:0] count,
+                                                 logic [BEAT_BYTES_W-1:0] inc);
     logic [COUNT_W:0] sum;
-    sum = {1'b0, count} + {{(COUNT_W - 5) {1'b0}}, inc};
+    sum = {1'b0, count} + (COUNT_W + 1)'(inc);
     return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
-  endfunction
-
-  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
-    logic [31:0] word;
-    for (int b = 0; b < 4; b++) word[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
-    return word;
   endfunction
 
   logic [COUNT_W-1:0] rd_quota;
@@ -80,8 +77,8 @@ module glg_regs_stream (
       rd_quota <= '0;
       wr_quota <= '0;
     end else if (write_en) begin
-      if (addr == REG_RD_QUOTA) rd_quota <= merge(rd_quota, wdata, wstrb);
-      if (addr == REG_WR_QUOTA) wr_quota <= merge(wr_quota, wdata, wstrb);
+      if (addr == REG_RD_QUOTA) rd_quota <= strobe_merge(rd_quota, wdata, wstrb);
+      if (addr == REG_WR_QUOTA) wr_quota <= strobe_merge(wr_quota, wdata, wstrb);
     end
   end
 
@@ -122,9 +119,9 @@ module glg_regs_stream (
       late_count <= '0;
     end else begin
       if (write_en && addr == REG_CONFLICT_COUNT) conflict_count <= COUNT_W'(rsv_conflict);
-      else conflict_count <= add_sat(conflict_count, 6'(rsv_conflict));
+      else conflict_count <= add_sat(conflict_count, BEAT_BYTES_W'(rsv_conflict));
       if (write_en && addr == REG_LATE_COUNT) late_count <= COUNT_W'(rsv_late);
-      else late_count <= add_sat(late_count, 6'(rsv_late));
+      else late_count <= add_sat(late_count, BEAT_BYTES_W'(rsv_late));
     end
   end
 

@@ -409,12 +409,12 @@ class Env:
             if int(cache.u_wb.out_valid.value) and int(cache.u_wb.out_ready.value):
                 self.writebacks.append(int(cache.u_wb.out_req.value) >> (8 + 32 + 1 + 256)
                                        & ((1 << DSEC_W) - 1))
-            if int(cache.w_line_miss.value):
-                line = int(cache.w_line.value)
-                victim = int(cache.w_evict_idx.value)
+            if int(cache.do_line_miss.value):
+                line = int(cache.c_line.value)
+                victim = int(cache.evict_idx.value)
                 evicted = None
-                if int(cache.w_evict_valid.value):
-                    evicted = int(cache.w_evict_tag.value) * SETS + line % SETS
+                if int(cache.evict_valid.value):
+                    evicted = int(cache.evict_tag.value) * SETS + line % SETS
                 self.events.append((self.look_accel(), line, victim, evicted))
             self.model.tick()
             if int(cache.c_valid.value) and int(cache.c_walk.value) and \
@@ -446,17 +446,14 @@ class Env:
             self.frame_hold -= 1
 
     def look_accel(self):
-        return bool(int(self.dut.u_cache.w_req.value) >> ACCEL_BIT & 1)
+        return bool(int(self.dut.u_cache.c_req.value) >> ACCEL_BIT & 1)
 
     def observe(self):
         mshr = self.dut.u_cache.u_mshr
         rrsp = self.dut.u_cache.u_rrsp
-        try:
-            self.rsp_peak = max(getattr(self, "rsp_peak", 0), int(rrsp.count.value))
-            self.rsp_ram_reads = getattr(self, "rsp_ram_reads", 0) + \
-                int(rrsp.g_ram.read_back.value)
-        except (AttributeError, ValueError):
-            pass
+        self.rsp_peak = max(getattr(self, "rsp_peak", 0), int(rrsp.count.value))
+        self.rsp_ram_reads = getattr(self, "rsp_ram_reads", 0) + \
+            int(rrsp.g_ram.u_fifo.read_pending.value)
         try:
             used = bin(int(mshr.valid.value)).count("1")
             self.mshr_peak = max(getattr(self, "mshr_peak", 0), used)
