@@ -1,5 +1,13 @@
 source $::env(SCRIPTS_DIR)/util.tcl
+# the report is of the slow corner, and the fast corner would double the search
+set ::env(CORNERS) WC
 source $::env(SCRIPTS_DIR)/read_liberty.tcl
+# OpenSTA hashes the tag of a path from an input port without its input delay,
+# so the tags of every input port fall into one hash bucket and the first
+# timing update grows with the product of the input ports and their fan-out.
+# The crossbar has tens of thousands of input ports, and more threads only
+# wait on the tag table lock, so the search runs on one thread.
+set_thread_count 1
 read_db $::env(RESULTS_DIR)/1_synth.odb
 # constraints from the source, so they can change without a new synthesis
 read_sdc $::env(SDC_FILE)
