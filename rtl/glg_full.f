@@ -32,6 +32,7 @@ rtl/glg_port_rd.sv
 rtl/glg_port_wr.sv
 rtl/glg_port_inflight.sv
 rtl/glg_port_be.sv
+rtl/glg_xbar_req_part.sv
 rtl/glg_xbar_req.sv
 rtl/glg_xbar_rsp.sv
 rtl/glg_xbar_rsv.sv

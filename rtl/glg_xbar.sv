@@ -33,7 +33,6 @@ module glg_xbar
   // scratchpad lanes first, then one dram lane per partition
   localparam int SP_LANES = NUM_PARTS * QUADS;
   localparam int LANES = SP_LANES + NUM_PARTS;
-  localparam int LANE_W = $clog2(LANES);
 
   // read stream of port p at 2p, write stream at 2p + 1
   localparam int STREAMS = 2 * NUM_PORTS;
@@ -42,7 +41,6 @@ module glg_xbar
   logic [STREAMS-1:0] req_valid;
   logic [STREAMS-1:0] req_ready;
   sreq_t [STREAMS-1:0] req;
-  logic [STREAMS-1:0][LANE_W-1:0] req_lane;
   logic [NUM_PORTS-1:0] rrsp_valid;
   logic [NUM_PORTS-1:0] rrsp_ready;
   rrsp_t [NUM_PORTS-1:0] rrsp;
@@ -145,11 +143,6 @@ module glg_xbar
     assign dram_wrsp[k].ready = src_wrsp_ready[SP_LANES+k];
   end
 
-  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
-    assign req_lane[s] = req[s].dram ? LANE_W'(SP_LANES) + LANE_W'(req[s].part) :
-        LANE_W'({req[s].part, req[s].quad});
-  end
-
   for (genvar s = 0; s < LANES; s++) begin : g_src
     assign src_rrsp_port[s] = src_rrsp[s].port;
     assign src_wrsp_port[s] = src_wrsp[s].port;
@@ -160,29 +153,46 @@ module glg_xbar
   localparam int BODY_W = STRB_W + DATA_W;
   localparam int HEAD_W = $bits(sreq_t) - BODY_W;
 
-  logic [NUM_PORTS-1:0][LANE_W-1:0] rd_lane;
+  // lane within the partition, the dram lane after the quadrants
+  localparam int PART_LANE_W = $clog2(PART_LANES);
+
+  logic [NUM_PORTS-1:0][PART_W-1:0] rd_part;
+  logic [NUM_PORTS-1:0][PART_LANE_W-1:0] rd_lane;
   logic [NUM_PORTS-1:0][HEAD_W-1:0] rd_head;
-  logic [NUM_PORTS-1:0][LANE_W-1:0] wr_lane;
+  logic [NUM_PORTS-1:0][PART_W-1:0] wr_part;
+  logic [NUM_PORTS-1:0][PART_LANE_W-1:0] wr_lane;
   logic [NUM_PORTS-1:0][HEAD_W-1:0] wr_head;
   logic [NUM_PORTS-1:0][BODY_W-1:0] wr_body;
-  logic [LANES-1:0][HEAD_W-1:0] lane_head;
-  logic [LANES-1:0][BODY_W-1:0] lane_body;
+  logic [NUM_PARTS-1:0][PART_LANES-1:0] part_valid;
+  logic [NUM_PARTS-1:0][PART_LANES-1:0] part_ready;
+  logic [NUM_PARTS-1:0][PART_LANES-1:0][HEAD_W-1:0] part_head;
+  logic [NUM_PARTS-1:0][PART_LANES-1:0][BODY_W-1:0] part_body;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_split
-    assign rd_lane[p] = req_lane[2*p];
+    assign rd_part[p] = req[2*p].part;
+    assign rd_lane[p] = req[2*p].dram ? PART_LANE_W'(QUADS) : PART_LANE_W'(req[2*p].quad);
     assign rd_head[p] = HEAD_W'(req[2*p] >> BODY_W);
-    assign wr_lane[p] = req_lane[2*p+1];
+    assign wr_part[p] = req[2*p+1].part;
+    assign wr_lane[p] = req[2*p+1].dram ? PART_LANE_W'(QUADS) : PART_LANE_W'(req[2*p+1].quad);
     assign wr_head[p] = HEAD_W'(req[2*p+1] >> BODY_W);
     assign wr_body[p] = {req[2*p+1].strb, req[2*p+1].data};
   end
 
-  for (genvar l = 0; l < LANES; l++) begin : g_join
-    assign lane_req[l] = {lane_head[l], lane_body[l]};
+  for (genvar k = 0; k < NUM_PARTS; k++) begin : g_join
+    for (genvar q = 0; q < QUADS; q++) begin : g_quad
+      assign lane_valid[k*QUADS+q] = part_valid[k][q];
+      assign lane_req[k*QUADS+q] = {part_head[k][q], part_body[k][q]};
+      assign part_ready[k][q] = lane_ready[k*QUADS+q];
+    end
+
+    assign lane_valid[SP_LANES+k] = part_valid[k][QUADS];
+    assign lane_req[SP_LANES+k]   = {part_head[k][QUADS], part_body[k][QUADS]};
+    assign part_ready[k][QUADS]   = lane_ready[SP_LANES+k];
   end
 
   glg_xbar_req #(
       .PORTS (NUM_PORTS),
-      .LANES (LANES),
+      .PARTS (NUM_PARTS),
       .HEAD_W(HEAD_W),
       .BODY_W(BODY_W)
   ) u_req (
@@ -190,17 +200,19 @@ module glg_xbar
       .rst_n(rst_n),
       .rd_valid(port_rd_valid),
       .rd_ready(port_rd_ready),
+      .rd_part(rd_part),
       .rd_lane(rd_lane),
       .rd_head(rd_head),
       .wr_valid(port_wr_valid),
       .wr_ready(port_wr_ready),
+      .wr_part(wr_part),
       .wr_lane(wr_lane),
       .wr_head(wr_head),
       .wr_body(wr_body),
-      .out_valid(lane_valid),
-      .out_ready(lane_ready),
-      .out_head(lane_head),
-      .out_body(lane_body)
+      .out_valid(part_valid),
+      .out_ready(part_ready),
+      .out_head(part_head),
+      .out_body(part_body)
   );
 
   // read and write responses

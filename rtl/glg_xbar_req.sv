@@ -2,10 +2,10 @@ module glg_xbar_req
   import glg_pkg::*;
 #(
     parameter  int PORTS  = NUM_PORTS,
-    parameter  int LANES  = PART_LANES * NUM_PARTS,
-    parameter  int HEAD_W = 1,
-    parameter  int BODY_W = 1,
-    localparam int LANE_W = $clog2(LANES)
+    parameter  int PARTS  = NUM_PARTS,
+    parameter  int HEAD_W = $bits(sreq_t) - STRB_W - DATA_W,
+    parameter  int BODY_W = STRB_W + DATA_W,
+    localparam int LANE_W = $clog2(PART_LANES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,21 +13,23 @@ module glg_xbar_req
     // read streams, header only
     input logic [PORTS-1:0] rd_valid,
     output logic [PORTS-1:0] rd_ready,
+    input logic [PORTS-1:0][PART_W-1:0] rd_part,
     input logic [PORTS-1:0][LANE_W-1:0] rd_lane,
     input logic [PORTS-1:0][HEAD_W-1:0] rd_head,
 
     // write and atomic streams, header and body
     input logic [PORTS-1:0] wr_valid,
     output logic [PORTS-1:0] wr_ready,
+    input logic [PORTS-1:0][PART_W-1:0] wr_part,
     input logic [PORTS-1:0][LANE_W-1:0] wr_lane,
     input logic [PORTS-1:0][HEAD_W-1:0] wr_head,
     input logic [PORTS-1:0][BODY_W-1:0] wr_body,
 
-    // lanes, with a zero body for a read
-    output logic [LANES-1:0] out_valid,
-    input logic [LANES-1:0] out_ready,
-    output logic [LANES-1:0][HEAD_W-1:0] out_head,
-    output logic [LANES-1:0][BODY_W-1:0] out_body
+    // lanes of each partition, with a zero body for a read
+    output logic [PARTS-1:0][PART_LANES-1:0] out_valid,
+    input logic [PARTS-1:0][PART_LANES-1:0] out_ready,
+    output logic [PARTS-1:0][PART_LANES-1:0][HEAD_W-1:0] out_head,
+    output logic [PARTS-1:0][PART_LANES-1:0][BODY_W-1:0] out_body
 );
 
   localparam int STREAMS = 2 * PORTS;
@@ -37,6 +39,7 @@ module glg_xbar_req
   // two-entry input buffers keep the stream ready a register; read stream of
   // port p at 2p, write stream at 2p + 1
   logic [STREAMS-1:0] head_valid;
+  logic [STREAMS-1:0][PART_W-1:0] head_part;
   logic [STREAMS-1:0][LANE_W-1:0] head_lane;
   logic [STREAMS-1:0][HEAD_W-1:0] head_head;
   logic [PORTS-1:0][BODY_W-1:0] head_body;
@@ -51,31 +54,31 @@ module glg_xbar_req
     logic [BUF_COUNT_W-1:0] wr_count;
 
     glg_fifo #(
-        .WIDTH(LANE_W + HEAD_W),
+        .WIDTH(PART_W + LANE_W + HEAD_W),
         .DEPTH(BUF_DEPTH)
     ) u_rd_buf (
         .clk(clk),
         .rst_n(rst_n),
         .push(rd_valid[p]),
-        .push_data({rd_lane[p], rd_head[p]}),
+        .push_data({rd_part[p], rd_lane[p], rd_head[p]}),
         .full(rd_full),
         .pop(head_pop[2*p]),
-        .pop_data({head_lane[2*p], head_head[2*p]}),
+        .pop_data({head_part[2*p], head_lane[2*p], head_head[2*p]}),
         .empty(rd_empty),
         .count(rd_count)
     );
 
     glg_fifo #(
-        .WIDTH(LANE_W + HEAD_W + BODY_W),
+        .WIDTH(PART_W + LANE_W + HEAD_W + BODY_W),
         .DEPTH(BUF_DEPTH)
     ) u_wr_buf (
         .clk(clk),
         .rst_n(rst_n),
         .push(wr_valid[p]),
-        .push_data({wr_lane[p], wr_head[p], wr_body[p]}),
+        .push_data({wr_part[p], wr_lane[p], wr_head[p], wr_body[p]}),
         .full(wr_full),
         .pop(head_pop[2*p+1]),
-        .pop_data({head_lane[2*p+1], head_head[2*p+1], head_body[p]}),
+        .pop_data({head_part[2*p+1], head_lane[2*p+1], head_head[2*p+1], head_body[p]}),
         .empty(wr_empty),
         .count(wr_count)
     );
@@ -89,63 +92,41 @@ module glg_xbar_req
     assign unused_count = ^{rd_count, wr_count};
   end
 
-  // one winner per lane, head of line per stream
-  logic [LANES-1:0][STREAMS-1:0] lane_req;
-  logic [LANES-1:0][STREAMS-1:0] lane_gnt;
-  logic [LANES-1:0] lane_load;
+  // one request network per partition; a stream head is bound for exactly
+  // one partition, so at most one network pops it
+  logic [PARTS-1:0][STREAMS-1:0] part_pop;
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    for (genvar s = 0; s < STREAMS; s++) begin : g_req
-      assign lane_req[l][s] = head_valid[s] && (head_lane[s] == LANE_W'(l));
+  for (genvar k = 0; k < PARTS; k++) begin : g_part
+    logic [STREAMS-1:0] part_valid;
+
+    for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+      assign part_valid[s] = head_valid[s] && (head_part[s] == PART_W'(k));
     end
 
-    assign lane_load[l] = !out_valid[l] || out_ready[l];
-
-    glg_rr_arb #(
-        .N(STREAMS)
-    ) u_arb (
+    glg_xbar_req_part #(
+        .PORTS (PORTS),
+        .LANES (PART_LANES),
+        .HEAD_W(HEAD_W),
+        .BODY_W(BODY_W)
+    ) u_part (
         .clk(clk),
         .rst_n(rst_n),
-        .req(lane_req[l]),
-        .gnt(lane_gnt[l]),
-        .advance(lane_load[l])
+        .head_valid(part_valid),
+        .head_lane(head_lane),
+        .head_head(head_head),
+        .head_body(head_body),
+        .head_pop(part_pop[k]),
+        .out_valid(out_valid[k]),
+        .out_ready(out_ready[k]),
+        .out_head(out_head[k]),
+        .out_body(out_body[k])
     );
-
-    // only write streams drive the body select
-    logic [HEAD_W-1:0] winner_head;
-    logic [BODY_W-1:0] winner_body;
-
-    always_comb begin
-      winner_head = '0;
-      winner_body = '0;
-      for (int s = 0; s < STREAMS; s++) begin
-        winner_head |= lane_gnt[l][s] ? head_head[s] : '0;
-      end
-      for (int p = 0; p < PORTS; p++) begin
-        winner_body |= lane_gnt[l][2*p+1] ? head_body[p] : '0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        out_valid[l] <= 1'b0;
-      end else if (lane_load[l]) begin
-        out_valid[l] <= lane_req[l] != '0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (lane_load[l]) begin
-        out_head[l] <= winner_head;
-        out_body[l] <= winner_body;
-      end
-    end
   end
 
   always_comb begin
     head_pop = '0;
-    for (int l = 0; l < LANES; l++) begin
-      head_pop |= lane_load[l] ? lane_gnt[l] : '0;
+    for (int k = 0; k < PARTS; k++) begin
+      head_pop |= part_pop[k];
     end
   end
 

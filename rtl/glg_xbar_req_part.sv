@@ -1,0 +1,89 @@
+module glg_xbar_req_part
+  import glg_pkg::*;
+#(
+    parameter  int PORTS   = NUM_PORTS,
+    parameter  int LANES   = PART_LANES,
+    parameter  int HEAD_W  = $bits(sreq_t) - STRB_W - DATA_W,
+    parameter  int BODY_W  = STRB_W + DATA_W,
+    localparam int STREAMS = 2 * PORTS,
+    localparam int LANE_W  = $clog2(LANES)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // stream heads bound for this partition, read stream of port p at 2p
+    // and write stream at 2p + 1
+    input logic [STREAMS-1:0] head_valid,
+    input logic [STREAMS-1:0][LANE_W-1:0] head_lane,
+    input logic [STREAMS-1:0][HEAD_W-1:0] head_head,
+    input logic [PORTS-1:0][BODY_W-1:0] head_body,
+    output logic [STREAMS-1:0] head_pop,
+
+    // lanes of this partition, with a zero body for a read
+    output logic [LANES-1:0] out_valid,
+    input logic [LANES-1:0] out_ready,
+    output logic [LANES-1:0][HEAD_W-1:0] out_head,
+    output logic [LANES-1:0][BODY_W-1:0] out_body
+);
+
+  // one winner per lane, head of line per stream
+  logic [LANES-1:0][STREAMS-1:0] lane_req;
+  logic [LANES-1:0][STREAMS-1:0] lane_gnt;
+  logic [LANES-1:0] lane_load;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    for (genvar s = 0; s < STREAMS; s++) begin : g_req
+      assign lane_req[l][s] = head_valid[s] && (head_lane[s] == LANE_W'(l));
+    end
+
+    assign lane_load[l] = !out_valid[l] || out_ready[l];
+
+    glg_rr_arb #(
+        .N(STREAMS)
+    ) u_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req(lane_req[l]),
+        .gnt(lane_gnt[l]),
+        .advance(lane_load[l])
+    );
+
+    // only write streams drive the body select
+    logic [HEAD_W-1:0] winner_head;
+    logic [BODY_W-1:0] winner_body;
+
+    always_comb begin
+      winner_head = '0;
+      winner_body = '0;
+      for (int s = 0; s < STREAMS; s++) begin
+        winner_head |= lane_gnt[l][s] ? head_head[s] : '0;
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        winner_body |= lane_gnt[l][2*p+1] ? head_body[p] : '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        out_valid[l] <= 1'b0;
+      end else if (lane_load[l]) begin
+        out_valid[l] <= lane_req[l] != '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lane_load[l]) begin
+        out_head[l] <= winner_head;
+        out_body[l] <= winner_body;
+      end
+    end
+  end
+
+  always_comb begin
+    head_pop = '0;
+    for (int l = 0; l < LANES; l++) begin
+      head_pop |= lane_load[l] ? lane_gnt[l] : '0;
+    end
+  end
+
+endmodule
