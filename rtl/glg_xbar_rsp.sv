@@ -19,30 +19,38 @@ module glg_xbar_rsp
     output logic [PORTS-1:0][WIDTH-1:0] out_data
 );
 
-  // source skids
-  logic [SRCS-1:0] skid_ready;
+  // source registers
   logic [SRCS-1:0] head_valid;
   logic [SRCS-1:0] head_pop;
+  logic [SRCS-1:0] head_load;
   logic [SRCS-1:0][PORT_W-1:0] head_port;
   logic [SRCS-1:0][WIDTH-1:0] head_data;
 
-  // every source enters a skid so that its ready comes from a flop. Ready is
-  // still gated by valid because the sources pop their queues on it.
-  for (genvar s = 0; s < SRCS; s++) begin : g_src
-    glg_port_skid #(
-        .WIDTH(PORT_W + WIDTH)
-    ) u_skid (
-        .clk(clk),
-        .rst_n(rst_n),
-        .in_valid(src_valid[s]),
-        .in_ready(skid_ready[s]),
-        .in_data({src_port[s], src_data[s]}),
-        .out_valid(head_valid[s]),
-        .out_ready(head_pop[s]),
-        .out_data({head_port[s], head_data[s]})
-    );
+  // A source is taken into its register when the register is empty or is
+  // read this cycle, so its ready starts at a flop of this unit. Ready is
+  // gated by valid because the sources pop their queues on it.
+  assign head_load = ~head_valid | head_pop;
+  assign src_ready = src_valid & head_load;
 
-    assign src_ready[s] = src_valid[s] && skid_ready[s];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid <= '0;
+    end else begin
+      for (int s = 0; s < SRCS; s++) begin
+        if (head_load[s]) begin
+          head_valid[s] <= src_valid[s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SRCS; s++) begin
+      if (src_ready[s]) begin
+        head_port[s] <= src_port[s];
+        head_data[s] <= src_data[s];
+      end
+    end
   end
 
   logic [PORTS-1:0][SRCS-1:0] port_req;
@@ -85,7 +93,7 @@ module glg_xbar_rsp
     end
   end
 
-  // a skid is popped only by the port that chose it
+  // a register is read only by the port that chose it
   always_comb begin
     head_pop = '0;
     for (int p = 0; p < PORTS; p++) begin
