@@ -35,7 +35,12 @@ module glg_xbar_chk
     input wrsp_t [LANES-1:0] src_wrsp,
     input logic [SP_LANES-1:0] rsv_lane_valid,
     input logic [SP_LANES-1:0] rsv_src_valid,
-    input rsv_rsp_t [SP_LANES-1:0] rsv_src
+    input rsv_rsp_t [SP_LANES-1:0] rsv_src,
+
+    // request buffers and the network of each partition
+    input logic [STREAMS-1:0] head_valid,
+    input logic [STREAMS-1:0] head_pop,
+    input logic [NUM_PARTS-1:0][STREAMS-1:0] part_pop
 );
 
   localparam int RET_STAGES = 2;
@@ -74,6 +79,23 @@ module glg_xbar_chk
       assert property (@(posedge clk) disable iff (!rst_n)
           req_valid[s] |-> req[s].strb == '0 && req[s].data == '0);
     end
+  end
+
+  // a buffered request is taken by one partition, and only while it is held
+  for (genvar s = 0; s < STREAMS; s++) begin : g_head
+    logic [NUM_PARTS-1:0] taken;
+
+    always_comb begin
+      for (int k = 0; k < NUM_PARTS; k++) begin
+        taken[k] = part_pop[k][s];
+      end
+    end
+
+    a_head_one_partition :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(taken));
+
+    a_head_pop_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) head_pop[s] |-> head_valid[s]);
   end
 
   // port side
@@ -212,5 +234,8 @@ bind glg_xbar glg_xbar_chk u_xbar_chk (
     .src_wrsp(src_wrsp),
     .rsv_lane_valid(rsv_lane_valid),
     .rsv_src_valid(rsv_src_valid),
-    .rsv_src(rsv_src)
+    .rsv_src(rsv_src),
+    .head_valid(u_req.head_valid),
+    .head_pop(u_req.head_pop),
+    .part_pop(u_req.part_pop)
 );

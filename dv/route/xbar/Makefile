@@ -15,7 +15,6 @@ VERILOG_SOURCES = \
 	$(RTL)/glg_rsv_rsp_if.sv \
 	$(RTL)/glg_fifo.sv \
 	$(RTL)/glg_rr_arb.sv \
-	$(RTL)/glg_port_skid.sv \
 	$(RTL)/glg_xbar_req_part.sv \
 	$(RTL)/glg_xbar_req.sv \
 	$(RTL)/glg_xbar_rsp.sv \

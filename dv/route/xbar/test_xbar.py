@@ -77,6 +77,7 @@ class Bench:
         self.rsp_rate = 0.5
         self.rsv_rate = 0.5
         self.target = None
+        self.rsp_target = None
         self.issue = True
 
     def clear(self):
@@ -127,9 +128,10 @@ class Bench:
         assert self.lane_of(req) == lane
         return req
 
-    def new_response(self, port_lsb, width):
+    def new_response(self, port_lsb, width, port=None):
         value = self.rng.getrandbits(width)
-        port = self.rng.randrange(self.ports)
+        if port is None:
+            port = self.rng.randrange(self.ports)
         value = put(value, port_lsb, 4, port)
         return put(value, 0, ID_BITS, self.new_id()), port
 
@@ -230,8 +232,11 @@ class Bench:
                                        ("wrsp", self.wrsp_src, lay.wrsp_port, lay.wrsp_w)):
             valid, data = 0, []
             for s in range(n):
+                port = self.rsp_target(s) if self.rsp_target else None
+                if self.rsp_target and port is None:
+                    continue
                 if not srcs[s] and self.issue and self.rng.random() < self.rsp_rate:
-                    srcs[s].append(self.new_response(lsb, width))
+                    srcs[s].append(self.new_response(lsb, width, port))
                 if srcs[s]:
                     valid |= 1 << s
                 data.append(srcs[s][0][0] if srcs[s] else 0)
@@ -465,4 +470,23 @@ async def stalled_lane_loads(dut):
     valid = int(dut.sp_valid.value) | (int(dut.dram_valid.value) << bench.sp_lanes)
     for lane in range(min(bench.streams, bench.lanes)):
         assert (valid >> lane) & 1, f"lane {lane} empty after four stalled cycles"
+    await bench.drain()
+
+
+@cocotb.test()
+async def response_full_rate(dut):
+    """A response source with a port of its own moves one response a cycle."""
+    bench = await setup(dut, 36)
+    bench.req_rate = 0.0
+    bench.rsv_rate = 0.0
+    bench.rsp_rate = 1.0
+    # source s answers port s, every source above the port count is idle
+    bench.rsp_target = lambda s: s if s < bench.ports else None
+    cycles = 400
+    for _ in range(cycles):
+        await bench.step()
+    for name in ("rrsp", "wrsp"):
+        dut._log.info(f"{bench.stats[name]} {name} responses in {cycles} cycles")
+        assert bench.stats[name] >= bench.ports * (cycles - 4), f"{name}: {bench.stats[name]} in {cycles} cycles"
+    bench.rsp_target = None
     await bench.drain()
