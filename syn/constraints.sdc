@@ -32,10 +32,12 @@ set_input_delay -max [expr {$clk_period * 0.25}] {*}$io_clock \
 
 # mode and grant inputs of a unit laid out alone come straight from flops:
 # the mode registers in glg_regs, the slot scheduler's grant and ownership
-# registers, and the crossbar's grant pipe
+# registers, and the crossbar's grant pipe. The response of a port's read or
+# write half comes from the output flops of the response crossbar.
 set flop_ports [get_ports -quiet -filter "direction == input" \
   {part_cfg* part_prev* slots* port_cfg* frame_parity dram_enable* dram_timing* \
-  scrub_interval* ecc_single_mask grant* owns_any* part_grant* part_owns* local_grant*}]
+  scrub_interval* ecc_single_mask grant* owns_any* part_grant* part_owns* local_grant* \
+  rsp rsp_valid}]
 if { [llength $flop_ports] > 0 } {
   set_input_delay -max [expr {$clk_period * 0.10}] {*}$io_clock $flop_ports
 }
