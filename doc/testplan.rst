@@ -414,7 +414,7 @@ Requirements and corner cases
    * - sweeps of one sector a cycle per port in each order, in bursts of any length
      - ``burst_sweep_range_major``, ``burst_sweep_chirp_major``, ``burst_sweep_channel_major``, ``four_ports_burst_sweep``; ``single_beat_rates`` for single-beat bursts; ``test_continuing_burst_rates``, ``test_frame_start_lookahead``, ``test_lookahead_decode_error`` and ``test_reset_drops_run`` in ``dv/rsv``
    * - reserved AR handshake cycle, continuing or not, and the wait bound of a non-continuing AR
-     - ``mixed_ar_wait_bound``, and every AR of the sweep tests; ``test_jump_burst_waits`` and ``test_ar_rule_random`` in ``dv/rsv``
+     - ``mixed_ar_wait_bound``, and every AR of the sweep tests; ``test_jump_burst_waits``, ``test_ar_rule_random`` and ``test_ar_rule_shared_quadrants`` (reads and writes in one quadrant) in ``dv/rsv``
    * - DRAM utilization on tiled and random streams
      - ``test_util_tiled_a``, ``test_util_tiled_b``, ``test_util_random_a`` and ``test_util_random_b`` in ``dv/dram`` (unit level only; no top-level test)
 

@@ -119,8 +119,14 @@ module glg_rsv_book
   logic wr_found_after;
   logic rd_first;
   logic same_quad;
+  logic w_wait;
+  logic w_first;
+  logic rd_could;
+  logic wr_could;
   logic rd_yield;
   logic wr_yield;
+  logic rd_after;
+  logic wr_after;
   logic rd_can_alone;
   logic rd_can_after;
   logic wr_can_alone;
@@ -192,9 +198,9 @@ module glg_rsv_book
   assign wr_handover = handover_ways[wr_pidx][wr_head.row[ROW_W-1-:WAY_W]];
 
   // Priority between the read and the write of one cycle comes from registered state: a later
-  // sector of a read burst chooses before the W beat, and sector 0 chooses after it. Each side
-  // is found alone and after the other, and the other side's decision only selects at the end,
-  // so neither WREADY nor ARREADY waits on a long path from the other channel.
+  // sector of a read burst chooses before the W beat, and sector 0 chooses after a W beat that
+  // was already waiting in the previous cycle and before any other. Each side is found alone and
+  // after the other.
   assign rd_first = rd_head.beat.first;
   assign rd_needs = !rd_head.decerr && !rd_head.dram && !rd_handover && owns_any[rd_pidx];
   assign wr_needs = !wr_head.decerr && !wr_head.dram && !wr_head.beat.atomic && !wr_handover &&
@@ -246,14 +252,31 @@ module glg_rsv_book
     end
   end
 
-  // the read of a later sector books whenever it can, and the W beat of sector 0's cycle
-  // books whenever it is offered and can
-  assign rd_yield = rd_first && wr_offer && wr_valid && wr_room && wr_needs && wr_found_alone;
-  assign wr_yield = !rd_first && rd_valid && rd_room && rd_needs && rd_found_alone;
+  // a W beat offered without a handshake is offered again in the next cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_wait <= 1'b0;
+    end else begin
+      w_wait <= wr_offer && !wr_take;
+    end
+  end
+
+  assign w_first = rd_first && w_wait;
+  assign rd_could = rd_valid && rd_room && rd_needs && rd_found_alone;
+  assign wr_could = wr_valid && wr_room && wr_needs && wr_found_alone;
+
+  // ARREADY and WREADY leave room for the side that chooses first whether or not it is offered,
+  // so that neither handshake waits on the other channel. The fresh W beat of sector 0's cycle
+  // therefore also yields to a read head whose AR is not valid, for one cycle at most, because
+  // it is waiting in the next. The bank cycles taken follow the handshakes made.
+  assign rd_yield = w_first && wr_could;
+  assign wr_yield = !w_first && rd_could;
+  assign rd_after = rd_yield && wr_offer;
+  assign wr_after = wr_yield && rd_offer;
 
   // read
-  assign rd_found = rd_yield ? rd_found_after : rd_found_alone;
-  assign rd_sel = rd_yield ? rd_sel_after : rd_sel_alone;
+  assign rd_found = rd_after ? rd_found_after : rd_found_alone;
+  assign rd_sel = rd_after ? rd_sel_after : rd_sel_alone;
 
   // grants already booked by this port still serve the sector later, so only a window
   // without any grant of the port counts towards the limit
@@ -279,8 +302,8 @@ module glg_rsv_book
   end
 
   // write
-  assign wr_found = wr_yield ? wr_found_after : wr_found_alone;
-  assign wr_sel   = wr_yield ? wr_sel_after : wr_sel_alone;
+  assign wr_found = wr_after ? wr_found_after : wr_found_alone;
+  assign wr_sel   = wr_after ? wr_sel_after : wr_sel_alone;
 
   always_comb begin
     for (int g = 0; g < GRANULES; g++) begin

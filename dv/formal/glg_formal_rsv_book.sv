@@ -154,8 +154,7 @@ module glg_formal_rsv_book
 
   // rows of ways in hand-over are refused
   function automatic logic in_handover(input logic [NUM_PARTS-1:0][WAYS-1:0] ways,
-                                       input logic [PART_W-1:0] part,
-                                       input logic [ROW_W-1:0] row);
+                                       input logic [PART_W-1:0] part, input logic [ROW_W-1:0] row);
     logic result;
     result = 1'b0;
     for (int k = 0; k < NUM_PARTS; k++) begin
@@ -172,11 +171,16 @@ module glg_formal_rsv_book
   logic rd_performed;
   logic wr_performed;
 
-  assign rd_allowed = !rd_head.decerr && !rd_head.dram && part_owned(owns_any, rd_head.part)
-                    && !in_handover(handover_ways, rd_head.part, rd_head.row);
-  assign wr_allowed = !wr_head.decerr && !wr_head.dram && !wr_head.beat.atomic
-                    && part_owned(owns_any, wr_head.part)
-                    && !in_handover(handover_ways, wr_head.part, wr_head.row);
+  assign rd_allowed = !rd_head.decerr && !rd_head.dram && part_owned(
+      owns_any, rd_head.part
+  ) && !in_handover(
+      handover_ways, rd_head.part, rd_head.row
+  );
+  assign wr_allowed = !wr_head.decerr && !wr_head.dram && !wr_head.beat.atomic && part_owned(
+      owns_any, wr_head.part
+  ) && !in_handover(
+      handover_ways, wr_head.part, wr_head.row
+  );
   assign rd_performed = rd_take && rd_allowed && !rd_nogrant;
   assign wr_performed = wr_take && wr_allowed && !wr_nogrant;
 
@@ -347,6 +351,11 @@ module glg_formal_rsv_book
       cover (rel_rd_tagged && rel_wr_tagged);
       cover (rel_rd_valid && rel_wr_valid && rel_rd_part == rel_wr_part);
       cover (rd_released && rd_wait == WAIT_W'(REL_LAST));
+
+      // sector 0 after a waiting W beat, and a fresh W beat held for a read head not offered
+      cover (u_book.w_first && rd_tagged && wr_tagged);
+      cover (!u_book.w_first && rd_head.beat.first && !rd_offer && wr_offer && wr_valid && !wr_take
+             && u_book.wr_found);
     end
   end
 

@@ -133,6 +133,9 @@ class Bench:
         self.seen_parity = None
         self.frame_parity_flips = 0
         self.ar_at_flip_plus_decode = 0
+        self.w_exact = False
+        self.w_held = 0
+        self.ar_after_w = 0
 
     def reset_state(self):
         self.ar_queue = deque()
@@ -152,6 +155,7 @@ class Bench:
         self.b_showing = False
         self.b_last_hs = -10
         self.r_shown_at = None
+        self.w_waiting = False
         self.rready = 1
         self.bready = 1
         self.ar_handshakes = {}
@@ -422,15 +426,26 @@ class Bench:
                 self.w_handshakes.append(c)
                 if i == b.length:
                     self.last_w_hs = c
+            # a later beat of a write is decoded by the cycle after the beat before it is taken
+            if wvalid and not w_taken and w_sector is not None and not w_sector.first and m.w_bookable(w_sector, c):
+                if not w_first:
+                    self.w_held += 1
+                elif self.w_exact:
+                    # a waiting W beat chooses first, so only its own booking can hold it
+                    m.error(f"cycle {c}: waiting W beat {w_sector.addr:#x} not taken, although it can be booked")
             m.write_cycle(c, w_sector, bool(wvalid), w_taken, wdata, wstrb)
 
-        # a later sector of a read burst chooses its bank cycle before the W beat, sector 0 after it
-        if m.rd_pending:
-            read_side()
+        # a later sector of a read burst chooses its bank cycle before the W beat, and sector 0 after
+        # a W beat that was already waiting in the previous cycle and before any other
+        w_first = not m.rd_pending and self.w_waiting
+        if w_first:
             write_side()
+            read_side()
+            self.ar_after_w += bool(wvalid and wready and arvalid and arready)
         else:
-            write_side()
             read_side()
+            write_side()
+        self.w_waiting = bool(wvalid and not wready)
         m.end_cycle()
 
         self.check_releases(c)
@@ -1365,6 +1380,43 @@ async def test_ar_rule_random(dut):
         len(log), len(cont), bench.frame_parity_flips, bench.ar_at_flip_plus_decode,
     )
     assert len(cont) > len(log) // 2 and bench.frame_parity_flips >= 20
+
+
+@cocotb.test()
+async def test_ar_rule_shared_quadrants(dut):
+    """Continuing and jumping scratchpad reads with random writes to the same partition through one
+    rotating slot, with AR, AW and W gaps: every AR taken in the cycle the specification gives, with
+    sector 0 choosing after a W beat that was waiting and before any other, a waiting W beat taken
+    whenever it can be booked, and every beat exact."""
+    bench = Bench(dut, 107)
+    rng = bench.rng
+    one_slot_each(bench)
+    bench.ar_rule = True
+    bench.w_exact = True
+    bench.ar_gap = 0.15
+    bench.aw_gap = 0.2
+    bench.w_gap = 0.3
+    await bench.start()
+    sectors = bench.build.scratch_sectors()
+    sector = 0
+    for _ in range(700):
+        if rng.random() < 0.2:
+            sector = rng.randrange(sectors - 16)
+        length = rng.randrange(1, 5)
+        bench.read(random_id(rng), bench.build.scratch_addr(0, sector), length - 1)
+        sector = (sector + length) % (sectors - 16)
+        if rng.random() < 0.6:
+            bench.write(random_id(rng), bench.build.scratch_addr(0, rng.randrange(sectors)), rng.randrange(3))
+        while len(bench.ar_queue) > 4 or len(bench.aw_queue) > 4:
+            await bench.step()
+    await bench.drain(60000)
+    bench.finish()
+    log = bench.ar_log
+    dut._log.info(
+        "%d ARs, %d continuing, %d taken after a waiting W beat in their cycle, %d cycles a later W beat was held for the read head",
+        len(log), sum(e["cont"] for e in log), bench.ar_after_w, bench.w_held,
+    )
+    assert bench.ar_after_w > 0, "no AR was taken after a waiting W beat of its cycle"
 
 
 @cocotb.test()

@@ -113,9 +113,9 @@ class BookingModel:
 
     The bench calls read_cycle() and write_cycle() with the handshakes it saw
     in each cycle, bank_cycle() for every bank cycle, and compares the R and B
-    beats against r_beats and b_resps. slots is the port's PortGrants. A read
-    booked in a cycle chooses its bank cycle before a write booked in the
-    same cycle.
+    beats against r_beats and b_resps. slots is the port's PortGrants. The
+    bench calls them in the order in which the read and the write of the
+    cycle choose their bank cycles.
     """
 
     def __init__(self, build, slots, log, initial=None):
@@ -276,6 +276,14 @@ class BookingModel:
             self.phantom = None
 
     # writes
+    def w_bookable(self, w_sector, cycle):
+        """The W beat could be taken in this cycle, after the bookings made so far."""
+        if w_sector.last and (self.b_pushed - self.b_loaded) >= B_DEPTH:
+            return False
+        if not self.needs_bank(w_sector, True):
+            return True
+        return self.find(w_sector, cycle, True) is not None
+
     def write_cycle(self, cycle, w_sector, w_offered, w_taken, wdata, wstrb):
         """Follow the write head: w_offered when WVALID, w_taken on the W handshake."""
         if w_sector is None:

@@ -149,7 +149,8 @@ class RsvPortTiming:
     """Lockstep timing reference of one reserved port.
 
     The port has one read booking and one write booking per cycle, the read
-    first unless it is sector 0 of its burst. A read burst is booked from its AR handshake t, sector k in cycle
+    first unless it is sector 0 of its burst and the W beat was already
+    offered in the previous cycle. A read burst is booked from its AR handshake t, sector k in cycle
     t + k when every sector finds a grant. A W beat is booked in its handshake
     cycle. A sector that is not allowed (decode error, DRAM space, atomic, no
     slot in the partition) is answered at the same latency without a booking.
@@ -203,6 +204,8 @@ class RsvPortTiming:
         self.r_expect = deque()
         self.b_expect = deque()
         self.w_index = 0
+        # WVALID high without a handshake in the previous cycle
+        self.w_waiting = False
         self.errors = []
         # cycles with a read sector or a W beat waiting for a grant
         self.conflict_cycles = set()
@@ -381,8 +384,10 @@ class RsvPortTiming:
         aw_hs = awvalid and awready
         w_hs = wvalid and wready
 
-        # a later sector of a read burst chooses its bank cycle before the W beat, sector 0 after it
-        write_first = self.reading is None
+        # a later sector of a read burst chooses its bank cycle before the W beat, and sector 0 after
+        # a W beat that was already waiting in the previous cycle and before any other
+        write_first = self.reading is None and self.w_waiting
+        self.w_waiting = wvalid and not w_hs
         if write_first:
             self._step_write(cycle, aw_hs, wvalid, w_hs)
 
