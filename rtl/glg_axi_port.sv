@@ -359,7 +359,8 @@ module glg_axi_port
 
   // axi channels
   assign awready = be_accept ? be_awready : rsv_accept && rsv_awready;
-  assign arready = be_accept ? be_arready : rsv_accept && rsv_arready;
+  // the reserved engine gates its own ARREADY with rsv_accept
+  assign arready = (be_accept && be_arready) || rsv_arready;
   assign wready = live && (mode_rsv ? rsv_wready : be_wready);
   assign bvalid = mode_rsv ? rsv_bvalid : be_bvalid;
   assign bid = mode_rsv ? rsv_bid : be_bid;

@@ -152,6 +152,8 @@ module glg_port_rsv
       .head_valid(rd_head_valid),
       .head(rd_head),
       .head_open(rd_head_open),
+      .head_can(rd_can),
+      .arready(arready),
       .take(rd_take),
       .busy(rd_busy)
   );
@@ -183,7 +185,6 @@ module glg_port_rsv
 
   // enable only gates new addresses, accepted bursts always complete
   assign rd_offer = !rd_head.beat.first || (arvalid && rd_head_open);
-  assign arready  = enable && rd_head_valid && rd_head.beat.first && rd_head_open && rd_can;
   assign wr_room  = !wr_head.beat.last || b_room;
   assign wready   = wr_can;
 
@@ -230,7 +231,8 @@ module glg_port_rsv
   );
 
   assign rsp_valid = rsv_rsp.valid;
-  assign rd_sector_take = rd_take;
+  // a copy of rd_take away from the booking logic's fanout
+  assign rd_sector_take = rd_can && rd_offer;
   assign rd_sector_parity = rd_head.beat.epoch;
   assign wr_sector_take = wr_take;
   assign wr_sector_parity = wr_head.beat.epoch;

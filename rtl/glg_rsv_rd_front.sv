@@ -27,6 +27,8 @@ module glg_rsv_rd_front
     output logic head_valid,
     output rsv_sector_t head,
     output logic head_open,
+    input logic head_can,
+    output logic arready,
     input logic take,
     output logic busy
 );
@@ -44,7 +46,9 @@ module glg_rsv_rd_front
   logic parity_q;
   logic flip;
   logic ar_stream;
+  logic ar_match;
   logic ar_cont;
+  logic head_ready;
   logic want_pend;
   logic pend_flush;
   logic kill;
@@ -102,7 +106,8 @@ module glg_rsv_rd_front
 
   // continuing ar: one sector per beat, starting at the sector after the last committed one
   assign ar_stream = arlen == '0 || (arburst == BURST_INCR && arsize >= SIZE_SECTOR);
-  assign ar_cont = chain_valid && ar_stream && araddr[ADDR_W-1:SECTOR_LOG2] == chain_base;
+  assign ar_match = araddr[ADDR_W-1:SECTOR_LOG2] == chain_base;
+  assign ar_cont = chain_valid && ar_stream && ar_match;
 
   // uncommitted sectors are dropped when the modes flip, the pending ar leaves, another ar needs
   // its own decode, or the port leaves the reserved class
@@ -322,6 +327,12 @@ module glg_rsv_rd_front
   // this puts ARADDR, ARLEN and ARVALID on the ARREADY path, one compare against a register deep
   assign head_open = enable && arvalid && !flip && q_head.beat.epoch == frame_parity &&
       (pend_active || ar_cont);
+
+  // ARREADY takes the registered terms first and the AR's own fields in its last gates
+  assign head_ready = head_can && enable && head_valid && boundary && !flip &&
+      q_head.beat.epoch == frame_parity;
+  assign arready = (arvalid && head_ready && pend_active) ||
+      (arvalid && head_ready && chain_valid && ar_stream && ar_match);
 
   // an accepted burst still has sectors to book
   assign busy = !boundary;
