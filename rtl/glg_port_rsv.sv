@@ -201,6 +201,7 @@ module glg_port_rsv
       .rd_head(rd_head),
       .rd_room(rd_room),
       .rd_offer(rd_offer),
+      .ar_valid(arvalid),
       .rd_slot(rd_slot),
       .rd_can(rd_can),
       .rd_take(rd_take),

@@ -16,6 +16,7 @@ module glg_rsv_book
     input rsv_sector_t rd_head,
     input logic rd_room,
     input logic rd_offer,
+    input logic ar_valid,
     input logic [SLOT_W-1:0] rd_slot,
     output logic rd_can,
     output logic rd_take,
@@ -120,6 +121,7 @@ module glg_rsv_book
   logic rd_first;
   logic same_quad;
   logic w_wait;
+  logic ar_live;
   logic w_first;
   logic rd_could;
   logic wr_could;
@@ -198,9 +200,9 @@ module glg_rsv_book
   assign wr_handover = handover_ways[wr_pidx][wr_head.row[ROW_W-1-:WAY_W]];
 
   // Priority between the read and the write of one cycle comes from registered state: a later
-  // sector of a read burst chooses before the W beat, and sector 0 chooses after a W beat that
-  // was already waiting in the previous cycle and before any other. Each side is found alone and
-  // after the other.
+  // sector of a read burst chooses before the W beat, and sector 0 chooses after the W beat when
+  // that beat was already waiting in the previous cycle or ARVALID was low then. Each side is
+  // found alone and after the other.
   assign rd_first = rd_head.beat.first;
   assign rd_needs = !rd_head.decerr && !rd_head.dram && !rd_handover && owns_any[rd_pidx];
   assign wr_needs = !wr_head.decerr && !wr_head.dram && !wr_head.beat.atomic && !wr_handover &&
@@ -252,23 +254,26 @@ module glg_rsv_book
     end
   end
 
-  // a W beat offered without a handshake is offered again in the next cycle
+  // W beat waiting, and ARVALID, in the previous cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      w_wait <= 1'b0;
+      w_wait  <= 1'b0;
+      ar_live <= 1'b0;
     end else begin
-      w_wait <= wr_offer && !wr_take;
+      w_wait  <= wr_offer && !wr_take;
+      ar_live <= ar_valid;
     end
   end
 
-  assign w_first = rd_first && w_wait;
+  assign w_first = rd_first && (w_wait || !ar_live);
   assign rd_could = rd_valid && rd_room && rd_needs && rd_found_alone;
   assign wr_could = wr_valid && wr_room && wr_needs && wr_found_alone;
 
   // ARREADY and WREADY leave room for the side that chooses first whether or not it is offered,
-  // so that neither handshake waits on the other channel. The fresh W beat of sector 0's cycle
-  // therefore also yields to a read head whose AR is not valid, for one cycle at most, because
-  // it is waiting in the next. The bank cycles taken follow the handshakes made.
+  // so that neither handshake waits on the other channel. A fresh W beat can therefore yield to
+  // a read head whose AR has gone, and an AR in its first cycle after ARVALID was low to a W beat
+  // that is not valid, each for one cycle, because the other side chooses second in the next.
+  // The bank cycles taken follow the handshakes made.
   assign rd_yield = w_first && wr_could;
   assign wr_yield = !w_first && rd_could;
   assign rd_after = rd_yield && wr_offer;

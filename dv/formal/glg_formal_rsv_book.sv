@@ -15,6 +15,7 @@ module glg_formal_rsv_book
     input rsv_sector_t rd_head,
     input logic rd_room,
     input logic rd_offer,
+    input logic ar_valid,
     input logic [SLOT_W-1:0] rd_slot,
 
     input logic wr_valid,
@@ -71,6 +72,7 @@ module glg_formal_rsv_book
       .rd_head(rd_head),
       .rd_room(rd_room),
       .rd_offer(rd_offer),
+      .ar_valid(ar_valid),
       .rd_slot(rd_slot),
       .rd_can(rd_can),
       .rd_take(rd_take),
@@ -352,10 +354,12 @@ module glg_formal_rsv_book
       cover (rel_rd_valid && rel_wr_valid && rel_rd_part == rel_wr_part);
       cover (rd_released && rd_wait == WAIT_W'(REL_LAST));
 
-      // sector 0 after a waiting W beat, and a fresh W beat held for a read head not offered
+      // sector 0 after a waiting W beat, a fresh W beat held for a read head not offered, and an
+      // offered sector 0 held for a W beat not offered
       cover (u_book.w_first && rd_tagged && wr_tagged);
       cover (!u_book.w_first && rd_head.beat.first && !rd_offer && wr_offer && wr_valid && !wr_take
              && u_book.wr_found);
+      cover (u_book.rd_yield && !wr_offer && rd_offer && rd_valid && !rd_take && u_book.rd_found);
     end
   end
 

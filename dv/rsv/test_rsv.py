@@ -134,6 +134,7 @@ class Bench:
         self.frame_parity_flips = 0
         self.ar_at_flip_plus_decode = 0
         self.w_exact = False
+        self.ar_unsure = 0
         self.w_held = 0
         self.ar_after_w = 0
 
@@ -156,6 +157,8 @@ class Bench:
         self.b_last_hs = -10
         self.r_shown_at = None
         self.w_waiting = False
+        self.ar_live = False
+        self.w_hold = None
         self.rready = 1
         self.bready = 1
         self.ar_handshakes = {}
@@ -417,6 +420,8 @@ class Bench:
                 self.aw_cur = None
             w_sector = self.w_sector_queue[0] if self.w_sector_queue else None
             w_taken = bool(wvalid and wready)
+            # a W beat that chooses first holds its bank cycle against sector 0, offered or not
+            self.w_hold = w_sector if w_first and not w_taken else None
             wdata = wstrb = 0
             if w_taken:
                 b, i = self.w_cur
@@ -436,8 +441,9 @@ class Bench:
             m.write_cycle(c, w_sector, bool(wvalid), w_taken, wdata, wstrb)
 
         # a later sector of a read burst chooses its bank cycle before the W beat, and sector 0 after
-        # a W beat that was already waiting in the previous cycle and before any other
-        w_first = not m.rd_pending and self.w_waiting
+        # the W beat when that beat was already waiting in the previous cycle or ARVALID was low then
+        w_first = not m.rd_pending and (self.w_waiting or not self.ar_live)
+        self.w_hold = None
         if w_first:
             write_side()
             read_side()
@@ -446,6 +452,7 @@ class Bench:
             read_side()
             write_side()
         self.w_waiting = bool(wvalid and not wready)
+        self.ar_live = bool(arvalid)
         m.end_cycle()
 
         self.check_releases(c)
@@ -475,6 +482,15 @@ class Bench:
             and m.slots_used < RET_SLOTS
             and (not m.needs_bank(s0, False) or m.find(s0, c, False) is not None)
         )
+        unsure = False
+        if could and self.w_hold is not None and m.needs_bank(s0, False):
+            held = m.find_after_write(s0, c, self.w_hold) is not None
+            if self.w_hold.first and held != could:
+                # the first beat of a write holds sector 0 only once it is decoded, which the
+                # specification does not time
+                self.ar_unsure += 1
+                unsure = True
+            could = held or (unsure and bool(arready))
         if could and getattr(b, "first_could", None) is None:
             b.first_could = c
         cont = self.continues(b)
@@ -485,7 +501,7 @@ class Bench:
             wrong = (arready and not eligible) or (not arready and latest)
         else:
             wrong = bool(arready) != eligible
-        if self.ar_rule and wrong:
+        if self.ar_rule and wrong and not unsure:
             m.error(
                 f"cycle {c}: AR {b.addr:#x} len {b.length} {'continuing' if cont else 'not continuing'} "
                 f"valid since {self.ar_since}, could book {could}, ARREADY {arready}"
@@ -1385,9 +1401,9 @@ async def test_ar_rule_random(dut):
 @cocotb.test()
 async def test_ar_rule_shared_quadrants(dut):
     """Continuing and jumping scratchpad reads with random writes to the same partition through one
-    rotating slot, with AR, AW and W gaps: every AR taken in the cycle the specification gives, with
-    sector 0 choosing after a W beat that was waiting and before any other, a waiting W beat taken
-    whenever it can be booked, and every beat exact."""
+    rotating slot, with AR, AW and W gaps: every AR taken in the cycle the specification gives for the
+    booking order of a read and a W beat of one cycle, a waiting W beat taken whenever it can be
+    booked, and every beat exact."""
     bench = Bench(dut, 107)
     rng = bench.rng
     one_slot_each(bench)
@@ -1413,10 +1429,12 @@ async def test_ar_rule_shared_quadrants(dut):
     bench.finish()
     log = bench.ar_log
     dut._log.info(
-        "%d ARs, %d continuing, %d taken after a waiting W beat in their cycle, %d cycles a later W beat was held for the read head",
-        len(log), sum(e["cont"] for e in log), bench.ar_after_w, bench.w_held,
+        "%d ARs, %d continuing, %d taken after a W beat of their cycle, %d cycles a later W beat was held for the "
+        "read head, %d AR cycles not checked because a first W beat of unknown decode could hold them",
+        len(log), sum(e["cont"] for e in log), bench.ar_after_w, bench.w_held, bench.ar_unsure,
     )
-    assert bench.ar_after_w > 0, "no AR was taken after a waiting W beat of its cycle"
+    assert bench.ar_after_w > 0, "no AR was taken after a W beat of its cycle"
+    assert bench.ar_unsure < len(log) // 20, "too many AR cycles left unchecked"
 
 
 @cocotb.test()

@@ -284,6 +284,17 @@ class BookingModel:
             return True
         return self.find(w_sector, cycle, True) is not None
 
+    def find_after_write(self, sector, cycle, w_sector):
+        """Bank cycle of a read sector booked after the W beat w_sector takes its own."""
+        bank = self.find(w_sector, cycle, True) if self.w_bookable(w_sector, cycle) and \
+            self.needs_bank(w_sector, True) else None
+        if bank is None:
+            return self.find(sector, cycle, False)
+        self.booker.take(cycle, w_sector.part, w_sector.quad, bank, True)
+        result = self.find(sector, cycle, False)
+        self.booker.release(w_sector.part, w_sector.quad, bank, True)
+        return result
+
     def write_cycle(self, cycle, w_sector, w_offered, w_taken, wdata, wstrb):
         """Follow the write head: w_offered when WVALID, w_taken on the W handshake."""
         if w_sector is None:

@@ -149,8 +149,8 @@ class RsvPortTiming:
     """Lockstep timing reference of one reserved port.
 
     The port has one read booking and one write booking per cycle, the read
-    first unless it is sector 0 of its burst and the W beat was already
-    offered in the previous cycle. A read burst is booked from its AR handshake t, sector k in cycle
+    first unless it is sector 0 of its burst and either the W beat was
+    already offered or ARVALID was low in the previous cycle. A read burst is booked from its AR handshake t, sector k in cycle
     t + k when every sector finds a grant. A W beat is booked in its handshake
     cycle. A sector that is not allowed (decode error, DRAM space, atomic, no
     slot in the partition) is answered at the same latency without a booking.
@@ -204,8 +204,9 @@ class RsvPortTiming:
         self.r_expect = deque()
         self.b_expect = deque()
         self.w_index = 0
-        # WVALID high without a handshake in the previous cycle
+        # WVALID high without a handshake, and ARVALID, in the previous cycle
         self.w_waiting = False
+        self.ar_live = False
         self.errors = []
         # cycles with a read sector or a W beat waiting for a grant
         self.conflict_cycles = set()
@@ -385,9 +386,10 @@ class RsvPortTiming:
         w_hs = wvalid and wready
 
         # a later sector of a read burst chooses its bank cycle before the W beat, and sector 0 after
-        # a W beat that was already waiting in the previous cycle and before any other
-        write_first = self.reading is None and self.w_waiting
+        # the W beat when that beat was already waiting in the previous cycle or ARVALID was low then
+        write_first = self.reading is None and (self.w_waiting or not self.ar_live)
         self.w_waiting = wvalid and not w_hs
+        self.ar_live = arvalid
         if write_first:
             self._step_write(cycle, aw_hs, wvalid, w_hs)
 
@@ -404,7 +406,11 @@ class RsvPortTiming:
             ok = self._bookable(cycle, burst.beats[0], False)
             burst.continues = self.continues(burst)
             if self.exact_ar and arvalid:
-                self._check_ar(cycle, burst, ok, arvalid, ar_hs)
+                # ARREADY leaves room for a W beat that chooses first, whether or not it is offered;
+                # a later beat of a write is decoded by then, the first beat's decode time is not given
+                held, certain = self._held_by_w(cycle, burst.beats[0]) if write_first and not w_hs else (ok, True)
+                if certain or held == ok:
+                    self._check_ar(cycle, burst, held, arvalid, ar_hs)
             required = (
                 not self.exact_ar and
                 ok
@@ -429,6 +435,24 @@ class RsvPortTiming:
 
         if not write_first:
             self._step_write(cycle, aw_hs, wvalid, w_hs)
+
+    def _held_by_w(self, cycle, plan):
+        """Whether sector 0 can be booked after the next W beat, and whether that beat is surely decoded."""
+        ok = self._bookable(cycle, plan, False)
+        if not self.w_pending:
+            return ok, True
+        burst = self.w_pending[0]
+        w_plan = burst.beats[self.w_index]
+        if burst.handshake is None or not w_plan.book:
+            return ok, True
+        part, quad = w_plan.target.part, w_plan.target.quad
+        bank = self.booker.earliest(cycle, part, quad, True)
+        if bank is None:
+            return ok, True
+        self.booker.take(cycle, part, quad, bank, True)
+        held = self._bookable(cycle, plan, False)
+        self.booker.release(part, quad, bank, True)
+        return held, self.w_index > 0
 
     def _step_write(self, cycle, aw_hs, wvalid, w_hs):
         """AW bookkeeping and the booking of the W beat offered in this cycle."""
