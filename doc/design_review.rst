@@ -200,5 +200,5 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - W16
      - After W15, ARREADY depended on WVALID, because sector 0 of a read chose its bank cycle after any W beat of the same cycle. At full size this input-to-output path missed the 2,500 ps clock by 221.9 ps.
      - moderate
-     - The order of one cycle comes from registered state. Sector 0 chooses after the W beat when that beat was already waiting (WVALID high without a handshake in the previous cycle) or ARVALID was low in the previous cycle, and first otherwise. Each ready leaves room for the side that chooses first whether or not that side is offered, so ARREADY depends on no W input and WREADY on no AR input, and the bank cycles follow the handshakes made. A W beat can be held for one cycle by a read head whose AR has gone, and an AR after a cycle with ARVALID low by a W beat that is not offered. Either then chooses the other way round in the next cycle, so neither channel can hold the other for longer. A first attempt that let sector 0 choose first whenever the W beat was not waiting held W beats behind the decoded-ahead read head of an idle AR channel (``dv/top_rsv`` burst_handoff). What is left on ARREADY is the AR's own fields through the continuing-burst test, which misses by 20.7 ps at full size (a known issue).
+     - The order of one cycle comes from registered state. Sector 0 chooses after the W beat when that beat was already waiting (WVALID high without a handshake in the previous cycle) or ARVALID was low in the previous cycle, and first otherwise. Each ready leaves room for the side that chooses first whether or not that side is offered, so ARREADY depends on no W input and WREADY on no AR input, and the bank cycles follow the handshakes made. A W beat can be held for one cycle by a read head whose AR has gone, and an AR after a cycle with ARVALID low by a W beat that is not offered. Either then chooses the other way round in the next cycle, so neither channel can hold the other for longer. A first attempt that let sector 0 choose first whenever the W beat was not waiting held W beats behind the decoded-ahead read head of an idle AR channel (``dv/top_rsv`` burst_handoff). What is left on ARREADY is the AR's own fields through the continuing-burst test, which misses by 21.1 ps at full size (a known issue).
      - ``dv/rsv`` test_ar_rule_shared_quadrants and every other test; ``dv/top_rsv`` (every test); ``make formal-rsv_book-prove`` and ``-cover``; ``make synth-unit-axi_port``; a yosys select of the input cones of ``arready`` and ``wready`` on the flat wrappers

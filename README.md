@@ -107,7 +107,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
-| ``glg_axi_port`` | 103,227 | 17,611 | 16,562 | -221.9 ps | 35 min | ``make synth-unit-axi_port`` |
+| ``glg_axi_port`` | 103,374 | 17,612 | 16,564 | -21.1 ps | 18 min | ``make synth-unit-axi_port`` |
 | ``glg_xbar`` | 513,034 | 69,448 | 55,680 | not timed | 91 min, and the timing step stopped after 29 min | ``make synth-unit-xbar`` |
 | ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 134,011 | 41,455 | 19,501 | +148.0 ps | 27 min | ``make synth-unit-cache`` |
 | ``glg_regs`` | 110,039 | 14,434 | 16,377 | +159.4 ps | 6 min | ``make synth-unit-regs`` |
@@ -120,28 +120,28 @@ Cells and flops of the kept modules of the three largest units, each including i
 
 | unit | instance | module | cells | flops |
 |---|---|---|---|---|
-| ``glg_axi_port`` | ``u_axi_port`` | ``glg_axi_port`` | 103,226 | 16,562 |
-|  | ``u_axi_port.u_be`` | ``glg_port_be`` | 56,784 | 9,792 |
-|  | ``u_axi_port.u_be.u_rd`` | ``glg_port_rd`` | 23,987 | 4,164 |
+| ``glg_axi_port`` | ``u_axi_port`` | ``glg_axi_port`` | 103,373 | 16,564 |
+|  | ``u_axi_port.u_be`` | ``glg_port_be`` | 56,550 | 9,792 |
+|  | ``u_axi_port.u_be.u_rd`` | ``glg_port_rd`` | 23,870 | 4,164 |
 |  | ``u_axi_port.u_be.u_rd.u_gen`` | ``glg_port_burst`` | 578 | 68 |
-|  | ``u_axi_port.u_be.u_rd.u_order`` | ``glg_port_order`` | 7,944 | 1,216 |
+|  | ``u_axi_port.u_be.u_rd.u_order`` | ``glg_port_order`` | 7,827 | 1,216 |
 |  | ``u_axi_port.u_be.u_rd.u_order.u_arb`` | ``glg_rr_arb`` | 1,030 | 64 |
 |  | ``u_axi_port.u_be.u_rd.u_order.u_free`` | ``glg_port_freelist`` | 545 | 64 |
 |  | ``u_axi_port.u_be.u_rd.u_rob`` | ``glg_port_rob`` | 8,770 | 1,721 |
 |  | ``u_axi_port.u_be.u_rd.u_rob.u_free`` | ``glg_port_freelist`` | 545 | 64 |
-|  | ``u_axi_port.u_be.u_wr`` | ``glg_port_wr`` | 20,664 | 3,242 |
+|  | ``u_axi_port.u_be.u_wr`` | ``glg_port_wr`` | 20,547 | 3,242 |
 |  | ``u_axi_port.u_be.u_wr.u_free`` | ``glg_port_freelist`` | 545 | 64 |
 |  | ``u_axi_port.u_be.u_wr.u_gen`` | ``glg_port_burst`` | 578 | 68 |
-|  | ``u_axi_port.u_be.u_wr.u_order`` | ``glg_port_order`` | 7,944 | 1,216 |
+|  | ``u_axi_port.u_be.u_wr.u_order`` | ``glg_port_order`` | 7,827 | 1,216 |
 |  | ``u_axi_port.u_be.u_wr.u_order.u_arb`` | ``glg_rr_arb`` | 1,030 | 64 |
 |  | ``u_axi_port.u_be.u_wr.u_order.u_free`` | ``glg_port_freelist`` | 545 | 64 |
-|  | ``u_axi_port.u_map_rd`` | ``glg_cube_map`` | 4,932 | 248 |
+|  | ``u_axi_port.u_map_rd`` | ``glg_cube_map`` | 4,889 | 248 |
 |  | ``u_axi_port.u_map_wr`` | ``glg_cube_map`` | 4,826 | 248 |
-|  | ``u_axi_port.u_rsv`` | ``glg_port_rsv`` | 32,836 | 5,853 |
-|  | ``u_axi_port.u_rsv.u_book`` | ``glg_rsv_book`` | 7,144 | 1,060 |
-|  | ``u_axi_port.u_rsv.u_rd_front`` | ``glg_rsv_rd_front`` | 4,871 | 787 |
+|  | ``u_axi_port.u_rsv`` | ``glg_port_rsv`` | 33,067 | 5,855 |
+|  | ``u_axi_port.u_rsv.u_book`` | ``glg_rsv_book`` | 7,481 | 1,062 |
+|  | ``u_axi_port.u_rsv.u_rd_front`` | ``glg_rsv_rd_front`` | 4,876 | 787 |
 |  | ``u_axi_port.u_rsv.u_rd_front.u_agu`` | ``glg_rsv_agu`` | 677 | 73 |
-|  | ``u_axi_port.u_rsv.u_rd_ret`` | ``glg_rsv_rd_ret`` | 11,328 | 2,173 |
+|  | ``u_axi_port.u_rsv.u_rd_ret`` | ``glg_rsv_rd_ret`` | 11,294 | 2,173 |
 |  | ``u_axi_port.u_rsv.u_wr_front`` | ``glg_rsv_wr_front`` | 5,133 | 1,027 |
 |  | ``u_axi_port.u_rsv.u_wr_front.u_agu`` | ``glg_rsv_agu`` | 677 | 73 |
 | ``glg_xbar`` | ``u_xbar`` | ``glg_xbar`` | 512,898 | 55,680 |
@@ -175,10 +175,10 @@ The ``glg_axi_port``, ``glg_cache`` and ``glg_dram_sched`` rows are of this rele
 
 | unit | path | slack | endpoints |
 |---|---|---|---|
-| ``glg_axi_port`` | ``wvalid`` to ``arready``: a W beat chooses its bank cycle before a read's sector 0, so the booking logic turns ``wvalid`` into ``rd_can`` and ``rsv_arready`` before the AR ready mux (15 cells) | -221.9 ps | 1 |
+| ``glg_axi_port`` | ``arlen`` to ``arready``: the reserved read front's test of whether the AR continues the previous burst (ARLEN, ARSIZE and ARBURST for one sector a beat, ARADDR against the sector after that burst's last beat), then the best-effort ARREADY (11 cells) | -21.1 ps | 1 |
 | ``glg_dram_sched`` | ``u_write_queue.queued`` through the queues' oldest-entry and column choices, the mode choice and the bank timer update, to ``u_bank.ccd_count`` (84 cells). The same issue decision reaches the other bank timers, the open rows and the command outputs | -1,307.0 ps (the least failing start and end pair at -89.8 ps) | 1,508 |
 
-The port path is input to output, which the constraints give 20% of the period. It replaced a worse path from ``arlen`` to ``wready`` (-478.9 ps), which the booking order of the reserved port removed.
+The port path is input to output, which the constraints give 20% of the period. No W input reaches ARREADY and no AR input reaches WREADY, so what is left is the AR's own fields. This was checked with a yosys select of the combinational input cones of ``arready`` and ``wready`` on ``glg_port_rsv_flat`` and ``glg_axi_port_flat``. Earlier paths from ``arlen`` to ``wready`` (-478.9 ps) and from ``wvalid`` to ``arready`` (-221.9 ps) were removed by the booking order of the reserved port. Two other versions of this release's RTL measured -20.7 ps (an earlier booking order, which held W beats behind an idle AR channel) and -26.4 ps (with the best-effort ARREADY merged into the last gate of the reserved one), and were not kept.
 
 The following was not measured in this release:
 
@@ -191,7 +191,7 @@ The following was not measured in this release:
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole. At WC before placement ``glg_dram_sched`` fails by 1,307.0 ps and ``glg_axi_port`` by 221.9 ps (from ``wvalid`` to ``arready``), and the timing of ``glg_xbar`` did not finish. The scheduling decision of ``glg_dram_sched`` must be split over two cycles. |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole. At WC before placement ``glg_dram_sched`` fails by 1,307.0 ps and ``glg_axi_port`` by 21.1 ps (from ``arlen`` to ``arready``), and the timing of ``glg_xbar`` did not finish. The scheduling decision of ``glg_dram_sched`` must be split over two cycles, and the reserved port's test of a continuing AR must reach ARREADY in fewer gates. |
 | Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these only ``glg_cache_walk``, ``glg_regs_err`` and ``glg_regs_stream`` have been laid out so far, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` (26,367 cells) had +11.2 ps of WC setup slack after global routing and was still in detailed routing when this release was cut. ``glg_port_rd`` (36,549) was stopped in global routing for lack of time, at -22.4 ps WC setup after the clock-tree repair. Both ports are limited by the path from ``rsp.tag`` through ``slot_parity`` to ``done_rsp_parity``, which runs from input to output of the unit laid out alone although ``rsp`` comes from a flop of the response crossbar and ``done_rsp_parity`` ends in a flop of ``glg_axi_port``. ``glg_port_rsv`` (29,851), ``glg_xbar_rsp`` (31,905, read network), ``glg_xbar_rsv`` (25,757), ``glg_be_arb_quad`` (25,690), ``glg_tag`` (15,103), ``glg_mshr`` (29,495), ``glg_regs_part`` (20,297) and ``glg_regs_dram`` (1,212) were synthesized but not laid out, because a layout of 25,000 cells took about two hours on the shared host. ``glg_xbar_req`` (51,652) and ``glg_dram_queue`` (46,487) are too large even alone and have no smaller unit of their own, and ``glg_dram_sched`` did not finish technology mapping. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
 | The netlist checks have not been run on ``glg_mss`` | ``make netlist`` synthesized the reduced ``glg_mss`` (1,779,918 cells and 240,796 flops, hierarchical with ABC's area script, 95 minutes and 3.5 GB). Icarus used over 11 GB compiling it for ``make netlist-reset`` and was stopped, and ``make netlist-test`` was not started, because Verilator took 2.5 minutes only to lint a 131,000-cell unit netlist. Neither check has run on a top-level netlist. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
