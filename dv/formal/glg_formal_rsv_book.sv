@@ -15,6 +15,7 @@ module glg_formal_rsv_book
     input rsv_sector_t rd_head,
     input logic rd_room,
     input logic rd_offer,
+    input logic ar_valid,
     input logic [SLOT_W-1:0] rd_slot,
 
     input logic wr_valid,
@@ -71,6 +72,7 @@ module glg_formal_rsv_book
       .rd_head(rd_head),
       .rd_room(rd_room),
       .rd_offer(rd_offer),
+      .ar_valid(ar_valid),
       .rd_slot(rd_slot),
       .rd_can(rd_can),
       .rd_take(rd_take),
@@ -154,8 +156,7 @@ module glg_formal_rsv_book
 
   // rows of ways in hand-over are refused
   function automatic logic in_handover(input logic [NUM_PARTS-1:0][WAYS-1:0] ways,
-                                       input logic [PART_W-1:0] part,
-                                       input logic [ROW_W-1:0] row);
+                                       input logic [PART_W-1:0] part, input logic [ROW_W-1:0] row);
     logic result;
     result = 1'b0;
     for (int k = 0; k < NUM_PARTS; k++) begin
@@ -172,11 +173,16 @@ module glg_formal_rsv_book
   logic rd_performed;
   logic wr_performed;
 
-  assign rd_allowed = !rd_head.decerr && !rd_head.dram && part_owned(owns_any, rd_head.part)
-                    && !in_handover(handover_ways, rd_head.part, rd_head.row);
-  assign wr_allowed = !wr_head.decerr && !wr_head.dram && !wr_head.beat.atomic
-                    && part_owned(owns_any, wr_head.part)
-                    && !in_handover(handover_ways, wr_head.part, wr_head.row);
+  assign rd_allowed = !rd_head.decerr && !rd_head.dram && part_owned(
+      owns_any, rd_head.part
+  ) && !in_handover(
+      handover_ways, rd_head.part, rd_head.row
+  );
+  assign wr_allowed = !wr_head.decerr && !wr_head.dram && !wr_head.beat.atomic && part_owned(
+      owns_any, wr_head.part
+  ) && !in_handover(
+      handover_ways, wr_head.part, wr_head.row
+  );
   assign rd_performed = rd_take && rd_allowed && !rd_nogrant;
   assign wr_performed = wr_take && wr_allowed && !wr_nogrant;
 
@@ -347,6 +353,13 @@ module glg_formal_rsv_book
       cover (rel_rd_tagged && rel_wr_tagged);
       cover (rel_rd_valid && rel_wr_valid && rel_rd_part == rel_wr_part);
       cover (rd_released && rd_wait == WAIT_W'(REL_LAST));
+
+      // sector 0 after a waiting W beat, a fresh W beat held for a read head not offered, and an
+      // offered sector 0 held for a W beat not offered
+      cover (u_book.w_first && rd_tagged && wr_tagged);
+      cover (!u_book.w_first && rd_head.beat.first && !rd_offer && wr_offer && wr_valid && !wr_take
+             && u_book.wr_found);
+      cover (u_book.rd_yield && !wr_offer && rd_offer && rd_valid && !rd_take && u_book.rd_found);
     end
   end
 

@@ -133,6 +133,10 @@ class Bench:
         self.seen_parity = None
         self.frame_parity_flips = 0
         self.ar_at_flip_plus_decode = 0
+        self.w_exact = False
+        self.ar_unsure = 0
+        self.w_held = 0
+        self.ar_after_w = 0
 
     def reset_state(self):
         self.ar_queue = deque()
@@ -152,6 +156,9 @@ class Bench:
         self.b_showing = False
         self.b_last_hs = -10
         self.r_shown_at = None
+        self.w_waiting = False
+        self.ar_live = False
+        self.w_hold = None
         self.rready = 1
         self.bready = 1
         self.ar_handshakes = {}
@@ -413,6 +420,8 @@ class Bench:
                 self.aw_cur = None
             w_sector = self.w_sector_queue[0] if self.w_sector_queue else None
             w_taken = bool(wvalid and wready)
+            # a W beat that chooses first holds its bank cycle against sector 0, offered or not
+            self.w_hold = w_sector if w_first and not w_taken else None
             wdata = wstrb = 0
             if w_taken:
                 b, i = self.w_cur
@@ -422,15 +431,28 @@ class Bench:
                 self.w_handshakes.append(c)
                 if i == b.length:
                     self.last_w_hs = c
+            # a later beat of a write is decoded by the cycle after the beat before it is taken
+            if wvalid and not w_taken and w_sector is not None and not w_sector.first and m.w_bookable(w_sector, c):
+                if not w_first:
+                    self.w_held += 1
+                elif self.w_exact:
+                    # a waiting W beat chooses first, so only its own booking can hold it
+                    m.error(f"cycle {c}: waiting W beat {w_sector.addr:#x} not taken, although it can be booked")
             m.write_cycle(c, w_sector, bool(wvalid), w_taken, wdata, wstrb)
 
-        # a later sector of a read burst chooses its bank cycle before the W beat, sector 0 after it
-        if m.rd_pending:
-            read_side()
+        # a later sector of a read burst chooses its bank cycle before the W beat, and sector 0 after
+        # the W beat when that beat was already waiting in the previous cycle or ARVALID was low then
+        w_first = not m.rd_pending and (self.w_waiting or not self.ar_live)
+        self.w_hold = None
+        if w_first:
             write_side()
+            read_side()
+            self.ar_after_w += bool(wvalid and wready and arvalid and arready)
         else:
-            write_side()
             read_side()
+            write_side()
+        self.w_waiting = bool(wvalid and not wready)
+        self.ar_live = bool(arvalid)
         m.end_cycle()
 
         self.check_releases(c)
@@ -460,6 +482,15 @@ class Bench:
             and m.slots_used < RET_SLOTS
             and (not m.needs_bank(s0, False) or m.find(s0, c, False) is not None)
         )
+        unsure = False
+        if could and self.w_hold is not None and m.needs_bank(s0, False):
+            held = m.find_after_write(s0, c, self.w_hold) is not None
+            if self.w_hold.first and held != could:
+                # the first beat of a write holds sector 0 only once it is decoded, which the
+                # specification does not time
+                self.ar_unsure += 1
+                unsure = True
+            could = held or (unsure and bool(arready))
         if could and getattr(b, "first_could", None) is None:
             b.first_could = c
         cont = self.continues(b)
@@ -470,7 +501,7 @@ class Bench:
             wrong = (arready and not eligible) or (not arready and latest)
         else:
             wrong = bool(arready) != eligible
-        if self.ar_rule and wrong:
+        if self.ar_rule and wrong and not unsure:
             m.error(
                 f"cycle {c}: AR {b.addr:#x} len {b.length} {'continuing' if cont else 'not continuing'} "
                 f"valid since {self.ar_since}, could book {could}, ARREADY {arready}"
@@ -1365,6 +1396,45 @@ async def test_ar_rule_random(dut):
         len(log), len(cont), bench.frame_parity_flips, bench.ar_at_flip_plus_decode,
     )
     assert len(cont) > len(log) // 2 and bench.frame_parity_flips >= 20
+
+
+@cocotb.test()
+async def test_ar_rule_shared_quadrants(dut):
+    """Continuing and jumping scratchpad reads with random writes to the same partition through one
+    rotating slot, with AR, AW and W gaps: every AR taken in the cycle the specification gives for the
+    booking order of a read and a W beat of one cycle, a waiting W beat taken whenever it can be
+    booked, and every beat exact."""
+    bench = Bench(dut, 107)
+    rng = bench.rng
+    one_slot_each(bench)
+    bench.ar_rule = True
+    bench.w_exact = True
+    bench.ar_gap = 0.15
+    bench.aw_gap = 0.2
+    bench.w_gap = 0.3
+    await bench.start()
+    sectors = bench.build.scratch_sectors()
+    sector = 0
+    for _ in range(700):
+        if rng.random() < 0.2:
+            sector = rng.randrange(sectors - 16)
+        length = rng.randrange(1, 5)
+        bench.read(random_id(rng), bench.build.scratch_addr(0, sector), length - 1)
+        sector = (sector + length) % (sectors - 16)
+        if rng.random() < 0.6:
+            bench.write(random_id(rng), bench.build.scratch_addr(0, rng.randrange(sectors)), rng.randrange(3))
+        while len(bench.ar_queue) > 4 or len(bench.aw_queue) > 4:
+            await bench.step()
+    await bench.drain(60000)
+    bench.finish()
+    log = bench.ar_log
+    dut._log.info(
+        "%d ARs, %d continuing, %d taken after a W beat of their cycle, %d cycles a later W beat was held for the "
+        "read head, %d AR cycles not checked because a first W beat of unknown decode could hold them",
+        len(log), sum(e["cont"] for e in log), bench.ar_after_w, bench.w_held, bench.ar_unsure,
+    )
+    assert bench.ar_after_w > 0, "no AR was taken after a W beat of its cycle"
+    assert bench.ar_unsure < len(log) // 20, "too many AR cycles left unchecked"
 
 
 @cocotb.test()

@@ -113,9 +113,9 @@ class BookingModel:
 
     The bench calls read_cycle() and write_cycle() with the handshakes it saw
     in each cycle, bank_cycle() for every bank cycle, and compares the R and B
-    beats against r_beats and b_resps. slots is the port's PortGrants. A read
-    booked in a cycle chooses its bank cycle before a write booked in the
-    same cycle.
+    beats against r_beats and b_resps. slots is the port's PortGrants. The
+    bench calls them in the order in which the read and the write of the
+    cycle choose their bank cycles.
     """
 
     def __init__(self, build, slots, log, initial=None):
@@ -276,6 +276,25 @@ class BookingModel:
             self.phantom = None
 
     # writes
+    def w_bookable(self, w_sector, cycle):
+        """The W beat could be taken in this cycle, after the bookings made so far."""
+        if w_sector.last and (self.b_pushed - self.b_loaded) >= B_DEPTH:
+            return False
+        if not self.needs_bank(w_sector, True):
+            return True
+        return self.find(w_sector, cycle, True) is not None
+
+    def find_after_write(self, sector, cycle, w_sector):
+        """Bank cycle of a read sector booked after the W beat w_sector takes its own."""
+        bank = self.find(w_sector, cycle, True) if self.w_bookable(w_sector, cycle) and \
+            self.needs_bank(w_sector, True) else None
+        if bank is None:
+            return self.find(sector, cycle, False)
+        self.booker.take(cycle, w_sector.part, w_sector.quad, bank, True)
+        result = self.find(sector, cycle, False)
+        self.booker.release(w_sector.part, w_sector.quad, bank, True)
+        return result
+
     def write_cycle(self, cycle, w_sector, w_offered, w_taken, wdata, wstrb):
         """Follow the write head: w_offered when WVALID, w_taken on the W handshake."""
         if w_sector is None:
