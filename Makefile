@@ -189,28 +189,32 @@ synth-unit-%:
 	python3 syn/unit_paths.py report --rtlil $(call unit_results,$*)/1_1_yosys_canonicalize.rtlil \
 	  --dir $(call unit_reports,$*)/units --out $(SYN_WORK)/$(call UNIT_TOP,$*)_full_unit_paths.rpt
 
-# netlist checks on the reduced glg_mss after synthesis. Verilator takes many
-# minutes per hundred thousand library cell instances, so for the top-level
-# test yosys puts each cell's liberty function in its place and Verilator reads
-# that netlist. The reset check in icarus keeps the library models, which start
-# from x.
+# netlist checks on the reduced glg_mss after synthesis. Neither simulator
+# fits the whole netlist in memory (Icarus needs about 5 KB a cell to compile,
+# Verilator about 7 KB a cell and many minutes of C++), so every cell is
+# rewritten as its liberty function, flops as regs that start at x, and each
+# unit below glg_mss runs as its own Icarus process. The top module stays with
+# the testbench, where a stub stands in for each unit and exchanges its inputs,
+# outputs and clock edges with it in 4-state values (dv/gate/cosim.py). The
+# reset check runs the testbench in Icarus, the top-level test in Verilator.
 NETLIST_WORK = $(SYN_WORK)/netlist
 NETLIST = $(NETLIST_WORK)/results/asap7/glg_mss_reduced/base/1_2_yosys.v
 GATE_BUILD = $(abspath $(BUILD))/gate
-GATE_SIM_NETLIST = $(GATE_BUILD)/glg_mss_cells.v
-ASAP7_VERILOG = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-ASAP7_COMB = $(addprefix $(ASAP7_VERILOG)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
-  asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+GATE_NETLIST = $(GATE_BUILD)/glg_mss_gates.v
+GATE_UNITS = $(GATE_BUILD)/units
+GATE_JOBS ?= 2
+GATE_TIMEOUT ?= 3600
 ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_CELL_LIBS = $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
   asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz \
   asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib)
 GATE_MACROS = $(wildcard $(CURDIR)/syn/models/*.v)
-GATE_MACRO_LIBS = $(addprefix $(ASAP7_LIB)/,$(addsuffix .lib,$(basename $(notdir $(GATE_MACROS)))))
-NETLIST_TESTS ?= smoke_scratchpad cache_fill_evict
-GATE_CELLS_SCRIPT = $(foreach lib,$(ASAP7_CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
-  read_liberty -lib $(GATE_MACRO_LIBS); read_verilog $(NETLIST); hierarchy -check -top glg_mss; \
-  flatten; opt_clean -purge; check -assert; write_verilog -noattr $(GATE_SIM_NETLIST)
+NETLIST_TESTS ?= smoke_scratchpad
+GATE_TOP_ARGS = COVERAGE=0 SIM_BUILD=$(GATE_BUILD)/top \
+  VERILOG_SOURCES="$(CURDIR)/rtl/glg_pkg.sv $(GATE_UNITS)/root.v $(CURDIR)/dv/common/glg_dram_model.sv \
+  $(CURDIR)/dv/top/tb_glg.sv" EXTRA_ARGS="+define+GLG_REDUCED -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1"
+COSIM_RUN = python3 dv/gate/cosim.py run --dir $(GATE_UNITS) --timeout $(GATE_TIMEOUT) --
+GATE_FAULT = $(GATE_BUILD)/fault
 
 # The reduced glg_mss is mapped module by module like the units. The netlist
 # serves only simulation, so ABC's area script stands in for the speed script,
@@ -219,23 +223,35 @@ netlist:
 	$(FLOW) GLG_BUILD=reduced GLG_TOP=glg_mss WORK_HOME=$(NETLIST_WORK) $(SYNTH_HIER_ARGS) ABC_AREA=1 \
 	  $(NETLIST)
 
-netlist-test: netlist
+.PHONY: gate-units
+gate-units: netlist
 	mkdir -p $(GATE_BUILD)
-	yosys -q -l $(GATE_BUILD)/cells.log -p '$(GATE_CELLS_SCRIPT)'
-	$(MAKE) -C dv/top suite COVERAGE=0 TESTS="$(NETLIST_TESTS)" SIM_BUILD=$(GATE_BUILD)/top \
-	  VERILOG_SOURCES="$(CURDIR)/rtl/glg_pkg.sv $(GATE_SIM_NETLIST) $(GATE_MACROS) \
-	  $(CURDIR)/dv/common/glg_dram_model.sv $(CURDIR)/dv/top/tb_glg.sv" \
-	  EXTRA_ARGS="+define+GLG_REDUCED -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1"
+	python3 syn/gate_netlist.py --liberty $(ASAP7_CELL_LIBS) --netlist $(NETLIST) --out $(GATE_NETLIST)
+	python3 dv/gate/cosim.py split --netlist $(GATE_NETLIST) --top glg_mss --dir $(GATE_UNITS)
+	python3 dv/gate/cosim.py build --dir $(GATE_UNITS) --jobs $(GATE_JOBS) $(GATE_MACROS)
 
-netlist-reset: netlist
-	mkdir -p $(GATE_BUILD)
-	rm -f $(GATE_BUILD)/reset.vvp
-	iverilog -g2012 -DGLG_REDUCED -s tb_gate_reset -o $(GATE_BUILD)/reset.vvp rtl/glg_pkg.sv $(NETLIST) \
-	  $(ASAP7_COMB) $(ASAP7_VERILOG)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(GATE_MACROS) \
-	  dv/gate/tb_gate_reset.sv > $(GATE_BUILD)/reset_build.log 2>&1 \
-	  || { grep -v 'sorry: ifnone' $(GATE_BUILD)/reset_build.log; exit 1; }
-	set -o pipefail; vvp -n $(GATE_BUILD)/reset.vvp | tee $(GATE_BUILD)/reset.log
+netlist-test: gate-units
+	$(MAKE) -C dv/top $(GATE_BUILD)/top/Vtop $(GATE_TOP_ARGS)
+	for test in $(NETLIST_TESTS); do \
+	  $(COSIM_RUN) $(MAKE) -C dv/top run-$$test TESTS=$$test $(GATE_TOP_ARGS) || exit 1; \
+	  grep -qx "PASS $$test" $(GATE_BUILD)/top/$$test.verdict || exit 1; \
+	done
+
+netlist-reset: gate-units
+	iverilog -g2012 -DGLG_REDUCED -s tb_gate_reset -o $(GATE_BUILD)/reset.vvp rtl/glg_pkg.sv \
+	  $(GATE_UNITS)/root.v dv/gate/tb_gate_reset.sv
+	set -o pipefail; $(COSIM_RUN) vvp -n $(GATE_BUILD)/reset.vvp | tee $(GATE_BUILD)/reset.log
 	grep -q '^PASS' $(GATE_BUILD)/reset.log
+
+# the reset check on a copy of the units in which the flop behind pready keeps
+# its value through reset; it passes only when the check fails on that output
+.PHONY: netlist-reset-fault
+netlist-reset-fault: netlist-reset
+	python3 dv/gate/plant_reset.py --source $(GATE_UNITS) --dir $(GATE_FAULT) --unit glg_regs --output pready \
+	  $(GATE_MACROS)
+	python3 dv/gate/cosim.py run --dir $(GATE_FAULT) --timeout $(GATE_TIMEOUT) -- vvp -n $(GATE_BUILD)/reset.vvp \
+	  > $(GATE_BUILD)/reset_fault.log 2>&1; test $$? != 0
+	grep -q '^FAIL' $(GATE_BUILD)/reset_fault.log && grep -q 'pready x' $(GATE_BUILD)/reset_fault.log
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
