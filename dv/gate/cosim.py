@@ -112,6 +112,8 @@ def split(args):
             raise CosimError('%s has no %s input' % (kind, CLOCK))
         inputs = [(n, w) for d, n, w, _ in unit_ports if d == 'input' and n != CLOCK]
         outputs = [(n, w) for d, n, w, _ in unit_ports if d == 'output']
+        if not inputs or not outputs:
+            raise CosimError('%s needs inputs besides %s and outputs' % (kind, CLOCK))
         stub = 'glg_cosim_stub_%s' % child
         renamed[inst] = stub
         stubs.append(stub_text(stub, unit_ports, inputs, outputs, os.path.join(pipes, child)))
@@ -146,6 +148,8 @@ def stub_text(stub, unit_ports, inputs, outputs, pipe):
   reg [{ow}:0] reply;
   reg [{lw}:0] line;
   reg [31:0] edges;
+  reg [31:0] sent_edges;
+  reg [{iw}:0] sent_inputs;
   integer to_child;
   integer from_child;
   integer status;
@@ -161,6 +165,7 @@ def stub_text(stub, unit_ports, inputs, outputs, pipe):
 
   initial begin
     edges = 0;
+    sent_edges = 32'hffffffff;
     to_child = 0;
   end
 
@@ -171,19 +176,24 @@ def stub_text(stub, unit_ports, inputs, outputs, pipe):
     edges <= edges + 1;
   end
 
-  // the unit answers every change of its inputs and the edge count
+  // the unit answers every change of its inputs and every clock edge
   always @* begin
-    connect();
-    $fwrite(to_child, "I %0d %b\\n", edges, {ins});
-    $fflush(to_child);
-    status = $fgets(line, from_child);
-    status = $sscanf(line, "%b", reply);
-    settled = reply;
+    if (edges != sent_edges || {ins} !== sent_inputs) begin
+      connect();
+      $fwrite(to_child, "I %0d %b\\n", edges, {ins});
+      $fflush(to_child);
+      status = $fgets(line, from_child);
+      status = $sscanf(line, "%b", reply);
+      sent_edges = edges;
+      sent_inputs = {ins};
+      settled = reply;
+    end
   end
 
 endmodule
 
-'''.format(ow=out_width - 1, lw=8 * (out_width + 2) - 1, outs=concat(outputs), pipe=pipe, ins=concat(inputs)))
+'''.format(ow=out_width - 1, iw=max(sum(w for _, w in inputs), 1) - 1, lw=8 * (out_width + 2) - 1,
+           outs=concat(outputs), pipe=pipe, ins=concat(inputs)))
     return ''.join(text)
 
 
