@@ -170,7 +170,7 @@ def rewrite_cell(cell_type, name, pins, model, out):
 
 
 def rewrite_modules(lines, cells, counts):
-    """Yield (name, header, body lines) of every module with its cells rewritten."""
+    """Yield the name and text of every module with its cells rewritten."""
     name = None
     body = []
     cell = None
@@ -201,17 +201,17 @@ def rewrite_modules(lines, cells, counts):
             continue
         body.append(line)
         if line.startswith('endmodule'):
-            yield name, body
+            yield name, ''.join(body)
             name = None
     if name is not None or cell is not None:
         raise NetlistError('netlist ends inside module %s' % name)
 
 
+INSTANCE_LINE = re.compile(r'^  (\\\S+|\S+) +(\\\S+ |\S+) \($', re.MULTILINE)
+
+
 def instance_types(body):
-    for line in body[1:]:
-        start = CELL_START.match(line)
-        if start:
-            yield start.group(1)
+    return [match.group(1) for match in INSTANCE_LINE.finditer(body)]
 
 
 def merge_modules(modules):
@@ -222,8 +222,7 @@ def merge_modules(modules):
         seen = {}
         changed = False
         for name in order:
-            body = modules[name]
-            text = ''.join(rename_instances(body[1:], merged))
+            text = rename_instances(modules[name].split('\n', 1)[1], merged)
             digest = hashlib.sha256(text.encode()).hexdigest()
             keep = seen.setdefault(digest, merged[name])
             if merged[name] != keep:
@@ -234,11 +233,10 @@ def merge_modules(modules):
 
 
 def rename_instances(body, merged):
-    for line in body:
-        start = CELL_START.match(line)
-        if start and start.group(1) in merged and merged[start.group(1)] != start.group(1):
-            line = '  %s %s (\n' % (merged[start.group(1)], start.group(2))
-        yield line
+    def rename(match):
+        kind = merged.get(match.group(1), match.group(1))
+        return match.group(0) if kind == match.group(1) else '  %s %s (' % (kind, match.group(2))
+    return INSTANCE_LINE.sub(rename, body)
 
 
 def main():
@@ -271,7 +269,7 @@ def main():
     with open(args.out, 'w') as out:
         out.write('// written by syn/gate_netlist.py from the synthesized netlist\n')
         for name in kept:
-            out.writelines(rename_instances(modules[name], merged))
+            out.write(rename_instances(modules[name], merged))
             out.write('\n')
 
     flops = sum(count for cell_type, count in counts.items() if cells[cell_type][0] == 'ff')

@@ -45,7 +45,7 @@ def read_modules(path):
                 continue
             body.append(line)
             if line.startswith('endmodule'):
-                modules[name] = body
+                modules[name] = ''.join(body)
                 order.append(name)
                 name = None
     return modules, order
@@ -53,7 +53,7 @@ def read_modules(path):
 
 def instances(body):
     found = []
-    for line in body[1:]:
+    for line in body.splitlines()[1:]:
         start = INSTANCE_START.match(line)
         if start:
             found.append((start.group(1), start.group(2).strip()))
@@ -62,7 +62,7 @@ def instances(body):
 
 def ports(body):
     found = []
-    for line in body:
+    for line in body.splitlines():
         port = PORT.match(line)
         if port:
             direction, high, low, name = port.groups()
@@ -122,7 +122,7 @@ def split(args):
 
     with open(os.path.join(args.dir, 'root.v'), 'w') as out:
         out.write('// written by dv/gate/cosim.py: the top module with each unit replaced by a stub\n')
-        for line in top_body:
+        for line in top_body.splitlines(True):
             start = INSTANCE_START.match(line)
             if start and start.group(2).strip() in renamed:
                 line = '  %s %s (\n' % (renamed[start.group(2).strip()], start.group(2))
@@ -262,7 +262,7 @@ endmodule
         out.write(harness)
         out.write('\n')
         for name in subtree(modules, kind):
-            out.writelines(modules[name])
+            out.write(modules[name])
             out.write('\n')
 
 
