@@ -253,6 +253,34 @@ netlist-reset-fault: netlist-reset
 	  > $(GATE_BUILD)/reset_fault.log 2>&1; test $$? != 0
 	grep -q '^FAIL' $(GATE_BUILD)/reset_fault.log && grep -q 'pready x' $(GATE_BUILD)/reset_fault.log
 
+# the split simulation against one Icarus process of the same netlist: the
+# full-size port of make synth-unit-axi_port split into its kept submodules,
+# exactly equal with Icarus as the root and equal where known with Verilator
+GATE_CHECK = $(GATE_BUILD)/split_check
+GATE_CHECK_NETLIST ?= $(call unit_results,axi_port)/1_2_yosys.v
+GATE_CHECK_TOP = glg_axi_port_flat
+GATE_CHECK_SPLIT = \glg_axi_port$$glg_axi_port_flat.u_axi_port
+.PHONY: netlist-split-check
+netlist-split-check:
+	mkdir -p $(GATE_CHECK)
+	python3 syn/gate_netlist.py --liberty $(ASAP7_CELL_LIBS) --netlist $(GATE_CHECK_NETLIST) --out $(GATE_CHECK)/netlist.v
+	python3 dv/gate/equiv.py tb --netlist $(GATE_CHECK)/netlist.v --top $(GATE_CHECK_TOP) \
+	  --out $(GATE_CHECK)/tb_equiv.v --module-out $(GATE_CHECK)/top.v
+	python3 dv/gate/cosim.py split --netlist $(GATE_CHECK)/netlist.v --top '$(GATE_CHECK_SPLIT)' --dir $(GATE_CHECK)/units
+	python3 dv/gate/cosim.py build --dir $(GATE_CHECK)/units --jobs $(GATE_JOBS) $(GATE_MACROS)
+	iverilog -g2012 '-DTRACE="$(GATE_CHECK)/one.txt"' -s tb_equiv -o $(GATE_CHECK)/one.vvp \
+	  $(GATE_CHECK)/tb_equiv.v $(GATE_CHECK)/netlist.v $(GATE_MACROS)
+	vvp -n $(GATE_CHECK)/one.vvp
+	iverilog -g2012 '-DTRACE="$(GATE_CHECK)/split.txt"' -s tb_equiv -o $(GATE_CHECK)/split.vvp \
+	  $(GATE_CHECK)/tb_equiv.v $(GATE_CHECK)/top.v $(GATE_CHECK)/units/root.v
+	python3 dv/gate/cosim.py run --dir $(GATE_CHECK)/units -- vvp -n $(GATE_CHECK)/split.vvp
+	verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style '-DTRACE="$(GATE_CHECK)/verilator.txt"' \
+	  --top-module tb_equiv -Mdir $(GATE_CHECK)/verilator $(GATE_CHECK)/tb_equiv.v $(GATE_CHECK)/top.v \
+	  $(GATE_CHECK)/units/root.v > $(GATE_CHECK)/verilator.log
+	python3 dv/gate/cosim.py run --dir $(GATE_CHECK)/units -- $(GATE_CHECK)/verilator/Vtb_equiv
+	python3 dv/gate/equiv.py compare --exact --reference $(GATE_CHECK)/one.txt --trace $(GATE_CHECK)/split.txt
+	python3 dv/gate/equiv.py compare --reference $(GATE_CHECK)/one.txt --trace $(GATE_CHECK)/verilator.txt
+
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-%:
