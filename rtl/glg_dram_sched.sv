@@ -241,12 +241,13 @@ module glg_dram_sched
 
   assign write_mode = (drain && wq_any_ready) || wq_any_promoted || (!rq_any_ready && wq_any_ready);
 
-  // bank masks
+  // Bank masks. The picks of each queue are used only in that queue's mode,
+  // so its aged hold and forced precharge do not wait for the mode choice.
   bank_vec_t ref_hold;
-  bank_vec_t aged_hold;
   bank_vec_t recent_act;
   bank_vec_t group_act_ok;
-  bank_vec_t bank_col_ok;
+  bank_vec_t rq_col_ok;
+  bank_vec_t wq_col_ok;
   bank_vec_t bank_act_ok;
   bank_vec_t bank_pre_ok;
   bank_vec_t rq_pre_force;
@@ -256,19 +257,11 @@ module glg_dram_sched
 
   always_comb begin
     ref_hold = ref_force ? bank_vec_t'(1) << ref_bank : '0;
-    aged_hold = '0;
-    rq_pre_force = '0;
-    wq_pre_force = '0;
-    if (!write_mode && rq_aged_valid && rq_aged_conflict) begin
-      aged_hold[rq_aged_bank] = 1'b1;
-      rq_pre_force[rq_aged_bank] = 1'b1;
-    end
-    if (write_mode && wq_aged_valid && wq_aged_conflict) begin
-      aged_hold[wq_aged_bank] = 1'b1;
-      wq_pre_force[wq_aged_bank] = 1'b1;
-    end
+    rq_pre_force = (rq_aged_valid && rq_aged_conflict) ? bank_vec_t'(1) << rq_aged_bank : '0;
+    wq_pre_force = (wq_aged_valid && wq_aged_conflict) ? bank_vec_t'(1) << wq_aged_bank : '0;
     for (int b = 0; b < DRAM_BANKS; b++) group_act_ok[b] = rrd_ok[b/4] && faw_ok;
-    bank_col_ok = rcd_ok & ~ref_hold & ~aged_hold;
+    rq_col_ok   = rcd_ok & ~ref_hold & ~rq_pre_force;
+    wq_col_ok   = rcd_ok & ~ref_hold & ~wq_pre_force;
     bank_act_ok = act_ok & group_act_ok & ~ref_hold & {DRAM_BANKS{running}};
     bank_pre_ok = pre_ok & open & ~recent_act & ~ref_hold;
     rd_group_ok = ccd_ok & rd_ok & {4{!tag_full}};
@@ -305,7 +298,7 @@ module glg_dram_sched
       .release_idx(rq_release_idx),
       .open(open),
       .open_row(open_row),
-      .bank_col_ok(bank_col_ok),
+      .bank_col_ok(rq_col_ok),
       .group_col_ok(rd_group_ok),
       .bank_act_ok(bank_act_ok),
       .bank_pre_ok(bank_pre_ok),
@@ -361,7 +354,7 @@ module glg_dram_sched
       .release_idx(wq_release_idx),
       .open(open),
       .open_row(open_row),
-      .bank_col_ok(bank_col_ok),
+      .bank_col_ok(wq_col_ok),
       .group_col_ok(wr_group_ok),
       .bank_act_ok(bank_act_ok),
       .bank_pre_ok(bank_pre_ok),
