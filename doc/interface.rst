@@ -325,7 +325,7 @@ Conflicts are counted on sectors after the first. Waiting for sector 0 of a read
 
 With conflicts or backpressure, beat k of a read is valid at the latest of t + 16 + k, b_k + 5 (b_k being sector k's bank cycle) and the cycle after beat k - 1 was taken. The conflict count of a read burst grows by the number of cycles its last beat is later than its first beat already was, and late cycles are counted against these conflict-shifted cycles, so a conflict alone is never late. A reserved AR waiting when a frame start applies new modes is decoded again with the new modes, and the cycle of its handshake is then chosen by the block as usual.
 
-When a read sector and a W beat of one port book in the same cycle, the read sector chooses first, except that sector 0 of a burst chooses after the W beat when that beat was already offered in the previous cycle (WVALID high without a handshake) or when ARVALID was low in the previous cycle. ARREADY never depends on the W channel and WREADY never depends on the AR channel, so each ready leaves room for the side that chooses first, whether or not that side is offered. An AR is therefore accepted only if its sector 0 can be booked after a W beat that chooses first, once that beat is decoded. A beat after the first of a write is decoded by the cycle after the beat before it is taken. The decode time of the first beat is not specified, so an AR in its first cycle after ARVALID was low can be held for one cycle by the first beat of a write that is not offered. A W beat that chooses second is taken only if it can also be booked after the read sector at the head of the port, which for sector 0 is the sector 0 of a waiting AR or the decoded sector that would continue the previous read burst, whether or not an AR is valid. Such a W beat can be held for one cycle although it could be booked. The bank cycles follow the handshakes made, so each side chooses after the other only if the other is taken in the same cycle. A port that becomes best-effort stops accepting reserved addresses, but every reserved burst already accepted completes.
+When a read sector and a W beat of one port book in the same cycle, the read sector chooses first, except that sector 0 of a burst chooses after the W beat when that beat was already offered in the previous cycle (WVALID high without a handshake) or when ARVALID was low in the previous cycle. ARREADY never depends on the W channel and WREADY never depends on the AR channel, so each ready leaves room for the side that chooses first, whether or not that side is offered. An AR is therefore accepted only if its sector 0 can be booked after a W beat that chooses first, once that beat is decoded. A beat after the first of a write is decoded by the cycle after the beat before it is taken. On a port with no write in progress, the first beat of a write can be taken from the sixth cycle after its AW handshake. An AR in its first cycle after ARVALID was low can be held for one cycle by the first beat of a write that is decoded but not offered. A W beat that chooses second is taken only if it can also be booked after the read sector at the head of the port, which for sector 0 is the sector 0 of a waiting AR or the decoded sector that would continue the previous read burst, whether or not an AR is valid. Such a W beat can be held for one cycle although it could be booked. The bank cycles follow the handshakes made, so each side chooses after the other only if the other is taken in the same cycle. A port that becomes best-effort stops accepting reserved addresses, but every reserved burst already accepted completes.
 
 Slot table
 ~~~~~~~~~~

@@ -22,7 +22,7 @@ from rsv_env import (
     port_reg,
     RsvEnv,
 )
-from glg_model.params import RSV_RD_LAT, RSV_WR_LAT
+from glg_model.params import RSV_AR_DECODE, RSV_RD_LAT, RSV_W_DECODE, RSV_WR_LAT
 from rsv_load import BeLoad, DramActivity, dram_region, latency_summary, reserved_stream, scratch_region
 from rsv_stim import (
     block_sweep,
@@ -59,7 +59,8 @@ async def setup(env, tables, modes=None, reserved=RESERVED4):
 
 
 async def measure_leads(env, port, part):
-    """Decode times of a reserved port from idle: AR valid to handshake, AW handshake to first W."""
+    """Decode times of a reserved port from idle (AR valid to handshake, AW handshake to first W), checked
+    against the specification and handed to the timing models."""
     d = env.drivers[port]
     addr = env.scratch(part, 20)
     w = d.write(addr, [rand_data(env.rng)], start=env.cycle + 2)
@@ -68,6 +69,9 @@ async def measure_leads(env, port, part):
     await env.drain()
     read_lead = r.handshake - r.valid_from
     write_lead = w.first_w - w.handshake
+    if (read_lead, write_lead) != (RSV_AR_DECODE, RSV_W_DECODE):
+        raise TestFailure(f"reserved decode time from idle: read {read_lead}, write {write_lead} cycles, "
+                          f"expected {RSV_AR_DECODE} and {RSV_W_DECODE}")
     for t in env.timing.values():
         t.read_lead = read_lead
         t.write_lead = write_lead
