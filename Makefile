@@ -225,10 +225,17 @@ netlist:
 
 .PHONY: gate-units
 gate-units: netlist
+	$(MAKE) --no-print-directory $(GATE_UNITS)/built
+
+$(GATE_NETLIST): $(NETLIST) syn/gate_netlist.py
 	mkdir -p $(GATE_BUILD)
-	python3 syn/gate_netlist.py --liberty $(ASAP7_CELL_LIBS) --netlist $(NETLIST) --out $(GATE_NETLIST)
+	python3 syn/gate_netlist.py --liberty $(ASAP7_CELL_LIBS) --netlist $(NETLIST) --out $@
+
+$(GATE_UNITS)/built: $(GATE_NETLIST) dv/gate/cosim.py
+	rm -f $@
 	python3 dv/gate/cosim.py split --netlist $(GATE_NETLIST) --top glg_mss --dir $(GATE_UNITS)
 	python3 dv/gate/cosim.py build --dir $(GATE_UNITS) --jobs $(GATE_JOBS) $(GATE_MACROS)
+	touch $@
 
 netlist-test: gate-units
 	$(MAKE) -C dv/top $(GATE_BUILD)/top/Vtop $(GATE_TOP_ARGS)

@@ -172,18 +172,20 @@ module tb_gate_reset;
   int errors;
   int cycle;
 
+  // Icarus 13 gives $isunknown of a concatenation as 1 even when every bit is
+  // known, so an x or z bit is found by the reduction xor instead
   task automatic check_known(input string when);
-    if ($isunknown({s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_arready, s_axi_rvalid})) begin
+    if ((^{s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_arready, s_axi_rvalid}) === 1'bx) begin
       $display("%s: axi handshake x (aw %b w %b b %b ar %b r %b)", when, s_axi_awready,
                s_axi_wready, s_axi_bvalid, s_axi_arready, s_axi_rvalid);
       errors++;
     end
-    if ($isunknown({pready, pslverr, irq_error, irq_deadline})) begin
+    if ((^{pready, pslverr, irq_error, irq_deadline}) === 1'bx) begin
       $display("%s: register or interrupt x (pready %b pslverr %b irq %b %b)", when, pready,
                pslverr, irq_error, irq_deadline);
       errors++;
     end
-    if ($isunknown({dram_row_valid, dram_col_valid, dram_wvalid})) begin
+    if ((^{dram_row_valid, dram_col_valid, dram_wvalid}) === 1'bx) begin
       $display("%s: dram command x (row %b col %b wdata %b)", when, dram_row_valid, dram_col_valid,
                dram_wvalid);
       errors++;
