@@ -196,7 +196,7 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 | target | what it checks | result at this release's RTL | run time | peak memory |
 |---|---|---|---|---|
 | ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB, interrupt and DRAM command valid output checked for x at each falling edge from the last reset cycle on | pass | 19.2 minutes from the netlist, of which 16.1 compile the 25 units two at a time (at most 0.8 GB each) and 1.7 simulate | 3.2 GB, every unit and the root together |
-| ``make netlist-test`` | ``smoke_scratchpad`` of ``dv/top``, the read data compared with the reference model | pass, 3,360 cycles | 2.3 minutes with the units built, after 11.1 minutes of Verilator build on a loaded host | 3.2 GB |
+| ``make netlist-test`` | ``smoke_scratchpad`` of ``dv/top``, the read data compared with the reference model | pass, 840 cycles | 2.3 minutes with the units built, after 11.1 minutes of Verilator build on a loaded host | 3.2 GB |
 | ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle and known after it | 2.9 minutes with the units built, the reset check it depends on included | 3.2 GB |
 | ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its four kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (680,400 bits), and with Verilator in place of Icarus as the root, equal wherever the single process is known (555,818 bits). Measured on the previous release's port netlist | 4.3 minutes | 0.6 GB |
 
