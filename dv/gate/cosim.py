@@ -114,6 +114,9 @@ def split(args):
         outputs = [(n, w) for d, n, w, _ in unit_ports if d == 'output']
         if not inputs or not outputs:
             raise CosimError('%s needs inputs besides %s and outputs' % (kind, CLOCK))
+        # a unit sees only rising edges, each as a clock pulse of its own
+        if any('negedge' in modules[name] for name in subtree(modules, kind)):
+            raise CosimError('%s has a falling-edge process' % kind)
         stub = 'glg_cosim_stub_%s' % child
         renamed[inst] = stub
         stubs.append(stub_text(stub, unit_ports, inputs, outputs, os.path.join(pipes, child)))
