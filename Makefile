@@ -209,7 +209,7 @@ ASAP7_CELL_LIBS = $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_AO_RVT_TT_nldm_211120.li
   asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz \
   asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib)
 GATE_MACROS = $(wildcard $(CURDIR)/syn/models/*.v)
-NETLIST_TESTS ?= smoke_scratchpad
+NETLIST_TESTS ?= smoke_scratchpad reset_mid_traffic
 GATE_TOP_ARGS = COVERAGE=0 SIM_BUILD=$(GATE_BUILD)/top \
   VERILOG_SOURCES="$(CURDIR)/rtl/glg_pkg.sv $(GATE_UNITS)/root.v $(CURDIR)/dv/common/glg_dram_model.sv \
   $(CURDIR)/dv/top/tb_glg.sv" EXTRA_ARGS="+define+GLG_REDUCED -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1"

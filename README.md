@@ -196,7 +196,7 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 | target | what it checks | result at this release's RTL | run time | peak memory |
 |---|---|---|---|---|
 | ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB, interrupt and DRAM command valid output checked for x at each falling edge from the last reset cycle on | pass | 19.2 minutes from the netlist, of which 16.1 compile the 25 units two at a time (at most 0.8 GB each) and 1.7 simulate | 3.2 GB, every unit and the root together |
-| ``make netlist-test`` | ``smoke_scratchpad`` of ``dv/top``, the read data compared with the reference model | pass, 840 cycles | 2.3 minutes with the units built, after 11.1 minutes of Verilator build on a loaded host | 3.2 GB |
+| ``make netlist-test`` | ``smoke_scratchpad`` and ``reset_mid_traffic`` of ``dv/top``, the responses compared with the reference model | both pass (840 and 1,085 cycles) | 2.3 and 3.9 minutes with the units built, after 11.1 minutes of Verilator build on a loaded host | 3.2 GB |
 | ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle and known after it | 2.9 minutes with the units built, the reset check it depends on included | 3.2 GB |
 | ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its four kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (680,400 bits), and with Verilator in place of Icarus as the root, equal wherever the single process is known (555,818 bits). Measured on the previous release's port netlist | 4.3 minutes | 0.6 GB |
 
@@ -206,7 +206,7 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole. At WC before placement ``glg_dram_sched`` fails by 1,307.0 ps and ``glg_axi_port`` by 221.9 ps (from ``wvalid`` to ``arready``), and the timing of ``glg_xbar`` did not finish. The scheduling decision of ``glg_dram_sched`` must be split over two cycles. |
 | Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these only ``glg_cache_walk``, ``glg_regs_err`` and ``glg_regs_stream`` have been laid out so far, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` (26,367 cells) had +11.2 ps of WC setup slack after global routing and was still in detailed routing when this release was cut. ``glg_port_rd`` (36,549) was stopped in global routing for lack of time, at -22.4 ps WC setup after the clock-tree repair. Both ports are limited by the path from ``rsp.tag`` through ``slot_parity`` to ``done_rsp_parity``, which runs from input to output of the unit laid out alone although ``rsp`` comes from a flop of the response crossbar and ``done_rsp_parity`` ends in a flop of ``glg_axi_port``. ``glg_port_rsv`` (29,851), ``glg_xbar_rsp`` (31,905, read network), ``glg_xbar_rsv`` (25,757), ``glg_be_arb_quad`` (25,690), ``glg_tag`` (15,103), ``glg_mshr`` (29,495), ``glg_regs_part`` (20,297) and ``glg_regs_dram`` (1,212) were synthesized but not laid out, because a layout of 25,000 cells took about two hours on the shared host. ``glg_xbar_req`` (51,652) and ``glg_dram_queue`` (46,487) are too large even alone and have no smaller unit of their own, and ``glg_dram_sched`` did not finish technology mapping. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
-| The netlist test runs one top-level test | ``make netlist-test`` runs only ``smoke_scratchpad``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
+| The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
 | Reserved read ARs that do not continue the previous burst wait up to five cycles | The address of a jump is only seen at its AR, and its first sector takes five cycles to decode, so a sweep that jumps after bursts of fewer than six beats leaves gaps (0.77 to 0.82 sectors a cycle with random jumps among bursts of 1 to 8 beats, ``make -C dv/rsv`` test_jump_burst_waits). Continuing bursts of any length run at one sector a cycle. |
