@@ -189,15 +189,15 @@ The following was not measured in this release:
 
 ## Gate-level checks
 
-`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. At this release's RTL it has 1,469,325 cells and 190,702 flops, and took 80.8 minutes and 3.0 GB. ``glg_xbar`` and ``glg_partition`` are flattened into ``glg_mss``, which keeps 25 units below it (4 ports, the four parts of the crossbar, the registers and, in each partition, the bank, four quadrant arbiters, the cache, the DRAM scheduler and the slot scheduler).
+`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. At this release's RTL it has 1,469,325 cells and 190,702 flops, and took 80.8 minutes and 2.9 GB. ``glg_xbar`` and ``glg_partition`` are flattened into ``glg_mss``, which keeps 25 units below it (4 ports, the four parts of the crossbar, the registers and, in each partition, the bank, four quadrant arbiters, the cache, the DRAM scheduler and the slot scheduler).
 
 Neither simulator holds this netlist in one process on the shared host. Icarus needs about 5 KB of memory a cell to compile it, and Verilator about 7 KB a cell followed by many minutes of C++ compilation per 100,000 cells. The checks therefore simulate it in parts. `syn/gate_netlist.py` puts each standard cell's liberty function in its place: a combinational cell becomes one continuous assignment, and a flop becomes a `reg` with an `always` block and no initial value, so that every flop starts at x. `dv/gate/cosim.py` then makes each of the 25 units an Icarus simulation of its own. The top module stays with the testbench, and a stub stands in for each unit. The stub sends its unit the unit's inputs whenever they change, and every rising clock edge, through a pair of named pipes, and drives the outputs that the unit returns. Values cross as 0, 1, x and z. The reset check runs the testbench and top module in Icarus, and the top-level test runs them in Verilator.
 
 | target | what it checks | result at this release's RTL | run time | peak memory |
 |---|---|---|---|---|
-| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB, interrupt and DRAM command valid output checked for x at each falling edge from the last reset cycle on | pass | 19.2 minutes from the netlist, of which 16.1 compile the 25 units two at a time (at most 0.8 GB each) and 1.7 simulate | 3.2 GB, every unit and the root together |
-| ``make netlist-test`` | ``smoke_scratchpad`` and ``reset_mid_traffic`` of ``dv/top``, the responses compared with the reference model | both pass (840 and 1,085 cycles) | 2.3 and 3.9 minutes with the units built, after 11.1 minutes of Verilator build on a loaded host | 3.2 GB |
-| ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle and known after it | 2.9 minutes with the units built, the reset check it depends on included | 3.2 GB |
+| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB, interrupt and DRAM command valid output checked for x at each falling edge from the last reset cycle on | pass | 19.2 minutes from the netlist, of which 16.1 compile the 25 units two at a time (at most 0.8 GB each) and 1.7 simulate | 3.15 GB, every unit and the root together |
+| ``make netlist-test`` | ``smoke_scratchpad`` and ``reset_mid_traffic`` of ``dv/top``, the responses compared with the reference model | both pass (840 and 1,085 cycles) | 2.3 and 3.9 minutes with the units built, after 11.1 minutes of Verilator build on a loaded host | 3.17 GB |
+| ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle and known after it | 2.9 minutes with the units built, the reset check it depends on included | 3.15 GB |
 | ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its four kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (680,400 bits), and with Verilator in place of Icarus as the root, equal wherever the single process is known (555,818 bits). Measured on the previous release's port netlist | 4.3 minutes | 0.6 GB |
 
 ## Known issues
