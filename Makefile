@@ -209,7 +209,7 @@ ASAP7_CELL_LIBS = $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_AO_RVT_TT_nldm_211120.li
   asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz \
   asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib)
 GATE_MACROS = $(wildcard $(CURDIR)/syn/models/*.v)
-NETLIST_TESTS ?= smoke_scratchpad
+NETLIST_TESTS ?= smoke_scratchpad reset_mid_traffic
 GATE_TOP_ARGS = COVERAGE=0 SIM_BUILD=$(GATE_BUILD)/top \
   VERILOG_SOURCES="$(CURDIR)/rtl/glg_pkg.sv $(GATE_UNITS)/root.v $(CURDIR)/dv/common/glg_dram_model.sv \
   $(CURDIR)/dv/top/tb_glg.sv" EXTRA_ARGS="+define+GLG_REDUCED -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1"
@@ -225,10 +225,17 @@ netlist:
 
 .PHONY: gate-units
 gate-units: netlist
+	$(MAKE) --no-print-directory $(GATE_UNITS)/built
+
+$(GATE_NETLIST): $(NETLIST) syn/gate_netlist.py
 	mkdir -p $(GATE_BUILD)
-	python3 syn/gate_netlist.py --liberty $(ASAP7_CELL_LIBS) --netlist $(NETLIST) --out $(GATE_NETLIST)
+	python3 syn/gate_netlist.py --liberty $(ASAP7_CELL_LIBS) --netlist $(NETLIST) --out $@
+
+$(GATE_UNITS)/built: $(GATE_NETLIST) dv/gate/cosim.py
+	rm -f $@
 	python3 dv/gate/cosim.py split --netlist $(GATE_NETLIST) --top glg_mss --dir $(GATE_UNITS)
 	python3 dv/gate/cosim.py build --dir $(GATE_UNITS) --jobs $(GATE_JOBS) $(GATE_MACROS)
+	touch $@
 
 netlist-test: gate-units
 	$(MAKE) -C dv/top $(GATE_BUILD)/top/Vtop $(GATE_TOP_ARGS)
