@@ -253,7 +253,7 @@ The cube sweeps place two cubes (64 range sectors, 128 chirps and 32 channels) a
      - 30.8%
      - 50%
 
-The random-read figures stay below the target, because it lies above the ceilings worked out above. Over 30 further placements the tiled streams measured at least 94.6% in set A and 93.3% in set B.
+The random-read figures stay below the target, because it lies above the ceilings worked out above.
 
 The cube sweeps depend on the placement of the two cubes. A sweep comes back to a tile only after the tile's row has been closed, so each visit of four sectors needs its own activate, and a bank then serves at most four sectors per 27 cycles in set B (``t_rcd``, three ``t_ccd_l``, ``t_rtp`` and ``t_rp``). Of the 16 reads a requester may have outstanding, about six are data in flight, so each requester has two or three visits queued. The bus stays full only while those visits fall in different banks. A step of a channel-major sweep in 8 x 2 x 4 tiles visits four tiles of channel 0, and a column of a chirp-major sweep in 4 x 4 x 4 tiles visits sixteen. When the tiles of the two cubes share banks at different rows, the queued visits cover too few banks, and set B falls to about 80%. Which banks a cube uses follows from its DRAM base. Two bases whose difference folds to zero in the bank hash (row bits k and k + 4, for example) put the cubes on the same banks, and a chirp-major column of sixteen tiles uses every bank under any mapping, so no fixed bank mapping avoids the case. The two set B tests therefore stay in the suite, marked expected to fail.
 DRAM model
