@@ -73,6 +73,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | chirp-major SRAM cube sweeps, as above | 1 sector a cycle per port, every latency exact | 1.000 for one port (2,560 in 2,560 cycles) and for each of four ports (10,240 in 10,240), 0 conflicts | ``make -C dv/top_rsv`` (burst_sweep_chirp_major, four_ports_burst_sweep) |
 | channel-major SRAM cube sweeps, as above | 1 sector a cycle per port, every latency exact | 1.000 for one port (2,816 in 2,816 cycles) and for each of four ports (11,264 in 11,264), 0 conflicts | ``make -C dv/top_rsv`` (burst_sweep_channel_major, four_ports_burst_sweep) |
 | reserved ARs that do not continue the previous burst, among continuing ones, idle gaps and frame starts | at most 5 cycles beyond the first cycle sector 0 can be booked (specification) | 0 to 5 cycles over 320 such ARs, 0 over 280 continuing ARs, every AR in the cycle the specification gives | ``make -C dv/top_rsv`` (mixed_ar_wait_bound) |
+| first reserved AR after a port returns from best-effort, starting in the sector that would continue the previous read | not continuing, so accepted at most 5 cycles after its first bookable cycle (specification) | three changes, each first AR taken exactly 5 cycles after it, and the 12 to 20 continuing bursts after it without wait; the reserved beats due at a change to best-effort returned at the exact latency | ``make -C dv/top_rsv`` (class_change_reserved_reads) |
 | worst booking lag over every layout, block extent and order (window 9) | below 9 | 8 | ``python3 dv/analysis/booking_lag.py`` |
 | exact latency under load, full build | 100,000 requests, no variation | 100,000 sectors (50,000 reads, 50,000 writes) all exact, 0 conflicts, with eight best-effort ports loading scratchpad and cached DRAM space and refresh running | ``make -C dv/top_rsv full`` |
 | one reserved port, back-to-back single-beat reads and writes of consecutive sectors, two rotating slots | 1 sector a cycle each way | 255 AR and 255 W handshakes in 255 cycles, every latency exact | ``make -C dv/top_rsv`` (single_beat_rates) |
@@ -83,7 +84,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | one partition, four best-effort ports on four quadrants | 4 sectors a cycle | at least 3.9 | ``make -C dv/top`` (four_quadrant_throughput) |
 | atomic with a reserved port rewriting its operand before every free cycle | within the bound of the specification | 48 atomics, each written 4 bank cycles after its read | ``make -C dv/top_rsv`` (atomic_progress_under_rewrites) |
 | ECC events, back to back and in several quadrants at once | every event counted | 172 single-bit and 29 double-bit events, equal to the model | ``make -C dv/top`` (ecc_injection) |
-| DRAM bus utilization, four tiled streams, sets A and B | 85% | 98.1 to 99.6% (A), 94.8 to 98.4% (B) | ``make -C dv/dram`` (test_util_tiled_a, _b) |
+| DRAM bus utilization, four tiled streams, sets A and B | 85% | 99.0 to 99.5% (A), 94.5 to 99.0% (B) | ``make -C dv/dram`` (test_util_tiled_a, _b) |
 | DRAM cube sweeps at ten placements each, range-major 4 x 4 x 4 | 85% | 91.1 to 96.5% (A), 86.1 to 92.8% (B) | ``make -C dv/dram`` (cube sweep tests) |
 | DRAM cube sweeps at ten placements each, chirp-major 4 x 4 x 4 | 85% | 87.9 to 98.3% (A), 80.8 to 95.2% (B), below target in B | ``make -C dv/dram`` (test_util_sweep_chirp_b expected to fail) |
 | DRAM cube sweeps at ten placements each, channel-major 4 x 4 x 4 | 85% | 92.9 to 97.2% (A), 89.5 to 93.2% (B) | ``make -C dv/dram`` (cube sweep tests) |
@@ -99,7 +100,6 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_cache_walk`` (1,571 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +236.9 ps and hold +83.4 ps (WC), setup +352.2 ps and hold +36.2 ps (BC) | ``make pnr-cache_walk`` |
 | layout of ``glg_regs_err`` (2,294 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +40.8 ps and hold +95.0 ps (WC), setup +255.5 ps and hold +42.0 ps (BC) | ``make pnr-regs_err`` |
 | layout of ``glg_regs_stream`` (1,499 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +48.0 ps and hold +103.8 ps (WC), setup +264.2 ps and hold +45.1 ps (BC) | ``make pnr-regs_stream`` |
-| pre-placement worst slack at WC, reduced build, 2,500 ps clock | 0 or more | ``glg_xbar`` +253.0 ps, ``glg_be_arb`` +365.3 ps, ``glg_axi_port`` +144.4 ps, ``glg_bank_quad`` +552.1 ps, ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` +784.4 ps (the last three before the final constraint and skid-buffer changes) | synthesis of ``make pnr-<unit>``, timed with ``syn/timing.tcl`` |
 
 ## Synthesis
 
@@ -108,12 +108,12 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
 | ``glg_axi_port`` | 103,374 | 17,612 | 16,564 | -21.1 ps | 18 min | ``make synth-unit-axi_port`` |
-| ``glg_xbar`` | 513,034 | 69,448 | 55,680 | not timed | 91 min, and the timing step stopped after 29 min | ``make synth-unit-xbar`` |
-| ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 134,011 | 41,455 | 19,501 | +148.0 ps | 27 min | ``make synth-unit-cache`` |
-| ``glg_regs`` | 110,039 | 14,434 | 16,377 | +159.4 ps | 6 min | ``make synth-unit-regs`` |
-| ``glg_be_arb`` | 110,318 | 15,296 | 20,304 | +221.5 ps | 10 min | ``make synth-unit-be_arb`` |
+| ``glg_xbar`` | 330,389 | 47,816 | 41,708 | +228.2 ps | 57 min | ``make synth-unit-xbar`` |
+| ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 136,337 | 41,972 | 20,303 | +91.8 ps | 9 min | ``make synth-unit-cache`` |
+| ``glg_regs`` | 110,039 | 14,434 | 16,377 | +159.4 ps | 7 min | ``make synth-unit-regs`` |
+| ``glg_be_arb`` | 78,028 | 15,380 | 13,876 | +221.5 ps | 4 min | ``make synth-unit-be_arb`` |
 | ``glg_bank`` | 76,787 | 868,978 | 7,331 | +766.4 ps | 6 min | ``make synth-unit-bank`` |
-| ``glg_dram_sched`` | 132,434 | 18,617 | 9,005 | -1,307.0 ps | 46 min | ``make synth-unit-dram_sched`` |
+| ``glg_dram_sched`` | 128,238 | 18,296 | 9,017 | +222.5 ps | 25 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 9,013 | 919 | 269 | +965.8 ps | 2 min | ``make synth-unit-slot_sched`` |
 
 Cells and flops of the kept modules of the three largest units, each including its own kept submodules:
@@ -144,56 +144,57 @@ Cells and flops of the kept modules of the three largest units, each including i
 |  | ``u_axi_port.u_rsv.u_rd_ret`` | ``glg_rsv_rd_ret`` | 11,294 | 2,173 |
 |  | ``u_axi_port.u_rsv.u_wr_front`` | ``glg_rsv_wr_front`` | 5,133 | 1,027 |
 |  | ``u_axi_port.u_rsv.u_wr_front.u_agu`` | ``glg_rsv_agu`` | 677 | 73 |
-| ``glg_xbar`` | ``u_xbar`` | ``glg_xbar`` | 512,898 | 55,680 |
-|  | ``u_xbar.u_req`` | ``glg_xbar_req`` | 231,933 | 24,932 |
-|  | ``u_xbar.u_rrsp`` | ``glg_xbar_rsp`` | 102,578 | 14,388 |
-|  | ``u_xbar.u_rsv`` | ``glg_xbar_rsv`` | 146,124 | 11,880 |
-|  | ``u_xbar.u_wrsp`` | ``glg_xbar_rsp`` | 31,825 | 4,352 |
-| ``glg_cache`` | ``u_cache`` | ``glg_cache`` | 134,006 | 19,501 |
-|  | ``u_cache.u_dram`` | ``glg_cache_dram`` | 13,335 | 2,232 |
+| ``glg_xbar`` | ``u_xbar`` | ``glg_xbar`` | 330,047 | 41,580 |
+|  | ``u_xbar.u_req`` | ``glg_xbar_req`` | 136,012 | 18,020 |
+|  | ``u_xbar.u_req.g_part[0].u_part`` (one of four) | ``glg_xbar_req_part`` | 22,614 | 1,895 |
+|  | ``u_xbar.u_rrsp`` | ``glg_xbar_rsp`` | 73,863 | 8,928 |
+|  | ``u_xbar.u_rsv`` | ``glg_xbar_rsv`` | 97,150 | 11,880 |
+|  | ``u_xbar.u_wrsp`` | ``glg_xbar_rsp`` | 23,022 | 2,752 |
+| ``glg_cache`` | ``u_cache`` | ``glg_cache`` | 136,332 | 20,303 |
+|  | ``u_cache.u_dram`` | ``glg_cache_dram`` | 13,526 | 2,268 |
 |  | ``u_cache.u_dram.u_queue`` | ``glg_fifo`` | 6,963 | 1,345 |
-|  | ``u_cache.u_mshr`` | ``glg_mshr`` | 28,803 | 2,691 |
-|  | ``u_cache.u_mshr.u_apply`` | ``glg_mshr_apply`` | 5,879 | 0 |
+|  | ``u_cache.u_mshr`` | ``glg_mshr`` | 28,628 | 2,691 |
+|  | ``u_cache.u_mshr.u_apply`` | ``glg_mshr_apply`` | 5,704 | 0 |
 |  | ``u_cache.u_mshr.u_apply.u_alu`` | ``glg_amo_alu`` | 4,263 | 0 |
 |  | ``u_cache.u_mshr.u_pick`` | ``glg_rr_arb`` | 366 | 32 |
 |  | ``u_cache.u_mshr.u_targets`` | ``glg_sram_1r1w`` | 702 | 1 |
-|  | ``u_cache.u_quad`` | ``glg_cache_quad`` | 30,035 | 5,172 |
-|  | ``u_cache.u_quad.g_quad[0].u_queue`` | ``glg_fifo`` | 6,695 | 1,293 |
-|  | ``u_cache.u_quad.g_quad[1].u_queue`` | ``glg_fifo`` | 6,695 | 1,293 |
-|  | ``u_cache.u_quad.g_quad[2].u_queue`` | ``glg_fifo`` | 6,695 | 1,293 |
-|  | ``u_cache.u_quad.g_quad[3].u_queue`` | ``glg_fifo`` | 6,695 | 1,293 |
+|  | ``u_cache.u_quad`` | ``glg_cache_quad`` | 30,041 | 5,172 |
+|  | ``u_cache.u_quad.g_quad[0].u_queue`` (one of four) | ``glg_fifo`` | 6,695 | 1,293 |
 |  | ``u_cache.u_ratio`` | ``glg_cache_ratio`` | 2,006 | 133 |
-|  | ``u_cache.u_rrsp`` | ``glg_cache_rspq`` | 5,447 | 831 |
+|  | ``u_cache.u_rrsp.g_ram.u_fifo`` | ``glg_fifo_ram`` | 3,738 | 557 |
 |  | ``u_cache.u_tag`` | ``glg_tag`` | 19,134 | 2,355 |
 |  | ``u_cache.u_tag.u_tags`` | ``glg_sram_1r1w`` | 6,504 | 3 |
-|  | ``u_cache.u_victim.u_repl`` | ``glg_tag_repl`` | 2,799 | 0 |
+|  | ``u_cache.u_victim.u_repl`` | ``glg_tag_repl`` | 2,821 | 0 |
 |  | ``u_cache.u_walk`` | ``glg_cache_walk`` | 1,768 | 192 |
-|  | ``u_cache.u_wb`` | ``glg_mshr_wb`` | 20,706 | 4,248 |
+|  | ``u_cache.u_wb`` | ``glg_mshr_wb`` | 24,018 | 5,283 |
+|  | ``u_cache.u_wb.g_data[0].u_data`` (one of four) | ``glg_sram_1r1w`` | 5,203 | 1,285 |
 |  | ``u_cache.u_wrsp.g_flops.u_fifo`` | ``glg_fifo`` | 6,462 | 1,217 |
 
-The ``glg_axi_port``, ``glg_cache`` and ``glg_dram_sched`` rows are of this release's RTL. The ``glg_xbar`` and ``glg_be_arb`` rows were measured before this release's reductions of those units and have not been rerun, and ``glg_regs``, ``glg_bank`` and ``glg_slot_sched`` did not change. Before the reductions ``glg_axi_port`` had 131,206 cells and 21,854 flops, ``glg_cache`` 181,275 and 23,957, and ``glg_dram_sched`` 144,497 and 11,584. The failing paths at WC are these:
+Every row is of this release's RTL. Over this release the reductions took ``glg_axi_port`` from 131,206 cells and 21,854 flops to 103,374 and 16,564, ``glg_xbar`` from 513,034 and 55,680 to 330,389 and 41,708 (reads carry no payload through the request network, and one register a response source replaces a two-entry skid), ``glg_be_arb`` from 110,318 and 20,304 to 78,028 and 13,876, and ``glg_dram_sched`` from 144,497 and 11,584 to 128,238 and 9,017. ``glg_cache`` went from 181,275 cells and 23,957 flops to 134,011 and 19,501, and back up to 136,337 and 20,303 when the write-back buffer's sector data and the direct DRAM reads moved into ``glg_sram_1r1w``. At this size the flow builds those arrays from flops with a registered read, so the move only pays where they map to macros.
+
+The timing step reads only the slow-corner libraries and runs on one thread. OpenSTA keeps the tags of every input port's paths in one hash bucket, so its first timing update grows with the number of input ports times their fan-out, and the 26,698 input ports of the crossbar's wrapper kept it busy for more than 29 minutes with both corners. It now takes 5 minutes. The one failing path at WC is this:
 
 | unit | path | slack | endpoints |
 |---|---|---|---|
 | ``glg_axi_port`` | ``arlen`` to ``arready``: the reserved read front's test of whether the AR continues the previous burst (ARLEN, ARSIZE and ARBURST for one sector a beat, ARADDR against the sector after that burst's last beat), then the best-effort ARREADY (11 cells) | -21.1 ps | 1 |
-| ``glg_dram_sched`` | ``u_write_queue.queued`` through the queues' oldest-entry and column choices, the mode choice and the bank timer update, to ``u_bank.ccd_count`` (84 cells). The same issue decision reaches the other bank timers, the open rows and the command outputs | -1,307.0 ps (the least failing start and end pair at -89.8 ps) | 1,508 |
 
-The port path is input to output, which the constraints give 20% of the period. No W input reaches ARREADY and no AR input reaches WREADY, so what is left is the AR's own fields. This was checked with a yosys select of the combinational input cones of ``arready`` and ``wready`` on ``glg_port_rsv_flat`` and ``glg_axi_port_flat``. Earlier paths from ``arlen`` to ``wready`` (-478.9 ps) and from ``wvalid`` to ``arready`` (-221.9 ps) were removed by the booking order of the reserved port. Two other versions of this release's RTL measured -20.7 ps (an earlier booking order, which held W beats behind an idle AR channel) and -26.4 ps (with the best-effort ARREADY merged into the last gate of the reserved one), and were not kept.
+The port path is input to output, which the constraints give 20% of the period. No W input reaches ARREADY and no AR input reaches WREADY, so what is left is the AR's own fields. This was checked with a yosys select of the combinational input cones of ``arready`` and ``wready`` on ``glg_port_rsv_flat`` and ``glg_axi_port_flat``. Earlier paths from ``arlen`` to ``wready`` (-478.9 ps) and from ``wvalid`` to ``arready`` (-221.9 ps) were removed by the booking order of the reserved port. Two other versions of this release's RTL measured -20.7 ps (an earlier booking order, which held W beats behind an idle AR channel) and -26.4 ps (with the best-effort ARREADY merged into the last gate of the reserved one), and were not kept. After these two attempts the path is listed in the known issues.
+
+The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue's aged hold and forced precharge are formed before the read or write mode is chosen, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. Its worst path now runs from the refresh controller's owed count through the precharge pick to ``u_bank.rcd_count`` (+356.9 ps inside the unit). A version that chose every command a cycle ahead had +740.8 ps inside the unit but lowered the range-major cube sweep of set B to 84.7% at one placement, so it was not kept.
 
 The following was not measured in this release:
 
 | item | reason |
 |---|---|
-| worst slack of ``glg_xbar`` | The crossbar was synthesized (87 minutes, most of it technology mapping of ``glg_xbar_req``), but the first timing update of its 513,034 cells had not ended after 29 minutes and was stopped. |
 | ``glg_mss`` and ``glg_partition`` as a whole | Not synthesized. Their own logic is wiring and input flops, and paths between units are covered only by the port delays of the constraints. |
 
 ## Gate-level checks
 
-`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. At this release's RTL it has 1,469,325 cells and 190,702 flops, and took 80.8 minutes and 2.9 GB. ``glg_xbar`` and ``glg_partition`` are flattened into ``glg_mss``, which keeps 25 units below it (4 ports, the four parts of the crossbar, the registers and, in each partition, the bank, four quadrant arbiters, the cache, the DRAM scheduler and the slot scheduler).
+`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from the RTL before this release's changes to the crossbar, the DRAM scheduler, the reserved booking order and the cache, it has 1,469,325 cells and 190,702 flops, and took 80.8 minutes and 2.9 GB. The checks below ran on that netlist and have not been repeated on the final RTL, because a rebuild takes about two hours on the shared host. ``glg_xbar`` and ``glg_partition`` are flattened into ``glg_mss``, which keeps 25 units below it (4 ports, the four parts of the crossbar, the registers and, in each partition, the bank, four quadrant arbiters, the cache, the DRAM scheduler and the slot scheduler).
 
 Neither simulator holds this netlist in one process on the shared host. Icarus needs about 5 KB of memory a cell to compile it, and Verilator about 7 KB a cell followed by many minutes of C++ compilation per 100,000 cells. The checks therefore simulate it in parts. `syn/gate_netlist.py` puts each standard cell's liberty function in its place: a combinational cell becomes one continuous assignment, and a flop becomes a `reg` with an `always` block and no initial value, so that every flop starts at x. `dv/gate/cosim.py` then makes each of the 25 units an Icarus simulation of its own. The top module stays with the testbench, and a stub stands in for each unit. The stub sends its unit the unit's inputs whenever they change, and every rising clock edge, through a pair of named pipes, and drives the outputs that the unit returns. Values cross as 0, 1, x and z. The reset check runs the testbench and top module in Icarus, and the top-level test runs them in Verilator.
 
-| target | what it checks | result at this release's RTL | run time | peak memory |
+| target | what it checks | result | run time | peak memory |
 |---|---|---|---|---|
 | ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB, interrupt and DRAM command valid output checked for x at each falling edge from the last reset cycle on | pass | 19.2 minutes from the netlist, of which 16.1 compile the 25 units two at a time (at most 0.8 GB each) and 1.7 simulate | 3.15 GB, every unit and the root together |
 | ``make netlist-test`` | ``smoke_scratchpad`` and ``reset_mid_traffic`` of ``dv/top``, the responses compared with the reference model | both pass (840 and 1,085 cycles) | 2.3 and 3.9 minutes with the units built, after 11.1 minutes of Verilator build on a loaded host | 3.17 GB |
@@ -204,17 +205,20 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole. At WC before placement ``glg_dram_sched`` fails by 1,307.0 ps and ``glg_axi_port`` by 21.1 ps (from ``arlen`` to ``arready``), and the timing of ``glg_xbar`` did not finish. The scheduling decision of ``glg_dram_sched`` must be split over two cycles, and the reserved port's test of a continuing AR must reach ARREADY in fewer gates. |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock except ``glg_axi_port``, which fails by 21.1 ps on its path from ``arlen`` to ``arready`` after two attempts. The reserved port's test of a continuing AR must reach ARREADY in fewer gates, or be registered ahead of the AR. |
+| The DRAM delays of the constraints also reach three crossbar ports | The pattern that gives the DRAM interface ports 25% of the period also matches ``dram_lane``, ``dram_rrsp`` and ``dram_wrsp`` of ``glg_xbar``, so those ports are timed with more room than the 40% given to other unit ports. The crossbar has not been timed with the pattern narrowed. |
 | Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these only ``glg_cache_walk``, ``glg_regs_err`` and ``glg_regs_stream`` have been laid out so far, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` (26,367 cells) had +11.2 ps of WC setup slack after global routing and was still in detailed routing when this release was cut. ``glg_port_rd`` (36,549) was stopped in global routing for lack of time, at -22.4 ps WC setup after the clock-tree repair. Both ports are limited by the path from ``rsp.tag`` through ``slot_parity`` to ``done_rsp_parity``, which runs from input to output of the unit laid out alone although ``rsp`` comes from a flop of the response crossbar and ``done_rsp_parity`` ends in a flop of ``glg_axi_port``. ``glg_port_rsv`` (29,851), ``glg_xbar_rsp`` (31,905, read network), ``glg_xbar_rsv`` (25,757), ``glg_be_arb_quad`` (25,690), ``glg_tag`` (15,103), ``glg_mshr`` (29,495), ``glg_regs_part`` (20,297) and ``glg_regs_dram`` (1,212) were synthesized but not laid out, because a layout of 25,000 cells took about two hours on the shared host. ``glg_xbar_req`` (51,652) and ``glg_dram_queue`` (46,487) are too large even alone and have no smaller unit of their own, and ``glg_dram_sched`` did not finish technology mapping. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
 | Reserved read ARs that do not continue the previous burst wait up to five cycles | The address of a jump is only seen at its AR, and its first sector takes five cycles to decode, so a sweep that jumps after bursts of fewer than six beats leaves gaps (0.77 to 0.82 sectors a cycle with random jumps among bursts of 1 to 8 beats, ``make -C dv/rsv`` test_jump_burst_waits). Continuing bursts of any length run at one sector a cycle. |
 | Hand-overs wait for every sector bound before the frame start | The drain counts DRAM-space sectors too, and a burst left open for more than one frame period delays every hand-over until it completes. This costs hand-over time only. |
-| Top-level seeds do not fix the traffic | The random stimulus and the AXI backpressure of a top-level test draw from one generator, so a change of the design's timing changes the traffic of a seed. ``stream_bytes_quota`` had reached its over-quota check only by chance, and now gives one read stream a quota below any chirp's traffic. |
+| Top-level seeds fix the requests of each stream, not their cycles | Stimulus, backpressure and pacing draw from generators of their own, seeded from the test's seed, but a stream that waits for its completions still issues at cycles set by the design. ``scrub_under_traffic`` runs as many rounds of traffic as the scrub needs to fire, and in the random tests a compare-and-swap operand copied from the last read value depends on the order in which racing atomics landed. |
 | Class ways are compared with a tolerance at mode changes | The lookup monitor accepts the class ways from before a mask, split or ratio change for six cycles after it, because the specification does not fix the first cycle in which a lookup sees the new ways. A lookup that allocated in stale ways within that window would not be caught. |
 | An AR held back at 31 open read bursts is accepted within a window | The specification gives the handshake of such an AR only between the continuing and the non-continuing rule, not as one cycle. It arises only while RREADY is held low. The latency counted from the handshake is exact. |
-| The first AR after a port becomes reserved is not tested at the top level | The model treats it as not continuing, as the specification states, but no top-level test changes a port's class between reserved read bursts. |
+| A reserved AR still waiting when its port becomes best-effort | The specification does not say whether such an AR is served as reserved or as best-effort, and no test leaves one waiting at the change (``class_change_reserved_reads`` changes the class after the last reserved AR is taken). A reserved write in flight across the change is not tested either. |
 | A ratio decision pending when the controller is disabled | The specification does not say whether a decision that a frame start meets in the three cycles before it takes effect is kept. The cache drops it and the reference model keeps it. The random tests do not reach the case. |
+| Some reserved AR handshakes are not checked to the cycle | An AR in its first cycle after ARVALID was low may be held for one cycle by the decoded first beat of a write that is not offered. The reserved timing model does not follow the write decode closely enough to tell whether that beat was decoded, so the benches accept either cycle for such an AR (17 of 700 ARs in ``test_ar_rule_shared_quadrants`` of ``dv/rsv``, which fails if the share reaches 5%). The latency counted from the handshake is checked exactly. |
+| State behind valid flags is not reset | Some pipeline and sequencer fields are left without reset where a reset valid flag qualifies them: in ``glg_mshr`` (sequencer and execute stage), ``glg_tag`` (walk flags of the read and compare stages), ``glg_bank_quad`` (RMW context), ``glg_port_burst``, ``glg_port_order``, ``glg_dram_queue``, ``glg_rsv_agu`` and ``glg_rsv_wr_front``. The DRAM command fields of ``glg_dram_sched`` are among them, so the row, bank and address pins of the DRAM interface are unknown after reset in a run from x while their valid is low. ``make netlist-reset`` checks the valid and handshake outputs only. |
 | Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The SVA twins check the full sizes in every simulation. |
 | The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037) and m038 were committed before their runs. |
