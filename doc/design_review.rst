@@ -202,3 +202,13 @@ The architecture was reviewed before design work by reviewers who had only the r
      - moderate
      - The order of one cycle comes from registered state. Sector 0 chooses after the W beat when that beat was already waiting (WVALID high without a handshake in the previous cycle) or ARVALID was low in the previous cycle, and first otherwise. Each ready leaves room for the side that chooses first whether or not that side is offered, so ARREADY depends on no W input and WREADY on no AR input, and the bank cycles follow the handshakes made. A W beat can be held for one cycle by a read head whose AR has gone, and an AR after a cycle with ARVALID low by a W beat that is not offered. Either then chooses the other way round in the next cycle, so neither channel can hold the other for longer. A first attempt that let sector 0 choose first whenever the W beat was not waiting held W beats behind the decoded-ahead read head of an idle AR channel (``dv/top_rsv`` burst_handoff). What is left on ARREADY is the AR's own fields through the continuing-burst test, which misses by 21.1 ps at full size (a known issue).
      - ``dv/rsv`` test_ar_rule_shared_quadrants and every other test; ``dv/top_rsv`` (every test); ``make formal-rsv_book-prove`` and ``-cover``; ``make synth-unit-axi_port``; a yosys select of the input cones of ``arready`` and ``wready`` on the flat wrappers
+   * - W17
+     - The DRAM scheduler made its whole issue decision in one cycle: the queues' oldest-entry and aged-request searches, the forced precharge of each bank, the column choice, the read or write mode and every bank timer update. At full size this missed the 2,500 ps clock by 1,307 ps over 1,508 end points.
+     - serious
+     - The aged-request search is registered, so a bank's hold and forced precharge use the previous cycle's queue state, while every command they allow is still checked against the current bank timers. Each queue forms its hold before the mode is chosen, picks are read by and-or over one-hot choices, and every timer load is formed before the command is known. No scheduling rule of the DRAM channel changed, and the utilization figures stay within a few tenths of a point.
+     - ``dv/dram`` (every test); ``make synth-unit-dram_sched``
+   * - W18
+     - The reserved top-level tests measured the decode times of a reserved port from idle and handed them to the timing model, so a port that decoded more slowly would have set a slower expectation for itself. The decode time of a write's first beat was not specified.
+     - moderate
+     - The specification gives the first beat of a write on an idle port as takeable from the sixth cycle after its AW handshake, and the tests fail when either decode time measured from idle differs from the specification's value.
+     - ``dv/top_rsv`` (every test that measures the decode times)
