@@ -33,7 +33,7 @@ Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, writt
 
 ## Running
 
-The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1.0, cocotbext-axi 0.1.28 and pytest. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and SymbiYosys on the path. It runs lint, test, elab, coverage, formal and mutants as parallel jobs: each testbench is built once with coverage counters, and one run of its suite gives both the verdicts and the coverage data. The two top-level suites share one build. The last run from a clean clone took 23.4 minutes on an eight-core host.
+The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1.0, cocotbext-axi 0.1.28 and pytest. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and SymbiYosys on the path. It runs lint, test, elab, coverage, formal and mutants as parallel jobs: each testbench is built once with coverage counters, and one run of its suite gives both the verdicts and the coverage data. The two top-level suites share one build. The last run from a clean clone took 40.8 minutes on an eight-core host that was also running two layouts (23.4 minutes on the idle host in the release before).
 
 | target | what it does |
 |---|---|
@@ -92,7 +92,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | DRAM bus utilization, random sector reads | 50% | 47.2% (A), 30.8% (B), below target | ``make -C dv/dram`` (test_util_random_a, _b) |
 | DRAM-space sector counts checked against the tag model fed from the tag pipelines | every one | 100% in every test with the lookup monitor: 3,987 to 4,636 a run in ``random_mixed``, 4,154 to 5,724 in ``random_modes``, 7,645 to 8,632 in ``random_deferred_split``, 456 a seed in ``handover_drain`` | ``make -C dv/top`` (random_mixed_*, random_modes_*, random_deferred_split_*, handover_drain_seed*, the cache tests of test_top, and the walk and atomic tests of test_modes) |
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical | identical on three seeds, at the DRAM pins and in the model | ``make -C dv/top`` (cpu_isolation), ``make -C dv/cache`` (test_cpu_isolation) |
-| line and branch coverage of the design files, every suite merged | 90% | 99.8% of lines (3,347 of 3,353), 99.3% of branches (1,373 of 1,383), every checker cover point hit | ``make coverage`` |
+| line and branch coverage of the design files, every suite merged | 90% | 99.7% of lines (3,377 of 3,388), 99.1% of branches (1,371 of 1,384), every checker cover point hit | ``make coverage`` |
 | formal proofs | | four proved by k-induction; the MSHR proof on a file of four entries | ``make formal`` |
 | mutants | every one killed, at most two waived | 37 rows: 35 killed, 2 waived (m005, m018). Four rows whose lines are gone were dropped and replaced by new draws (m039 to m042), each committed before its first run | ``make mutants`` |
 | layout of ``glg_slot_sched``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +792.1 ps and hold +78.8 ps (WC), setup +1,152.9 ps and hold +30.8 ps (BC) | ``make pnr-slot_sched`` |
