@@ -100,6 +100,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_cache_walk`` (1,571 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +236.9 ps and hold +83.4 ps (WC), setup +352.2 ps and hold +36.2 ps (BC) | ``make pnr-cache_walk`` |
 | layout of ``glg_regs_err`` (2,294 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +40.8 ps and hold +95.0 ps (WC), setup +255.5 ps and hold +42.0 ps (BC) | ``make pnr-regs_err`` |
 | layout of ``glg_regs_stream`` (1,499 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +48.0 ps and hold +103.8 ps (WC), setup +264.2 ps and hold +45.1 ps (BC) | ``make pnr-regs_stream`` |
+| layout of ``glg_port_wr`` (20,246 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +92.1 ps and hold +90.0 ps (WC), setup +288.8 ps and hold +13.6 ps (BC), every one of 732 ports with separate minimum and maximum delays; detailed routing took 63 minutes and 9.3 GB | ``make pnr-port_wr`` |
 
 ## Synthesis
 
@@ -207,7 +208,7 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock except ``glg_axi_port``, which fails by 21.1 ps on its path from ``arlen`` to ``arready`` after two attempts. The reserved port's test of a continuing AR must reach ARREADY in fewer gates, or be registered ahead of the AR. |
 | The DRAM delays of the constraints also reach three crossbar ports | The pattern that gives the DRAM interface ports 25% of the period also matches ``dram_lane``, ``dram_rrsp`` and ``dram_wrsp`` of ``glg_xbar``, so those ports are timed with more room than the 40% given to other unit ports. The crossbar has not been timed with the pattern narrowed. |
-| Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these only ``glg_cache_walk``, ``glg_regs_err`` and ``glg_regs_stream`` have been laid out, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` (20,246 cells) and ``glg_port_rd`` (24,619) reached detailed routing with no negative setup slack at WC after global routing (+61.5 ps and +164.0 ps with estimated parasitics, hold +27.6 ps and +22.3 ps), but neither finished detailed routing in this release: each took over an hour to reach global routing on a host at load 18 to 28, and the first detailed routing iterations of ``glg_port_wr`` left 5,002, 761 and 562 violations. Their earlier limit, the path from ``rsp`` through ``slot_parity`` to ``done_rsp_parity``, is gone since the constraints time ``rsp`` and ``rsp_valid`` from a flop (+520.0 ps after global routing of ``glg_port_rd``), because they come from the output flops of the response crossbar. ``glg_mshr`` (29,495), ``glg_be_arb_quad`` (25,690), ``glg_regs_part`` (20,297), ``glg_tag`` (15,103), ``glg_regs_dram`` (1,212), ``glg_port_rsv`` (29,851), ``glg_xbar_rsp`` (17,733, read network), ``glg_xbar_rsv`` (25,757) and ``glg_xbar_req`` (34,888, now four ``glg_xbar_req_part`` networks of 11,161) are small enough but were not laid out for lack of time, and the sizes of the first eight are from before this release's changes. ``glg_dram_queue`` (46,487) is too large alone and has no smaller unit of its own. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
+| Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream`` and ``glg_port_wr`` have been laid out, and ``make pnr`` runs only the units that pass. ``glg_port_rd`` (24,619 cells) reached detailed routing with +164.0 ps of WC setup slack and +22.3 ps of hold slack after global routing (estimated parasitics), but its detailed routing did not finish in this release, because each port half took over an hour to reach global routing on a host at load 18 to 28. The earlier limit of both port halves, the path from ``rsp`` through ``slot_parity`` to ``done_rsp_parity``, is gone since the constraints time ``rsp`` and ``rsp_valid`` from a flop (+520.0 ps after global routing of ``glg_port_rd``), because they come from the output flops of the response crossbar. ``glg_mshr`` (29,495), ``glg_be_arb_quad`` (25,690), ``glg_regs_part`` (20,297), ``glg_tag`` (15,103), ``glg_regs_dram`` (1,212), ``glg_port_rsv`` (29,851), ``glg_xbar_rsp`` (17,733, read network), ``glg_xbar_rsv`` (25,757) and ``glg_xbar_req`` (34,888, now four ``glg_xbar_req_part`` networks of 11,161) are small enough but were not laid out for lack of time, and the sizes of the first eight are from before this release's changes. ``glg_dram_queue`` (46,487) is too large alone and has no smaller unit of its own. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
