@@ -108,34 +108,38 @@ class RsvDriver:
             self.w_beats.append((b, k, w_release))
         return b
 
-    def drive(self, cycle):
-        t = self.timing
-        ar = t.ar_queue[0] if t.ar_queue and t.ar_queue[0].release <= cycle else None
+    def put_channels(self, ar, aw, w, ar_cache=0, aw_cache=0):
+        """Drive the AR, AW and W channels: a burst or None for each address channel, (burst, beat) or None for W."""
         if ar is not None:
             self.put("arid", ar.txid)
             self.put("araddr", ar.addr)
             self.put("arlen", ar.length)
             self.put("arsize", ar.size)
             self.put("arburst", ar.burst)
-            self.put("arcache", 0)
+            self.put("arcache", ar_cache)
         self.put("arvalid", int(ar is not None))
-        aw = t.aw_queue[0] if t.aw_queue and t.aw_queue[0].release <= cycle else None
         if aw is not None:
             self.put("awid", aw.txid)
             self.put("awaddr", aw.addr)
             self.put("awlen", aw.length)
             self.put("awsize", aw.size)
             self.put("awburst", aw.burst)
-            self.put("awcache", 0)
+            self.put("awcache", aw_cache)
             self.put("awuser", aw.user)
         self.put("awvalid", int(aw is not None))
-        w = self.w_beats[0] if self.w_beats and self.w_beats[0][2] <= cycle else None
         if w is not None:
-            b, k, _ = w
+            b, k = w
             self.put("wdata", b.wdata[k])
             self.put("wstrb", b.wstrb[k])
             self.put("wlast", int(k == b.length))
         self.put("wvalid", int(w is not None))
+
+    def drive(self, cycle):
+        t = self.timing
+        ar = t.ar_queue[0] if t.ar_queue and t.ar_queue[0].release <= cycle else None
+        aw = t.aw_queue[0] if t.aw_queue and t.aw_queue[0].release <= cycle else None
+        w = self.w_beats[0][:2] if self.w_beats and self.w_beats[0][2] <= cycle else None
+        self.put_channels(ar, aw, w)
         self.put("rready", int(self.rready(cycle)))
         self.put("bready", int(self.bready(cycle)))
 

@@ -93,31 +93,9 @@ class SwitchingDriver(RsvDriver):
         if not self.best_effort:
             return super().drive(cycle)
         ar = self.be_ar[0] if self.be_ar else None
-        if ar is not None:
-            self.put("arid", ar.txid)
-            self.put("araddr", ar.addr)
-            self.put("arlen", ar.length)
-            self.put("arsize", ar.size)
-            self.put("arburst", ar.burst)
-            self.put("arcache", ar.cache)
-        self.put("arvalid", int(ar is not None))
         aw = self.be_aw[0] if self.be_aw else None
-        if aw is not None:
-            self.put("awid", aw.txid)
-            self.put("awaddr", aw.addr)
-            self.put("awlen", aw.length)
-            self.put("awsize", aw.size)
-            self.put("awburst", aw.burst)
-            self.put("awcache", aw.cache)
-            self.put("awuser", aw.user)
-        self.put("awvalid", int(aw is not None))
         w = self.be_w[0] if self.be_w else None
-        if w is not None:
-            b, k = w
-            self.put("wdata", b.wdata[k])
-            self.put("wstrb", b.wstrb[k])
-            self.put("wlast", int(k == b.length))
-        self.put("wvalid", int(w is not None))
+        self.put_channels(ar, aw, w, ar_cache=ar.cache if ar else 0, aw_cache=aw.cache if aw else 0)
         self.put("rready", 1)
         self.put("bready", 1)
 
