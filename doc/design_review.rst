@@ -31,7 +31,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A lone non-allocating write below the watermark and a read of the same sector wait on each other forever.
      - serious
      - A full-sector write is forwarded to the read, a partial one is promoted. Only reads that can issue count for drain and age decisions.
-     - ``dv/dram`` read_after_write; ``dv/top`` cache_non_allocating
+     - ``dv/dram`` test_read_after_write; ``dv/top`` cache_non_allocating
    * - R5
      - With three reserved owners every quadrant is free one cycle in four, and an RMW needing its write exactly G cycles after its read never finds the pair.
      - serious
@@ -41,7 +41,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A chirp start that moves a per-cycle table's phase stretches one quadrant's grant gap from 4 to 7 cycles, and a sweep's lag never recovers.
      - serious
      - Table entries own rotating quadrant slots whose phase counts from reset and is never re-anchored.
-     - ``dv/route`` slot scheduler tests; ``dv/top_rsv`` sweep_four_ports, anchor_and_switch
+     - ``dv/route/slot_sched`` chirp_phases, early_chirp_mid_slot; ``dv/top_rsv`` sweep_four_ports, anchor_and_switch
    * - R7
      - The booking window assumed a zero-cycle grant broadcast, and channel-major sweeps with V = 2, 3 or 7 reach a lag of 7 of 8 cycles.
      - serious
@@ -51,22 +51,22 @@ The architecture was reviewed before design work by reviewers who had only the r
      - One port's read and write book the same single-port quadrant on one cycle.
      - serious
      - One booked map per port, shared by reads and writes.
-     - ``dv/rsv`` rw_one_slot, rw_two_slots, test_rw_one_slot_short_table; ``dv/top_rsv`` duplex_one_port
+     - ``dv/rsv`` test_rw_one_slot, test_rw_two_slots, test_rw_one_slot_short_table; ``dv/top_rsv`` duplex_one_port
    * - R9
      - Without auto-precharge every random sector needs a PRE and an ACT, capping random reads at half the bus.
      - serious
      - Column commands close the row by auto-precharge when no queued request hits it. Realistic timing sets with worked-out ceilings.
-     - ``dv/dram`` util_random (below target on both sets, see the known issues)
+     - ``dv/dram`` test_util_random_a, test_util_random_b (below target on both sets, see the known issues)
    * - R10
      - A dirty sector with a double-bit error is evicted with fresh check bits and comes back good, and scrub or RMW rewrites a double-bit error with fresh check bits.
      - serious
      - Poison is written back by RMW and scrub, carried on DRAM writes and returned as the DRAM read error. A partial write or atomic to a poisoned granule gets SLVERR.
-     - ``dv/bank`` ecc_errors; ``dv/dram`` poison; ``dv/cache`` test_cached_poison; ``dv/top`` ecc_injection, cache_poison_writeback
+     - ``dv/bank`` ecc_errors; ``dv/dram`` test_poison; ``dv/cache`` test_cached_poison; ``dv/top`` ecc_injection, cache_poison_writeback
    * - R11
      - With V = 192 and one channel per 8 x 8 tile, a channel-major DRAM stream opens about 48 rows per channel.
      - moderate
      - The tile shape is a layout register with power-of-two extents whose product is 64. The placement of two cubes still matters (W13).
-     - ``dv/dram`` util_channel_major, util_sweep_channel, util_sweep_channel_824
+     - ``dv/dram`` test_util_channel_major_a and _b, test_util_sweep_channel_a and _b, test_util_sweep_channel_824_a and _b
    * - R12
      - A table owning every cycle of a partition stalls fills, write-backs and every best-effort port whose reorder buffer fills behind them.
      - moderate
@@ -86,7 +86,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A write issued just before reset never gets its data, and banks stay open while the scheduler assumes them closed.
      - moderate
      - The PHY adapter shares the reset, and the scheduler precharges every bank and restarts refresh before its first ACT.
-     - ``dv/dram`` reset_mid_traffic
+     - ``dv/dram`` test_reset_mid_traffic
    * - R16
      - A frame start during a slot table update applies a mix of old and new entries for a whole frame.
      - moderate
@@ -106,7 +106,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A frame start in the middle of a burst moves the cube base, so the burst's beats are split between the old and the new layout.
      - moderate
      - Each burst decodes with the modes active at its address handshake. The registers keep the previous active set and a frame parity, and every burst carries the parity of its handshake.
-     - ``dv/route`` cube map tests (epoch against both mode sets); ``dv/rsv`` random_long (parity flips)
+     - ``dv/route/cube_map`` random_windows (epoch against both mode sets); ``dv/rsv`` test_random_long (parity flips)
    * - S4
      - With fixed masks, a CPU read of a line still in the write-back buffer is served from it only when accelerator traffic has slowed the drain, so CPU fills and evictions depend on accelerator traffic.
      - serious
@@ -121,17 +121,17 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Every cube of more than 64 channels is larger than a partition's scratchpad, so reserved ports could never sweep it.
      - serious
      - The scratchpad holds a block of the cube given by a start and an extent per axis. Coordinates are decoded relative to the block and only those outside it are DECERR.
-     - ``dv/route`` cube map tests; ``dv/top_rsv`` sweep_four_ports (blocks of 192- and 256-channel cubes)
+     - ``dv/route/cube_map`` random_windows, cube_sweeps; ``dv/top_rsv`` sweep_four_ports (blocks of 192- and 256-channel cubes)
    * - W1
      - A non-allocating write to a line whose write-back entry has not yet queued the sector reaches DRAM first, and the older write-back then overwrites it.
      - serious
      - The write waits until the write-back entry has queued the sector. Found by the message model.
-     - ``make model``; ``dv/cache`` test_cached_writeback_reuse
+     - ``make model`` (rejected rule DRAIN_PASSES_WRITEBACK). No simulation test makes a non-allocating write to a line in the write-back buffer on purpose.
    * - W2
      - A queued DRAM write issues ahead of an older queued read of the same sector, so the read returns the newer data.
      - serious
      - A write to a sector with a queued read waits until that read has issued. Found by the message model.
-     - ``dv/dram`` read_after_write
+     - ``dv/dram`` test_read_after_write
    * - W3
      - A fill that writes its valid bits through the tag pipeline needs a pipeline slot, and a lookup stalled on a full miss file then never lets it in.
      - serious
@@ -141,22 +141,22 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A port with one request stream for reads and writes moves half a sector a cycle each way under mixed traffic, below the stated port rate.
      - moderate
      - Each port has a read stream and a write stream. Between a port's reads and writes the order at one sector is free until the write's B response, as in AXI.
-     - ``dv/port`` test_mixed_throughput; ``dv/route`` xbar tests
+     - ``dv/port`` test_mixed_throughput; ``dv/route/xbar`` full_rate, shared_lane_mix
    * - W5
      - A pulse that cancels an earlier pending re-anchor cannot be honoured, because the owners of the earlier anchor's first bank cycle are already broadcast when it arrives.
      - moderate
      - Every pulse anchors entry 0 at its own cycle + 16, and a later pulse never cancels an earlier one.
-     - ``dv/route`` slot scheduler tests
+     - ``dv/route/slot_sched`` early_chirp_mid_slot
    * - W6
      - Four tiled DRAM streams whose tiles share banks at different rows, or one bank group, reach 55% of the bus. An aged request switched a busy bank's row after every column.
      - moderate
      - Every row bit is folded into the bank hash and the bank-group bits are taken from the other half. An aged request forces a row switch only when no aged request hits the open row.
-     - ``dv/dram`` util_tiled
+     - ``dv/dram`` test_util_tiled_a, test_util_tiled_b
    * - W7
      - A reserved write to a row of a way that the walk is cleaning is performed, and the walk then writes the row back to DRAM as the cached line. It cannot be refused at the partition, because its response time is fixed.
      - serious
      - The port refuses it when it books, with SLVERR at the reserved latency and no bank access. Every partition sends the ways it still holds for the cache to the ports, one cycle later, and they reach the ports before any sector decoded with the new modes can book.
-     - ``dv/top_rsv`` rsv_handover_refused; assertion rsv_write_not_handover
+     - ``dv/top_rsv`` rsv_handover_refused; assertion rsv_not_handover (``glg_be_arb_rsv_chk``)
    * - W8
      - A scratchpad write burst accepted before a frame start that shrinks the split is decoded with the old split but sends its sectors after the hand-over has ended (its data comes late, or it waits in the port or the crossbar). It then overwrites a line that the cache has filled into a joining way. Draining only the partition's lane queues misses these sectors.
      - serious
@@ -171,17 +171,17 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Reads that find ECC errors in several quadrants of a partition in one cycle, or back to back while a quadrant's earlier event waits, merge into one pending event, so ERR_COUNT_ECC_SINGLE and ERR_COUNT_ECC_DOUBLE count one event for two.
      - moderate
      - A partition reports the events of all its quadrants in one cycle as counts per class, with the address of the lowest quadrant, and the error block adds the counts. Nothing is queued or merged.
-     - ``dv/bank`` ecc_counts; ``dv/regs`` error tests; ``dv/top`` ecc_injection
+     - ``dv/bank`` ecc_counts; ``dv/regs`` test_errors, test_error_log_rules; ``dv/top`` ecc_injection
    * - W11
      - A non-allocating partial write to a poisoned DRAM sector stored the write's clean poison flag, so the sector read back good with its unwritten bytes bad.
      - serious
      - A DRAM write with a full mask sets the sector's poison to its flag, and a masked write keeps the poison and ORs its flag in. Such a write still gets OKAY, because it is acknowledged before the sector is read, and the sector stays poisoned until a full write. Merging it through a miss entry, as the non-allocating atomics are, would give SLVERR but cost a DRAM read per partial write, and was not needed to keep poison.
-     - ``dv/dram`` poison; ``dv/top`` dram_poison_partial_write
+     - ``dv/dram`` test_poison; ``dv/top`` dram_poison_partial_write
    * - W12
      - Two cubes swept together, in chirp-major order in 4 x 4 x 4 tiles or channel-major in 8 x 2 x 4 tiles, share banks at different rows. Every visit of four sectors then needs its own activate, and set B reaches about 80% of the bus at half of the placements.
      - moderate
      - None in the bank mapping. Two cube bases whose difference folds to zero in the hash share every bank, and a chirp-major column uses all sixteen banks, so no fixed mapping avoids the case. The specification gives the range measured over ten placements per order and timing set. Listed in the known issues.
-     - ``dv/dram`` util_sweep_range, util_sweep_chirp, util_sweep_channel, util_sweep_channel_824 (set B chirp-major and 8 x 2 x 4 expected to fail)
+     - ``dv/dram`` test_util_sweep_range_a and _b, test_util_sweep_chirp_a and _b, test_util_sweep_channel_a and _b, test_util_sweep_channel_824_a and _b (test_util_sweep_chirp_b and test_util_sweep_channel_824_b expected to fail)
    * - W13
      - Back-to-back single-beat reserved reads leave five idle cycles before every AR, because the next address is only seen after the current handshake and its decode takes five cycles. Reserved bursts of fewer than six beats cannot run at one sector a cycle.
      - moderate
