@@ -8,9 +8,9 @@ Requests
 
 The partition hands the scheduler sector requests (``dreq_t``) with a valid and ready handshake. ``dsec`` is the channel-local sector address, ``mask`` has one bit per byte, and ``poison`` marks the write data as poisoned. The scheduler accepts a request only while the channel is enabled, and never while it is in reset. A write is posted: it has no response and is complete for ordering once accepted. A read is answered by one response (``drsp_t``) carrying its ``tag``, the data and an error flag. Responses have no backpressure, because the requester holds a credit for every read it issues, and they return in any order.
 
-Requests to one sector take effect in acceptance order. A read returns the bytes of every write to that sector accepted before it and of none accepted after it. A read that finds a queued write to its sector covering all 32 bytes is answered from that write's data without a DRAM access. Otherwise the queued writes to that sector are promoted and issue next, and the read waits until the last of them has issued. A write to a sector with a queued read waits until that read has issued. Requests to different sectors are performed in any order.
+Requests to one sector take effect in acceptance order. A read returns the bytes of every write to that sector accepted before it and of none accepted after it. A read whose sector has queued writes is answered from the youngest of them, without a DRAM access, when that write covers all 32 bytes. Otherwise the queued writes to that sector are promoted and issue next, and the read waits until the last of them has issued. A write to a sector with a queued read waits until that read has issued. Requests to different sectors are performed in any order.
 
-Each DRAM sector holds one poison flag. A write whose mask covers all 32 bytes sets the flag to its own ``poison``. A masked write merges its bytes and sets the flag if it was set before or if its own ``poison`` is set, because the bytes it leaves in place are still bad. Poison is therefore cleared only by a full-sector write. The read error flag is set when the sector is poisoned, or when the DRAM reports a read error. The scheduler needs no extra logic for this rule. It never merges two writes, a read is forwarded only from a queued write covering all 32 bytes (which alone decides the poison), and a promoted masked write reaches the DRAM with its own mask.
+Each DRAM sector holds one poison flag. A write whose mask covers all 32 bytes sets the flag to its own ``poison``. A masked write merges its bytes and sets the flag if it was set before or if its own ``poison`` is set, because the bytes it leaves in place are still bad. Poison is therefore cleared only by a full-sector write. The read error flag is set when the sector is poisoned, or when the DRAM reports a read error. The scheduler needs no extra logic for this rule. It never merges two writes. A write to a sector with a queued write takes an entry of its own, and the writes to one sector issue in acceptance order. A read is forwarded only from the youngest queued write of its sector, and only when that write covers all 32 bytes and so alone decides the poison. A promoted masked write reaches the DRAM with its own mask.
 
 Address decode
 ~~~~~~~~~~~~~~
@@ -256,6 +256,7 @@ The cube sweeps place two cubes (64 range sectors, 128 chirps and 32 channels) a
 The random-read figures stay below the target, because it lies above the ceilings worked out above.
 
 The cube sweeps depend on the placement of the two cubes. A sweep comes back to a tile only after the tile's row has been closed, so each visit of four sectors needs its own activate, and a bank then serves at most four sectors per 27 cycles in set B (``t_rcd``, three ``t_ccd_l``, ``t_rtp`` and ``t_rp``). Of the 16 reads a requester may have outstanding, about six are data in flight, so each requester has two or three visits queued. The bus stays full only while those visits fall in different banks. A step of a channel-major sweep in 8 x 2 x 4 tiles visits four tiles of channel 0, and a column of a chirp-major sweep in 4 x 4 x 4 tiles visits sixteen. When the tiles of the two cubes share banks at different rows, the queued visits cover too few banks, and set B falls to about 80%. Which banks a cube uses follows from its DRAM base. Two bases whose difference folds to zero in the bank hash (row bits k and k + 4, for example) put the cubes on the same banks, and a chirp-major column of sixteen tiles uses every bank under any mapping, so no fixed bank mapping avoids the case. The two set B tests therefore stay in the suite, marked expected to fail.
+
 DRAM model
 ~~~~~~~~~~
 
