@@ -39,7 +39,7 @@ The reserved port is predicted at two interfaces. ``rsv_timing`` follows a reser
 
 ``make -C dv/model`` runs plain checks of the model against cases worked by hand from the specification: the LRU and tree PLRU victim order for given masks, the ratio thresholds and masks, a ratio kept while the controller is disabled, the walks of a split or class change with each dirty sector written back once, a walk without a step started again toward later modes, a line allocated behind the walk in a way that leaves the cache, SECDED codewords and decode including the poison code, slot anchoring and table switches, time capture, byte counts, quotas and the error log.
 
-The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Every channel draws its backpressure from a generator of its own, and so does every stimulus stream that runs alongside others (each port of the random tests, the chirp and frame pulses, the accelerator ports of ``cpu_isolation`` and the best-effort load and reserved streams of ``dv/top_rsv``), each seeded from the test's seed. A seed therefore fixes every channel's backpressure cycle by cycle and every stream's sequence of requests, whatever the design's timing, and only the cycles at which a stream that waits for completions issues them follow the design. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. A queued write can absorb a later write to its sector and answer a later read of it, so for such sectors fewer commands than predicted are accepted. Each test runs in its own simulator process with assertions on.
+The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Every channel draws its backpressure from a generator of its own, and so does every stimulus stream that runs alongside others (each port of the random tests, the chirp and frame pulses, the accelerator ports of ``cpu_isolation`` and the best-effort load and reserved streams of ``dv/top_rsv``), each seeded from the test's seed. A seed therefore fixes every channel's backpressure cycle by cycle and every stream's sequence of requests, whatever the design's timing, and only the cycles at which a stream that waits for completions issues them follow the design. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. A queued full write answers a later read of its sector without a DRAM access, so a sector that was also written may show fewer reads than predicted. The check also accepts fewer writes than predicted for a sector written at least once. The scheduler never merges writes, so this tolerance is wider than the design needs, and a lost write to a sector that is written again before the check is not seen by it. Each test runs in its own simulator process with assertions on.
 
 ``make -C dv/top`` runs the reduced-build suite and fails if any test fails. ``make -C dv/top full`` runs the smoke test on the full build. Setting ``RTL_ROOT`` builds from a copy of the tree.
 
@@ -59,6 +59,93 @@ Model analyses
    * - ``dv/analysis/booking_lag.py``
      - Worst booking lag of four reserved ports, each owning one rotating slot, sweeping every block that fits the scratchpad in every order and start phase (VN 1 to 256, CN 1 to 512, RN 4 to 256). Fails when a lag reaches the 9-cycle window.
      - passes with the specified skew (worst lag 8); the plain skew fails (lag 10 at VN = 2, channel-major)
+
+Unit tests
+----------
+
+Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for the crossbar, the cube map and the slot scheduler) and is part of ``make test``. Expected values come from the reference model, except in ``dv/sram_asap7``, where the test keeps the memory contents itself. The cache bench feeds the cache model in the order of the compare-stage monitor, and the DRAM bench checks every command with the DRAM device model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - suite
+     - tests
+     - checks
+   * - ``dv/bank``
+     - ``zero_fill``, ``reset_in_traffic``
+     - zero-fill after reset with clean check bits, then a reset in mid-traffic, a second zero-fill and traffic from the first free cycle
+   * - ``dv/bank``
+     - ``ecc_code``, ``ecc_errors``, ``ecc_counts``
+     - stored check bits against the (39,32) equations, single-bit correction, double-bit poison, SLVERR for a partial write to a poisoned granule and clearing by a full write, and every ECC event counted with four quadrants at once and back to back
+   * - ``dv/bank``
+     - ``atomics``, ``rmw_ordering``, ``reserved_absorb``, ``atomic_progress``, ``scrub_under_tables``
+     - every atomic opcode at 32 and 64 bits with edge operands, same-source partial then full write, atomic then store and store then atomic, reserved writes to a row with an RMW in flight ordered before it, atomics finishing while a reserved port rewrites their operand before every free cycle, and scrub, partial writes and atomics finishing under a three-owner table and long runs
+   * - ``dv/bank``
+     - ``random_traffic``, ``backpressure``, ``throughput``
+     - random reads, writes, partial writes and atomics beside reserved traffic with backpressure, response queues held full without loss, and four sectors a cycle with no reserved owner
+   * - ``dv/cache``
+     - ``test_uncached_directed``, ``test_uncached_random``, ``test_atomic_pairs``, ``test_uncached_dram_error``, ``test_uncached_reset``
+     - a partition with no cache way: reads, full and partial writes and every atomic one at a time, random traffic from four ports on a few hot lines, two atomic adds to one DRAM word from two ports, a DRAM read error returned poisoned and kept by an atomic, and a reset in mid-traffic
+   * - ``dv/cache``
+     - ``test_cached_random``, ``test_cached_ordering_cases``, ``test_cached_writeback_reuse``, ``test_cached_atomics``, ``test_cached_poison``
+     - split 4 with class masks: random traffic with evictions, merged misses, hits under misses and atomics, an atomic miss then a same-ID store, write hits queued ahead of their eviction, evicted lines read again at once, atomics on hits, on misses and with no way to allocate, and a poisoned fill seen by every later read
+   * - ``dv/cache``
+     - ``test_mshr_limits``, ``test_cached_merge_limits``, ``test_lookup_rate``, ``test_response_backlog``
+     - a full miss entry file and a full target list (both must be reached), eight targets on one miss with a ninth waiting and hits to the valid sectors meanwhile, one hit lookup a cycle, and read responses held back by the port up to the credit limit
+   * - ``dv/cache``
+     - ``test_cpu_isolation``, ``test_ratio_controller``
+     - the fixed-mask isolation target, and the ratio decisions of the accelerator class with their walks
+   * - ``dv/cache``
+     - ``test_handover_grow``, ``test_handover_shrink``, ``test_handover_class_change``, ``test_handover_class_change_bound``, ``test_handover_frame_during_walk``, ``test_handover_walk_takes_turns``
+     - a growing split with dirty lines and misses in flight and the leaving rows refused, a shrinking split that waits for scratchpad writes held in the port, write hits re-dirtying lines of moving ways, a class change that waits for sectors bound before its frame start, a frame start during a walk that keeps its split for the next one, and walk steps taking turns with lookups
+   * - ``dv/cache``
+     - ``test_cached_reset``, ``test_single_cycle_reset``
+     - a reset in mid-traffic with lines cached, and a one-cycle reset that returns the active set to split 16 on the same edge
+   * - ``dv/dram``
+     - ``test_random_read_write``, ``test_read_after_write``, ``test_poison``
+     - random reads and writes with full and partial masks on a few sectors, forwarding from a full write, promotion of a partial write, a lone write never blocked, writes and reads of one sector kept in order, and poison carried on write data and returned as the read error
+   * - ``dv/dram``
+     - ``test_refresh_saturated``, ``test_refresh_idle_on_time``, ``test_age_cap``, ``test_row_hits_at_tccd``, ``test_write_drain_under_reads``, ``test_reset_mid_traffic``
+     - refresh deadlines under saturated queues, refresh on time on an idle channel, the age cap, row hits every ``t_ccd_l`` from ``t_rcd`` after the ACT, the watermark drain under a full read queue, and a reset in mid-traffic followed by the start-up sequence with the contents kept
+   * - ``dv/dram``
+     - ``test_util_tiled_a`` to ``test_util_sweep_channel_824_b`` (14 tests)
+     - the utilization figures of the DRAM channel section, four of them expected to fail
+   * - ``dv/port``
+     - ``test_first_access_after_init``, ``test_burst_types``, ``test_decerr_in_burst``, ``test_ids_order_and_passing``, ``test_outstanding_limit``, ``test_atomics``, ``test_sector_errors``, ``test_reset_mid_traffic``, ``test_class_change``
+     - no transfer before initialization ends, every burst type, size and alignment, DECERR beats in order inside bursts, per-ID order with other IDs passing, 64 sectors in flight each way and no more, well-formed and malformed atomics, partition errors and poison per beat, a reset in mid-traffic, and a class change that drains the best-effort engine
+   * - ``dv/port``
+     - ``test_throughput``, ``test_mixed_throughput``, ``test_single_beat_duplex``
+     - one sector a cycle each way with no bubble between bursts, with reads and writes together, and with back-to-back single-beat bursts
+   * - ``dv/rsv``
+     - ``test_read_sweep_exact``, ``test_write_sweep_exact``, ``test_burst_handoff``, ``test_single_beat_runs``, ``test_single_beat_runs_random``, ``test_continuing_burst_rates``, ``test_jump_burst_waits``
+     - every R beat and B response of the reserved engine at its exact cycle in sweeps, back-to-back bursts and runs of single beats, one sector a cycle for continuing bursts, and the wait of a burst that jumps
+   * - ``dv/rsv``
+     - ``test_rw_one_slot``, ``test_rw_one_slot_short_table``, ``test_rw_two_slots``
+     - one port reading and writing one partition through one rotating slot, through one slot of a one-cycle table, and full duplex through two
+   * - ``dv/rsv``
+     - ``test_errors_exact``, ``test_backpressure_late``, ``test_starved_conflicts``, ``test_nogrant_slverr``, ``test_idle_while_starved``
+     - errors at the reserved latency, late cycles counted under RREADY and BREADY held low, conflicts under a table that grants part of the time, SLVERR for quadrants never granted, and the idle output held low through grant gaps
+   * - ``dv/rsv``
+     - ``test_chirp_reanchor``, ``test_frame_start_lookahead``, ``test_lookahead_decode_error``, ``test_ar_rule_random``, ``test_ar_rule_shared_quadrants``, ``test_random_long``, ``test_enable_and_reset``, ``test_reset_drops_run``
+     - chirp starts at every phase, frame starts that move the block during decoded-ahead runs, runs into decode errors, the AR handshake cycle for random reads and for reads sharing a quadrant with writes, long random traffic with errors, poison, mode flips and enable drops, and resets in mid-traffic and mid-run
+   * - ``dv/regs``
+     - every test of ``test_regs.py`` (17)
+     - the register map of the C header in both builds (``make -C dv/regs both``), access types, value checks, shadow sets and frame start, time capture, quotas, the error log and counters, hand-over status and reset
+   * - ``dv/route/cube_map``
+     - ``random_windows``, ``cube_sweeps``, ``window_edges``, ``reset_mid_stream``
+     - decode of random addresses in every window, layout and order with mode changes, every sector of small cubes in all three orders, window bases, ends and gaps, and requests in flight at reset
+   * - ``dv/route/slot_sched``
+     - ``random_schedule``, ``chirp_phases``, ``early_chirp_mid_slot``, ``full_table_flag``, ``reset_mid_schedule``
+     - grants of random tables, lengths, durations, chirp spacings and switches, Latin tables with chirp starts at every phase, early chirp starts in long slots, the full-table flag, and a reset in a busy table
+   * - ``dv/route/xbar``
+     - ``random_traffic``, ``full_rate``, ``hot_lane``, ``shared_lane_mix``, ``stalled_lane_loads``, ``response_full_rate``, ``reset_in_traffic``
+     - every port to every lane under lane backpressure, one request a cycle per stream or an even share of a shared lane, round-robin on one hot lane, a port's read and write streams sharing a lane, a full lane output register, one response a cycle per source, and a reset under load
+   * - ``dv/sram_asap7``
+     - ``random_access``
+     - the ASAP7 RAM wrappers over the flow's macro models, one-port and 1R1W, with random reads and segment writes
+   * - ``dv/model``
+     - every check of ``test_glg_model.py`` (42)
+     - the cases worked by hand that are listed above
 
 Top-level tests
 ---------------
