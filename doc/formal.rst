@@ -41,23 +41,30 @@ Results
    * - job
      - engine
      - result
-     - run time
+     - proof run time
+     - cover run time
    * - ``slot_excl``
      - smtbmc, yices
      - proved by k-induction (passes at depth 4 of 16)
-     - 10 s
+     - 30 s
+     - 61 s
    * - ``rsv_book``
      - smtbmc, bitwuzla
      - proved by k-induction at depth 6
-     - 25 s
+     - 88 s
+     - 117 s
    * - ``port_order``
      - smtbmc, yices
      - proved by k-induction at depth 8
-     - 5 s
+     - 12 s
+     - 2 s
    * - ``mshr``
      - smtbmc, yices
      - proved by k-induction at depth 10
-     - 5 s
+     - 11 s
+     - 4 s
+
+The run times are those of one ``make formal`` on the shared eight-core host at a load of about 12. Every cover statement was reached. The ``rsv_book`` cover task came within 33 seconds of the 150-second limit there, so a more heavily loaded host can fail it by time-out.
 
 The MSHR proof is made with a file of four entries, set by the ``GLG_FORMAL_MSHRS`` define of the cache package. Every entry has the same logic, and the entry count only sets the width of the valid and busy vectors, the free-entry priority and the round-robin pick, so four entries hold every case the property depends on: two entries with lines, a third opened in the write stage and a full file. A lookup that finds the file full is reached at cycle 7. With 32 entries the induction step had not finished after 6 minutes at length 1, 5 minutes at length 2 and 11 minutes at length 4, and a PDR run (abc ``pdr``) had not converged after 8 minutes, when each was stopped. The 32-entry file is checked by the SVA twins in every simulation. The base case of the proof is a 10-cycle bounded check, which finds a counterexample when the write-stage entry is left out of the match.
 
