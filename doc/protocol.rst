@@ -28,13 +28,13 @@ The model holds one set of a partition with the following sizes.
    * - write-back entries
      - 1
    * - DRAM read queue, write queue
-     - 2, 1
+     - 2, 2
    * - quadrant queue depth
      - 2
    * - requests in one run
      - 3
 
-A request is a read, a full-sector write, a write of one granule (a partial write) or an atomic add to the other granule, each allocating or non-allocating, to any sector of any line. It enters a single tag-pipeline register and is looked up there. A lookup that lacks a resource holds the register and every later request waits behind it. The write data is chosen at the lookup as the inverse of the current value of the granules written, so every lost or misplaced write changes a value that a later access sees. The DRAM channel may issue queued commands in any order, subject only to the rules for one sector given below, so every scheduler policy is covered. At any point a clean-and-invalidate walk of either way may start.
+A request is a read, a full-sector write, a write of one granule (a partial write) or an atomic add to the other granule, each allocating or non-allocating, to any sector of any line. It enters a single tag-pipeline register and is looked up there. A lookup that lacks a resource holds the register and every later request waits behind it. The write data is chosen at the lookup as the inverse of the current value of the granules written, so every lost or misplaced write changes a value that a later access sees. The DRAM channel may issue queued commands in any order, subject only to the rules for one sector given below, so every scheduler policy is covered. The write queue holds two entries, so two queued writes to one sector and their order are reached. At any point a clean-and-invalidate walk of either way may start.
 
 The model checks these properties:
 
@@ -59,9 +59,9 @@ The following rules are normative.
 7. Every atomic that misses takes an MSHR entry, whether it allocates or not. A non-allocating read or write that misses also takes an entry when its line is in the write-back buffer. Any other non-allocating read or write that misses goes to the DRAM queues directly.
 8. When the line of a non-allocating request that takes an entry is in the cache, the entry is an ordinary one and fills the line's way, because no victim is needed. Otherwise the entry uses no way. After its targets have taken effect, each sector they changed is queued as a whole-sector DRAM write, and the entry is freed when all of them are queued. A lookup to the line of such an entry that has started these writes waits in the tag pipeline until the entry is free.
 9. A whole-sector DRAM write of a line in the write-back buffer is not queued before the write-back entry has queued that sector.
-10. A DRAM read (a fetch or a non-allocating read) of a sector with a queued write is answered from that write when the write covers the whole sector. Otherwise the write is promoted and the read waits until it has issued.
+10. A DRAM read (a fetch or a non-allocating read) of a sector with queued writes is answered from the youngest of them when that write covers the whole sector. Otherwise the queued writes to the sector are promoted and the read waits until the youngest has issued.
 11. A queued DRAM write is never issued ahead of an older queued read of the same sector.
-12. A write to a sector that already has a queued write is merged into that entry under its byte mask, so the write queue holds at most one write per sector.
+12. Writes are never merged. A write to a sector that already has a queued write takes an entry of its own, and the writes to one sector issue in the order in which they were queued. A masked write therefore reaches the DRAM with its own mask and poison flag, which the poison rules of the DRAM channel section depend on.
 13. From its start, a clean-and-invalidate walk of a way stops allocation of new lines in the way. It waits until no MSHR entry owns the way, then evicts the line as in rule 5 and invalidates it. Until then, a miss to a missing sector of a line in the way that would take a new MSHR entry waits in the tag pipeline. Requests that hit, or that join an existing entry, proceed.
 
 What the message model leaves out
@@ -114,7 +114,7 @@ The model has one set, so every bypass compare matches. It leaves out data, the 
 Results
 -------
 
-The figures below are from rumur 2025.02.02 with two threads on a shared host. Generating and compiling each verifier takes about a minute more.
+The figures below are from rumur 2025.02.02 with two threads on a shared host. Generating and compiling each verifier takes one to four minutes more, depending on the load of the host.
 
 .. list-table::
    :header-rows: 1
@@ -125,14 +125,14 @@ The figures below are from rumur 2025.02.02 with two threads on a shared host. G
      - run time
      - result
    * - ``partition_msgs``
-     - 1,454,804
-     - 5,699,609
-     - 75 s
+     - 1,548,902
+     - 6,161,542
+     - 107 s
      - no error
    * - ``tag_pipe``
      - 622,018
      - 3,767,160
-     - 137 s
+     - 152 s
      - no error
 
 Each rejected rule is kept in its model as a constant that is false by default. ``make -f model/model.mk model-variants`` sets each in turn and expects the error listed below.
@@ -164,6 +164,10 @@ Each rejected rule is kept in its model as a constant that is false by default. 
      - ``partition_msgs``
      - a non-allocating entry queues its writes at once
      - the older write-back overwrites the newer data in DRAM
+   * - ``WRITES_PASS_WRITES``
+     - ``partition_msgs``
+     - queued writes to one sector issue in any order
+     - a read is answered from the older of two full writes to its sector
    * - ``NO_LAST_WRITE_BYPASS``
      - ``tag_pipe``
      - bypass from the write stage only
@@ -184,38 +188,52 @@ Each rejected rule is kept in its model as a constant that is false by default. 
 Directed tests
 --------------
 
-Each counterexample is a directed test of the top-level testbench. Lines A, B and C map to one set of one partition and are DRAM space. Unless stated, accesses are allocating and come from CPU-class ports, and the test runs with and without random backpressure.
+Each counterexample was planned as a directed test of the top-level testbench, with the stimulus below. None of these tests has been built under its planned name. The last column names the existing tests that reach the same case, or says that none does. Lines A, B and C map to one set of one partition and are DRAM space. Unless stated, accesses are allocating and come from CPU-class ports, and the test runs with and without random backpressure.
 
 .. list-table::
    :header-rows: 1
 
-   * - test
+   * - planned test
      - stimulus
      - expected
+     - covered by
    * - ``sector_hit_during_miss``
      - Partial write to sector 0 of A and wait for its B response. Read sector 1 of A (a sector miss) and, before its fill returns, send from another port an atomic add and then a partial write to sector 0 of A, and after their B responses a read of sector 0. Delay the DRAM read data by 200 cycles.
      - The atomic returns the value left by the first partial write, and the read of sector 0 returns the result of all three writes without waiting for the fill. The read of sector 1 returns DRAM data. When A is later evicted, DRAM receives the merged sector 0.
+     - ``test_cached_merge_limits`` in ``dv/cache``, with reads of the valid sector only
    * - ``noalloc_atomic_race``
      - Two ports each send a non-allocating 32-bit add of 1 to one word of A, A not cached, then one of them reads the word non-allocating. Repeat with 64-bit adds and with a swap followed by an add.
      - The word ends 2 higher, the two old values differ by 1, and the read returns the final value. A is not allocated.
+     - ``test_atomic_pairs`` in ``dv/cache``, ``atomics_one_dram_word`` in ``dv/top``
    * - ``refetch_from_writeback``
      - Full write to A. Miss on B and C so that A is evicted, then read A at once while the write-back is still queued (hold the DRAM write drain with a steady stream of reads to other sectors).
      - The read returns the written data, never the old DRAM contents, and the DRAM model counts one write-back of each dirty sector of A.
+     - ``test_cached_writeback_reuse`` in ``dv/cache``, ``cache_fill_evict`` in ``dv/top``
    * - ``read_then_write_dram``
      - Non-allocating read of a sector of A, then a non-allocating full write of it from another port while the read is still queued behind row misses.
      - The read returns the old data. DRAM ends with the written data.
+     - ``test_read_after_write`` in ``dv/dram``, at the scheduler alone
    * - ``noalloc_write_to_writeback``
      - Full write to A, then evict A as above. While A's write-back is still queued, a non-allocating full write to the same sector, then a read of it.
      - The read returns the non-allocating write's data, and after the drain DRAM holds that data, not the write-back's.
+     - none
    * - ``tag_bypass_back_to_back``
      - On one port, one lookup a cycle: a miss to A, then a write miss to B and a read of B back to back. Then, with A and B evicted, a miss to A, a miss to B, one idle cycle, and reads of B and A back to back. Repeat with a write hit to the victim line right after the miss that evicts it.
      - Each later access to a line with a miss in flight joins its MSHR entry (one DRAM read per sector in the DRAM model), the write hit to the victim line is written back, and the cache model predicts every hit and eviction.
+     - none (``test_cached_random`` in ``dv/cache`` may reach it at random)
    * - ``join_at_retire``
      - Miss to A, then a stream of reads to the same sector of A, one a cycle, timed so that one of them is looked up in the cycle the fill of A retires. Sweep the delay of the DRAM read data over 40 values.
      - Every read returns A's data and gets exactly one response.
+     - none
    * - ``target_list_full``
      - Nine reads to one missing sector of A, back to back, then 33 misses to distinct lines (more than the MSHR file holds), each with a DRAM delay of 200 cycles.
      - Every request completes, and the watchdog stays silent.
+     - ``test_cached_merge_limits`` and ``test_mshr_limits`` in ``dv/cache``
    * - ``victim_in_flight``
      - With two ways in the CPU mask, miss to A and B, then miss to C while the fill of A, the LRU way, is outstanding. Run the same CPU sequence again with accelerator traffic to other lines.
      - C waits for A's fill and evicts A. The CPU port's sequence of fills and evictions is the same in both runs.
+     - none
+   * - ``two_writes_one_sector``
+     - Two non-allocating full writes to one sector of A from one port, A not cached, both still queued behind row misses, then after the second B response a non-allocating read of the sector. Repeat with a partial write as the second write.
+     - The read returns the data of the second write (merged over the first when it is partial), and DRAM ends with the same data.
+     - ``test_read_after_write`` and ``test_random_read_write`` in ``dv/dram``, at the scheduler alone

@@ -5,7 +5,7 @@ const
   NUM_MSHR : 2;
   NUM_TARGETS : 2;
   NUM_READQ : 2;
-  NUM_WRITEQ : 1;
+  NUM_WRITEQ : 2;
   QUEUE_DEPTH : 2;
   MAX_REQUESTS : 3;
 
@@ -15,6 +15,7 @@ const
   FETCH_SKIPS_WRITEBACK : false;
   WRITE_PASSES_READ : false;
   DRAIN_PASSES_WRITEBACK : false;
+  WRITES_PASS_WRITES : false;
 
 type
   line_t : scalarset(NUM_LINES);
@@ -22,7 +23,7 @@ type
   sector_t : scalarset(NUM_SECTORS);
   mshr_t : scalarset(NUM_MSHR);
   readq_t : scalarset(NUM_READQ);
-  writeq_t : scalarset(NUM_WRITEQ);
+  writeq_t : 0..NUM_WRITEQ-1;
   target_idx_t : 0..NUM_TARGETS-1;
   target_cnt_t : 0..NUM_TARGETS;
   queue_idx_t : 0..QUEUE_DEPTH-1;
@@ -123,6 +124,7 @@ var
   mshrs : array [mshr_t] of mshr_entry_t;
   wb : writeback_t;
   readq : array [readq_t] of readq_entry_t;
+  -- oldest first, valid entries packed at the low indices
   writeq : array [writeq_t] of writeq_entry_t;
   pipe_valid : boolean;
   pipe : request_t;
@@ -187,21 +189,38 @@ begin
   end;
 end;
 
+function writeq_youngest(l : line_t; s : sector_t) : writeq_t;
+var found : boolean;
+    y : writeq_t;
+begin
+  found := false;
+  for q : writeq_t do
+    if writeq[q].valid & writeq[q].line = l & writeq[q].sector = s then
+      found := true;
+      y := q;
+    end;
+  end;
+  assert found "writeq_youngest: no match";
+  return y;
+end;
+
+-- a read is answered from the youngest queued write of its sector when that write is full
 function writeq_full_match(l : line_t; s : sector_t) : boolean;
 begin
-  return exists q : writeq_t do
-    writeq[q].valid & writeq[q].line = l & writeq[q].sector = s & writeq[q].full
-  end;
+  return writeq_match(l, s) & writeq[writeq_youngest(l, s)].full;
 end;
 
 function writeq_data(l : line_t; s : sector_t) : data_t;
 begin
-  for q : writeq_t do
-    if writeq[q].valid & writeq[q].line = l & writeq[q].sector = s then
-      return writeq[q].data;
-    end;
+  return writeq[writeq_youngest(l, s)].data;
+end;
+
+function writeq_older_match(q : writeq_t) : boolean;
+begin
+  return exists p : writeq_t do
+    p < q & writeq[p].valid & writeq[p].line = writeq[q].line
+    & writeq[p].sector = writeq[q].sector
   end;
-  error "writeq_data: no match";
 end;
 
 function readq_match(l : line_t; s : sector_t) : boolean;
@@ -219,12 +238,6 @@ end;
 function writeq_space() : boolean;
 begin
   return exists q : writeq_t do !writeq[q].valid end;
-end;
-
--- a full-sector write merges into a queued write of its sector or takes a slot
-function writeq_can_take(l : line_t; s : sector_t) : boolean;
-begin
-  return writeq_match(l, s) | writeq_space();
 end;
 
 function dirty_line(w : way_t) : boolean;
@@ -309,7 +322,7 @@ begin
   elsif r.op = AMO then
     return !writeq_match(r.line, r.sector) & readq_space();
   else
-    return writeq_match(r.line, r.sector) | writeq_space();
+    return writeq_space();
   end;
 end;
 
@@ -401,22 +414,11 @@ begin
   assert done "read queue overflow";
 end;
 
--- full writes merge into a queued write of the same sector
+-- writes are never merged, every write takes a slot of its own
 procedure writeq_push(l : line_t; s : sector_t; full : boolean; d : data_t);
 var done : boolean;
 begin
   done := false;
-  for q : writeq_t do
-    if !done & writeq[q].valid & writeq[q].line = l & writeq[q].sector = s then
-      if full then
-        writeq[q].data := d;
-        writeq[q].full := true;
-      else
-        writeq[q].data.hi := d.hi;
-      end;
-      done := true;
-    end;
-  end;
   for q : writeq_t do
     if !done & !writeq[q].valid then
       writeq[q].valid := true;
@@ -834,7 +836,7 @@ ruleset m : mshr_t; s : sector_t do
   rule "drain non-allocating entry"
     mshrs[m].state = M_DRAIN & mshrs[m].modified[s]
     & (DRAIN_PASSES_WRITEBACK | !in_writeback(mshrs[m].line) | !wb.need[s])
-    & writeq_can_take(mshrs[m].line, s)
+    & writeq_space()
   ==>
   begin
     writeq_push(mshrs[m].line, s, true, mshrs[m].buf[s]);
@@ -856,7 +858,7 @@ end;
 
 ruleset s : sector_t do
   rule "write back"
-    wb.valid & wb.need[s] & wb.have[s] & writeq_can_take(wb.line, s)
+    wb.valid & wb.need[s] & wb.have[s] & writeq_space()
   ==>
   begin
     assert owed[wb.line][s] "write-back of a sector not owed";
@@ -882,7 +884,7 @@ ruleset q : readq_t do
   rule "dram read"
     readq[q].valid
     & (readq[q].to_mshr | readq[q].req.op != AMO
-       | writeq_can_take(readq[q].line, readq[q].sector))
+       | writeq_space())
   ==>
   var e : readq_entry_t;
       d : data_t;
@@ -911,6 +913,7 @@ ruleset q : writeq_t do
   rule "dram write"
     writeq[q].valid
     & (WRITE_PASSES_READ | !readq_match(writeq[q].line, writeq[q].sector))
+    & (WRITES_PASS_WRITES | !writeq_older_match(q))
   ==>
   begin
     if writeq[q].full then
@@ -918,8 +921,13 @@ ruleset q : writeq_t do
     else
       dram[writeq[q].line][writeq[q].sector].hi := writeq[q].data.hi;
     end;
-    undefine writeq[q];
-    writeq[q].valid := false;
+    for p : writeq_t do
+      if p >= q & p + 1 < NUM_WRITEQ then
+        writeq[p] := writeq[p + 1];
+      end;
+    end;
+    undefine writeq[NUM_WRITEQ - 1];
+    writeq[NUM_WRITEQ - 1].valid := false;
   end;
 end;
 
