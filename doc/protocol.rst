@@ -114,7 +114,7 @@ The model has one set, so every bypass compare matches. It leaves out data, the 
 Results
 -------
 
-The figures below are from rumur 2025.02.02 with two threads on a shared host. Generating and compiling each verifier takes one to four minutes more, depending on the load of the host.
+The figures below are from rumur 2025.02.02 with two threads, in two runs of ``make model`` on the shared eight-core host at a load of 11 to 14. Generating and compiling each verifier takes one to four minutes more, depending on the load.
 
 .. list-table::
    :header-rows: 1
@@ -127,12 +127,12 @@ The figures below are from rumur 2025.02.02 with two threads on a shared host. G
    * - ``partition_msgs``
      - 1,548,902
      - 6,161,542
-     - 107 s
+     - 107 to 119 s
      - no error
    * - ``tag_pipe``
      - 622,018
      - 3,767,160
-     - 152 s
+     - 152 to 185 s
      - no error
 
 Each rejected rule is kept in its model as a constant that is false by default. ``make -f model/model.mk model-variants`` sets each in turn and expects the error listed below.
