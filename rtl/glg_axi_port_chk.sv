@@ -76,7 +76,18 @@ module glg_axi_port_chk
 
     // sectors in flight
     input logic [1:0] inflight,
-    input logic engines_idle
+    input logic engines_idle,
+
+    // class change
+    input logic want_rsv,
+    input logic mode_rsv,
+    input logic accept,
+    input logic old_idle,
+    input logic be_w_take,
+    input logic rsv_w_take,
+    input logic be_resp_valid,
+    input logic rsv_resp_valid,
+    input logic rsv_chain_valid
 );
 
   localparam int IDS = 1 << ID_W;
@@ -155,6 +166,29 @@ module glg_axi_port_chk
         wr_count[bid] <= wr_count[bid] - 1;
       end
       wr_beats_owed <= wr_beats_owed + (aw_fire ? int'(awlen) + 1 : 0) - (w_fire ? 1 : 0);
+    end
+  end
+
+  // bursts still owed a response, and w beats owed per class
+  localparam int OPEN_W = 16;
+
+  logic [OPEN_W-1:0] open_bursts;
+  logic [OPEN_W-1:0] rsv_w_owed;
+  logic [OPEN_W-1:0] be_w_owed;
+  logic [OPEN_W-1:0] aw_beats;
+
+  assign aw_beats = aw_fire ? OPEN_W'(awlen) + 1'b1 : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_bursts <= '0;
+      rsv_w_owed <= '0;
+      be_w_owed <= '0;
+    end else begin
+      open_bursts <= open_bursts + OPEN_W'(ar_fire) + OPEN_W'(aw_fire) - OPEN_W'(r_fire && rlast)
+          - OPEN_W'(b_fire);
+      rsv_w_owed <= rsv_w_owed + (mode_rsv ? aw_beats : '0) - OPEN_W'(w_fire && rsv_w_owed != '0);
+      be_w_owed <= be_w_owed + (mode_rsv ? '0 : aw_beats) - OPEN_W'(w_fire && rsv_w_owed == '0);
     end
   end
 
@@ -309,6 +343,47 @@ module glg_axi_port_chk
   a_idle_inflight :
   assert property (@(posedge clk) disable iff (!rst_n) engines_idle |-> inflight == '0);
 
+  // A new class takes addresses only once every burst of the old one has its response. The old
+  // engine must already be idle in the first cycle with no burst open, since the switch is timed
+  // from the last response at the pins.
+  a_class_old_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ar_fire || aw_fire) && want_rsv != mode_rsv |-> $past(want_rsv) == mode_rsv);
+  a_class_switch_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mode_rsv != $past(mode_rsv) |-> $past(open_bursts) == '0 && $past(old_idle));
+  a_class_drain_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    want_rsv != mode_rsv && !accept && open_bursts == '0 |-> old_idle);
+  a_class_one_engine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mode_rsv ? !be_resp_valid : !rsv_resp_valid);
+
+  // w beats follow their aws, so each goes to the engine of its aw's class
+  a_w_owner_single :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv_w_owed == '0 || be_w_owed == '0);
+  a_w_rsv_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_fire && rsv_w_owed != '0 |-> rsv_w_take && !be_w_take);
+  a_w_be_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_fire && be_w_owed != '0 |-> be_w_take && !rsv_w_take);
+
+  // the first reserved ar after best effort never continues an older burst
+  a_class_no_chain :
+  assert property (@(posedge clk) disable iff (!rst_n) !mode_rsv |-> !rsv_chain_valid);
+
+  class_switch :
+  cover property (@(posedge clk) disable iff (!rst_n) mode_rsv != $past(mode_rsv));
+  rsv_w_after_change :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    w_fire && rsv_w_owed != '0 && want_rsv != mode_rsv);
+  be_w_after_change :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    w_fire && be_w_owed != '0 && want_rsv != mode_rsv);
+  ar_waits_for_class :
+  cover property (@(posedge clk) disable iff (!rst_n) arvalid && want_rsv != mode_rsv && !accept);
+
 endmodule
 
 bind glg_axi_port glg_axi_port_chk #(
@@ -376,5 +451,14 @@ bind glg_axi_port glg_axi_port_chk #(
     .w_held(5'(u_be.w_held)),
     .w_waiting(5'(u_be.w_waiting)),
     .inflight(inflight),
-    .engines_idle(be_idle && rsv_idle && u_inflight.rsv_pipe == '0)
+    .engines_idle(be_idle && rsv_idle && u_inflight.rsv_pipe == '0),
+    .want_rsv(want_rsv),
+    .mode_rsv(mode_rsv),
+    .accept(accept),
+    .old_idle(old_idle),
+    .be_w_take(u_be.w_push),
+    .rsv_w_take(u_rsv.wvalid && u_rsv.wready),
+    .be_resp_valid(be_rvalid || be_bvalid),
+    .rsv_resp_valid(rsv_rvalid || rsv_bvalid),
+    .rsv_chain_valid(u_rsv.u_rd_front.chain_valid)
 );
