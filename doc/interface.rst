@@ -325,7 +325,15 @@ Conflicts are counted on sectors after the first. Waiting for sector 0 of a read
 
 With conflicts or backpressure, beat k of a read is valid at the latest of t + 16 + k, b_k + 5 (b_k being sector k's bank cycle) and the cycle after beat k - 1 was taken. The conflict count of a read burst grows by the number of cycles its last beat is later than its first beat already was, and late cycles are counted against these conflict-shifted cycles, so a conflict alone is never late. A reserved AR waiting when a frame start applies new modes is decoded again with the new modes, and the cycle of its handshake is then chosen by the block as usual.
 
-When a read sector and a W beat of one port book in the same cycle, the read sector chooses first, except that sector 0 of a burst chooses after the W beat when that beat was already offered in the previous cycle (WVALID high without a handshake) or when ARVALID was low in the previous cycle. ARREADY never depends on the W channel and WREADY never depends on the AR channel, so each ready leaves room for the side that chooses first, whether or not that side is offered. An AR is therefore accepted only if its sector 0 can be booked after a W beat that chooses first, once that beat is decoded. A beat after the first of a write is decoded by the cycle after the beat before it is taken. On a port with no write in progress, the first beat of a write can be taken from the sixth cycle after its AW handshake. An AR in its first cycle after ARVALID was low can be held for one cycle by the first beat of a write that is decoded but not offered. A W beat that chooses second is taken only if it can also be booked after the read sector at the head of the port, which for sector 0 is the sector 0 of a waiting AR or the decoded sector that would continue the previous read burst, whether or not an AR is valid. Such a W beat can be held for one cycle although it could be booked. The bank cycles follow the handshakes made, so each side chooses after the other only if the other is taken in the same cycle. A port that becomes best-effort stops accepting reserved addresses, but every reserved burst already accepted completes.
+When a read sector and a W beat of one port book in the same cycle, the read sector chooses first, except that sector 0 of a burst chooses after the W beat when that beat was already offered in the previous cycle (WVALID high without a handshake) or when ARVALID was low in the previous cycle. ARREADY never depends on the W channel and WREADY never depends on the AR channel, so each ready leaves room for the side that chooses first, whether or not that side is offered. An AR is therefore accepted only if its sector 0 can be booked after a W beat that chooses first, once that beat is decoded. A beat after the first of a write is decoded by the cycle after the beat before it is taken. On a port with no write in progress, the first beat of a write can be taken from the sixth cycle after its AW handshake. An AR in its first cycle after ARVALID was low can be held for one cycle by the first beat of a write that is decoded but not offered. A W beat that chooses second is taken only if it can also be booked after the read sector at the head of the port, which for sector 0 is the sector 0 of a waiting AR or the decoded sector that would continue the previous read burst, whether or not an AR is valid. Such a W beat can be held for one cycle although it could be booked. The bank cycles follow the handshakes made, so each side chooses after the other only if the other is taken in the same cycle.
+
+A port changes class only at a frame start that applies the CLASS set. Every AR and AW has the class of its port in the cycle of its address handshake, and it keeps that class until its response. For a frame start pulse at the block's input in cycle t that changes the class of a port, an AR or AW taken in cycle t + 2 or earlier still has the old class. This is one cycle later than the other modes. From cycle t + 3 the port takes no AR or AW until every burst of the old class has its response, and it takes addresses of the new class from cycle s, the later of t + 5 and c + 3, where c is the cycle in which the last R beat or B response of the old class is taken.
+
+A burst of the old class completes under the rules and latency of that class. W beats follow their AWs in order, so each W beat has the class of its AW, also when it is given after the frame start. A reserved read of the old class still returns its first R beat exactly 16 cycles after its AR, and a reserved write returns B exactly 12 cycles after its last W beat.
+
+An AR or AW still waiting in cycle t + 3 is a request of the new class and is handled entirely by its rules. On a port that becomes best-effort it is served as best effort after every reserved response of the port. On a port that becomes reserved it is booked as reserved and counts as first valid in cycle s. The first AR does not continue any earlier burst, so with nothing else in the way it is accepted in the first cycle from s + 5 in which its sector 0 can be booked. A waiting DRAM-space read is then answered SLVERR at the reserved latency. Every accepted request gets exactly one response, at the latency of its class.
+
+If a later frame start in cycle t' restores the old class and t' + 3 is before s, the change is dropped and the port takes addresses of its old class again from cycle t' + 3. On a reserved port the next AR is then accepted within the bounds given above for an AR held back at 31 open read bursts, taking a as the later of t' + 3 and the cycle in which it was first valid.
 
 Slot table
 ~~~~~~~~~~
