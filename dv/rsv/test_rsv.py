@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from glg_model.cube import CubeLayout
-from glg_model.params import CUBE_WINDOW, SRAM_CUBE_BASE
+from glg_model.params import CUBE_WINDOW, RSV_W_DECODE, SRAM_CUBE_BASE
 from glg_model.rsv_engine import (
     BOOK_MIN,
     BURST_FIXED,
@@ -127,14 +127,15 @@ class Bench:
         self.released_writes = 0
         self.prev_modes = copy.deepcopy(self.build.modes)
         self.next_modes = None
-        self.ar_rule = False
+        self.ar_rule = True
         self.ar_log = []
         self.flip_cycle = -100
         self.seen_parity = None
         self.frame_parity_flips = 0
         self.ar_at_flip_plus_decode = 0
         self.w_exact = False
-        self.ar_unsure = 0
+        self.ar_held_by_idle_w = 0
+        self.ar_held_by_queued_w = 0
         self.w_held = 0
         self.ar_after_w = 0
 
@@ -416,12 +417,17 @@ class Bench:
             m.read_cycle(c, ar_burst, self.ar_since)
 
         def write_side():
-            if awvalid and awready:
-                self.aw_cur = None
             w_sector = self.w_sector_queue[0] if self.w_sector_queue else None
+            if awvalid and awready:
+                self.aw_cur.aw_handshake = c
+                self.aw_cur.after_write = w_sector is not None and w_sector.burst is not self.aw_cur
+                self.aw_cur = None
             w_taken = bool(wvalid and wready)
-            # a W beat that chooses first holds its bank cycle against sector 0, offered or not
-            self.w_hold = w_sector if w_first and not w_taken else None
+            decoded = w_sector is not None and self.w_decoded(w_sector, c)
+            if w_taken and not decoded:
+                m.error(f"cycle {c}: W beat {w_sector.addr:#x} taken before it is decoded")
+            # a decoded W beat that chooses first holds its bank cycle against sector 0, offered or not
+            self.w_hold = w_sector if w_first and not w_taken and decoded else None
             wdata = wstrb = 0
             if w_taken:
                 b, i = self.w_cur
@@ -431,8 +437,7 @@ class Bench:
                 self.w_handshakes.append(c)
                 if i == b.length:
                     self.last_w_hs = c
-            # a later beat of a write is decoded by the cycle after the beat before it is taken
-            if wvalid and not w_taken and w_sector is not None and not w_sector.first and m.w_bookable(w_sector, c):
+            if wvalid and not w_taken and decoded and m.w_bookable(w_sector, c):
                 if not w_first:
                     self.w_held += 1
                 elif self.w_exact:
@@ -460,6 +465,18 @@ class Bench:
         self.check_b(c, bvalid)
         self.sample_events(c)
 
+    def w_decoded(self, sector, c):
+        """The W beat at the head of the port is decoded in cycle c.
+
+        A beat after the first of a write is decoded by the cycle after the beat before it is taken, which
+        is no later than the cycle it reaches the head. The first beat of a write is decoded from the sixth
+        cycle after its AW handshake, or from the cycle it reaches the head if that is later.
+        """
+        if not sector.first:
+            return True
+        handshake = getattr(sector.burst, "aw_handshake", None)
+        return handshake is not None and c >= handshake + RSV_W_DECODE
+
     def continues(self, b):
         """The AR starts in the sector after the last beat of the previous read burst, one sector a beat."""
         if self.prev_last is None:
@@ -482,15 +499,14 @@ class Bench:
             and m.slots_used < RET_SLOTS
             and (not m.needs_bank(s0, False) or m.find(s0, c, False) is not None)
         )
-        unsure = False
         if could and self.w_hold is not None and m.needs_bank(s0, False):
             held = m.find_after_write(s0, c, self.w_hold) is not None
-            if self.w_hold.first and held != could:
-                # the first beat of a write holds sector 0 only once it is decoded, which the
-                # specification does not time
-                self.ar_unsure += 1
-                unsure = True
-            could = held or (unsure and bool(arready))
+            if self.w_hold.first and not held:
+                if self.w_hold.burst.after_write:
+                    self.ar_held_by_queued_w += 1
+                else:
+                    self.ar_held_by_idle_w += 1
+            could = held
         if could and getattr(b, "first_could", None) is None:
             b.first_could = c
         cont = self.continues(b)
@@ -501,7 +517,7 @@ class Bench:
             wrong = (arready and not eligible) or (not arready and latest)
         else:
             wrong = bool(arready) != eligible
-        if self.ar_rule and wrong and not unsure:
+        if self.ar_rule and wrong:
             m.error(
                 f"cycle {c}: AR {b.addr:#x} len {b.length} {'continuing' if cont else 'not continuing'} "
                 f"valid since {self.ar_since}, could book {could}, ARREADY {arready}"
@@ -842,6 +858,8 @@ async def test_single_beat_runs_random(dut):
     """Runs of single-beat reads, narrow and full, with jumps, longer bursts, AR gaps and withdrawals,
     mode flips and enable drops: every beat exact, whether the AR was decoded ahead or not."""
     bench = Bench(dut, 37)
+    # the AR rule does not model the engine's enable input
+    bench.ar_rule = False
     rng = bench.rng
     for k in range(bench.build.num_parts):
         one_slot_table(bench.slots, k, slot=rng.randrange(4))
@@ -921,6 +939,8 @@ async def test_rw_two_slots(dut):
 async def test_random_long(dut):
     """Long random reads and writes with gaps, errors, poison, mode flips and enable drops, one slot per partition."""
     bench = Bench(dut, 31)
+    # the AR rule does not model the engine's enable input
+    bench.ar_rule = False
     rng = bench.rng
     for k in range(bench.build.num_parts):
         one_slot_table(bench.slots, k, slot=rng.randrange(4))
@@ -1030,6 +1050,8 @@ async def test_starved_conflicts(dut):
 async def test_nogrant_slverr(dut):
     """Quadrants the table never grants are answered SLVERR after four table periods."""
     bench = Bench(dut, 71)
+    # the AR rule does not model a sector 0 given up for lack of a grant
+    bench.ar_rule = False
     entries = [[PORT, OTHER, None, None], [OTHER, None, None, None]]
     bench.slots.set_table(0, 2, 2, entries)
     one_slot_table(bench.slots, 1, slot=0)
@@ -1091,6 +1113,8 @@ async def test_chirp_reanchor(dut):
 async def test_enable_and_reset(dut):
     """Disabled engine accepts nothing; reset in mid-traffic, then an access right after reset."""
     bench = Bench(dut, 91)
+    # the AR rule does not model the engine's enable input
+    bench.ar_rule = False
     for k in range(bench.build.num_parts):
         one_slot_table(bench.slots, k, slot=0)
     bench.enable = 0
@@ -1185,7 +1209,6 @@ async def test_continuing_burst_rates(dut):
     bench = Bench(dut, 101)
     cube_modes(bench)
     one_slot_each(bench)
-    bench.ar_rule = True
     await bench.start()
     runs = []
     for name, addr_of in sweep_windows(bench):
@@ -1224,7 +1247,6 @@ async def test_jump_burst_waits(dut):
     rng = bench.rng
     cube_modes(bench)
     one_slot_each(bench)
-    bench.ar_rule = True
     await bench.start()
     for name, addr_of in sweep_windows(bench):
         first = len(bench.ar_log)
@@ -1278,7 +1300,6 @@ async def test_frame_start_lookahead(dut):
     ]
     cube_modes(bench, layouts[0])
     one_slot_each(bench)
-    bench.ar_rule = True
     await bench.start()
     flips = 60
     cocotb.start_soon(frame_starts(bench, [7, 11, 13, 6, 17, 19, 5, 23, 9, 8], layouts, flips))
@@ -1313,7 +1334,6 @@ async def test_lookahead_decode_error(dut):
     bench = Bench(dut, 104)
     cube_modes(bench)
     one_slot_each(bench)
-    bench.ar_rule = True
     await bench.start()
     window = 1 << 16
     runs = [
@@ -1352,7 +1372,6 @@ async def test_ar_rule_random(dut):
     ]
     cube_modes(bench, layouts[0])
     one_slot_each(bench)
-    bench.ar_rule = True
     bench.ar_gap = 0.1
     bench.ar_withdraw = 0.03
     bench.w_gap = 0.1
@@ -1407,7 +1426,6 @@ async def test_ar_rule_shared_quadrants(dut):
     bench = Bench(dut, 107)
     rng = bench.rng
     one_slot_each(bench)
-    bench.ar_rule = True
     bench.w_exact = True
     bench.ar_gap = 0.15
     bench.aw_gap = 0.2
@@ -1430,11 +1448,10 @@ async def test_ar_rule_shared_quadrants(dut):
     log = bench.ar_log
     dut._log.info(
         "%d ARs, %d continuing, %d taken after a W beat of their cycle, %d cycles a later W beat was held for the "
-        "read head, %d AR cycles not checked because a first W beat of unknown decode could hold them",
-        len(log), sum(e["cont"] for e in log), bench.ar_after_w, bench.w_held, bench.ar_unsure,
+        "read head",
+        len(log), sum(e["cont"] for e in log), bench.ar_after_w, bench.w_held,
     )
     assert bench.ar_after_w > 0, "no AR was taken after a W beat of its cycle"
-    assert bench.ar_unsure < len(log) // 20, "too many AR cycles left unchecked"
 
 
 @cocotb.test()
@@ -1445,7 +1462,6 @@ async def test_reset_drops_run(dut):
     bench = Bench(dut, 106)
     cube_modes(bench)
     one_slot_each(bench)
-    bench.ar_rule = True
     await bench.start()
     addr_of = sweep_windows(bench)[2][1]
     read_run(bench, addr_of, 0, [3, 5, 2, 8] * 4)
@@ -1464,3 +1480,54 @@ async def test_reset_drops_run(dut):
     sectors, cycles = rate(log[1:])
     assert sectors == cycles
     assert bench.measured_first and set(bench.measured_first) == {16}
+
+
+@cocotb.test()
+async def test_ar_held_by_idle_w_beat(dut):
+    """Continuing reads after AR gaps and single-beat writes with W gaps share one rotating slot, so a
+    continuing AR in its first valid cycle often meets the decoded first beat of a write that is not
+    offered: every AR taken exactly when sector 0 can still be booked after that beat, and every W beat
+    taken from the sixth cycle after its AW handshake or later."""
+    bench = Bench(dut, 108)
+    rng = bench.rng
+    # the port owns one rotating slot on half the bank cycles, so a quadrant has about one grant in a window
+    bench.slots.set_table(0, 2, 4, [[None, PORT, OTHER, None], [OTHER, None, None, None]])
+    one_slot_table(bench.slots, 1, slot=3)
+    bench.w_exact = True
+    bench.ar_gap = 0.5
+    bench.w_gap = 0.8
+    await bench.start()
+    sectors = bench.build.scratch_sectors()
+    sector = rng.randrange(sectors - 16)
+    for n in range(1400):
+        if rng.random() < 0.05:
+            sector = rng.randrange(sectors - 16)
+        length = rng.randrange(1, 3)
+        addr = bench.build.scratch_addr(0, sector)
+        bench.read(random_id(rng), addr, length - 1)
+        sector = (sector + length) % (sectors - 16)
+        # in the first part a write is issued only when no write is in progress, and the reads are paced
+        # to keep several writes in each stretch of continuing reads
+        if n < 1000:
+            while len(bench.ar_queue) > 1:
+                await bench.step()
+            if bench.aw_queue or bench.aw_cur or bench.w_queue or bench.w_cur:
+                continue
+        # a write to the quadrant of the read's sector 0, so that the two compete for its grants
+        quad = decode(bench.build, addr)[3]
+        target = rng.randrange(sectors)
+        while decode(bench.build, bench.build.scratch_addr(0, target))[3] != quad:
+            target = rng.randrange(sectors)
+        bench.write(random_id(rng), bench.build.scratch_addr(0, target), 0)
+        while len(bench.ar_queue) > 4 or len(bench.aw_queue) > 4:
+            await bench.step()
+    await bench.drain(60000)
+    bench.finish()
+    dut._log.info(
+        "%d ARs, %d continuing, %d taken after a W beat of their cycle; AR cycles held by the decoded first "
+        "beat of a write that was not offered: %d with no write in progress at its AW, %d behind another write",
+        len(bench.ar_log), sum(e["cont"] for e in bench.ar_log), bench.ar_after_w, bench.ar_held_by_idle_w,
+        bench.ar_held_by_queued_w,
+    )
+    assert bench.ar_held_by_idle_w >= 5, "too few ARs met the decoded first beat of a write on an idle port"
+    assert bench.ar_held_by_queued_w >= 5, "too few ARs met the decoded first beat of a queued write"
