@@ -280,8 +280,6 @@ async def class_change_reserved_reads(dut):
     await setup(env, {0: one_slot_table((0,)), 1: one_slot_table((0,))}, reserved=(0,))
     await measure_leads(env, 0, 0)
     d = env.drivers[0]
-    t = env.timing[0]
-    t.exact_ar = True
     await preload(env, (0,), [env.scratch(0, n) for n in range(512)] + [env.scratch(1, n) for n in range(256)])
 
     # reserved run ending at sector 159, the class change armed ahead and pulsed after its last AR

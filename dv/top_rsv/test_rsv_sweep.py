@@ -119,8 +119,6 @@ async def one_port_sweeps(dut, order, seed):
     await setup(env, {0: one_slot_table((0,))}, reserved=(0,))
     await measure_leads(env, 0, 0)
     d = env.drivers[0]
-    t = env.timing[0]
-    t.exact_ar = True
     total_sectors = total_cycles = 0
     worst = None
     for i, spec in enumerate(SWEEP_BLOCKS[order]):
@@ -235,7 +233,6 @@ async def mixed_ar_wait_bound(dut):
     await setup(env, {0: table, 1: table}, modes=modes, reserved=(0,))
     d = env.drivers[0]
     t = env.timing[0]
-    t.exact_ar = True
     await measure_leads(env, 0, 0)
     for part in (0, 1):
         await preload(env, (0,), [env.scratch(part, n) for n in range(MIX_SECTORS)])
@@ -328,8 +325,6 @@ async def four_ports_burst_sweep(dut):
     env = RsvEnv(dut, RESERVED4, seed=221)
     await setup(env, {0: one_slot_table(RESERVED4)})
     await measure_leads(env, 0, 0)
-    for t in env.timing.values():
-        t.exact_ar = True
     case = 0
     rates = {order: [] for order in range(3)}
     for order in range(3):

@@ -163,8 +163,9 @@ async def check_quiet(env, ports, what, global_status=True):
 def report_bubbles(env, ports, what, fail=False):
     """Handshakes the port held back although the slot schedule allowed them.
 
-    Only the idle-start probes and the hand-off test fail on them; elsewhere
-    they are logged, because the specification sets no decode time.
+    Only the idle-start probes and the hand-off test fail on them. Elsewhere
+    they are logged, because a W beat that chooses second can be held for one
+    cycle although it could be booked.
     """
     for p in ports:
         bubbles = env.timing[p].bubbles

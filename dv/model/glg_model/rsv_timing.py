@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 from .addrmap import OKAY, SLVERR, Target
 from .model import burst_beats, merge_bresp
 from .params import (QUADS, RSV_AR_DECODE, RSV_BOOK_MAX, RSV_BOOK_MIN, RSV_MODE_DELAY, RSV_OPEN_READS, RSV_RD_LAT,
-                     RSV_WR_LAT, SECTOR_LOG2, SLOT_ENTRIES)
+                     RSV_W_DECODE, RSV_WR_LAT, SECTOR_LOG2, SLOT_ENTRIES)
 from .slots import ReservedBooker, SlotSchedule, SlotTable
 
 # cycles from the last booking cycle of a sector's window to its R beat
@@ -164,15 +164,21 @@ class RsvPortTiming:
     not performed, and its R beat carries SLVERR at the latest of its own
     cycle and g + 16.
 
-    read_lead and write_lead are the port's decode times (AR valid to the
-    first cycle it may be accepted, AW handshake to the first W beat). They
-    only decide when a handshake is required, never when one is allowed.
+    A W beat after the first of a write is decoded by the time it reaches
+    the head of the port. The first beat of a write is decoded from the
+    sixth cycle after its AW handshake, or from the cycle it reaches the head
+    if that is later.
 
-    With exact_ar set, the AR handshake cycle is checked both ways instead:
-    an AR first valid in cycle a, after a previous read whose last sector
-    booked in cycle L, is taken in the first cycle at or after L + 1 and a
-    (a + 5 unless it continues that read) in which its sector 0 can be
-    booked, outside the five cycles from the first cycle with the modes of a
+    read_lead and write_lead, when given, turn on the report of W beats held
+    back although the schedule allowed them (bubbles), and of ARs too when
+    exact_ar is cleared.
+
+    With exact_ar set, as it is unless a test clears it, the AR handshake
+    cycle is checked both ways: an AR first valid in cycle a, after a
+    previous read whose last sector booked in cycle L, is taken in the first
+    cycle at or after L + 1 and a (a + 5 unless it continues that read) in
+    which its sector 0 can be booked, after a decoded W beat that chooses
+    first, outside the five cycles from the first cycle with the modes of a
     frame start and while fewer than 31 read bursts lack their last beat. An
     AR held at that limit counts as first valid in the cycle after a last
     beat is taken, and may be taken up to the cycle of an AR that does not
@@ -186,7 +192,7 @@ class RsvPortTiming:
         self.booker = RsvBooker(port, schedules.parts)
         self.read_lead = read_lead
         self.write_lead = write_lead
-        self.exact_ar = False
+        self.exact_ar = True
         # sector after that of the last beat of the latest accepted read, which the port decodes ahead
         self.read_next_sector = None
         self.mode_starts = []
@@ -406,11 +412,9 @@ class RsvPortTiming:
             ok = self._bookable(cycle, burst.beats[0], False)
             burst.continues = self.continues(burst)
             if self.exact_ar and arvalid:
-                # ARREADY leaves room for a W beat that chooses first, whether or not it is offered;
-                # a later beat of a write is decoded by then, the first beat's decode time is not given
-                held, certain = self._held_by_w(cycle, burst.beats[0]) if write_first and not w_hs else (ok, True)
-                if certain or held == ok:
-                    self._check_ar(cycle, burst, held, arvalid, ar_hs)
+                # ARREADY leaves room for a decoded W beat that chooses first, whether or not it is offered
+                held = self._held_by_w(cycle, burst.beats[0]) if write_first and not w_hs else ok
+                self._check_ar(cycle, burst, held, arvalid, ar_hs)
             required = (
                 not self.exact_ar and
                 ok
@@ -436,23 +440,27 @@ class RsvPortTiming:
         if not write_first:
             self._step_write(cycle, aw_hs, wvalid, w_hs)
 
+    def _w_decoded(self, cycle, burst, k):
+        """Beat k of the write at the head of the port is decoded in this cycle."""
+        return k > 0 or cycle >= burst.handshake + RSV_W_DECODE
+
     def _held_by_w(self, cycle, plan):
-        """Whether sector 0 can be booked after the next W beat, and whether that beat is surely decoded."""
+        """Whether sector 0 can be booked after the next W beat, if that beat is decoded."""
         ok = self._bookable(cycle, plan, False)
         if not self.w_pending:
-            return ok, True
+            return ok
         burst = self.w_pending[0]
         w_plan = burst.beats[self.w_index]
-        if burst.handshake is None or not w_plan.book:
-            return ok, True
+        if not w_plan.book or not self._w_decoded(cycle, burst, self.w_index):
+            return ok
         part, quad = w_plan.target.part, w_plan.target.quad
         bank = self.booker.earliest(cycle, part, quad, True)
         if bank is None:
-            return ok, True
+            return ok
         self.booker.take(cycle, part, quad, bank, True)
         held = self._bookable(cycle, plan, False)
         self.booker.release(part, quad, bank, True)
-        return held, self.w_index > 0
+        return held
 
     def _step_write(self, cycle, aw_hs, wvalid, w_hs):
         """AW bookkeeping and the booking of the W beat offered in this cycle."""
@@ -470,9 +478,9 @@ class RsvPortTiming:
             burst = self.w_pending[0]
             k = self.w_index
             plan = burst.beats[k]
-            decoded = burst.handshake is not None and (
-                k > 0 or (self.write_lead is not None and cycle - burst.handshake >= self.write_lead)
-            )
+            decoded = self._w_decoded(cycle, burst, k)
+            if w_hs and not decoded:
+                self.error("W beat %d of 0x%x accepted in cycle %d, before it is decoded" % (k, burst.addr, cycle))
             if decoded and plan.book and not self._bookable(cycle, plan, True):
                 self._give_up_due(cycle, plan)
             ok = self._bookable(cycle, plan, True)
