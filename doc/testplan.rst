@@ -212,7 +212,7 @@ Status is that of the last run of the reduced build.
 Reserved-class tests
 --------------------
 
-``make -C dv/top_rsv`` runs the reduced-build reserved suite, and ``make -C dv/top_rsv full`` the full-build latency target. The reserved timing model (``rsv_timing.py``) predicts the cycle of every handshake, R beat and B response, and every conflict, late and no-grant count. In the burst sweep tests, ``mixed_ar_wait_bound`` and ``class_change_reserved_reads`` it also holds each AR handshake to the exact cycle of the Reserved class section, and fails an AR taken earlier or later. Every test passed in the last run.
+``make -C dv/top_rsv`` runs the reduced-build reserved suite, and ``make -C dv/top_rsv full`` the full-build latency target. The reserved timing model (``rsv_timing.py``) predicts the cycle of every handshake, R beat and B response, and every conflict, late and no-grant count. In every test it also holds each AR handshake to the exact cycle of the Reserved class section, and fails an AR taken earlier or later. The W decode times of that section decide whether a W beat that chooses first holds a read's sector 0, so no AR is left to either of two cycles. The one exception is an AR held back at 31 open read bursts, which the specification bounds by a window. Every test passed in the last run.
 
 .. list-table::
    :header-rows: 1
@@ -259,6 +259,12 @@ Reserved-class tests
    * - ``class_change_reserved_reads``
      - port class change between reserved read bursts, the first AR after a port becomes reserved
      - port 0 becomes best effort by a frame start in the cycle after it took its last reserved AR, with 46 reserved beats of two 32-beat reads still due; those beats return exactly, a best-effort read issued during them is answered in order, and a partial-granule write, an atomic and a DRAM-space write are then served as best effort; the port becomes reserved again three times (by the class alone, by the class with a new slot table in the same frame start, and once more), and the first AR after each change starts in the sector after the last beat of the previous best-effort or reserved read (8, 1 and 4 beats); each must be taken as not continuing, at most five cycles after its first bookable cycle (5 in each run), and the 12 to 20 continuing bursts of 1 to 8 beats after it at once; every AR cycle, R beat and response as the model gives, CLASS_ACTIVE after each frame start, zero conflicts and late cycles
+   * - ``class_change_waiting_requests``
+     - port class change with requests waiting, in both directions
+     - port 0 changes from reserved to best effort and back while three best-effort ports load both partitions and DRAM space. Each time, reads of 1 to 8 beats and writes of 1 to 4 beats with shared IDs are queued so that some are taken in the old class and some still wait at the frame start, and more arrive while the change drains (behind 80 sectors of uncached DRAM reads when the port leaves best effort). Every address handshake has the class of its cycle, none comes between cycle t + 3 and the first cycle of the new class, and that cycle follows the last response of the old class as specified. Requests of the reserved class are exact (R 16 cycles after AR, B 12 cycles after the last W, each AR in its specified cycle, the first after the change not continuing), best-effort ones match the model in data and per-ID order, and a waiting DRAM-space read that becomes reserved gets SLVERR at the reserved latency. Every accepted request gets one response and nothing else is returned, and the written sectors are read back.
+   * - ``class_change_write_straddle``
+     - W beats given across a class change
+     - a reserved write gives four of its eight W beats before a frame start that makes the port best effort and four after it, and a best-effort write does the same across a change to reserved, each with a read arriving while the change drains. The reserved beats are booked as reserved with B exactly 12 cycles after the last, the best-effort write is answered as best effort, the new class starts only after each write's response, and the waiting reads are served in the new class
    * - ``four_ports_burst_sweep``
      - the zero-conflict target with bursts of any length, one sector a cycle per port
      - four ports with one rotating slot each sweep the nine blocks of the three sweep tests at once, each starting a quarter further on and wrapping, in INCR bursts of 1 to 8 beats, under tables of 1 to 4 entries and chirp starts; zero conflicts, every AR cycle and beat exact, and 1.00 read sector a cycle per port over every run of continuing bursts
@@ -377,7 +383,7 @@ Requirements and corner cases
    * - a frame start during a hand-over (new masks applied, a differing split deferred and flagged)
      - ``random_modes_1`` to ``random_modes_3``, ``random_deferred_split_1`` to ``random_deferred_split_3``, ``frame_start_at_handover_end``; ``test_handover_frame_during_walk`` in ``dv/cache``, ``test_handover_status`` and ``test_split_held_in_handover`` in ``dv/regs``
    * - port class change with traffic in flight
-     - ``class_change_in_flight``, ``class_change_reserved_reads``; ``test_class_change`` in ``dv/port``
+     - ``class_change_in_flight``, ``class_change_reserved_reads``, ``class_change_waiting_requests``, ``class_change_write_straddle``; ``test_class_change`` in ``dv/port``
    * - atomic to a sector with a miss outstanding
      - ``atomic_joins_miss``; ``test_cached_atomics`` in ``dv/cache``
    * - chirp start arriving early, mid-slot
@@ -417,7 +423,7 @@ Requirements and corner cases
    * - sweeps of one sector a cycle per port in each order, in bursts of any length
      - ``burst_sweep_range_major``, ``burst_sweep_chirp_major``, ``burst_sweep_channel_major``, ``four_ports_burst_sweep``; ``single_beat_rates`` for single-beat bursts; ``test_continuing_burst_rates``, ``test_frame_start_lookahead``, ``test_lookahead_decode_error`` and ``test_reset_drops_run`` in ``dv/rsv``
    * - reserved AR handshake cycle, continuing or not, and the wait bound of a non-continuing AR
-     - ``mixed_ar_wait_bound``, ``class_change_reserved_reads`` (the first AR after a port becomes reserved), and every AR of the sweep tests; ``test_jump_burst_waits``, ``test_ar_rule_random`` and ``test_ar_rule_shared_quadrants`` (reads and writes in one quadrant) in ``dv/rsv``
+     - ``mixed_ar_wait_bound``, ``class_change_reserved_reads`` (the first AR after a port becomes reserved), and every AR of the sweep tests; ``test_jump_burst_waits``, ``test_ar_rule_random``, ``test_ar_rule_shared_quadrants`` (reads and writes in one quadrant) and ``test_ar_held_by_first_w_beat`` (an AR held by the decoded first beat of a write) in ``dv/rsv``
    * - DRAM utilization on tiled and random streams
      - ``test_util_tiled_a``, ``test_util_tiled_b``, ``test_util_random_a`` and ``test_util_random_b`` in ``dv/dram`` (unit level only; no top-level test)
 
