@@ -507,6 +507,15 @@ class Bench:
                 else:
                     self.ar_held_by_idle_w += 1
             could = held
+        # a sector 0 with no grant of the port in its window is given up, and its AR taken, after the
+        # no-grant limit of offered cycles counted from its decode
+        decoded = c >= self.ar_since + DECODE and c >= self.flip_cycle + DECODE
+        idle = not m.rd_pending and m.slots_used < RET_SLOTS and m.needs_bank(s0, False)
+        if idle and not could and decoded:
+            if getattr(b, "no_grant_wait", 0) >= self.slots.limit(s0.part):
+                could = True
+            elif not m.granted(s0, c):
+                b.no_grant_wait = getattr(b, "no_grant_wait", 0) + 1
         if could and getattr(b, "first_could", None) is None:
             b.first_could = c
         cont = self.continues(b)
@@ -1050,8 +1059,6 @@ async def test_starved_conflicts(dut):
 async def test_nogrant_slverr(dut):
     """Quadrants the table never grants are answered SLVERR after four table periods."""
     bench = Bench(dut, 71)
-    # the AR rule does not model a sector 0 given up for lack of a grant
-    bench.ar_rule = False
     entries = [[PORT, OTHER, None, None], [OTHER, None, None, None]]
     bench.slots.set_table(0, 2, 2, entries)
     one_slot_table(bench.slots, 1, slot=0)
