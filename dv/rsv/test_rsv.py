@@ -1490,7 +1490,7 @@ async def test_reset_drops_run(dut):
 
 
 @cocotb.test()
-async def test_ar_held_by_idle_w_beat(dut):
+async def test_ar_held_by_first_w_beat(dut):
     """Continuing reads after AR gaps and single-beat writes with W gaps share one rotating slot, so a
     continuing AR in its first valid cycle often meets the decoded first beat of a write that is not
     offered: every AR taken exactly when sector 0 can still be booked after that beat, and every W beat
