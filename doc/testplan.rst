@@ -261,7 +261,7 @@ Reserved-class tests
      - port 0 becomes best effort by a frame start in the cycle after it took its last reserved AR, with 46 reserved beats of two 32-beat reads still due; those beats return exactly, a best-effort read issued during them is answered in order, and a partial-granule write, an atomic and a DRAM-space write are then served as best effort; the port becomes reserved again three times (by the class alone, by the class with a new slot table in the same frame start, and once more), and the first AR after each change starts in the sector after the last beat of the previous best-effort or reserved read (8, 1 and 4 beats); each must be taken as not continuing, at most five cycles after its first bookable cycle (5 in each run), and the 12 to 20 continuing bursts of 1 to 8 beats after it at once; every AR cycle, R beat and response as the model gives, CLASS_ACTIVE after each frame start, zero conflicts and late cycles
    * - ``class_change_waiting_requests``
      - port class change with requests waiting, in both directions
-     - port 0 changes from reserved to best effort and back while three best-effort ports load both partitions and DRAM space. Each time, reads of 1 to 8 beats and writes of 1 to 4 beats with shared IDs are queued so that some are taken in the old class and some still wait at the frame start, and more arrive while the change drains (behind 80 sectors of uncached DRAM reads when the port leaves best effort). Every address handshake has the class of its cycle, none comes between cycle t + 3 and the first cycle of the new class, and that cycle follows the last response of the old class as specified. Requests of the reserved class are exact (R 16 cycles after AR, B 12 cycles after the last W, each AR in its specified cycle, the first after the change not continuing), best-effort ones match the model in data and per-ID order, and a waiting DRAM-space read that becomes reserved gets SLVERR at the reserved latency. Every accepted request gets one response and nothing else is returned, and the written sectors are read back.
+     - port 0 changes from reserved to best effort and back while three best-effort ports load both partitions and DRAM space. Each time, reads of 1 to 8 beats and writes of 1 to 4 beats with shared IDs are queued so that some are taken in the old class and some still wait at the frame start, and more arrive while the change drains. ARs wait behind reserved bursts, or behind 80 sectors of uncached DRAM reads when the port leaves best effort, and AWs behind 24 writes whose data comes only after the frame start. At least four requests, ARs and AWs among them, must be waiting. Every address handshake has the class of its cycle, none comes between cycle t + 3 and the first cycle of the new class, and that cycle follows the last response of the old class as specified. Requests of the reserved class are exact (R 16 cycles after AR, B 12 cycles after the last W, each AR in its specified cycle, the first after the change not continuing), best-effort ones match the model in data and per-ID order, and a waiting DRAM-space read that becomes reserved gets SLVERR at the reserved latency. Every accepted request gets one response and nothing else is returned, and the written sectors are read back.
    * - ``class_change_write_straddle``
      - W beats given across a class change
      - a reserved write gives four of its eight W beats before a frame start that makes the port best effort and four after it, and a best-effort write does the same across a change to reserved, each with a read arriving while the change drains. The reserved beats are booked as reserved with B exactly 12 cycles after the last, the best-effort write is answered as best effort, the new class starts only after each write's response, and the waiting reads are served in the new class

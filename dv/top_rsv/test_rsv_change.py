@@ -285,10 +285,10 @@ class ChangeEnv(RsvEnv):
 
 
 async def start_loads(env, ports):
-    """Best-effort load on the other ports, in partition 0 sectors 640 on, partition 1 and DRAM space."""
+    """Best-effort load on the other ports, in partition 0 sectors 960 on, partition 1 and DRAM space."""
     loads = []
     for i, p in enumerate(ports):
-        reads = scratch_region(env, 1, 128 * i, 64) + scratch_region(env, 0, 640 + 32 * i, 16)
+        reads = scratch_region(env, 1, 128 * i, 64) + scratch_region(env, 0, 960 + 16 * i, 16)
         reads += dram_region(env, 4 * i, 2)
         writes = scratch_region(env, 1, 512 + 64 * i, 32) + dram_region(env, 4 * i + 2, 2)
         loads.append(BeLoad(env, p, reads, writes, scratch_depth=8, dram_depth=4))
@@ -334,6 +334,16 @@ async def port_drain(env, driver, limit=6000):
 
 def moved(requests):
     return [r for r in requests if r.moved]
+
+
+def waiting_before(requests, pulse):
+    """Requests released to their channel before the change started to drain."""
+    return [r for r in requests if r.release < pulse + CLASS_DRAIN]
+
+
+def count_kinds(requests):
+    writes = sum(r.write for r in requests)
+    return "%d ARs and %d AWs" % (len(requests) - writes, writes)
 
 
 def check_requests(env, driver, requests, what):
@@ -426,16 +436,20 @@ async def class_change_waiting_requests(dut):
     begin = env.cycle + 4
     at = begin + 20
     batch = queue_mixed(env, d, rng, 10, 8, 0, 256, begin)
+    # writes whose data comes only after the frame start, more than the port takes ahead of their data
+    batch += queue_mixed(env, d, rng, 0, 24, 0, 512, begin, w_start=at + 6)
     batch += queue_mixed(env, d, rng, 2, 2, 0, 320, at + CLASS_DRAIN)
     change_class(env, d, False, at)
     await finish_change(env, d, what)
     await port_drain(env, d)
     await check_class(env, 0, what)
     waiting = moved(batch)
-    dut._log.info("CHANGE %s: %d requests taken as reserved, %d moved to best effort",
-                  what, len([r for r in batch if r.reserved]), len(waiting))
-    if len(waiting) < 4 or len(waiting) == len(batch):
-        env.errors.append("%s: %d of %d requests waiting at the change" % (what, len(waiting), len(batch)))
+    early = waiting_before(waiting, at)
+    dut._log.info("CHANGE %s: %d requests taken as reserved, %d moved to best effort (%d of them released "
+                  "before cycle t + 3, %s)", what, len([r for r in batch if r.reserved]), len(waiting), len(early),
+                  count_kinds(early))
+    if len(early) < 4 or all(r.write for r in early) or not any(r.write for r in early):
+        env.errors.append("%s: %s waiting at the change" % (what, count_kinds(early)))
     check_requests(env, d, batch, what)
 
     # best-effort traffic of its own, then best effort to reserved with requests waiting, some of them
@@ -450,6 +464,7 @@ async def class_change_waiting_requests(dut):
     # 80 sectors of uncached DRAM reads fill the port's 64 read sectors in flight, so the reads after them wait
     batch = [d.read(DRAM_SECTOR + 2048 * n, length=15, txid=2, start=begin) for n in range(5)]
     batch += queue_mixed(env, d, rng, 8, 6, 0, 384, begin)
+    batch += queue_mixed(env, d, rng, 0, 24, 0, 704, begin, w_start=at + 6)
     batch += queue_mixed(env, d, rng, 2, 2, 0, 448, at + CLASS_DRAIN)
     dram_wait = d.read(DRAM_SECTOR, txid=3, start=at + CLASS_DRAIN)
     batch.append(dram_wait)
@@ -458,10 +473,12 @@ async def class_change_waiting_requests(dut):
     await port_drain(env, d)
     await check_class(env, 1, what)
     waiting = moved(batch)
-    dut._log.info("CHANGE %s: %d requests taken as best effort, %d moved to reserved",
-                  what, len([r for r in batch if not r.reserved]), len(waiting))
-    if len(waiting) < 4 or len(waiting) == len(batch):
-        env.errors.append("%s: %d of %d requests waiting at the change" % (what, len(waiting), len(batch)))
+    early = waiting_before(waiting, at)
+    dut._log.info("CHANGE %s: %d requests taken as best effort, %d moved to reserved (%d of them released "
+                  "before cycle t + 3, %s)", what, len([r for r in batch if not r.reserved]), len(waiting),
+                  len(early), count_kinds(early))
+    if len(early) < 4 or all(r.write for r in early) or not any(r.write for r in early):
+        env.errors.append("%s: %s waiting at the change" % (what, count_kinds(early)))
     first = next((r for r in d.requests if r in waiting and not r.write), None)
     if first is None:
         env.errors.append("%s: no read waited at the change" % what)
@@ -473,6 +490,7 @@ async def class_change_waiting_requests(dut):
     check_requests(env, d, batch, what)
 
     await read_back(env, d, 256, 208)
+    await read_back(env, d, 512, 384)
     check_requests(env, d, d.requests, "waiting requests")
     await finish(env, loads, "waiting requests")
 
