@@ -253,6 +253,9 @@ Reserved-class tests
    * - ``burst_sweep_range_major``, ``burst_sweep_chirp_major``, ``burst_sweep_channel_major``
      - one sector a cycle per port in sweeps, reserved AR handshake cycle
      - one port with one rotating slot sweeps three blocks of its order's SRAM cube window (both element sizes, 1 to 8 channels), each one address range read in INCR bursts of 1 to 8 beats drawn at random, each continuing the last; every AR taken in the cycle the model gives, every beat's data and its latency of exactly 16 cycles plus its index, zero conflicts, and 1.00 read sector a cycle from the first AR handshake to the last sector's booking with RREADY held high
+   * - ``ar_held_by_first_w_beat``
+     - an AR held by the decoded first beat of a write
+     - 200 continuing single-beat reads, each after a cycle with ARVALID low, on a port that owns its rotating slot on half the bank cycles of partition 0, each meeting a single-beat write to the quadrant of its sector whose W beat the driver holds back until the AR is taken. The AR is first valid one cycle before, in or one cycle after the sixth cycle from the AW handshake, and must be taken in the cycle the model gives, held by the beat only from that sixth cycle (99 of the AR cycles are held). The check fails if the model's decode time is moved by one cycle either way
    * - ``mixed_ar_wait_bound``
      - reserved AR handshake cycle and its bound
      - 600 read bursts in two partitions, about half continuing the last (INCR of 1 to 8 full-width beats, or a single beat of any size) and the rest jumping, or starting at the next sector as a FIXED, WRAP or narrow INCR burst, with random idle gaps and frame and chirp starts among them; every AR taken in the cycle the model gives, a continuing AR with no wait and any other at most five cycles after the first cycle its sector 0 could be booked, every beat exact; then 400 single-beat reads under RREADY held low in three windows, each AR held at 31 open bursts taken no earlier than its own rule and no later than the rule of an AR that does not continue, late cycles counted
@@ -423,7 +426,7 @@ Requirements and corner cases
    * - sweeps of one sector a cycle per port in each order, in bursts of any length
      - ``burst_sweep_range_major``, ``burst_sweep_chirp_major``, ``burst_sweep_channel_major``, ``four_ports_burst_sweep``; ``single_beat_rates`` for single-beat bursts; ``test_continuing_burst_rates``, ``test_frame_start_lookahead``, ``test_lookahead_decode_error`` and ``test_reset_drops_run`` in ``dv/rsv``
    * - reserved AR handshake cycle, continuing or not, and the wait bound of a non-continuing AR
-     - ``mixed_ar_wait_bound``, ``class_change_reserved_reads`` (the first AR after a port becomes reserved), and every AR of the sweep tests; ``test_jump_burst_waits``, ``test_ar_rule_random``, ``test_ar_rule_shared_quadrants`` (reads and writes in one quadrant) and ``test_ar_held_by_first_w_beat`` (an AR held by the decoded first beat of a write) in ``dv/rsv``
+     - ``mixed_ar_wait_bound``, ``ar_held_by_first_w_beat`` (an AR held by the decoded first beat of a write), ``class_change_reserved_reads`` (the first AR after a port becomes reserved), and every AR of every other reserved-class test; ``test_jump_burst_waits``, ``test_ar_rule_random``, ``test_ar_rule_shared_quadrants`` (reads and writes in one quadrant) and ``test_ar_held_by_first_w_beat`` (an AR held by the decoded first beat of a write) in ``dv/rsv``
    * - DRAM utilization on tiled and random streams
      - ``test_util_tiled_a``, ``test_util_tiled_b``, ``test_util_random_a`` and ``test_util_random_b`` in ``dv/dram`` (unit level only; no top-level test)
 

@@ -1,3 +1,5 @@
+from collections import deque
+
 import cocotb
 from cocotb.triggers import ReadOnly
 
@@ -42,6 +44,8 @@ LOAD_SECTORS = 4000
 BE_DRAM = True
 # scratchpad ways of the load tests; the rest of each partition is cache
 LOAD_SPLIT = 12
+# release cycle of W beats that the test gives later by hand
+HELD = 1 << 40
 
 
 async def setup(env, tables, modes=None, reserved=RESERVED4):
@@ -496,6 +500,48 @@ async def duplex_one_port(dut):
             d.read(env.scratch(0, base_w + n), length=63)
         await env.drain()
         report_bubbles(env, (0,), "%d slots" % slots)
+    env.check()
+
+
+@cocotb.test()
+async def ar_held_by_first_w_beat(dut):
+    """continuing single-beat reads, each after a cycle with ARVALID low, meet the first beat of a
+    single-beat write to the same quadrant that the driver holds back, from one cycle before that beat is
+    decoded to one cycle after, on a port that owns its rotating slot on half the bank cycles: every AR is
+    taken in the cycle the model gives, held by the beat only once it is decoded"""
+    env = RsvEnv(dut, (0,), seed=93)
+    await setup(env, {0: one_slot_table((0,))}, reserved=(0,))
+    await measure_leads(env, 0, 0)
+    await env.program_part(0, table=SlotTable([(None, 0, None, None), (None, None, None, None)], 2, 4))
+    await env.frame()
+    d = env.drivers[0]
+    t = env.timing[0]
+    rng = env.stream_rng("held by first W", 0)
+    reads = []
+    for n in range(200):
+        addr = env.scratch(0, 64 + n)
+        quad = env.model.decode(0, addr).quad
+        target = 512 + rng.randrange(512)
+        while env.model.decode(0, env.scratch(0, target)).quad != quad:
+            target = 512 + rng.randrange(512)
+        write = d.write(env.scratch(0, target), [rand_data(rng)], txid=rng.randrange(256), w_start=HELD)
+        # the AR is first valid one cycle before, in or after the first cycle of the beat's decode
+        offset = RSV_W_DECODE - 2 + rng.randrange(3)
+        while write.handshake is None or env.cycle < write.handshake + offset:
+            await env.clocks(1)
+        read = d.read(addr, txid=rng.randrange(256), start=env.cycle + 1)
+        while read.handshake is None:
+            await env.clocks(1)
+        reads.append(read)
+        release = env.cycle + 1 + rng.randrange(2)
+        d.w_beats = deque((b, k, release if b is write else c) for b, k, c in d.w_beats)
+    await env.drain()
+    continuing = sum(r.continues for r in reads)
+    env.dut._log.info("%d ARs (%d continuing), %d AR cycles held by the decoded first beat of a write",
+                      len(reads), continuing, t.first_w_holds)
+    if continuing < len(reads) - 1 or t.first_w_holds < 50:
+        env.errors.append("%d continuing ARs of %d and %d held by a first W beat, expected all but one and 50"
+                          % (continuing, len(reads), t.first_w_holds))
     env.check()
 
 

@@ -200,6 +200,8 @@ class RsvPortTiming:
         self.open_limit_waits = 0
         self.ar_early = 0
         self.ar_held = 0
+        # AR cycles in which the decoded first beat of a write, not taken, held sector 0
+        self.first_w_holds = 0
         # a waiting AR is decoded again once the modes of a frame start are active
         self.decode_epoch = 0
         self.ar_queue = deque()
@@ -460,6 +462,8 @@ class RsvPortTiming:
         self.booker.take(cycle, part, quad, bank, True)
         held = self._bookable(cycle, plan, False)
         self.booker.release(part, quad, bank, True)
+        if ok and not held and self.w_index == 0:
+            self.first_w_holds += 1
         return held
 
     def _step_write(self, cycle, aw_hs, wvalid, w_hs):
