@@ -321,11 +321,11 @@ A reserved request that is not allowed is answered at exactly the reserved laten
 
 The reads of a port book in order, and so do its write beats: a sector is booked only after the one before it, and only inside its own window of the cycle in which it books. A later sector that finds no grant in its window is a reserved conflict. It is booked on the first granted bank cycle, its beat and those after it are late, each conflict cycle is counted, and the deadline interrupt is raised. A sector that finds no grant of its port for its partition and quadrant in its window for 4 x L x D cycles in which it is offered is answered SLVERR (four table periods, so that short tables still show every quadrant). Cycles in which the port's grants are only taken by its own bookings do not count. A reserved port that holds RREADY or BREADY low delays its own later responses, each late cycle is counted, and the deadline interrupt is raised. Nothing else can delay a reserved response.
 
-Conflicts are counted on sectors after the first. Waiting for sector 0 of a read, or for the first W beat of a write, is not a conflict, because the latency counts from that handshake. A sector given up for lack of a grant in its next offered cycle g is not performed and pulses the no-grant event, and its waiting cycles count as conflict cycles. Its R beat carries SLVERR and is valid at the latest of t + 16 + k, g + 16 and the cycle after beat k - 1 was taken, and a given-up W beat makes the write's BRESP SLVERR. A late cycle is a cycle in which an R or B beat whose due cycle has come is not on the bus. A reserved read of a poisoned granule returns SLVERR with RUSER[0] set, on time. A reserved port buffers up to 32 read beats and 16 write responses. While RREADY or BREADY is held low and these fill, booking of further sectors stops, and the slip counts as late.
+Conflicts are counted on sectors after the first. Waiting for sector 0 of a read, or for the first W beat of a write, is not a conflict, because the latency counts from that handshake. Sector 0 of a read is offered from the first cycle in which its AR could be accepted by the rules above. A sector given up for lack of a grant in its next offered cycle g is not performed and pulses the no-grant event, and its waiting cycles count as conflict cycles. Its R beat carries SLVERR and is valid at the latest of t + 16 + k, g + 16 and the cycle after beat k - 1 was taken, and a given-up W beat makes the write's BRESP SLVERR. A late cycle is a cycle in which an R or B beat whose due cycle has come is not on the bus. A reserved read of a poisoned granule returns SLVERR with RUSER[0] set, on time. A reserved port buffers up to 32 read beats and 16 write responses. While RREADY or BREADY is held low and these fill, booking of further sectors stops, and the slip counts as late.
 
 With conflicts or backpressure, beat k of a read is valid at the latest of t + 16 + k, b_k + 5 (b_k being sector k's bank cycle) and the cycle after beat k - 1 was taken. The conflict count of a read burst grows by the number of cycles its last beat is later than its first beat already was, and late cycles are counted against these conflict-shifted cycles, so a conflict alone is never late. A reserved AR waiting when a frame start applies new modes is decoded again with the new modes, and the cycle of its handshake is then chosen by the block as usual.
 
-When a read sector and a W beat of one port book in the same cycle, the read sector chooses first, except that sector 0 of a burst chooses after the W beat when that beat was already offered in the previous cycle (WVALID high without a handshake) or when ARVALID was low in the previous cycle. ARREADY never depends on the W channel and WREADY never depends on the AR channel, so each ready leaves room for the side that chooses first, whether or not that side is offered. An AR is therefore accepted only if its sector 0 can be booked after a W beat that chooses first, once that beat is decoded. A beat after the first of a write is decoded by the cycle after the beat before it is taken. On a port with no write in progress, the first beat of a write can be taken from the sixth cycle after its AW handshake. An AR in its first cycle after ARVALID was low can be held for one cycle by the first beat of a write that is decoded but not offered. A W beat that chooses second is taken only if it can also be booked after the read sector at the head of the port, which for sector 0 is the sector 0 of a waiting AR or the decoded sector that would continue the previous read burst, whether or not an AR is valid. Such a W beat can be held for one cycle although it could be booked. The bank cycles follow the handshakes made, so each side chooses after the other only if the other is taken in the same cycle.
+When a read sector and a W beat of one port book in the same cycle, the read sector chooses first, except that sector 0 of a burst chooses after the W beat when that beat was already offered in the previous cycle (WVALID high without a handshake) or when ARVALID was low in the previous cycle. ARREADY never depends on the W channel and WREADY never depends on the AR channel, so each ready leaves room for the side that chooses first, whether or not that side is offered. An AR is therefore accepted only if its sector 0 can be booked after a W beat that chooses first, once that beat is decoded. A beat after the first of a write is decoded by the cycle after the beat before it is taken. On a port with no write in progress, the first beat of a write can be taken from the sixth cycle after its AW handshake. The first beat of any other write can be taken from the later of the sixth cycle after its AW handshake and the cycle after the last beat of the write before it is taken. An AR in its first cycle after ARVALID was low can be held for one cycle by the first beat of a write that is decoded but not offered. A W beat that chooses second is taken only if it can also be booked after the read sector at the head of the port, which for sector 0 is the sector 0 of a waiting AR or the decoded sector that would continue the previous read burst, whether or not an AR is valid. Such a W beat can be held for one cycle although it could be booked. The bank cycles follow the handshakes made, so each side chooses after the other only if the other is taken in the same cycle.
 
 A port changes class only at a frame start that applies the CLASS set. Every AR and AW has the class of its port in the cycle of its address handshake, and it keeps that class until its response. For a frame start pulse at the block's input in cycle t that changes the class of a port, an AR or AW taken in cycle t + 2 or earlier still has the old class. This is one cycle later than the other modes. From cycle t + 3 the port takes no AR or AW until every burst of the old class has its response, and it takes addresses of the new class from cycle s, the later of t + 5 and c + 3, where c is the cycle in which the last R beat or B response of the old class is taken.
 
