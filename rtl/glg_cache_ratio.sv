@@ -57,29 +57,35 @@ module glg_cache_ratio
   logic snap_valid;
   logic [INTERVAL_W-1:0] snap_lookups;
   logic [INTERVAL_W-1:0] snap_misses;
+  logic [7:0] snap_thr_low;
+  logic [7:0] snap_thr_high;
   logic prod_valid;
   logic [PRODUCT_W-1:0] prod_low;
   logic [PRODUCT_W-1:0] prod_high;
   logic [PRODUCT_W-1:0] scaled;
 
+  // An interval that ended while enabled is decided with the thresholds of its last lookup,
+  // even when a frame start disables the controller or changes them before the decision lands.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       snap_valid <= 1'b0;
       prod_valid <= 1'b0;
     end else begin
       snap_valid <= enable && last;
-      prod_valid <= enable && snap_valid;
+      prod_valid <= snap_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (last) begin
-      snap_lookups <= lookups_next;
-      snap_misses  <= misses_next;
+      snap_lookups  <= lookups_next;
+      snap_misses   <= misses_next;
+      snap_thr_low  <= thr_low;
+      snap_thr_high <= thr_high;
     end
     if (snap_valid) begin
-      prod_low  <= PRODUCT_W'(thr_low) * PRODUCT_W'(snap_lookups);
-      prod_high <= PRODUCT_W'(thr_high) * PRODUCT_W'(snap_lookups);
+      prod_low  <= PRODUCT_W'(snap_thr_low) * PRODUCT_W'(snap_lookups);
+      prod_high <= PRODUCT_W'(snap_thr_high) * PRODUCT_W'(snap_lookups);
       scaled    <= {snap_misses, 8'h00};
     end
   end
