@@ -373,7 +373,7 @@ A non-allocating write with a partial byte mask that misses a poisoned DRAM sect
 Hand-over and ratio
 ~~~~~~~~~~~~~~~~~~~
 
-A way is walked when a frame start moves it out of the cache (the split grows) or changes its CPU or accelerator mask bit. The cache samples the new modes two cycles after the frame start pulse reaches it. Walk steps run one per set and walked way, sets ascending and then ways ascending, taking turns with lookups. A step writes back every dirty sector of its line, exactly once, and invalidates the line. A step waits while a miss entry still owns its way, and a sector miss to a line of a walked way still takes a miss entry. While the walk runs, each class allocates only in its old ways minus the walked ones.
+A way is walked when a frame start moves it out of the cache (the split grows) or changes its CPU or accelerator mask bit. The cache samples the new modes two cycles after the frame start pulse reaches it, which is cycle t + 3 for a pulse at the block's input in cycle t. Walk steps run one per set and walked way, sets ascending and then ways ascending, taking turns with lookups. A step writes back every dirty sector of its line, exactly once, and invalidates the line. A step waits while a miss entry still owns its way, and a sector miss to a line of a walked way still takes a miss entry. While the walk runs, each class allocates only in its old ways minus the walked ones.
 
 The hand-over ends when every step is done, every write-back of the walk has been accepted by the DRAM scheduler, and every sector of every burst whose address handshake came before the latest frame start is done. A best-effort sector is done when its read data has reached its port or its write has been acknowledged, or when the port has answered it without a partition (DECERR, or a malformed atomic). A reserved sector is done 16 cycles after it was booked or refused. Ways change owner or class only when the hand-over ends, so no sector decoded with the previous modes reaches a row after its way has changed owner, wherever it waited (in a port, the crossbar or a lane queue). The same holds for a walk started by a ratio decision. Because a burst must complete within one frame period, the wait adds at most one frame period to a hand-over.
 
@@ -384,6 +384,49 @@ A frame start pulse at the block's input in cycle t meets a hand-over of partiti
 A reset starts no hand-over. The cache takes the reset modes of the active set in the first cycle after ``rst_n`` is released, however long the reset lasted.
 
 When the ratio controller is enabled, it counts accelerator-class lookups, and misses among them (a lookup whose sector is neither valid nor being fetched into the line's way), over an interval of ``interval`` lookups. It then compares misses x 256 with thr_low x lookups and thr_high x lookups. Below the low threshold the CPU to accelerator ratio is 1:7, between the thresholds 1:3, and at or above the high threshold 1:1. The CPU class gets half, a quarter or an eighth of the cache ways, rounded down but at least one while any cache way exists, taken as the lowest cache ways from the split up, and the accelerator class gets the rest. The decision takes effect three cycles after the interval's last lookup, the reset ratio is 1:1, and a decision during a walk waits for the walk to end. A change of ratio walks the ways that change class. Disabling the controller clears its counts but keeps its ratio, which applies again when the controller is enabled.
+
+Each lookup is counted under the active WAY_RATIO and WAY_INTERVAL of the cycle in which it leaves the compare stage. For a frame start pulse at the block's input in cycle t, lookups up to cycle t + 1 are therefore counted with the old enable, thresholds and interval, and lookups from cycle t + 2 with the new ones. An interval is decided with the thresholds in force at its last lookup. Once made, a decision always takes effect three cycles later, and if the controller has been disabled in between it becomes the kept ratio. For a frame start that disables the controller, the outcome depends only on the cycle c in which the interval's last lookup leaves the compare stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - frame start pulse in cycle t
+     - outcome
+   * - t <= c - 2
+     - The lookup in cycle c is not counted. No decision is made, and the counts are cleared.
+   * - c - 1 <= t <= c + 2
+     - The decision is kept. It takes effect in one of the cycles t + 1 to t + 4 and begins no walk, because no walk begins in cycles t + 1 to t + 3 and the cache wants the masks from cycle t + 4.
+   * - t >= c + 3
+     - The decision took effect in cycle t or earlier, and its walk may begin in cycle t, in which case the frame start meets that hand-over.
+
+Mode changes at the tag pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The class ways of every lookup are fixed by the cycle in which it leaves the compare stage. A lookup that leaves the compare stage in cycle x uses the class ways of cycle x - 1. When HANDOVER_BUSY bit k is clear in cycle x - 1, these are each class's cache ways in the modes that the last hand-over moved to (the reset modes before the first). When it is set, they are those ways less the ways that the running walk covers.
+
+A walk begins in a cycle s in which HANDOVER_BUSY bit k is clear, no frame start pulse came in cycles s - 3 to s - 1, and the modes that the cache wants differ from those of the last hand-over. The cache wants the split and masks it sampled at the latest frame start, or the masks of the current ratio when the controller was enabled at that sampling. The current ratio changes in the cycle in which a decision takes effect. HANDOVER_BUSY bit k is set from cycle s + 1 until the hand-over ends, and in cycle e, the first in which it is clear again, the modes wanted in cycle s become those of the last hand-over. Walk steps reach the compare stage from cycle s + 2, so every lookup that used the ways from before the walk acts ahead of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - walk begins in cycle
+     - first lookup with the walk's class ways
+     - first lookup with the new class ways
+   * - frame start pulse in cycle t, no hand-over running in cycle t + 4
+     - t + 4
+     - t + 6
+     - e + 1
+   * - ratio decision whose last lookup is in cycle c, no hand-over running and no frame start pulse in cycles c to c + 2
+     - c + 3
+     - c + 5
+     - e + 1
+   * - either change while a hand-over runs that first shows HANDOVER_BUSY bit k clear in cycle e0
+     - e0, or t + 4 for a frame start pulse in cycle t from e0 - 3 to e0 - 1
+     - two cycles after the walk begins
+     - e + 1
+
+A walk that begins at the end of another (in cycle e0) leaves one cycle, e0 + 1, in which lookups use the full class ways of the modes just reached. A frame start or a decision that brings no change of modes begins no walk and changes no class ways.
 
 .. include:: registers.rst
 
