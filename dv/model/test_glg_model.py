@@ -1,7 +1,7 @@
 from glg_model import REDUCED, GlgModel
-from glg_model.cache import (ATOMIC, HIT, LINE_MISS, READ, SECTOR_MISS, UNCACHED, WRITE,
-                             RATIO_1_1, RATIO_1_3, RATIO_1_7, Mode, PartitionCache,
-                             RatioController, TagSet, ratio_masks)
+from glg_model.cache import (ATOMIC, HIT, KEEP, LINE_MISS, READ, SECTOR_MISS, UNCACHED, WRITE,
+                             RATIO_1_1, RATIO_1_3, RATIO_1_7, FrameSettings, Mode, ModeTimeline,
+                             PartitionCache, RatioController, TagSet, ratio_masks)
 from glg_model.cache_data import CachedPartition, Request
 
 SETS = REDUCED.sets
@@ -159,6 +159,107 @@ def test_ratio_kept_while_disabled():
     cache.frame_start(6, 0x0100, 0xFE00)
     cache.walk_all()
     assert cache.mode == Mode(6, 0x00C0, 0xFF00)
+
+
+# cycle timing of mode changes
+
+def timed_cache(mode, ratio=None):
+    cache = PartitionCache(SETS, mode=mode, ratio=ratio)
+    return cache, ModeTimeline(cache)
+
+
+def run_cycles(timeline, first, last, lookups=None, done=()):
+    """end_cycle() from first to last; lookups maps a cycle to (dsec, accel) leaving the compare
+    stage then, and the class ways each used are returned by cycle."""
+    used = {}
+    for cycle in range(first, last + 1):
+        if lookups and cycle in lookups:
+            dsec, accel = lookups[cycle]
+            used[cycle] = timeline.class_ways(accel)
+            timeline.cache.lookup(dsec, READ, True, accel, used[cycle])
+        timeline.end_cycle(cycle, done=cycle in done)
+    return used
+
+
+def test_frame_start_walk_ways_from_six_cycles_after_the_pin():
+    cache, timeline = timed_cache(Mode(8, 0x0F00, 0xF000))
+    timeline.frame_start(100, FrameSettings(8, 0x0300, 0xFC00))
+    used = run_cycles(timeline, 100, 110, {x: (0x40, False) for x in range(100, 111)})
+    assert timeline.begun == [104]
+    assert all(used[x] == 0x0F00 for x in range(100, 106))
+    assert all(used[x] == 0x0300 for x in range(106, 111))
+    assert [timeline.busy[x] for x in range(103, 106)] == [False, False, True]
+    used = run_cycles(timeline, 111, 113, {x: (0x40, False) for x in range(111, 114)}, done={112})
+    assert (used[112], used[113]) == (0x0300, 0x0300)
+    assert cache.mode == Mode(8, 0x0300, 0xFC00) and cache.walk is None
+
+
+def test_walk_end_gives_new_ways_to_the_next_lookup():
+    cache, timeline = timed_cache(Mode(8, 0x0F00, 0xF000))
+    timeline.frame_start(100, FrameSettings(8, 0x0700, 0xF800))
+    run_cycles(timeline, 100, 110)
+    used = run_cycles(timeline, 111, 114, {x: (0x40, True) for x in range(111, 115)}, done={112})
+    assert (used[111], used[112], used[113]) == (0xF000, 0xF000, 0xF800)
+
+
+def test_walk_after_a_walk_begins_at_its_end():
+    # a frame start met by the running hand-over: the masks follow once it ends
+    cache, timeline = timed_cache(Mode(8, 0x0F00, 0xF000))
+    timeline.frame_start(100, FrameSettings(8, 0x0300, 0xFC00))
+    run_cycles(timeline, 100, 109)
+    timeline.frame_start(110, FrameSettings(10, 0x0C00, 0xF000))
+    used = run_cycles(timeline, 110, 125, {x: (0x40, False) for x in range(110, 126)}, done={120})
+    assert cache.deferred == 1 and timeline.kept == 10
+    assert timeline.begun == [104, 120]
+    assert used[120] == 0x0300 and used[121] == 0x0300 and used[122] == 0x0000
+    assert timeline.busy[120] is False and timeline.busy[121] is True
+
+
+def test_ratio_decision_walk_from_five_cycles_after_the_last_lookup():
+    ratio = RatioController(thr_low=32, thr_high=96, interval=4)
+    cache, timeline = timed_cache(Mode(8, 0, 0), ratio)
+    lookups = {x: (0x40, True) for x in (200, 201, 202, 203)}
+    lookups.update({x: (0x80, False) for x in range(204, 210)})
+    used = run_cycles(timeline, 200, 209, lookups)
+    assert ratio.decisions == [RATIO_1_3] and timeline.begun == [206]
+    assert used[207] == 0x0F00 and used[208] == 0x0300
+
+
+def test_no_walk_begins_while_a_frame_start_applies():
+    # a decision landing in the cycle after the pin waits for the sampled modes, and takes them
+    ratio = RatioController(thr_low=32, thr_high=96, interval=4)
+    cache, timeline = timed_cache(Mode(8, 0, 0), ratio)
+    timeline.frame_start(302, FrameSettings(10, 0, 0, KEEP))
+    run_cycles(timeline, 296, 310, {x: (0x40, True) for x in range(297, 301)})
+    assert timeline.begun == [306]
+    assert cache.walk.new == Mode(10, *ratio_masks(10, RATIO_1_3))
+
+
+def disable_at(offset):
+    """Kept ratio after a frame start that disables the controller, offset cycles after the
+    cycle in which the interval's last lookup leaves the compare stage."""
+    ratio = RatioController(thr_low=32, thr_high=96, interval=4)
+    cache, timeline = timed_cache(Mode(8, 0x0F00, 0xF000), ratio)
+    last = 404
+    timeline.frame_start(last + offset, FrameSettings(8, 0x0F00, 0xF000, None))
+    run_cycles(timeline, 400, 420, {x: (0x40, True) for x in range(last - 3, last + 1)})
+    return cache.share_log2, len(ratio.decisions)
+
+
+def test_disable_keeps_every_decision_of_a_counted_interval():
+    # the controller counts under the active set of each lookup's cycle, new from the pin + 2
+    assert disable_at(-3) == (RATIO_1_1, 0)
+    assert disable_at(-2) == (RATIO_1_1, 0)
+    for offset in (-1, 0, 1, 2):
+        assert disable_at(offset) == (RATIO_1_3, 1)
+
+
+def test_decision_uses_the_thresholds_of_its_last_lookup():
+    ratio = RatioController(thr_low=32, thr_high=96, interval=4)
+    cache, timeline = timed_cache(Mode(8, 0x0F00, 0xF000), ratio)
+    timeline.frame_start(502, FrameSettings(8, 0x0F00, 0xF000, (0, 0, 4)))
+    run_cycles(timeline, 500, 510, {x: (0x40, True) for x in range(500, 504)})
+    assert ratio.decisions == [RATIO_1_3]
 
 
 # hand-over walks

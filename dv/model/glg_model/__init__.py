@@ -4,4 +4,4 @@ from .cube import CubeLayout, skew_quad, SKEWS
 from .addrmap import AddressMap, PartitionMode, Target, OKAY, EXOKAY, SLVERR, DECERR
 from .model import GlgModel, burst_beats, merge_bresp, read_bytes, write_bytes, FIXED, INCR, WRAP
 from .atomics import amo_compute, amo_malformed, AMO_NAMES
-from .cache import Lookup, Mode, PartitionCache, RatioController, cache_ways, ratio_masks
+from .cache import KEEP, FrameSettings, Lookup, Mode, ModeTimeline, PartitionCache, RatioController, cache_ways, ratio_masks

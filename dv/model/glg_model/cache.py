@@ -147,14 +147,15 @@ class RatioController:
         return RATIO_1_1
 
     def count(self, miss):
+        """Counts one lookup; returns the decision when it ends an interval, else None."""
         self.lookups += 1
         self.misses += int(miss)
         if self.lookups != self.interval:
-            return False
-        self.share_log2 = self.decide(self.lookups, self.misses)
-        self.decisions.append(self.share_log2)
+            return None
+        share = self.decide(self.lookups, self.misses)
+        self.decisions.append(share)
         self.lookups = self.misses = 0
-        return True
+        return share
 
 
 class Walk:
@@ -236,11 +237,13 @@ class PartitionCache:
         self.sets = [TagSet() for _ in range(sets)]
         self.ratio = ratio
         self.kept_share = RATIO_1_1
+        # a timed bench lets decisions land and samples the ratio enable itself (ModeTimeline)
+        self.timed = False
+        self.ratio_sampled = None
+        self.decided = []
         self.requested = mode or Mode()
         self.mode = self.wanted()
         self.walk = None
-        self.last_walk = None
-        self.after_done = 0
         self.done = []
         self.deferred = 0
         self.problems = []
@@ -248,28 +251,29 @@ class PartitionCache:
         self.writebacks = []
 
     # modes and hand-over
+    @property
+    def share_log2(self):
+        return self.ratio.share_log2 if self.ratio is not None else self.kept_share
+
     def wanted(self):
-        if self.ratio is None:
+        use_ratio = self.ratio is not None if self.ratio_sampled is None else self.ratio_sampled
+        if not use_ratio:
             return self.requested
         split = self.requested.split
-        return Mode(split, *ratio_masks(split, self.ratio.share_log2))
+        return Mode(split, *ratio_masks(split, self.share_log2))
+
+    def land(self, share):
+        """A ratio decision takes effect. With the controller disabled since the decision it
+        becomes the kept ratio."""
+        if self.ratio is not None:
+            self.ratio.share_log2 = share
+        else:
+            self.kept_share = share
 
     def class_ways(self, accel):
         if self.walk is not None:
             return self.walk.during(accel)
         return self.mode.ways(accel)
-
-    def allowed_ways(self, accel):
-        """Class ways a lookup may use; the switch to the walk's masks is seen a few
-        cycles after the model starts the walk, and the end of a walk a few cycles after
-        the hand-over ends, so the masks before each switch are allowed too."""
-        if self.walk is not None:
-            allowed = {self.walk.old.ways(accel), self.walk.during(accel)}
-        else:
-            allowed = {self.mode.ways(accel)}
-        if self.last_walk is not None and self.after_done > 0:
-            allowed.add(self.last_walk.during(accel))
-        return allowed
 
     def set_ratio(self, enable, thr_low=32, thr_high=96, interval=1024):
         """Ratio registers applied by a frame start. Only a reset returns the ratio to 1:1, so
@@ -349,11 +353,10 @@ class PartitionCache:
                 if walk.leaving >> way & 1 and tags.valid[way]:
                     self.problems.append(("line left in a way that leaves the cache", index, way))
         self.done.append(walk)
-        self.last_walk = walk
-        self.after_done = 4
         self.mode = walk.new
         self.walk = None
-        self._maybe_start()
+        if not self.timed:
+            self._maybe_start()
 
     def walk_all(self):
         """Run every pending walk to its end; returns the sectors written back."""
@@ -363,24 +366,16 @@ class PartitionCache:
                 if (index, way) in self.walk.remaining:
                     written += self.walk_step(index, way)
             self.handover_done()
-            self.after_done = 0
         return written
-
-    def tick(self):
-        if self.after_done:
-            self.after_done -= 1
 
     # lookups
     def lookup(self, dsec, kind, alloc, accel, class_ways=None):
-        """One tag lookup. class_ways, when a monitor gives it, is checked
-        against the ways the class may use at this point."""
+        """One tag lookup. class_ways, when a timed bench gives it, replaces
+        the ways of the current walk state (see ModeTimeline)."""
         line, sector = dsec // LINE_SECTORS, dsec % LINE_SECTORS
         tags = self.sets[line % self.nsets]
         if class_ways is None:
             class_ways = self.class_ways(accel)
-        elif class_ways not in self.allowed_ways(accel):
-            self.problems.append(("illegal class ways", accel, class_ways,
-                                  sorted(self.allowed_ways(accel))))
         can_alloc = alloc and class_ways != 0
         wants = can_alloc or kind == ATOMIC
         result = Lookup(self.part, dsec, kind, alloc, accel)
@@ -388,7 +383,11 @@ class PartitionCache:
 
         if self.ratio is not None and accel:
             present = way is not None and tags.sector_valid[way] >> sector & 1
-            if self.ratio.count(not present):
+            share = self.ratio.count(not present)
+            if share is not None and self.timed:
+                self.decided.append(share)
+            elif share is not None:
+                self.land(share)
                 self._maybe_start()
 
         # line present
@@ -451,3 +450,146 @@ class PartitionCache:
             for way in range(WAYS):
                 if tags.valid[way]:
                     yield from tags.dirty_sectors(way)
+
+
+KEEP = "keep"
+
+
+@dataclass
+class FrameSettings:
+    """An armed partition set as a frame start applies it to the cache. ratio is
+    (thr_low, thr_high, interval), None for a disabled controller, or KEEP."""
+
+    split: int
+    cpu_mask: int
+    acc_mask: int
+    ratio: object = KEEP
+
+
+class ModeTimeline:
+    """Cycle timing of the mode changes of one partition cache, as the interface
+    specification gives it (Hand-over and ratio).
+
+    Cycles are numbered at the block's pins. In every cycle x a bench calls
+    class_ways() and lookup() for each lookup and walk_step() for each step
+    leaving the compare stage in x, then end_cycle(x) with the hand-over end and
+    HANDOVER_BUSY of that cycle. The end of a hand-over is taken from the bench,
+    because it waits on DRAM and port traffic; everything else is predicted, and
+    HANDOVER_BUSY is checked against the prediction in every cycle.
+
+    A lookup in cycle x uses the class ways of cycle x - 1. A walk that begins
+    in cycle s sets HANDOVER_BUSY from s + 1, so its ways apply from s + 2.
+    """
+
+    REGS_LAG = 1
+    SAMPLE_LAG = 3
+    RATIO_LAG = 3
+
+    def __init__(self, cache):
+        self.cache = cache
+        cache.timed = True
+        cache.ratio_sampled = cache.ratio is not None
+        self.split = cache.requested.split
+        self.cpu_mask = cache.requested.cpu_mask
+        self.acc_mask = cache.requested.acc_mask
+        self.ratio_enable = cache.ratio is not None
+        self.kept = None
+        self.frames = []
+        self.landing = []
+        self.starting = None
+        self.busy = {}
+        self.begun = []
+
+    def frame_start(self, pin, settings):
+        """A frame start pulse at the block's input in cycle pin; settings is None when the
+        partition's set is not armed."""
+        self.frames.append((pin, settings))
+
+    @property
+    def handover_ways(self):
+        """Ways the active split gives to the scratchpad while the cache still holds them."""
+        return cache_ways(self.cache.mode.split) & ~cache_ways(self.split)
+
+    @property
+    def quiet(self):
+        """No walk running or due, and no frame start or decision still to act."""
+        return self.cache.walk is None and self.starting is None and not self.frames and not self.landing
+
+    def blocked(self, cycle):
+        return any(pin + 1 <= cycle <= pin + 3 for pin, _ in self.frames)
+
+    def class_ways(self, accel, seen=None, cycle=None):
+        """Class ways of a lookup leaving the compare stage now; a differing seen value is a problem."""
+        expected = self.cache.class_ways(accel)
+        if seen is not None and seen != expected:
+            self.cache.problems.append(("class ways", cycle, "accelerator" if accel else "cpu",
+                                        "0x%04x" % seen, "0x%04x expected" % expected))
+        return expected
+
+    def walk_step(self, index, way):
+        return self.cache.walk_step(index, way)
+
+    def end_cycle(self, cycle, done=False, busy=None):
+        cache = self.cache
+        self.frames = [frame for frame in self.frames if frame[0] + self.SAMPLE_LAG >= cycle]
+        for share in cache.decided:
+            self.landing.append((cycle + self.RATIO_LAG, share))
+        cache.decided = []
+
+        if done:
+            if cache.walk is None:
+                cache.problems.append(("hand-over ends without a walk", cycle))
+            else:
+                cache.handover_done()
+        if self.starting is not None and self.starting[0] == cycle:
+            cache.walk = Walk(cache.mode, self.starting[1], cache.nsets)
+            self.begun.append(cycle - 1)
+            self.starting = None
+        self.busy[cycle] = cache.walk is not None
+        self.busy.pop(cycle - 8, None)
+        if busy is not None and bool(busy) != self.busy[cycle]:
+            cache.problems.append(("HANDOVER_BUSY", cycle, int(busy), "expected %d" % self.busy[cycle]))
+
+        for pin, settings in self.frames:
+            if pin + self.REGS_LAG == cycle:
+                self._apply(pin, settings)
+            if pin + self.SAMPLE_LAG == cycle:
+                cache.requested = Mode(self.split, self.cpu_mask, self.acc_mask)
+                cache.ratio_sampled = self.ratio_enable
+
+        for due, share in self.landing:
+            if due == cycle:
+                cache.land(share)
+        self.landing = [entry for entry in self.landing if entry[0] > cycle]
+
+        if cache.walk is None and self.starting is None and not self.blocked(cycle):
+            want = cache.wanted()
+            if want != cache.mode:
+                self.starting = (cycle + 1, want)
+
+    def _apply(self, pin, settings):
+        """The active set after a frame start, seen from the cycle after next. A split that
+        differs from the active one is kept back while a hand-over runs in the cycle after the pin."""
+        cache = self.cache
+        met = self.busy.get(pin + 1, False)
+        if settings is None:
+            if self.kept is not None and met:
+                cache.deferred += 1
+            elif self.kept is not None:
+                self.split, self.kept = self.kept, None
+            return
+        if met:
+            if settings.split != self.split:
+                self.kept = settings.split
+                cache.deferred += 1
+            else:
+                self.kept = None
+        else:
+            self.split, self.kept = settings.split, None
+        self.cpu_mask, self.acc_mask = settings.cpu_mask, settings.acc_mask
+        if settings.ratio is None:
+            self.ratio_enable = False
+            cache.set_ratio(False)
+        elif settings.ratio is not KEEP:
+            self.ratio_enable = True
+            cache.set_ratio(True, *settings.ratio)

@@ -192,9 +192,6 @@ class CachedPartition:
     def frame_start(self, split, cpu_mask, acc_mask, busy=None):
         self.cache.frame_start(split, cpu_mask, acc_mask, busy)
 
-    def tick(self):
-        self.cache.tick()
-
     def handover_done(self):
         self.cache.handover_done()
 
