@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
 from glg_model import REDUCED  # noqa: E402
-from glg_model.cache import ATOMIC, READ, WAYS, WRITE, RatioController  # noqa: E402
+from glg_model.cache import ATOMIC, READ, WAYS, WRITE, FrameSettings, ModeTimeline, RatioController  # noqa: E402
 from glg_model.cache_data import FULL_STRB, CachedPartition, Request  # noqa: E402
 
 SETS = REDUCED.sets
@@ -65,6 +65,7 @@ class Env:
         self.ratio = ratio
         self.ratio_seen = []
         self.model = CachedPartition(SETS, split, cpu_mask, acc_mask, ratio)
+        self.frame_settings = None
         self.writebacks = []
         self.events = []
         self.bank_hits = 0
@@ -95,6 +96,16 @@ class Env:
         self.drain_level = 0
         self.drain_cycles = 0
         self.sp_hold = False
+
+    @property
+    def model(self):
+        return self._model
+
+    @model.setter
+    def model(self, model):
+        """A new reference starts with a new mode timeline, as after a reset."""
+        self._model = model
+        self.timeline = ModeTimeline(model.cache)
 
     # setup
     async def start(self):
@@ -297,6 +308,7 @@ class Env:
         self.cpu_mask = self.cpu_mask if cpu_mask is None else cpu_mask
         self.acc_mask = self.acc_mask if acc_mask is None else acc_mask
         await RisingEdge(dut.clk)
+        self.frame_settings = FrameSettings(wanted, self.cpu_mask, self.acc_mask)
         dut.frame_start.value = 1
         self.epoch += 1
         self.frame_hold = 2
@@ -315,7 +327,6 @@ class Env:
         dut.acc_mask.value = self.acc_mask
         await RisingEdge(dut.clk)
         await ReadOnly()
-        self.model.frame_start(self.split, self.cpu_mask, self.acc_mask)
         return busy
 
     async def wait_handover(self, limit=20000):
@@ -323,7 +334,7 @@ class Env:
         for _ in range(limit):
             await RisingEdge(dut.clk)
             await ReadOnly()
-            if not int(dut.handover_busy.value) and self.model.walk is None:
+            if not int(dut.handover_busy.value) and self.timeline.quiet:
                 return
         raise AssertionError("hand-over never ended")
 
@@ -349,7 +360,8 @@ class Env:
         if req is None or req.expected is not None:
             self.errors.append(f"cycle {self.cycle}: lookup of {key} not outstanding")
             return
-        req.expected = self.model.arrive(req, int(cache.class_ways.value))
+        ways = self.timeline.class_ways(req.accel, int(cache.class_ways.value), self.cycle)
+        req.expected = self.model.arrive(req, ways)
 
     def check_response(self, key, got):
         req = self.outstanding.pop(key, None)
@@ -416,19 +428,21 @@ class Env:
                 if int(cache.evict_valid.value):
                     evicted = int(cache.evict_tag.value) * SETS + line % SETS
                 self.events.append((self.look_accel(), line, victim, evicted))
-            self.model.tick()
+            if int(dut.frame_start.value):
+                self.timeline.frame_start(self.cycle - 1, self.frame_settings)
             if int(cache.c_valid.value) and int(cache.c_walk.value) and \
                     int(cache.evict_owned.value) and not int(cache.advance.value):
                 self.owned_waits += 1
-            if int(dut.handover_done.value):
+            done = bool(int(dut.handover_done.value))
+            if done:
                 self.done_cycles.append(self.cycle)
-                self.model.handover_done()
                 if self.bound():
                     self.errors.append(f"cycle {self.cycle}: hand-over ended with {self.bound()} "
                                        f"sectors bound before the frame start not done")
             if int(cache.ratio_decided.value):
                 self.ratio_seen.append(int(cache.ratio.value))
             self.lookup()
+            self.timeline.end_cycle(self.cycle, done=done, busy=int(dut.handover_busy.value))
             if int(dut.violations.value):
                 self.errors.append(f"dram model violation {int(dut.first_violation.value)}")
             self.observe()
@@ -1109,7 +1123,7 @@ async def test_handover_grow(dut):
     await ClockCycles(dut.clk, 10)
     busy = await env.frame_start(split=8)
     assert not busy
-    env.sp_refused = env.model.handover_ways
+    env.sp_refused = env.timeline.handover_ways
     assert env.sp_refused == 0x00F0
 
     # scratchpad accesses to the leaving rows, and cache traffic during the walk
@@ -1197,7 +1211,7 @@ async def test_handover_frame_during_walk(dut):
     dut._log.info(f"walks {[hex(t.walked) for t in env.model.done]}")
     assert [t.walked for t in env.model.done] == [0x00F0, 0x1000, 0x0300]
     assert len(env.walk_steps) == SETS * 7
-    assert env.deferred_seen == 1 and env.model.deferred == 0
+    assert env.deferred_seen == 1 and env.model.deferred == 1
     await cached_finish(env, sectors_of(lines))
 
 
