@@ -16,9 +16,8 @@ sys.path.insert(0, os.path.join(HERE, "..", "common"))
 from apb import ApbMaster  # noqa: E402
 from glg_model import FULL, REDUCED, GlgModel, burst_beats, merge_bresp  # noqa: E402
 from glg_model.addrmap import DECERR, OKAY, SLVERR  # noqa: E402
-from glg_model.cache import PartitionCache  # noqa: E402
+from glg_model.cache import KEEP, FrameSettings, ModeTimeline, PartitionCache  # noqa: E402
 from glg_model.dram import dram_sector  # noqa: E402
-from glg_model.params import WAYS  # noqa: E402
 
 CLOCK_NS = 10
 RESP_NAMES = {OKAY: "OKAY", 1: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
@@ -342,9 +341,6 @@ class DramMonitor:
                     self.log.append((self.env.cycle, c, "WR" if is_write else "RD", dsec))
 
 
-KEEP = "keep"
-
-
 class LookupMonitor:
     """Lookups and walk steps as they leave the compare stage of each partition's tag pipeline,
     fed in that order to a tag model, and the DRAM reads and writes it predicts against the
@@ -352,17 +348,11 @@ class LookupMonitor:
 
     Requests are taken at the lane into the cache and walk steps at the walk port of the tag
     pipeline, and each is matched with its exit from the compare stage, where it acts. The class
-    ways a lookup allocates in are read from the walk unit and must be the model's, or, within
-    GRACE cycles of a change in the model, the ones it replaced, because the specification does
-    not fix the cycle at which a lookup first sees masks that a frame start, a ratio decision or
-    the end of a walk changes.
+    ways a lookup allocates in are read from the walk unit and must be exactly those the model's
+    mode timeline gives for that cycle. HANDOVER_BUSY is checked against the timeline in every
+    cycle, and only the end of each hand-over is taken from the design.
     """
 
-    # the cache samples new modes two cycles after the frame start pulse
-    SAMPLE_LAG = 2
-    # a ratio decision takes effect three cycles after the lookup that ends the interval
-    RATIO_LAG = 3
-    GRACE = 6
     QUIET = 300
 
     def __init__(self, env):
@@ -375,9 +365,7 @@ class LookupMonitor:
         self.seen_writes = Counter()
         self.lookups = 0
         self.steps = 0
-        self.stepless = 0
-        self.late = 0
-        self.lag = 0
+        self.walks = 0
         self.compared = 0
         self.dropped = 0
         self.reset_state()
@@ -387,7 +375,7 @@ class LookupMonitor:
         self.lanes = [mss.xb_dram_lane[k] for k in range(b.parts)]
         caches = [mss.g_part[k].u_partition.u_cache for k in range(b.parts)]
         self.tags = [cache.u_tag for cache in caches]
-        self.walks = [cache.u_walk for cache in caches]
+        self.walk_units = [cache.u_walk for cache in caches]
         self.handover = [cache.handover_busy for cache in caches]
         self.done = [cache.handover_done for cache in caches]
         row_w = 4 + (b.sets - 1).bit_length()
@@ -401,20 +389,17 @@ class LookupMonitor:
         cocotb.start_soon(self._run())
 
     def reset_state(self):
-        """Tag models and mode tracking as a reset leaves them; predictions not yet checked are dropped."""
+        """Tag models and mode timelines as a reset leaves them; predictions not yet checked are dropped."""
         parts = self.build.parts
         if self.env.dram_monitor is not None and hasattr(self, "caches"):
             self.dropped += self.pending()
+        if hasattr(self, "timelines"):
+            self.walks += sum(len(timeline.begun) for timeline in self.timelines)
         self.caches = [PartitionCache(self.build.sets, part) for part in range(parts)]
+        self.timelines = [ModeTimeline(cache) for cache in self.caches]
         self.armed = {}
-        self.starts = []
-        self.busy = [0] * parts
-        self.split = [WAYS] * parts
-        self.kept = [None] * parts
         self.arrivals = [deque() for _ in range(parts)]
         self.entered = [deque() for _ in range(parts)]
-        self.began = [None] * parts
-        self.history = [deque([(0, 0, 0)]) for _ in range(parts)]
         self.reads.clear()
         self.writes.clear()
         if self.env.dram_monitor is not None:
@@ -427,70 +412,10 @@ class LookupMonitor:
     def arm(self, part, split, cpu_mask, acc_mask, ratio=KEEP):
         """Modes programmed for the next frame start; ratio is (thr_low, thr_high, interval), None
         for a disabled controller, or KEEP when the ratio registers are left as they are."""
-        self.armed[part] = (split, cpu_mask, acc_mask, ratio)
+        self.armed[part] = FrameSettings(split, cpu_mask, acc_mask, ratio)
 
     def error(self, text):
         self.env.errors.append("cycle %d: %s" % (self.env.cycle, text))
-
-    # class ways in force
-    def note_masks(self, part, cycle, masks=None):
-        cache = self.caches[part]
-        if masks is None:
-            masks = (cache.class_ways(False), cache.class_ways(True))
-        history = self.history[part]
-        if history[-1][1:] != masks:
-            history.append((cycle,) + masks)
-        while len(history) > 1 and history[1][0] <= cycle - self.GRACE:
-            history.popleft()
-
-    def allowed(self, part, accel):
-        return {entry[2 if accel else 1] for entry in self.history[part]}
-
-    # mode changes
-    def apply(self, part, settings, cycle):
-        """Called two cycles after the pin, when self.busy holds HANDOVER_BUSY of the cycle after
-        it: a split differing from the active one is kept back during a hand-over and applied by
-        the next frame start without one. settings is None for a partition with only a kept split."""
-        cache = self.caches[part]
-        if settings is None:
-            split, cpu_mask, acc_mask, ratio = self.kept[part], cache.requested.cpu_mask, cache.requested.acc_mask, KEEP
-        else:
-            split, cpu_mask, acc_mask, ratio = settings
-        if self.busy[part] and split != self.split[part]:
-            self.kept[part] = split
-            split = self.split[part]
-        else:
-            self.kept[part] = None
-            self.split[part] = split
-        if ratio is None:
-            cache.set_ratio(False)
-        elif ratio is not KEEP:
-            cache.set_ratio(True, *ratio)
-        # no walk starts in the three cycles after the pin, so one that a ratio decision or the
-        # end of the previous walk would begin there waits and takes the new modes with it
-        walk = cache.walk
-        cache.frame_start(split, cpu_mask, acc_mask, busy=False)
-        if self.began[part] is not None and self.began[part] > cycle - self.SAMPLE_LAG:
-            cache.replan()
-        self.started(part, walk, cycle)
-
-    def started(self, part, before, cycle):
-        """Notes the cycle from which a walk the model has just begun runs in the hardware."""
-        if self.caches[part].walk is not None and self.caches[part].walk is not before:
-            self.began[part] = cycle
-        self.note_masks(part, cycle)
-
-    def end_handover(self, part, cycle):
-        cache = self.caches[part]
-        walk = cache.walk
-        if walk is None:
-            self.stepless += 1
-            return
-        cache.handover_done()
-        # the next walk may begin a few cycles later, so the modes it leaves are in force meanwhile
-        if cache.walk is not None:
-            self.note_masks(part, cycle, (walk.new.ways(False), walk.new.ways(True)))
-        self.started(part, walk, cycle)
 
     def predict_writes(self, part, dsecs):
         for dsec in dsecs:
@@ -505,21 +430,12 @@ class LookupMonitor:
         cache = self.caches[part]
         dsec = req["dsec"]
         accel = bool(req["accel"])
-        if class_ways not in self.allowed(part, accel):
-            self.error("partition %d lookup of sector 0x%x allocates in ways 0x%04x, the model allows %s"
-                       % (part, dsec, class_ways, ["0x%04x" % w for w in sorted(self.allowed(part, accel))]))
-        elif class_ways != cache.class_ways(accel):
-            entries = list(self.history[part])
-            index = max(i for i, entry in enumerate(entries) if entry[2 if accel else 1] == class_ways)
-            if index + 1 < len(entries):
-                self.late += 1
-                self.lag = max(self.lag, cycle - entries[index + 1][0])
-        walk = cache.walk
-        decisions = len(cache.ratio.decisions) if cache.ratio is not None else 0
-        result = cache.lookup(dsec, req["kind"], bool(req["alloc"]), accel, class_ways)
+        expected = self.timelines[part].class_ways(accel)
+        if class_ways != expected:
+            self.error("partition %d lookup of sector 0x%x allocates in %s ways 0x%04x, the model gives 0x%04x"
+                       % (part, dsec, "accelerator" if accel else "cpu", class_ways, expected))
+        result = cache.lookup(dsec, req["kind"], bool(req["alloc"]), accel, expected)
         self.lookups += 1
-        if cache.ratio is not None and len(cache.ratio.decisions) != decisions:
-            self.started(part, walk, cycle + self.RATIO_LAG)
         if result.fetch:
             self.reads[(part, dsec)] += 1
         if result.dram_write:
@@ -546,7 +462,7 @@ class LookupMonitor:
         shown = self.unpack(int(tag.c_req.value))
         if any(shown[name] != req[name] for name in ("dsec", "kind", "alloc", "accel")):
             self.error("partition %d: request %s entered, %s looked up" % (part, req, shown))
-        walk = self.walks[part]
+        walk = self.walk_units[part]
         ways = int((walk.acc_ways if req["accel"] else walk.cpu_ways).value)
         self.lookup(part, req, cycle, ways)
 
@@ -563,28 +479,25 @@ class LookupMonitor:
             if in_reset:
                 in_reset = False
                 self.reset_state()
-            kept = {part: None for part in range(self.build.parts) if self.kept[part] is not None}
-            if int(dut.frame_start.value) and (self.armed or kept):
-                self.starts.append((cycle + self.SAMPLE_LAG, {**kept, **self.armed}))
+            if int(dut.frame_start.value):
+                for part, timeline in enumerate(self.timelines):
+                    timeline.frame_start(cycle, self.armed.get(part))
                 self.armed = {}
-            while self.starts and self.starts[0][0] <= cycle:
-                when, armed = self.starts.pop(0)
-                for part, settings in armed.items():
-                    self.apply(part, settings, when)
             for part in range(self.build.parts):
-                self.caches[part].tick()
-                if int(self.done[part].value):
-                    self.end_handover(part, cycle)
-                self.busy[part] = int(self.handover[part].value)
                 tag = self.tags[part]
                 if int(tag.c_valid.value) and int(tag.c_advance.value):
                     self.leave_compare(part, cycle)
+                timeline = self.timelines[part]
+                timeline.end_cycle(cycle, done=bool(int(self.done[part].value)),
+                                   busy=int(self.handover[part].value))
+                for problem in self.caches[part].problems:
+                    self.error("partition %d tag model: %s" % (part, problem))
+                self.caches[part].problems.clear()
                 if int(tag.walk_valid.value) and int(tag.walk_ready.value):
                     self.entered[part].append((int(tag.walk_set.value), int(tag.walk_way.value)))
                 lane = self.lanes[part]
                 if int(lane.valid.value) and int(lane.ready.value):
                     self.arrivals[part].append(self.unpack(int(lane.req.value)))
-                self.note_masks(part, cycle)
 
     async def check(self):
         """Wait until the DRAM pins are quiet, then compare the commands since the last check with the
@@ -640,9 +553,10 @@ class LookupMonitor:
         of commands after the last check, or dropped by a reset before one, count as not compared."""
         total = self.compared + self.dropped + self.pending()
         share = 100.0 * self.compared / total if total else 0.0
-        log.info("lookup monitor: %d lookups, %d walk steps, %d stepless hand-overs, %d lookups in the ways "
-                 "before a change (up to %d cycles after it), compared %d of %d DRAM-space sector counts (%.1f%%)",
-                 self.lookups, self.steps, self.stepless, self.late, self.lag, self.compared, total, share)
+        walks = self.walks + sum(len(timeline.begun) for timeline in self.timelines)
+        log.info("lookup monitor: %d lookups checked against the model's class ways, %d walk steps, %d walks "
+                 "begun, compared %d of %d DRAM-space sector counts (%.1f%%)",
+                 self.lookups, self.steps, walks, self.compared, total, share)
         return share
 
 
