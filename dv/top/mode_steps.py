@@ -79,8 +79,14 @@ class Modes:
 
     async def frame(self):
         """Pulse frame start; requests issued after this returns decode with the new modes."""
+        cycle, _ = await self.env.pulse("frame_start")
+        self.applied()
+        await self.env.clocks(3)
+        return cycle
+
+    def applied(self):
+        """The armed sets as the model takes them at a frame start pulse."""
         env = self.env
-        cycle, _ = await env.pulse("frame_start")
         model = env.model
         for part, (mode, ratio) in self.parts.items():
             if ratio is None and mode.split > model.modes[part].split:
@@ -94,8 +100,6 @@ class Modes:
                 model.accel[p] = bool(accel >> p & 1)
         self.parts = {}
         self.classes = None
-        await env.clocks(3)
-        return cycle
 
 
 def cache_mode(split, cpu, acc, base=None):

@@ -5,7 +5,8 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from glg_env import TestFailure
-from glg_model import CubeLayout, PartitionMode
+from glg_model import CubeLayout, Mode, PartitionMode, RatioController, ratio_masks
+from glg_model.cache import RATIO_1_3, RATIO_1_7
 from glg_model.addrmap import OKAY
 from glg_model.params import SRAM_CUBE_BASE
 from mode_steps import (
@@ -16,6 +17,9 @@ from mode_steps import (
     SEEDS,
     STATUS,
     HANDOVER_BUSY_BIT,
+    WAY_INTERVAL,
+    WAY_MASK,
+    WAY_RATIO,
     Modes,
     cache_mode,
     dram_load,
@@ -591,6 +595,149 @@ async def ratio_walks_three_ratios(dut):
             await env.drain()
 
     await each_seed(dut, body, lookups=True)
+
+
+@cocotb.test()
+async def ratio_decision_at_disable(dut):
+    """a frame start that disables the ratio controller two cycles before to three cycles after the interval's last lookup leaves the compare stage"""
+    env = await started(dut, 53, backpressure=False)
+    monitor = env.monitor_lookups()
+    b, model = env.build, env.model
+    modes = Modes(env)
+    cpu, acc = 0x0F00, 0xF000
+    interval = 8
+    cache = dut.u_mss.g_part[0].u_partition.u_cache
+    compares = []
+    handshakes = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            tag = cache.u_tag
+            if int(tag.c_valid.value) and int(tag.c_advance.value) and not int(tag.c_walk.value):
+                if monitor.unpack(int(tag.c_req.value))["accel"]:
+                    compares.append(env.cycle)
+            if int(dut.s2_axi_arvalid.value) and int(dut.s2_axi_arready.value):
+                handshakes.append(env.cycle)
+
+    async def idle():
+        await env.clocks(8)
+        while (await env.apb.read_ok(STATUS)) >> HANDOVER_BUSY_BIT & 1:
+            await env.clocks(16)
+
+    async def check_active(ratio_word, interval_word):
+        want = {SPLIT: 8, WAY_MASK: cpu | acc << 16, WAY_RATIO: ratio_word, WAY_INTERVAL: interval_word}
+        for offset, value in want.items():
+            active = await env.apb.read_ok(part_reg(0, offset) + 0x400)
+            if active != value:
+                raise TestFailure("active register 0x%03x holds 0x%x, 0x%x was armed" % (offset, active, value))
+
+    async def check_ways(what):
+        expected = monitor.caches[0].mode
+        seen = int(cache.u_walk.cpu_ways.value), int(cache.u_walk.acc_ways.value)
+        if seen != (expected.ways(False), expected.ways(True)):
+            raise TestFailure("%s: class ways 0x%04x and 0x%04x, the model has 0x%04x and 0x%04x"
+                              % ((what,) + seen + (expected.ways(False), expected.ways(True))))
+
+    def thresholds(target, lookups, misses):
+        for low, high in ((80, 96), (32, 96), (16, 32)):
+            if RatioController(low, high, lookups).decide(lookups, misses) == target:
+                return low, high
+        raise TestFailure("no thresholds decide ratio %d" % target)
+
+    cocotb.start_soon(watch())
+    await modes.part(0, cache_mode(8, cpu, acc), ratio=(False, 32, 96, interval))
+    await modes.port_classes(accel=1 << 2)
+    await modes.frame()
+    await idle()
+
+    latency = None
+    for case, offset in enumerate(range(-2, 4)):
+        base = 1024 * (case + 1)
+        timed = monitor.caches[0]
+        before = timed.share_log2
+        target = RATIO_1_7 if before != RATIO_1_7 else RATIO_1_3
+        low, high = thresholds(target, interval, 2)
+
+        # dirty cpu lines, then the controller enabled with a fresh interval
+        for j in range(4):
+            await env.wait_txn(access(env, 0, dram_addr(b, 0, base + 16 * j + j, j % 4), write=True))
+        await modes.part(0, cache_mode(8, cpu, acc), ratio=(True, low, high, interval))
+        await modes.frame()
+        await idle()
+
+        # two line misses and hits up to the interval's last lookup
+        lines = [dram_addr(b, 0, base + 100 + 17 * j, 0) for j in range(2)]
+        for k in range(interval - 1):
+            write = k < 2 or k % 2 == 1
+            mark = len(handshakes)
+            await env.wait_txn(access(env, 2, lines[k % 2], write=write))
+            if not write:
+                measured = compares[-1] - handshakes[mark]
+                if latency is not None and measured != latency:
+                    raise TestFailure("accelerator read reached the compare stage %d cycles after its AR, %d before"
+                                      % (measured, latency))
+                latency = measured
+        await modes.part(0, cache_mode(8, cpu, acc), ratio=(False, low, high, interval))
+        await env.clocks(4)
+
+        # the last lookup, with the frame start placed from its AR handshake
+        mark = len(handshakes)
+        txn = access(env, 2, lines[1], write=False)
+        while len(handshakes) == mark:
+            await RisingEdge(dut.clk)
+        pin_wanted = handshakes[mark] + latency + offset
+        if env.cycle >= pin_wanted - 1:
+            raise TestFailure("AR handshake in cycle %d leaves no time for a frame start in cycle %d"
+                              % (handshakes[mark], pin_wanted))
+        while env.cycle < pin_wanted - 1:
+            await RisingEdge(dut.clk)
+        pin, _ = await env.pulse("frame_start")
+        modes.applied()
+        await env.wait_txn(txn)
+        last = compares[-1]
+        if pin != pin_wanted or pin - last != offset:
+            raise TestFailure("frame start in cycle %d and last lookup in cycle %d, %d cycles apart wanted"
+                              % (pin, last, offset))
+        await idle()
+        counted = offset >= -1
+        kept = timed.share_log2
+        env.dut._log.info("frame start %d cycles after the interval's last lookup (cycle %d): decision %s, ratio "
+                          "1:%d kept, 1:%d before", offset, last, "counted" if counted else "not counted",
+                          (1 << kept) - 1, (1 << before) - 1)
+        if kept != (target if counted else before):
+            raise TestFailure("the model keeps ratio 1:%d, the specification gives 1:%d"
+                              % ((1 << kept) - 1, (1 << (target if counted else before)) - 1))
+        await check_active(low << 8 | high << 16, interval)
+        await check_ways("controller disabled")
+
+        # enabled again, the kept ratio gives the class ways, and both classes allocate in them
+        await modes.part(0, cache_mode(8, cpu, acc), ratio=(True, low, high, 1024))
+        await modes.frame()
+        await idle()
+        await check_active(1 | low << 8 | high << 16, 1024)
+        await check_ways("controller enabled again")
+        if monitor.caches[0].mode != Mode(8, *ratio_masks(8, kept)):
+            raise TestFailure("the model's modes %s are not those of ratio 1:%d" % (monitor.caches[0].mode, (1 << kept) - 1))
+        for j in range(6):
+            port = 2 if j % 2 else 0
+            await env.wait_txn(access(env, port, dram_addr(b, 0, base + 200 + 16 * j + 3 * j, 1), write=j < 4))
+        await modes.part(0, cache_mode(8, cpu, acc), ratio=(False, low, high, interval))
+        await modes.frame()
+        await idle()
+        await env.check_lookups()
+
+    # Every way leaves the cache, so the model's DRAM image is complete. Its untimed cache counts
+    # the interval's last lookup at issue, so DRAM traffic is checked by the lookup monitor alone.
+    await modes.part(0, cache_mode(16, cpu, acc), ratio=(False, 32, 96, interval))
+    await modes.frame()
+    await idle()
+    await env.drain()
+    await env.clocks(1000)
+    await env.check_dram_contents()
+    await env.check_dram_model()
+    await env.check_lookups()
 
 
 @cocotb.test()
