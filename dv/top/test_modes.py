@@ -634,6 +634,7 @@ async def ratio_decision_at_disable(dut):
                 raise TestFailure("active register 0x%03x holds 0x%x, 0x%x was armed" % (offset, active, value))
 
     async def check_ways(what):
+        env.check()
         expected = monitor.caches[0].mode
         seen = int(cache.u_walk.cpu_ways.value), int(cache.u_walk.acc_ways.value)
         if seen != (expected.ways(False), expected.ways(True)):
