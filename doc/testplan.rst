@@ -31,13 +31,13 @@ The block is verified against one transaction-level reference model (``dv/model/
      - the pulses, the bytes moved and the events of every cycle
      - ``dv/regs``
 
-The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order of one request stream. A directed top-level cache test therefore issues one transaction at a time, or gives each concurrent stream its own sets. The model performs the hand-over walk at once at the frame start that applies new modes, and the walk of a ratio decision after the data of the lookup that ends the interval. The mode-change tests wait for the address handshakes of the traffic in flight, and a few cycles for its lookups, before the frame start, so the walk follows those lookups. Traffic issued during a walk stays away from the lines of walked ways, whose outcome depends on the walk's progress. The random top-level tests, the cache tests of ``test_top``, the hand-over drain tests, and the split, class change, atomic and ratio walk tests of ``test_modes`` also feed a separate tag model of each partition from the lookup monitor. It takes each request at the DRAM-space lane into the cache and each walk step at the walk port of the tag pipeline, and feeds both to the model in the order in which they leave the compare stage, where they act. It reads the class ways of each lookup from the walk unit. These must be the model's, or within six cycles of a change in the model the ways before it, because the specification does not fix the first cycle in which a lookup sees masks changed by a frame start, a ratio decision or the end of a walk. The random mode tests log how many lookups use the ways before a change and how late (11 to 39 lookups a run, up to four cycles after the change). A walk that a ratio decision or the end of an earlier walk begins in the cycles a frame start takes to apply its modes is started again toward the new modes. At every settling point the DRAM reads and writes of every sector are compared with the prediction, and each of these tests logs the compared share of its sector counts (a sector read, or written, in one interval between two checks) and fails below 100%. A full-sector write that misses still fetches its sector.
+The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order of one request stream. A directed top-level cache test therefore issues one transaction at a time, or gives each concurrent stream its own sets. The model performs the hand-over walk at once at the frame start that applies new modes, and the walk of a ratio decision after the data of the lookup that ends the interval. The mode-change tests wait for the address handshakes of the traffic in flight, and a few cycles for its lookups, before the frame start, so the walk follows those lookups. Traffic issued during a walk stays away from the lines of walked ways, whose outcome depends on the walk's progress. The random top-level tests, the cache tests of ``test_top``, the hand-over drain tests, and the split, class change, atomic and ratio walk tests of ``test_modes`` also feed a separate tag model of each partition from the lookup monitor. It takes each request at the DRAM-space lane into the cache and each walk step at the walk port of the tag pipeline, and feeds both to the model in the order in which they leave the compare stage, where they act. It reads the class ways of each lookup from the walk unit, and they must equal, with no tolerance, the ways that the model's mode timeline (``ModeTimeline``) gives for the cycle in which the lookup leaves the compare stage. The timeline follows the cycle rules of the specification for frame starts, ratio decisions and the ends of walks. It counts each lookup under the ratio registers of its cycle, lets a decision take effect three cycles after its last lookup, begins every walk in the cycle the specification gives and checks HANDOVER_BUSY against it in every cycle. Only the end of each hand-over is taken from the design, because it waits on DRAM and port traffic. The ``dv/cache`` testbench checks the class ways of every lookup and HANDOVER_BUSY against the same timeline. At every settling point the DRAM reads and writes of every sector are compared with the prediction, and each of these tests logs the compared share of its sector counts (a sector read, or written, in one interval between two checks) and fails below 100%. A full-sector write that misses still fetches its sector.
 
 The bank model holds the one ordering rule of a reserved write against an atomic (``reserved_after_atomic``). A reserved write on the bank cycle before the atomic's write that covers an operand granule is ordered after the atomic, and the bank and top-level reserved benches both replay bank cycles by it.
 
 The reserved port is predicted at two interfaces. ``rsv_timing`` follows a reserved port at the AXI pins for the top level, and ``rsv_engine`` follows the reserved engine at its own interface in ``dv/rsv``. Both book through the same booker on the same slot schedule, and only their cycle bookkeeping of beats and events is separate.
 
-``make -C dv/model`` runs plain checks of the model against cases worked by hand from the specification: the LRU and tree PLRU victim order for given masks, the ratio thresholds and masks, a ratio kept while the controller is disabled, the walks of a split or class change with each dirty sector written back once, a walk without a step started again toward later modes, a line allocated behind the walk in a way that leaves the cache, SECDED codewords and decode including the poison code, slot anchoring and table switches, time capture, byte counts, quotas and the error log.
+``make -C dv/model`` runs plain checks of the model against cases worked by hand from the specification: the LRU and tree PLRU victim order for given masks, the ratio thresholds and masks, a ratio kept while the controller is disabled, the cycle in which each kind of mode change begins its walk and the class ways of the lookups around it, the ratio kept by a frame start that disables the controller two cycles before to two cycles after an interval's last lookup, a decision taken with the thresholds of its last lookup, the walks of a split or class change with each dirty sector written back once, a walk without a step started again toward later modes, a line allocated behind the walk in a way that leaves the cache, SECDED codewords and decode including the poison code, slot anchoring and table switches, time capture, byte counts, quotas and the error log.
 
 The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Every channel draws its backpressure from a generator of its own, and so does every stimulus stream that runs alongside others (each port of the random tests, the chirp and frame pulses, the accelerator ports of ``cpu_isolation`` and the best-effort load and reserved streams of ``dv/top_rsv``), each seeded from the test's seed. A seed therefore fixes every channel's backpressure cycle by cycle and every stream's sequence of requests, whatever the design's timing, and only the cycles at which a stream that waits for completions issues them follow the design. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. A queued write can absorb a later write to its sector and answer a later read of it, so for such sectors fewer commands than predicted are accepted. Each test runs in its own simulator process with assertions on.
 
@@ -172,6 +172,10 @@ Status is that of the last run of the reduced build.
      - ratio controller
      - intervals of 32 accelerator lookups with 2, 8 and 16 misses move the ratio from 1:1 to 1:7, 1:3 and back to 1:1; CPU fills between the intervals, the walks of the ways that change class and the PLRU victims of the accelerator class checked at the DRAM pins, against the model and the lookup monitor, and in the DRAM contents
      - passes
+   * - ``ratio_decision_at_disable``
+     - a ratio decision pending when a frame start disables the controller
+     - six intervals of eight accelerator lookups with two line misses, each under thresholds that make its decision differ from the kept ratio, and a frame start that disables the controller, placed from the AR handshake of the interval's last lookup so that the pulse comes two cycles before to three cycles after that lookup leaves the compare stage; dirty CPU and accelerator lines in the ways that change class; after each frame start, and again after the controller is enabled with the kept ratio, the class ways against the model, the active SPLIT, WAY_MASK, WAY_RATIO and WAY_INTERVAL against the armed values, and CPU and accelerator allocations in the new ways; the walks' write-backs at the DRAM pins through the lookup monitor, and the DRAM contents after every way has left the cache. The model's own cache counts each lookup when it is issued, so DRAM traffic is compared with the lookup monitor alone.
+     - passes
    * - ``cpu_isolation``
      - the fixed-mask isolation target
      - with split 8 and masks 0x0F00 and 0xF000, one CPU port makes 160 allocating reads and writes in two sets, once alone and once while an accelerator port allocates in the same sets and another writes there without allocating; the ordered fills and the write-backs of the CPU port's lines seen at the DRAM pins must equal the model's prediction and be the same in both runs, on three seeds. A line is never used again after its eviction, so no fill is answered from a queued write-back. Write-backs are compared as a set, because the DRAM scheduler may reorder posted writes to different sectors. A control run with the CPU ways shared with the accelerator class must show a different sequence, so the comparison is known to see interference.
@@ -182,15 +186,15 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``random_mixed_1`` to ``random_mixed_3``
      - ordering rules under contention, cache transparency, atomics, decode errors
-     - four ports with random valid gaps and ready backpressure issue random INCR, WRAP and FIXED bursts, narrow and unaligned, with random and partial-granule strobes and random AxCACHE, over the scratchpad, the SRAM and DRAM cube windows in all three orders and DRAM linear space, with atomics of every opcode and size, malformed atomics and decode errors, in split 8 with chirp starts; every response, every read byte under the race rule, every contended atomic word, final scratchpad and DRAM contents and DRAM timing, and at every settling point the DRAM reads and writes of each sector against the tag model fed from the lookup monitor (3,987 to 4,636 sector counts a run, every one compared)
+     - four ports with random valid gaps and ready backpressure issue random INCR, WRAP and FIXED bursts, narrow and unaligned, with random and partial-granule strobes and random AxCACHE, over the scratchpad, the SRAM and DRAM cube windows in all three orders and DRAM linear space, with atomics of every opcode and size, malformed atomics and decode errors, in split 8 with chirp starts; every response, every read byte under the race rule, every contended atomic word, final scratchpad and DRAM contents and DRAM timing, and at every settling point the DRAM reads and writes of each sector against the tag model fed from the lookup monitor (3,850 to 4,342 sector counts a run, every one compared)
      - passes
    * - ``random_modes_1`` to ``random_modes_3``
      - hand-over and ratio walks with traffic
-     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again; at every settling point the DRAM reads and writes of every sector against the lookup monitor, walk steps included (4,154 to 5,724 sector counts a run, every one compared)
+     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again; at every settling point the DRAM reads and writes of every sector against the lookup monitor, walk steps included (4,380 to 5,848 sector counts a run, every one compared)
      - passes
    * - ``random_deferred_split_1`` to ``random_deferred_split_3``
      - a frame start during a hand-over with a differing split
-     - the traffic of ``random_modes`` with every frame start followed by a second one whose split differs, then the active SPLIT against the kept split, traffic and reads of the rows between the two splits while the old split is kept, and the deferred split armed again at a third frame start; the checks of ``random_modes`` (7,645 to 8,632 sector counts a run, every one compared)
+     - the traffic of ``random_modes`` with every frame start followed by a second one whose split differs, then the active SPLIT against the kept split, traffic and reads of the rows between the two splits while the old split is kept, and the deferred split armed again at a third frame start; the checks of ``random_modes`` (6,994 to 8,166 sector counts a run, every one compared)
      - passes
    * - ``stream_bytes_quota``
      - stream byte counters and quotas, deadline interrupt
@@ -388,6 +392,10 @@ Requirements and corner cases
      - ``burst_crossing_partition``, ``cached_burst_crossing_channel``
    * - ratio controller through its three ratios
      - ``ratio_walks_three_ratios``; ``test_ratio_controller`` in ``dv/cache``
+   * - a ratio decision pending when a frame start disables the controller
+     - ``ratio_decision_at_disable``; the timeline checks of ``make -C dv/model``
+   * - class ways of every lookup at a frame start, a ratio decision and the end of a walk
+     - every top-level test with the lookup monitor; every test of ``dv/cache``
    * - tree PLRU of the accelerator class
      - ``ratio_walks_three_ratios``, ``cpu_isolation`` (accelerator allocations checked per sector at the DRAM pins)
    * - fixed-mask isolation target
