@@ -411,8 +411,8 @@ A walk begins in a cycle s in which HANDOVER_BUSY bit k is clear, no frame start
 
    * - change
      - walk begins in cycle
-     - first lookup with the walk's class ways
-     - first lookup with the new class ways
+     - lookups with the walk's class ways from cycle
+     - lookups with the new class ways from cycle
    * - frame start pulse in cycle t, no hand-over running in cycle t + 4
      - t + 4
      - t + 6
