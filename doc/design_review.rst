@@ -211,7 +211,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - The reserved top-level tests measured the decode times of a reserved port from idle and handed them to the timing model, so a port that decoded more slowly would have set a slower expectation for itself. The decode time of a write's first beat was not specified.
      - moderate
      - The specification gives the first beat of a write on an idle port as takeable from the sixth cycle after its AW handshake, and the tests fail when either decode time measured from idle differs from the specification's value.
-     - ``dv/top_rsv`` (every test that measures the decode times)
+     - ``dv/top_rsv`` (every test that measures the decode times), ar_held_by_first_w_beat; ``dv/rsv`` test_ar_held_by_first_w_beat
    * - W19
      - A port's class changes while a reserved AR or AW is still waiting, or after a reserved AW was taken but before its W beats are given. The specification said only that accepted reserved bursts complete, so it was open whether the waiting request is reserved or best effort, which engine takes the late W beats, and from which cycle the new class takes addresses. A port that sent such beats to the best-effort engine, or answered a request twice or not at that class's latency, would not have been caught.
      - moderate
@@ -227,3 +227,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - moderate
      - The specification gives the cycle in which each walk begins and the rule that a lookup leaving the compare stage in cycle x uses the class ways of cycle x - 1, with the first lookup in new ways for a frame start, a ratio decision and the end of a walk. The model follows these rules cycle by cycle, and the lookup monitor and the cache testbench compare the class ways of every lookup, and HANDOVER_BUSY in every cycle, with it. The RTL already behaved this way and was not changed.
      - ``dv/top`` every test with the lookup monitor (random_mixed, random_modes and random_deferred_split runs, handover_drain_seed1 to 3, the cache tests of test_top, and the split, class change, atomic and ratio tests of test_modes); ``dv/cache`` (every test)
+   * - W22
+     - The message model and rule 12 of the protocol notes merged a write into a queued write to the same sector, while the DRAM scheduler queues every write in an entry of its own and the poison rules of the DRAM channel rest on that, so the model checked a queue that the RTL does not have.
+     - moderate
+     - The message model queues each write in its own entry, issued in age order, and forwards a read only from the youngest queued write of its sector. A variant in which writes to one sector pass each other is rejected by the model.
+     - ``make model`` and its rejected variants; ``dv/dram`` test_read_after_write
