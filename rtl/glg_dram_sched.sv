@@ -501,20 +501,20 @@ module glg_dram_sched
     if (rq_issue) rq_release_idx <= rq_col_idx;
   end
 
-  // command pins
+  // Command pins. The fields are zeroed while their valid is low, because
+  // the queue picks behind them come from entries that are not reset.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phy.row_valid <= 1'b0;
+      phy.row <= '0;
       phy.col_valid <= 1'b0;
+      phy.col <= '0;
     end else begin
       phy.row_valid <= row_issue;
+      phy.row <= row_issue ? row_cmd : '0;
       phy.col_valid <= col_issue;
+      phy.col <= col_issue ? col_cmd : '0;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    phy.row <= row_cmd;
-    phy.col <= col_cmd;
   end
 
   // write data

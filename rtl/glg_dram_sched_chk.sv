@@ -23,7 +23,15 @@ module glg_dram_sched_chk
     input logic [5:0] rq_used,
     input logic [5:0] wq_used,
     input logic wq_issue,
-    input logic [7:0] wl
+    input logic [7:0] wl,
+    input logic pin_row_valid,
+    input dram_row_t pin_row,
+    input logic pin_col_valid,
+    input dram_col_t pin_col,
+    input logic pin_wdata_valid,
+    input logic [DATA_W-1:0] pin_wdata,
+    input logic [STRB_W-1:0] pin_wmask,
+    input logic pin_wpoison
 );
 
   default clocking cb @(posedge clk);
@@ -61,6 +69,14 @@ module glg_dram_sched_chk
   a_write_latency :
   assert property (wq_issue |-> wl >= 8'd2 && wl <= 8'd33);
 
+  // pins idle at zero
+  a_row_pins_idle :
+  assert property (!pin_row_valid |-> pin_row == '0);
+  a_col_pins_idle :
+  assert property (!pin_col_valid |-> pin_col == '0);
+  a_wdata_pins_idle :
+  assert property (!pin_wdata_valid |-> pin_wdata == '0 && pin_wmask == '0 && !pin_wpoison);
+
 endmodule
 
 bind glg_dram_sched glg_dram_sched_chk u_chk (
@@ -83,5 +99,13 @@ bind glg_dram_sched glg_dram_sched_chk u_chk (
     .rq_used(rq_used),
     .wq_used(wq_used),
     .wq_issue(wq_issue),
-    .wl(timing.wl)
+    .wl(timing.wl),
+    .pin_row_valid(phy.row_valid),
+    .pin_row(phy.row),
+    .pin_col_valid(phy.col_valid),
+    .pin_col(phy.col),
+    .pin_wdata_valid(phy.wdata_valid),
+    .pin_wdata(phy.wdata),
+    .pin_wmask(phy.wmask),
+    .pin_wpoison(phy.wpoison)
 );

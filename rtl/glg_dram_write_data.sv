@@ -63,9 +63,20 @@ module glg_dram_write_data
     for (int s = 0; s < WL_SLOTS - 1; s++) wpipe_idx[s] <= wpipe_idx[s+1];
     wpipe_idx[WL_SLOTS-1] <= '0;
     if (issue) wpipe_idx[wpipe_slot] <= issue_idx;
-    wdata   <= wbuf_data;
-    wmask   <= wbuf_mask;
-    wpoison <= wbuf_poison;
+  end
+
+  // The data pins are zeroed between writes instead of holding the buffer
+  // output, which is unknown until the first read of each entry.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !wdata_stage) begin
+      wdata   <= '0;
+      wmask   <= '0;
+      wpoison <= 1'b0;
+    end else begin
+      wdata   <= wbuf_data;
+      wmask   <= wbuf_mask;
+      wpoison <= wbuf_poison;
+    end
   end
 
   // the byte mask and poison flag are kept beside the data
