@@ -52,11 +52,23 @@ module tb_gate_reset;
   logic [NUM_PORTS-1:0] s_axi_rvalid;
   logic pready;
   logic pslverr;
-  logic [NUM_PARTS-1:0] dram_row_valid;
-  logic [NUM_PARTS-1:0] dram_col_valid;
-  logic [NUM_PARTS-1:0] dram_wvalid;
   logic irq_error;
   logic irq_deadline;
+
+  // dram interface, every bit checked
+  logic [NUM_PARTS-1:0] dram_row_valid;
+  logic [NUM_PARTS-1:0][1:0] dram_row_cmd;
+  logic [NUM_PARTS-1:0][DRAM_BANK_W-1:0] dram_row_bank;
+  logic [NUM_PARTS-1:0][DRAM_ROW_W-1:0] dram_row_addr;
+  logic [NUM_PARTS-1:0] dram_col_valid;
+  logic [NUM_PARTS-1:0] dram_col_write;
+  logic [NUM_PARTS-1:0] dram_col_ap;
+  logic [NUM_PARTS-1:0][DRAM_BANK_W-1:0] dram_col_bank;
+  logic [NUM_PARTS-1:0][DRAM_COL_W-1:0] dram_col_addr;
+  logic [NUM_PARTS-1:0] dram_wvalid;
+  logic [NUM_PARTS-1:0][DATA_W-1:0] dram_wdata;
+  logic [NUM_PARTS-1:0][STRB_W-1:0] dram_wmask;
+  logic [NUM_PARTS-1:0] dram_wpoison;
 
   // data outputs, unchecked
   logic [NUM_PORTS-1:0][ID_W-1:0] s_axi_bid;
@@ -68,16 +80,6 @@ module tb_gate_reset;
   logic [NUM_PORTS-1:0] s_axi_rlast;
   logic [NUM_PORTS-1:0][RUSER_W-1:0] s_axi_ruser;
   logic [31:0] prdata;
-  logic [NUM_PARTS-1:0][1:0] dram_row_cmd;
-  logic [NUM_PARTS-1:0][DRAM_BANK_W-1:0] dram_row_bank;
-  logic [NUM_PARTS-1:0][DRAM_ROW_W-1:0] dram_row_addr;
-  logic [NUM_PARTS-1:0] dram_col_write;
-  logic [NUM_PARTS-1:0] dram_col_ap;
-  logic [NUM_PARTS-1:0][DRAM_BANK_W-1:0] dram_col_bank;
-  logic [NUM_PARTS-1:0][DRAM_COL_W-1:0] dram_col_addr;
-  logic [NUM_PARTS-1:0][DATA_W-1:0] dram_wdata;
-  logic [NUM_PARTS-1:0][STRB_W-1:0] dram_wmask;
-  logic [NUM_PARTS-1:0] dram_wpoison;
 
   glg_mss u_mss (
       .clk(clk),
@@ -190,6 +192,23 @@ module tb_gate_reset;
                dram_wvalid);
       errors++;
     end
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      if ((^{dram_row_cmd[part], dram_row_bank[part], dram_row_addr[part]}) === 1'bx) begin
+        $display("%s: dram %0d row fields x (cmd %b bank %b addr %b)", when, part,
+                 dram_row_cmd[part], dram_row_bank[part], dram_row_addr[part]);
+        errors++;
+      end
+      if ((^{dram_col_write[part], dram_col_ap[part], dram_col_bank[part], dram_col_addr[part]}) === 1'bx) begin
+        $display("%s: dram %0d column fields x (write %b ap %b bank %b addr %b)", when, part,
+                 dram_col_write[part], dram_col_ap[part], dram_col_bank[part], dram_col_addr[part]);
+        errors++;
+      end
+      if ((^{dram_wdata[part], dram_wmask[part], dram_wpoison[part]}) === 1'bx) begin
+        $display("%s: dram %0d write data x (mask %h poison %b data %h)", when, part,
+                 dram_wmask[part], dram_wpoison[part], dram_wdata[part]);
+        errors++;
+      end
+    end
   endtask
 
   initial begin
@@ -203,10 +222,10 @@ module tb_gate_reset;
       check_known($sformatf("cycle %0d after reset", cycle));
     end
     if (errors != 0) begin
-      $display("FAIL: %0d cycles with unknown control outputs", errors);
+      $display("FAIL: %0d unknown output groups over the checked cycles", errors);
       $fatal(1);
     end
-    $display("PASS: every control output known from the last reset cycle through %0d cycles",
+    $display("PASS: every checked output known from the last reset cycle through %0d cycles",
              CHECK_CYCLES);
     $finish;
   end
