@@ -40,7 +40,7 @@ The 16 tile fields of one row fall into the 16 banks. The 16 tiles of any aligne
 Channel pins
 ~~~~~~~~~~~~
 
-All pins are driven from registers and sampled on the rising edge of ``clk``. Latencies below count rising edges between the edge that samples a command and the edge that samples its data.
+All pins are driven from registers and sampled on the rising edge of ``clk``. A rising edge with ``rst_n`` low sets every output to zero, and the fields of a row command, a column command or a write data beat are zero in every cycle in which their valid is low. Latencies below count rising edges between the edge that samples a command and the edge that samples its data.
 
 .. list-table::
    :header-rows: 1
