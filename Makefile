@@ -260,6 +260,33 @@ netlist-reset-fault: netlist-reset
 	  > $(GATE_BUILD)/reset_fault.log 2>&1; test $$? != 0
 	grep -q '^FAIL' $(GATE_BUILD)/reset_fault.log && grep -q 'pready x' $(GATE_BUILD)/reset_fault.log
 
+# The reset check on the reduced RTL. Icarus cannot read the interface ports
+# of the source, so yosys elaborates it to plain Verilog first, keeping the
+# hierarchy, which Icarus compiles far faster than one flat module.
+RESET_RTL = $(abspath $(BUILD))/reset_rtl
+RESET_RTL_ELAB = read_slang -f rtl/glg_reduced.f --top glg_mss --keep-hierarchy; hierarchy -top glg_mss; \
+  proc; bwmuxmap; opt_clean
+reset_rtl_run = yosys -q -l $(1)/yosys.log -p '$(RESET_RTL_ELAB); write_verilog -noattr $(1)/glg_mss.v' && \
+  iverilog -g2012 -DGLG_REDUCED -s tb_gate_reset -o $(1)/reset.vvp $(CURDIR)/rtl/glg_pkg.sv $(1)/glg_mss.v \
+  $(CURDIR)/dv/gate/tb_gate_reset.sv && vvp -n $(1)/reset.vvp > $(1)/reset.log 2>&1
+
+.PHONY: rtl-reset rtl-reset-fault
+rtl-reset:
+	mkdir -p $(RESET_RTL)
+	$(call reset_rtl_run,$(RESET_RTL)); status=$$?; cat $(RESET_RTL)/reset.log; test $$status = 0
+	grep -q '^PASS' $(RESET_RTL)/reset.log
+
+# the same check on a copy whose DRAM write data flops are neither reset nor
+# cleared between writes; it passes only when the check fails on them
+rtl-reset-fault:
+	rm -rf $(RESET_RTL)/fault
+	mkdir -p $(RESET_RTL)/fault
+	cp -r rtl $(RESET_RTL)/fault/
+	sed -i 's/if (!rst_n || !wdata_stage) begin/if (1'"'"'b0) begin/' $(RESET_RTL)/fault/rtl/glg_dram_write_data.sv
+	! cmp -s rtl/glg_dram_write_data.sv $(RESET_RTL)/fault/rtl/glg_dram_write_data.sv
+	cd $(RESET_RTL)/fault && $(call reset_rtl_run,$(RESET_RTL)/fault); test $$? != 0
+	grep -q '^FAIL' $(RESET_RTL)/fault/reset.log && grep -q 'write data x' $(RESET_RTL)/fault/reset.log
+
 # the split simulation against one Icarus process of the same netlist: the
 # full-size port of make synth-unit-axi_port split into its kept submodules,
 # exactly equal with Icarus as the root and equal where known with Verilator

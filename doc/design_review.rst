@@ -212,3 +212,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - moderate
      - The specification gives the first beat of a write on an idle port as takeable from the sixth cycle after its AW handshake, and the tests fail when either decode time measured from idle differs from the specification's value.
      - ``dv/top_rsv`` (every test that measures the decode times)
+   * - W19
+     - The command fields and write data pins of the DRAM interface were registered without reset. In a run of the RTL from x, the write data, mask and poison pins stayed unknown after reset until the first write, where the PHY adapter outside the block can sample them. The command fields were known only because the queue picks are zero when nothing is picked, which a netlist need not keep. The reset check looked only at the valids.
+     - moderate
+     - The pin flops are reset, and they load zero in every cycle in which their valid is low, as the specification now states. The reset check fails on an x in any bit of the DRAM pins.
+     - ``make rtl-reset`` and ``make rtl-reset-fault``; ``make netlist-reset``; assertions ``a_row_pins_idle``, ``a_col_pins_idle`` and ``a_wdata_pins_idle`` in ``dv/dram`` and ``dv/top``
