@@ -65,8 +65,8 @@ module glg_dram_write_data
     if (issue) wpipe_idx[wpipe_slot] <= issue_idx;
   end
 
-  // The data pins are zeroed between writes instead of holding the buffer
-  // output, which is unknown until the first read of each entry.
+  // The data pins are zeroed between writes instead of holding the buffer's
+  // read register, which is unknown until the first write is sent.
   always_ff @(posedge clk) begin
     if (!rst_n || !wdata_stage) begin
       wdata   <= '0;
