@@ -215,11 +215,8 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 | Reserved read ARs that do not continue the previous burst wait up to five cycles | The address of a jump is only seen at its AR, and its first sector takes five cycles to decode, so a sweep that jumps after bursts of fewer than six beats leaves gaps (0.77 to 0.82 sectors a cycle with random jumps among bursts of 1 to 8 beats, ``make -C dv/rsv`` test_jump_burst_waits). Continuing bursts of any length run at one sector a cycle. |
 | Hand-overs wait for every sector bound before the frame start | The drain counts DRAM-space sectors too, and a burst left open for more than one frame period delays every hand-over until it completes. This costs hand-over time only. |
 | Top-level seeds fix the requests of each stream, not their cycles | Stimulus, backpressure and pacing draw from generators of their own, seeded from the test's seed, but a stream that waits for its completions still issues at cycles set by the design. ``scrub_under_traffic`` runs as many rounds of traffic as the scrub needs to fire, and in the random tests a compare-and-swap operand copied from the last read value depends on the order in which racing atomics landed. |
-| Class ways are compared with a tolerance at mode changes | The lookup monitor accepts the class ways from before a mask, split or ratio change for six cycles after it, because the specification does not fix the first cycle in which a lookup sees the new ways. A lookup that allocated in stale ways within that window would not be caught. |
 | An AR held back at 31 open read bursts is accepted within a window | The specification gives the handshake of such an AR only between the continuing and the non-continuing rule, not as one cycle. It arises only while RREADY is held low. The latency counted from the handshake is exact. |
-| A reserved AR still waiting when its port becomes best-effort | The specification does not say whether such an AR is served as reserved or as best-effort, and no test leaves one waiting at the change (``class_change_reserved_reads`` changes the class after the last reserved AR is taken). A reserved write in flight across the change is not tested either. |
-| A ratio decision pending when the controller is disabled | The specification does not say whether a decision that a frame start meets in the three cycles before it takes effect is kept. The cache drops it and the reference model keeps it. The random tests do not reach the case. |
-| Some reserved AR handshakes are not checked to the cycle | An AR in its first cycle after ARVALID was low may be held for one cycle by the decoded first beat of a write that is not offered. The reserved timing model does not follow the write decode closely enough to tell whether that beat was decoded, so the benches accept either cycle for such an AR (17 of 700 ARs in ``test_ar_rule_shared_quadrants`` of ``dv/rsv``, which fails if the share reaches 5%). The latency counted from the handshake is checked exactly. |
-| State behind valid flags is not reset | Some pipeline and sequencer fields are left without reset where a reset valid flag qualifies them: in ``glg_mshr`` (sequencer and execute stage), ``glg_tag`` (walk flags of the read and compare stages), ``glg_bank_quad`` (RMW context), ``glg_port_burst``, ``glg_port_order``, ``glg_dram_queue``, ``glg_rsv_agu`` and ``glg_rsv_wr_front``. The DRAM command fields of ``glg_dram_sched`` are among them, so the row, bank and address pins of the DRAM interface are unknown after reset in a run from x while their valid is low. ``make netlist-reset`` checks the valid and handshake outputs only. |
+| Three ``dv/rsv`` tests run without the AR rule | ``test_single_beat_runs_random``, ``test_random_long`` and ``test_enable_and_reset`` drop the reserved engine's enable input, which the specification does not describe, so their AR handshake cycles are not checked. Every other reserved test, in ``dv/rsv`` and ``dv/top_rsv``, checks every AR handshake at one cycle. |
+| State behind valid flags is not reset | Some pipeline and sequencer fields are left without reset where a reset valid flag qualifies them: in ``glg_mshr`` (sequencer and execute stage), ``glg_tag`` (walk flags of the read and compare stages), ``glg_bank_quad`` (RMW context), ``glg_port_burst``, ``glg_port_order``, ``glg_dram_queue``, ``glg_rsv_agu`` and ``glg_rsv_wr_front``. The DRAM interface outputs are reset and held at zero while their valid is low. ``make netlist-reset`` checks every bit of them and every handshake, APB and interrupt output, but not the AXI response fields (BID, BRESP, BUSER, RID, RDATA, RRESP, RLAST, RUSER) or PRDATA. |
 | Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The SVA twins check the full sizes in every simulation. |
 | The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037) and m038 were committed before their runs. |
