@@ -16,7 +16,8 @@ TESTS ?= smoke_reserved sweep_four_ports burst_handoff anchor_and_switch reserve
   latency_under_load no_grant_sectors atomic_progress_under_rewrites rsv_handover_refused \
   single_beat_rates rsv_drain_across_shrink burst_sweep_range_major burst_sweep_chirp_major \
   burst_sweep_channel_major mixed_ar_wait_bound four_ports_burst_sweep class_change_reserved_reads \
-  class_change_waiting_requests class_change_write_straddle ar_held_by_first_w_beat
+  class_change_waiting_requests class_change_write_straddle class_change_dropped class_change_restored_at_switch \
+  ar_held_by_first_w_beat
 endif
 MODULE = $(COCOTB_TEST_MODULES)
 COCOTB_RESULTS_FILE ?= $(SIM_BUILD)/results.xml

@@ -46,6 +46,7 @@ class Request:
         self.be = None
         self.handshake = None
         self.moved = False
+        self.restored = False
 
     @property
     def valid_from(self):
@@ -76,6 +77,12 @@ class ChangeDriver(SwitchingDriver):
         self.open = 0
         self.last_done = -100
         self.requests = []
+        # second frame start and its outcomes
+        self.restore = None
+        self.outcomes = []
+        self.next_sector = None
+        self.bound_next = None
+        self.settled = None
 
     # class of a handshake
     def class_at(self, cycle):
@@ -95,10 +102,62 @@ class ChangeDriver(SwitchingDriver):
         self.change = (pulse, reserved)
         self.start_new = None
 
+    def class_restore(self, pulse):
+        if self.change is None or self.restore is not None:
+            raise TestFailure("port %d has no class change for a frame start to restore" % self.port)
+        self.restore = pulse
+
+    def _restore(self, cycle):
+        """Second frame start, in its cycle t' + 3: drops the change while it drains, and otherwise
+        begins a change of its own back to the old class."""
+        second = self.restore
+        self.restore = None
+        if self.change is None:
+            pulse, start_new = self.settled
+            self.outcomes.append(("completed", pulse, second, start_new))
+            self.change = (second, not self.reserved_class)
+            self.start_new = None
+            return
+        pulse, new = self.change
+        if self.start_new is not None and self.start_new <= cycle:
+            self.outcomes.append(("completed", pulse, second, self.start_new))
+            self.reserved_class = new
+            self.change = (second, not new)
+            self.start_new = None
+            return
+        self.outcomes.append(("dropped", pulse, second, self.start_new))
+        self.env.dut._log.info("CHANGE port %d: frame start %d drops the change of frame start %d, old class "
+                               "from %d", self.port, second, pulse, cycle)
+        old = not new
+        self.change = None
+        self.start_new = None
+        self.reserved_class = old
+        for req in list(self.ar_wait) + list(self.aw_wait):
+            if req.reserved != old:
+                self._assign(req, old)
+                req.restored = True
+        if not old:
+            return
+
+        # the port never left the reserved class, so an AR may still continue the last reserved read,
+        # and the next AR gets the bounds of one held at the open-burst limit
+        t = self.timing
+        t.read_next_sector = self.next_sector
+        for b in t.ar_queue:
+            b.counts_from = cycle
+        if t.ar_queue:
+            t.ar_queue[0].limit_held = True
+        else:
+            self.bound_next = cycle
+
     # issue
     def read(self, addr, length=0, size=5, burst=1, txid=0, cache=0, start=None, tag=None):
         req = Request(False, addr, length, size, burst, txid, cache, self.env.cycle if start is None else start)
         self._assign(req, self._issue_class())
+        if req.reserved and self.bound_next is not None:
+            req.rsv.counts_from = self.bound_next
+            req.rsv.limit_held = True
+            self.bound_next = None
         self.ar_wait.append(req)
         self.requests.append(req)
         return req
@@ -173,9 +232,13 @@ class ChangeDriver(SwitchingDriver):
         p = self.port
         t = self.timing
 
+        if self.restore is not None and cycle == self.restore + CLASS_DRAIN:
+            self._restore(cycle)
+
         # requests still waiting when the change starts to drain take the new class
         if self.change is not None and cycle == self.change[0] + CLASS_DRAIN:
             new = self.change[1]
+            self.next_sector = t.read_next_sector
             for req in list(self.ar_wait) + list(self.aw_wait):
                 if req.reserved != new:
                     self._assign(req, new)
@@ -274,6 +337,7 @@ class ChangeDriver(SwitchingDriver):
         """Ends a change that has reached its new class."""
         if self.change is not None and self.start_new is not None and self.env.cycle >= self.start_new:
             self.reserved_class = self.change[1]
+            self.settled = (self.change[0], self.start_new)
             self.change = None
 
 
@@ -548,3 +612,203 @@ async def class_change_write_straddle(dut):
 
     await read_back(env, d, 256, 32)
     await finish(env, loads, "write straddle")
+
+
+def restore_class(env, driver, at):
+    """Second frame start in cycle at, applying the old class armed after the first."""
+    env.pulse(at, "frame")
+    driver.class_restore(at)
+    return at
+
+
+def last_response_due(t, what):
+    """Cycle of the last reserved response the timing model expects, with RREADY and BREADY high and no
+    conflicts."""
+    if t.aw_queue or t.w_pending:
+        raise TestFailure("%s: reserved writes still open, so the last response is not yet known" % what)
+    due = [b.due for b in t.r_expect] + [b.due for b in t.b_expect]
+    if t.reading is not None:
+        due.append(t.reading.handshake + RSV_RD_LAT + t.reading.length)
+    if not due:
+        raise TestFailure("%s: no reserved response due" % what)
+    return max(due)
+
+
+def check_outcome(env, d, what, expected, batch):
+    """The second frame start dropped the change, or came after it completed, as the case intends."""
+    if len(d.outcomes) != 1:
+        env.errors.append("%s: %d outcomes of the second frame start" % (what, len(d.outcomes)))
+        d.outcomes.clear()
+        return None
+    kind, pulse, second, start_new = d.outcomes.pop()
+    env.dut._log.info("DROP %s: frame starts %d and %d (%d apart), new class from %s, %s",
+                      what, pulse, second, second - pulse, start_new, kind)
+    if kind != expected:
+        env.errors.append("%s: the second frame start %d came %s the new class began (%s), case meant %s"
+                          % (what, second, "before" if kind == "dropped" else "after", start_new, expected))
+    restored = [r for r in batch if r.restored]
+    if expected == "dropped" and (len(restored) < 4 or all(r.write for r in restored)
+                                  or not any(r.write for r in restored)):
+        env.errors.append("%s: %s restored to the old class" % (what, count_kinds(restored)))
+    return start_new
+
+
+async def reserved_round(env, d, rng, what, long_beats, continuing, write_first, expected,
+                         distance=None, after_last=None):
+    """Port 0 is reserved with a long read booking and reads and writes waiting behind it. One frame
+    start makes it best effort, and a second one makes it reserved again, distance cycles after the first
+    or after_last cycles after the last reserved response of the port is due."""
+    await env.program_class(0)
+    begin = env.cycle + 4
+    at = begin + 20
+    long_read = d.read(env.scratch(0, 0), length=long_beats - 1, txid=1, start=begin)
+    head = d.read(env.scratch(0, long_beats if continuing else 200), length=7, txid=2, start=begin)
+    batch = [long_read, head] + queue_mixed(env, d, rng, 3, 3, 0, write_first, begin)
+    if distance is not None:
+        # AWs whose data comes only after the frame start
+        batch += queue_mixed(env, d, rng, 0, 3, 0, write_first + 24, begin, w_start=at + 6)
+    batch += queue_mixed(env, d, rng, 2, 1, 0, write_first + 48, at + CLASS_DRAIN)
+    change_class(env, d, False, at)
+
+    await env.until(at + 1)
+    await env.program_class(1)
+    if distance is not None:
+        back = at + distance
+    else:
+        t = env.timing[0]
+        while t.w_pending:
+            await env.clocks(1)
+        back = last_response_due(t, what) + after_last
+    restore_class(env, d, back)
+    if back - env.cycle > 8:
+        await check_class(env, 0, what + ", between the frame starts")
+    batch += queue_mixed(env, d, rng, 2, 1, 0, write_first + 56, back + CLASS_DRAIN + 2)
+
+    if expected == "completed":
+        await env.until(back + CLASS_DRAIN)
+        await finish_change(env, d, what)
+    await port_drain(env, d)
+    await check_class(env, 1, what)
+    start_new = check_outcome(env, d, what, expected, batch)
+    check_requests(env, d, batch, what)
+    if after_last is not None and after_last > 0:
+        between = [r for r in batch if r.handshake is not None and start_new is not None
+                   and start_new <= r.handshake < back + CLASS_DRAIN]
+        env.dut._log.info("DROP %s: %s taken as best effort between the frame starts", what, count_kinds(between))
+        if not between or any(r.reserved for r in between):
+            env.errors.append("%s: %s taken between cycle s = %s and t' + 3 = %d"
+                              % (what, count_kinds(between), start_new, back + CLASS_DRAIN))
+
+    # the first AR after the drop, within its bounds, or the first of the new reserved class
+    reads = [r for r in batch if not r.write and r.handshake is not None and r.handshake >= back + CLASS_DRAIN]
+    reads.sort(key=lambda r: r.handshake)
+    if not reads or not reads[0].reserved:
+        env.errors.append("%s: no reserved AR taken after the second frame start" % what)
+        return
+    first = reads[0]
+    env.dut._log.info("DROP %s: first AR 0x%x after cycle t' + 3 = %d taken in cycle %d (first valid %s, "
+                      "continues %s, held bounds %s)", what, first.addr, back + CLASS_DRAIN, first.handshake,
+                      first.rsv.first_valid, first.rsv.continues, first.rsv.limit_held)
+    if expected == "dropped":
+        if not first.rsv.limit_held:
+            env.errors.append("%s: first AR after the drop checked without the bounds of an AR held at the "
+                              "open-burst limit" % what)
+        if first.rsv.first_valid != max(back + CLASS_DRAIN, first.rsv.valid_from):
+            env.errors.append("%s: first AR after the drop counted from %s, not from t' + 3 = %d"
+                              % (what, first.rsv.first_valid, back + CLASS_DRAIN))
+        if first is not head or first.rsv.continues != continuing:
+            env.errors.append("%s: first AR after the drop is 0x%x (continues %s), expected 0x%x (continues %s)"
+                              % (what, first.addr, first.rsv.continues, head.addr, continuing))
+    elif first.rsv.continues or first.handshake < d.start_new + RSV_AR_DECODE:
+        env.errors.append("%s: first AR of the new reserved class taken in cycle %d as continuing %s"
+                          % (what, first.handshake, first.rsv.continues))
+
+
+async def best_effort_round(env, d, rng, what, distance, write_first):
+    """Port 0 is best effort with uncached DRAM reads open and requests waiting. A frame start makes it
+    reserved, and a second one distance cycles later makes it best effort again while the change drains."""
+    await env.program_class(1)
+    begin = env.cycle + 4
+    at = begin + 12
+    batch = [d.read(DRAM_SECTOR + 2048 * n, length=15, txid=2, start=begin) for n in range(5)]
+    batch += queue_mixed(env, d, rng, 4, 3, 0, write_first, begin)
+    batch += queue_mixed(env, d, rng, 0, 3, 0, write_first + 24, begin, w_start=at + 6)
+    batch += queue_mixed(env, d, rng, 2, 1, 0, write_first + 48, at + CLASS_DRAIN)
+    change_class(env, d, True, at)
+
+    back = at + distance
+    await env.until(at + 1)
+    await env.program_class(0)
+    restore_class(env, d, back)
+    if back - env.cycle > 8:
+        await check_class(env, 1, what + ", between the frame starts")
+    batch += queue_mixed(env, d, rng, 2, 1, 0, write_first + 56, back + CLASS_DRAIN + 2)
+
+    await port_drain(env, d)
+    await check_class(env, 0, what)
+    check_outcome(env, d, what, "dropped", batch)
+    check_requests(env, d, batch, what)
+    if any(r.reserved for r in batch):
+        env.errors.append("%s: %d requests served as reserved" % (what, sum(r.reserved for r in batch)))
+
+
+@cocotb.test()
+async def class_change_dropped(dut):
+    """a frame start changes the class of port 0 while it has bursts open and requests waiting, and a
+    second frame start restores the old class while the change drains, at three distances from reserved,
+    one cycle before the last reserved response and at three distances from best effort: the change is
+    dropped, the waiting requests are served in the old class, and the first reserved AR after it is taken
+    within the bounds of an AR held at the open-burst limit. Restored one and twelve cycles after the last
+    reserved response, the change completes and the second frame start is a change of its own"""
+    env, d, loads = await change_setup(dut, 313)
+    rng = env.stream_rng("dropped", 0)
+    write_first = 256
+
+    # reserved to best effort and back while the long read still books, and after it
+    for distance, long_beats, continuing in ((10, 64, False), (40, 128, True), (80, 96, False)):
+        what = "reserved, restored %d cycles later" % distance
+        await reserved_round(env, d, rng, what, long_beats, continuing, write_first, "dropped", distance=distance)
+        write_first += 64
+
+    # around the last reserved response c, whose cycle + 3 is s
+    around = ((-1, True, "dropped"), (1, False, "completed"), (12, False, "completed"))
+    for after_last, continuing, expected in around:
+        what = "reserved, restored %d cycles after the last reserved response" % after_last
+        await reserved_round(env, d, rng, what, 128, continuing, write_first, expected, after_last=after_last)
+        write_first += 64
+
+    # best effort to reserved and back, with uncached DRAM reads open
+    await env.program_class(0)
+    change_class(env, d, False, env.cycle + 4)
+    await finish_change(env, d, "to best effort")
+    await port_drain(env, d)
+    for distance in (10, 24, 48):
+        what = "best effort, restored %d cycles later" % distance
+        await best_effort_round(env, d, rng, what, distance, write_first)
+        write_first += 64
+
+    await read_back(env, d, 256, write_first - 256)
+    check_requests(env, d, d.requests, "dropped changes")
+    await finish(env, loads, "dropped changes")
+
+
+# expected to fail: with t' + 3 equal to s the port takes an AW in cycle t' + 4 and the first reserved AR
+# in t' + 9, one cycle before the new class may begin (t' + 5) and that AR may be taken (t' + 10)
+@cocotb.test(expect_fail=True)
+async def class_change_restored_at_switch(dut):
+    """the second frame start of class_change_dropped comes in the cycle of the last reserved response c,
+    so t' + 3 is s itself: the change to best effort completes with no best-effort handshake, and the
+    second frame start is a change back to reserved of its own, whose new class begins in cycle t' + 5 and
+    whose first AR, not continuing, is taken from t' + 10. Run with a first AR that starts in the sector
+    after the last reserved read, and with one that does not"""
+    env, d, loads = await change_setup(dut, 314)
+    rng = env.stream_rng("restored at switch", 0)
+    write_first = 256
+    for continuing in (False, True):
+        what = "reserved, restored in the cycle of the last reserved response%s" % (
+            ", continuing sector" if continuing else "")
+        await reserved_round(env, d, rng, what, 128, continuing, write_first, "completed", after_last=0)
+        write_first += 64
+    await read_back(env, d, 256, write_first - 256)
+    check_requests(env, d, d.requests, "restored at the switch")
+    await finish(env, loads, "restored at the switch")
