@@ -216,7 +216,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A port's class changes while a reserved AR or AW is still waiting, or after a reserved AW was taken but before its W beats are given. The specification said only that accepted reserved bursts complete, so it was open whether the waiting request is reserved or best effort, which engine takes the late W beats, and from which cycle the new class takes addresses. A port that sent such beats to the best-effort engine, or answered a request twice or not at that class's latency, would not have been caught.
      - moderate
      - The class of a request is the port's class in its address handshake cycle. A frame start in cycle t changes the class of handshakes from t + 3. The port then takes no address until every burst of the old class has its response, and takes the new class from the later of t + 5 and the third cycle after the last old response. W beats keep the class of their AW. The RTL already behaved this way, and bound assertions now check the handshake class, the drain, the switch cycle, the owner of every W beat and the dropped read run.
-     - ``dv/top_rsv`` class_change_waiting_requests, class_change_write_straddle, class_change_reserved_reads; ``dv/top`` class_change_in_flight; assertions a_class_* and a_w_*_beat of the port checker
+     - ``dv/top_rsv`` class_change_waiting_requests, class_change_write_straddle, class_change_reserved_reads, class_change_dropped, class_change_restored_at_switch (expected to fail); ``dv/top`` class_change_in_flight; assertions a_class_* and a_w_*_beat of the port checker
    * - W20
      - A frame start pulse in cycle t disables the ratio controller, and an interval ends with a lookup in cycle t + 1. The cache counted that lookup but dropped its decision, because the second stage of the decision was gated by the new enable, while the reference model kept it. After the controller was enabled again the two disagreed on the class ways and on the walk of the ways changing class. A frame start that changed the thresholds of an enabled controller also decided that interval with the new thresholds.
      - moderate
