@@ -720,8 +720,9 @@ async def reserved_round(env, d, rng, what, long_beats, continuing, write_first,
             env.errors.append("%s: first AR after the drop is 0x%x (continues %s), expected 0x%x (continues %s)"
                               % (what, first.addr, first.rsv.continues, head.addr, continuing))
     elif first.rsv.continues or first.handshake < d.start_new + RSV_AR_DECODE:
-        env.errors.append("%s: first AR of the new reserved class taken in cycle %d as continuing %s"
-                          % (what, first.handshake, first.rsv.continues))
+        env.errors.append("%s: first AR of the new reserved class taken in cycle %d, %d cycles after the class "
+                          "began in cycle %d (continues %s)" % (what, first.handshake, first.handshake - d.start_new,
+                                                                 d.start_new, first.rsv.continues))
 
 
 async def best_effort_round(env, d, rng, what, distance, write_first):
