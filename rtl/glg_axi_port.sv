@@ -90,6 +90,7 @@ module glg_axi_port
   // class and intake control
   logic mode_rsv;
   logic want_rsv;
+  logic want_rsv_prev;
   logic live;
   logic accept;
   logic be_idle;
@@ -174,12 +175,17 @@ module glg_axi_port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mode_rsv <= 1'b0;
+      want_rsv_prev <= 1'b0;
       live <= 1'b0;
       accept <= 1'b0;
     end else begin
-      live   <= init_done;
+      live <= init_done;
+      want_rsv_prev <= want_rsv;
       accept <= init_done && want_rsv == mode_rsv;
-      if (want_rsv != mode_rsv && !accept && old_idle) begin
+
+      // a class that flips back while intake is already closed waits one cycle, so
+      // that intake reopens no sooner after it than after any other change
+      if (want_rsv != mode_rsv && want_rsv == want_rsv_prev && !accept && old_idle) begin
         mode_rsv <= want_rsv;
       end
     end

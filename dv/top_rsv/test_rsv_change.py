@@ -793,9 +793,7 @@ async def class_change_dropped(dut):
     await finish(env, loads, "dropped changes")
 
 
-# expected to fail: with t' + 3 equal to s the port takes an AW in cycle t' + 4 and the first reserved AR
-# in t' + 9, one cycle before the new class may begin (t' + 5) and that AR may be taken (t' + 10)
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def class_change_restored_at_switch(dut):
     """the second frame start of class_change_dropped comes in the cycle of the last reserved response c,
     so t' + 3 is s itself: the change to best effort completes with no best-effort handshake, and the
