@@ -3,8 +3,6 @@ module glg_bank_quad
 #(
     parameter int PART = 0,
     parameter int QUAD = 0,
-    localparam int GRANULE_W = CODE_W - CHECK_W,
-    localparam int GRANULE_BYTES = GRANULE_W / 8,
     localparam int BANKS = QROW_W / BANK_W,
     localparam int BANK_GRANULES = BANK_W / CODE_W
 ) (

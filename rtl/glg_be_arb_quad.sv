@@ -4,8 +4,7 @@ module glg_be_arb_quad
     parameter int LANE_DEPTH = 4,
     parameter int RSP_DEPTH = 8,
     parameter int SCRUB_PATIENCE = 255,
-    localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1),
-    localparam int GRANULE_BYTES = (CODE_W - CHECK_W) / 8
+    localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,

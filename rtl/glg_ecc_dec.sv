@@ -1,10 +1,8 @@
 module glg_ecc_dec
   import glg_pkg::*;
-#(
-    localparam int DATA_BITS = CODE_W - CHECK_W
-) (
+(
     input logic [CODE_W-1:0] code,
-    output logic [DATA_BITS-1:0] data,
+    output logic [GRANULE_W-1:0] data,
     output logic single,
     output logic uncorrectable,
     output logic poison_code
@@ -12,22 +10,22 @@ module glg_ecc_dec
 
   logic [CHECK_W-1:0] expected;
   logic [CHECK_W-1:0] syndrome;
-  logic [DATA_BITS-1:0] flip;
+  logic [GRANULE_W-1:0] flip;
   logic check_bit_error;
 
   glg_ecc_enc u_enc (
-      .data (code[DATA_BITS-1:0]),
+      .data (code[GRANULE_W-1:0]),
       .check(expected)
   );
 
-  assign syndrome = expected ^ code[CODE_W-1:DATA_BITS];
+  assign syndrome = expected ^ code[CODE_W-1:GRANULE_W];
 
   // data bit columns come from the encoder itself
-  for (genvar i = 0; i < DATA_BITS; i++) begin : g_column
+  for (genvar i = 0; i < GRANULE_W; i++) begin : g_column
     logic [CHECK_W-1:0] column;
 
     glg_ecc_enc u_column (
-        .data (DATA_BITS'(1) << i),
+        .data (GRANULE_W'(1) << i),
         .check(column)
     );
 
@@ -35,7 +33,7 @@ module glg_ecc_dec
   end
 
   assign check_bit_error = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
-  assign data = code[DATA_BITS-1:0] ^ flip;
+  assign data = code[GRANULE_W-1:0] ^ flip;
   assign single = check_bit_error || (|flip);
   assign uncorrectable = (syndrome != '0) && !single;
   assign poison_code = &syndrome;

@@ -1,14 +1,12 @@
 module glg_ecc_enc
   import glg_pkg::*;
-#(
-    localparam int DATA_BITS = CODE_W - CHECK_W
-) (
-    input  logic [DATA_BITS-1:0] data,
+(
+    input  logic [GRANULE_W-1:0] data,
     output logic [  CHECK_W-1:0] check
 );
 
   // hsiao (39,32): data bit i has a distinct weight-3 column
-  localparam logic [CHECK_W-1:0][DATA_BITS-1:0] CHECK_MASK = {
+  localparam logic [CHECK_W-1:0][GRANULE_W-1:0] CHECK_MASK = {
     32'hDAD2_3488,
     32'hB4A9_2A44,
     32'h6D64_9920,

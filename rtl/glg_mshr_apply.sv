@@ -1,10 +1,7 @@
 module glg_mshr_apply
   import glg_pkg::*;
   import glg_cache_pkg::*;
-#(
-    localparam int GRANULE_BYTES = STRB_W / GRANULES,
-    localparam int GRANULE_BITS  = DATA_W / GRANULES
-) (
+(
     /* verilator lint_off UNUSEDSIGNAL */
     // the response address and sector are used by the caller
     input target_t target,
@@ -84,10 +81,10 @@ module glg_mshr_apply
   end
 
   for (genvar g = 0; g < GRANULES; g++) begin : g_out
-    assign new_sector.data[g*GRANULE_BITS+:GRANULE_BITS] =
-        !modify[g] ? old_sector.data[g*GRANULE_BITS+:GRANULE_BITS]
-      : atomic ? amo_sector[g*GRANULE_BITS+:GRANULE_BITS]
-      : merged[g*GRANULE_BITS+:GRANULE_BITS];
+    assign new_sector.data[g*GRANULE_W+:GRANULE_W] =
+        !modify[g] ? old_sector.data[g*GRANULE_W+:GRANULE_W]
+      : atomic ? amo_sector[g*GRANULE_W+:GRANULE_W]
+      : merged[g*GRANULE_W+:GRANULE_W];
   end
 
   assign new_sector.poison = old_sector.poison & ~modify;

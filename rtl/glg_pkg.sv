@@ -39,9 +39,11 @@ package glg_pkg;
   localparam int SCRUB_INTERVAL_W = 24;
 
   // granule ecc: (39,32) secded, two granules per 64-bit bank word
-  localparam int GRANULES = DATA_W / 32;
+  localparam int GRANULE_W = 32;
+  localparam int GRANULE_BYTES = GRANULE_W / 8;
+  localparam int GRANULES = DATA_W / GRANULE_W;
   localparam int CHECK_W = 7;
-  localparam int CODE_W = 32 + CHECK_W;
+  localparam int CODE_W = GRANULE_W + CHECK_W;
   localparam int BANK_W = 2 * CODE_W;
   localparam int QROW_W = 4 * BANK_W;
 
