@@ -4,7 +4,8 @@ module glg_be_arb_quad
     parameter int LANE_DEPTH = 4,
     parameter int RSP_DEPTH = 8,
     parameter int SCRUB_PATIENCE = 255,
-    localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1)
+    localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1),
+    localparam int SCRUB_WAIT_W = $clog2(SCRUB_PATIENCE + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -244,8 +245,6 @@ module glg_be_arb_quad
   logic cache_ok;
   logic scrub_ok;
 
-
-
   // a request waits for its response credit and for an open rmw on its row, and while a
   // refusal waits, nothing else is issued that answers into its queue
   logic lane_credit;
@@ -285,7 +284,7 @@ module glg_be_arb_quad
   // pick for bank cycle now + 2: rmw write, round-robin lane and cache, scrub
   logic free;
   logic rr_cache_first;
-  logic [7:0] scrub_wait;
+  logic [SCRUB_WAIT_W-1:0] scrub_wait;
   logic scrub_urgent;
   logic pick_rmw_write;
   logic pick_scrub;
@@ -295,7 +294,7 @@ module glg_be_arb_quad
   bank_cmd_t pick_cmd;
 
   assign free = init_done && !owned;
-  assign scrub_urgent = scrub_wait == 8'(SCRUB_PATIENCE);
+  assign scrub_urgent = scrub_wait == SCRUB_WAIT_W'(SCRUB_PATIENCE);
 
   always_comb begin
     pick_rmw_write = 1'b0;
