@@ -4,7 +4,7 @@ package glg_cache_pkg;
   // line address and its split
   localparam int LINE_W = DSEC_W - 2;
   localparam int LINE_TAG_W = LINE_W - SET_W;
-  localparam int SEC_W = 2;
+  localparam int SEC_W = $clog2(LINE_SECTORS);
 
   // miss status holding registers; the formal harness sets a smaller file
 `ifdef GLG_FORMAL_MSHRS
