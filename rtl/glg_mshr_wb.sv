@@ -74,6 +74,12 @@ module glg_mshr_wb
   logic [SEC_W-1:0] out_sector;
   logic [QUAD_W-1:0] out_quad;
   logic out_fire;
+  logic [WBS-1:0][LINE_SECTORS-1:0] held;
+
+  always_comb begin
+    held = '0;
+    held[out_entry][out_sector] = out_valid;
+  end
 
   always_comb begin
     pick_valid  = 1'b0;
@@ -81,11 +87,7 @@ module glg_mshr_wb
     pick_sector = '0;
     for (int e = WBS - 1; e >= 0; e--) begin
       for (int s = LINE_SECTORS - 1; s >= 0; s--) begin
-        if (valid[e] && need[e][s] && have[e][s] && !(out_valid && out_entry == WB_W'($unsigned(
-                e
-            )) && out_sector == SEC_W'($unsigned(
-                s
-            )))) begin
+        if (valid[e] && need[e][s] && have[e][s] && !held[e][s]) begin
           pick_valid  = 1'b1;
           pick_entry  = WB_W'(e);
           pick_sector = SEC_W'(s);
