@@ -1,8 +1,8 @@
 interface glg_sreq_if;
   import glg_pkg::*;
 
-  logic valid;
-  logic ready;
+  logic  valid;
+  logic  ready;
   sreq_t req;
 
   modport src(output valid, output req, input ready);

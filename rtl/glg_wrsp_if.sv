@@ -1,8 +1,8 @@
 interface glg_wrsp_if;
   import glg_pkg::*;
 
-  logic valid;
-  logic ready;
+  logic  valid;
+  logic  ready;
   wrsp_t rsp;
 
   modport src(output valid, output rsp, input ready);
