@@ -13,10 +13,10 @@ module glg_port_be
     output logic awready,
     input logic [ID_W-1:0] awid,
     input logic [ADDR_W-1:0] awaddr,
-    input logic [7:0] awlen,
-    input logic [2:0] awsize,
-    input logic [1:0] awburst,
-    input logic [3:0] awcache,
+    input logic [AXI_LEN_W-1:0] awlen,
+    input logic [AXI_SIZE_W-1:0] awsize,
+    input logic [AXI_BURST_W-1:0] awburst,
+    input logic [AXI_CACHE_W-1:0] awcache,
     input logic [AWUSER_W-1:0] awuser,
 
     // write data
@@ -29,7 +29,7 @@ module glg_port_be
     output logic bvalid,
     input logic bready,
     output logic [ID_W-1:0] bid,
-    output logic [1:0] bresp,
+    output logic [AXI_RESP_W-1:0] bresp,
     output logic [BUSER_W-1:0] buser,
 
     // read address
@@ -37,20 +37,20 @@ module glg_port_be
     output logic arready,
     input logic [ID_W-1:0] arid,
     input logic [ADDR_W-1:0] araddr,
-    input logic [7:0] arlen,
-    input logic [2:0] arsize,
-    input logic [1:0] arburst,
-    input logic [3:0] arcache,
+    input logic [AXI_LEN_W-1:0] arlen,
+    input logic [AXI_SIZE_W-1:0] arsize,
+    input logic [AXI_BURST_W-1:0] arburst,
+    input logic [AXI_CACHE_W-1:0] arcache,
 
     // read data
     output logic rvalid,
     input logic rready,
     output logic [ID_W-1:0] rid,
     output logic [DATA_W-1:0] rdata,
-    output logic [1:0] rresp,
+    output logic [AXI_RESP_W-1:0] rresp,
     output logic rlast,
     output logic [RUSER_W-1:0] ruser,
-    output logic [5:0] rbytes,
+    output logic [BEAT_BYTES_W-1:0] rbytes,
 
     // address decode
     output logic map_rd_valid,

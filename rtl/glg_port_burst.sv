@@ -7,9 +7,9 @@ module glg_port_burst
     // new burst
     input logic load,
     input logic [ADDR_W-1:0] load_addr,
-    input logic [7:0] load_len,
-    input logic [2:0] load_size,
-    input logic [1:0] load_burst,
+    input logic [AXI_LEN_W-1:0] load_len,
+    input logic [AXI_SIZE_W-1:0] load_size,
+    input logic [AXI_BURST_W-1:0] load_burst,
     output logic load_ready,
 
     // current beat
@@ -21,20 +21,20 @@ module glg_port_burst
     output logic [5:0] beat_bytes
 );
 
-  localparam logic [1:0] BURST_FIXED = 2'b00;
-  localparam logic [1:0] BURST_WRAP = 2'b10;
-  localparam logic [2:0] MAX_SIZE = 3'(SECTOR_LOG2);
+  localparam logic [AXI_BURST_W-1:0] BURST_FIXED = 2'b00;
+  localparam logic [AXI_BURST_W-1:0] BURST_WRAP = 2'b10;
+  localparam logic [AXI_SIZE_W-1:0] MAX_SIZE = AXI_SIZE_W'(SECTOR_LOG2);
   localparam int WRAP_W = 13;
 
-  logic [7:0] remaining;
-  logic [2:0] size;
-  logic [1:0] burst;
+  logic [AXI_LEN_W-1:0] remaining;
+  logic [AXI_SIZE_W-1:0] size;
+  logic [AXI_BURST_W-1:0] burst;
   logic [WRAP_W-1:0] wrap_mask;
   logic [5:0] step;
   logic [5:0] size_mask;
   logic [ADDR_W-1:0] incr_addr;
   logic [ADDR_W-1:0] next_addr;
-  logic [2:0] load_size_clamped;
+  logic [AXI_SIZE_W-1:0] load_size_clamped;
   logic [5:0] load_size_mask;
   logic advance;
 
@@ -45,7 +45,7 @@ module glg_port_burst
   assign step = 6'((7'd1 << size) & 7'h3f);
   assign size_mask = 6'((7'd1 << size) - 7'd1);
   assign beat_last = remaining == '0;
-  assign beat_bytes = 6'((7'd1 << size) - {1'b0, beat_addr[5:0] & size_mask});
+  assign beat_bytes = BEAT_BYTES_W'((7'd1 << size) - {1'b0, beat_addr[5:0] & size_mask});
   assign advance = beat_valid && beat_take;
   assign load_ready = !beat_valid || (advance && beat_last);
 

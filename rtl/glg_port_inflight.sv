@@ -7,9 +7,9 @@ module glg_port_inflight
     // address handshakes, bound to the frame parity of their cycle
     input logic parity,
     input logic ar_bind,
-    input logic [7:0] ar_len,
+    input logic [AXI_LEN_W-1:0] ar_len,
     input logic aw_bind,
-    input logic [7:0] aw_len,
+    input logic [AXI_LEN_W-1:0] aw_len,
 
     // best-effort sectors done: local errors and responses from the partitions
     input logic [BE_DONE_N-1:0] be_done,

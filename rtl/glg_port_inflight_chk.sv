@@ -7,9 +7,9 @@ module glg_port_inflight_chk
     input logic rst_n,
     input logic parity,
     input logic ar_bind,
-    input logic [7:0] ar_len,
+    input logic [AXI_LEN_W-1:0] ar_len,
     input logic aw_bind,
-    input logic [7:0] aw_len,
+    input logic [AXI_LEN_W-1:0] aw_len,
     input logic [1:0][INFLIGHT_W-1:0] count,
     input logic [1:0][DONE_W-1:0] done_count
 );

@@ -11,10 +11,10 @@ module glg_port_rd
     output logic ar_ready,
     input logic [ID_W-1:0] ar_id,
     input logic [ADDR_W-1:0] ar_addr,
-    input logic [7:0] ar_len,
-    input logic [2:0] ar_size,
-    input logic [1:0] ar_burst,
-    input logic [3:0] ar_cache,
+    input logic [AXI_LEN_W-1:0] ar_len,
+    input logic [AXI_SIZE_W-1:0] ar_size,
+    input logic [AXI_BURST_W-1:0] ar_burst,
+    input logic [AXI_CACHE_W-1:0] ar_cache,
     input logic ar_epoch,
 
     // address decode
@@ -38,10 +38,10 @@ module glg_port_rd
     input logic rready,
     output logic [ID_W-1:0] rid,
     output logic [DATA_W-1:0] rdata,
-    output logic [1:0] rresp,
+    output logic [AXI_RESP_W-1:0] rresp,
     output logic rlast,
     output logic [RUSER_W-1:0] ruser,
-    output logic [5:0] rbytes,
+    output logic [BEAT_BYTES_W-1:0] rbytes,
 
     // decode errors, held back while evt_block is high
     input logic evt_block,
@@ -65,7 +65,7 @@ module glg_port_rd
     logic [BURST_W-1:0] burst;
     logic first;
     logic last;
-    logic [5:0] bytes;
+    logic [BEAT_BYTES_W-1:0] bytes;
     logic alloc;
     logic epoch;
     logic [ADDR_W-1:0] addr;
@@ -83,7 +83,7 @@ module glg_port_rd
   logic [ADDR_W-1:0] gen_addr;
   logic gen_first;
   logic gen_last;
-  logic [5:0] gen_bytes;
+  logic [BEAT_BYTES_W-1:0] gen_bytes;
   logic order_alloc_ready;
   logic [BURST_W-1:0] order_alloc_idx;
   logic load_fire;

@@ -13,7 +13,7 @@ module glg_port_rob
     output logic [TAG_W-1:0] alloc_slot,
     input logic alloc_first,
     input logic alloc_last,
-    input logic [5:0] alloc_bytes,
+    input logic [BEAT_BYTES_W-1:0] alloc_bytes,
     input logic [BURST_W-1:0] alloc_burst,
     input logic alloc_decerr,
 
@@ -39,10 +39,10 @@ module glg_port_rob
     input logic rready,
     output logic [ID_W-1:0] rid,
     output logic [DATA_W-1:0] rdata,
-    output logic [1:0] rresp,
+    output logic [AXI_RESP_W-1:0] rresp,
     output logic rlast,
     output logic [RUSER_W-1:0] ruser,
-    output logic [5:0] rbytes,
+    output logic [BEAT_BYTES_W-1:0] rbytes,
 
     output logic idle
 );
@@ -56,8 +56,8 @@ module glg_port_rob
   logic [SLOTS-1:0] is_first;
   logic [SLOTS-1:0] poison;
   logic [SLOTS-1:0][TAG_W-1:0] next;
-  logic [SLOTS-1:0][1:0] resp;
-  logic [SLOTS-1:0][5:0] bytes;
+  logic [SLOTS-1:0][AXI_RESP_W-1:0] resp;
+  logic [SLOTS-1:0][BEAT_BYTES_W-1:0] bytes;
   logic [SLOTS-1:0][BURST_W-1:0] burst_of;
   logic [TAG_W-1:0] tail;
 

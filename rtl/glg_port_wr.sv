@@ -11,10 +11,10 @@ module glg_port_wr
     output logic aw_ready,
     input logic [ID_W-1:0] aw_id,
     input logic [ADDR_W-1:0] aw_addr,
-    input logic [7:0] aw_len,
-    input logic [2:0] aw_size,
-    input logic [1:0] aw_burst,
-    input logic [3:0] aw_cache,
+    input logic [AXI_LEN_W-1:0] aw_len,
+    input logic [AXI_SIZE_W-1:0] aw_size,
+    input logic [AXI_BURST_W-1:0] aw_burst,
+    input logic [AXI_CACHE_W-1:0] aw_cache,
     input logic [AWUSER_W-1:0] aw_user,
     input logic aw_epoch,
 
@@ -45,7 +45,7 @@ module glg_port_wr
     output logic bvalid,
     input logic bready,
     output logic [ID_W-1:0] bid,
-    output logic [1:0] bresp,
+    output logic [AXI_RESP_W-1:0] bresp,
     output logic [BUSER_W-1:0] buser,
 
     // beat errors, held back while evt_block is high, and acknowledgement errors, which
@@ -70,6 +70,8 @@ module glg_port_wr
   localparam int SLOTS = OUTSTANDING;
   localparam int PENDING_W = $clog2(SLOTS + 1);
   localparam int unsigned MAPQ_DEPTH = 6;
+  localparam logic [AXI_SIZE_W-1:0] SIZE_WORD = 3'd2;
+  localparam logic [AXI_SIZE_W-1:0] SIZE_DWORD = 3'd3;
 
   typedef struct packed {
     logic [BURST_W-1:0] burst;
@@ -119,7 +121,7 @@ module glg_port_wr
   logic pop;
   logic [STRB_W-1:0] amo_lanes;
   logic unused_first;
-  logic [5:0] unused_bytes;
+  logic [BEAT_BYTES_W-1:0] unused_bytes;
   logic [1:0] unused_aw_cache;
   logic [PORT_W-1:0] unused_rsp_port;
 
@@ -147,16 +149,16 @@ module glg_port_wr
   logic s1_valid;
   logic s1_move;
   logic [ID_W-1:0] s1_id;
-  logic [1:0] s1_resp;
+  logic [AXI_RESP_W-1:0] s1_resp;
   logic s1_atomic;
   logic [BUSER_W-1:0] old_data;
 
   // atomic checks
   assign load_atomic = aw_user != AMO_NONE;
-  assign load_aligned = (aw_size == 3'd2) ? aw_addr[1:0] == '0 : aw_addr[2:0] == '0;
+  assign load_aligned = (aw_size == SIZE_WORD) ? aw_addr[1:0] == '0 : aw_addr[2:0] == '0;
   assign load_bad = load_atomic &&
       !(aw_user <= AMO_CAS && aw_len == '0 &&
-        (aw_size == 3'd2 || aw_size == 3'd3) && load_aligned);
+        (aw_size == SIZE_WORD || aw_size == SIZE_DWORD) && load_aligned);
 
   assign load_fire = aw_valid && gen_load_ready && order_alloc_ready;
   assign aw_ready = gen_load_ready && order_alloc_ready;
@@ -213,7 +215,7 @@ module glg_port_wr
       cur_atomic <= load_atomic && !load_bad;
       cur_bad <= load_bad;
       cur_amo <= amo_op_e'(aw_user);
-      cur_dword <= aw_size == 3'd3;
+      cur_dword <= aw_size == SIZE_DWORD;
     end
   end
 
