@@ -71,10 +71,10 @@ module glg_port_rob
   logic cur_wait;
   logic [ID_W-1:0] cur_id;
   logic [TAG_W-1:0] cur_head;
-  logic nb_valid;
-  logic [ID_W-1:0] nb_id;
-  logic [TAG_W-1:0] nb_slot;
-  logic nb_take;
+  logic next_burst_valid;
+  logic [ID_W-1:0] next_burst_id;
+  logic [TAG_W-1:0] next_burst_slot;
+  logic next_burst_take;
 
   logic head_filled;
   logic head_last;
@@ -172,8 +172,8 @@ module glg_port_rob
   assign head_next = next[cur_head];
   assign can_read = cur_valid && !cur_wait && head_filled && (!rvalid || rready);
   assign advance_wait = cur_valid && cur_wait && head_has_next;
-  assign nb_take = nb_valid && ((can_read && head_last) || !cur_valid);
-  assign next_ready = !nb_valid || nb_take;
+  assign next_burst_take = next_burst_valid && ((can_read && head_last) || !cur_valid);
+  assign next_ready = !next_burst_valid || next_burst_take;
 
   // a slot is released once the walk has moved past it
   assign free_valid = (can_read && (head_last || head_has_next)) || advance_wait;
@@ -187,10 +187,10 @@ module glg_port_rob
       cur_head <= '0;
     end else if (can_read) begin
       if (head_last) begin
-        cur_valid <= nb_valid;
+        cur_valid <= next_burst_valid;
         cur_wait <= 1'b0;
-        cur_id <= nb_id;
-        cur_head <= nb_slot;
+        cur_id <= next_burst_id;
+        cur_head <= next_burst_slot;
       end else if (head_has_next) begin
         cur_head <= head_next;
       end else begin
@@ -200,24 +200,24 @@ module glg_port_rob
       cur_head <= head_next;
       cur_wait <= 1'b0;
     end else if (!cur_valid) begin
-      cur_valid <= nb_valid;
+      cur_valid <= next_burst_valid;
       cur_wait <= 1'b0;
-      cur_id <= nb_id;
-      cur_head <= nb_slot;
+      cur_id <= next_burst_id;
+      cur_head <= next_burst_slot;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      nb_valid <= 1'b0;
-      nb_id <= '0;
-      nb_slot <= '0;
+      next_burst_valid <= 1'b0;
+      next_burst_id <= '0;
+      next_burst_slot <= '0;
     end else if (next_valid && next_ready) begin
-      nb_valid <= 1'b1;
-      nb_id <= next_id;
-      nb_slot <= next_slot;
-    end else if (nb_take) begin
-      nb_valid <= 1'b0;
+      next_burst_valid <= 1'b1;
+      next_burst_id <= next_id;
+      next_burst_slot <= next_slot;
+    end else if (next_burst_take) begin
+      next_burst_valid <= 1'b0;
     end
   end
 
@@ -246,6 +246,6 @@ module glg_port_rob
 
   assign rdata = data_keep ? ram_data : '0;
 
-  assign idle  = slots_all_free && !cur_valid && !nb_valid && !rvalid;
+  assign idle  = slots_all_free && !cur_valid && !next_burst_valid && !rvalid;
 
 endmodule
