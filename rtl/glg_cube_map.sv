@@ -26,6 +26,8 @@ module glg_cube_map
 
   // cube coordinates and products
   localparam int COORD_W = 9;
+  localparam int FIELD_W = 4;
+  localparam logic [FIELD_W-1:0] BINS_PER_SECTOR_LOG2 = FIELD_W'(SECTOR_LOG2 - 2);
   localparam int RANGE_W = 8;
   localparam int CHAN_W = 8;
   localparam int MUL_A_W = 9;
@@ -75,19 +77,19 @@ module glg_cube_map
   endfunction
 
   function automatic logic [COORD_W-1:0] field(logic [SEC_W-1:0] offset, logic [SHIFT_W-1:0] lsb,
-                                               logic [3:0] width);
+                                               logic [FIELD_W-1:0] width);
     logic [COORD_W-1:0] mask;
     mask = ~({COORD_W{1'b1}} << width);
     return COORD_W'(offset >> lsb) & mask;
   endfunction
 
-  function automatic logic [3:0] ceil_log2_chans(logic [8:0] chans);
-    logic [8:0] top;
-    logic [3:0] width;
-    top   = chans - 9'd1;
+  function automatic logic [FIELD_W-1:0] ceil_log2_chans(logic [COORD_W-1:0] chans);
+    logic [COORD_W-1:0] top;
+    logic [FIELD_W-1:0] width;
+    top   = chans - 1'b1;
     width = '0;
-    for (int i = 0; i < 9; i++) begin
-      if (top[i]) width = 4'(i + 1);
+    for (int i = 0; i < COORD_W; i++) begin
+      if (top[i]) width = FIELD_W'(i + 1);
     end
     return width;
   endfunction
@@ -101,12 +103,12 @@ module glg_cube_map
   cube_cfg_t cube;
   order_e order;
   logic [SEC_W-1:0] sector;
-  logic [3:0] width_r;
-  logic [3:0] width_c;
-  logic [3:0] width_v;
-  logic [3:0] width_inner;
-  logic [3:0] width_middle;
-  logic [3:0] width_outer;
+  logic [FIELD_W-1:0] width_r;
+  logic [FIELD_W-1:0] width_c;
+  logic [FIELD_W-1:0] width_v;
+  logic [FIELD_W-1:0] width_inner;
+  logic [FIELD_W-1:0] width_middle;
+  logic [FIELD_W-1:0] width_outer;
   logic [SHIFT_W-1:0] lsb_middle;
   logic [SHIFT_W-1:0] lsb_outer;
   logic [SHIFT_W-1:0] width_total;
@@ -134,7 +136,7 @@ module glg_cube_map
   logic [MUL_B_W-1:0] tiles_v;
   logic [TILE_OFS_W-1:0] tile_ofs;
   logic tile_r_fits;
-  logic [3:0] tile_r_shift;
+  logic [FIELD_W-1:0] tile_r_shift;
 
   // byte offset is not part of the decode
   logic unused_offset;
@@ -166,7 +168,7 @@ module glg_cube_map
   assign sector = in_addr[CUBE_WINDOW_LOG2-1:SECTOR_LOG2];
 
   // field widths, innermost first
-  assign width_r = cube.bins_log2 + 4'(cube.elem8) - 4'd3;
+  assign width_r = cube.bins_log2 + FIELD_W'(cube.elem8) - BINS_PER_SECTOR_LOG2;
   assign width_c = cube.chirps_log2;
   assign width_v = ceil_log2_chans(cube.chans);
 
@@ -243,7 +245,7 @@ module glg_cube_map
   assign chans_round = (COORD_W + 1)'(cube.chans) + ((COORD_W + 1)'(1) << cube.tile_v_log2) - 1'b1;
   assign tiles_v = MUL_B_W'(chans_round >> cube.tile_v_log2);
   assign tile_r_fits = {1'b0, cube.tile_r_log2} <= width_r;
-  assign tile_r_shift = width_r - 4'(cube.tile_r_log2);
+  assign tile_r_shift = width_r - FIELD_W'(cube.tile_r_log2);
 
   always_comb begin
     logic [COORD_W-1:0] r_in_tile;
