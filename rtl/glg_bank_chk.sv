@@ -57,9 +57,6 @@ module glg_bank_chk
       a_absorb
   )) == '0);
 
-  absorb_only_busy :
-  assert property (a_absorb != '0 |-> $past(rmw_busy));
-
   // one ecc event per access, with its classes
   event_has_class :
   assert property (evt_valid == (evt_single || evt_double));

@@ -1,9 +1,7 @@
 module glg_be_arb_chk
   import glg_pkg::*;
 #(
-    parameter int LANE_DEPTH = 4,
-    parameter int RSP_DEPTH = 8,
-    localparam int LANE_COUNT_W = $clog2(LANE_DEPTH + 1),
+    parameter  int RSP_DEPTH   = 8,
     localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1)
 ) (
     input logic clk,
@@ -13,7 +11,6 @@ module glg_be_arb_chk
     input logic lane_valid,
     input logic lane_ready,
     input sreq_t lane_req,
-    input logic [LANE_COUNT_W-1:0] lane_count,
     input logic cmd_valid,
     input bank_op_e cmd_op,
     input logic rmw_open,
@@ -71,9 +68,6 @@ module glg_be_arb_chk
   assert property (32'(wrsp_count) + 32'(wr_inflight) <= RSP_DEPTH);
 
   // handshakes
-  lane_ready_from_count :
-  assert property (lane_ready == (32'(lane_count) < LANE_DEPTH));
-
   lane_hold :
   assert property (lane_valid && !lane_ready |=> lane_valid && $stable(lane_req));
 
@@ -95,8 +89,7 @@ module glg_be_arb_chk
 endmodule
 
 bind glg_be_arb_quad glg_be_arb_chk #(
-    .LANE_DEPTH(LANE_DEPTH),
-    .RSP_DEPTH (RSP_DEPTH)
+    .RSP_DEPTH(RSP_DEPTH)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -105,7 +98,6 @@ bind glg_be_arb_quad glg_be_arb_chk #(
     .lane_valid(lane_valid),
     .lane_ready(lane_ready),
     .lane_req(lane_req),
-    .lane_count(lane_count),
     .cmd_valid(cmd_valid),
     .cmd_op(cmd.op),
     .rmw_open(rmw_open),

@@ -87,7 +87,7 @@ module glg_be_arb_quad
   // lane queue, holding bank commands
   logic lane_full;
   logic lane_empty;
-  logic [$clog2(LANE_DEPTH+1)-1:0] lane_count;
+  logic [$clog2(LANE_DEPTH+1)-1:0] unused_lane_count;
   logic lane_pop;
   bank_cmd_t lane_in;
   bank_cmd_t lane_cmd;
@@ -106,7 +106,7 @@ module glg_be_arb_quad
       .pop(lane_pop),
       .pop_data(lane_cmd),
       .empty(lane_empty),
-      .count(lane_count)
+      .count(unused_lane_count)
   );
 
   assign lane_ready = !lane_full;

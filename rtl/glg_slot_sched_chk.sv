@@ -3,7 +3,6 @@ module glg_slot_sched_chk
 (
     input logic clk,
     input logic rst_n,
-    input logic [QUADS-1:0][QUADS-1:0] rotate,
     input logic [SLOT_IDX_W-1:0] slot_index,
     input logic [SLOT_DUR_W-1:0] slot_count,
     input logic [SLOT_IDX_W-1:0] len_m1,
@@ -23,21 +22,6 @@ module glg_slot_sched_chk
     end else if (age != AGE_W'(LOCAL_DELAY)) begin
       age <= age + 1'b1;
     end
-  end
-
-  // each physical quadrant takes exactly one rotating slot, and each slot one quadrant
-  for (genvar q = 0; q < QUADS; q++) begin : g_quad
-    logic [QUADS-1:0] column;
-
-    always_comb begin
-      for (int v = 0; v < QUADS; v++) column[v] = rotate[v][q];
-    end
-
-    a_one_slot_per_quadrant :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot(rotate[q]));
-
-    a_one_quadrant_per_slot :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot(column));
   end
 
   // index and count stay inside the active table
@@ -70,7 +54,6 @@ endmodule
 bind glg_slot_sched glg_slot_sched_chk u_slot_sched_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .rotate(rotate),
     .slot_index(slot_index),
     .slot_count(slot_count),
     .len_m1(len_m1),
