@@ -56,7 +56,10 @@ module glg_cache_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); rrsp_room :
+  default disable iff (!rst_n);
+
+  // response queues and the dram side
+  rrsp_room :
   assert property (rrsp_push |-> !rrsp_full);
 
   wrsp_room :
