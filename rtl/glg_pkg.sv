@@ -360,6 +360,7 @@ package glg_pkg;
   } event_t;
 
   // register write: the byte lanes selected by the strobes take the new data
+  localparam int APB_ADDR_W = 16;
   localparam int REG_W = 32;
   localparam int REG_STRB_W = REG_W / 8;
 

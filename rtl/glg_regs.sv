@@ -10,11 +10,11 @@ module glg_regs
     input logic pwrite,
     // the byte offset within a word is ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [15:0] paddr,
+    input logic [APB_ADDR_W-1:0] paddr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [31:0] pwdata,
-    input logic [3:0] pstrb,
-    output logic [31:0] prdata,
+    input logic [REG_W-1:0] pwdata,
+    input logic [REG_STRB_W-1:0] pstrb,
+    output logic [REG_W-1:0] prdata,
     output logic pready,
     output logic pslverr,
 
@@ -58,8 +58,8 @@ module glg_regs
     REG_HANDOVER_IRQ_EN = 6'h0e
   } global_reg_e;
 
-  localparam logic [31:0] ID_VALUE = 32'h474c_4701;
-  localparam logic [31:0] BUILD_VALUE = {16'(SETS), 8'(NUM_PARTS), 8'(NUM_PORTS)};
+  localparam logic [REG_W-1:0] ID_VALUE = 32'h474c_4701;
+  localparam logic [REG_W-1:0] BUILD_VALUE = {16'(SETS), 8'(NUM_PARTS), 8'(NUM_PORTS)};
   localparam logic [SCRUB_INTERVAL_W-1:0] SCRUB_RESET = SCRUB_INTERVAL_W'('h1000);
   localparam int FULL_TABLE_SHIFT = 8;
   localparam int HANDOVER_BUSY_SHIFT = 16;
@@ -74,8 +74,8 @@ module glg_regs
   localparam logic [15:7] CHAN_WINDOW = 9'h008;
   localparam logic [15:13] PART_WINDOW = 3'b001;
 
-  function automatic logic [31:0] pack_class(port_cfg_t [NUM_PORTS-1:0] ports);
-    logic [31:0] word;
+  function automatic logic [REG_W-1:0] pack_class(port_cfg_t [NUM_PORTS-1:0] ports);
+    logic [REG_W-1:0] word;
     word = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       word[p] = ports[p].reserved;
@@ -84,7 +84,7 @@ module glg_regs
     return word;
   endfunction
 
-  function automatic port_cfg_t [NUM_PORTS-1:0] unpack_class(logic [31:0] word);
+  function automatic port_cfg_t [NUM_PORTS-1:0] unpack_class(logic [REG_W-1:0] word);
     port_cfg_t [NUM_PORTS-1:0] ports;
     for (int p = 0; p < NUM_PORTS; p++) begin
       ports[p].reserved = word[p];
@@ -98,9 +98,9 @@ module glg_regs
   logic access;
   logic pready_q;
   logic pslverr_q;
-  logic [31:0] prdata_q;
+  logic [REG_W-1:0] prdata_q;
   logic resp_error;
-  logic [31:0] read_data;
+  logic [REG_W-1:0] read_data;
   logic write_ok;
 
   assign access   = psel && penable && !pready_q;
@@ -156,9 +156,9 @@ module glg_regs
   port_cfg_t [NUM_PORTS-1:0] class_active;
   logic [63:0] chirp_time;
   logic [63:0] frame_time;
-  logic [31:0] chirp_hold;
-  logic [31:0] frame_hold;
-  logic [31:0] chirp_count;
+  logic [REG_W-1:0] chirp_hold;
+  logic [REG_W-1:0] frame_hold;
+  logic [REG_W-1:0] chirp_count;
   logic frame_parity;
   logic [NUM_PARTS-1:0] split_deferred;
   logic [NUM_PARTS-1:0] handover_status_done;
@@ -170,8 +170,8 @@ module glg_regs
   logic [5:0] global_index;
   logic global_hit;
   logic global_reject;
-  logic [31:0] global_data;
-  logic [31:0] global_merged;
+  logic [REG_W-1:0] global_data;
+  logic [REG_W-1:0] global_merged;
   logic global_write;
   logic global_read;
 
@@ -258,10 +258,9 @@ module glg_regs
   // arm bits: a frame start takes the sets armed before it, an arm in the same cycle waits
   logic [NUM_PARTS-1:0] arm_part_set;
   logic arm_port_set;
-  logic [31:0] arm_set;
+  logic [REG_W-1:0] arm_set;
 
-  assign arm_set = (global_write && global_index == REG_ARM) ? pwdata & {{8{pstrb[3]}},
-      {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}} : '0;
+  assign arm_set = (global_write && global_index == REG_ARM) ? strobe_merge('0, pwdata, pstrb) : '0;
   assign arm_part_set = arm_set[NUM_PARTS-1:0];
   assign arm_port_set = arm_set[ARM_PORT_BIT];
 
@@ -346,7 +345,7 @@ module glg_regs
   // errors, deadline events and interrupts
   logic err_hit;
   logic err_reject;
-  logic [31:0] err_data;
+  logic [REG_W-1:0] err_data;
   logic [NUM_PORTS-1:0] rd_over;
   logic [NUM_PORTS-1:0] wr_over;
 
@@ -373,7 +372,7 @@ module glg_regs
   // ports
   logic [NUM_PORTS-1:0] port_hit;
   logic [NUM_PORTS-1:0] port_reject;
-  logic [NUM_PORTS-1:0][31:0] port_data;
+  logic [NUM_PORTS-1:0][REG_W-1:0] port_data;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     glg_regs_stream u_stream (
@@ -399,7 +398,7 @@ module glg_regs
   // dram channels
   logic [NUM_PARTS-1:0] chan_hit;
   logic [NUM_PARTS-1:0] chan_reject;
-  logic [NUM_PARTS-1:0][31:0] chan_data;
+  logic [NUM_PARTS-1:0][REG_W-1:0] chan_data;
   logic [NUM_PARTS-1:0] dram_enable;
   dram_timing_t [NUM_PARTS-1:0] dram_timing;
 
@@ -422,7 +421,7 @@ module glg_regs
   // partitions
   logic [NUM_PARTS-1:0] part_hit;
   logic [NUM_PARTS-1:0] part_reject;
-  logic [NUM_PARTS-1:0][31:0] part_data;
+  logic [NUM_PARTS-1:0][REG_W-1:0] part_data;
   part_cfg_t [NUM_PARTS-1:0] part_active;
   part_cfg_t [NUM_PARTS-1:0] part_prev;
   slot_entry_t [NUM_PARTS-1:0][SLOT_ENTRIES-1:0] part_slots;

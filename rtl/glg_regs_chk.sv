@@ -8,8 +8,8 @@ module glg_regs_chk
     input logic psel,
     input logic penable,
     input logic pwrite,
-    input logic [15:0] paddr,
-    input logic [31:0] prdata,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [REG_W-1:0] prdata,
     input logic pready,
     input logic pslverr,
 

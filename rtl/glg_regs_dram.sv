@@ -7,11 +7,11 @@ module glg_regs_dram
     // register access, word index within the channel window
     input logic [4:2] addr,
     input logic write_en,
-    input logic [31:0] wdata,
-    input logic [3:0] wstrb,
+    input logic [REG_W-1:0] wdata,
+    input logic [REG_STRB_W-1:0] wstrb,
     output logic hit,
     output logic reject,
-    output logic [31:0] rdata,
+    output logic [REG_W-1:0] rdata,
 
     output logic enable,
     output dram_timing_t timing
@@ -54,8 +54,8 @@ module glg_regs_dram
       wr_low: 6'd8
   };
 
-  function automatic logic [31:0] pack(dram_timing_t t, logic en, logic [2:0] index);
-    logic [31:0] word;
+  function automatic logic [REG_W-1:0] pack(dram_timing_t t, logic en, logic [2:0] index);
+    logic [REG_W-1:0] word;
     word = '0;
     unique case (index)
       REG_CTRL: word[0] = en;
@@ -78,7 +78,8 @@ module glg_regs_dram
     return word;
   endfunction
 
-  function automatic dram_timing_t unpack(dram_timing_t t, logic [2:0] index, logic [31:0] word);
+  function automatic dram_timing_t unpack(dram_timing_t t, logic [2:0] index,
+                                          logic [REG_W-1:0] word);
     dram_timing_t next;
     next = t;
     unique case (index)
@@ -101,7 +102,7 @@ module glg_regs_dram
     return next;
   endfunction
 
-  logic [31:0] merged;
+  logic [REG_W-1:0] merged;
 
   assign rdata = pack(timing, enable, addr);
   assign merged = strobe_merge(rdata, wdata, wstrb);

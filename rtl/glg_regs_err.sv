@@ -7,11 +7,11 @@ module glg_regs_err
     // register access, word index within the global window
     input logic [7:2] addr,
     input logic write_en,
-    input logic [31:0] wdata,
-    input logic [3:0] wstrb,
+    input logic [REG_W-1:0] wdata,
+    input logic [REG_STRB_W-1:0] wstrb,
     output logic hit,
     output logic reject,
-    output logic [31:0] rdata,
+    output logic [REG_W-1:0] rdata,
 
     // events
     input event_t [NUM_PORTS-1:0] port_evt,
@@ -64,6 +64,7 @@ module glg_regs_err
   localparam int COUNT_W = 32;
   localparam int INC_W = $clog2(SOURCES * (2 ** ECC_COUNT_W - 1) + 1);
   localparam int QUOTA_WR_SHIFT = 16;
+  localparam int SOURCE_SHIFT = 16;
 
   function automatic logic [COUNT_W-1:0] add_sat(logic [COUNT_W-1:0] count, logic [INC_W-1:0] inc);
     logic [COUNT_W:0] sum;
@@ -243,8 +244,8 @@ module glg_regs_err
       REG_ERR_IRQ_EN: rdata[ERR_CLASSES-1:0] = err_irq_en;
       REG_ERR_ADDR_LO: rdata = err_addr[31:0];
       REG_ERR_ADDR_HI: begin
-        rdata[ADDR_W-33:0]  = err_addr[ADDR_W-1:32];
-        rdata[16+:SOURCE_W] = err_source;
+        rdata[ADDR_W-33:0] = err_addr[ADDR_W-1:32];
+        rdata[SOURCE_SHIFT+:SOURCE_W] = err_source;
       end
       REG_ERR_COUNT_DECERR: rdata = err_count[ERR_DECERR];
       REG_ERR_COUNT_SLVERR: rdata = err_count[ERR_SLVERR];

@@ -7,11 +7,11 @@ module glg_regs_part
     // register access, offset within the partition window
     input logic [10:2] addr,
     input logic write_en,
-    input logic [31:0] wdata,
-    input logic [3:0] wstrb,
+    input logic [REG_W-1:0] wdata,
+    input logic [REG_STRB_W-1:0] wstrb,
     output logic hit,
     output logic reject,
-    output logic [31:0] rdata,
+    output logic [REG_W-1:0] rdata,
 
     // frame start, apply only when armed
     input  logic frame_start,
@@ -74,8 +74,8 @@ module glg_regs_part
       interval: 16'd1024
   };
 
-  function automatic logic [31:0] pack(part_cfg_t c, logic [3:0] field_index);
-    logic [31:0] word;
+  function automatic logic [REG_W-1:0] pack(part_cfg_t c, logic [3:0] field_index);
+    logic [REG_W-1:0] word;
     word = '0;
     unique case (field_index)
       REG_SPLIT: word[SPLIT_W-1:0] = c.split;
@@ -122,7 +122,8 @@ module glg_regs_part
     return word;
   endfunction
 
-  function automatic part_cfg_t unpack(part_cfg_t c, logic [3:0] field_index, logic [31:0] word);
+  function automatic part_cfg_t unpack(part_cfg_t c, logic [3:0] field_index,
+                                       logic [REG_W-1:0] word);
     part_cfg_t next;
     next = c;
     unique case (field_index)
@@ -170,8 +171,8 @@ module glg_regs_part
     return next;
   endfunction
 
-  function automatic logic [31:0] pack_slot(slot_entry_t e);
-    logic [31:0] word;
+  function automatic logic [REG_W-1:0] pack_slot(slot_entry_t e);
+    logic [REG_W-1:0] word;
     word = '0;
     for (int v = 0; v < QUADS; v++) begin
       word[8*v+:PORT_W] = e.owner[v];
@@ -180,7 +181,7 @@ module glg_regs_part
     return word;
   endfunction
 
-  function automatic slot_entry_t unpack_slot(logic [31:0] word);
+  function automatic slot_entry_t unpack_slot(logic [REG_W-1:0] word);
     slot_entry_t e;
     for (int v = 0; v < QUADS; v++) begin
       e.owner[v] = word[8*v+:PORT_W];
@@ -197,9 +198,9 @@ module glg_regs_part
   logic is_slot;
   logic [3:0] index;
   logic [SLOT_IDX_W-1:0] entry;
-  logic [31:0] shadow_word;
-  logic [31:0] active_word;
-  logic [31:0] merged;
+  logic [REG_W-1:0] shadow_word;
+  logic [REG_W-1:0] active_word;
+  logic [REG_W-1:0] merged;
 
   assign is_active = addr[10];
   assign is_slot = addr[8];

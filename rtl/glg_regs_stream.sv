@@ -7,11 +7,11 @@ module glg_regs_stream
     // register access, word index within the port window
     input logic [4:2] addr,
     input logic write_en,
-    input logic [31:0] wdata,
-    input logic [3:0] wstrb,
+    input logic [REG_W-1:0] wdata,
+    input logic [REG_STRB_W-1:0] wstrb,
     output logic hit,
     output logic reject,
-    output logic [31:0] rdata,
+    output logic [REG_W-1:0] rdata,
 
     // traffic and reserved events of this port
     input logic chirp_start,
