@@ -35,7 +35,7 @@ module glg_amo_alu
   logic equal;
   logic [DWORD_W-1:0] result;
 
-  // operand lanes; the compare-and-swap value sits 16 bytes above, wrapping
+  // operand lanes, with the compare-and-swap value 16 bytes above, wrapping in the sector
   assign word_lane = offset[SECTOR_LOG2-1:2];
   assign dword_lane = offset[SECTOR_LOG2-1:3];
   assign swap_word_lane = word_lane ^ ($clog2(WORDS))'(WORDS / 2);

@@ -411,7 +411,7 @@ module glg_axi_port
     end
   end
 
-  // status; both engines register their events, and neither is idle while one is pending
+  // status, from events that both engines register, neither being idle while one is pending
   assign evt = mode_rsv ? rsv_evt : be_evt;
 
   always_ff @(posedge clk) begin

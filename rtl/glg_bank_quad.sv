@@ -333,7 +333,7 @@ module glg_bank_quad
 
   assign dec_fresh = dec_unc & ~dec_pcode;
 
-  // held row; reserved writes to it are absorbed as they are performed
+  // held row, which absorbs reserved writes to it as they are performed
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_poison <= '0;

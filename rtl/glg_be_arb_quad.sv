@@ -49,7 +49,7 @@ module glg_be_arb_quad
 
   // request to bank command
   /* verilator lint_off UNUSEDSIGNAL */
-  // mapping fields were used upstream; the quadrant needs only the row
+  // the mapping fields were used upstream, and the quadrant needs only the row
   function automatic bank_cmd_t to_cmd(sreq_t req);
     /* verilator lint_on UNUSEDSIGNAL */
     bank_cmd_t result;

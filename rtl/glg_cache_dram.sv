@@ -10,8 +10,8 @@ module glg_cache_dram
     input logic clk,
     input logic rst_n,
 
-    // in-order requests from the write stage; space and slots are checked a cycle
-    // earlier by the compare stage, so this cycle's push is counted as taken
+    // in-order requests from the write stage, whose space and slots the compare stage
+    // checks a cycle earlier, so this cycle's push is counted as taken
     input logic push,
     input logic push_direct_read,
     input cache_dreq_t push_req,
@@ -118,8 +118,8 @@ module glg_cache_dram
 
   assign space = queue_count + $clog2(DEPTH + 1)'(push) < $clog2(DEPTH + 1)'(DEPTH);
 
-  // channel port: drain writes, then write-backs, then the queue; a queued write also waits
-  // while the engine acknowledges
+  // channel port in the order drain writes, write-backs, queue, where a queued write also
+  // waits while the engine acknowledges
   logic head_ok;
 
   assign head_ok = !queue_empty && !(head.dreq.write && wr_hold);

@@ -6,7 +6,7 @@ package glg_cache_pkg;
   localparam int LINE_TAG_W = LINE_W - SET_W;
   localparam int SEC_W = $clog2(LINE_SECTORS);
 
-  // miss status holding registers; the formal harness sets a smaller file
+  // miss status holding registers, fewer in the formal harness
 `ifdef GLG_FORMAL_MSHRS
   localparam int MSHRS = `GLG_FORMAL_MSHRS;
 `else
@@ -24,7 +24,7 @@ package glg_cache_pkg;
   // dram tag: top bit set for a fill, then entry and sector
   localparam int FILL_TAG_BIT = DRAM_TAG_W - 1;
 
-  // cpu to accelerator way ratio; the value is the shift from cache ways to cpu ways
+  // cpu to accelerator way ratio, encoded as the shift from cache ways to cpu ways
   typedef enum logic [1:0] {
     RATIO_1_1 = 2'd1,
     RATIO_1_3 = 2'd2,

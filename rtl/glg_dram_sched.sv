@@ -218,8 +218,8 @@ module glg_dram_sched
   assign in_read = in_valid && !in_req.write;
   assign in_write = in_valid && in_req.write;
 
-  // a read of a sector with a queued full write is answered from it; a
-  // partial write is promoted and the read waits for it
+  // a read of a sector with a queued full write is answered from it, and a
+  // partial write is promoted while the read waits for it
   assign fwd_hit = in_read && (|wq_match) && wq_youngest_full;
   assign rq_alloc = in_read && !fwd_hit;
   assign wq_alloc = in_write;

@@ -221,9 +221,9 @@ module glg_mshr
     );
   end
 
-  // entries whose fetches are all in, picked round-robin; an entry that a lookup in the
+  // Entries whose fetches are all in are picked round-robin. An entry that a lookup in the
   // compare or write stage may still join is not picked, except where that lookup waits
-  // for the entry (an allocating request behind a non-allocating miss)
+  // for the entry (an allocating request behind a non-allocating miss).
   logic [MSHRS-1:0] ready_vec;
   logic [MSHRS-1:0] pick_vec;
   logic [MSHR_W-1:0] pick_idx;
@@ -277,7 +277,7 @@ module glg_mshr
     end
   end
 
-  // an entry ends with its last fill or drain write; the tags already hold its valid bits
+  // an entry ends with its last fill or drain write, because the tags already hold its valid bits
   assign step_target = seq_idx < seq_count;
 
   always_comb begin

@@ -343,8 +343,8 @@ package glg_pkg;
     logic accel;
   } port_cfg_t;
 
-  // error and deadline events, one bus per port and per partition; a partition
-  // reports the ecc events of all its quadrants in one cycle as counts
+  // error and deadline events, one bus per port and per partition, with the ecc events
+  // of all quadrants of a partition reported in one cycle as counts
   localparam int ECC_COUNT_W = $clog2(QUADS + 1);
 
   typedef struct packed {

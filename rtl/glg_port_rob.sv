@@ -221,7 +221,7 @@ module glg_port_rob
     end
   end
 
-  // read data channel; decode errors and an empty channel show zero data
+  // read data channel, with zero data for decode errors and an empty channel
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rvalid <= 1'b0;

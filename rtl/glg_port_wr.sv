@@ -18,7 +18,7 @@ module glg_port_wr
     input logic [AWUSER_W-1:0] aw_user,
     input logic aw_epoch,
 
-    // accepted write data, whose payload joins the sector after it is issued; a beat
+    // accepted write data, whose payload joins the sector after it is issued, and a beat
     // answered locally waits for every issued beat to leave
     input logic w_valid,
     output logic w_ready,

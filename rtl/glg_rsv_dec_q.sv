@@ -25,8 +25,8 @@ module glg_rsv_dec_q
   logic do_push;
   logic spec_in;
 
-  // the speculative entries sit at the tail and are dropped from there; a claim turns every
-  // entry but the last claim_keep into committed ones
+  // The speculative entries sit at the tail and are dropped from there. A claim turns every
+  // entry but the last claim_keep into committed ones.
   assign drop_count = rollback ? spec_count : '0;
   assign do_push = push && !(rollback && push_spec);
   assign spec_in = do_push && push_spec;

@@ -13,8 +13,8 @@ module glg_sram_1p #(
     output logic [WIDTH-1:0] rdata
 );
 
-  // behavioural model; each segment maps to its own macro column, because the
-  // macros have no bit write mask
+  // behavioural model, with one macro column per segment because the macros
+  // have no bit write mask
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin

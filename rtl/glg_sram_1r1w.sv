@@ -12,7 +12,7 @@ module glg_sram_1r1w #(
     output logic [WIDTH-1:0] rd_data
 );
 
-  // behavioural model; a read of the address written in the same cycle
+  // behavioural model, in which a read of the address written in the same cycle
   // returns the old word
   logic [WIDTH-1:0] mem[DEPTH];
 

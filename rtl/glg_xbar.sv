@@ -148,8 +148,8 @@ module glg_xbar
     assign src_wrsp_port[s] = src_wrsp[s].port;
   end
 
-  // best-effort requests; a read carries no strobes or data, so only the
-  // write streams feed the body select (strb and data are the low fields of sreq_t)
+  // best-effort requests, of which only the write streams feed the body select because
+  // a read carries no strobes or data (strb and data are the low fields of sreq_t)
   localparam int BODY_W = STRB_W + DATA_W;
   localparam int HEAD_W = $bits(sreq_t) - BODY_W;
 

@@ -36,8 +36,8 @@ module glg_xbar_req
   localparam int BUF_DEPTH = 2;
   localparam int BUF_COUNT_W = $clog2(BUF_DEPTH + 1);
 
-  // two-entry input buffers keep the stream ready a register; read stream of
-  // port p at 2p, write stream at 2p + 1
+  // two-entry input buffers keep the stream ready a register, with the read stream
+  // of port p at 2p and its write stream at 2p + 1
   logic [STREAMS-1:0] head_valid;
   logic [STREAMS-1:0][PART_W-1:0] head_part;
   logic [STREAMS-1:0][LANE_W-1:0] head_lane;
@@ -92,8 +92,8 @@ module glg_xbar_req
     assign unused_count = ^{rd_count, wr_count};
   end
 
-  // one request network per partition; a stream head is bound for exactly
-  // one partition, so at most one network pops it
+  // one request network per partition, and a stream head bound for one partition is
+  // popped by one network at most
   logic [PARTS-1:0][STREAMS-1:0] part_pop;
 
   for (genvar k = 0; k < PARTS; k++) begin : g_part

@@ -31,8 +31,8 @@ module glg_xbar_rsv
     output rsv_rsp_t [PORTS-1:0] port_rsp
 );
 
-  // request lanes; a read carries no granule mask or data, so only the writes
-  // feed the data select
+  // request lanes, of which only the writes feed the data select because a read
+  // carries no granule mask or data
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     localparam logic [PART_W-1:0] LANE_PART = PART_W'(l / QUADS);
     localparam logic [QUAD_W-1:0] LANE_QUAD = QUAD_W'(l % QUADS);
