@@ -54,7 +54,7 @@ module glg_mss
     // radar timing engine
     input logic chirp_start,
     input logic frame_start,
-    input logic [63:0] time_now,
+    input logic [TIME_W-1:0] time_now,
 
     // dram channels, index c for channel c
     output logic [NUM_PARTS-1:0] dram_row_valid,
@@ -82,7 +82,7 @@ module glg_mss
   // timing engine inputs
   logic chirp_q;
   logic frame_q;
-  logic [63:0] time_q;
+  logic [TIME_W-1:0] time_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

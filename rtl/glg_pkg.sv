@@ -361,6 +361,7 @@ package glg_pkg;
 
   // register write: the byte lanes selected by the strobes take the new data
   localparam int APB_ADDR_W = 16;
+  localparam int TIME_W = 64;
   localparam int REG_W = 32;
   localparam int REG_STRB_W = REG_W / 8;
 

@@ -21,7 +21,7 @@ module glg_regs
     // timing engine, registered once at the top
     input logic chirp_start,
     input logic frame_start,
-    input logic [63:0] time_now,
+    input logic [TIME_W-1:0] time_now,
 
     // modes
     glg_cfg_if.regs cfg,
@@ -154,8 +154,8 @@ module glg_regs
   logic ecc_single_mask;
   port_cfg_t [NUM_PORTS-1:0] class_shadow;
   port_cfg_t [NUM_PORTS-1:0] class_active;
-  logic [63:0] chirp_time;
-  logic [63:0] frame_time;
+  logic [TIME_W-1:0] chirp_time;
+  logic [TIME_W-1:0] frame_time;
   logic [REG_W-1:0] chirp_hold;
   logic [REG_W-1:0] frame_hold;
   logic [REG_W-1:0] chirp_count;
@@ -208,7 +208,7 @@ module glg_regs
         global_reject = 1'b1;
       end
       REG_CHIRP_TIME_LO: begin
-        global_data   = chirp_time[31:0];
+        global_data   = chirp_time[REG_W-1:0];
         global_reject = 1'b1;
       end
       REG_CHIRP_TIME_HI: begin
@@ -216,7 +216,7 @@ module glg_regs
         global_reject = 1'b1;
       end
       REG_FRAME_TIME_LO: begin
-        global_data   = frame_time[31:0];
+        global_data   = frame_time[REG_W-1:0];
         global_reject = 1'b1;
       end
       REG_FRAME_TIME_HI: begin
@@ -308,8 +308,8 @@ module glg_regs
       chirp_hold <= '0;
       frame_hold <= '0;
     end else if (global_read) begin
-      if (global_index == REG_CHIRP_TIME_LO) chirp_hold <= chirp_time[63:32];
-      if (global_index == REG_FRAME_TIME_LO) frame_hold <= frame_time[63:32];
+      if (global_index == REG_CHIRP_TIME_LO) chirp_hold <= chirp_time[TIME_W-1:REG_W];
+      if (global_index == REG_FRAME_TIME_LO) frame_hold <= frame_time[TIME_W-1:REG_W];
     end
   end
 

@@ -18,7 +18,7 @@ module glg_regs_flat
     // timing engine
     input logic chirp_start,
     input logic frame_start,
-    input logic [63:0] time_now,
+    input logic [TIME_W-1:0] time_now,
 
     // modes
     output part_cfg_t [NUM_PARTS-1:0] part,
