@@ -332,12 +332,21 @@ module glg_port_wr
 
   // burst completion, counts and flags set up when the burst is allocated
   always_ff @(posedge clk) begin
-    for (int unsigned i = 0; i < BURSTS; i++) begin
-      pending[i] <= pending[i] + PENDING_W'(issue && head.meta.burst == BURST_W'(i))
-          - PENDING_W'(rsp_valid && rsp_burst == BURST_W'(i));
+    if (!rst_n) begin
+      pending <= '0;
+    end else begin
+      for (int unsigned i = 0; i < BURSTS; i++) begin
+        pending[i] <= pending[i] + PENDING_W'(issue && head.meta.burst == BURST_W'(i))
+            - PENDING_W'(rsp_valid && rsp_burst == BURST_W'(i));
+      end
+      if (load_fire) begin
+        pending[order_alloc_idx] <= '0;
+      end
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (load_fire) begin
-      pending[order_alloc_idx]   <= '0;
       is_atomic[order_alloc_idx] <= load_atomic && !load_bad;
     end
   end
