@@ -290,8 +290,8 @@ module glg_bank_quad
   logic d_check;
   logic [DATA_W-1:0] dec_data;
   logic [GRANULES-1:0] dec_single;
-  logic [GRANULES-1:0] dec_unc;
-  logic [GRANULES-1:0] dec_pcode;
+  logic [GRANULES-1:0] dec_uncorrectable;
+  logic [GRANULES-1:0] dec_poison_code;
   logic [GRANULES-1:0] dec_fresh;
   logic [DATA_W-1:0] clean_data;
 
@@ -324,14 +324,15 @@ module glg_bank_quad
         .code(row_rdata[g*CODE_W+:CODE_W]),
         .data(dec_data[g*GRANULE_W+:GRANULE_W]),
         .single(dec_single[g]),
-        .uncorrectable(dec_unc[g]),
-        .poison_code(dec_pcode[g])
+        .uncorrectable(dec_uncorrectable[g]),
+        .poison_code(dec_poison_code[g])
     );
 
-    assign clean_data[g*GRANULE_W+:GRANULE_W] = dec_unc[g] ? '0 : dec_data[g*GRANULE_W+:GRANULE_W];
+    assign clean_data[g*GRANULE_W+:GRANULE_W] = dec_uncorrectable[g] ? '0
+                                                : dec_data[g*GRANULE_W+:GRANULE_W];
   end
 
-  assign dec_fresh = dec_unc & ~dec_pcode;
+  assign dec_fresh = dec_uncorrectable & ~dec_poison_code;
 
   // held row, which absorbs reserved writes to it as they are performed
   always_ff @(posedge clk) begin
@@ -344,7 +345,7 @@ module glg_bank_quad
           hold_poison[g] <= 1'b0;
           hold_fix[g] <= 1'b0;
         end else if (d_rmw_rd) begin
-          hold_poison[g] <= dec_unc[g];
+          hold_poison[g] <= dec_uncorrectable[g];
           hold_fix[g] <= dec_single[g] || dec_fresh[g];
         end
       end
@@ -450,7 +451,7 @@ module glg_bank_quad
 
   always_ff @(posedge clk) begin
     r_data <= clean_data;
-    r_poison <= dec_unc != '0;
+    r_poison <= dec_uncorrectable != '0;
     r_src <= d_src;
     r_port <= d_port;
     r_err <= d_err;
