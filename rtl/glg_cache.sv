@@ -237,7 +237,7 @@ module glg_cache
   logic [WAY_W-1:0] evict_idx;
   logic evict_valid;
   logic [LINE_TAG_W-1:0] evict_tag;
-  logic [LINE_SECTORS-1:0] evict_sd;
+  logic [LINE_SECTORS-1:0] evict_sector_dirty;
   logic evict_owned;
   logic sector_valid;
 
@@ -259,7 +259,7 @@ module glg_cache
       .evict_idx(evict_idx),
       .evict_valid(evict_valid),
       .evict_tag(evict_tag),
-      .evict_sd(evict_sd),
+      .evict_sector_dirty(evict_sector_dirty),
       .evict_owned(evict_owned)
   );
 
@@ -311,7 +311,7 @@ module glg_cache
       .match_fetch(match_fetch),
       .free_avail(free_avail),
       .evict_valid(evict_valid),
-      .evict_sd(evict_sd),
+      .evict_sector_dirty(evict_sector_dirty),
       .evict_owned(evict_owned),
       .wb_pending(wb_pending),
       .wb_free(wb_free),
@@ -390,7 +390,7 @@ module glg_cache
   logic w_evict;
   logic [WB_W-1:0] w_wb_idx;
   logic [LINE_TAG_W-1:0] w_evict_tag;
-  logic [LINE_SECTORS-1:0] w_evict_sd;
+  logic [LINE_SECTORS-1:0] w_evict_sector_dirty;
   logic [WAY_W-1:0] w_evict_idx;
   logic [QUAD_W-1:0] w_quad;
   logic [SET_W-1:0] w_set;
@@ -432,7 +432,7 @@ module glg_cache
       w_wb_idx <= wb_idx;
       w_evict_idx <= evict_idx;
       w_evict_tag <= evict_tag;
-      w_evict_sd <= evict_sd;
+      w_evict_sector_dirty <= evict_sector_dirty;
     end
   end
 
@@ -443,7 +443,7 @@ module glg_cache
       .rst_n(rst_n),
       .c_quad(c_quad),
       .c_set_quad(set_idx[QUAD_W-1:0]),
-      .c_evict_sd(evict_sd),
+      .c_evict_sector_dirty(evict_sector_dirty),
       .hit_room(hit_room),
       .evict_room(evict_room),
       .w_hit(w_hit),
@@ -455,7 +455,7 @@ module glg_cache
       .w_wb_idx(w_wb_idx),
       .w_evict_idx(w_evict_idx),
       .w_evict_tag(w_evict_tag),
-      .w_evict_sd(w_evict_sd),
+      .w_evict_sector_dirty(w_evict_sector_dirty),
       .fill_valid(fill_out_valid),
       .fill_req(fill_out_req),
       .fill_ready(fill_out_ready),
@@ -480,7 +480,7 @@ module glg_cache
       .alloc(w_evict),
       .alloc_idx(w_wb_idx),
       .alloc_line({w_evict_tag, w_set}),
-      .alloc_need(w_evict_sd),
+      .alloc_need(w_evict_sector_dirty),
       .alloc_walk(w_walk),
       .free_avail(wb_free),
       .free_idx(wb_idx),
@@ -509,7 +509,7 @@ module glg_cache
 
   always_comb begin
     dram_push_req.port = w_req.port;
-    dram_push_req.ptag = w_req.tag;
+    dram_push_req.port_tag = w_req.tag;
     dram_push_req.dreq.write = w_write_direct;
     dram_push_req.dreq.dsec = w_req.dsec;
     dram_push_req.dreq.tag = {1'b1, w_entry, w_sector};

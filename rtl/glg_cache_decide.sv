@@ -23,7 +23,7 @@ module glg_cache_decide
 
     // line leaving its way
     input logic evict_valid,
-    input logic [LINE_SECTORS-1:0] evict_sd,
+    input logic [LINE_SECTORS-1:0] evict_sector_dirty,
     input logic evict_owned,
 
     // room downstream
@@ -114,7 +114,7 @@ module glg_cache_decide
     end
   end
 
-  assign evict_dirty = evict_sd != '0;
+  assign evict_dirty = evict_sector_dirty != '0;
   assign ok_evict = !evict_owned && (!evict_dirty || (wb_free && evict_room));
   assign ok_hit = hit_room;
   assign ok_join = !match_full && (!match_need_fetch || dram_space);

@@ -131,7 +131,7 @@ module glg_cache_dram
 
   assign wr_push = queue_pop && head.dreq.write;
   assign wr_rsp.port = head.port;
-  assign wr_rsp.tag = head.ptag;
+  assign wr_rsp.tag = head.port_tag;
   assign wr_rsp.err = 1'b0;
   assign wr_rsp.old = '0;
 
@@ -170,7 +170,7 @@ module glg_cache_dram
   slot_t slot_out;
 
   assign slot_in.port = push_req.port;
-  assign slot_in.tag  = push_req.ptag;
+  assign slot_in.tag  = push_req.port_tag;
   assign slot_in.dsec = push_req.dreq.dsec;
 
   glg_sram_1r1w #(

@@ -71,7 +71,7 @@ package glg_cache_pkg;
   // dram request from the tag pipeline, with the port's response address
   typedef struct packed {
     logic [PORT_W-1:0] port;
-    logic [TAG_W-1:0] ptag;
+    logic [TAG_W-1:0] port_tag;
     dreq_t dreq;
   } cache_dreq_t;
 

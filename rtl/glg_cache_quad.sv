@@ -2,8 +2,8 @@ module glg_cache_quad
   import glg_pkg::*;
   import glg_cache_pkg::*;
 #(
-    parameter  int QUAD_DEPTH = 4,
-    localparam int QCOUNT_W   = $clog2(QUAD_DEPTH + 1)
+    parameter int QUAD_DEPTH = 4,
+    localparam int QUEUE_COUNT_W = $clog2(QUAD_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,7 +11,7 @@ module glg_cache_quad
     // room checks for the compare stage
     input logic [QUAD_W-1:0] c_quad,
     input logic [QUAD_W-1:0] c_set_quad,
-    input logic [LINE_SECTORS-1:0] c_evict_sd,
+    input logic [LINE_SECTORS-1:0] c_evict_sector_dirty,
     output logic hit_room,
     output logic evict_room,
 
@@ -25,7 +25,7 @@ module glg_cache_quad
     input logic [WB_W-1:0] w_wb_idx,
     input logic [WAY_W-1:0] w_evict_idx,
     input logic [LINE_TAG_W-1:0] w_evict_tag,
-    input logic [LINE_SECTORS-1:0] w_evict_sd,
+    input logic [LINE_SECTORS-1:0] w_evict_sector_dirty,
 
     // fill writes from the miss entries
     input  logic  fill_valid,
@@ -92,7 +92,7 @@ module glg_cache_quad
   bank_req_t [QUADS-1:0] queue_head;
   logic [QUADS-1:0] full;
   logic [QUADS-1:0] empty;
-  logic [QUADS-1:0][QCOUNT_W-1:0] count;
+  logic [QUADS-1:0][QUEUE_COUNT_W-1:0] count;
   logic [QUADS-1:0] room;
   logic [QUADS-1:0] w_push;
   sreq_t hit_req;
@@ -102,13 +102,13 @@ module glg_cache_quad
   // stage and a waiting fill write
   always_comb begin
     for (int q = 0; q < QUADS; q++) begin
-      room[q] = (QCOUNT_W + 1)'(count[q]) + (QCOUNT_W + 1)'(w_push[q])
-              + (QCOUNT_W + 1)'(fill_valid && fill_req.quad == QUAD_W'(q))
-              < (QCOUNT_W + 1)'(QUAD_DEPTH);
+      room[q] = (QUEUE_COUNT_W + 1)'(count[q]) + (QUEUE_COUNT_W + 1)'(w_push[q])
+              + (QUEUE_COUNT_W + 1)'(fill_valid && fill_req.quad == QUAD_W'(q))
+              < (QUEUE_COUNT_W + 1)'(QUAD_DEPTH);
     end
     evict_room = 1'b1;
     for (int s = 0; s < LINE_SECTORS; s++) begin
-      if (c_evict_sd[s] && !room[SEC_W'(s)^c_set_quad]) begin
+      if (c_evict_sector_dirty[s] && !room[SEC_W'(s)^c_set_quad]) begin
         evict_room = 1'b0;
       end
     end
@@ -133,7 +133,7 @@ module glg_cache_quad
       victim_req[q].tag = TAG_W'({w_wb_idx, SEC_W'(q) ^ w_set[QUAD_W-1:0]});
       victim_req[q].dsec = {w_evict_tag, w_set, SEC_W'(q) ^ w_set[QUAD_W-1:0]};
       w_push[q] = (w_hit && w_quad == QUAD_W'(q))
-               || (w_evict && w_evict_sd[SEC_W'(q)^w_set[QUAD_W-1:0]]);
+               || (w_evict && w_evict_sector_dirty[SEC_W'(q)^w_set[QUAD_W-1:0]]);
     end
   end
 

@@ -24,7 +24,7 @@ module glg_cache_victim
     output logic [WAY_W-1:0] evict_idx,
     output logic evict_valid,
     output logic [LINE_TAG_W-1:0] evict_tag,
-    output logic [LINE_SECTORS-1:0] evict_sd,
+    output logic [LINE_SECTORS-1:0] evict_sector_dirty,
     output logic evict_owned
 );
 
@@ -45,7 +45,7 @@ module glg_cache_victim
     victim_idx = '0;
     evict_valid = 1'b0;
     evict_tag = '0;
-    evict_sd = '0;
+    evict_sector_dirty = '0;
     evict_owned = 1'b0;
     sector_valid = 1'b0;
     for (int w = 0; w < WAYS; w++) begin
@@ -55,7 +55,7 @@ module glg_cache_victim
       if (evict_sel[w]) begin
         evict_valid = evict_valid | c_set.way[w].valid;
         evict_tag = evict_tag | c_set.way[w].tag;
-        evict_sd = evict_sd | c_set.way[w].sector_dirty;
+        evict_sector_dirty = evict_sector_dirty | c_set.way[w].sector_dirty;
         evict_owned = evict_owned | way_owned[w];
       end
       if (c_hit_way[w]) begin
@@ -63,7 +63,7 @@ module glg_cache_victim
       end
     end
     if (!evict_valid) begin
-      evict_sd = '0;
+      evict_sector_dirty = '0;
     end
     evict_idx = c_walk ? c_walk_way : victim_idx;
   end
