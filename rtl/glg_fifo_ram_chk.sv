@@ -1,7 +1,8 @@
 module glg_fifo_ram_chk #(
-    parameter  int DEPTH   = 8,
+    parameter int DEPTH = 8,
     localparam int COUNT_W = $clog2(DEPTH + 1),
-    localparam int HEAD_W  = 2
+    localparam int HEAD_SLOTS = 2,
+    localparam int HEAD_W = $clog2(HEAD_SLOTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,7 +31,7 @@ module glg_fifo_ram_chk #(
   assert property (32'(count) <= DEPTH);
 
   head_bound :
-  assert property (32'(head_count) <= 2);
+  assert property (32'(head_count) <= HEAD_SLOTS);
 
   // the head registers run dry only when the queue is empty, so no pop waits on the RAM
   head_first :
