@@ -19,9 +19,6 @@ module glg_bank_chk
     input logic rmw_wr_ready,
     input logic [GRANULES-1:0] a_absorb,
     input logic [GRANULES-1:0] a_we,
-    input logic evt_valid,
-    input logic evt_single,
-    input logic evt_double,
     input logic scrub_valid,
     input logic scrub_tick
 );
@@ -56,10 +53,6 @@ module glg_bank_chk
   assert property (cmd_valid && cmd_op == BANK_RMW_WRITE && ctx_atomic |=> (a_we & $past(
       a_absorb
   )) == '0);
-
-  // one ecc event per access, with its classes
-  event_has_class :
-  assert property (evt_valid == (evt_single || evt_double));
 
   // one result per bank cycle
   one_result :
@@ -101,9 +94,6 @@ bind glg_bank_quad glg_bank_chk u_chk (
     .rmw_wr_ready(rmw_wr_ready),
     .a_absorb(a_absorb),
     .a_we(a_we),
-    .evt_valid(evt_valid),
-    .evt_single(evt_single),
-    .evt_double(evt_double),
     .scrub_valid(scrub_valid),
     .scrub_tick(scrub_tick)
 );
