@@ -359,12 +359,13 @@ package glg_pkg;
     logic [ADDR_W-1:0] addr;
   } event_t;
 
-  // register write: the byte lanes selected by the strobes take the new data
+  // register port and timing-engine time
   localparam int APB_ADDR_W = 16;
-  localparam int TIME_W = 64;
   localparam int REG_W = 32;
   localparam int REG_STRB_W = REG_W / 8;
+  localparam int TIME_W = 64;
 
+  // register write: the byte lanes selected by the strobes take the new data
   function automatic logic [REG_W-1:0] strobe_merge(logic [REG_W-1:0] old, logic [REG_W-1:0] data,
                                                     logic [REG_STRB_W-1:0] strb);
     logic [REG_W-1:0] word;
