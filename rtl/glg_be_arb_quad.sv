@@ -5,7 +5,7 @@ module glg_be_arb_quad
     parameter int RSP_DEPTH = 8,
     parameter int SCRUB_PATIENCE = 255,
     localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1),
-    localparam int GRANULE_BYTES = (CODE_W - CHECK_W) / 8
+    localparam int SCRUB_WAIT_W = $clog2(SCRUB_PATIENCE + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,7 +49,7 @@ module glg_be_arb_quad
 
   // request to bank command
   /* verilator lint_off UNUSEDSIGNAL */
-  // mapping fields were used upstream; the quadrant needs only the row
+  // the mapping fields were used upstream, and the quadrant needs only the row
   function automatic bank_cmd_t to_cmd(sreq_t req);
     /* verilator lint_on UNUSEDSIGNAL */
     bank_cmd_t result;
@@ -87,7 +87,7 @@ module glg_be_arb_quad
   // lane queue, holding bank commands
   logic lane_full;
   logic lane_empty;
-  logic [$clog2(LANE_DEPTH+1)-1:0] lane_count;
+  logic [$clog2(LANE_DEPTH+1)-1:0] unused_lane_count;
   logic lane_pop;
   bank_cmd_t lane_in;
   bank_cmd_t lane_cmd;
@@ -106,7 +106,7 @@ module glg_be_arb_quad
       .pop(lane_pop),
       .pop_data(lane_cmd),
       .empty(lane_empty),
-      .count(lane_count)
+      .count(unused_lane_count)
   );
 
   assign lane_ready = !lane_full;
@@ -245,8 +245,6 @@ module glg_be_arb_quad
   logic cache_ok;
   logic scrub_ok;
 
-
-
   // a request waits for its response credit and for an open rmw on its row, and while a
   // refusal waits, nothing else is issued that answers into its queue
   logic lane_credit;
@@ -286,7 +284,7 @@ module glg_be_arb_quad
   // pick for bank cycle now + 2: rmw write, round-robin lane and cache, scrub
   logic free;
   logic rr_cache_first;
-  logic [7:0] scrub_wait;
+  logic [SCRUB_WAIT_W-1:0] scrub_wait;
   logic scrub_urgent;
   logic pick_rmw_write;
   logic pick_scrub;
@@ -296,7 +294,7 @@ module glg_be_arb_quad
   bank_cmd_t pick_cmd;
 
   assign free = init_done && !owned;
-  assign scrub_urgent = scrub_wait == 8'(SCRUB_PATIENCE);
+  assign scrub_urgent = scrub_wait == SCRUB_WAIT_W'(SCRUB_PATIENCE);
 
   always_comb begin
     pick_rmw_write = 1'b0;

@@ -9,10 +9,10 @@ module glg_mss
     output logic [NUM_PORTS-1:0] s_axi_awready,
     input logic [NUM_PORTS-1:0][ID_W-1:0] s_axi_awid,
     input logic [NUM_PORTS-1:0][ADDR_W-1:0] s_axi_awaddr,
-    input logic [NUM_PORTS-1:0][7:0] s_axi_awlen,
-    input logic [NUM_PORTS-1:0][2:0] s_axi_awsize,
-    input logic [NUM_PORTS-1:0][1:0] s_axi_awburst,
-    input logic [NUM_PORTS-1:0][3:0] s_axi_awcache,
+    input logic [NUM_PORTS-1:0][AXI_LEN_W-1:0] s_axi_awlen,
+    input logic [NUM_PORTS-1:0][AXI_SIZE_W-1:0] s_axi_awsize,
+    input logic [NUM_PORTS-1:0][AXI_BURST_W-1:0] s_axi_awburst,
+    input logic [NUM_PORTS-1:0][AXI_CACHE_W-1:0] s_axi_awcache,
     input logic [NUM_PORTS-1:0][AWUSER_W-1:0] s_axi_awuser,
     input logic [NUM_PORTS-1:0] s_axi_wvalid,
     output logic [NUM_PORTS-1:0] s_axi_wready,
@@ -22,21 +22,21 @@ module glg_mss
     output logic [NUM_PORTS-1:0] s_axi_bvalid,
     input logic [NUM_PORTS-1:0] s_axi_bready,
     output logic [NUM_PORTS-1:0][ID_W-1:0] s_axi_bid,
-    output logic [NUM_PORTS-1:0][1:0] s_axi_bresp,
+    output logic [NUM_PORTS-1:0][AXI_RESP_W-1:0] s_axi_bresp,
     output logic [NUM_PORTS-1:0][BUSER_W-1:0] s_axi_buser,
     input logic [NUM_PORTS-1:0] s_axi_arvalid,
     output logic [NUM_PORTS-1:0] s_axi_arready,
     input logic [NUM_PORTS-1:0][ID_W-1:0] s_axi_arid,
     input logic [NUM_PORTS-1:0][ADDR_W-1:0] s_axi_araddr,
-    input logic [NUM_PORTS-1:0][7:0] s_axi_arlen,
-    input logic [NUM_PORTS-1:0][2:0] s_axi_arsize,
-    input logic [NUM_PORTS-1:0][1:0] s_axi_arburst,
-    input logic [NUM_PORTS-1:0][3:0] s_axi_arcache,
+    input logic [NUM_PORTS-1:0][AXI_LEN_W-1:0] s_axi_arlen,
+    input logic [NUM_PORTS-1:0][AXI_SIZE_W-1:0] s_axi_arsize,
+    input logic [NUM_PORTS-1:0][AXI_BURST_W-1:0] s_axi_arburst,
+    input logic [NUM_PORTS-1:0][AXI_CACHE_W-1:0] s_axi_arcache,
     output logic [NUM_PORTS-1:0] s_axi_rvalid,
     input logic [NUM_PORTS-1:0] s_axi_rready,
     output logic [NUM_PORTS-1:0][ID_W-1:0] s_axi_rid,
     output logic [NUM_PORTS-1:0][DATA_W-1:0] s_axi_rdata,
-    output logic [NUM_PORTS-1:0][1:0] s_axi_rresp,
+    output logic [NUM_PORTS-1:0][AXI_RESP_W-1:0] s_axi_rresp,
     output logic [NUM_PORTS-1:0] s_axi_rlast,
     output logic [NUM_PORTS-1:0][RUSER_W-1:0] s_axi_ruser,
 
@@ -44,17 +44,17 @@ module glg_mss
     input logic psel,
     input logic penable,
     input logic pwrite,
-    input logic [15:0] paddr,
-    input logic [31:0] pwdata,
-    input logic [3:0] pstrb,
-    output logic [31:0] prdata,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [REG_W-1:0] pwdata,
+    input logic [REG_STRB_W-1:0] pstrb,
+    output logic [REG_W-1:0] prdata,
     output logic pready,
     output logic pslverr,
 
     // radar timing engine
     input logic chirp_start,
     input logic frame_start,
-    input logic [63:0] time_now,
+    input logic [TIME_W-1:0] time_now,
 
     // dram channels, index c for channel c
     output logic [NUM_PARTS-1:0] dram_row_valid,
@@ -82,7 +82,7 @@ module glg_mss
   // timing engine inputs
   logic chirp_q;
   logic frame_q;
-  logic [63:0] time_q;
+  logic [TIME_W-1:0] time_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -18,6 +18,11 @@ package glg_pkg;
   localparam int DATA_W = 256;
   localparam int STRB_W = DATA_W / 8;
   localparam int ID_W = 8;
+  localparam int AXI_LEN_W = 8;
+  localparam int AXI_SIZE_W = 3;
+  localparam int AXI_BURST_W = 2;
+  localparam int AXI_CACHE_W = 4;
+  localparam int AXI_RESP_W = 2;
   localparam int AWUSER_W = 4;
   localparam int BUSER_W = 64;
   localparam int RUSER_W = 1;
@@ -39,9 +44,11 @@ package glg_pkg;
   localparam int SCRUB_INTERVAL_W = 24;
 
   // granule ecc: (39,32) secded, two granules per 64-bit bank word
-  localparam int GRANULES = DATA_W / 32;
+  localparam int GRANULE_W = 32;
+  localparam int GRANULE_BYTES = GRANULE_W / 8;
+  localparam int GRANULES = DATA_W / GRANULE_W;
   localparam int CHECK_W = 7;
-  localparam int CODE_W = 32 + CHECK_W;
+  localparam int CODE_W = GRANULE_W + CHECK_W;
   localparam int BANK_W = 2 * CODE_W;
   localparam int QROW_W = 4 * BANK_W;
 
@@ -336,8 +343,8 @@ package glg_pkg;
     logic accel;
   } port_cfg_t;
 
-  // error and deadline events, one bus per port and per partition; a partition
-  // reports the ecc events of all its quadrants in one cycle as counts
+  // error and deadline events, one bus per port and per partition, with the ecc events
+  // of all quadrants of a partition reported in one cycle as counts
   localparam int ECC_COUNT_W = $clog2(QUADS + 1);
 
   typedef struct packed {
@@ -352,10 +359,13 @@ package glg_pkg;
     logic [ADDR_W-1:0] addr;
   } event_t;
 
-  // register write: the byte lanes selected by the strobes take the new data
+  // register port and timing-engine time
+  localparam int APB_ADDR_W = 16;
   localparam int REG_W = 32;
   localparam int REG_STRB_W = REG_W / 8;
+  localparam int TIME_W = 64;
 
+  // register write: the byte lanes selected by the strobes take the new data
   function automatic logic [REG_W-1:0] strobe_merge(logic [REG_W-1:0] old, logic [REG_W-1:0] data,
                                                     logic [REG_STRB_W-1:0] strb);
     logic [REG_W-1:0] word;

@@ -8,17 +8,17 @@ module glg_regs_flat
     input logic psel,
     input logic penable,
     input logic pwrite,
-    input logic [15:0] paddr,
-    input logic [31:0] pwdata,
-    input logic [3:0] pstrb,
-    output logic [31:0] prdata,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [REG_W-1:0] pwdata,
+    input logic [REG_STRB_W-1:0] pstrb,
+    output logic [REG_W-1:0] prdata,
     output logic pready,
     output logic pslverr,
 
     // timing engine
     input logic chirp_start,
     input logic frame_start,
-    input logic [63:0] time_now,
+    input logic [TIME_W-1:0] time_now,
 
     // modes
     output part_cfg_t [NUM_PARTS-1:0] part,
