@@ -39,7 +39,7 @@ The reserved port is predicted at two interfaces. ``rsv_timing`` follows a reser
 
 ``make -C dv/model`` runs plain checks of the model against cases worked by hand from the specification: the LRU and tree PLRU victim order for given masks, the ratio thresholds and masks, a ratio kept while the controller is disabled, the walks of a split or class change with each dirty sector written back once, a walk without a step started again toward later modes, a line allocated behind the walk in a way that leaves the cache, SECDED codewords and decode including the poison code, slot anchoring and table switches, time capture, byte counts, quotas and the error log.
 
-The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Every channel draws its backpressure from a generator of its own, and so does every stimulus stream that runs alongside others (each port of the random tests, the chirp and frame pulses, the accelerator ports of ``cpu_isolation`` and the best-effort load and reserved streams of ``dv/top_rsv``), each seeded from the test's seed. A seed therefore fixes every channel's backpressure cycle by cycle and every stream's sequence of requests, whatever the design's timing, and only the cycles at which a stream that waits for completions issues them follow the design. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. A queued full write answers a later read of its sector without a DRAM access, so a sector that was also written may show fewer reads than predicted. The check also accepts fewer writes than predicted for a sector written at least once. The scheduler never merges writes, so this tolerance is wider than the design needs, and a lost write to a sector that is written again before the check is not seen by it. Each test runs in its own simulator process with assertions on.
+The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Every channel draws its backpressure from a generator of its own, and so does every stimulus stream that runs alongside others (each port of the random tests, the chirp and frame pulses, the accelerator ports of ``cpu_isolation`` and the best-effort load and reserved streams of ``dv/top_rsv``), each seeded from the test's seed. A seed therefore fixes every channel's backpressure cycle by cycle and every stream's sequence of requests, whatever the design's timing, and only the cycles at which a stream that waits for completions issues them follow the design. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. The scheduler never merges writes, so the number of writes to every sector must equal the prediction. The one exception is a non-allocating miss entry. A non-allocating atomic that misses takes an entry, which writes each sector it changes once, and a later non-allocating atomic to the line, or a non-allocating write to a sector that the entry fetches, joins the entry while it is in flight and adds no write. The lookup order does not show whether the entry was still in flight, so for such a sector the check accepts any count from one write per entry to one per request. An allocating lookup of the line waits for the entry and ends the group. A queued full write answers a later read of its sector without a DRAM access, so a sector that was also written may show fewer reads than predicted, never more. Each test runs in its own simulator process with assertions on.
 
 ``make -C dv/top`` runs the reduced-build suite and fails if any test fails. ``make -C dv/top full`` runs the smoke test on the full build. Setting ``RTL_ROOT`` builds from a copy of the tree.
 
@@ -253,7 +253,7 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``atomics_one_dram_word``
      - atomics from several ports to one DRAM word
-     - three atomics from every port (add, unsigned min and max, swap, compare-and-swap) to one word of a line not in the cache, allocating and non-allocating, 32 and 64 bits, on both channels; the old values and the final value must fit one serialization, and every non-allocating atomic writes its sector to DRAM
+     - three atomics from every port (add, unsigned min and max, swap, compare-and-swap) to one word of a line not in the cache, allocating and non-allocating, 32 and 64 bits, on both channels; the old values and the final value must fit one serialization, and every non-allocating miss entry writes its sector to DRAM once
      - passes
    * - ``ratio_walks_three_ratios``
      - ratio controller

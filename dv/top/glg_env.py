@@ -16,7 +16,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "common"))
 from apb import ApbMaster  # noqa: E402
 from glg_model import FULL, REDUCED, GlgModel, burst_beats, merge_bresp  # noqa: E402
 from glg_model.addrmap import DECERR, OKAY, SLVERR  # noqa: E402
-from glg_model.cache import PartitionCache  # noqa: E402
+from glg_model.cache import ATOMIC, UNCACHED, WRITE, PartitionCache  # noqa: E402
 from glg_model.dram import dram_sector  # noqa: E402
 from glg_model.params import WAYS  # noqa: E402
 
@@ -342,6 +342,57 @@ class DramMonitor:
                     self.log.append((self.env.cycle, c, "WR" if is_write else "RD", dsec))
 
 
+class SharedWrites:
+    """Predicted DRAM writes that may be shared with a non-allocating miss entry.
+
+    A non-allocating atomic that misses takes a miss entry, which writes each sector it changes
+    once. A later non-allocating atomic to the line, or a non-allocating write to a sector that the
+    entry fetches, joins the entry while it is in flight and adds no write of its own. The lookup
+    order does not show whether the entry was still in flight, so such a write is optional. An
+    allocating lookup of the line waits for the entry to finish, which ends the group.
+    """
+
+    def __init__(self):
+        self.entries = {}
+        self.optional = Counter()
+
+    def note(self, result):
+        line = (result.part, result.dsec >> 2)
+        if result.outcome != UNCACHED:
+            self.entries.pop(line, None)
+            return
+        fetched = self.entries.get(line)
+        key = (result.part, result.dsec)
+        if result.kind == ATOMIC:
+            if fetched is None:
+                self.entries[line] = {result.dsec}
+            elif result.dsec in fetched:
+                self.optional[key] += 1
+            else:
+                fetched.add(result.dsec)
+        elif result.kind == WRITE and fetched is not None and result.dsec in fetched:
+            self.optional[key] += 1
+
+
+def sector_count_errors(predicted_reads, seen_reads, predicted_writes, seen_writes, shared=None):
+    """DRAM reads and writes per (channel, sector) against a prediction. Writes are never merged, so
+    their count must be exact, apart from the optional writes of shared (see SharedWrites). A queued
+    full write answers a later read of its sector without a DRAM access, so a sector that was written
+    may show fewer reads than predicted, never more."""
+    errors = []
+    optional = shared.optional if shared is not None else Counter()
+    for key in sorted(set(predicted_writes) | set(seen_writes)):
+        want, got = predicted_writes[key], seen_writes[key]
+        if got > want or got < want - optional[key]:
+            fewest = "" if not optional[key] else " to %d" % (want - optional[key])
+            errors.append("channel %d sector 0x%x written %d times, predicted %d%s" % (key + (got, want, fewest)))
+    for key in sorted(set(predicted_reads) | set(seen_reads)):
+        want, got = predicted_reads[key], seen_reads[key]
+        if got > want or (got < want and not predicted_writes[key]):
+            errors.append("channel %d sector 0x%x read %d times, predicted %d" % (key + (got, want)))
+    return errors
+
+
 KEEP = "keep"
 
 
@@ -380,6 +431,7 @@ class LookupMonitor:
         self.lag = 0
         self.compared = 0
         self.dropped = 0
+        self.joined = 0
         self.reset_state()
         # the simulator shows no signal of an interface port, so each cache's lane port is
         # watched through the interface instance bound to it
@@ -417,6 +469,7 @@ class LookupMonitor:
         self.history = [deque([(0, 0, 0)]) for _ in range(parts)]
         self.reads.clear()
         self.writes.clear()
+        self.shared = SharedWrites()
         if self.env.dram_monitor is not None:
             self.seen_reads = Counter(self.env.dram_monitor.reads)
             self.seen_writes = Counter(self.env.dram_monitor.writes)
@@ -518,6 +571,7 @@ class LookupMonitor:
         decisions = len(cache.ratio.decisions) if cache.ratio is not None else 0
         result = cache.lookup(dsec, req["kind"], bool(req["alloc"]), accel, class_ways)
         self.lookups += 1
+        self.shared.note(result)
         if cache.ratio is not None and len(cache.ratio.decisions) != decisions:
             self.started(part, walk, cycle + self.RATIO_LAG)
         if result.fetch:
@@ -588,9 +642,8 @@ class LookupMonitor:
 
     async def check(self):
         """Wait until the DRAM pins are quiet, then compare the commands since the last check with the
-        prediction: a queued write can absorb a later write to its sector and answer a later read of
-        it, so only those two may show fewer commands. Every sector predicted or seen at the pins is
-        compared, and the model's problems are reported."""
+        prediction (see sector_count_errors). Every sector predicted or seen at the pins is compared,
+        and the model's problems are reported."""
         seen = self.env.dram_monitor
         start = self.env.cycle
         last = len(seen.log)
@@ -608,17 +661,10 @@ class LookupMonitor:
         if any(self.arrivals) or any(self.entered):
             errors.append("requests or walk steps still in the tag pipeline at a quiet point: %s, %s"
                           % ([len(q) for q in self.arrivals], [len(q) for q in self.entered]))
-        write_keys = set(self.writes) | set(writes)
-        read_keys = set(self.reads) | set(reads)
-        for key in sorted(write_keys):
-            want, got = self.writes[key], writes[key]
-            if got > want or (want and not got):
-                errors.append("channel %d sector 0x%x written %d times, predicted %d" % (key + (got, want)))
-        for key in sorted(read_keys):
-            want, got = self.reads[key], reads[key]
-            if got > want or (got < want and not self.writes[key]):
-                errors.append("channel %d sector 0x%x read %d times, predicted %d" % (key + (got, want)))
-        self.compared += len(write_keys) + len(read_keys)
+        errors += sector_count_errors(self.reads, reads, self.writes, writes, self.shared)
+        self.joined += sum(1 for key in self.shared.optional if writes[key] < self.writes[key])
+        self.shared.optional.clear()
+        self.compared += len(set(self.writes) | set(writes)) + len(set(self.reads) | set(reads))
         self.reads.clear()
         self.writes.clear()
         for error in errors:
@@ -641,8 +687,10 @@ class LookupMonitor:
         total = self.compared + self.dropped + self.pending()
         share = 100.0 * self.compared / total if total else 0.0
         log.info("lookup monitor: %d lookups, %d walk steps, %d stepless hand-overs, %d lookups in the ways "
-                 "before a change (up to %d cycles after it), compared %d of %d DRAM-space sector counts (%.1f%%)",
-                 self.lookups, self.steps, self.stepless, self.late, self.lag, self.compared, total, share)
+                 "before a change (up to %d cycles after it), compared %d of %d DRAM-space sector counts (%.1f%%), "
+                 "%d of them with writes joined to a non-allocating miss entry",
+                 self.lookups, self.steps, self.stepless, self.late, self.lag, self.compared, total, share,
+                 self.joined)
         return share
 
 

@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from glg_env import GlgEnv, TestFailure
+from glg_env import GlgEnv, SharedWrites, TestFailure, sector_count_errors
 from glg_model import FIXED, INCR, WRAP, amo_compute
 from glg_model.addrmap import DECERR, OKAY, SLVERR
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SCRATCH_BASE, SCRATCH_WINDOW, SRAM_CUBE_BASE
@@ -470,23 +470,15 @@ def dram_addr(build, chan, line, sector=0, byte=0):
 
 
 def check_dram_traffic(env):
-    """DRAM column commands per sector against the model's fetches and writes.
-
-    A write queued for a sector can absorb a later write to it and answer a
-    later fetch of it, so only those two cases may show fewer commands.
-    """
+    """DRAM column commands per sector against the model's fetches and writes."""
     model, seen = env.model, env.dram_monitor
     errors = []
     if seen.unknown_rows:
         errors.append("%d column commands to a bank with no row open" % seen.unknown_rows)
-    for key in sorted(set(model.dram_writes) | set(seen.writes)):
-        want, got = model.dram_writes[key], seen.writes[key]
-        if got > want or (want and not got):
-            errors.append("channel %d sector 0x%x written %d times, expected %d" % (key + (got, want)))
-    for key in sorted(set(model.dram_fetches) | set(seen.reads)):
-        want, got = model.dram_fetches[key], seen.reads[key]
-        if got > want or (got < want and not model.dram_writes[key]):
-            errors.append("channel %d sector 0x%x read %d times, expected %d" % (key + (got, want)))
+    shared = SharedWrites()
+    for lookup in model.lookups:
+        shared.note(lookup)
+    errors += sector_count_errors(model.dram_fetches, seen.reads, model.dram_writes, seen.writes, shared)
     if errors:
         for cycle, chan, cmd, dsec in seen.log:
             env.dut._log.info("dram cycle %d channel %d %s sector 0x%x", cycle, chan, cmd, dsec)
