@@ -188,52 +188,61 @@ Each rejected rule is kept in its model as a constant that is false by default. 
 Directed tests
 --------------
 
-Each counterexample was planned as a directed test of the top-level testbench, with the stimulus below. None of these tests has been built under its planned name. The last column names the existing tests that reach the same case, or says that none does. Lines A, B and C map to one set of one partition and are DRAM space. Unless stated, accesses are allocating and come from CPU-class ports, and the test runs with and without random backpressure.
+Each counterexample is a directed test of the top-level testbench (``dv/top/test_protocol.py``), with the stimulus below. The last column names that test, followed by other tests that reach the same case. Lines A, B and C map to one set of one partition and are DRAM space. Unless stated, accesses are allocating and come from CPU-class ports, both partitions run at split 8 with two CPU ways, and the test runs twice, without and with random backpressure on every channel. Where the stimulus must go one lookup a cycle, the second run keeps the valid signals high and applies backpressure to RREADY and BREADY only.
+
+The testbench delays DRAM read data by raising RL in the channel's TIMING3 register and in the DRAM model together, with T_RTW raised by the same amount, while no read is in flight. It holds the write drain with non-allocating line reads from two other ports to lines that are never cached. A test whose stimulus did not reach its case fails. The tests that need a request still queued check at the DRAM pins that its column command came after the access it must meet, and the tests that need a fill outstanding check that it was.
 
 .. list-table::
    :header-rows: 1
 
-   * - planned test
+   * - test
      - stimulus
      - expected
      - covered by
    * - ``sector_hit_during_miss``
      - Partial write to sector 0 of A and wait for its B response. Read sector 1 of A (a sector miss) and, before its fill returns, send from another port an atomic add and then a partial write to sector 0 of A, and after their B responses a read of sector 0. Delay the DRAM read data by 200 cycles.
      - The atomic returns the value left by the first partial write, and the read of sector 0 returns the result of all three writes without waiting for the fill. The read of sector 1 returns DRAM data. When A is later evicted, DRAM receives the merged sector 0.
-     - ``test_cached_merge_limits`` in ``dv/cache``, with reads of the valid sector only
+     - ``sector_hit_during_miss``; ``test_cached_merge_limits`` in ``dv/cache``, with reads of the valid sector only
    * - ``noalloc_atomic_race``
      - Two ports each send a non-allocating 32-bit add of 1 to one word of A, A not cached, then one of them reads the word non-allocating. Repeat with 64-bit adds and with a swap followed by an add.
      - The word ends 2 higher, the two old values differ by 1, and the read returns the final value. A is not allocated.
-     - ``test_atomic_pairs`` in ``dv/cache``, ``atomics_one_dram_word`` in ``dv/top``
+     - ``noalloc_atomic_race``; ``test_atomic_pairs`` in ``dv/cache``, ``atomics_one_dram_word``
    * - ``refetch_from_writeback``
      - Full write to A. Miss on B and C so that A is evicted, then read A at once while the write-back is still queued (hold the DRAM write drain with a steady stream of reads to other sectors).
      - The read returns the written data, never the old DRAM contents, and the DRAM model counts one write-back of each dirty sector of A.
-     - ``test_cached_writeback_reuse`` in ``dv/cache``, ``cache_fill_evict`` in ``dv/top``
+     - ``refetch_from_writeback``; ``test_cached_writeback_reuse`` in ``dv/cache``, ``cache_fill_evict``
    * - ``read_then_write_dram``
      - Non-allocating read of a sector of A, then a non-allocating full write of it from another port while the read is still queued behind row misses.
      - The read returns the old data. DRAM ends with the written data.
-     - ``test_read_after_write`` in ``dv/dram``, at the scheduler alone
+     - ``read_then_write_dram``; ``test_read_after_write`` in ``dv/dram``, at the scheduler alone
    * - ``noalloc_write_to_writeback``
      - Full write to A, then evict A as above. While A's write-back is still queued, a non-allocating full write to the same sector, then a read of it.
      - The read returns the non-allocating write's data, and after the drain DRAM holds that data, not the write-back's.
-     - none
+     - ``noalloc_write_to_writeback``
    * - ``tag_bypass_back_to_back``
      - On one port, one lookup a cycle: a miss to A, then a write miss to B and a read of B back to back. Then, with A and B evicted, a miss to A, a miss to B, one idle cycle, and reads of B and A back to back. Repeat with a write hit to the victim line right after the miss that evicts it.
      - Each later access to a line with a miss in flight joins its MSHR entry (one DRAM read per sector in the DRAM model), the write hit to the victim line is written back, and the cache model predicts every hit and eviction.
-     - none (``test_cached_random`` in ``dv/cache`` may reach it at random)
+     - ``tag_bypass_back_to_back``; ``test_cached_random`` in ``dv/cache`` may reach it at random
    * - ``join_at_retire``
      - Miss to A, then a stream of reads to the same sector of A, one a cycle, timed so that one of them is looked up in the cycle the fill of A retires. Sweep the delay of the DRAM read data over 40 values.
      - Every read returns A's data and gets exactly one response.
-     - none
+     - ``join_at_retire``
    * - ``target_list_full``
      - Nine reads to one missing sector of A, back to back, then 33 misses to distinct lines (more than the MSHR file holds), each with a DRAM delay of 200 cycles.
      - Every request completes, and the watchdog stays silent.
-     - ``test_cached_merge_limits`` and ``test_mshr_limits`` in ``dv/cache``
+     - ``target_list_full``; ``test_cached_merge_limits`` and ``test_mshr_limits`` in ``dv/cache``
    * - ``victim_in_flight``
      - With two ways in the CPU mask, miss to A and B, then miss to C while the fill of A, the LRU way, is outstanding. Run the same CPU sequence again with accelerator traffic to other lines.
      - C waits for A's fill and evicts A. The CPU port's sequence of fills and evictions is the same in both runs.
-     - none
+     - ``victim_in_flight``
    * - ``two_writes_one_sector``
      - Two non-allocating full writes to one sector of A from one port, A not cached, both still queued behind row misses, then after the second B response a non-allocating read of the sector. Repeat with a partial write as the second write.
      - The read returns the data of the second write (merged over the first when it is partial), and DRAM ends with the same data.
-     - ``test_read_after_write`` and ``test_random_read_write`` in ``dv/dram``, at the scheduler alone
+     - ``two_writes_one_sector``; ``test_read_after_write`` and ``test_random_read_write`` in ``dv/dram``, at the scheduler alone
+
+The tests follow the stimulus of the table with these differences:
+
+* ``target_list_full`` runs with six CPU ways (split 8, masks 0x3F00 and 0xC000), so that the 33 misses fill the miss entries rather than wait for a victim way with a fill in flight.
+* The cycle in which a fill retires cannot be seen at the ports. ``join_at_retire`` therefore places seven reads one a cycle at a fixed distance after the miss and sweeps RL from 9 to 48 cycles, so that the reads are looked up in every cycle from the return of the miss's DRAM data to its R beat, between which the fill retires. The test fails if one of those cycles has no lookup. Lookup cycles are taken from the lookup monitor of the test plan.
+* In ``tag_bypass_back_to_back`` an idle cycle on the AR channel leaves two idle lookup cycles. The round in which the read of B is looked up two cycles after the miss to B therefore fills the cycle between them with a miss to a line of another set. The write to the victim line goes to a clean sector, because a request to a sector whose write-back is not yet queued waits in the tag pipeline.
+* In ``noalloc_atomic_race`` the second atomic joins the miss entry of the first when it is looked up while that entry is in flight, and the DRAM then sees one read and one write for both (the test plan gives the rule of the DRAM check for such writes).

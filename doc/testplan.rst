@@ -295,6 +295,10 @@ Status is that of the last run of the reduced build.
      - poison kept through masked DRAM writes, W11
      - non-allocating partial writes to a sector written poisoned and to one with a DRAM read error, acknowledged OKAY and merged, then uncached and allocating reads that return poisoned, and a full write that clears the error
      - passes
+   * - ``sector_hit_during_miss``, ``noalloc_atomic_race``, ``refetch_from_writeback``, ``read_then_write_dram``, ``noalloc_write_to_writeback``, ``tag_bypass_back_to_back``, ``join_at_retire``, ``target_list_full``, ``victim_in_flight``, ``two_writes_one_sector``
+     - counterexamples of the partition protocol models
+     - the stimulus and expected outcome of each row of the directed tests of the protocol models, in two runs without and with backpressure; every response, the DRAM reads and writes per sector against the model and the lookup monitor, and the DRAM contents
+     - pass
 
 Reserved-class tests
 --------------------
@@ -478,7 +482,7 @@ Requirements and corner cases
    * - tree PLRU of the accelerator class
      - ``ratio_walks_three_ratios``, ``cpu_isolation`` (accelerator allocations checked per sector at the DRAM pins)
    * - fixed-mask isolation target
-     - ``cpu_isolation``; ``test_cpu_isolation`` in ``dv/cache``
+     - ``cpu_isolation``, ``victim_in_flight``; ``test_cpu_isolation`` in ``dv/cache``
    * - byte counters, quotas and the deadline interrupt
      - ``stream_bytes_quota``; ``test_quota`` and ``test_quota_chirp_boundary`` in ``dv/regs``
    * - chirp and frame time capture
@@ -494,7 +498,7 @@ Requirements and corner cases
    * - DRAM poison and read errors
      - ``dram_read_error``, ``cache_poison_writeback``; ``test_poison`` in ``dv/dram``
    * - MSHR merging, write-back buffer and lookup order
-     - ``cache_fill_evict``, ``cache_non_allocating``, ``atomic_joins_miss``; ``test_cached_merge_limits``, ``test_mshr_limits``, ``test_cached_ordering_cases``, ``test_cached_writeback_reuse`` and ``test_response_backlog`` in ``dv/cache``; single miss allocation proof in ``dv/formal``
+     - ``cache_fill_evict``, ``cache_non_allocating``, ``atomic_joins_miss``, ``target_list_full``, ``tag_bypass_back_to_back``, ``join_at_retire``, ``victim_in_flight``, ``refetch_from_writeback``, ``noalloc_write_to_writeback``; ``test_cached_merge_limits``, ``test_mshr_limits``, ``test_cached_ordering_cases``, ``test_cached_writeback_reuse`` and ``test_response_backlog`` in ``dv/cache``; single miss allocation proof in ``dv/formal``
    * - registers, shadow sets and error logging
      - ``register_reset_values``, ``scrub_under_traffic``, ``decode_errors``; every test in ``dv/regs``
    * - exact reserved latency over 100,000 requests under load
@@ -518,8 +522,6 @@ These cases have unit tests only, or no test.
 
    * - case
      - covering tests
-   * - MSHR merging of eight targets and the miss-entry limit
-     - ``test_cached_merge_limits`` and ``test_mshr_limits`` in ``dv/cache``; no top-level test
    * - a frame start during a shadow update
      - ``test_frame_mid_update`` in ``dv/regs``; no top-level test
    * - reserved accesses to rows in hand-over

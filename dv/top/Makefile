@@ -7,7 +7,7 @@ export BUILD_KIND
 SIM_BUILD ?= $(ROOT)/build/verif2/top_$(BUILD_KIND)
 COCOTB_TOPLEVEL = tb_glg
 TOPLEVEL = tb_glg
-COCOTB_TEST_MODULES ?= test_top,test_modes,test_system,test_random,test_handover
+COCOTB_TEST_MODULES ?= test_top,test_modes,test_system,test_random,test_handover,test_protocol
 MODULE = $(COCOTB_TEST_MODULES)
 
 # RTL_ROOT may point to a copy of the tree holding rtl/
@@ -29,7 +29,10 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   stream_bytes_quota scrub_under_traffic reset_with_dram_in_flight dram_poison_partial_write \
   random_mixed_1 random_mixed_2 random_mixed_3 random_modes_1 random_modes_2 random_modes_3 \
   random_deferred_split_1 random_deferred_split_2 random_deferred_split_3 \
-  handover_drain_seed1 handover_drain_seed2 handover_drain_seed3
+  handover_drain_seed1 handover_drain_seed2 handover_drain_seed3 \
+  sector_hit_during_miss noalloc_atomic_race refetch_from_writeback read_then_write_dram \
+  noalloc_write_to_writeback tag_bypass_back_to_back join_at_retire target_list_full \
+  victim_in_flight two_writes_one_sector
 
 export COCOTB_RANDOM_SEED ?= 7
 

@@ -432,6 +432,8 @@ class LookupMonitor:
         self.compared = 0
         self.dropped = 0
         self.joined = 0
+        # (cycle, partition, sector, outcome) of every lookup as it leaves the compare stage
+        self.trace = []
         self.reset_state()
         # the simulator shows no signal of an interface port, so each cache's lane port is
         # watched through the interface instance bound to it
@@ -571,6 +573,7 @@ class LookupMonitor:
         decisions = len(cache.ratio.decisions) if cache.ratio is not None else 0
         result = cache.lookup(dsec, req["kind"], bool(req["alloc"]), accel, class_ways)
         self.lookups += 1
+        self.trace.append((cycle, part, dsec, result.outcome))
         self.shared.note(result)
         if cache.ratio is not None and len(cache.ratio.decisions) != decisions:
             self.started(part, walk, cycle + self.RATIO_LAG)
