@@ -244,5 +244,5 @@ The tests follow the stimulus of the table with these differences:
 
 * ``target_list_full`` runs with six CPU ways (split 8, masks 0x3F00 and 0xC000), so that the 33 misses fill the miss entries rather than wait for a victim way with a fill in flight.
 * The cycle in which a fill retires cannot be seen at the ports. ``join_at_retire`` therefore places seven reads one a cycle at a fixed distance after the miss and sweeps RL from 9 to 48 cycles, so that the reads are looked up in every cycle from the return of the miss's DRAM data to its R beat, between which the fill retires. The test fails if one of those cycles has no lookup. Lookup cycles are taken from the lookup monitor of the test plan.
-* In ``tag_bypass_back_to_back`` an idle cycle on the AR channel leaves two idle lookup cycles. The round in which the read of B is looked up two cycles after the miss to B therefore fills the cycle between them with a miss to a line of another set. The write to the victim line goes to a clean sector, because a request to a sector whose write-back is not yet queued waits in the tag pipeline.
+* In ``tag_bypass_back_to_back`` a second pair of reads queued later than back to back leaves at least two idle lookup cycles after the first pair. The round in which the read of B is looked up two cycles after the miss to B therefore fills the cycle between them with a miss to a line of another set. The write to the victim line goes to a clean sector, because a request to a sector whose write-back is not yet queued waits in the tag pipeline.
 * In ``noalloc_atomic_race`` the second atomic joins the miss entry of the first when it is looked up while that entry is in flight, and the DRAM then sees one read and one write for both (the test plan gives the rule of the DRAM check for such writes).

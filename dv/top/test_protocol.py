@@ -403,9 +403,9 @@ async def tag_bypass_back_to_back(dut):
         p0.read(addr(env, b, 1), cache=ALLOC)
         await env.drain()
 
-        # with A and B evicted, misses to both and reads of both after a gap. An idle AR cycle
-        # leaves two idle lookup cycles, so the round with one cycle between the pairs fills it
-        # with a miss to a line of another set.
+        # with A and B evicted, misses to both and reads of both after a gap. A pair queued later
+        # than back to back leaves at least two idle lookup cycles, so the round with one cycle
+        # between the pairs fills it with a miss to a line of another set.
         for round_index, delay in enumerate((1, 2, 3, None)):
             for line in (c, d):
                 await env.wait_txn(p0.read(addr(env, line, 0), cache=ALLOC))
