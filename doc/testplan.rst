@@ -39,7 +39,7 @@ The reserved port is predicted at two interfaces. ``rsv_timing`` follows a reser
 
 ``make -C dv/model`` runs plain checks of the model against cases worked by hand from the specification: the LRU and tree PLRU victim order for given masks, the ratio thresholds and masks, a ratio kept while the controller is disabled, the cycle in which each kind of mode change begins its walk and the class ways of the lookups around it, the ratio kept by a frame start that disables the controller two cycles before to two cycles after an interval's last lookup, a decision taken with the thresholds of its last lookup, the walks of a split or class change with each dirty sector written back once, a walk without a step started again toward later modes, a line allocated behind the walk in a way that leaves the cache, SECDED codewords and decode including the poison code, slot anchoring and table switches, time capture, byte counts, quotas and the error log.
 
-The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Every channel draws its backpressure from a generator of its own, and so does every stimulus stream that runs alongside others (each port of the random tests, the chirp and frame pulses, the accelerator ports of ``cpu_isolation`` and the best-effort load and reserved streams of ``dv/top_rsv``), each seeded from the test's seed. A seed therefore fixes every channel's backpressure cycle by cycle and every stream's sequence of requests, whatever the design's timing, and only the cycles at which a stream that waits for completions issues them follow the design. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. A queued full write answers a later read of its sector without a DRAM access, so a sector that was also written may show fewer reads than predicted. The check also accepts fewer writes than predicted for a sector written at least once. The scheduler never merges writes, so this tolerance is wider than the design needs, and a lost write to a sector that is written again before the check is not seen by it. Each test runs in its own simulator process with assertions on.
+The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Every channel draws its backpressure from a generator of its own, and so does every stimulus stream that runs alongside others (each port of the random tests, the chirp and frame pulses, the accelerator ports of ``cpu_isolation`` and the best-effort load and reserved streams of ``dv/top_rsv``), each seeded from the test's seed. A seed therefore fixes every channel's backpressure cycle by cycle and every stream's sequence of requests, whatever the design's timing, and only the cycles at which a stream that waits for completions issues them follow the design. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. The scheduler never merges writes, so the number of writes to every sector must equal the prediction. The one exception is a non-allocating miss entry. A non-allocating atomic that misses takes an entry, which writes each sector it changes once, and a later non-allocating atomic to the line, or a non-allocating write to a sector that the entry fetches, joins the entry while it is in flight and adds no write. The lookup order does not show whether the entry was still in flight, so for such a sector the check accepts any count from one write per entry to one per request. An allocating lookup of the line waits for the entry and ends the group. A queued full write answers a later read of its sector without a DRAM access, so a sector that was also written may show fewer reads than predicted, never more. Each test runs in its own simulator process with assertions on.
 
 ``make -C dv/top`` runs the reduced-build suite and fails if any test fails. ``make -C dv/top full`` runs the smoke test on the full build. Setting ``RTL_ROOT`` builds from a copy of the tree.
 
@@ -253,7 +253,7 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``atomics_one_dram_word``
      - atomics from several ports to one DRAM word
-     - three atomics from every port (add, unsigned min and max, swap, compare-and-swap) to one word of a line not in the cache, allocating and non-allocating, 32 and 64 bits, on both channels; the old values and the final value must fit one serialization, and every non-allocating atomic writes its sector to DRAM
+     - three atomics from every port (add, unsigned min and max, swap, compare-and-swap) to one word of a line not in the cache, allocating and non-allocating, 32 and 64 bits, on both channels; the old values and the final value must fit one serialization, and every non-allocating miss entry writes its sector to DRAM once
      - passes
    * - ``ratio_walks_three_ratios``
      - ratio controller
@@ -299,6 +299,10 @@ Status is that of the last run of the reduced build.
      - poison kept through masked DRAM writes, W11
      - non-allocating partial writes to a sector written poisoned and to one with a DRAM read error, acknowledged OKAY and merged, then uncached and allocating reads that return poisoned, and a full write that clears the error
      - passes
+   * - ``sector_hit_during_miss``, ``noalloc_atomic_race``, ``refetch_from_writeback``, ``read_then_write_dram``, ``noalloc_write_to_writeback``, ``tag_bypass_back_to_back``, ``join_at_retire``, ``target_list_full``, ``victim_in_flight``, ``two_writes_one_sector``
+     - counterexamples of the partition protocol models
+     - the stimulus and expected outcome of each row of the directed tests of the protocol models, in two runs without and with backpressure; every response, the DRAM reads and writes per sector against the model and the lookup monitor, and the DRAM contents
+     - pass
 
 Reserved-class tests
 --------------------
@@ -501,7 +505,7 @@ Requirements and corner cases
    * - tree PLRU of the accelerator class
      - ``ratio_walks_three_ratios``, ``cpu_isolation`` (accelerator allocations checked per sector at the DRAM pins)
    * - fixed-mask isolation target
-     - ``cpu_isolation``; ``test_cpu_isolation`` in ``dv/cache``
+     - ``cpu_isolation``, ``victim_in_flight``; ``test_cpu_isolation`` in ``dv/cache``
    * - byte counters, quotas and the deadline interrupt
      - ``stream_bytes_quota``; ``test_quota`` and ``test_quota_chirp_boundary`` in ``dv/regs``
    * - chirp and frame time capture
@@ -517,7 +521,7 @@ Requirements and corner cases
    * - DRAM poison and read errors
      - ``dram_read_error``, ``cache_poison_writeback``; ``test_poison`` in ``dv/dram``
    * - MSHR merging, write-back buffer and lookup order
-     - ``cache_fill_evict``, ``cache_non_allocating``, ``atomic_joins_miss``; ``test_cached_merge_limits``, ``test_mshr_limits``, ``test_cached_ordering_cases``, ``test_cached_writeback_reuse`` and ``test_response_backlog`` in ``dv/cache``; single miss allocation proof in ``dv/formal``
+     - ``cache_fill_evict``, ``cache_non_allocating``, ``atomic_joins_miss``, ``target_list_full``, ``tag_bypass_back_to_back``, ``join_at_retire``, ``victim_in_flight``, ``refetch_from_writeback``, ``noalloc_write_to_writeback``; ``test_cached_merge_limits``, ``test_mshr_limits``, ``test_cached_ordering_cases``, ``test_cached_writeback_reuse`` and ``test_response_backlog`` in ``dv/cache``; single miss allocation proof in ``dv/formal``
    * - registers, shadow sets and error logging
      - ``register_reset_values``, ``scrub_under_traffic``, ``decode_errors``; every test in ``dv/regs``
    * - exact reserved latency over 100,000 requests under load
@@ -541,8 +545,6 @@ These cases have unit tests only, or no test.
 
    * - case
      - covering tests
-   * - MSHR merging of eight targets and the miss-entry limit
-     - ``test_cached_merge_limits`` and ``test_mshr_limits`` in ``dv/cache``; no top-level test
    * - a frame start during a shadow update
      - ``test_frame_mid_update`` in ``dv/regs``; no top-level test
    * - reserved accesses to rows in hand-over
