@@ -35,7 +35,9 @@ module glg_cache_ratio
   // the interval compare are taken from the counters alone and the flags only select.
   assign lookups_inc = lookups + 1'b1;
   assign misses_inc = misses + 1'b1;
-  assign at_interval = lookups_inc == interval;
+  // a frame start may lower the interval below the lookups already counted, so the
+  // interval ends at or beyond its length rather than wrapping the counter
+  assign at_interval = interval != '0 && lookups_inc >= interval;
   assign lookups_next = lookup ? lookups_inc : lookups;
   assign misses_next = (lookup && miss) ? misses_inc : misses;
   assign last = lookup && at_interval;

@@ -145,6 +145,30 @@ def test_ratio_decision_walks_changed_ways():
     assert cache.mode == Mode(8, 0x0300, 0xFC00)
 
 
+def test_ratio_interval_lowered_below_count():
+    ratio = RatioController(thr_low=32, thr_high=96, interval=8)
+    cache = PartitionCache(SETS, mode=Mode(8, 0, 0), ratio=ratio)
+    for n in range(5):
+        cache.lookup(0x40, READ, True, True)
+    assert ratio.decisions == []
+    # a frame start lowers the interval to 3 with 5 lookups counted: the next lookup ends it,
+    # decided on its 6 lookups (one miss: 256 against 192 and 576)
+    cache.set_ratio(True, 32, 96, 3)
+    cache.lookup(0x40, READ, True, True)
+    assert ratio.decisions == [RATIO_1_3] and ratio.lookups == 0
+    for n in range(2):
+        cache.lookup(0x40, READ, True, True)
+    assert ratio.decisions == [RATIO_1_3]
+    cache.lookup(0x40, READ, True, True)
+    assert ratio.decisions == [RATIO_1_3, RATIO_1_7]
+
+
+def test_ratio_interval_zero_never_ends():
+    ratio = RatioController(thr_low=32, thr_high=96, interval=0)
+    for n in range(70000):
+        assert ratio.count(False) is None
+
+
 def test_ratio_kept_while_disabled():
     ratio = RatioController(thr_low=32, thr_high=96, interval=4)
     cache = PartitionCache(SETS, mode=Mode(8, 0, 0), ratio=ratio)

@@ -150,7 +150,7 @@ class RatioController:
         """Counts one lookup; returns the decision when it ends an interval, else None."""
         self.lookups += 1
         self.misses += int(miss)
-        if self.lookups != self.interval:
+        if self.interval == 0 or self.lookups < self.interval:
             return None
         share = self.decide(self.lookups, self.misses)
         self.decisions.append(share)
