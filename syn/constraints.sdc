@@ -26,9 +26,11 @@ if { [llength $io_flops] > 0 } {
 # they keep 40% of the period and leave 60% to the block
 set_input_delay -max [expr {$clk_period * 0.40}] {*}$io_clock [all_inputs -no_clocks]
 
-# read data comes straight from a flop in the phy adapter beside the channel
+# read data comes straight from a flop in the phy adapter beside the channel.
+# only the channel pins are named, since the crossbar, cache and partition
+# wrappers have other ports that begin with dram_
 set_input_delay -max [expr {$clk_period * 0.25}] {*}$io_clock \
-  [get_ports -quiet -filter "direction == input" dram_*]
+  [get_ports -quiet -filter "direction == input" {dram_rvalid dram_rdata* dram_rerr*}]
 
 # mode and grant inputs of a unit laid out alone come straight from flops:
 # the mode registers in glg_regs, the slot scheduler's grant and ownership
@@ -58,7 +60,8 @@ set_output_delay -max [expr {$clk_period * 0.40}] {*}$io_clock [all_outputs]
 
 # the phy adapter registers commands and write data without logic in front
 set_output_delay -max [expr {$clk_period * 0.25}] {*}$io_clock \
-  [get_ports -quiet -filter "direction == output" dram_*]
+  [get_ports -quiet -filter "direction == output" \
+  {dram_row* dram_col* dram_wvalid dram_wdata* dram_wmask* dram_wpoison*}]
 
 # hold: the fastest source is a flop beside the port, and the fastest sink
 # has no logic in front of its flop
