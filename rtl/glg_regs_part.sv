@@ -4,11 +4,12 @@ module glg_regs_part
     input logic clk,
     input logic rst_n,
 
-    // register access, offset within the partition window
-    input logic [10:2] addr,
+    // register access, offset within the partition window, taken in the apb setup cycle
+    input logic setup,
+    input logic [10:2] setup_addr,
+    input logic [31:0] setup_wdata,
+    input logic [3:0] setup_wstrb,
     input logic write_en,
-    input logic [31:0] wdata,
-    input logic [3:0] wstrb,
     output logic hit,
     output logic reject,
     output logic [31:0] rdata,
@@ -192,6 +193,24 @@ module glg_regs_part
   part_cfg_t shadow;
   slot_entry_t [SLOT_ENTRIES-1:0] shadow_slots;
 
+  // access registered in the setup cycle, where apb already holds it stable, so that the slot
+  // table read and the write checks start from flops
+  logic [10:2] addr;
+  logic [31:0] wdata;
+  logic [3:0] wstrb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      addr  <= '0;
+      wdata <= '0;
+      wstrb <= '0;
+    end else if (setup) begin
+      addr  <= setup_addr;
+      wdata <= setup_wdata;
+      wstrb <= setup_wstrb;
+    end
+  end
+
   // decode
   logic is_active;
   logic is_slot;
@@ -254,11 +273,16 @@ module glg_regs_part
   logic pending;
   logic [SPLIT_W-1:0] pending_split;
   logic [SPLIT_W-1:0] wanted_split;
+  logic shadow_differs;
+  logic pending_differs;
   logic defer;
   part_cfg_t applied;
 
+  // compares of flops only, which keeps apply three gates from split_deferred
   assign wanted_split = apply ? shadow.split : pending ? pending_split : active.split;
-  assign defer = handover_busy && wanted_split != active.split;
+  assign shadow_differs = shadow.split != active.split;
+  assign pending_differs = pending && pending_split != active.split;
+  assign defer = handover_busy && (apply ? shadow_differs : pending_differs);
   assign split_deferred = frame_start && defer;
 
   always_comb begin
