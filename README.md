@@ -45,6 +45,7 @@ The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make model` | Murphi protocol models, outside CI |
 | `make synth`, `make pnr`, `make netlist-test`, `make netlist-reset` | ASAP7 synthesis unit by unit at full size, unit layouts at the reduced size, and the gate-level checks (see Gate-level checks), outside CI |
+| `make rtl-reset`, `make rtl-reset-fault` | the gate-level reset check run on the reduced RTL elaborated by Yosys for Icarus, and on a copy whose DRAM write data flops are neither reset nor zeroed, which must fail (outside CI) |
 
 ## Features
 
@@ -74,6 +75,10 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | channel-major SRAM cube sweeps, as above | 1 sector a cycle per port, every latency exact | 1.000 for one port (2,816 in 2,816 cycles) and for each of four ports (11,264 in 11,264), 0 conflicts | ``make -C dv/top_rsv`` (burst_sweep_channel_major, four_ports_burst_sweep) |
 | reserved ARs that do not continue the previous burst, among continuing ones, idle gaps and frame starts | at most 5 cycles beyond the first cycle sector 0 can be booked (specification) | 0 to 5 cycles over 320 such ARs, 0 over 280 continuing ARs, every AR in the cycle the specification gives | ``make -C dv/top_rsv`` (mixed_ar_wait_bound) |
 | first reserved AR after a port returns from best-effort, starting in the sector that would continue the previous read | not continuing, so accepted at most 5 cycles after its first bookable cycle (specification) | three changes, each first AR taken exactly 5 cycles after it, and the 12 to 20 continuing bursts after it without wait; the reserved beats due at a change to best-effort returned at the exact latency | ``make -C dv/top_rsv`` (class_change_reserved_reads) |
+| reserved AR held by the decoded first beat of a write that is not offered | in the cycle the specification gives | every AR in that cycle: 99 held AR cycles over 200 reads (top level), 27 over 1,400 reads in the unit bench (10 with no write in progress, 17 behind another write) | ``make -C dv/top_rsv`` (ar_held_by_first_w_beat), ``make -C dv/rsv`` (test_ar_held_by_first_w_beat) |
+| requests waiting at a port class change | one response each, at the latency of its class | 31 requests moved to best effort (7 ARs and 20 AWs waiting at t + 3) and 41 to reserved (12 ARs and 24 AWs), each answered once; 714 reserved R beats at 16 cycles and 43 B at 12; the new class exactly from the cycle the specification gives | ``make -C dv/top_rsv`` (class_change_waiting_requests) |
+| writes with 4 of 8 W beats after a class change, reserved and best-effort | reserved B exactly 12 cycles after the last W, best-effort write answered as best effort | both as specified, and the waiting read taken 5 cycles after the new class begins | ``make -C dv/top_rsv`` (class_change_write_straddle) |
+| class changes dropped by a second frame start before the drain ends, and completed ones followed by a change of their own | every handshake in the class and cycle the specification gives | reserved reads exactly 16 over 904 beats and writes exactly 12 over 42 writes, every handshake's class and cycle as specified, also with the second frame start in the cycle of the last old-class response | ``make -C dv/top_rsv`` (class_change_dropped, class_change_restored_at_switch) |
 | worst booking lag over every layout, block extent and order (window 9) | below 9 | 8 | ``python3 dv/analysis/booking_lag.py`` |
 | exact latency under load, full build | 100,000 requests, no variation | 100,000 sectors (50,000 reads, 50,000 writes) all exact, 0 conflicts, with eight best-effort ports loading scratchpad and cached DRAM space and refresh running | ``make -C dv/top_rsv full`` |
 | one reserved port, back-to-back single-beat reads and writes of consecutive sectors, two rotating slots | 1 sector a cycle each way | 255 AR and 255 W handshakes in 255 cycles, every latency exact | ``make -C dv/top_rsv`` (single_beat_rates) |
@@ -90,10 +95,12 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | DRAM cube sweeps at ten placements each, channel-major 4 x 4 x 4 | 85% | 92.9 to 97.2% (A), 89.5 to 93.2% (B) | ``make -C dv/dram`` (cube sweep tests) |
 | DRAM cube sweeps at ten placements each, channel-major 8 x 2 x 4 | 85% | 86.3 to 96.9% (A), 79.7 to 90.8% (B), below target in B | ``make -C dv/dram`` (test_util_sweep_channel_824_b expected to fail) |
 | DRAM bus utilization, random sector reads | 50% | 47.2% (A), 30.8% (B), below target | ``make -C dv/dram`` (test_util_random_a, _b) |
-| DRAM-space sector counts checked against the tag model fed from the tag pipelines | every one | 100% in every test with the lookup monitor: 3,987 to 4,636 a run in ``random_mixed``, 4,154 to 5,724 in ``random_modes``, 7,645 to 8,632 in ``random_deferred_split``, 456 a seed in ``handover_drain`` | ``make -C dv/top`` (random_mixed_*, random_modes_*, random_deferred_split_*, handover_drain_seed*, the cache tests of test_top, and the walk and atomic tests of test_modes) |
+| DRAM-space sector counts checked against the tag model fed from the tag pipelines, and the class ways of every lookup against the model's mode timeline | every one, DRAM writes exact | 100% in every test with the lookup monitor: 3,850 to 4,342 a run in ``random_mixed``, 4,380 to 5,848 in ``random_modes``, 6,994 to 8,166 in ``random_deferred_split``, 456 a seed in ``handover_drain``, 132 in ``ratio_decision_at_disable``; class ways equal to the model on every lookup and HANDOVER_BUSY in every cycle; writes exact except 0 to 8 sector counts a run that may join a non-allocating miss entry | ``make -C dv/top`` (random_mixed_*, random_modes_*, random_deferred_split_*, handover_drain_seed*, the cache tests of test_top, the walk, atomic and ratio tests of test_modes, ratio_decision_at_disable, the tests of test_protocol) |
+| reads joining a miss around the retire of its fill | every cycle from the DRAM data to the miss's R beat | lookups from 17 cycles before to 28 cycles after the data, R beat 14 to 22 cycles after it, every beat and DRAM command as the model gives | ``make -C dv/top`` (join_at_retire) |
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical | identical on three seeds, at the DRAM pins and in the model | ``make -C dv/top`` (cpu_isolation), ``make -C dv/cache`` (test_cpu_isolation) |
 | line and branch coverage of the design files, every suite merged | 90% | 99.7% of lines (3,377 of 3,388), 99.1% of branches (1,371 of 1,384), every checker cover point hit | ``make coverage`` |
 | formal proofs | | four proved by k-induction; the MSHR proof on a file of four entries | ``make formal`` |
+| Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` 1,548,902 states in 107 to 119 s, ``tag_pipe`` 622,018 states in 152 to 185 s on a loaded host, no error; each of the six rejected rules of ``partition_msgs`` fails | ``make model``, ``make -f model/model.mk model-variants`` |
 | mutants | every one killed, at most two waived | 37 rows: 35 killed, 2 waived (m005, m018). Four rows whose lines are gone were dropped and replaced by new draws (m039 to m042), each committed before its first run | ``make mutants`` |
 | layout of ``glg_slot_sched``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +792.1 ps and hold +78.8 ps (WC), setup +1,152.9 ps and hold +30.8 ps (BC) | ``make pnr-slot_sched`` |
 | layout of ``glg_bank_quad``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +612.2 ps and hold +47.7 ps (WC), setup +1,032.2 ps and hold +0.2 ps (BC) | ``make pnr-bank_quad`` |
