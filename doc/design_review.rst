@@ -216,7 +216,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A port's class changes while a reserved AR or AW is still waiting, or after a reserved AW was taken but before its W beats are given. The specification said only that accepted reserved bursts complete, so it was open whether the waiting request is reserved or best effort, which engine takes the late W beats, and from which cycle the new class takes addresses. A port that sent such beats to the best-effort engine, or answered a request twice or not at that class's latency, would not have been caught.
      - moderate
      - The class of a request is the port's class in its address handshake cycle. A frame start in cycle t changes the class of handshakes from t + 3. The port then takes no address until every burst of the old class has its response, and takes the new class from the later of t + 5 and the third cycle after the last old response. W beats keep the class of their AW. The RTL already behaved this way, and bound assertions now check the handshake class, the drain, the switch cycle, the owner of every W beat and the dropped read run.
-     - ``dv/top_rsv`` class_change_waiting_requests, class_change_write_straddle, class_change_reserved_reads, class_change_dropped, class_change_restored_at_switch (expected to fail); ``dv/top`` class_change_in_flight; assertions a_class_* and a_w_*_beat of the port checker
+     - ``dv/top_rsv`` class_change_waiting_requests, class_change_write_straddle, class_change_reserved_reads, class_change_dropped, class_change_restored_at_switch; ``dv/top`` class_change_in_flight; assertions a_class_* and a_w_*_beat of the port checker
    * - W20
      - A frame start pulse in cycle t disables the ratio controller, and an interval ends with a lookup in cycle t + 1. The cache counted that lookup but dropped its decision, because the second stage of the decision was gated by the new enable, while the reference model kept it. After the controller was enabled again the two disagreed on the class ways and on the walk of the ways changing class. A frame start that changed the thresholds of an enabled controller also decided that interval with the new thresholds.
      - moderate
@@ -237,3 +237,13 @@ The architecture was reviewed before design work by reviewers who had only the r
      - moderate
      - The pin flops are reset, and they load zero in every cycle in which their valid is low, as the specification now states. The reset check fails on an x in any bit of the DRAM pins.
      - ``make rtl-reset`` and ``make rtl-reset-fault``; ``make netlist-reset``; assertions ``a_row_pins_idle``, ``a_col_pins_idle`` and ``a_wdata_pins_idle`` in ``dv/dram`` and ``dv/top``
+   * - W24
+     - A port's class changes at a frame start in cycle t, and a second frame start restores the old class in the cycle of the last old-class response, so that the second change begins exactly when the first completes. The port switched back to the old engine in the cycle the register changed, while intake was already closed, and took addresses one cycle before the second change could begin (t' + 4 instead of t' + 5).
+     - minor
+     - The port switches its engine only when the wanted class has been stable for one cycle, which changes nothing when intake closes for a change and delays only a class that flips back while intake is already closed.
+     - ``dv/top_rsv`` class_change_restored_at_switch, which failed before the fix
+   * - W25
+     - A frame start lowers the ratio controller's interval below the accelerator lookups already counted. The interval ended only at a count equal to the register, so the counter wrapped and the next decision came some 65,000 lookups later, while the reference model never decided again.
+     - minor
+     - An interval ends at the first lookup that brings the count to the interval or beyond, and an interval of zero never ends. The RTL compares with at-or-above, and the model follows the specification.
+     - ``dv/model`` test_ratio_interval_lowered_below_count, test_ratio_interval_zero_never_ends; ``dv/top`` ratio_interval_lowered
