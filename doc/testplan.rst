@@ -368,7 +368,7 @@ Reserved-class tests
      - a frame start in cycle t changes the class of port 0 while it has bursts open and requests waiting, and a second frame start in cycle t' restores the old class, while three best-effort ports load both partitions and DRAM space. From reserved, a read of 64 to 128 beats is booking with reads and writes waiting behind it, and t' is 10, 40 and 80 cycles after t and one cycle before the last reserved response c is taken. From best effort, 80 sectors of uncached DRAM reads are queued and t' is 10, 24 and 48 cycles after t. In each case t' + 3 is before s, so the change must be dropped: no address handshake from t + 3 to t' + 3, and the waiting requests (at least four, ARs and AWs among them) served in the old class. The first reserved AR after the drop, twice starting in the sector after the last reserved read and twice not, must be taken within the bounds of an AR held at 31 open read bursts with a = t' + 3. With t' one and twelve cycles after c the change completes, the best-effort requests taken from s drain, and the second frame start is a change back to reserved of its own. Every handshake has the class of its cycle, reserved responses are exact, best-effort ones match the model in data and per-ID order, every accepted request gets one response, the written sectors are read back, and CLASS_ACTIVE is read after both frame starts and between them where the gap leaves time
    * - ``class_change_restored_at_switch``
      - a restoring frame start in the cycle of the last reserved response
-     - as ``class_change_dropped`` with t' = c, so t' + 3 is s. The change completes with no best-effort handshake, and the second frame start is a change back to reserved of its own that takes no address before t' + 5 and its first AR, not continuing, from t' + 10. Expected to fail, because the RTL takes a waiting AW in cycle t' + 4 and the first AR in t' + 9
+     - as ``class_change_dropped`` with t' = c, so t' + 3 is s. The change completes with no best-effort handshake, and the second frame start is a change back to reserved of its own that takes no address before t' + 5 and its first AR, not continuing, from t' + 10.
    * - ``four_ports_burst_sweep``
      - the zero-conflict target with bursts of any length, one sector a cycle per port
      - four ports with one rotating slot each sweep the nine blocks of the three sweep tests at once, each starting a quarter further on and wrapping, in INCR bursts of 1 to 8 beats, under tables of 1 to 4 entries and chirp starts; zero conflicts, every AR cycle and beat exact, and 1.00 read sector a cycle per port over every run of continuing bursts
@@ -487,7 +487,7 @@ Requirements and corner cases
    * - a frame start during a hand-over (new masks applied, a differing split deferred and flagged)
      - ``random_modes_1`` to ``random_modes_3``, ``random_deferred_split_1`` to ``random_deferred_split_3``, ``frame_start_at_handover_end``; ``test_handover_frame_during_walk`` in ``dv/cache``, ``test_handover_status`` and ``test_split_held_in_handover`` in ``dv/regs``
    * - port class change with traffic in flight
-     - ``class_change_in_flight``, ``class_change_reserved_reads``, ``class_change_waiting_requests``, ``class_change_write_straddle``, ``class_change_dropped``, ``class_change_restored_at_switch`` (expected to fail); ``test_class_change`` in ``dv/port``
+     - ``class_change_in_flight``, ``class_change_reserved_reads``, ``class_change_waiting_requests``, ``class_change_write_straddle``, ``class_change_dropped``, ``class_change_restored_at_switch``; ``test_class_change`` in ``dv/port``
    * - atomic to a sector with a miss outstanding
      - ``atomic_joins_miss``; ``test_cached_atomics`` in ``dv/cache``
    * - chirp start arriving early, mid-slot
