@@ -25,7 +25,8 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   dram_atomics cached_burst_crossing_channel dram_read_error cache_poison_writeback \
   split_grow_in_flight split_shrink_in_flight class_change_in_flight frame_start_mid_burst \
   frame_start_at_handover_end \
-  atomic_joins_miss atomics_one_dram_word ratio_walks_three_ratios ratio_decision_at_disable cpu_isolation time_capture \
+  atomic_joins_miss atomics_one_dram_word ratio_walks_three_ratios ratio_decision_at_disable ratio_interval_lowered ratio_interval_zero \
+  cpu_isolation time_capture \
   stream_bytes_quota scrub_under_traffic reset_with_dram_in_flight dram_poison_partial_write \
   random_mixed_1 random_mixed_2 random_mixed_3 random_modes_1 random_modes_2 random_modes_3 \
   random_deferred_split_1 random_deferred_split_2 random_deferred_split_3 \

@@ -597,6 +597,32 @@ async def ratio_walks_three_ratios(dut):
     await each_seed(dut, body, lookups=True)
 
 
+async def handover_idle(env):
+    await env.clocks(8)
+    while (await env.apb.read_ok(STATUS)) >> HANDOVER_BUSY_BIT & 1:
+        await env.clocks(16)
+
+
+async def check_way_registers(env, split, cpu, acc, ratio_word, interval):
+    """Active way policy registers of partition 0 against the armed values."""
+    want = {SPLIT: split, WAY_MASK: cpu | acc << 16, WAY_RATIO: ratio_word, WAY_INTERVAL: interval}
+    for offset, value in want.items():
+        active = await env.apb.read_ok(part_reg(0, offset) + 0x400)
+        if active != value:
+            raise TestFailure("active register 0x%03x holds 0x%x, 0x%x was armed" % (offset, active, value))
+
+
+def check_class_ways(env, what):
+    """Class ways of partition 0 at the walk unit against the lookup monitor's model."""
+    env.check()
+    expected = env.lookup_monitor.caches[0].mode
+    walk = env.dut.u_mss.g_part[0].u_partition.u_cache.u_walk
+    seen = int(walk.cpu_ways.value), int(walk.acc_ways.value)
+    if seen != (expected.ways(False), expected.ways(True)):
+        raise TestFailure("%s: class ways 0x%04x and 0x%04x, the model has 0x%04x and 0x%04x"
+                          % ((what,) + seen + (expected.ways(False), expected.ways(True))))
+
+
 @cocotb.test()
 async def ratio_decision_at_disable(dut):
     """a frame start that disables the ratio controller two cycles before to three cycles after the interval's last lookup leaves the compare stage"""
@@ -621,26 +647,6 @@ async def ratio_decision_at_disable(dut):
             if int(dut.s2_axi_arvalid.value) and int(dut.s2_axi_arready.value):
                 handshakes.append(env.cycle)
 
-    async def idle():
-        await env.clocks(8)
-        while (await env.apb.read_ok(STATUS)) >> HANDOVER_BUSY_BIT & 1:
-            await env.clocks(16)
-
-    async def check_active(ratio_word, interval_word):
-        want = {SPLIT: 8, WAY_MASK: cpu | acc << 16, WAY_RATIO: ratio_word, WAY_INTERVAL: interval_word}
-        for offset, value in want.items():
-            active = await env.apb.read_ok(part_reg(0, offset) + 0x400)
-            if active != value:
-                raise TestFailure("active register 0x%03x holds 0x%x, 0x%x was armed" % (offset, active, value))
-
-    async def check_ways(what):
-        env.check()
-        expected = monitor.caches[0].mode
-        seen = int(cache.u_walk.cpu_ways.value), int(cache.u_walk.acc_ways.value)
-        if seen != (expected.ways(False), expected.ways(True)):
-            raise TestFailure("%s: class ways 0x%04x and 0x%04x, the model has 0x%04x and 0x%04x"
-                              % ((what,) + seen + (expected.ways(False), expected.ways(True))))
-
     def thresholds(target, lookups, misses):
         for low, high in ((80, 96), (32, 96), (16, 32)):
             if RatioController(low, high, lookups).decide(lookups, misses) == target:
@@ -651,7 +657,7 @@ async def ratio_decision_at_disable(dut):
     await modes.part(0, cache_mode(8, cpu, acc), ratio=(False, 32, 96, interval))
     await modes.port_classes(accel=1 << 2)
     await modes.frame()
-    await idle()
+    await handover_idle(env)
 
     latency = None
     for case, offset in enumerate(range(-2, 4)):
@@ -666,7 +672,7 @@ async def ratio_decision_at_disable(dut):
             await env.wait_txn(access(env, 0, dram_addr(b, 0, base + 16 * j + j, j % 4), write=True))
         await modes.part(0, cache_mode(8, cpu, acc), ratio=(True, low, high, interval))
         await modes.frame()
-        await idle()
+        await handover_idle(env)
 
         # two line misses and hits up to the interval's last lookup
         lines = [dram_addr(b, 0, base + 100 + 17 * j, 0) for j in range(2)]
@@ -701,7 +707,7 @@ async def ratio_decision_at_disable(dut):
         if pin != pin_wanted or pin - last != offset:
             raise TestFailure("frame start in cycle %d and last lookup in cycle %d, %d cycles apart wanted"
                               % (pin, last, offset))
-        await idle()
+        await handover_idle(env)
         counted = offset >= -1
         kept = timed.share_log2
         env.dut._log.info("frame start %d cycles after the interval's last lookup (cycle %d): decision %s, ratio "
@@ -710,15 +716,15 @@ async def ratio_decision_at_disable(dut):
         if kept != (target if counted else before):
             raise TestFailure("the model keeps ratio 1:%d, the specification gives 1:%d"
                               % ((1 << kept) - 1, (1 << (target if counted else before)) - 1))
-        await check_active(low << 8 | high << 16, interval)
-        await check_ways("controller disabled")
+        await check_way_registers(env, 8, cpu, acc, low << 8 | high << 16, interval)
+        check_class_ways(env, "controller disabled")
 
         # enabled again, the kept ratio gives the class ways, and both classes allocate in them
         await modes.part(0, cache_mode(8, cpu, acc), ratio=(True, low, high, 1024))
         await modes.frame()
-        await idle()
-        await check_active(1 | low << 8 | high << 16, 1024)
-        await check_ways("controller enabled again")
+        await handover_idle(env)
+        await check_way_registers(env, 8, cpu, acc, 1 | low << 8 | high << 16, 1024)
+        check_class_ways(env, "controller enabled again")
         if monitor.caches[0].mode != Mode(8, *ratio_masks(8, kept)):
             raise TestFailure("the model's modes %s are not those of ratio 1:%d" % (monitor.caches[0].mode, (1 << kept) - 1))
         for j in range(6):
@@ -726,19 +732,181 @@ async def ratio_decision_at_disable(dut):
             await env.wait_txn(access(env, port, dram_addr(b, 0, base + 200 + 16 * j + 3 * j, 1), write=j < 4))
         await modes.part(0, cache_mode(8, cpu, acc), ratio=(False, low, high, interval))
         await modes.frame()
-        await idle()
+        await handover_idle(env)
         await env.check_lookups()
 
     # Every way leaves the cache, so the model's DRAM image is complete. Its untimed cache counts
     # the interval's last lookup at issue, so DRAM traffic is checked by the lookup monitor alone.
     await modes.part(0, cache_mode(16, cpu, acc), ratio=(False, 32, 96, interval))
     await modes.frame()
-    await idle()
+    await handover_idle(env)
     await env.drain()
     await env.clocks(1000)
     await env.check_dram_contents()
     await env.check_dram_model()
     await env.check_lookups()
+
+
+class RatioIntervals:
+    """Accelerator lookups of port 2 counted by the ratio controller of partition 0 at split 8, with
+    thresholds 32 and 96."""
+
+    CPU, ACC = 0x0F00, 0xF000
+    LOW, HIGH = 32, 96
+
+    def __init__(self, env):
+        self.env = env
+        self.monitor = env.monitor_lookups()
+        self.timed = self.monitor.caches[0]
+        self.modes = Modes(env)
+        self.used = [0] * env.build.sets
+        self.busy = []
+        cocotb.start_soon(self._watch())
+
+    @classmethod
+    async def started(cls, dut, seed):
+        run = cls(await started(dut, seed))
+        await run.modes.part(0, cache_mode(8, cls.CPU, cls.ACC), ratio=(False, cls.LOW, cls.HIGH, 200))
+        await run.modes.port_classes(accel=1 << 2)
+        await run.modes.frame()
+        await handover_idle(run.env)
+        return run
+
+    async def _watch(self):
+        env = self.env
+        while True:
+            await RisingEdge(env.dut.clk)
+            await ReadOnly()
+            if int(self.monitor.handover[0].value):
+                self.busy.append(env.cycle)
+
+    def fresh(self, set_index):
+        self.used[set_index] += 1
+        return 16 * (64 + self.used[set_index]) + set_index
+
+    def dirty_in(self, ways):
+        return sum(bin(tags.sector_dirty[w]).count("1") for tags in self.timed.sets for w in range(WAYS)
+                   if ways >> w & 1 and tags.valid[w])
+
+    def sets(self, count):
+        return self.env.rng.sample(range(self.env.build.sets), count)
+
+    async def interval(self, length):
+        """A frame start that keeps the controller enabled and sets the interval, with nothing counted."""
+        await self.modes.part(0, cache_mode(8, self.CPU, self.ACC), ratio=(True, self.LOW, self.HIGH, length))
+        await self.modes.frame()
+        await handover_idle(self.env)
+        await check_way_registers(self.env, 8, self.CPU, self.ACC, 1 | self.LOW << 8 | self.HIGH << 16, length)
+        if self.timed.ratio.lookups:
+            raise TestFailure("the model holds %d lookups at the start of an interval" % self.timed.ratio.lookups)
+
+    async def cpu_dirty(self, per_set):
+        env, rng = self.env, self.env.rng
+        for s in self.sets(6):
+            for j in range(per_set):
+                addr = dram_addr(env.build, 0, self.fresh(s), rng.randrange(4))
+                await env.wait_txn(env.ports[0].write(addr, [lane_image(rng)], cache=ALLOC))
+
+    async def count(self, lookups, misses, sets):
+        """Accelerator writes to fresh lines, then FIXED read bursts that hit the last of them."""
+        env = self.env
+        mark = len(self.busy)
+        hot = None
+        for k in range(misses):
+            hot = dram_addr(env.build, 0, self.fresh(sets[k % len(sets)]), 0)
+            await env.wait_txn(env.ports[2].write(hot, [lane_image(env.rng)], cache=ALLOC))
+        done = misses
+        while done < lookups:
+            beats = min(16, lookups - done)
+            await env.wait_txn(env.ports[2].read(hot, length=beats - 1, burst=0, cache=ALLOC))
+            done += beats
+        if self.busy[mark:]:
+            raise TestFailure("HANDOVER_BUSY in cycle %d while %d lookups were counted" % (self.busy[mark], lookups))
+        return hot
+
+    async def last(self, hot, counted, misses, target, lowered=None):
+        """The counted lookups must have made no decision. A frame start may set a new interval,
+        and the next accelerator lookup must then end the interval with the decision target."""
+        env, timed = self.env, self.timed
+        before = timed.share_log2
+        decisions = len(timed.ratio.decisions)
+        if (timed.ratio.lookups, timed.ratio.misses) != (counted, misses):
+            raise TestFailure("the model counted %d lookups and %d misses, the stimulus made %d and %d"
+                              % (timed.ratio.lookups, timed.ratio.misses, counted, misses))
+        if RatioController(self.LOW, self.HIGH).decide(counted + 1, misses) != target or target == before:
+            raise TestFailure("%d misses in %d lookups do not move the ratio from 1:%d to 1:%d"
+                              % (misses, counted + 1, (1 << before) - 1, (1 << target) - 1))
+        walked = timed.mode.cpu_mask ^ Mode(8, *ratio_masks(8, target)).cpu_mask
+        written = self.dirty_in(walked)
+        if not written:
+            raise TestFailure("no dirty sector in the ways 0x%04x that change class" % walked)
+        if lowered is not None:
+            await self.modes.part(0, cache_mode(8, self.CPU, self.ACC), ratio=(True, self.LOW, self.HIGH, lowered))
+            await self.modes.frame()
+            await check_way_registers(env, 8, self.CPU, self.ACC, 1 | self.LOW << 8 | self.HIGH << 16, lowered)
+        mark = len(self.busy)
+        await env.wait_txn(env.ports[2].read(hot, cache=ALLOC))
+        await handover_idle(env)
+        if len(timed.ratio.decisions) != decisions + 1 or timed.share_log2 != target:
+            raise TestFailure("the model made decisions %s after lookup %d, 1:%d expected"
+                              % (timed.ratio.decisions[decisions:], counted + 1, (1 << target) - 1))
+
+        # the walk begins three cycles after the lookup leaves the compare stage
+        cycle = [c for c, part, _, _ in self.monitor.trace if part == 0][-1]
+        busy = self.busy[mark:]
+        if not busy or busy[0] != cycle + 4:
+            raise TestFailure("lookup %d left the compare stage in cycle %d, HANDOVER_BUSY from cycle %s, %d expected"
+                              % (counted + 1, cycle, busy[0] if busy else "none", cycle + 4))
+        env.dut._log.info("interval of %d ends at lookup %d (cycle %d): ratio 1:%d to 1:%d, %d dirty sectors walked",
+                          timed.ratio.interval, counted + 1, cycle, (1 << before) - 1, (1 << target) - 1, written)
+        check_class_ways(env, "after lookup %d" % (counted + 1))
+        await env.check_lookups()
+
+    async def finish(self):
+        """Every way leaves the cache, so the DRAM image of the model is complete."""
+        await self.modes.part(0, cache_mode(16, self.CPU, self.ACC), ratio=(False, self.LOW, self.HIGH, 200))
+        await self.modes.frame()
+        await handover_idle(self.env)
+        await finish_dram(self.env)
+
+
+@cocotb.test()
+async def ratio_interval_lowered(dut):
+    """frame starts that lower the ratio interval below the accelerator lookups already counted, or to one past them, and an interval of zero that never ends"""
+    run = await RatioIntervals.started(dut, 59)
+
+    # 200 lowered to 40 after 120 lookups, then a full interval of 40
+    await run.interval(200)
+    await run.cpu_dirty(4)
+    hot = await run.count(120, 4, run.sets(4))
+    await run.last(hot, 120, 4, RATIO_1_7, lowered=40)
+    hot = await run.count(39, 8, run.sets(1))
+    await run.last(hot, 39, 8, RATIO_1_3)
+
+    # lowered to one past the count, and to the count itself
+    for lowered, misses, target, cpu_lines in ((121, 4, RATIO_1_7, 2), (120, 20, RATIO_1_3, 0)):
+        await run.interval(200)
+        await run.cpu_dirty(cpu_lines)
+        hot = await run.count(120, misses, run.sets(2))
+        await run.last(hot, 120, misses, target, lowered=lowered)
+
+    # no decision and no walk in 300 lookups
+    await run.interval(0)
+    await run.count(300, 6, run.sets(2))
+    await run.finish()
+
+
+# expected to fail: lookups counted in an interval of zero are not carried into the
+# interval set by the next frame start, which ends 40 lookups later instead of at once
+@cocotb.test(expect_fail=True)
+async def ratio_interval_zero(dut):
+    """300 accelerator lookups in an interval of zero, then a frame start that sets an interval of 40, which the next lookup must end"""
+    run = await RatioIntervals.started(dut, 67)
+    await run.interval(0)
+    await run.cpu_dirty(4)
+    hot = await run.count(300, 6, run.sets(2))
+    await run.last(hot, 300, 6, RATIO_1_7, lowered=40)
+    await run.finish()
 
 
 @cocotb.test()
