@@ -221,7 +221,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A frame start pulse in cycle t disables the ratio controller, and an interval ends with a lookup in cycle t + 1. The cache counted that lookup but dropped its decision, because the second stage of the decision was gated by the new enable, while the reference model kept it. After the controller was enabled again the two disagreed on the class ways and on the walk of the ways changing class. A frame start that changed the thresholds of an enabled controller also decided that interval with the new thresholds.
      - moderate
      - Each lookup is counted under the active ratio registers of its own cycle, and an interval is decided with the thresholds of its last lookup. A decision, once made, takes effect three cycles later even when the controller has been disabled in between, and it then becomes the kept ratio. The specification gives the outcome for every cycle of the pulse around the last lookup. Keeping the RTL as it was would have needed a rule that drops only an interval ending in cycle t + 1, one cycle before the new active set applies everywhere else, and it would have left the threshold case open.
-     - ``dv/top`` ratio_decision_at_disable, which also fails on the RTL before the fix, at the pulse one cycle before the last lookup; ``dv/model`` test_disable_keeps_every_decision_of_a_counted_interval, test_decision_uses_the_thresholds_of_its_last_lookup
+     - ``dv/top`` ratio_decision_at_disable, which also fails on the RTL before the fix, at the pulse one cycle before the last lookup, and ratio_interval_lowered and ratio_interval_zero (expected to fail); ``dv/model`` test_disable_keeps_every_decision_of_a_counted_interval, test_decision_uses_the_thresholds_of_its_last_lookup
    * - W21
      - The specification did not fix the first lookup that allocates in the ways of a walk or in the ways that a walk reaches, so the lookup monitor accepted the class ways from before a mask, split or ratio change for six cycles after it. A lookup that allocated in stale ways within that window, for example in a walked way whose set the walk had already passed, would not have been caught.
      - moderate

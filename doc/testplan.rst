@@ -263,6 +263,14 @@ Status is that of the last run of the reduced build.
      - a ratio decision pending when a frame start disables the controller
      - six intervals of eight accelerator lookups with two line misses, each under thresholds that make its decision differ from the kept ratio, and a frame start that disables the controller, placed from the AR handshake of the interval's last lookup so that the pulse comes two cycles before to three cycles after that lookup leaves the compare stage; dirty CPU and accelerator lines in the ways that change class; after each frame start, and again after the controller is enabled with the kept ratio, the class ways against the model, the active SPLIT, WAY_MASK, WAY_RATIO and WAY_INTERVAL against the armed values, and CPU and accelerator allocations in the new ways; the walks' write-backs at the DRAM pins through the lookup monitor, and the DRAM contents after every way has left the cache. The model's own cache counts each lookup when it is issued, so DRAM traffic is compared with the lookup monitor alone.
      - passes
+   * - ``ratio_interval_lowered``
+     - a ratio interval lowered by a frame start below the lookups already counted, and an interval of zero
+     - with thresholds 32 and 96, 120 accelerator lookups in an interval of 200, then a frame start that keeps the controller enabled and sets the interval to 40, 121 or 120 (three runs). The next accelerator lookup must end the interval, with HANDOVER_BUSY from the fourth cycle after it leaves the compare stage, and after the first run a full interval of 40 ends at its 40th lookup. Each decision differs from the ratio before it, and the ways that change class hold dirty lines. No decision and no HANDOVER_BUSY come before the last lookup, nor in 300 lookups in an interval of zero. Also checked: the active SPLIT, WAY_MASK, WAY_RATIO and WAY_INTERVAL after every frame start, the class ways after every walk and of every lookup through the lookup monitor, the walks' write-backs at the DRAM pins, and the DRAM contents and traffic after every way has left the cache
+     - passes
+   * - ``ratio_interval_zero``
+     - lookups counted in an interval of zero
+     - 300 accelerator lookups in an interval of zero, then a frame start that sets an interval of 40, and the next accelerator lookup must end the interval, with the checks of ``ratio_interval_lowered``
+     - expected to fail, because the RTL does not carry the lookups counted in an interval of zero into the next interval, which ends 40 lookups after the frame start
    * - ``cpu_isolation``
      - the fixed-mask isolation target
      - with split 8 and masks 0x0F00 and 0xF000, one CPU port makes 160 allocating reads and writes in two sets, once alone and once while an accelerator port allocates in the same sets and another writes there without allocating; the ordered fills and the write-backs of the CPU port's lines seen at the DRAM pins must equal the model's prediction and be the same in both runs, on three seeds. A line is never used again after its eviction, so no fill is answered from a queued write-back. Write-backs are compared as a set, because the DRAM scheduler may reorder posted writes to different sectors. A control run with the CPU ways shared with the accelerator class must show a different sequence, so the comparison is known to see interference.
@@ -500,6 +508,8 @@ Requirements and corner cases
      - ``ratio_walks_three_ratios``; ``test_ratio_controller`` in ``dv/cache``
    * - a ratio decision pending when a frame start disables the controller
      - ``ratio_decision_at_disable``; the timeline checks of ``make -C dv/model``
+   * - a ratio interval lowered below the lookups already counted, and an interval of zero
+     - ``ratio_interval_lowered``, ``ratio_interval_zero`` (expected to fail); the ratio checks of ``make -C dv/model``
    * - class ways of every lookup at a frame start, a ratio decision and the end of a walk
      - every top-level test with the lookup monitor; every test of ``dv/cache``
    * - tree PLRU of the accelerator class
