@@ -245,5 +245,5 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - W25
      - A frame start lowers the ratio controller's interval below the accelerator lookups already counted. The interval ended only at a count equal to the register, so the counter wrapped and the next decision came some 65,000 lookups later, while the reference model never decided again.
      - minor
-     - An interval ends at the first lookup that brings the count to the interval or beyond, and an interval of zero never ends. The RTL compares with at-or-above, and the model follows the specification.
-     - ``dv/model`` test_ratio_interval_lowered_below_count, test_ratio_interval_zero_never_ends; ``dv/top`` ratio_interval_lowered
+     - An interval ends at the first lookup that brings the count to the interval or beyond. An interval of zero never ends and counts nothing, as the RTL already did, because a count kept running under it would wrap. The RTL compares with at-or-above, and the model follows the specification.
+     - ``dv/model`` test_ratio_interval_lowered_below_count, test_ratio_interval_zero_never_ends; ``dv/top`` ratio_interval_lowered, ratio_interval_zero

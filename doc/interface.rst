@@ -391,7 +391,7 @@ A frame start pulse at the block's input in cycle t meets a hand-over of partiti
 
 A reset starts no hand-over. The cache takes the reset modes of the active set in the first cycle after ``rst_n`` is released, however long the reset lasted.
 
-When the ratio controller is enabled, it counts accelerator-class lookups, and misses among them (a lookup whose sector is neither valid nor being fetched into the line's way), over an interval of ``interval`` lookups. The interval ends at the first lookup that brings the count to ``interval`` or beyond, so an interval register lowered by a frame start below the lookups already counted ends the running interval at the next lookup. An interval of zero never ends. It then compares misses x 256 with thr_low x lookups and thr_high x lookups. Below the low threshold the CPU to accelerator ratio is 1:7, between the thresholds 1:3, and at or above the high threshold 1:1. The CPU class gets half, a quarter or an eighth of the cache ways, rounded down but at least one while any cache way exists, taken as the lowest cache ways from the split up, and the accelerator class gets the rest. The decision takes effect three cycles after the interval's last lookup, the reset ratio is 1:1, and a decision during a walk waits for the walk to end. A change of ratio walks the ways that change class. Disabling the controller clears its counts but keeps its ratio, which applies again when the controller is enabled.
+When the ratio controller is enabled, it counts accelerator-class lookups, and misses among them (a lookup whose sector is neither valid nor being fetched into the line's way), over an interval of ``interval`` lookups. The interval ends at the first lookup that brings the count to ``interval`` or beyond, so an interval register lowered by a frame start below the lookups already counted ends the running interval at the next lookup. An interval of zero never ends and counts nothing, so an interval set by a later frame start begins with no lookups counted. It then compares misses x 256 with thr_low x lookups and thr_high x lookups. Below the low threshold the CPU to accelerator ratio is 1:7, between the thresholds 1:3, and at or above the high threshold 1:1. The CPU class gets half, a quarter or an eighth of the cache ways, rounded down but at least one while any cache way exists, taken as the lowest cache ways from the split up, and the accelerator class gets the rest. The decision takes effect three cycles after the interval's last lookup, the reset ratio is 1:1, and a decision during a walk waits for the walk to end. A change of ratio walks the ways that change class. Disabling the controller clears its counts but keeps its ratio, which applies again when the controller is enabled.
 
 Each lookup is counted under the active WAY_RATIO and WAY_INTERVAL of the cycle in which it leaves the compare stage. For a frame start pulse at the block's input in cycle t, lookups up to cycle t + 1 are therefore counted with the old enable, thresholds and interval, and lookups from cycle t + 2 with the new ones. An interval is decided with the thresholds in force at its last lookup. Once made, a decision always takes effect three cycles later, and if the controller has been disabled in between it becomes the kept ratio. For a frame start that disables the controller, the outcome depends only on the cycle c in which the interval's last lookup leaves the compare stage.
 

@@ -269,8 +269,8 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``ratio_interval_zero``
      - lookups counted in an interval of zero
-     - 300 accelerator lookups in an interval of zero, then a frame start that sets an interval of 40, and the next accelerator lookup must end the interval, with the checks of ``ratio_interval_lowered``
-     - expected to fail, because the RTL does not carry the lookups counted in an interval of zero into the next interval, which ends 40 lookups after the frame start
+     - 300 accelerator lookups in an interval of zero, then a frame start that sets an interval of 40, whose 40th accelerator lookup must end it and no earlier one, with the checks of ``ratio_interval_lowered``
+     - passes
    * - ``cpu_isolation``
      - the fixed-mask isolation target
      - with split 8 and masks 0x0F00 and 0xF000, one CPU port makes 160 allocating reads and writes in two sets, once alone and once while an accelerator port allocates in the same sets and another writes there without allocating; the ordered fills and the write-backs of the CPU port's lines seen at the DRAM pins must equal the model's prediction and be the same in both runs, on three seeds. A line is never used again after its eviction, so no fill is answered from a queued write-back. Write-backs are compared as a set, because the DRAM scheduler may reorder posted writes to different sectors. A control run with the CPU ways shared with the accelerator class must show a different sequence, so the comparison is known to see interference.
@@ -509,7 +509,7 @@ Requirements and corner cases
    * - a ratio decision pending when a frame start disables the controller
      - ``ratio_decision_at_disable``; the timeline checks of ``make -C dv/model``
    * - a ratio interval lowered below the lookups already counted, and an interval of zero
-     - ``ratio_interval_lowered``, ``ratio_interval_zero`` (expected to fail); the ratio checks of ``make -C dv/model``
+     - ``ratio_interval_lowered``, ``ratio_interval_zero``; the ratio checks of ``make -C dv/model``
    * - class ways of every lookup at a frame start, a ratio decision and the end of a walk
      - every top-level test with the lookup monitor; every test of ``dv/cache``
    * - tree PLRU of the accelerator class

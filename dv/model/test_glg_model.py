@@ -166,7 +166,11 @@ def test_ratio_interval_lowered_below_count():
 def test_ratio_interval_zero_never_ends():
     ratio = RatioController(thr_low=32, thr_high=96, interval=0)
     for n in range(70000):
-        assert ratio.count(False) is None
+        assert ratio.count(n % 3 == 0) is None
+    assert ratio.lookups == 0 and ratio.misses == 0
+    ratio.interval = 2
+    assert ratio.count(False) is None
+    assert ratio.count(False) == RATIO_1_7
 
 
 def test_ratio_kept_while_disabled():

@@ -148,9 +148,12 @@ class RatioController:
 
     def count(self, miss):
         """Counts one lookup; returns the decision when it ends an interval, else None."""
+        if self.interval == 0:
+            self.lookups = self.misses = 0
+            return None
         self.lookups += 1
         self.misses += int(miss)
-        if self.interval == 0 or self.lookups < self.interval:
+        if self.lookups < self.interval:
             return None
         share = self.decide(self.lookups, self.misses)
         self.decisions.append(share)
