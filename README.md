@@ -1,6 +1,6 @@
 # Glenelg-MSS
 
-Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, written in SystemVerilog. Twelve 256-bit AXI4 ports reach four partitions of 2 MiB SRAM. Each partition is split at run time between radar-cube scratchpad and a 16-way sectored write-back cache over its own DRAM channel. Reserved ports read and write the scratchpad at an exact latency, set by a per-partition slot table that is re-anchored at every chirp start. The interface is specified in `doc/interface.rst`.
+Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, written in SystemVerilog. Twelve 256-bit AXI4 ports reach four partitions of 2 MiB SRAM. Each partition is split at run time between radar-cube scratchpad and a 16-way sectored write-back cache over its own DRAM channel. Reserved ports read and write the scratchpad at an exact latency, set by a per-partition slot table that is re-anchored at every chirp start. The interface is specified in `doc/interface.rst`. This is release 1.0.
 
 ```
  AXI4 x12 --> glg_axi_port x12 (burst split, glg_cube_map decode, reserved booking, reorder buffer)
@@ -53,12 +53,12 @@ The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1
 |---|---|
 | ports | AXI4 INCR, WRAP and FIXED bursts, narrow and unaligned; one read and one write sector a cycle, also with back-to-back single-beat bursts; 64 read and 64 write sectors in flight; 64-slot reorder buffer; per-ID order with other IDs passing; DECERR decode errors in order |
 | address map | DRAM linear with a 2 KiB channel hash, scratchpad by split, SRAM cube windows in three orders with the swapped-range XOR skew and a resident block per axis, DRAM cube windows in 2 KiB tiles of a programmable shape; each burst bound to the modes of its address handshake |
-| reserved class | first R beat exactly 16 cycles after AR, B exactly 12 cycles after the last W; booking on the port's own rotating-slot grants in a 9-cycle window; the sectors after each read burst decoded ahead, so continuing bursts of any length follow without a gap; conflicts, late and no-grant cycles counted; errors, rows in hand-over included, answered at the exact latency |
+| reserved class | first R beat exactly 16 cycles after AR, B exactly 12 cycles after the last W; booking on the port's own rotating-slot grants in a 9-cycle window; the sectors after each read burst decoded ahead, so continuing bursts of any length follow without a gap; conflicts, late and no-grant cycles counted; errors, rows in hand-over included, answered at the exact latency; port class changes at frame start with every request answered at the latency of the class it was accepted in |
 | slot scheduler | 64-entry tables of four rotating quadrant slots, length and duration, re-anchored 16 cycles after each chirp or frame start, tables switched at the same point, full-table flag |
 | data array | four quadrants of four 64-bit banks, (39,32) Hsiao SECDED per granule, read-merge-write with busy rows and absorption of reserved writes, poison kept through RMW, scrub and DRAM (a masked DRAM write keeps the sector's poison), every ECC event counted, background scrub, zero-fill after reset |
 | atomics | add, signed and unsigned min and max, swap, compare-and-swap at 32 and 64 bits, in scratchpad and DRAM space, in arrival order, old value on BUSER, written within a stated bound whatever reserved ports write |
 | cache | 16 ways of 128-byte lines in 32-byte sectors, three-stage tag pipeline at one lookup a cycle, true LRU for CPU ports and tree PLRU for accelerators within class masks, 32 miss entries of eight targets, write-back buffer, non-allocating accesses, clean-and-invalidate walk at split and class changes that ends only when every sector bound to the previous modes is done, miss-rate ratio controller |
-| DRAM scheduler | 32-entry read and write queues, 16 banks in four groups, row-hit first with an age cap, auto-precharge when no queued request hits the row, watermark write drain, read-after-write forwarding, per-bank refresh with postponement, every timing parameter a register |
+| DRAM scheduler | 32-entry read and write queues, 16 banks in four groups, row-hit first with an age cap, auto-precharge when no queued request hits the row, watermark write drain, read-after-write forwarding, per-bank refresh with postponement, every timing parameter a register; command and write data pins reset and zero while their valid is low |
 | registers | APB4 shadow and active sets armed per partition, chirp and frame time capture, per-stream byte quotas, error log with first address, hand-over status, interrupts; C header in `sw/` |
 
 ## Measured results
