@@ -262,18 +262,14 @@ class ChangeDriver(SwitchingDriver):
         t.step(cycle, int(bool(ar and ar.reserved)), levels["arready"] >> p & 1,
                int(bool(aw and aw.reserved)), levels["awready"] >> p & 1,
                int(bool(w and w.reserved)), levels["wready"] >> p & 1)
-        if ar_hs:
-            self.ar_wait.popleft()
-            self._accepted(cycle, ar)
-            if not ar.reserved:
-                self.be_reads.setdefault(ar.txid, deque()).append(ar.be)
-                self.be_outstanding += 1
-        if aw_hs:
-            self.aw_wait.popleft()
-            self._accepted(cycle, aw)
-            if not aw.reserved:
-                self.be_writes.setdefault(aw.txid, deque()).append(aw.be)
-                self.be_outstanding += 1
+        for req, hs, waiting, open_by_id in ((ar, ar_hs, self.ar_wait, self.be_reads),
+                                             (aw, aw_hs, self.aw_wait, self.be_writes)):
+            if hs:
+                waiting.popleft()
+                self._accepted(cycle, req)
+                if not req.reserved:
+                    open_by_id.setdefault(req.txid, deque()).append(req.be)
+                    self.be_outstanding += 1
         if w_hs:
             self.w_wait.popleft()
 
