@@ -115,42 +115,42 @@ Each figure names the make target (and test) that measured it. Targets are the r
 
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
-| ``glg_axi_port`` | 103,374 | 17,612 | 16,564 | -21.1 ps | 18 min | ``make synth-unit-axi_port`` |
+| ``glg_axi_port`` | 104,214 | 17,687 | 16,565 | -36.4 ps | 8 min | ``make synth-unit-axi_port`` |
 | ``glg_xbar`` | 330,389 | 47,816 | 41,708 | +228.2 ps | 57 min | ``make synth-unit-xbar`` |
-| ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 136,337 | 41,972 | 20,303 | +91.8 ps | 9 min | ``make synth-unit-cache`` |
-| ``glg_regs`` | 110,039 | 14,434 | 16,377 | +159.4 ps | 7 min | ``make synth-unit-regs`` |
+| ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 137,509 | 42,098 | 20,319 | +129.9 ps | 7 min | ``make synth-unit-cache`` |
+| ``glg_regs`` | 110,223 | 14,477 | 16,557 | +732.0 ps | 7 min | ``make synth-unit-regs`` |
 | ``glg_be_arb`` | 78,028 | 15,380 | 13,876 | +221.5 ps | 4 min | ``make synth-unit-be_arb`` |
 | ``glg_bank`` | 76,787 | 868,978 | 7,331 | +766.4 ps | 6 min | ``make synth-unit-bank`` |
-| ``glg_dram_sched`` | 128,238 | 18,296 | 9,017 | +222.5 ps | 25 min | ``make synth-unit-dram_sched`` |
+| ``glg_dram_sched`` | 131,917 | 18,641 | 9,017 | +279.1 ps | 12 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 9,013 | 919 | 269 | +965.8 ps | 2 min | ``make synth-unit-slot_sched`` |
 
 Cells and flops of the kept modules of the three largest units, each including its own kept submodules:
 
 | unit | instance | module | cells | flops |
 |---|---|---|---|---|
-| ``glg_axi_port`` | ``u_axi_port`` | ``glg_axi_port`` | 103,373 | 16,564 |
-|  | ``u_axi_port.u_be`` | ``glg_port_be`` | 56,550 | 9,792 |
-|  | ``u_axi_port.u_be.u_rd`` | ``glg_port_rd`` | 23,870 | 4,164 |
+| ``glg_axi_port`` | ``u_axi_port`` | ``glg_axi_port`` | 104,213 | 16,565 |
+|  | ``u_axi_port.u_be`` | ``glg_port_be`` | 57,436 | 9,792 |
+|  | ``u_axi_port.u_be.u_rd`` | ``glg_port_rd`` | 24,254 | 4,164 |
 |  | ``u_axi_port.u_be.u_rd.u_gen`` | ``glg_port_burst`` | 578 | 68 |
-|  | ``u_axi_port.u_be.u_rd.u_order`` | ``glg_port_order`` | 7,827 | 1,216 |
+|  | ``u_axi_port.u_be.u_rd.u_order`` | ``glg_port_order`` | 7,754 | 1,216 |
 |  | ``u_axi_port.u_be.u_rd.u_order.u_arb`` | ``glg_rr_arb`` | 1,030 | 64 |
-|  | ``u_axi_port.u_be.u_rd.u_order.u_free`` | ``glg_port_freelist`` | 545 | 64 |
-|  | ``u_axi_port.u_be.u_rd.u_rob`` | ``glg_port_rob`` | 8,770 | 1,721 |
-|  | ``u_axi_port.u_be.u_rd.u_rob.u_free`` | ``glg_port_freelist`` | 545 | 64 |
-|  | ``u_axi_port.u_be.u_wr`` | ``glg_port_wr`` | 20,547 | 3,242 |
-|  | ``u_axi_port.u_be.u_wr.u_free`` | ``glg_port_freelist`` | 545 | 64 |
+|  | ``u_axi_port.u_be.u_rd.u_order.u_free`` | ``glg_port_freelist`` | 554 | 64 |
+|  | ``u_axi_port.u_be.u_rd.u_rob`` | ``glg_port_rob`` | 9,291 | 1,721 |
+|  | ``u_axi_port.u_be.u_rd.u_rob.u_free`` | ``glg_port_freelist`` | 554 | 64 |
+|  | ``u_axi_port.u_be.u_wr`` | ``glg_port_wr`` | 21,049 | 3,242 |
+|  | ``u_axi_port.u_be.u_wr.u_free`` | ``glg_port_freelist`` | 554 | 64 |
 |  | ``u_axi_port.u_be.u_wr.u_gen`` | ``glg_port_burst`` | 578 | 68 |
-|  | ``u_axi_port.u_be.u_wr.u_order`` | ``glg_port_order`` | 7,827 | 1,216 |
+|  | ``u_axi_port.u_be.u_wr.u_order`` | ``glg_port_order`` | 7,754 | 1,216 |
 |  | ``u_axi_port.u_be.u_wr.u_order.u_arb`` | ``glg_rr_arb`` | 1,030 | 64 |
-|  | ``u_axi_port.u_be.u_wr.u_order.u_free`` | ``glg_port_freelist`` | 545 | 64 |
-|  | ``u_axi_port.u_map_rd`` | ``glg_cube_map`` | 4,889 | 248 |
-|  | ``u_axi_port.u_map_wr`` | ``glg_cube_map`` | 4,826 | 248 |
-|  | ``u_axi_port.u_rsv`` | ``glg_port_rsv`` | 33,067 | 5,855 |
-|  | ``u_axi_port.u_rsv.u_book`` | ``glg_rsv_book`` | 7,481 | 1,062 |
-|  | ``u_axi_port.u_rsv.u_rd_front`` | ``glg_rsv_rd_front`` | 4,876 | 787 |
+|  | ``u_axi_port.u_be.u_wr.u_order.u_free`` | ``glg_port_freelist`` | 554 | 64 |
+|  | ``u_axi_port.u_map_rd`` | ``glg_cube_map`` | 4,999 | 248 |
+|  | ``u_axi_port.u_map_wr`` | ``glg_cube_map`` | 4,901 | 248 |
+|  | ``u_axi_port.u_rsv`` | ``glg_port_rsv`` | 32,903 | 5,855 |
+|  | ``u_axi_port.u_rsv.u_book`` | ``glg_rsv_book`` | 7,251 | 1,062 |
+|  | ``u_axi_port.u_rsv.u_rd_front`` | ``glg_rsv_rd_front`` | 4,958 | 787 |
 |  | ``u_axi_port.u_rsv.u_rd_front.u_agu`` | ``glg_rsv_agu`` | 677 | 73 |
-|  | ``u_axi_port.u_rsv.u_rd_ret`` | ``glg_rsv_rd_ret`` | 11,294 | 2,173 |
-|  | ``u_axi_port.u_rsv.u_wr_front`` | ``glg_rsv_wr_front`` | 5,133 | 1,027 |
+|  | ``u_axi_port.u_rsv.u_rd_ret`` | ``glg_rsv_rd_ret`` | 11,292 | 2,173 |
+|  | ``u_axi_port.u_rsv.u_wr_front`` | ``glg_rsv_wr_front`` | 5,119 | 1,027 |
 |  | ``u_axi_port.u_rsv.u_wr_front.u_agu`` | ``glg_rsv_agu`` | 677 | 73 |
 | ``glg_xbar`` | ``u_xbar`` | ``glg_xbar`` | 330,047 | 41,580 |
 |  | ``u_xbar.u_req`` | ``glg_xbar_req`` | 136,012 | 18,020 |
@@ -158,37 +158,37 @@ Cells and flops of the kept modules of the three largest units, each including i
 |  | ``u_xbar.u_rrsp`` | ``glg_xbar_rsp`` | 73,863 | 8,928 |
 |  | ``u_xbar.u_rsv`` | ``glg_xbar_rsv`` | 97,150 | 11,880 |
 |  | ``u_xbar.u_wrsp`` | ``glg_xbar_rsp`` | 23,022 | 2,752 |
-| ``glg_cache`` | ``u_cache`` | ``glg_cache`` | 136,332 | 20,303 |
-|  | ``u_cache.u_dram`` | ``glg_cache_dram`` | 13,526 | 2,268 |
+| ``glg_cache`` | ``u_cache`` | ``glg_cache`` | 137,504 | 20,319 |
+|  | ``u_cache.u_dram`` | ``glg_cache_dram`` | 13,518 | 2,268 |
 |  | ``u_cache.u_dram.u_queue`` | ``glg_fifo`` | 6,963 | 1,345 |
-|  | ``u_cache.u_mshr`` | ``glg_mshr`` | 28,628 | 2,691 |
-|  | ``u_cache.u_mshr.u_apply`` | ``glg_mshr_apply`` | 5,704 | 0 |
+|  | ``u_cache.u_mshr`` | ``glg_mshr`` | 29,628 | 2,691 |
+|  | ``u_cache.u_mshr.u_apply`` | ``glg_mshr_apply`` | 6,704 | 0 |
 |  | ``u_cache.u_mshr.u_apply.u_alu`` | ``glg_amo_alu`` | 4,263 | 0 |
 |  | ``u_cache.u_mshr.u_pick`` | ``glg_rr_arb`` | 366 | 32 |
 |  | ``u_cache.u_mshr.u_targets`` | ``glg_sram_1r1w`` | 702 | 1 |
 |  | ``u_cache.u_quad`` | ``glg_cache_quad`` | 30,041 | 5,172 |
 |  | ``u_cache.u_quad.g_quad[0].u_queue`` (one of four) | ``glg_fifo`` | 6,695 | 1,293 |
-|  | ``u_cache.u_ratio`` | ``glg_cache_ratio`` | 2,006 | 133 |
+|  | ``u_cache.u_ratio`` | ``glg_cache_ratio`` | 2,254 | 149 |
 |  | ``u_cache.u_rrsp.g_ram.u_fifo`` | ``glg_fifo_ram`` | 3,738 | 557 |
 |  | ``u_cache.u_tag`` | ``glg_tag`` | 19,134 | 2,355 |
 |  | ``u_cache.u_tag.u_tags`` | ``glg_sram_1r1w`` | 6,504 | 3 |
-|  | ``u_cache.u_victim.u_repl`` | ``glg_tag_repl`` | 2,821 | 0 |
+|  | ``u_cache.u_victim.u_repl`` | ``glg_tag_repl`` | 2,760 | 0 |
 |  | ``u_cache.u_walk`` | ``glg_cache_walk`` | 1,768 | 192 |
-|  | ``u_cache.u_wb`` | ``glg_mshr_wb`` | 24,018 | 5,283 |
+|  | ``u_cache.u_wb`` | ``glg_mshr_wb`` | 24,011 | 5,283 |
 |  | ``u_cache.u_wb.g_data[0].u_data`` (one of four) | ``glg_sram_1r1w`` | 5,203 | 1,285 |
 |  | ``u_cache.u_wrsp.g_flops.u_fifo`` | ``glg_fifo`` | 6,462 | 1,217 |
 
-Every row is of this release's RTL. Over this release the reductions took ``glg_axi_port`` from 131,206 cells and 21,854 flops to 103,374 and 16,564, ``glg_xbar`` from 513,034 and 55,680 to 330,389 and 41,708 (reads carry no payload through the request network, and one register a response source replaces a two-entry skid), ``glg_be_arb`` from 110,318 and 20,304 to 78,028 and 13,876, and ``glg_dram_sched`` from 144,497 and 11,584 to 128,238 and 9,017. ``glg_cache`` went from 181,275 cells and 23,957 flops to 134,011 and 19,501, and back up to 136,337 and 20,303 when the write-back buffer's sector data and the direct DRAM reads moved into ``glg_sram_1r1w``. At this size the flow builds those arrays from flops with a registered read, so the move only pays where they map to macros.
+Every row except ``glg_xbar`` was run on the release RTL. The crossbar row was run on the RTL before the release's comment changes in its files. Against the figures of the release before, the write engine's per-burst pending counts gained a reset (about 500 cells in ``glg_port_wr``), the ratio controller keeps the thresholds of an interval's last lookup (16 flops), and the DRAM pins of ``glg_dram_sched`` are reset and zeroed while idle (3,679 cells). ``glg_regs`` gained 184 cells and 180 flops by taking each partition's register access from the APB setup cycle, which moved its worst path from +159.4 ps to +732.0 ps. The write-back buffer's sector data and the direct DRAM reads of the cache sit in ``glg_sram_1r1w``, which the flow builds from flops at this size with a registered read, so that move only pays where they map to macros.
 
-The timing step reads only the slow-corner libraries and runs on one thread. OpenSTA keeps the tags of every input port's paths in one hash bucket, so its first timing update grows with the number of input ports times their fan-out, and the 26,698 input ports of the crossbar's wrapper kept it busy for more than 29 minutes with both corners. It now takes 5 minutes. The one failing path at WC is this:
+The timing step reads only the slow-corner libraries and runs on one thread. OpenSTA keeps the tags of every input port's paths in one hash bucket, so its first timing update grows with the number of input ports times their fan-out, and the 26,698 input ports of the crossbar's wrapper kept it busy for more than 29 minutes with both corners. The one failing path at WC is this:
 
 | unit | path | slack | endpoints |
 |---|---|---|---|
-| ``glg_axi_port`` | ``arlen`` to ``arready``: the reserved read front's test of whether the AR continues the previous burst (ARLEN, ARSIZE and ARBURST for one sector a beat, ARADDR against the sector after that burst's last beat), then the best-effort ARREADY (11 cells) | -21.1 ps | 1 |
+| ``glg_axi_port`` | ``arlen`` to ``arready``: the reserved read front's test of whether the AR continues the previous burst (ARLEN, ARSIZE and ARBURST for one sector a beat, ARADDR against the sector after that burst's last beat), then the best-effort ARREADY (8 cells) | -36.4 ps | 1 |
 
-The port path is input to output, which the constraints give 20% of the period. No W input reaches ARREADY and no AR input reaches WREADY, so what is left is the AR's own fields. This was checked with a yosys select of the combinational input cones of ``arready`` and ``wready`` on ``glg_port_rsv_flat`` and ``glg_axi_port_flat``. Earlier paths from ``arlen`` to ``wready`` (-478.9 ps) and from ``wvalid`` to ``arready`` (-221.9 ps) were removed by the booking order of the reserved port. Two other versions of this release's RTL measured -20.7 ps (an earlier booking order, which held W beats behind an idle AR channel) and -26.4 ps (with the best-effort ARREADY merged into the last gate of the reserved one), and were not kept. After these two attempts the path is listed in the known issues.
+The port path is input to output, which the constraints give 20% of the period. No W input reaches ARREADY and no AR input reaches WREADY, so what is left is the AR's own fields. Its logic is the same as in the release before, where it measured -21.1 ps, and the difference comes from the mapping. Two versions of that RTL measured -20.7 ps (an earlier booking order, which held W beats behind an idle AR channel) and -26.4 ps (with the best-effort ARREADY merged into the last gate of the reserved one), and were not kept. After these two attempts the path is listed in the known issues.
 
-The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue's aged hold and forced precharge are formed before the read or write mode is chosen, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. Its worst path now runs from the refresh controller's owed count through the precharge pick to ``u_bank.rcd_count`` (+356.9 ps inside the unit). A version that chose every command a cycle ahead had +740.8 ps inside the unit but lowered the range-major cube sweep of set B to 84.7% at one placement, so it was not kept.
+The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue's aged hold and forced precharge are formed before the read or write mode is chosen, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. Its worst path inside the unit runs within ``u_bank`` from ``pre_count`` to ``pre_count`` (+376.2 ps).
 
 The following was not measured in this release:
 
