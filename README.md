@@ -108,6 +108,8 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_regs_err`` (2,294 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +40.8 ps and hold +95.0 ps (WC), setup +255.5 ps and hold +42.0 ps (BC) | ``make pnr-regs_err`` |
 | layout of ``glg_regs_stream`` (1,499 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +48.0 ps and hold +103.8 ps (WC), setup +264.2 ps and hold +45.1 ps (BC) | ``make pnr-regs_stream`` |
 | layout of ``glg_port_wr`` (20,246 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +92.1 ps and hold +90.0 ps (WC), setup +288.8 ps and hold +13.6 ps (BC), every one of 732 ports with separate minimum and maximum delays; detailed routing took 63 minutes and 9.3 GB | ``make pnr-port_wr`` |
+| layout of ``glg_regs_dram`` (1,212 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +70.4 ps and hold +99.9 ps (WC), setup +271.7 ps and hold +43.7 ps (BC), every one of 254 ports with separate minimum and maximum delays; 11.5 minutes and 1.38 GB | ``make pnr-regs_dram`` |
+| layout of ``glg_port_rd`` (24,619 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +197.1 ps and hold +83.3 ps (WC), setup +327.4 ps and hold +17.8 ps (BC), every one of 1,084 ports with separate minimum and maximum delays; 180 minutes in all, detailed routing 136 minutes and 8.64 GB | ``make pnr-port_rd`` |
 
 ## Synthesis
 
@@ -116,7 +118,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
 | ``glg_axi_port`` | 104,214 | 17,687 | 16,565 | -36.4 ps | 8 min | ``make synth-unit-axi_port`` |
-| ``glg_xbar`` | 330,389 | 47,816 | 41,708 | +228.2 ps | 57 min | ``make synth-unit-xbar`` |
+| ``glg_xbar`` | 330,389 | 47,816 | 41,708 | +228.2 ps | 38 min | ``make synth-unit-xbar`` |
 | ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 137,509 | 42,098 | 20,319 | +129.9 ps | 7 min | ``make synth-unit-cache`` |
 | ``glg_regs`` | 110,223 | 14,477 | 16,557 | +732.0 ps | 7 min | ``make synth-unit-regs`` |
 | ``glg_be_arb`` | 78,028 | 15,380 | 13,876 | +221.5 ps | 4 min | ``make synth-unit-be_arb`` |
@@ -178,7 +180,7 @@ Cells and flops of the kept modules of the three largest units, each including i
 |  | ``u_cache.u_wb.g_data[0].u_data`` (one of four) | ``glg_sram_1r1w`` | 5,203 | 1,285 |
 |  | ``u_cache.u_wrsp.g_flops.u_fifo`` | ``glg_fifo`` | 6,462 | 1,217 |
 
-Every row except ``glg_xbar`` was run on the release RTL. The crossbar row was run on the RTL before the release's comment changes in its files. Against the figures of the release before, the write engine's per-burst pending counts gained a reset (about 500 cells in ``glg_port_wr``), the ratio controller keeps the thresholds of an interval's last lookup (16 flops), and the DRAM pins of ``glg_dram_sched`` are reset and zeroed while idle (3,679 cells). ``glg_regs`` gained 184 cells and 180 flops by taking each partition's register access from the APB setup cycle, which moved its worst path from +159.4 ps to +732.0 ps. The write-back buffer's sector data and the direct DRAM reads of the cache sit in ``glg_sram_1r1w``, which the flow builds from flops at this size with a registered read, so that move only pays where they map to macros.
+Every row except ``glg_xbar`` was run on the release RTL, and every row with the release's constraints, in which the 25% budget of the DRAM channel reaches only the command and data pins of the channel (``dram_row*``, ``dram_col*``, ``dram_w*`` data, mask and poison, ``dram_r*`` data and error) and no longer the crossbar's or the cache's DRAM-space ports. The crossbar's worst path through those ports is +247.9 ps. The crossbar row was run on the RTL before the release's comment changes in its files. Against the figures of the release before, the write engine's per-burst pending counts gained a reset (about 500 cells in ``glg_port_wr``), the ratio controller keeps the thresholds of an interval's last lookup (16 flops), and the DRAM pins of ``glg_dram_sched`` are reset and zeroed while idle (3,679 cells). ``glg_regs`` gained 184 cells and 180 flops by taking each partition's register access from the APB setup cycle, which moved its worst path from +159.4 ps to +732.0 ps. The write-back buffer's sector data and the direct DRAM reads of the cache sit in ``glg_sram_1r1w``, which the flow builds from flops at this size with a registered read, so that move only pays where they map to macros.
 
 The timing step reads only the slow-corner libraries and runs on one thread. OpenSTA keeps the tags of every input port's paths in one hash bucket, so its first timing update grows with the number of input ports times their fan-out, and the 26,698 input ports of the crossbar's wrapper kept it busy for more than 29 minutes with both corners. The one failing path at WC is this:
 
@@ -198,24 +200,23 @@ The following was not measured in this release:
 
 ## Gate-level checks
 
-`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from the RTL before this release's changes to the crossbar, the DRAM scheduler, the reserved booking order and the cache, it has 1,469,325 cells and 190,702 flops, and took 80.8 minutes and 2.9 GB. The checks below ran on that netlist and have not been repeated on the final RTL, because a rebuild takes about two hours on the shared host. ``glg_xbar`` and ``glg_partition`` are flattened into ``glg_mss``, which keeps 25 units below it (4 ports, the four parts of the crossbar, the registers and, in each partition, the bank, four quadrant arbiters, the cache, the DRAM scheduler and the slot scheduler).
+`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from the release RTL, it has 1,465,799 cells and 188,942 flops, and took 81.2 minutes and 3.0 GB. ``glg_mss`` keeps 11 units below it: the two partitions, the four ports, the registers and the four networks of the crossbar.
 
-Neither simulator holds this netlist in one process on the shared host. Icarus needs about 5 KB of memory a cell to compile it, and Verilator about 7 KB a cell followed by many minutes of C++ compilation per 100,000 cells. The checks therefore simulate it in parts. `syn/gate_netlist.py` puts each standard cell's liberty function in its place: a combinational cell becomes one continuous assignment, and a flop becomes a `reg` with an `always` block and no initial value, so that every flop starts at x. `dv/gate/cosim.py` then makes each of the 25 units an Icarus simulation of its own. The top module stays with the testbench, and a stub stands in for each unit. The stub sends its unit the unit's inputs whenever they change, and every rising clock edge, through a pair of named pipes, and drives the outputs that the unit returns. Values cross as 0, 1, x and z. The reset check runs the testbench and top module in Icarus, and the top-level test runs them in Verilator.
+Neither simulator holds this netlist in one process on the shared host. Icarus needs about 5 KB of memory a cell to compile it, and Verilator about 7 KB a cell followed by many minutes of C++ compilation per 100,000 cells. The checks therefore simulate it in parts. `syn/gate_netlist.py` puts each standard cell's liberty function in its place: a combinational cell becomes one continuous assignment, and a flop becomes a `reg` with an `always` block and no initial value, so that every flop starts at x. `dv/gate/cosim.py` then makes each of the 11 units an Icarus simulation of its own. The top module stays with the testbench, and a stub stands in for each unit. The stub sends its unit the unit's inputs whenever they change, and every rising clock edge, through a pair of named pipes, and drives the outputs that the unit returns. Values cross as 0, 1, x and z. The reset check runs the testbench and top module in Icarus, and the top-level test runs them in Verilator.
 
 | target | what it checks | result | run time | peak memory |
 |---|---|---|---|---|
-| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB, interrupt and DRAM command valid output checked for x at each falling edge from the last reset cycle on | pass | 19.2 minutes from the netlist, of which 16.1 compile the 25 units two at a time (at most 0.8 GB each) and 1.7 simulate | 3.15 GB, every unit and the root together |
+| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output and every bit of the DRAM interface outputs (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | pass | 18.7 minutes from the netlist with the fault check below, of which most compile the 11 units two at a time (a partition takes 5.5 minutes and 2.4 GB) and 3.9 simulate | 3.08 GB, every unit and the root together |
 | ``make netlist-test`` | ``smoke_scratchpad`` and ``reset_mid_traffic`` of ``dv/top``, the responses compared with the reference model | both pass (840 and 1,085 cycles) | 2.3 and 3.9 minutes with the units built, after 11.1 minutes of Verilator build on a loaded host | 3.17 GB |
-| ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle and known after it | 2.9 minutes with the units built, the reset check it depends on included | 3.15 GB |
+| ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle and known after it | 1.7 minutes with the units built | 3.08 GB |
 | ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its four kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (680,400 bits), and with Verilator in place of Icarus as the root, equal wherever the single process is known (555,818 bits). Measured on the previous release's port netlist | 4.3 minutes | 0.6 GB |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock except ``glg_axi_port``, which fails by 21.1 ps on its path from ``arlen`` to ``arready`` after two attempts. The reserved port's test of a continuing AR must reach ARREADY in fewer gates, or be registered ahead of the AR. |
-| The DRAM delays of the constraints also reach three crossbar ports | The pattern that gives the DRAM interface ports 25% of the period also matches ``dram_lane``, ``dram_rrsp`` and ``dram_wrsp`` of ``glg_xbar``, so those ports are timed with more room than the 40% given to other unit ports. The crossbar has not been timed with the pattern narrowed. |
-| Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream`` and ``glg_port_wr`` have been laid out, and ``make pnr`` runs only the units that pass. ``glg_port_rd`` (24,619 cells) reached detailed routing with +164.0 ps of WC setup slack and +22.3 ps of hold slack after global routing (estimated parasitics), but its detailed routing did not finish in this release, because each port half took over an hour to reach global routing on a host at load 18 to 28. The earlier limit of both port halves, the path from ``rsp`` through ``slot_parity`` to ``done_rsp_parity``, is gone since the constraints time ``rsp`` and ``rsp_valid`` from a flop (+520.0 ps after global routing of ``glg_port_rd``), because they come from the output flops of the response crossbar. ``glg_mshr`` (29,495), ``glg_be_arb_quad`` (25,690), ``glg_regs_part`` (20,297), ``glg_tag`` (15,103), ``glg_regs_dram`` (1,212), ``glg_port_rsv`` (29,851), ``glg_xbar_rsp`` (17,733, read network), ``glg_xbar_rsv`` (25,757) and ``glg_xbar_req`` (34,888, now four ``glg_xbar_req_part`` networks of 11,161) are small enough but were not laid out for lack of time, and the sizes of the first eight are from before this release's changes. ``glg_dram_queue`` (46,487) is too large alone and has no smaller unit of its own. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock except ``glg_axi_port``, which fails by 36.4 ps on its path from ``arlen`` to ``arready`` (best figure -20.7 ps, after two attempts in the release before). Laid out alone, ``glg_port_rsv`` misses the same path by 133.0 ps after clock-tree synthesis. The reserved port's test of a continuing AR must reach ARREADY in fewer gates, or be registered ahead of the AR, which the exact AR handshake rule of the specification does not allow without changing it. |
+| Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_port_wr`` and ``glg_port_rd`` pass, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` was laid out before its per-burst pending counts gained a reset. ``glg_regs_part`` missed its first layout by 324.8 ps at WC after clock-tree synthesis, on paths from its access ports to ``reject`` and ``rdata``, and its second attempt, with the access registered in the unit from the APB setup cycle, had not finished. ``glg_tag`` (12,660 cells, +99.5 ps at WC after global routing) and ``glg_port_rsv`` (30,209 cells, -133.0 ps after clock-tree synthesis on ``arlen`` to ``arready``) had not finished either. Before placement, ``glg_mshr`` (27,782 cells) fails by 570.9 ps on ``cmd_idx`` to ``free_idx`` and ``glg_xbar_req_part`` (10,283 cells) by 34.2 ps on ``head_valid`` to ``head_pop``, both paths from input to output that the port budgets give 20% of the period, while inside their parent units both ends are flops. ``glg_be_arb_quad`` (17,635 cells, +386.8 ps before placement), ``glg_xbar_rsv`` (17,590, +1,139 ps) and ``glg_xbar_rsp`` (17,733, read network, +216.1 ps) were not laid out for lack of time. ``glg_dram_queue`` (46,487) is too large alone and has no smaller unit of its own, and was not laid out. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
