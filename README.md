@@ -180,7 +180,7 @@ Cells and flops of the kept modules of the three largest units, each including i
 |  | ``u_cache.u_wb.g_data[0].u_data`` (one of four) | ``glg_sram_1r1w`` | 5,203 | 1,285 |
 |  | ``u_cache.u_wrsp.g_flops.u_fifo`` | ``glg_fifo`` | 6,462 | 1,217 |
 
-Every row except ``glg_xbar`` was run on the release RTL, and every row with the release's constraints, in which the 25% budget of the DRAM channel reaches only the command and data pins of the channel (``dram_row*``, ``dram_col*``, ``dram_w*`` data, mask and poison, ``dram_r*`` data and error) and no longer the crossbar's or the cache's DRAM-space ports. The crossbar's worst path through those ports is +247.9 ps. The crossbar row was run on the RTL before the release's comment changes in its files. Against the figures of the release before, the write engine's per-burst pending counts gained a reset (about 500 cells in ``glg_port_wr``), the ratio controller keeps the thresholds of an interval's last lookup (16 flops), and the DRAM pins of ``glg_dram_sched`` are reset and zeroed while idle (3,679 cells). ``glg_regs`` gained 184 cells and 180 flops by taking each partition's register access from the APB setup cycle, which moved its worst path from +159.4 ps to +732.0 ps. The write-back buffer's sector data and the direct DRAM reads of the cache sit in ``glg_sram_1r1w``, which the flow builds from flops at this size with a registered read, so that move only pays where they map to macros.
+Every row except ``glg_xbar`` was run on the release RTL, and every row with the release's constraints, in which the 25% budget of the DRAM channel reaches only the command and data pins of the channel (``dram_row*``, ``dram_col*``, ``dram_wvalid``, ``dram_wdata``, ``dram_wmask`` and ``dram_wpoison`` out, ``dram_rvalid``, ``dram_rdata`` and ``dram_rerr`` in) and no longer the crossbar's or the cache's DRAM-space ports. The crossbar's worst path through those ports is +247.9 ps. The crossbar row was run on the RTL before the release's comment changes in its files. Against the figures of the release before, the write engine's per-burst pending counts gained a reset (about 500 cells in ``glg_port_wr``), the ratio controller keeps the thresholds of an interval's last lookup (16 flops), and the DRAM pins of ``glg_dram_sched`` are reset and zeroed while idle (3,679 cells). ``glg_regs`` gained 184 cells and 180 flops by taking each partition's register access from the APB setup cycle, which moved its worst path from +159.4 ps to +732.0 ps. The write-back buffer's sector data and the direct DRAM reads of the cache sit in ``glg_sram_1r1w``, which the flow builds from flops at this size with a registered read, so that move only pays where they map to macros.
 
 The timing step reads only the slow-corner libraries and runs on one thread. OpenSTA keeps the tags of every input port's paths in one hash bucket, so its first timing update grows with the number of input ports times their fan-out, and the 26,698 input ports of the crossbar's wrapper kept it busy for more than 29 minutes with both corners. The one failing path at WC is this:
 
