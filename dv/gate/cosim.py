@@ -25,6 +25,7 @@ MODULE_START = re.compile(r'^module (\\\S+ |\S+)\s*\(')
 INSTANCE_START = re.compile(r'^  (\\\S+|\S+) +(\\\S+ |\S+) \($')
 PORT = re.compile(r'^  (input|output|inout) (?:\[(\d+):(\d+)\] )?(\\\S+ |\S+);$')
 CLOCK = 'clk'
+ROOT_GRACE = 60
 
 
 class CosimError(Exception):
@@ -356,12 +357,24 @@ def run(args):
     root = subprocess.Popen(args.command, start_new_session=True)
     peak = 0
     failed = None
+    # A child also ends, with status 0, when the root's simulator closes its pipes, which
+    # can be a while before the root command itself returns (cocotb writes its results
+    # after the simulator exits). So a child that ends cleanly fails the run only if the
+    # root has not returned within ROOT_GRACE seconds of it.
+    ended = None
     while root.poll() is None:
         pids = [p.pid for _, _, p in children] + descendants(root.pid)
         peak = max(peak, process_rss(pids))
         for child, inst, process in children:
-            if process.poll() is not None and failed is None:
+            if process.poll() is None or failed is not None:
+                continue
+            if process.returncode != 0:
                 failed = '%s (%s) ended while the root ran, status %d' % (child, inst, process.returncode)
+            elif ended is None:
+                ended = (child, inst, time.time())
+        if failed is None and ended is not None and time.time() - ended[2] > ROOT_GRACE:
+            failed = '%s (%s) ended while the root ran, which did not return within %d s' % (
+                ended[0], ended[1], ROOT_GRACE)
         if failed or (args.timeout and time.time() - start > args.timeout):
             failed = failed or 'time-out after %d s' % args.timeout
             os.killpg(root.pid, signal.SIGTERM)
