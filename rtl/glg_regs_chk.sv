@@ -9,6 +9,8 @@ module glg_regs_chk
     input logic penable,
     input logic pwrite,
     input logic [APB_ADDR_W-1:0] paddr,
+    input logic [REG_W-1:0] pwdata,
+    input logic [REG_STRB_W-1:0] pstrb,
     input logic [REG_W-1:0] prdata,
     input logic pready,
     input logic pslverr,
@@ -31,12 +33,29 @@ module glg_regs_chk
   a_penable_in_transfer :
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
 
+  // the partition registers take the whole request in the setup cycle
+  a_setup_to_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && !penable |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       psel && penable && !pready |=> psel && penable && $stable(
       paddr
   ) && $stable(
       pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
   ));
 
   // completer response
@@ -98,6 +117,8 @@ bind glg_regs glg_regs_chk u_regs_chk (
     .penable(penable),
     .pwrite(pwrite),
     .paddr(paddr),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
     .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr),

@@ -228,6 +228,5 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 | State behind valid flags is not reset | Some pipeline and sequencer fields are left without reset where a reset valid flag qualifies them: in ``glg_mshr`` (sequencer and execute stage), ``glg_tag`` (walk flags of the read and compare stages), ``glg_bank_quad`` (RMW context), ``glg_port_burst``, ``glg_port_order``, ``glg_dram_queue``, ``glg_rsv_agu`` and ``glg_rsv_wr_front``. The DRAM interface outputs are reset and held at zero while their valid is low. ``make netlist-reset`` checks every bit of them and every handshake, APB and interrupt output, but not the AXI response fields (BID, BRESP, BUSER, RID, RDATA, RRESP, RLAST, RUSER) or PRDATA. |
 | Non-allocating atomics that may share a miss entry | The top-level DRAM check counts the writes of every sector exactly, except that a later non-allocating atomic to a line, or a non-allocating write to a sector that a non-allocating atomic's miss entry fetches, may join that entry and add no write of its own. The lookup order does not show whether the entry was still in flight, so for such a sector the check accepts from one write per entry to one per request (0 to 8 sector counts a run), and a lost write among them would not be caught. |
 | The reserved booking cover of ``make formal`` is near its time limit | ``rsv_book`` cover took 117 s of its 150 s limit at host load 12, so a busier host can fail ``make formal`` by time-out. |
-| The APB checker does not check PWDATA and PSTRB stability | ``glg_regs_part`` takes PADDR, PWDATA and PSTRB in the APB setup cycle and relies on the manager holding them until the access, as APB requires. The bound checker asserts this of PADDR and PWRITE only. |
 | Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The SVA twins check the full sizes in every simulation. |
 | The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037) and m038 were committed before their runs. |
