@@ -207,7 +207,7 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 | target | what it checks | result | run time | peak memory |
 |---|---|---|---|---|
 | ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output and every bit of the DRAM interface outputs (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | pass | 18.7 minutes from the netlist with the fault check below, of which most compile the 11 units two at a time (a partition takes 5.5 minutes and 2.4 GB) and 3.9 simulate | 3.08 GB, every unit and the root together |
-| ``make netlist-test`` | ``smoke_scratchpad`` and ``reset_mid_traffic`` of ``dv/top``, the responses compared with the reference model | both pass (840 and 1,085 cycles) | 2.3 and 3.9 minutes with the units built, after 11.1 minutes of Verilator build on a loaded host | 3.17 GB |
+| ``make netlist-test`` | ``smoke_scratchpad`` and ``reset_mid_traffic`` of ``dv/top``, the responses compared with the reference model | both pass (840 and 1,084 cycles) | 1.5 and 1.9 minutes with the units built, 9.2 minutes in all with the units and the testbench built again | 3.11 GB |
 | ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle and known after it | 1.7 minutes with the units built | 3.08 GB |
 | ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its four kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (680,400 bits), and with Verilator in place of Icarus as the root, equal wherever the single process is known (555,818 bits). Measured on the previous release's port netlist | 4.3 minutes | 0.6 GB |
 
