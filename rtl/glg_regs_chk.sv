@@ -33,29 +33,12 @@ module glg_regs_chk
   a_penable_in_transfer :
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
 
-  // the partition registers take the whole request in the setup cycle
-  a_setup_to_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      psel && !penable |=> psel && penable && $stable(
-      paddr
-  ) && $stable(
-      pwrite
-  ) && $stable(
-      pwdata
-  ) && $stable(
-      pstrb
-  ));
-
+  // the request stays as it is from the setup cycle to the end of the access, which the
+  // partition registers rely on when they take it in the setup cycle
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      psel && penable && !pready |=> psel && penable && $stable(
-      paddr
-  ) && $stable(
-      pwrite
-  ) && $stable(
-      pwdata
-  ) && $stable(
-      pstrb
+      psel && !(penable && pready) |=> psel && penable && $stable(
+      {paddr, pwrite, pwdata, pstrb}
   ));
 
   // completer response
