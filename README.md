@@ -110,6 +110,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_port_wr`` (20,246 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +92.1 ps and hold +90.0 ps (WC), setup +288.8 ps and hold +13.6 ps (BC), every one of 732 ports with separate minimum and maximum delays; detailed routing took 63 minutes and 9.3 GB | ``make pnr-port_wr`` |
 | layout of ``glg_regs_dram`` (1,212 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +70.4 ps and hold +99.9 ps (WC), setup +271.7 ps and hold +43.7 ps (BC), every one of 254 ports with separate minimum and maximum delays; 11.5 minutes and 1.38 GB | ``make pnr-regs_dram`` |
 | layout of ``glg_port_rd`` (24,619 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +197.1 ps and hold +83.3 ps (WC), setup +327.4 ps and hold +17.8 ps (BC), every one of 1,084 ports with separate minimum and maximum delays; 180 minutes in all, detailed routing 136 minutes and 8.64 GB | ``make pnr-port_rd`` |
+| layout of ``glg_tag`` through its flat wrapper (12,660 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +111.7 ps and hold +82.1 ps (WC), setup +279.6 ps and hold +11.8 ps (BC), every one of 1,697 ports with separate minimum and maximum delays; 118 minutes in all, detailed routing 70 minutes and 5.54 GB | ``make pnr-tag`` |
 
 ## Synthesis
 
@@ -216,7 +217,7 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 | issue | reason |
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock except ``glg_axi_port``, which fails by 36.4 ps on its path from ``arlen`` to ``arready`` (best figure -20.7 ps, after two attempts in the release before). Laid out alone, ``glg_port_rsv`` misses the same path by 133.0 ps after clock-tree synthesis. The reserved port's test of a continuing AR must reach ARREADY in fewer gates, or be registered ahead of the AR, which the exact AR handshake rule of the specification does not allow without changing it. |
-| Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_port_wr`` and ``glg_port_rd`` pass, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` was laid out before its per-burst pending counts gained a reset. ``glg_regs_part`` missed its first layout by 324.8 ps at WC after clock-tree synthesis, on paths from its access ports to ``reject`` and ``rdata``, and its second attempt, with the access registered in the unit from the APB setup cycle, had not finished. ``glg_tag`` (12,660 cells, +99.5 ps at WC after global routing) and ``glg_port_rsv`` (30,209 cells, -133.0 ps after clock-tree synthesis on ``arlen`` to ``arready``) had not finished either. Before placement, ``glg_mshr`` (27,782 cells) fails by 570.9 ps on ``cmd_idx`` to ``free_idx`` and ``glg_xbar_req_part`` (10,283 cells) by 34.2 ps on ``head_valid`` to ``head_pop``, both paths from input to output that the port budgets give 20% of the period, while inside their parent units both ends are flops. ``glg_be_arb_quad`` (17,635 cells, +386.8 ps before placement), ``glg_xbar_rsv`` (17,590, +1,139 ps) and ``glg_xbar_rsp`` (17,733, read network, +216.1 ps) were not laid out for lack of time. ``glg_dram_queue`` (46,487) is too large alone and has no smaller unit of its own, and was not laid out. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
+| Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_port_wr``, ``glg_port_rd`` and ``glg_tag`` pass, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` was laid out before its per-burst pending counts gained a reset, and ``glg_regs_dram`` and ``glg_port_rd`` on the RTL before this release's names of widths and signals, which change no logic. ``glg_regs_part`` missed its first layout by 324.8 ps at WC after clock-tree synthesis, on paths from its access ports to ``reject`` and ``rdata``, and its second attempt, with the access registered in the unit from the APB setup cycle, had not finished. ``glg_port_rsv`` (30,209 cells, -133.0 ps at WC after clock-tree synthesis on ``arlen`` to ``arready``) had not finished either. Before placement, ``glg_mshr`` (27,782 cells) fails by 570.9 ps on ``cmd_idx`` to ``free_idx`` and ``glg_xbar_req_part`` (10,283 cells) by 34.2 ps on ``head_valid`` to ``head_pop``, both paths from input to output that the port budgets give 20% of the period, while inside their parent units both ends are flops. ``glg_be_arb_quad`` (17,635 cells, +386.8 ps before placement), ``glg_xbar_rsv`` (17,590, +1,139 ps) and ``glg_xbar_rsp`` (17,733, read network, +216.1 ps) were not laid out for lack of time. ``glg_dram_queue`` (46,487) is too large alone and has no smaller unit of its own, and was not laid out. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
