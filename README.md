@@ -33,7 +33,7 @@ Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, writt
 
 ## Running
 
-The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1.0, cocotbext-axi 0.1.28 and pytest. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and SymbiYosys on the path. It runs lint, test, elab, coverage, formal and mutants as parallel jobs: each testbench is built once with coverage counters, and one run of its suite gives both the verdicts and the coverage data. The two top-level suites share one build. The last run from a clean clone with an empty HOME took 30.4 minutes on an eight-core host that was also running two layouts and the gate-level checks, and an earlier run of this release took 38.0 minutes beside the netlist build.
+The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1.0, cocotbext-axi 0.1.28 and pytest. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and SymbiYosys on the path. It runs lint, test, elab, coverage, formal and mutants as parallel jobs: each testbench is built once with coverage counters, and one run of its suite gives both the verdicts and the coverage data. The two top-level suites share one build. The last run from a clean clone with an empty HOME took 25.6 minutes on an eight-core host with nothing else heavy running, and earlier runs of this release took 30.4 minutes beside two layouts and the gate-level checks and 38.0 minutes beside the netlist build.
 
 | target | what it does |
 |---|---|
