@@ -6,11 +6,11 @@ Each partition drives one DRAM channel through its scheduler (glg_dram_sched). T
 Requests
 ~~~~~~~~
 
-The partition hands the scheduler sector requests (``dreq_t``) with a valid and ready handshake. ``dsec`` is the channel-local sector address, ``mask`` has one bit per byte, and ``poison`` marks the write data as poisoned. The scheduler accepts a request only while the channel is enabled, and never while it is in reset. A write is posted: it has no response and is complete for ordering once accepted. A read is answered by one response (``drsp_t``) carrying its ``tag``, the data and an error flag. Responses have no backpressure, because the requester holds a credit for every read it issues, and they return in any order.
+The partition hands the scheduler sector requests (``dreq_t``) with a valid and ready handshake. ``dsec`` is the channel-local sector address, ``mask`` has one bit per byte, and ``poison`` marks the write data of each 16-byte half as poisoned (bit h for half h, bytes 16h to 16h + 15). The scheduler accepts a request only while the channel is enabled, and never while it is in reset. A write is posted: it has no response and is complete for ordering once accepted. A read is answered by one response (``drsp_t``) carrying its ``tag``, the data and an error flag per half. Responses have no backpressure, because the requester holds a credit for every read it issues, and they return in any order.
 
 Requests to one sector take effect in acceptance order. A read returns the bytes of every write to that sector accepted before it and of none accepted after it. A read whose sector has queued writes is answered from the youngest of them, without a DRAM access, when that write covers all 32 bytes. Otherwise the queued writes to that sector are promoted and issue next, and the read waits until the last of them has issued. A write to a sector with a queued read waits until that read has issued. Requests to different sectors are performed in any order.
 
-Each DRAM sector holds one poison flag. A write whose mask covers all 32 bytes sets the flag to its own ``poison``. A masked write merges its bytes and sets the flag if it was set before or if its own ``poison`` is set, because the bytes it leaves in place are still bad. Poison is therefore cleared only by a full-sector write. The read error flag is set when the sector is poisoned, or when the DRAM reports a read error. The scheduler needs no extra logic for this rule. It never merges two writes. A write to a sector with a queued write takes an entry of its own, and the writes to one sector issue in acceptance order. A read is forwarded only from the youngest queued write of its sector, and only when that write covers all 32 bytes and so alone decides the poison. A promoted masked write reaches the DRAM with its own mask.
+Each DRAM sector holds one poison flag per 16-byte half, so that a compressed block, which fills one half, keeps its own. A write whose mask covers all 16 bytes of a half sets that half's flag to its own ``poison`` bit of the half. A write that covers part of a half merges its bytes and sets the flag if it was set before or if its own bit is set, because the bytes it leaves in place are still bad, and a write that covers none of a half leaves it. The poison of a half is therefore cleared only by a write covering the whole half. The read error flag of a half is set when the half is poisoned, or when the DRAM reports a read error for it. The scheduler needs no extra logic for this rule. It never merges two writes. A write to a sector with a queued write takes an entry of its own, and the writes to one sector issue in acceptance order. A read is forwarded only from the youngest queued write of its sector, and only when that write covers all 32 bytes and so alone decides the poison of both halves, which the response carries as its error flags. A promoted masked write reaches the DRAM with its own mask.
 
 Address decode
 ~~~~~~~~~~~~~~
@@ -260,7 +260,7 @@ The cube sweeps depend on the placement of the two cubes. A sweep comes back to 
 DRAM model
 ~~~~~~~~~~
 
-The testbench DRAM model (glg_dram_model) connects to the pins of one channel and takes the same timing set as the scheduler. It keeps the contents of every written sector with a poison bit, returns read data exactly ``rl`` cycles after RD with the poison bit (or an injected error) as ``dram_rerr``, and takes write data exactly ``wl`` cycles after WR under the byte mask, updating the poison bit as the requests section gives. A sector never written reads as zero. A reset clears the bank state and the pending data transfers but keeps the contents. The first command to each bank after reset must be a PRE.
+The testbench DRAM model (glg_dram_model) connects to the pins of one channel and takes the same timing set as the scheduler. It keeps the contents of every written sector with a poison bit per half, returns read data exactly ``rl`` cycles after RD with each half's poison bit (or an injected error) as that half's ``dram_rerr`` bit, and takes write data exactly ``wl`` cycles after WR under the byte mask, updating the poison bits as the requests section gives. A sector never written reads as zero. A reset clears the bank state and the pending data transfers but keeps the contents. The first command to each bank after reset must be a PRE.
 
 Every rule of the timing table, every command to a bank in the wrong state, every missed refresh deadline and every misplaced write data beat is counted in ``violations`` and reported with ``$error``. ``first_violation`` keeps the code of the first one. ``data_cycles`` counts cycles with data on the bus, and ``cycle_count`` counts clock cycles. A row command that does not match the row the scheduler meant cannot be seen at the pins, so the testbench catches it by comparing read data.
 
@@ -292,4 +292,4 @@ Every rule of the timing table, every command to a bank in the wrong state, ever
    * - 23
      - read and write data on the bus in one cycle
 
-A backdoor lets the testbench reach the contents directly. On a rising edge, ``bd_op`` = 1 writes ``bd_data`` and ``bd_poison`` to sector ``bd_dsec`` and clears its read error, 2 sets a read error on the sector and 3 clears it, and ``bd_clear`` erases all contents. ``bd_rdata``, ``bd_rpoison`` and ``bd_rerr`` show the sector at ``bd_dsec`` one cycle later. A write through the pins with a full mask also clears the read error of its sector, and a masked write keeps it. The top-level testbench ties ``bd_op`` and ``bd_clear`` to zero when it does not use them.
+A backdoor lets the testbench reach the contents directly. On a rising edge, ``bd_op`` = 1 writes ``bd_data`` and the two half flags ``bd_poison`` to sector ``bd_dsec`` and clears its read errors, 2 sets a read error on each half whose ``bd_halves`` bit is set and 3 clears them, and ``bd_clear`` erases all contents. ``bd_rdata``, ``bd_rpoison`` and ``bd_rerr`` (two bits each for the flags) show the sector at ``bd_dsec`` one cycle later. A write through the pins that covers a whole half also clears that half's read error, and one that covers part of a half keeps it. The top-level testbench ties ``bd_op`` and ``bd_clear`` to zero when it does not use them.

@@ -101,12 +101,12 @@ Per-port AXI signals are packed arrays indexed by port number (``s_axi_awaddr[p]
      - column command (RD or WR, with auto-precharge when ``ap``)
    * - ``dram_wvalid``, ``dram_wdata``, ``dram_wmask``, ``dram_wpoison``
      - out
-     - data 256, mask 32
-     - write data, WL cycles after its WR. A full mask sets the sector's poison to ``dram_wpoison``, a partial mask keeps it and ORs ``dram_wpoison`` in
+     - data 256, mask 32, poison 2
+     - write data, WL cycles after its WR, with a poison flag per 16-byte half (bit h for half h). A mask covering a whole half sets that half's poison to its ``dram_wpoison`` bit, a mask covering part of a half keeps it and ORs the bit in
    * - ``dram_rvalid``, ``dram_rdata``, ``dram_rerr``
      - in
-     - data 256
-     - read data, RL cycles after its RD, with error flag
+     - data 256, err 2
+     - read data, RL cycles after its RD, with an error flag per 16-byte half
    * - ``irq_error``, ``irq_deadline``
      - out
      - 1
@@ -192,10 +192,54 @@ DRAM cube. The tile shape gives power-of-two extents 2^tr, 2^tc and 2^tv in rang
 
 Mode binding. Every beat of a burst decodes with the modes (split and cube layout) that were active at the burst's address handshake, even when a frame start applies new modes while the burst is in progress. A burst must complete within one frame period.
 
+Compressed DRAM cubes
+~~~~~~~~~~~~~~~~~~~~~
+
+A DRAM cube can be stored compressed at a fixed ratio of 2:1 in block floating point, so that a sweep of a cube spilled to DRAM moves half the DRAM bytes. COMPRESS (CUBE0 bit 21) selects it for DRAM cube k. It is part of the cube layout, so it is shadowed, applied by a frame start and bound to each burst at its address handshake. SRAM cube windows, the scratchpad and DRAM linear are never compressed.
+
+Block. Each 32-byte cube sector is one block, and its compressed form is one 16-byte half of a 32-byte DRAM sector. With an element size of 4 bytes the block is 16 signed 16-bit components, component j in sector bytes 2j and 2j + 1 (I and Q of eight elements); with 8 bytes it is 8 signed 32-bit components, component j in bytes 4j to 4j + 3. All values are little-endian. Let M be the mantissa width (7 and 15) and emax the largest exponent (9 and 17), so that M + emax is the component width.
+
+Encoding. Let w be the smallest two's complement width that holds every component of the block (1 for a block of zeros), and e = max(0, w - M) the shared exponent. For e = 0 each mantissa is its component. For e > 0 the mantissa of component x is (x >>> e) + x[e - 1], computed in M + 1 bits so that it cannot wrap. This rounds half up (towards plus infinity). When the sum is 2^(M-1), the largest M-bit value plus one, the mantissa is saturated to 2^(M-1) - 1. No other sum leaves the M-bit range.
+
+Decoding. The exponent field is read as min(field, emax), so a field above emax, which only a half written through DRAM linear can hold, decodes as emax. Each component is its mantissa, sign-extended, shifted left by the exponent, with zeros in the low bits. It fits the component width exactly. A component that was rounded returns within 2^(e-1) of the value written, a saturated one within 2^e, and every component of a block with e = 0 returns exactly.
+
+Half layout. Bit i of a half is bit i mod 8 of its byte i / 8. Unused bits are written as zero and ignored on reading.
+
+.. list-table::
+   :header-rows: 1
+
+   * - element size
+     - exponent
+     - mantissa j
+     - unused
+   * - 4 bytes (16 x 7 + 4 = 116 bits)
+     - bits 3:0
+     - bits 4 + 7j + 6 : 4 + 7j, j = 0 to 15
+     - bits 127:116
+   * - 8 bytes (8 x 15 + 5 = 125 bits)
+     - bits 4:0
+     - bits 5 + 15j + 14 : 5 + 15j, j = 0 to 7
+     - bits 127:125
+
+Addressing. For tile T and offset u in the tile, as for an uncompressed DRAM cube, the block lies in the DRAM sector at DRAM linear address ``dram_base + T x 1024 + (u >> 1) x 32``, in half u[0] (bytes 0 to 15 for half 0, 16 to 31 for half 1), and that address is decoded as DRAM linear. A compressed tile fills half a 2 KiB row, and tiles 2j and 2j + 1 share one row. The two blocks of a DRAM sector are neighbours along the innermost axis of the tile that has an extent above one (range, then channel, then chirp). Through DRAM linear the same bytes read and write uncompressed, which is how a DMA moves a compressed cube between chips.
+
+Port rules. A write beat into a compressed cube must be a full sector: AWSIZE 5 and all 32 WSTRB bits set. Any other beat is not written, gets SLVERR and is reported as an error event with its address, and the rest of the burst is performed. An atomic to a compressed cube is malformed (SLVERR, no effect, reported). Reads of any size, burst type and alignment are allowed, and each beat returns its byte lanes of the decompressed block.
+
+Pairs. The beats of a burst to a compressed cube are grouped in order from the first beat: a beat and the beat after it form a pair when the first is not already the second of a pair, both decode without error to the two halves of one DRAM sector (in either order), and, for a write, both are full sectors. Any other beat is single.
+
+* A write pair is one DRAM-space sector write of the two encoded blocks with all 32 mask bits set. A single write beat is a sector write of its encoded block in its half, with the 16 mask bits of the other half clear.
+* A read pair is one DRAM-space sector read, whose data serves both beats. A single read beat is a sector read.
+
+A pair takes one of the 64 read or 64 write sectors in flight of its port, and its acknowledgement or read data completes both beats. A beat that the port answers itself (DECERR, a beat that is not a full sector, a malformed atomic) is complete when it is answered. Where the specification counts sectors in flight, as in the hand-over drain, a pair is one sector request whose two beats are done together. The stream byte counters count the AXI bytes of every beat, as for any access. Behind the port a pair or a single beat is an ordinary DRAM-space sector request, and the crossbar, the cache, the miss entries and the DRAM scheduler treat it as any other, so ordering, allocation and hand-over rules are unchanged. Sweeps whose beats pair therefore take one sector request, one tag lookup and at most one DRAM access per two cube sectors, allocating or not, and a partition's DRAM-space lane carries two cube sectors a cycle. A port moves one W beat and one R beat a cycle to and from a compressed cube, as to any other window.
+
+Latency. The first beat of a pair waits for its partner: a read pair's sector request leaves the port when both beats are decoded, and a write pair's when both W beats are taken. The encoder adds at most three cycles from the W handshake of a compressed beat to its sector request, and the decoder at most one cycle from the read data of a compressed sector reaching the port to its R beat. Uncompressed accesses keep their latency.
+
+Poison. DRAM data carries a poison flag per 16-byte half (``dram_wpoison`` and ``dram_rerr`` have two bits, bit h for half h). A DRAM write whose mask covers all 16 bytes of a half sets that half's flag to the write's flag for that half, and a write that covers part of a half keeps the flag and ORs the write's flag in. A cache fill marks as poisoned only the granules of the halves whose read error is set, a write-back sets each half's flag when any granule of that half holds poison, and a partition's read data carries a poison flag per half. An uncompressed read beat gets SLVERR with RUSER[0] set when either half of its sector is poisoned, as for any sector. A compressed read beat gets SLVERR with RUSER[0] set when its own half is poisoned, and its R data is then zero, and it is not affected by the other half. One error therefore costs one block, and rewriting a block clears its poison whether the write was paired, allocating or not.
+
 Transactions
 ------------
 
-Every AXI burst type is supported: INCR, WRAP and FIXED, with narrow and unaligned transfers, AxLEN up to 255 and no 4 KiB boundary check. The port splits each burst into one sector request per beat. Write beats use WSTRB as given. Sectors of one burst can go to different partitions or windows, and each is decoded alone. A read beat's RRESP is its own sector's response. A read beat whose sector holds any poisoned granule gets SLVERR with RUSER[0] set, even when its byte lanes avoid that granule. A write's BRESP is DECERR if any beat was DECERR, else SLVERR if any beat was SLVERR, else OKAY.
+Every AXI burst type is supported: INCR, WRAP and FIXED, with narrow and unaligned transfers, AxLEN up to 255 and no 4 KiB boundary check. The port splits each burst into one sector request per beat. Write beats use WSTRB as given. Sectors of one burst can go to different partitions or windows, and each is decoded alone. A read beat's RRESP is its own sector's response. A read beat whose sector holds any poisoned granule gets SLVERR with RUSER[0] set, even when its byte lanes avoid that granule. A read beat of a compressed DRAM cube looks only at the half that holds its block. A write's BRESP is DECERR if any beat was DECERR, else SLVERR if any beat was SLVERR, else OKAY.
 
 A port raises WREADY only for beats of a burst whose AW handshake has completed. An AxSIZE above 5 is treated as 5. Each port holds up to 64 read sectors and 64 write sectors in flight. R and B return transactions in AXI order within an ID. Transactions with different IDs may complete out of order. The beats of one read burst are never interleaved with another burst's beats. A port accepts at most one sector per cycle in each direction, so it moves 32 bytes a cycle each way. A best-effort port sustains this rate with back-to-back single-beat bursts and any mix of IDs (one AR, one AW and one W beat a cycle, and one R beat and one B response a cycle), as long as the partitions take its sectors without waiting. The rate of a reserved port is given under the reserved class.
 
@@ -288,7 +332,7 @@ SRAM data is protected per 32-bit granule by a (39,32) Hsiao SECDED code. Check 
 
 A zero syndrome means no error. A syndrome equal to the column of one data bit or one check bit is corrected. Any other syndrome is uncorrectable, and the granule reads as poisoned with zero data. A quadrant row is 4 banks of 78 bits. Bank j holds sector bytes 8j to 8j+7 as granule 2j in bits 38:0 and granule 2j+1 in bits 77:39, and each codeword holds data in bits 31:0 and check bits in bits 38:32.
 
-A double-bit error is kept as poison wherever the data moves. The poison code is zero data with all seven check bits set, which decodes as uncorrectable even with one more bit flipped. An RMW or scrub that reads an uncorrectable granule writes it back with the poison code, and a full-granule write clears it. Reading the poison code returns poisoned data but logs no new double-bit event. An RMW writes only the granules it changes, and also rewrites granules read with a single-bit error (corrected) or a fresh double-bit error (as poison). A partial write or atomic that gets SLVERR changes no data but still makes those rewrites. DRAM write data carries a poison flag per sector, and the DRAM returns it as its read error flag.
+A double-bit error is kept as poison wherever the data moves. The poison code is zero data with all seven check bits set, which decodes as uncorrectable even with one more bit flipped. An RMW or scrub that reads an uncorrectable granule writes it back with the poison code, and a full-granule write clears it. Reading the poison code returns poisoned data but logs no new double-bit event. An RMW writes only the granules it changes, and also rewrites granules read with a single-bit error (corrected) or a fresh double-bit error (as poison). A partial write or atomic that gets SLVERR changes no data but still makes those rewrites. DRAM write data carries a poison flag per 16-byte half, set when any granule of the half holds poison, and the DRAM returns it as its read error flag of that half.
 
 Each quadrant scrubs one row every SCRUB_INTERVAL cycles, walking its rows with its own pointer. A scrub request that has waited more than 255 cycles goes ahead of other best-effort requests to its quadrant. Every bank access that reads a row (a read, reserved read, RMW read or scrub) and finds a single-bit error or a fresh double-bit error in any granule is one ECC event of each class found, however many granules are in error. An event carries the address of the first granule in error (the scratchpad window address of its row and quadrant, plus four times the granule index). A partition reports the events of its four quadrants in one cycle together, with a count per class and the address of the lowest-numbered quadrant with an event, so no event is merged or lost.
 
@@ -366,16 +410,16 @@ Every DRAM-space request takes the partition's tag lookup, one a cycle, in arriv
 * A request to a line in the write-back buffer is an ordinary miss that allocates and evicts, and its data is the data of the latest write.
 * A non-allocating read or write that misses leaves the cache unchanged and goes to DRAM. A write keeps its byte mask.
 * Every atomic that misses takes a miss entry, even when it cannot allocate a way. Its targets execute on the fetched sector in arrival order, and a non-allocating one writes the whole sector to DRAM before the entry is freed. Atomics to one DRAM word from several ports all take effect, in lookup order.
-* A DRAM read error fills the sector with the poison code, so every later read returns poisoned until the sector is overwritten.
+* A DRAM read error fills the granules of each half whose error flag is set with the poison code, so every later read of them returns poisoned until they are overwritten. The granules of a half without error fill with its data.
 * Each dirty sector is written back exactly once per eviction or walk, as a full-sector write. Accesses to one sector reach DRAM in lookup order, except that a read is served from a queued full-sector write.
 
 With fixed disjoint masks, a CPU port's sequence of fills and evictions therefore depends only on its own lookups.
 
 When the requester's class has no cache way (the split is 16, or its mask holds no cache way), an allocating request is handled as non-allocating. After reset the LRU rank of each way equals its index, so fills take the highest free way first. A non-allocating read or write to a missing sector of a line with a miss in flight joins that miss only if it already fetches that sector, and otherwise goes straight to DRAM. An allocating request to a line with a non-allocating miss in flight waits until that miss is done, and so does a request to a sector whose write-back has not yet been accepted by the DRAM scheduler.
 
-A DRAM-space write that uses no cache way is acknowledged when the DRAM scheduler accepts it. A DRAM read error on an uncached read returns SLVERR with RUSER[0] set and zero data. A sector written to DRAM with any poisoned granule carries the poison flag and reads back poisoned as a whole, and so does a cache fill whose buffer holds any poisoned granule.
+A DRAM-space write that uses no cache way is acknowledged when the DRAM scheduler accepts it. A DRAM read error on an uncached read returns SLVERR with RUSER[0] set and zero data in each half whose error flag is set. A sector written to DRAM with any poisoned granule carries the poison flag of that granule's half and reads back poisoned as a whole half, and so does a miss entry's sector written to DRAM whose buffer holds a poisoned granule.
 
-A non-allocating write with a partial byte mask that misses a poisoned DRAM sector (written with poison, or failing with a DRAM read error) gets OKAY, because it is acknowledged before the sector is read. Its bytes are merged into the sector, but the sector stays poisoned and keeps its read error. Every later read of it returns SLVERR with RUSER[0] set, and an allocating read fills the poison code, until a write covering all 32 bytes clears it. This differs from the cache and scratchpad, where a partial write to a poisoned granule gets SLVERR and changes nothing.
+A non-allocating write with a partial byte mask that misses a poisoned DRAM sector (written with poison, or failing with a DRAM read error) gets OKAY, because it is acknowledged before the sector is read. Its bytes are merged into the sector, but each half that it covers only in part stays poisoned and keeps its read error. Every later read of the sector returns SLVERR with RUSER[0] set (of the block, for a compressed beat of that half), and an allocating read fills that half with the poison code, until a write covering all 16 bytes of the half clears it. This differs from the cache and scratchpad, where a partial write to a poisoned granule gets SLVERR and changes nothing.
 
 
 Hand-over and ratio

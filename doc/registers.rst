@@ -323,7 +323,7 @@ Offsets are from 0x2000 + 0x800 x k. Each register below is a shadow register. I
    * - 0x004
      - CUBE0
      - 0x0000_0467
-     - BINS_LOG2 [3:0], CHIRPS_LOG2 [7:4], CHANS [16:8], ELEM8 [20]
+     - BINS_LOG2 [3:0], CHIRPS_LOG2 [7:4], CHANS [16:8], ELEM8 [20], COMPRESS [21]
    * - 0x008
      - CUBE1
      - 0x0000_0400
@@ -375,9 +375,9 @@ The shadow registers are RW and the active copies RO. A write is checked on the 
 * CUBE0.BINS_LOG2 is outside 7 to 10, CUBE0.CHIRPS_LOG2 outside 6 to 9, or CUBE0.CHANS outside 1 to 256;
 * the three TILE fields of CUBE3 do not add up to 6.
 
-The fields map to the cube layout of the interface specification: range bins 2^BINS_LOG2, chirps 2^CHIRPS_LOG2, virtual channels CHANS, element size 8 bytes when ELEM8 is set and 4 bytes otherwise, block start and extent r0 = BLK_R0 and RN = 2^BLK_RN_LOG2 in range sectors, c0 = BLK_C0 and CN = BLK_CN in chirps, v0 = BLK_V0 and VN = BLK_VN in channels, and tile extents 2^TILE_R_LOG2, 2^TILE_C_LOG2 and 2^TILE_V_LOG2. The slot table length is L = LEN_M1 + 1 and the slot duration D = DUR_M1 + 1 cycles. A valid slot names one port. A valid slot naming a port number the build does not have is owned by no port, and best effort still may not use it.
+The fields map to the cube layout of the interface specification: range bins 2^BINS_LOG2, chirps 2^CHIRPS_LOG2, virtual channels CHANS, element size 8 bytes when ELEM8 is set and 4 bytes otherwise, the DRAM cube stored compressed when COMPRESS is set, block start and extent r0 = BLK_R0 and RN = 2^BLK_RN_LOG2 in range sectors, c0 = BLK_C0 and CN = BLK_CN in chirps, v0 = BLK_V0 and VN = BLK_VN in channels, and tile extents 2^TILE_R_LOG2, 2^TILE_C_LOG2 and 2^TILE_V_LOG2. The slot table length is L = LEN_M1 + 1 and the slot duration D = DUR_M1 + 1 cycles. A valid slot names one port. A valid slot naming a port number the build does not have is owned by no port, and best effort still may not use it.
 
-The reset value of every set is usable as it is: the whole partition is scratchpad (split 16), the cube is 128 bins by 64 chirps by 4 channels of 4-byte elements held whole from row 0 with 8 x 8 x 1 DRAM tiles at DRAM address 0, the slot table is empty with L = 64 and D = 1, every port is best-effort and CPU class, and the way policy uses the fixed masks 0x00FF (CPU) and 0xFF00 (accelerator) with thresholds 32 and 96 and an interval of 1,024 lookups.
+The reset value of every set is usable as it is: the whole partition is scratchpad (split 16), the cube is 128 bins by 64 chirps by 4 channels of 4-byte elements held whole from row 0 with 8 x 8 x 1 uncompressed DRAM tiles at DRAM address 0, the slot table is empty with L = 64 and D = 1, every port is best-effort and CPU class, and the way policy uses the fixed masks 0x00FF (CPU) and 0xFF00 (accelerator) with thresholds 32 and 96 and an interval of 1,024 lookups.
 
 Shadow sets and frame start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
