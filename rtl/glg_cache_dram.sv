@@ -189,8 +189,8 @@ module glg_cache_dram
   assign rd_push = rsp_valid && !rsp_fill;
   assign rd_rsp.port = slot_out.port;
   assign rd_rsp.tag = slot_out.tag;
-  assign rd_rsp.err = rsp.err;
-  assign rd_rsp.poison = rsp.err;
+  assign rd_rsp.err = 1'b0;
+  assign rd_rsp.poison = {HALVES{rsp.err}};
   assign rd_rsp.data = rsp.err ? '0 : rsp.data;
 
   assign fill_valid = rsp_valid && rsp_fill;

@@ -264,6 +264,8 @@ module glg_cube_map
   typedef struct packed {
     window_e window;
     logic decerr;
+    logic comp;
+    logic elem8;
     logic [PART_W-1:0] part;
     logic [RN_LOG2_W-1:0] shift;
     logic [RANGE_W-1:0] low;
@@ -318,6 +320,8 @@ module glg_cube_map
       end
       default: begin
         s1_next.decerr = !in_window_ok || !cube_ok;
+        s1_next.comp = cube.compress;
+        s1_next.elem8 = cube.elem8;
         s1_next.hi = cube.dram_base;
         s1_next.ofs = tile_ofs;
         // a range tile wider than the cube makes RT zero, so every sector lands in tile 0
@@ -363,11 +367,14 @@ module glg_cube_map
     s2_product <= MUL_W'(s1_ops.a) * MUL_W'(s1_ops.b) + MUL_W'(s1_ops.c);
   end
 
-  // stage 3: row or dram address, channel hash
+  // stage 3: row or dram address, channel hash. A compressed tile takes half a 2 KiB row:
+  // tile T starts 1 KiB x T above the base, and offset u lies in half u[0] of sector u >> 1.
   logic [DENSE_W-1:0] dense;
   logic dense_over;
   logic [ROW_W:0] cube_row;
   logic [TILE_W-1:0] tile;
+  logic [TILE_W-1:0] tile_rows;
+  logic [TILE_OFS_W-1:0] sector_ofs;
   logic [HI_W:0] dram_hi;
   logic [CHUNK_W-1:0] chunk;
   map_t out_next;
@@ -376,7 +383,9 @@ module glg_cube_map
   assign dense_over = dense[DENSE_W-1:ROW_W+2] != '0;
   assign cube_row = (ROW_W + 1)'(s2.row) + (ROW_W + 1)'(dense[ROW_W+1:2]);
   assign tile = TILE_W'(dense);
-  assign dram_hi = (s2.window == WIN_DRAM_CUBE) ? (HI_W + 1)'(s2.hi) + (HI_W + 1)'(tile) :
+  assign tile_rows = s2.comp ? tile >> 1 : tile;
+  assign sector_ofs = s2.comp ? {tile[0], s2.ofs[TILE_OFS_W-1:1]} : s2.ofs;
+  assign dram_hi = (s2.window == WIN_DRAM_CUBE) ? (HI_W + 1)'(s2.hi) + (HI_W + 1)'(tile_rows) :
       (HI_W + 1)'(s2.hi);
   assign chunk = dram_hi[CHUNK_W-1:0];
 
@@ -397,8 +406,11 @@ module glg_cube_map
       default: begin
         out_next.decerr = s2.decerr || (dram_hi[HI_W:CHUNK_W] != '0);
         out_next.dram   = 1'b1;
+        out_next.comp   = s2.comp;
+        out_next.half   = s2.comp && s2.ofs[0];
+        out_next.elem8  = s2.elem8;
         out_next.part   = PART_W'(channel_hash(chunk));
-        out_next.dsec   = {chunk[CHUNK_W-1:PART_IDX_W], s2.ofs};
+        out_next.dsec   = {chunk[CHUNK_W-1:PART_IDX_W], sector_ofs};
       end
     endcase
   end

@@ -337,8 +337,8 @@ module glg_mshr
   assign rd_push = s2_valid && s2_target && target_rd.kind == REQ_READ && rd_ok;
   assign rd_rsp.port = target_rd.port;
   assign rd_rsp.tag = target_rd.tag;
-  assign rd_rsp.err = exec_err;
-  assign rd_rsp.poison = exec_err;
+  assign rd_rsp.err = 1'b0;
+  assign rd_rsp.poison = {HALVES{exec_err}};
   assign rd_rsp.data = exec_src.data;
 
   assign wr_push = s2_valid && s2_target && target_rd.kind != REQ_READ && wr_ok;

@@ -56,9 +56,20 @@ package glg_pkg;
   localparam int OUTSTANDING = 64;
   localparam int TAG_W = $clog2(OUTSTANDING);
 
-  // sectors bound to one frame parity per port, and the best-effort ways to finish one
+  // sectors bound to one frame parity per port, and the best-effort ways to finish one:
+  // beats answered by the port and sector responses of each direction, and the second
+  // beat of a compressed pair, which its pair's response completes with the first
   localparam int INFLIGHT_W = 16;
-  localparam int BE_DONE_N = 4;
+  localparam int BE_DONE_N = 6;
+  localparam int BE_DONE_RD_LOCAL = 0;
+  localparam int BE_DONE_RD_RSP = 1;
+  localparam int BE_DONE_WR_LOCAL = 2;
+  localparam int BE_DONE_WR_RSP = 3;
+  localparam int BE_DONE_RD_PAIR = 4;
+  localparam int BE_DONE_WR_PAIR = 5;
+
+  // a compressed dram cube sector: one block in one 16-byte half of a dram sector
+  localparam int HALVES = 2;
 
   // dram channel
   localparam int DSEC_W = DRAM_CHAN_LOG2 - SECTOR_LOG2;
@@ -148,12 +159,14 @@ package glg_pkg;
     logic [DATA_W-1:0] data;
   } sreq_t;
 
-  // read sector response, partition to port
+  // read sector response, partition to port: err is an error other than poison (a row in
+  // hand-over), and poison is flagged per 16-byte half, so that a compressed block is
+  // poisoned only by its own half
   typedef struct packed {
     logic [PORT_W-1:0] port;
     logic [TAG_W-1:0] tag;
     logic err;
-    logic poison;
+    logic [HALVES-1:0] poison;
     logic [DATA_W-1:0] data;
   } rrsp_t;
 
@@ -168,9 +181,14 @@ package glg_pkg;
   // decoded sector address
   localparam int CUBE_MAP_LAT = 3;
 
+  // comp marks a compressed dram cube sector, whose block is half `half` of dram sector dsec
+  // with elements of 8 bytes when elem8 is set
   typedef struct packed {
     logic decerr;
     logic dram;
+    logic comp;
+    logic half;
+    logic elem8;
     logic [PART_W-1:0] part;
     logic [QUAD_W-1:0] quad;
     logic [ROW_W-1:0] row;
@@ -311,6 +329,7 @@ package glg_pkg;
     logic [3:0] chirps_log2;
     logic [8:0] chans;
     logic elem8;
+    logic compress;
     logic [7:0] blk_r0;
     logic [3:0] blk_rn_log2;
     logic [8:0] blk_c0;

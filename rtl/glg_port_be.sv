@@ -246,10 +246,10 @@ module glg_port_be
       .evt_block(wr_evt_ack),
       .evt_decerr(rd_evt_decerr),
       .evt_addr(rd_evt_addr),
-      .done_local(done[0]),
-      .done_local_parity(done_parity[0]),
-      .done_rsp(done[1]),
-      .done_rsp_parity(done_parity[1]),
+      .done_local(done[BE_DONE_RD_LOCAL]),
+      .done_local_parity(done_parity[BE_DONE_RD_LOCAL]),
+      .done_rsp(done[BE_DONE_RD_RSP]),
+      .done_rsp_parity(done_parity[BE_DONE_RD_RSP]),
       .idle(rd_idle)
   );
 
@@ -292,12 +292,18 @@ module glg_port_be
       .evt_decerr(wr_evt_decerr),
       .evt_slverr(wr_evt_slverr),
       .evt_addr(wr_evt_addr),
-      .done_local(done[2]),
-      .done_local_parity(done_parity[2]),
-      .done_rsp(done[3]),
-      .done_rsp_parity(done_parity[3]),
+      .done_local(done[BE_DONE_WR_LOCAL]),
+      .done_local_parity(done_parity[BE_DONE_WR_LOCAL]),
+      .done_rsp(done[BE_DONE_WR_RSP]),
+      .done_rsp_parity(done_parity[BE_DONE_WR_RSP]),
       .idle(wr_idle)
   );
+
+  // no compressed pairs yet
+  assign done[BE_DONE_RD_PAIR] = 1'b0;
+  assign done_parity[BE_DONE_RD_PAIR] = 1'b0;
+  assign done[BE_DONE_WR_PAIR] = 1'b0;
+  assign done_parity[BE_DONE_WR_PAIR] = 1'b0;
 
   // one sector stream per direction
   always_comb begin

@@ -49,6 +49,7 @@ module glg_regs_part
       chirps_log2: 4'd6,
       chans: 9'd4,
       elem8: 1'b0,
+      compress: 1'b0,
       blk_r0: 8'd0,
       blk_rn_log2: 4'd4,
       blk_c0: 9'd0,
@@ -85,6 +86,7 @@ module glg_regs_part
         word[7:4]  = c.cube.chirps_log2;
         word[16:8] = c.cube.chans;
         word[20]   = c.cube.elem8;
+        word[21]   = c.cube.compress;
       end
       REG_CUBE1: begin
         word[7:0]   = c.cube.blk_r0;
@@ -134,6 +136,7 @@ module glg_regs_part
         next.cube.chirps_log2 = word[7:4];
         next.cube.chans = word[16:8];
         next.cube.elem8 = word[20];
+        next.cube.compress = word[21];
       end
       REG_CUBE1: begin
         next.cube.blk_r0 = word[7:0];

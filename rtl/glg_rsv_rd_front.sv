@@ -341,7 +341,8 @@ module glg_rsv_rd_front
   // dsec is only used by the best-effort engine, the tail count by the checker, and the burst
   // fields of a beat come from the handshake
   logic unused_map;
-  assign unused_map = map_out_valid ^ (|map_out.dsec) ^ (|q_spec) ^ agu_beat.first ^
+  assign unused_map = map_out_valid ^ (|map_out.dsec) ^ map_out.comp ^ map_out.half ^
+      map_out.elem8 ^ (|q_spec) ^ agu_beat.first ^
       agu_beat.atomic ^ (|agu_beat.id);
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -159,7 +159,8 @@ module glg_rsv_wr_front
   /* verilator lint_off UNUSEDSIGNAL */
   // dsec is only used by the best-effort engine, and the count by the checker
   logic unused_map;
-  assign unused_map = map_out_valid ^ (|map_out.dsec) ^ (|aw_count) ^ (|unused_spec_count);
+  assign unused_map = map_out_valid ^ (|map_out.dsec) ^ map_out.comp ^ map_out.half ^
+      map_out.elem8 ^ (|aw_count) ^ (|unused_spec_count);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -14,6 +14,7 @@ CUBE_FIELDS = (
     ("chirps_log2", 4),
     ("chans", 9),
     ("elem8", 1),
+    ("compress", 1),
     ("blk_r0", 8),
     ("blk_rn_log2", 4),
     ("blk_c0", 9),

@@ -56,6 +56,7 @@ def cube_fields(b):
         ("chirps_log2", 4),
         ("chans", 9),
         ("elem8", 1),
+        ("compress", 1),
         ("blk_r0", 8),
         ("blk_rn_log2", 4),
         ("blk_c0", 9),

@@ -38,7 +38,7 @@ def random_legal(rng, short, mask):
         return rng.randrange(0, 17, 2)
     if short == "CUBE0":
         return (rng.randint(7, 10) | rng.randint(6, 9) << 4 | rng.randint(1, 256) << 8
-                | rng.randint(0, 1) << 20)
+                | rng.randint(0, 1) << 20 | rng.randint(0, 1) << 21)
     if short == "CUBE3":
         tr = rng.randint(0, 6)
         tc = rng.randint(0, 6 - tr)
@@ -56,6 +56,7 @@ def part_fields(words, row_w, addr_w=40):
         "chirps_log2": c0 >> 4 & 0xF,
         "chans": c0 >> 8 & 0x1FF,
         "elem8": c0 >> 20 & 1,
+        "compress": c0 >> 21 & 1,
         "blk_r0": c1 & 0xFF,
         "blk_rn_log2": c1 >> 8 & 0xF,
         "blk_c0": c1 >> 16 & 0x1FF,
