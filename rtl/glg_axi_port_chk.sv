@@ -47,6 +47,8 @@ module glg_axi_port_chk
     input logic wr_req_valid,
     input logic wr_req_ready,
     input sreq_t wr_req,
+    input logic wr_req_comp,
+    input logic wr_req_pair,
     input logic rrsp_valid,
     input logic rrsp_ready,
     input logic [PORT_W-1:0] rrsp_port,
@@ -73,6 +75,17 @@ module glg_axi_port_chk
     // write data buffer: beats held, and those of them not yet issued
     input logic [4:0] w_held,
     input logic [4:0] w_waiting,
+
+    // compressed writes: pairs formed, encoded halves held, and encoder output
+    input logic pair_form,
+    input logic pair_open_last,
+    input logic pair_same_burst,
+    input logic pack_push,
+    input logic pack_full,
+    input logic enc_valid,
+    input logic enc_due,
+    input logic [BE_DONE_N-1:0] be_done,
+    input logic [BE_DONE_N-1:0] be_done_parity,
 
     // sectors in flight
     input logic [1:0] inflight,
@@ -339,6 +352,34 @@ module glg_axi_port_chk
     w_held >= w_waiting && w_held - w_waiting <= 5'd2
     && (w_held == w_waiting || wr_req_valid));
 
+  // A compressed sector is a pair with every strobe set, or one whole half. Pairs never
+  // span two bursts, and their acknowledgement completes both beats at once.
+  localparam logic [STRB_W-1:0] HALF_LOW = STRB_W'({(STRB_W / HALVES) {1'b1}});
+
+  a_wr_pair_strb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_req_valid && wr_req_pair |-> wr_req_comp && wr_req.strb == '1);
+  a_wr_comp_strb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_req_valid && wr_req_comp |-> wr_req.kind == REQ_WRITE && wr_req.dram
+    && wr_req.strb inside {'1, HALF_LOW, ~HALF_LOW});
+  a_wr_pair_one_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pair_form |-> pair_same_burst && !pair_open_last);
+  a_wr_pack_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_push |-> !pack_full);
+  a_wr_enc_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_valid == enc_due);
+  a_wr_pair_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_done[BE_DONE_WR_PAIR] |-> be_done[BE_DONE_WR_RSP]
+    && be_done_parity[BE_DONE_WR_PAIR] == be_done_parity[BE_DONE_WR_RSP]);
+
+  wr_pair_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_req_fire && wr_req_pair);
+  wr_half_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_req_fire && wr_req_comp && !wr_req_pair);
+
   // an idle port has no sector in flight
   a_idle_inflight :
   assert property (@(posedge clk) disable iff (!rst_n) engines_idle |-> inflight == '0);
@@ -430,6 +471,8 @@ bind glg_axi_port glg_axi_port_chk #(
     .wr_req_valid(wr_req.valid),
     .wr_req_ready(wr_req.ready),
     .wr_req(wr_req.req),
+    .wr_req_comp(u_be.wr_out.comp),
+    .wr_req_pair(u_be.wr_out.pair),
     .rrsp_valid(rrsp.valid),
     .rrsp_ready(rrsp.ready),
     .rrsp_port(rrsp.rsp.port),
@@ -450,6 +493,15 @@ bind glg_axi_port glg_axi_port_chk #(
     .wr_order_double_free(u_be.u_wr.u_order.u_free.give && u_be.u_wr.u_order.u_free.all_free),
     .w_held(5'(u_be.w_held)),
     .w_waiting(5'(u_be.w_waiting)),
+    .pair_form(u_be.u_wr.pair_fire),
+    .pair_open_last(u_be.u_wr.open.meta.last),
+    .pair_same_burst(u_be.u_wr.open.meta.burst == u_be.u_wr.head.meta.burst),
+    .pack_push(u_be.pack_push),
+    .pack_full(!u_be.pack_room),
+    .enc_valid(u_be.enc_valid),
+    .enc_due(u_be.u_wr.enc_pipe[BFP_ENC_LAT-1]),
+    .be_done(be_done),
+    .be_done_parity(be_done_parity),
     .inflight(inflight),
     .engines_idle(be_idle && rsv_idle && u_inflight.rsv_pipe == '0),
     .want_rsv(want_rsv),

@@ -91,6 +91,16 @@ module glg_port_be
   localparam int W_COUNT_W = $clog2(W_DEPTH + 1);
   localparam logic [W_PTR_W-1:0] W_LAST = W_PTR_W'(W_DEPTH - 1);
 
+  // An encoded half is held from its beat's W handshake until its sector leaves, seven
+  // cycles for a pair at three encoder stages, so eight halves keep one a cycle moving.
+  localparam int PACK_DEPTH = 8;
+  localparam int PACK_PTR_W = $clog2(PACK_DEPTH);
+  localparam int PACK_COUNT_W = $clog2(PACK_DEPTH + 1);
+
+  if (PACK_DEPTH != (1 << PACK_PTR_W)) begin : g_pack_depth_check
+    $error("the encoded half buffer wraps by its pointer width");
+  end
+
   // sector fields that vary, the rest being fixed per stream
   typedef struct packed {
     logic [TAG_W-1:0] tag;
@@ -116,6 +126,9 @@ module glg_port_be
     logic [ROW_W-1:0] row;
     logic [DSEC_W-1:0] dsec;
     logic [STRB_W-1:0] strb;
+    logic comp;
+    logic pair;
+    logic half;
   } wr_sector_t;
 
   logic w_q_valid;
@@ -134,6 +147,7 @@ module glg_port_be
   logic w_local;
   logic w_release;
   logic w_local_ok;
+  logic w_hold;
   logic [OWED_W-1:0] owed;
   logic [OWED_W-1:0] owed_next;
 
@@ -144,6 +158,9 @@ module glg_port_be
   logic rd_room;
   logic wr_cand_valid;
   sreq_t wr_cand;
+  logic wr_cand_comp;
+  logic wr_cand_pair;
+  logic wr_cand_half;
   wr_sector_t wr_in;
   wr_sector_t wr_out;
   logic wr_room;
@@ -157,6 +174,22 @@ module glg_port_be
   logic [ADDR_W-1:0] wr_evt_addr;
   logic rd_idle;
   logic wr_idle;
+
+  // encoded halves of compressed beats
+  logic pack_push;
+  logic pack_elem8;
+  logic pack_room;
+  logic enc_valid;
+  logic unused_enc_elem8;
+  logic [HALF_W-1:0] enc_half;
+  logic [HALF_W-1:0] pack_half[PACK_DEPTH];
+  logic [PACK_PTR_W-1:0] pack_tail;
+  logic [PACK_PTR_W-1:0] pack_head;
+  logic [PACK_COUNT_W-1:0] pack_count;
+  logic [PACK_COUNT_W-1:0] pack_sent;
+  logic [HALF_W-1:0] pack_first;
+  logic [HALF_W-1:0] pack_second;
+  logic [DATA_W-1:0] pack_data;
 
   // write data is taken only for bursts whose address was accepted
   assign owed_next = owed + ((awvalid && awready) ? OWED_W'(awlen) + 1'b1 : '0)
@@ -174,11 +207,11 @@ module glg_port_be
   end
 
   // A beat stays in the buffer until its sector leaves, so the sector stream carries no
-  // copy of the data. Beats leave in order because a beat answered locally waits until
-  // every issued beat has left.
+  // copy of the data. Beats leave in order because a beat answered locally or sent to the
+  // encoder waits until every issued beat has left.
   assign w_push = wvalid && wready;
-  assign w_local = w_q_ready && !(wr_cand_valid && wr_room);
-  assign w_release = (wr_req_valid && wr_req_ready) || w_local;
+  assign w_local = w_q_ready && !w_hold;
+  assign w_release = (wr_req_valid && wr_req_ready && !wr_out.comp) || w_local;
   assign w_q_valid = w_waiting != '0;
   assign w_local_ok = w_held == w_waiting;
 
@@ -272,6 +305,10 @@ module glg_port_be
       .w_ready(w_q_ready),
       .w_strb(w_strb[w_issue]),
       .w_local_ok(w_local_ok),
+      .w_hold(w_hold),
+      .pack_push(pack_push),
+      .pack_elem8(pack_elem8),
+      .pack_room(pack_room),
       .map_valid(map_wr_valid),
       .map_addr(map_wr_addr),
       .map_epoch(map_wr_epoch),
@@ -279,6 +316,9 @@ module glg_port_be
       .accel(accel),
       .cand_valid(wr_cand_valid),
       .cand(wr_cand),
+      .cand_comp(wr_cand_comp),
+      .cand_pair(wr_cand_pair),
+      .cand_half(wr_cand_half),
       .cand_take(wr_room),
       .rsp_valid(wrsp_valid),
       .rsp(wrsp),
@@ -296,14 +336,54 @@ module glg_port_be
       .done_local_parity(done_parity[BE_DONE_WR_LOCAL]),
       .done_rsp(done[BE_DONE_WR_RSP]),
       .done_rsp_parity(done_parity[BE_DONE_WR_RSP]),
+      .done_pair(done[BE_DONE_WR_PAIR]),
+      .done_pair_parity(done_parity[BE_DONE_WR_PAIR]),
       .idle(wr_idle)
   );
+
+  // Every compressed beat is encoded as it leaves the buffer, and its half waits here until
+  // its sector leaves the skid, which reads a pair's two halves at once.
+  glg_bfp_enc u_enc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pack_push),
+      .in_elem8(pack_elem8),
+      .in_block(w_data[w_issue]),
+      .out_valid(enc_valid),
+      .out_elem8(unused_enc_elem8),
+      .out_half(enc_half)
+  );
+
+  assign pack_sent = (wr_req_valid && wr_req_ready && wr_out.comp) ?
+      (wr_out.pair ? PACK_COUNT_W'(2) : PACK_COUNT_W'(1)) : '0;
+  assign pack_room = pack_count != PACK_COUNT_W'(PACK_DEPTH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pack_tail  <= '0;
+      pack_head  <= '0;
+      pack_count <= '0;
+    end else begin
+      pack_tail  <= pack_tail + PACK_PTR_W'(enc_valid);
+      pack_head  <= pack_head + PACK_PTR_W'(pack_sent);
+      pack_count <= pack_count + PACK_COUNT_W'(pack_push) - pack_sent;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enc_valid) begin
+      pack_half[pack_tail] <= enc_half;
+    end
+  end
+
+  // sector data: a pair's halves in their own places, or one half and zeros
+  assign pack_first = pack_half[pack_head];
+  assign pack_second = wr_out.pair ? pack_half[pack_head+1'b1] : '0;
+  assign pack_data = wr_out.half ? {pack_first, pack_second} : {pack_second, pack_first};
 
   // no compressed pairs yet
   assign done[BE_DONE_RD_PAIR] = 1'b0;
   assign done_parity[BE_DONE_RD_PAIR] = 1'b0;
-  assign done[BE_DONE_WR_PAIR] = 1'b0;
-  assign done_parity[BE_DONE_WR_PAIR] = 1'b0;
 
   // one sector stream per direction
   always_comb begin
@@ -327,6 +407,9 @@ module glg_port_be
     wr_in.row = wr_cand.row;
     wr_in.dsec = wr_cand.dsec;
     wr_in.strb = wr_cand.strb;
+    wr_in.comp = wr_cand_comp;
+    wr_in.pair = wr_cand_pair;
+    wr_in.half = wr_cand_half;
   end
 
   assign unused_rd_cand = rd_cand;
@@ -385,7 +468,7 @@ module glg_port_be
     wr_req.row = wr_out.row;
     wr_req.dsec = wr_out.dsec;
     wr_req.strb = wr_out.strb;
-    wr_req.data = w_data[w_send];
+    wr_req.data = wr_out.comp ? pack_data : w_data[w_send];
   end
 
   // error events
@@ -406,6 +489,6 @@ module glg_port_be
 
   // an error event still on its way holds the engine busy, so a class change cannot drop it
   assign idle = !w_q_valid && owed == '0 && rd_idle && wr_idle && !rd_req_valid && !wr_req_valid &&
-      !wr_evt_ack && !evt.decerr && !evt.slverr;
+      pack_count == '0 && !wr_evt_ack && !evt.decerr && !evt.slverr;
 
 endmodule

@@ -1,7 +1,8 @@
 module glg_port_wr
   import glg_pkg::*;
 #(
-    parameter int PORT = 0
+    parameter int PORT = 0,
+    parameter int PACK_DEPTH = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,11 +20,18 @@ module glg_port_wr
     input logic aw_epoch,
 
     // accepted write data, whose payload joins the sector after it is issued, and a beat
-    // answered locally waits for every issued beat to leave
+    // answered locally or encoded waits for every issued beat to leave
     input logic w_valid,
     output logic w_ready,
     input logic [STRB_W-1:0] w_strb,
     input logic w_local_ok,
+    output logic w_hold,
+
+    // compressed beats into the encoder, whose halves wait in the port until their sector
+    // leaves
+    output logic pack_push,
+    output logic pack_elem8,
+    input  logic pack_room,
 
     // address decode
     output logic map_valid,
@@ -35,6 +43,9 @@ module glg_port_wr
     input  logic  accel,
     output logic  cand_valid,
     output sreq_t cand,
+    output logic  cand_comp,
+    output logic  cand_pair,
+    output logic  cand_half,
     input  logic  cand_take,
 
     // write acknowledgements
@@ -61,6 +72,8 @@ module glg_port_wr
     output logic done_local_parity,
     output logic done_rsp,
     output logic done_rsp_parity,
+    output logic done_pair,
+    output logic done_pair_parity,
 
     output logic idle
 );
@@ -72,6 +85,13 @@ module glg_port_wr
   localparam int unsigned MAPQ_DEPTH = 6;
   localparam logic [AXI_SIZE_W-1:0] SIZE_WORD = 3'd2;
   localparam logic [AXI_SIZE_W-1:0] SIZE_DWORD = 3'd3;
+  localparam logic [AXI_SIZE_W-1:0] SIZE_SECTOR = AXI_SIZE_W'(SECTOR_LOG2);
+  localparam int HALF_BYTES = STRB_W / HALVES;
+  localparam logic [STRB_W-1:0] HALF_LOW = STRB_W'({HALF_BYTES{1'b1}});
+  localparam logic [STRB_W-1:0] HALF_HIGH = ~HALF_LOW;
+  localparam int PACK_COUNT_W = $clog2(PACK_DEPTH + 1);
+  localparam int unsigned PACK_QUEUE_DEPTH = BFP_ENC_LAT + 2;
+  localparam int PACK_QUEUE_COUNT_W = $clog2(PACK_QUEUE_DEPTH + 1);
 
   typedef struct packed {
     logic [BURST_W-1:0] burst;
@@ -81,6 +101,7 @@ module glg_port_wr
     logic bad;
     amo_op_e amo;
     logic dword;
+    logic full_size;
     logic epoch;
     logic [ADDR_W-1:0] addr;
   } beat_meta_t;
@@ -89,6 +110,18 @@ module glg_port_wr
     beat_meta_t meta;
     map_t map;
   } mapped_t;
+
+  // a compressed sector write, named by its first beat
+  typedef struct packed {
+    logic pair;
+    logic half;
+    logic [BURST_W-1:0] burst;
+    logic alloc;
+    logic epoch;
+    logic [ADDR_W-1:0] addr;
+    logic [PART_W-1:0] part;
+    logic [DSEC_W-1:0] dsec;
+  } pack_req_t;
 
   // burst intake
   logic gen_load_ready;
@@ -109,6 +142,7 @@ module glg_port_wr
   logic cur_bad;
   amo_op_e cur_amo;
   logic cur_dword;
+  logic cur_full_size;
 
   // decode pipe
   beat_meta_t gen_meta;
@@ -116,6 +150,7 @@ module glg_port_wr
   logic head_valid;
   logic mapq_drained;
   logic head_local;
+  logic head_present;
   logic local_fire;
   logic issue;
   logic pop;
@@ -124,6 +159,38 @@ module glg_port_wr
   logic [BEAT_BYTES_W-1:0] unused_bytes;
   logic [1:0] unused_aw_cache;
   logic [PORT_W-1:0] unused_rsp_port;
+
+  // compressed beats: the first of a possible pair waits as the open beat for the next one
+  logic head_comp;
+  logic head_full;
+  logic head_refused;
+  logic head_pack;
+  logic open_valid;
+  mapped_t open;
+  logic open_room;
+  logic partner;
+  logic pack_fire;
+  logic pair_fire;
+  logic single_fire;
+  logic pack_idle;
+  logic plain_valid;
+  logic pack_valid;
+  logic plain_issue;
+  logic pack_issue;
+  pack_req_t queue_in;
+  pack_req_t queue_head;
+  logic queue_full;
+  logic queue_empty;
+  logic [PACK_QUEUE_COUNT_W-1:0] unused_queue_count;
+  logic [BFP_ENC_LAT-1:0] enc_pipe;
+  logic [PACK_COUNT_W-1:0] encoded;
+  logic [PACK_COUNT_W-1:0] encoded_now;
+  logic [PACK_COUNT_W-1:0] halves_needed;
+  logic add_valid;
+  logic [BURST_W-1:0] issue_burst;
+  logic issue_epoch;
+  logic issue_pair;
+  logic [ADDR_W-1:0] issue_addr;
 
   // write slots and bursts
   logic slot_avail;
@@ -208,6 +275,7 @@ module glg_port_wr
       cur_bad <= 1'b0;
       cur_amo <= AMO_NONE;
       cur_dword <= 1'b0;
+      cur_full_size <= 1'b0;
     end else if (load_fire) begin
       cur_burst <= order_alloc_idx;
       cur_alloc <= |aw_cache[3:2];
@@ -216,6 +284,7 @@ module glg_port_wr
       cur_bad <= load_bad;
       cur_amo <= amo_op_e'(aw_user);
       cur_dword <= aw_size == SIZE_DWORD;
+      cur_full_size <= aw_size >= SIZE_SECTOR;
     end
   end
 
@@ -232,6 +301,7 @@ module glg_port_wr
     gen_meta.bad = cur_bad;
     gen_meta.amo = cur_amo;
     gen_meta.dword = cur_dword;
+    gen_meta.full_size = cur_full_size;
     gen_meta.epoch = cur_epoch;
     gen_meta.addr = gen_addr;
   end
@@ -253,12 +323,99 @@ module glg_port_wr
       .drained(mapq_drained)
   );
 
-  assign head_local = head.map.decerr || head.meta.bad;
-  assign local_fire = head_valid && w_valid && w_local_ok && head_local && !evt_block && !evt_ack;
-  assign cand_valid = head_valid && w_valid && !head_local && slot_avail;
+  // A compressed beat must be a full sector and never an atomic, or the port answers it.
+  // Compressed beats and local answers free their buffer entry when taken, so both wait
+  // until no uncompressed beat is left in the sector skid.
+  assign head_present = head_valid && w_valid;
+  assign head_comp = head.map.comp && !head.map.decerr;
+  assign head_full = head.meta.full_size && (&w_strb);
+  assign head_refused = head_comp && (head.meta.atomic || !head_full);
+  assign head_local = head.map.decerr || head.meta.bad || head_refused;
+  assign head_pack = head_comp && !head_local;
+
+  // The open beat pairs with the next beat of its burst or goes alone, and either way it
+  // needs a queue entry before the head can move.
+  assign partner = open_valid && !open.meta.last && head_pack &&
+      head.map.part == open.map.part && head.map.dsec == open.map.dsec &&
+      head.map.half != open.map.half;
+  assign open_room = !open_valid || !queue_full;
+  assign single_fire = open_valid && !queue_full && (open.meta.last || (head_present && !partner));
+  assign pack_fire = head_present && head_pack && w_local_ok && pack_room && open_room;
+  assign pair_fire = pack_fire && partner;
+  assign local_fire = head_present && head_local && w_local_ok && open_room && !evt_block &&
+      !evt_ack;
+
+  // sectors leave in beat order, so an uncompressed beat waits for the compressed ones
+  assign pack_idle = !open_valid && queue_empty;
+  assign plain_valid = head_present && !head_local && !head_comp && slot_avail && pack_idle;
+  assign pack_valid = !queue_empty && encoded_now >= halves_needed && slot_avail;
+  assign cand_valid = plain_valid || pack_valid;
   assign issue = cand_valid && cand_take;
-  assign pop = local_fire || issue;
+  assign plain_issue = issue && queue_empty;
+  assign pack_issue = issue && !queue_empty;
+  assign pop = local_fire || plain_issue || pack_fire;
   assign w_ready = pop;
+  assign w_hold = plain_issue;
+  assign pack_push = pack_fire;
+  assign pack_elem8 = head.map.elem8;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_valid <= 1'b0;
+    end else if (pack_fire && !partner) begin
+      open_valid <= 1'b1;
+    end else if (pair_fire || single_fire) begin
+      open_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pack_fire && !partner) begin
+      open <= head;
+    end
+  end
+
+  always_comb begin
+    queue_in.pair  = pair_fire;
+    queue_in.half  = open.map.half;
+    queue_in.burst = open.meta.burst;
+    queue_in.alloc = open.meta.alloc;
+    queue_in.epoch = open.meta.epoch;
+    queue_in.addr  = open.meta.addr;
+    queue_in.part  = open.map.part;
+    queue_in.dsec  = open.map.dsec;
+  end
+
+  glg_fifo #(
+      .WIDTH($bits(pack_req_t)),
+      .DEPTH(PACK_QUEUE_DEPTH)
+  ) u_pack_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(pair_fire || single_fire),
+      .push_data(queue_in),
+      .full(queue_full),
+      .pop(pack_issue),
+      .pop_data(queue_head),
+      .empty(queue_empty),
+      .count(unused_queue_count)
+  );
+
+  // Halves leave the encoder in beat order a fixed time after their beat, so a count of
+  // those not yet sent tells whether the head sector is complete, counting the half that
+  // arrives in this cycle.
+  assign halves_needed = queue_head.pair ? PACK_COUNT_W'(2) : PACK_COUNT_W'(1);
+  assign encoded_now   = encoded + PACK_COUNT_W'(enc_pipe[BFP_ENC_LAT-1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enc_pipe <= '0;
+      encoded  <= '0;
+    end else begin
+      enc_pipe <= {enc_pipe[BFP_ENC_LAT-2:0], pack_fire};
+      encoded  <= encoded_now - (pack_issue ? halves_needed : '0);
+    end
+  end
 
   assign evt_decerr = local_fire && head.map.decerr;
   assign evt_slverr = evt_ack || (local_fire && !head.map.decerr);
@@ -274,18 +431,38 @@ module glg_port_wr
     cand.internal = 1'b0;
     cand.port = PORT_W'(PORT);
     cand.tag = slot;
-    cand.kind = head.meta.atomic ? REQ_ATOMIC : REQ_WRITE;
-    cand.amo = head.meta.atomic ? head.meta.amo : AMO_NONE;
-    cand.amo_dword = head.meta.atomic && head.meta.dword;
-    cand.dram = head.map.dram;
-    cand.alloc = head.meta.alloc;
     cand.accel = accel;
-    cand.part = head.map.part;
-    cand.quad = head.map.quad;
-    cand.row = head.map.row;
-    cand.dsec = head.map.dsec;
-    cand.strb = head.meta.atomic ? amo_lanes : w_strb;
+    if (!queue_empty) begin
+      cand.kind  = REQ_WRITE;
+      cand.amo   = AMO_NONE;
+      cand.dram  = 1'b1;
+      cand.alloc = queue_head.alloc;
+      cand.part  = queue_head.part;
+      cand.dsec  = queue_head.dsec;
+      cand.strb  = queue_head.pair ? '1 : queue_head.half ? HALF_HIGH : HALF_LOW;
+    end else begin
+      cand.kind = head.meta.atomic ? REQ_ATOMIC : REQ_WRITE;
+      cand.amo = head.meta.atomic ? head.meta.amo : AMO_NONE;
+      cand.amo_dword = head.meta.atomic && head.meta.dword;
+      cand.dram = head.map.dram;
+      cand.alloc = head.meta.alloc;
+      cand.part = head.map.part;
+      cand.quad = head.map.quad;
+      cand.row = head.map.row;
+      cand.dsec = head.map.dsec;
+      cand.strb = head.meta.atomic ? amo_lanes : w_strb;
+    end
   end
+
+  assign cand_comp   = !queue_empty;
+  assign cand_pair   = queue_head.pair;
+  assign cand_half   = queue_head.half;
+
+  // what a slot records of its sector
+  assign issue_burst = queue_empty ? head.meta.burst : queue_head.burst;
+  assign issue_epoch = queue_empty ? head.meta.epoch : queue_head.epoch;
+  assign issue_addr  = queue_empty ? head.meta.addr : queue_head.addr;
+  assign issue_pair  = !queue_empty && queue_head.pair;
 
   glg_port_freelist #(
       .N(SLOTS)
@@ -310,7 +487,7 @@ module glg_port_wr
       .clk(clk),
       .wr_en(issue),
       .wr_addr(slot),
-      .wr_data(head.meta.addr),
+      .wr_data(issue_addr),
       .rd_en(rsp_valid),
       .rd_addr(rsp.tag),
       .rd_data(ack_addr)
@@ -326,9 +503,13 @@ module glg_port_wr
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      slot_burst[slot] <= head.meta.burst;
+      slot_burst[slot] <= issue_burst;
     end
   end
+
+  // A compressed sector counts against its burst from the moment its first beat is taken,
+  // so that the burst cannot complete while that beat waits for a partner or the encoder.
+  assign add_valid = plain_issue || (pack_fire && !partner);
 
   // burst completion, counts and flags set up when the burst is allocated
   always_ff @(posedge clk) begin
@@ -336,7 +517,7 @@ module glg_port_wr
       pending <= '0;
     end else begin
       for (int unsigned i = 0; i < BURSTS; i++) begin
-        pending[i] <= pending[i] + PENDING_W'(issue && head.meta.burst == BURST_W'(i))
+        pending[i] <= pending[i] + PENDING_W'(add_valid && head.meta.burst == BURST_W'(i))
             - PENDING_W'(rsp_valid && rsp_burst == BURST_W'(i));
       end
       if (load_fire) begin
@@ -345,9 +526,13 @@ module glg_port_wr
     end
   end
 
+  // an atomic answered by the port returns zero on BUSER
   always_ff @(posedge clk) begin
     if (load_fire) begin
       is_atomic[order_alloc_idx] <= load_atomic && !load_bad;
+    end
+    if (local_fire) begin
+      is_atomic[head.meta.burst] <= 1'b0;
     end
   end
 
@@ -379,12 +564,14 @@ module glg_port_wr
     end
   end
 
-  // frame parity of every slot sent to a partition
+  // frame parity of every slot sent to a partition, and whether it carries a pair
   logic [SLOTS-1:0] slot_parity;
+  logic [SLOTS-1:0] slot_pair;
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      slot_parity[slot] <= head.meta.epoch;
+      slot_parity[slot] <= issue_epoch;
+      slot_pair[slot]   <= issue_pair;
     end
   end
 
@@ -392,6 +579,8 @@ module glg_port_wr
   assign done_local_parity = head.meta.epoch;
   assign done_rsp = rsp_valid;
   assign done_rsp_parity = slot_parity[rsp.tag];
+  assign done_pair = rsp_valid && slot_pair[rsp.tag];
+  assign done_pair_parity = slot_parity[rsp.tag];
 
   always_comb begin
     for (int unsigned i = 0; i < BURSTS; i++) begin
@@ -451,6 +640,7 @@ module glg_port_wr
     end
   end
 
-  assign idle = !gen_valid && mapq_drained && order_idle && slots_all_free && !s1_valid && !bvalid;
+  assign idle = !gen_valid && mapq_drained && pack_idle && order_idle && slots_all_free &&
+      !s1_valid && !bvalid;
 
 endmodule

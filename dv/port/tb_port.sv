@@ -13,6 +13,17 @@ module tb_port
     input logic cfg_frame_parity,
     input logic [NUM_PARTS-1:0][4:0] cfg_split,
 
+    // cube layout of every partition, as far as a dram cube needs it
+    input logic [3:0] cfg_cube_bins_log2,
+    input logic [3:0] cfg_cube_chirps_log2,
+    input logic [8:0] cfg_cube_chans,
+    input logic cfg_cube_elem8,
+    input logic cfg_cube_compress,
+    input logic [ADDR_W-1:DRAM_TILE_LOG2] cfg_cube_dram_base,
+    input logic [2:0] cfg_cube_tile_r_log2,
+    input logic [2:0] cfg_cube_tile_c_log2,
+    input logic [2:0] cfg_cube_tile_v_log2,
+
     // axi4 subordinate
     input logic s_axi_awvalid,
     output logic s_axi_awready,
@@ -119,11 +130,20 @@ module tb_port
   event_t evt;
   part_cfg_t [NUM_PARTS-1:0] part;
 
-  // modes: scratchpad split only, cube layouts left at zero
+  // modes: scratchpad split and one dram cube layout for every partition
   always_comb begin
     for (int k = 0; k < NUM_PARTS; k++) begin
       part[k] = '0;
       part[k].split = cfg_split[k];
+      part[k].cube.bins_log2 = cfg_cube_bins_log2;
+      part[k].cube.chirps_log2 = cfg_cube_chirps_log2;
+      part[k].cube.chans = cfg_cube_chans;
+      part[k].cube.elem8 = cfg_cube_elem8;
+      part[k].cube.compress = cfg_cube_compress;
+      part[k].cube.dram_base = cfg_cube_dram_base;
+      part[k].cube.tile_r_log2 = cfg_cube_tile_r_log2;
+      part[k].cube.tile_c_log2 = cfg_cube_tile_c_log2;
+      part[k].cube.tile_v_log2 = cfg_cube_tile_v_log2;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.port[p].reserved = (p == PORT) && cfg_reserved;
