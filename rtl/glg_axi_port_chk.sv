@@ -499,7 +499,7 @@ bind glg_axi_port glg_axi_port_chk #(
     .pack_push(u_be.pack_push),
     .pack_full(!u_be.pack_room),
     .enc_valid(u_be.enc_valid),
-    .enc_due(u_be.u_wr.enc_pipe[BFP_ENC_LAT-1]),
+    .enc_due(u_be.u_wr.enc_pipe[glg_pkg::BFP_ENC_LAT-1]),
     .be_done(be_done),
     .be_done_parity(be_done_parity),
     .inflight(inflight),

@@ -455,8 +455,8 @@ module glg_port_wr
   end
 
   assign cand_comp   = !queue_empty;
-  assign cand_pair   = queue_head.pair;
-  assign cand_half   = queue_head.half;
+  assign cand_pair   = issue_pair;
+  assign cand_half   = !queue_empty && queue_head.half;
 
   // what a slot records of its sector
   assign issue_burst = queue_empty ? head.meta.burst : queue_head.burst;

@@ -85,6 +85,7 @@ class CompWriteBench(PortBench):
         self.w_cur = None
         self.valid_gap = 0.0
         self.ready_gap = 0.0
+        self.w_gate = False
 
     def reset_state(self):
         super().reset_state()
@@ -130,6 +131,24 @@ class CompWriteBench(PortBench):
         dut.s_axi_rready.value = 1
         cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
         cocotb.start_soon(self.monitor())
+
+    async def reset(self, cycles=5, init_delay=10):
+        # valids drop in the cycle that reset is asserted, never before it
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        dut.init_done.value = 0
+        self.aw_queue.clear()
+        self.w_queue.clear()
+        self.aw_cur = None
+        self.w_cur = None
+        dut.s_axi_awvalid.value = 0
+        dut.s_axi_wvalid.value = 0
+        await ClockCycles(dut.clk, cycles)
+        dut.rst_n.value = 1
+        self.reset_state()
+        await ClockCycles(dut.clk, init_delay)
+        dut.init_done.value = 1
 
     # location of a beat, from the address map and tile layout of the specification
     def locate(self, addr):
@@ -207,7 +226,8 @@ class CompWriteBench(PortBench):
             dut.s_axi_awburst.value = aw["burst"]
             dut.s_axi_awcache.value = aw["cache"]
             dut.s_axi_awuser.value = aw["user"]
-        if self.w_cur is None and self.w_queue and rng.random() >= self.valid_gap:
+        if self.w_cur is None and self.w_queue and not self.w_gate and \
+                rng.random() >= self.valid_gap:
             self.w_cur = self.w_queue.popleft()
         w = self.w_cur
         dut.s_axi_wvalid.value = int(w is not None)
@@ -219,14 +239,15 @@ class CompWriteBench(PortBench):
 
     # monitors, sampled at each rising edge before anything is driven
     def sample(self):
+        # a handshake in the cycle that the bench dropped its queues for a reset is not counted
         dut = self.dut
-        if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
+        if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value) and self.aw_cur:
             burst = WriteBurst(self.aw_cur, self)
             self.aw_cur = None
             self.b_by_id.setdefault(burst.id, deque()).append(burst)
             for i in range(burst.len + 1):
                 self.aw_pending.append((burst, i))
-        if int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value):
+        if int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value) and self.w_cur:
             data, strb, _ = self.w_cur
             self.w_cur = None
             self.w_cycles.append(self.cycle)
@@ -602,17 +623,23 @@ async def test_comp_latency(dut):
     cases = [("uncompressed", 0x1000, 1), ("single", bench.cube_addr(ORDER_CHIRP, 0, 0, 0), 1),
              ("pair", bench.cube_addr(ORDER_RANGE, 2, 0, 0), 2),
              ("single after a non-partner", bench.cube_addr(ORDER_CHIRP, 0, 8, 0), 2)]
-    latency = {}
-    for name, addr, beats in cases:
-        start = len(bench.requests)
-        await bench.write(addr, beats, awid=1).wait()
-        await bench.drain()
-        reqs = bench.requests[start:]
-        latency[name] = [req.cycle - req.burst.w_cycles[req.beats[-1]] for req in reqs]
-    dut._log.info("W handshake to sector request, in cycles: %s", latency)
-    base = latency["uncompressed"][0]
-    for name, values in latency.items():
-        assert max(values) - base <= 3, f"{name}: {values} against {base} uncompressed"
+    for late_w in (False, True):
+        latency = {}
+        for name, addr, beats in cases:
+            start = len(bench.requests)
+            bench.w_gate = late_w
+            event = bench.write(addr, beats, awid=1)
+            await ClockCycles(dut.clk, 20)
+            bench.w_gate = False
+            await event.wait()
+            await bench.drain()
+            reqs = bench.requests[start:]
+            latency[name] = [req.cycle - req.burst.w_cycles[req.beats[-1]] for req in reqs]
+        dut._log.info("W handshake to sector request, in cycles, W %s: %s",
+                      "after the address decode" if late_w else "with its address", latency)
+        base = latency["uncompressed"][0]
+        for name, values in latency.items():
+            assert max(values) - base <= 3, f"{name}: {values} against {base} uncompressed"
     del lay
     bench.finish()
 
@@ -653,4 +680,28 @@ async def test_comp_random_mix(dut):
     dut._log.info("%d pairs, %d singles, %d uncompressed sectors", bench.pairs, bench.singles,
                   bench.plain)
     assert bench.pairs > 50 and bench.singles > 50 and bench.plain > 50
+    bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_comp_reset_mid_traffic(dut):
+    """Reset with pairs, open beats and encoded halves in flight, then a compressed write in
+    the first cycle allowed after reset."""
+    bench = await setup(dut, 30, layout_for("2x4x8", False), max_delay=30)
+    bench.valid_gap = 0.1
+    rng = bench.rng
+    lay = bench.layout
+    for n in range(20):
+        addr = bench.cube_addr(rng.choice((ORDER_RANGE, ORDER_CHANNEL)),
+                               rng.randrange(lay.range_sectors), rng.randrange(lay.chirps),
+                               rng.randrange(lay.chans))
+        bench.write(addr, rng.choice((3, 8, 16)), awid=n % 4)
+    await ClockCycles(dut.clk, 120)
+    assert bench.req_count[REQ_WRITE] > 0, "no traffic before the reset"
+    await bench.reset(init_delay=1)
+    bench.valid_gap = 0.0
+    events = [bench.write(bench.cube_addr(ORDER_RANGE, 4, 1, 1), 3, awid=1)]
+    await wait_all(events)
+    await bench.drain()
+    assert bench.pairs == 1 and bench.singles == 1 and bench.b_count == 1
     bench.finish()
