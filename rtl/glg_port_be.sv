@@ -91,8 +91,9 @@ module glg_port_be
   localparam int W_COUNT_W = $clog2(W_DEPTH + 1);
   localparam logic [W_PTR_W-1:0] W_LAST = W_PTR_W'(W_DEPTH - 1);
 
-  // An encoded half is held from its beat's W handshake until its sector leaves, seven
-  // cycles for a pair at three encoder stages, so eight halves keep one a cycle moving.
+  // An encoded half is held from its beat entering the encoder until its sector leaves, six
+  // cycles for the first half of a pair at three encoder stages, so eight halves leave room
+  // to keep one a cycle moving.
   localparam int PACK_DEPTH = 8;
   localparam int PACK_PTR_W = $clog2(PACK_DEPTH);
   localparam int PACK_COUNT_W = $clog2(PACK_DEPTH + 1);
