@@ -34,6 +34,7 @@ UNITS = {
         (r"glg_cube_map\.sv", "route/cube_map"),
     ],
     "port": [(r"glg_axi_port\.sv", "port"), (r"glg_port_\w+\.sv", "port")],
+    "bfp": [(r"glg_bfp_\w+\.sv", "bfp")],
     "cache": [
         (r"glg_cache(_\w+)?\.sv", "cache"),
         (r"glg_tag(_\w+)?\.sv", "cache"),
@@ -48,6 +49,7 @@ BENCH_TESTS = {
     "rsv": "test_rsv",
     "bank": "test_bank",
     "port": "test_port",
+    "bfp": "test_bfp",
     "cache": "test_cache",
     "route/xbar": "test_xbar",
     "route/slot_sched": "test_slot_sched",
@@ -288,10 +290,12 @@ def sites(code, operator, file_text):
     return [site for site in found if code[site[0]:site[1]] != site[2]]
 
 
-def candidates(rtl_dir, units):
+def candidates(rtl_dir, units, files=None):
     rows = []
     for path in sorted(rtl_dir.glob("glg_*.sv")):
         if EXCLUDED.search(path.name):
+            continue
+        if files and path.name not in files:
             continue
         unit, bench = unit_of(path.name)
         if unit is None or unit not in units:
@@ -432,8 +436,8 @@ def builds(rtl_dir, file, line, new_text, work):
     return True
 
 
-def bench_tests(root, bench):
-    module = BENCH_TESTS[bench]
+def bench_tests(root, bench, modules=None):
+    module = (modules or {}).get(bench, BENCH_TESTS[bench])
     path = root / "dv" / bench / f"{module}.py"
     if not path.exists():
         return None
@@ -470,6 +474,9 @@ def main():
     parser.add_argument("--units", nargs="+", default=sorted(UNITS))
     parser.add_argument("--root", type=Path, default=ROOT)
     parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--files", nargs="+", help="draw only from these rtl file names")
+    parser.add_argument("--module", nargs="+", default=[], metavar="BENCH=MODULE",
+                        help="run a bench's rows against another test module of it")
     parser.add_argument("--list", action="store_true", help="list candidate lines and stop")
     args = parser.parse_args()
 
@@ -478,11 +485,12 @@ def main():
     taken = {(row["file"], row["old"]) for row in existing}
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
 
-    rows = [row for row in candidates(rtl_dir, set(args.units))]
+    modules = dict(item.split("=", 1) for item in args.module)
+    rows = [row for row in candidates(rtl_dir, set(args.units), args.files)]
     runnable = {}
     for row in rows:
         if row["bench"] not in runnable:
-            runnable[row["bench"]] = bench_tests(args.root, row["bench"])
+            runnable[row["bench"]] = bench_tests(args.root, row["bench"], modules)
     rows = [row for row in rows if runnable[row["bench"]]]
     rows = [row for row in rows if (row["file"], row["old"]) not in taken]
 
