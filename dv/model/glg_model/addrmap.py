@@ -1,4 +1,4 @@
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 from .cube import DEFAULT_SKEW, CubeLayout
 from .params import (
@@ -34,6 +34,9 @@ class Target:
     quad: int = 0
     dsec: int = 0
     window: str = ""
+    comp: bool = False
+    half: int = 0
+    elem8: bool = False
 
     @property
     def key(self):
@@ -97,7 +100,11 @@ class AddressMap:
             if coords is None:
                 return DECODE_ERROR
             if dram:
-                return self.dram_linear(cube.dram_linear(*coords), window="dram_cube")
+                target = self.dram_linear(cube.dram_linear(*coords), window="dram_cube")
+                if target.ok and cube.compress:
+                    target = replace(target, comp=True, half=cube.dram_half(*coords),
+                                     elem8=cube.elem8)
+                return target
             mapped = cube.sram_map(*coords, skew=self.skew)
             if mapped is None:
                 return DECODE_ERROR

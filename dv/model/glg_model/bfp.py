@@ -41,6 +41,26 @@ def from_components(values, elem8):
     return bytes(out)
 
 
+def from_elements(elements, elem8):
+    """A 32-byte block of complex elements given as (I, Q) pairs, eight of 4 bytes or
+    four of 8 bytes."""
+    return from_components([x for element in elements for x in element], elem8)
+
+
+def to_beat(block):
+    """A 32-byte block as the 256-bit data of one beat."""
+    return int.from_bytes(block, "little")
+
+
+def from_beat(data):
+    return data.to_bytes(SECTOR_BYTES, "little")
+
+
+def roundtrip(block, elem8):
+    """The block a compressed cube returns after block was written."""
+    return decode(encode(block, elem8), elem8)
+
+
 def signed_width(x):
     """Smallest two's complement width that holds x (1 for 0 and -1)."""
     if x < 0:

@@ -3,8 +3,20 @@ from .cache import LINE_MISS, READ, SECTOR_MISS, UNCACHED, WRITE, Mode, Partitio
 from .params import LINE_SECTORS, SECTOR_BYTES
 
 GRANULES = SECTOR_BYTES // 4
+HALVES = 2
+HALF_BYTES = SECTOR_BYTES // HALVES
 FULL_STRB = (1 << SECTOR_BYTES) - 1
+HALF_STRB = (1 << HALF_BYTES) - 1
 SECTOR_MASK = (1 << 8 * SECTOR_BYTES) - 1
+
+
+def half_granules(half):
+    return 0xF << (4 * half)
+
+
+def poisoned_halves(gmask):
+    """Halves holding any poisoned granule, bit h for half h."""
+    return sum(1 << h for h in range(HALVES) if gmask & half_granules(h))
 
 
 def granule_mask_bits(gmask):
@@ -53,6 +65,8 @@ class Request:
         self.alloc = alloc
         self.accel = accel
         self.expected = None
+        # poison flag of each half in the read response, set by apply()
+        self.poison_halves = 0
 
     def key(self):
         return ("r" if self.kind == READ else "w", self.port, self.tag)
@@ -75,8 +89,10 @@ class SectorData:
 
 def apply(sector, req):
     """Performs req on sector in place and returns the expected response:
-    ("r", data, poison) for a read, ("w", error, old value) otherwise."""
+    ("r", data, poison) for a read, ("w", error, old value) otherwise. A read also
+    sets req.poison_halves."""
     if req.kind == READ:
+        req.poison_halves = poisoned_halves(sector.poison)
         if sector.poison:
             return ("r", sector.data & ~granule_mask_bits(sector.poison) & SECTOR_MASK, True)
         return ("r", sector.data, False)
@@ -105,34 +121,51 @@ def apply(sector, req):
 
 
 class DramImage:
-    """Sector contents as the DRAM device of one channel holds them."""
+    """Sector contents as the DRAM device of one channel holds them. Poison and read
+    error are kept per 16-byte half, as masks with bit h for half h."""
 
     def __init__(self):
         self.data = {}
         self.poison = {}
         self.error = {}
 
+    def rerr(self, dsec):
+        """Read error flag of each half."""
+        return int(self.poison.get(dsec, 0)) | int(self.error.get(dsec, 0))
+
     def bad(self, dsec):
-        return self.poison.get(dsec, False) or self.error.get(dsec, False)
+        return self.rerr(dsec) != 0
 
     def contents(self, dsec):
         """(data, read error) as the device returns them; the data is kept under an error."""
         return self.data.get(dsec, 0), self.bad(dsec)
 
     def read(self, dsec):
-        if self.bad(dsec):
-            return SectorData(0, (1 << GRANULES) - 1)
-        return SectorData(self.data.get(dsec, 0), 0)
+        """The sector a fill gets: each half with a read error is poisoned and zero."""
+        rerr = self.rerr(dsec)
+        data, poison = self.data.get(dsec, 0), 0
+        for h in range(HALVES):
+            if rerr >> h & 1:
+                data &= ~(strb_bits(HALF_STRB) << (8 * HALF_BYTES * h))
+                poison |= half_granules(h)
+        return SectorData(data, poison)
 
     def write(self, dsec, data, strb, poison):
+        """A write whose mask covers a whole half sets that half's poison to bit h of
+        poison and clears its read error. Part of a half keeps both and ORs the bit in."""
         bits = strb_bits(strb)
         self.data[dsec] = (self.data.get(dsec, 0) & ~bits) | (data & bits)
-        if strb == FULL_STRB:
-            self.poison[dsec] = poison
-            self.error[dsec] = False
-        else:
-            # the bytes left in place keep the sector's poison and read error
-            self.poison[dsec] = poison or self.poison.get(dsec, False)
+        kept, error = int(self.poison.get(dsec, 0)), int(self.error.get(dsec, 0))
+        for h in range(HALVES):
+            mask = strb >> (HALF_BYTES * h) & HALF_STRB
+            bit = 1 << h
+            if mask == HALF_STRB:
+                kept = (kept & ~bit) | (int(poison) & bit)
+                error &= ~bit
+            elif mask:
+                kept |= int(poison) & bit
+        self.poison[dsec] = kept
+        self.error[dsec] = error
 
 
 class CachedPartition:
@@ -202,7 +235,7 @@ class CachedPartition:
     def _write_back(self, dsecs, line):
         for dsec in dsecs:
             sector = self.mem[dsec]
-            self.dram.write(dsec, sector.data, FULL_STRB, sector.poison != 0)
+            self.dram.write(dsec, sector.data, FULL_STRB, poisoned_halves(sector.poison))
         if line is not None:
             for s in range(LINE_SECTORS):
                 self.mem.pop(line * LINE_SECTORS + s, None)
@@ -222,11 +255,11 @@ class CachedPartition:
         if req.kind == READ:
             return apply(self.dram.read(dsec), req)
         if req.kind == WRITE:
-            self.dram.write(dsec, req.data, req.strb, False)
+            self.dram.write(dsec, req.data, req.strb, 0)
             return ("w", False, 0)
         sector = self.dram.read(dsec)
         result = apply(sector, req)
-        self.dram.write(dsec, sector.data, FULL_STRB, sector.poison != 0)
+        self.dram.write(dsec, sector.data, FULL_STRB, poisoned_halves(sector.poison))
         return result
 
     def cached_dirty(self, dsec):

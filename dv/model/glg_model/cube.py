@@ -44,6 +44,7 @@ class CubeLayout:
     tile_r_log2: int = 3
     tile_c_log2: int = 3
     tile_v_log2: int = 0
+    compress: bool = False
 
     @property
     def range_sectors(self):
@@ -97,7 +98,8 @@ class CubeLayout:
         n = (cc * self.vn + vv) * self.rn + rr
         return self.base_row + (n >> 2), skew_quad(n, rr, cc, vv, skew)
 
-    def dram_linear(self, r, c, v):
+    def tile_offset(self, r, c, v):
+        """(tile T, offset u in the tile) of a DRAM cube sector."""
         tr, tc, tv = self.tile_r_log2, self.tile_c_log2, self.tile_v_log2
         rt = self.range_sectors >> tr
         vt = -(-self.chans // (1 << tv))
@@ -105,5 +107,19 @@ class CubeLayout:
         cu = c & ((1 << tc) - 1)
         vu = v & ((1 << tv) - 1)
         ru = r & ((1 << tr) - 1)
-        u = (((cu << tv) + vu) << tr) + ru
+        return tile, (((cu << tv) + vu) << tr) + ru
+
+    def dram_linear(self, r, c, v):
+        """DRAM linear address of the sector holding (r, c, v), uncompressed or not."""
+        tile, u = self.tile_offset(r, c, v)
+        if self.compress:
+            return self.dram_base + tile * 1024 + (u >> 1) * 32
         return self.dram_base + tile * 2048 + u * 32
+
+    def dram_half(self, r, c, v):
+        """Half of its DRAM sector that a compressed block fills."""
+        return self.tile_offset(r, c, v)[1] & 1
+
+    @property
+    def elem8(self):
+        return self.elem == 8

@@ -1,7 +1,9 @@
 from collections import Counter
 from dataclasses import dataclass, replace
+from typing import NamedTuple
 
 from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode, Target
+from . import bfp
 from .atomics import amo_compute, amo_malformed
 from .cache import ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, Mode, PartitionCache, cache_ways
 from .cube import DEFAULT_SKEW
@@ -9,7 +11,24 @@ from .params import SECTOR_BYTES, SECTOR_LOG2
 from .regs import beat_bytes, strobe_bytes
 
 GRANULES = SECTOR_BYTES // 4
+HALVES = 2
+HALF_BYTES = SECTOR_BYTES // HALVES
+HALF_GRANULES = GRANULES // HALVES
+FULL_STRB = (1 << SECTOR_BYTES) - 1
 FIXED, INCR, WRAP = 0, 1, 2
+
+
+def half_granules(half):
+    return ((1 << HALF_GRANULES) - 1) << (HALF_GRANULES * half)
+
+
+def half_strb(half):
+    return ((1 << HALF_BYTES) - 1) << (HALF_BYTES * half)
+
+
+def poisoned_halves(granules):
+    """Halves holding any poisoned granule, bit h for half h."""
+    return sum(1 << h for h in range(HALVES) if granules & half_granules(h))
 
 
 @dataclass
@@ -81,13 +100,36 @@ class ReadResult:
 
 
 class DramSector:
+    """A sector as the DRAM device holds it: poison and injected read error are
+    two-bit masks, bit h for half h."""
+
     __slots__ = ("data", "poison", "error", "known")
 
     def __init__(self):
         self.data = bytearray(SECTOR_BYTES)
-        self.poison = False
-        self.error = False
+        self.poison = 0
+        self.error = 0
         self.known = True
+
+    @property
+    def rerr(self):
+        """Read error flag of each half."""
+        return self.poison | self.error
+
+    def write(self, raw, strb, poison=0):
+        """A write through the pins. A half written whole takes the write's poison bit
+        and loses its read error, a half written in part keeps both and ORs the bit in."""
+        for j in range(SECTOR_BYTES):
+            if strb >> j & 1:
+                self.data[j] = raw[j]
+        for h in range(HALVES):
+            mask = strb >> (HALF_BYTES * h) & ((1 << HALF_BYTES) - 1)
+            bit = 1 << h
+            if mask == (1 << HALF_BYTES) - 1:
+                self.poison = (self.poison & ~bit) | (poison & bit)
+                self.error &= ~bit
+            elif mask:
+                self.poison |= poison & bit
 
 
 class GlgModel:
@@ -246,32 +288,37 @@ class GlgModel:
     def _write_back(self, part, dsec):
         s = self.sector(("dram", part, dsec))
         d = self.dram_sector(part, dsec)
-        d.data[:] = s.data
-        d.poison = s.poison != 0
-        d.error = False
+        d.write(s.data, FULL_STRB, poisoned_halves(s.poison))
         d.known = s.known
         self.dram_writes[(part, dsec)] += 1
 
-    def dram_backdoor(self, part, dsec, op, data=0, poison=0):
-        """DRAM model backdoor: 1 writes the sector, 2 sets a read error, 3 clears it."""
+    def dram_backdoor(self, part, dsec, op, data=0, poison=0, halves=0b11):
+        """DRAM model backdoor: 1 writes the sector with a poison flag per half (bit h for
+        half h) and clears its read errors, 2 sets a read error on each half selected by
+        halves, 3 clears them."""
         d = self.dram_sector(part, dsec)
         if op == 1:
             d.data[:] = data.to_bytes(SECTOR_BYTES, "little")
-            d.poison = bool(poison)
-            d.error = False
+            d.poison = poison & 0b11
+            d.error = 0
             d.known = True
-        elif op in (2, 3):
-            d.error = op == 2
-        if op == 1 and not self.caches[part].resident(dsec):
+        elif op == 2:
+            d.error |= halves & 0b11
+        elif op == 3:
+            d.error &= ~halves & 0b11
+        if op in (1, 2, 3) and not self.caches[part].resident(dsec):
             self.mem[("dram", part, dsec)] = self._fetch_quiet(d)
 
     def _fetch_quiet(self, d):
+        """The sector a fill or an uncached read gets: the granules of each half with a read
+        error are poisoned and zero, the other half keeps its data."""
         s = Sector()
         s.known = d.known
-        if d.poison or d.error:
-            s.poison = (1 << GRANULES) - 1
-        else:
-            s.data[:] = d.data
+        for h in range(HALVES):
+            if d.rerr >> h & 1:
+                s.poison |= half_granules(h)
+            else:
+                s.data[HALF_BYTES * h:HALF_BYTES * (h + 1)] = d.data[HALF_BYTES * h:HALF_BYTES * (h + 1)]
         return s
 
     def _lookup(self, port, target, kind, alloc):
@@ -304,10 +351,10 @@ class GlgModel:
     def decode(self, port, addr, modes=None):
         target = self.amap.decode(addr, modes or self.modes)
         if target.ok and self.reserved[port] and target.dram:
-            return Target(SLVERR, dram=True, part=target.part, dsec=target.dsec, window=target.window)
+            return replace(target, resp=SLVERR)
         way = target.row // self.build.sets
         if target.ok and not target.dram and self.handover_ways[target.part] >> way & 1:
-            return Target(SLVERR, part=target.part, row=target.row, quad=target.quad, window=target.window)
+            return replace(target, resp=SLVERR)
         return target
 
     # best-effort and reserved accesses, one beat each
@@ -337,35 +384,57 @@ class GlgModel:
         target = self.decode(port, addr, modes)
         if not target.ok:
             return ReadResult(target.resp, None, False, target)
+        s, uncached = self._read_sector(port, target, alloc)
+        return self._read_result(target, s, uncached)
+
+    def _read_sector(self, port, target, alloc):
+        """One sector read: (sector as read, whether it came from DRAM past the cache)."""
         s = None
         if target.dram:
             _, s = self._dram_access(port, target, READ, alloc)
-        if s is None:
-            s = self.sector(target.key)
-            self._ecc_access(target, False)
+        if s is not None:
+            return s, True
+        s = self.sector(target.key)
+        self._ecc_access(target, False)
+        return s, False
+
+    def _read_result(self, target, s, uncached=False):
+        if target.comp:
+            h = target.half
+            if s.poison & half_granules(h):
+                return ReadResult(SLVERR, 0, True, target)
+            if not s.known:
+                return ReadResult(OKAY, None, False, target)
+            block = bfp.decode(bytes(s.data[HALF_BYTES * h:HALF_BYTES * (h + 1)]), target.elem8)
+            return ReadResult(OKAY, int.from_bytes(block, "little"), False, target)
         if s.poison:
-            return ReadResult(SLVERR, None, True, target)
+            # an uncached read returns the data of a half without read error
+            data = s.value() if uncached and s.known else None
+            return ReadResult(SLVERR, data, True, target)
         return ReadResult(OKAY, s.value() if s.known else None, False, target)
 
     def _write(self, port, addr, data, strb, modes, alloc):
         target = self.decode(port, addr, modes)
         if not target.ok:
             return target.resp
+        if target.comp:
+            if strb != FULL_STRB:
+                return SLVERR
+            return self._write_sector(port, target, encode_half(data, target), half_strb(target.half), alloc)
+        return self._write_sector(port, target, data, strb, alloc)
+
+    def _write_sector(self, port, target, data, strb, alloc):
         raw = data.to_bytes(SECTOR_BYTES, "little")
         if target.dram:
             result, _ = self._dram_access(port, target, WRITE, alloc)
             if result.dram_write:
+                # acknowledged when the DRAM scheduler takes it, so a masked write over
+                # poison gets OKAY and leaves the half it covers in part poisoned
                 d = self.dram_sector(target.part, target.dsec)
-                for j in strb_to_bytes(strb):
-                    d.data[j] = raw[j]
+                d.write(raw, strb)
                 self.dram_writes[(target.part, target.dsec)] += 1
-                if strb == (1 << SECTOR_BYTES) - 1:
-                    d.poison = d.error = False
-                elif d.poison or d.error:
-                    # a masked write keeps the sector's poison and is acknowledged
-                    # when the DRAM scheduler takes it
-                    self.mem[target.key] = self._fetch_quiet(d)
-                    return OKAY
+                self.mem[target.key] = self._fetch_quiet(d)
+                return OKAY
         s = self.sector(target.key)
         resp = OKAY
         # a best-effort write covering part of a granule reads the row first
@@ -396,7 +465,7 @@ class GlgModel:
         target = self.decode(port, addr, modes)
         if target.resp == DECERR:
             return DECERR, None
-        if self.reserved[port] or not target.ok or amo_malformed(op, length, size, addr):
+        if self.reserved[port] or not target.ok or target.comp or amo_malformed(op, length, size, addr):
             return SLVERR, None
         result = None
         if target.dram:
@@ -425,6 +494,88 @@ class GlgModel:
         s.data[offset : offset + nbytes] = new.to_bytes(nbytes, "little")
         return OKAY, old
 
+    # bursts
+    def sector_groups(self, addr, length, size, burst, write, modes=None, strbs=None, port=None):
+        """The sector requests a burst becomes at the port, in request order. Beats of a
+        compressed cube pair as the port pairs them. A group with resp set is answered by
+        the port itself and sends nothing."""
+        beats = burst_beats(addr, length, size, burst)
+        if strbs is None:
+            strbs = [beat.lanes for beat in beats]
+        targets = []
+        for beat in beats:
+            target = self.amap.decode(beat.addr, modes or self.modes)
+            if target.ok and target.dram and port is not None and self.reserved[port]:
+                target = replace(target, resp=SLVERR)
+            targets.append(target)
+
+        def full(k):
+            return min(size, SECTOR_LOG2) == SECTOR_LOG2 and strbs[k] == FULL_STRB
+
+        def local(k):
+            if not targets[k].ok:
+                return targets[k].resp
+            if write and targets[k].comp and not full(k):
+                return SLVERR
+            return None
+
+        groups = []
+        k = 0
+        while k < len(beats):
+            first = targets[k]
+            if k + 1 < len(beats):
+                second = targets[k + 1]
+                pair = (first.ok and second.ok and first.comp and second.comp
+                        and first.key == second.key and first.half != second.half
+                        and (not write or (full(k) and full(k + 1))))
+                if pair:
+                    groups.append(SectorGroup((k, k + 1), first, (first, second), None))
+                    k += 2
+                    continue
+            groups.append(SectorGroup((k,), first, (first,), local(k)))
+            k += 1
+        return groups
+
+    def read_burst(self, port, addr, length, size, burst, modes=None, alloc=False):
+        """One ReadResult per beat. A compressed pair is one sector read that serves both."""
+        beats = burst_beats(addr, length, size, burst)
+        results = [None] * len(beats)
+        for group in self.sector_groups(addr, length, size, burst, False, modes, port=port):
+            if group.resp is not None:
+                results[group.beats[0]] = ReadResult(group.resp, None, False, group.target)
+            elif len(group.beats) == 2:
+                s, uncached = self._read_sector(port, group.target, alloc)
+                for k, target in zip(group.beats, group.targets):
+                    results[k] = self._read_result(target, s, uncached)
+            else:
+                k = group.beats[0]
+                results[k] = self._read(port, beats[k].addr, modes, alloc)
+            self._settle()
+        return results
+
+    def write_burst(self, port, addr, length, size, burst, beats_data, strbs, modes=None, alloc=False):
+        """Response of each beat (merge_bresp gives BRESP). A compressed pair is one
+        full-sector write of both encoded blocks."""
+        beats = burst_beats(addr, length, size, burst)
+        if strbs is None:
+            strbs = [beat.lanes for beat in beats]
+        resps = [None] * len(beats)
+        for group in self.sector_groups(addr, length, size, burst, True, modes, strbs, port=port):
+            if group.resp is not None:
+                resps[group.beats[0]] = group.resp
+            elif len(group.beats) == 2:
+                data = 0
+                for k, target in zip(group.beats, group.targets):
+                    data |= encode_half(beats_data[k], target)
+                resp = self._write_sector(port, group.target, data, FULL_STRB, alloc)
+                for k in group.beats:
+                    resps[k] = resp
+            else:
+                k = group.beats[0]
+                resps[k] = self._write(port, beats[k].addr, beats_data[k], strbs[k], modes, alloc)
+            self._settle()
+        return resps
+
     # backdoor views for error injection
     def poison_granules(self, target, granules):
         self.sector(target.key).poison |= granules
@@ -434,6 +585,31 @@ class GlgModel:
         s.data[:] = value.to_bytes(SECTOR_BYTES, "little")
         s.known = True
         s.poison = 0
+
+
+class SectorGroup(NamedTuple):
+    """One sector request of a burst: its beat indices (one, or two for a compressed
+    pair), the target of its first beat and of each beat, and the response of a beat
+    that the port answers itself (None when the request is sent)."""
+
+    beats: tuple
+    target: Target
+    targets: tuple
+    resp: int | None
+
+    @property
+    def sent(self):
+        return self.resp is None
+
+    @property
+    def pair(self):
+        return len(self.beats) == 2
+
+
+def encode_half(data, target):
+    """A 256-bit beat compressed into the half of its DRAM sector."""
+    half = bfp.encode(data.to_bytes(SECTOR_BYTES, "little"), target.elem8)
+    return int.from_bytes(half, "little") << (8 * HALF_BYTES * target.half)
 
 
 def merge_bresp(resps):
