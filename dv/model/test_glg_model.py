@@ -680,3 +680,509 @@ def test_dram_masked_write_keeps_poison():
     assert image.contents(6) == (0xCD00, True)
     image.write(6, 0, FULL_STRB, False)
     assert image.contents(6) == (0, False)
+
+
+# compressed dram cubes
+
+def compressed_model(tiles=(3, 3, 0), elem=4, chans=2, bins=128, split=16, compress=True):
+    from glg_model.addrmap import PartitionMode
+    from glg_model.cube import CubeLayout
+    model = GlgModel(REDUCED)
+    tr, tc, tv = tiles
+    cube = CubeLayout(bins=bins, chirps=64, chans=chans, elem=elem, vn=1, dram_base=0x8000,
+                      tile_r_log2=tr, tile_c_log2=tc, tile_v_log2=tv, compress=compress)
+    for part in range(REDUCED.parts):
+        mode = PartitionMode(split=split, cube=cube, cpu_mask=0xFFFF if split < 16 else 0x00FF,
+                             acc_mask=0)
+        model.apply_mode(part, mode)
+    return model
+
+
+def cube_addr(model, order, r, c, v, part=0):
+    return cube_addr_of(model.modes[part].cube, order, r, c, v, part)
+
+
+def cube_addr_of(cube, order, r, c, v, part=0):
+    from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE
+    return DRAM_CUBE_BASE + (4 * part + order) * CUBE_WINDOW + cube.encode(order, r, c, v)
+
+
+def random_block(rng, elem8):
+    from glg_model import bfp
+    width = 32 if elem8 else 16
+    count = 8 if elem8 else 16
+    # blocks of every exponent, some at the component limits
+    top = rng.randint(1, width)
+    values = [rng.randint(-(1 << (top - 1)), (1 << (top - 1)) - 1) for _ in range(count)]
+    if rng.random() < 0.2:
+        values[rng.randrange(count)] = rng.choice([(1 << (width - 1)) - 1, -(1 << (width - 1))])
+    return bfp.to_beat(bfp.from_components(values, elem8))
+
+
+def within_bound(written, read, elem8):
+    """Every component of read within the specified error of written, computed here."""
+    from glg_model import bfp
+    mantissa = 15 if elem8 else 7
+    a = bfp.components(bfp.from_beat(written), elem8)
+    b = bfp.components(bfp.from_beat(read), elem8)
+    width = max((x if x >= 0 else ~x).bit_length() + 1 for x in a)
+    e = max(0, width - mantissa)
+    for x, y in zip(a, b):
+        top = (1 << (mantissa - 1)) - 1
+        saturated = e > 0 and (x >> e) + (x >> (e - 1) & 1) > top
+        bound = 0 if e == 0 else (1 << e if saturated else 1 << (e - 1))
+        if abs(x - y) > bound:
+            return False
+    return True
+
+
+SHAPES = [(3, 3, 0), (0, 3, 3), (2, 2, 2), (1, 2, 3), (0, 0, 6), (6, 0, 0), (0, 6, 0), (3, 1, 2)]
+
+
+def test_compressed_address_of_every_tile_shape():
+    from dataclasses import replace
+    from glg_model import AddressMap, PartitionMode
+    from glg_model.cube import CubeLayout
+    amap = AddressMap(REDUCED)
+    for tiles in SHAPES:
+        for elem in (4, 8):
+            tr, tc, tv = tiles
+            plain = CubeLayout(bins=512, chirps=64, chans=64, elem=elem, dram_base=0x4000,
+                               tile_r_log2=tr, tile_c_log2=tc, tile_v_log2=tv)
+            packed = replace(plain, compress=True)
+            modes = [PartitionMode(cube=packed)] * 2
+            for r, c, v in [(0, 0, 0), (1, 0, 0), (5, 9, 3), (63, 63, 63), (17, 40, 62), (2, 1, 33)]:
+                r %= packed.range_sectors
+                # the compressed sector sits at half the uncompressed offset from the base
+                offset = plain.dram_linear(r, c, v) - plain.dram_base
+                want = amap.dram_linear(packed.dram_base + (offset >> 6 << 5))
+                got = amap.decode(cube_addr_of(packed, 2, r, c, v), modes)
+                assert (got.part, got.dsec, got.comp, got.half, got.elem8) == \
+                    (want.part, want.dsec, True, offset >> 5 & 1, elem == 8), (tiles, elem, r, c, v)
+                assert amap.decode(cube_addr_of(plain, 2, r, c, v), [PartitionMode(cube=plain)] * 2).comp is False
+
+
+def test_compressed_address_examples():
+    from glg_model.cube import CubeLayout
+    # 8 x 8 x 1 tiles of a 16 x 64 x 2 cube: tile of (r 13, c 10, v 1) is (1 x 2 + 1) x 2 + 1 = 7,
+    # offset (2 x 1 + 0) x 8 + 5 = 21, so sector 10 of the tile's half row, half 1
+    cube = CubeLayout(chans=2, dram_base=0x10000, compress=True)
+    assert cube.dram_linear(13, 10, 1) == 0x10000 + 7 * 1024 + 10 * 32
+    assert cube.dram_half(13, 10, 1) == 1
+    # 1 x 8 x 8 tiles: channel is the innermost axis with an extent above one
+    cube = CubeLayout(chans=16, tile_r_log2=0, tile_c_log2=3, tile_v_log2=3, compress=True)
+    assert cube.dram_linear(0, 0, 6) == cube.dram_linear(0, 0, 7) == 3 * 32
+    assert (cube.dram_half(0, 0, 6), cube.dram_half(0, 0, 7)) == (0, 1)
+    # 1 x 64 x 1 tiles: chirp is the only axis left
+    cube = CubeLayout(tile_r_log2=0, tile_c_log2=6, tile_v_log2=0, compress=True)
+    assert cube.dram_linear(3, 4, 0) == cube.dram_linear(3, 5, 0) == 3 * 1024 + 2 * 32
+
+
+def test_compressed_tiles_share_rows_and_neighbours_share_sectors():
+    from glg_model.cube import CubeLayout
+    for tiles in SHAPES:
+        tr, tc, tv = tiles
+        cube = CubeLayout(bins=512, chirps=64, chans=64, tile_r_log2=tr, tile_c_log2=tc,
+                          tile_v_log2=tv, dram_base=0x20000, compress=True)
+        rows = {}
+        sectors = {}
+        for r in range(0, cube.range_sectors, max(1, cube.range_sectors // 16)):
+            for c in range(0, 64, 3):
+                for v in range(0, 64, 5):
+                    tile, u = cube.tile_offset(r, c, v)
+                    addr = cube.dram_linear(r, c, v)
+                    rows.setdefault((addr - cube.dram_base) >> 11, set()).add(tile)
+                    sectors.setdefault(addr, set()).add((cube.dram_half(r, c, v), r, c, v))
+        for row, found in rows.items():
+            assert found <= {2 * row, 2 * row + 1}, (tiles, row, found)
+        # the innermost axis with an extent above one: range, then channel, then chirp
+        axis = 0 if tr else (2 if tv else 1)
+        for addr, blocks in sectors.items():
+            assert len({half for half, *_ in blocks}) == len(blocks)
+        r, c, v = 0, 0, 0
+        step = [0, 0, 0]
+        step[axis] = 1
+        first = cube.dram_linear(r, c, v), cube.dram_half(r, c, v)
+        second = cube.dram_linear(*step), cube.dram_half(*step)
+        assert first[0] == second[0] and (first[1], second[1]) == (0, 1), tiles
+
+
+def groups_of(model, addr, length, size, burst, write=False, strbs=None):
+    return [(g.beats, g.sent) for g in model.sector_groups(addr, length, size, burst, write, strbs=strbs)]
+
+
+def test_pairs_incr_wrap_fixed():
+    from glg_model import FIXED, INCR, WRAP
+    model = compressed_model()
+    at = cube_addr(model, 0, 0, 3, 1)
+    # range-major beats with 8 x 8 x 1 tiles: sectors r and r + 1 pair from even r
+    assert groups_of(model, at, 3, 5, INCR) == [((0, 1), True), ((2, 3), True)]
+    assert groups_of(model, at + 32, 3, 5, INCR) == [((0,), True), ((1, 2), True), ((3,), True)]
+    # r = 2, 3, 0, 1 pairs, r = 1, 2, 3, 0 pairs only its middle
+    assert groups_of(model, at + 64, 3, 5, WRAP) == [((0, 1), True), ((2, 3), True)]
+    assert groups_of(model, at + 32, 3, 5, WRAP) == [((0,), True), ((1, 2), True), ((3,), True)]
+    assert groups_of(model, at, 3, 5, FIXED) == [((0,), True), ((1,), True), ((2,), True), ((3,), True)]
+    # the tile ends at r = 8, and a pair needs neighbours in one tile
+    assert groups_of(model, at + 7 * 32, 1, 5, INCR) == [((0,), True), ((1,), True)]
+    # chirp-major beats step across the tile's inner axis, so nothing pairs
+    chirp = cube_addr(model, 1, 0, 0, 0)
+    assert groups_of(model, chirp, 3, 5, INCR) == [((k,), True) for k in range(4)]
+
+
+def test_pairs_narrow_and_refused_beats():
+    from glg_model import INCR
+    from glg_model.addrmap import DECERR, SLVERR
+    model = compressed_model()
+    at = cube_addr(model, 0, 0, 0, 0)
+    # 16-byte reads: two beats per block, so a pair joins the second beat of one block
+    # with the first of the next
+    assert groups_of(model, at, 3, 4, INCR) == [((0,), True), ((1, 2), True), ((3,), True)]
+    # narrow writes are refused at the port and never pair
+    groups = model.sector_groups(at, 3, 4, INCR, True)
+    assert [(g.beats, g.resp) for g in groups] == [((k,), SLVERR) for k in range(4)]
+    # a beat with part of its strobes is refused, and its neighbour stays single
+    full = (1 << 32) - 1
+    groups = model.sector_groups(at, 3, 5, INCR, True, strbs=[full, full, full >> 1, full])
+    assert [(g.beats, g.resp) for g in groups] == [((0, 1), None), ((2,), SLVERR), ((3,), None)]
+    # three channels in a four-channel field: channel 3 is DECERR
+    model = compressed_model(tiles=(0, 3, 3), chans=3)
+    at = cube_addr(model, 2, 0, 0, 0)
+    groups = model.sector_groups(at, 3, 5, INCR, False)
+    assert [(g.beats, g.resp) for g in groups] == [((0, 1), None), ((2,), None), ((3,), DECERR)]
+
+
+def test_compressed_cube_reads_back_in_every_order():
+    import random
+    from glg_model import FIXED, INCR, WRAP, bfp, burst_beats
+    from glg_model.addrmap import OKAY
+    rng = random.Random(5)
+    for elem, tiles, split, alloc in [(4, (3, 3, 0), 16, False), (8, (0, 3, 3), 8, True),
+                                      (4, (2, 2, 2), 8, True), (8, (1, 2, 3), 16, False)]:
+        elem8 = elem == 8
+        model = compressed_model(tiles=tiles, elem=elem, chans=8, split=split)
+        cube = model.modes[0].cube
+        R, C, V = cube.range_sectors, 8, 8
+        written = {}
+        # write a corner of the cube range-major in bursts of 1 to 16 beats from any sector
+        coords = [(r, c, v) for c in range(C) for v in range(V) for r in range(R)]
+        n = 0
+        while n < len(coords):
+            length = min(rng.randint(1, 16), len(coords) - n)
+            r, c, v = coords[n]
+            if r + length > R:
+                length = R - r
+            data = [random_block(rng, elem8) for _ in range(length)]
+            resps = model.write_burst(0, cube_addr(model, 0, r, c, v), length - 1, 5, INCR, data,
+                                      None, alloc=alloc)
+            assert resps == [OKAY] * length
+            for k in range(length):
+                written[coords[n + k]] = data[k]
+            n += length
+        # read it back in each order window, with every burst type and narrow beats
+        for order in range(3):
+            for _ in range(60):
+                r, c, v = rng.randrange(R), rng.randrange(C), rng.randrange(V)
+                size = rng.choice([5, 5, 4, 2])
+                burst = rng.choice([INCR, INCR, WRAP, FIXED])
+                length = rng.choice([1, 3, 7]) if burst == WRAP else rng.randint(0, 7)
+                at = cube_addr(model, order, r, c, v) + rng.randrange(0, 32, 1 << size)
+                results = model.read_burst(1, at, length, size, burst, alloc=alloc)
+                for beat, result in zip(burst_beats(at, length, size, burst), results):
+                    offset = (beat.addr - cube_addr(model, order, 0, 0, 0)) & ((1 << 30) - 1)
+                    key = cube.decode(order, offset)
+                    if key not in written:
+                        assert result.resp != OKAY or result.data == 0
+                        continue
+                    want = bfp.to_beat(bfp.roundtrip(bfp.from_beat(written[key]), elem8))
+                    assert result.resp == OKAY and result.data == want, (order, key)
+                    assert within_bound(written[key], result.data, elem8)
+        # the walk writes the cached halves back, and the DRAM image holds the encoded blocks
+        model.frame_start(0, 16, 0, 0)
+        model.frame_start(1, 16, 0, 0)
+        for key, data in list(written.items())[::7]:
+            target = model.amap.decode(cube_addr(model, 0, *key), model.modes)
+            raw = bytes(model.dram_sector(target.part, target.dsec).data)
+            assert raw[16 * target.half:16 * target.half + 16] == bfp.encode(bfp.from_beat(data), elem8)
+
+
+def linear_of(model, r, c, v):
+    return model.modes[0].cube.dram_linear(r, c, v)
+
+
+def write_pair_and_single(model, alloc):
+    """Blocks at r = 0 and 1 (one sector) of chirp 5, channel 1, written as one pair."""
+    import random
+    from glg_model import INCR
+    rng = random.Random(7)
+    data = [random_block(rng, False) for _ in range(2)]
+    at = cube_addr(model, 0, 0, 5, 1)
+    assert model.write_burst(0, at, 1, 5, INCR, data, None, alloc=alloc) == [0, 0]
+    return at, data
+
+
+def expect_blocks(model, at, data, poisoned, alloc):
+    """Both blocks read single and as a pair: the poisoned halves SLVERR with zero data."""
+    from glg_model import INCR, bfp
+    from glg_model.addrmap import OKAY, SLVERR
+    singles = [model.read_burst(1, at + 32 * h, 0, 5, INCR, alloc=alloc)[0] for h in range(2)]
+    pair = model.read_burst(1, at, 1, 5, INCR, alloc=alloc)
+    for results in (singles, pair):
+        for h, result in enumerate(results):
+            if poisoned >> h & 1:
+                assert (result.resp, result.poison, result.data) == (SLVERR, True, 0)
+            else:
+                want = bfp.to_beat(bfp.roundtrip(bfp.from_beat(data[h]), False))
+                assert (result.resp, result.poison, result.data) == (OKAY, False, want)
+
+
+def test_poisoned_half_keeps_other_block_across_eviction():
+    from glg_model.addrmap import SLVERR
+    model = compressed_model(split=8)
+    at, data = write_pair_and_single(model, alloc=True)
+    target = model.amap.decode(at, model.modes)
+    assert model.caches[target.part].dirty(target.dsec)
+    # a double-bit error in granule 5 (half 1) of the cached sector
+    model.poison_granules(target, 1 << 5)
+    expect_blocks(model, at, data, 0b10, alloc=True)
+    # an uncompressed read of the sector sees the poison of either half
+    linear = model.amap.decode(linear_of(model, 0, 5, 1), model.modes)
+    assert (linear.part, linear.dsec) == (target.part, target.dsec)
+    assert model.read(1, linear_of(model, 0, 5, 1)).resp == SLVERR
+    model.frame_start(target.part, 16, 0, 0)
+    assert model.dram_sector(target.part, target.dsec).poison == 0b10
+    expect_blocks(model, at, data, 0b10, alloc=False)
+    model.frame_start(target.part, 8, 0xFF00, 0)
+    expect_blocks(model, at, data, 0b10, alloc=True)
+
+
+def test_rewritten_half_clears_its_poison():
+    import random
+    from glg_model import INCR, bfp
+    from glg_model.addrmap import OKAY, SLVERR
+    rng = random.Random(9)
+    for alloc in (False, True):
+        model = compressed_model(split=8)
+        at, data = write_pair_and_single(model, alloc=False)
+        target = model.amap.decode(at, model.modes)
+        # both halves poisoned in DRAM, then a read error on half 0 too
+        model.dram_backdoor(target.part, target.dsec, 1, data=0, poison=0b11)
+        model.dram_backdoor(target.part, target.dsec, 2, halves=0b01)
+        expect_blocks(model, at, data, 0b11, alloc=False)
+        # chirp-major writes of 8 x 8 x 1 tiles never pair, so each block is a 16-byte write
+        fresh = random_block(rng, False)
+        chirp = cube_addr(model, 1, 0, 5, 1)
+        groups = model.sector_groups(chirp, 1, 5, INCR, True)
+        assert [g.beats for g in groups] == [(0,), (1,)]
+        assert model.write_burst(0, chirp, 0, 5, INCR, [fresh], None, alloc=alloc) == [OKAY]
+        data[0] = fresh
+        expect_blocks(model, at, data, 0b10, alloc=alloc)
+        model.frame_start(target.part, 16, 0, 0)
+        d = model.dram_sector(target.part, target.dsec)
+        assert (d.poison, d.error) == (0b10, 0)
+        assert bytes(d.data[:16]) == bfp.encode(bfp.from_beat(fresh), False)
+        expect_blocks(model, at, data, 0b10, alloc=False)
+        # rewriting half 1 alone clears the rest
+        fresh = random_block(rng, False)
+        assert model.write_burst(0, at + 32, 0, 5, INCR, [fresh], None, alloc=alloc) == [OKAY]
+        data[1] = fresh
+        expect_blocks(model, at, data, 0, alloc=alloc)
+        assert model.read(1, linear_of(model, 0, 5, 1)).resp == OKAY
+
+
+def test_paired_sweeps_cost_one_lookup_per_two_sectors():
+    import random
+    from glg_model import INCR
+    rng = random.Random(11)
+    for alloc, split in ((False, 16), (True, 8), (False, 8)):
+        model = compressed_model(split=split, chans=1)
+        at = cube_addr(model, 0, 0, 0, 0)
+        # 8 x 8 x 1 tiles: a range-major sweep of one tile is 4 bursts of 16 beats
+        for burst in range(4):
+            data = [random_block(rng, False) for _ in range(16)]
+            model.write_burst(0, at + 512 * burst, 15, 5, INCR, data, None, alloc=alloc)
+        # one DRAM access per sector: a write-allocate fill, or the paired write itself
+        assert len(model.lookups) == 32
+        accesses = model.dram_fetches + model.dram_writes
+        assert len(accesses) == 32 and set(accesses.values()) == {1}
+        assert sum(model.dram_writes.values()) == (0 if alloc else 32)
+        del model.lookups[:]
+        model.dram_fetches.clear()
+        for burst in range(4):
+            model.read_burst(1, at + 512 * burst, 15, 5, INCR, alloc=alloc)
+        assert len(model.lookups) == 32
+        assert sum(model.dram_fetches.values()) == (0 if alloc else 32)
+        assert max(model.dram_fetches.values(), default=0) <= 1
+        # chirp-major over the same tile pairs nothing, one lookup per sector
+        del model.lookups[:]
+        model.read_burst(1, cube_addr(model, 1, 0, 0, 0), 7, 5, INCR, alloc=alloc)
+        assert len(model.lookups) == 8
+
+
+def test_uncached_read_with_one_half_in_error():
+    from glg_model.addrmap import SLVERR
+    model = compressed_model()
+    at, data = write_pair_and_single(model, alloc=False)
+    target = model.amap.decode(at, model.modes)
+    raw = int.from_bytes(model.dram_sector(target.part, target.dsec).data, "little")
+    model.dram_backdoor(target.part, target.dsec, 2, halves=0b01)
+    # the uncompressed view returns SLVERR with half 0 zero and half 1 as held
+    linear = model.read(1, linear_of(model, 0, 5, 1))
+    assert (linear.resp, linear.poison, linear.data) == (SLVERR, True, raw >> 128 << 128)
+    expect_blocks(model, at, data, 0b01, alloc=False)
+    model.dram_backdoor(target.part, target.dsec, 3, halves=0b01)
+    expect_blocks(model, at, data, 0, alloc=False)
+    assert model.read(1, linear_of(model, 0, 5, 1)).data == raw
+
+
+def test_exponent_field_above_emax_reads_as_emax():
+    from glg_model import INCR, bfp
+    from glg_model.addrmap import OKAY
+    for elem8, field, emax, mantissa in ((False, 12, 9, 7), (False, 15, 9, 7), (True, 31, 17, 15),
+                                         (True, 18, 17, 15)):
+        model = compressed_model(elem=8 if elem8 else 4)
+        at = cube_addr(model, 0, 0, 0, 0)
+        exp_bits = 5 if elem8 else 4
+        count = 8 if elem8 else 16
+        width = 32 if elem8 else 16
+        # mantissa j is j - 3, so both signs, with the unused top bits set
+        half = field
+        for j in range(count):
+            half |= ((j - 3) & ((1 << mantissa) - 1)) << (exp_bits + mantissa * j)
+        half |= ((1 << 128) - 1) >> (exp_bits + mantissa * count) << (exp_bits + mantissa * count)
+        # written through DRAM linear, where the bytes are not compressed
+        assert model.write(0, 0x8000, half | half << 128, (1 << 32) - 1) == OKAY
+        want = 0
+        for j in range(count):
+            want |= ((j - 3) << emax & ((1 << width) - 1)) << (width * j)
+        results = model.read_burst(1, at, 1, 5, INCR)
+        assert [(r.resp, r.data) for r in results] == [(OKAY, want)] * 2, (elem8, field)
+        assert bfp.decode(half.to_bytes(16, "little"), elem8) == want.to_bytes(32, "little")
+
+
+def test_top_exponent_saturates_without_wrapping():
+    from glg_model import bfp
+    # 32767 rounds up to a mantissa of 64, saturated to 63, and returns 32256
+    block = bfp.from_components([32767, -32768, 1, -1] + [0] * 12, False)
+    half = int.from_bytes(bfp.encode(block, False), "little")
+    assert half & 0xF == 9
+    assert half >> 4 & 0x7F == 63 and half >> 11 & 0x7F == 64
+    assert bfp.components(bfp.roundtrip(block, False), False)[:4] == [32256, -32768, 0, 0]
+    assert bfp.error_bounds(block, False)[:2] == [512, 256]
+    top = (1 << 31) - 1
+    block = bfp.from_components([top, -(1 << 31), 65536, -65537] + [0] * 4, True)
+    half = int.from_bytes(bfp.encode(block, True), "little")
+    assert half & 0x1F == 17
+    assert half >> 5 & 0x7FFF == 16383
+    assert bfp.components(bfp.roundtrip(block, True), True)[:4] == [16383 << 17, -(1 << 31), 1 << 17, -(1 << 17)]
+    # the largest value that rounds up without carrying out of the mantissa
+    block = bfp.from_components([32767 - 256, -32768] + [0] * 14, False)
+    assert bfp.components(bfp.roundtrip(block, False), False)[0] == 63 << 9
+
+
+def test_half_layout_bits():
+    from glg_model import bfp
+    # e = 0: component 0 is 1 at bits 10:4, component 15 is -1 at bits 115:109
+    block = bfp.from_components([1] + [0] * 14 + [-1], False)
+    assert int.from_bytes(bfp.encode(block, False), "little") == 1 << 4 | 0x7F << 109
+    # 8-byte elements: e = 2 for a 17-bit value, mantissa (x >>> 2) + x[1]
+    block = bfp.from_components([65535, 0, 0, 0, 0, 0, 0, -6], True)
+    bits = int.from_bytes(bfp.encode(block, True), "little")
+    assert bits & 0x1F == 2
+    assert bits >> 5 & 0x7FFF == 16384 - 1
+    assert bits >> (5 + 15 * 7) & 0x7FFF == (-1) & 0x7FFF
+    assert bits >> 125 == 0
+
+
+def test_dram_half_poison_rule():
+    from glg_model.model import DramSector
+    d = DramSector()
+    raw = bytes(range(32))
+    d.write(raw, (1 << 32) - 1, 0b10)
+    assert d.poison == 0b10
+    # part of half 1 keeps its flag, all of half 0 takes the write's bit
+    d.write(raw, 0x00FF_FFFF, 0b01)
+    assert d.poison == 0b11
+    d.write(raw, 0x0000_FFFF, 0)
+    assert d.poison == 0b10
+    d.error = 0b11
+    d.write(raw, 0xFFFF_0000, 0)
+    assert (d.poison, d.error, d.rerr) == (0, 0b01, 0b01)
+    d.write(raw, 0x0000_0001, 0)
+    assert d.rerr == 0b01
+    # a write covering none of a half leaves it
+    d.write(raw, 0x0001_0000, 0b01)
+    assert d.rerr == 0b01
+
+
+def test_dram_image_fill_poisons_only_halves_in_error():
+    from glg_model.cache_data import FULL_STRB, DramImage
+    image = DramImage()
+    data = int.from_bytes(bytes(range(1, 33)), "little")
+    image.write(3, data, FULL_STRB, 0b10)
+    fill = image.read(3)
+    assert (fill.poison, fill.data) == (0xF0, data & ((1 << 128) - 1))
+    image.error[3] = 0b01
+    assert image.read(3).poison == 0xFF
+    image.write(3, 0, 0x0000_FFFF, 0)
+    assert (image.read(3).poison, image.rerr(3)) == (0xF0, 0b10)
+
+
+def test_compressed_misuse_writes_nothing():
+    import random
+    from glg_model import INCR
+    from glg_model.addrmap import OKAY, SLVERR
+    rng = random.Random(17)
+    model = compressed_model(split=8)
+    at, data = write_pair_and_single(model, alloc=True)
+    lookups = len(model.lookups)
+    junk = [random_block(rng, False) for _ in range(4)]
+    full = (1 << 32) - 1
+    # narrow beats and partial strobes are refused without a request
+    assert model.write_burst(0, at, 3, 4, INCR, junk, None) == [SLVERR] * 4
+    assert model.write_burst(0, at, 1, 5, INCR, junk[:2], [full, full ^ 1]) == [OKAY, SLVERR]
+    assert len(model.lookups) == lookups + 1
+    data[0] = junk[0]
+    expect_blocks(model, at, data, 0, alloc=True)
+    # an atomic to a compressed cube is malformed
+    assert model.atomic(0, at, 1, 0, 2, 5) == (SLVERR, None)
+    assert model.write(0, at, junk[3], full >> 16) == SLVERR
+    expect_blocks(model, at, data, 0, alloc=True)
+    assert len(model.lookups) == lookups + 1 + 6
+
+
+def test_uncompressed_bursts_match_beat_calls():
+    import random
+    from glg_model import FIXED, INCR, WRAP, burst_beats
+    from glg_model.params import SCRATCH_BASE, SRAM_CUBE_BASE
+    rng = random.Random(19)
+    models = [compressed_model(split=8, compress=False) for _ in range(2)]
+    for model in models:
+        model.accel[1] = True
+    for step in range(300):
+        base = rng.choice([0, 0x1000, SCRATCH_BASE, SRAM_CUBE_BASE, cube_addr(models[0], 0, 0, 0, 0),
+                           cube_addr(models[0], 1, 0, 0, 0)])
+        addr = base + rng.randrange(0, 0x4000)
+        size = rng.choice([5, 5, 4, 3, 2, 0])
+        burst = rng.choice([INCR, WRAP, FIXED])
+        length = rng.choice([1, 3, 7, 15]) if burst == WRAP else rng.randint(0, 15)
+        if burst == WRAP:
+            addr &= ~((1 << size) - 1)
+        port, alloc = rng.randrange(2), rng.random() < 0.5
+        beats = burst_beats(addr, length, size, burst)
+        if rng.random() < 0.5:
+            data = [rng.getrandbits(256) for _ in beats]
+            strbs = [b.lanes & rng.getrandbits(32) if rng.random() < 0.2 else b.lanes for b in beats]
+            got = models[0].write_burst(port, addr, length, size, burst, data, strbs, alloc=alloc)
+            want = [models[1].write(port, b.addr, data[k], strbs[k], alloc=alloc) for k, b in enumerate(beats)]
+        else:
+            got = models[0].read_burst(port, addr, length, size, burst, alloc=alloc)
+            want = [models[1].read(port, b.addr, alloc=alloc) for b in beats]
+        assert got == want, (step, hex(addr), length, size, burst)
+        if step == 150:
+            target = models[0].amap.decode(addr, models[0].modes)
+            if target.dram:
+                for model in models:
+                    model.dram_backdoor(target.part, target.dsec, 2, halves=0b10)
+    assert [(lk.dsec, lk.outcome, lk.way) for lk in models[0].lookups] == \
+        [(lk.dsec, lk.outcome, lk.way) for lk in models[1].lookups]
+    assert models[0].dram_writes == models[1].dram_writes

@@ -16,6 +16,9 @@ module tb_cube_map
     output logic out_valid,
     output logic out_decerr,
     output logic out_dram,
+    output logic out_comp,
+    output logic out_half,
+    output logic out_elem8,
     output logic [PART_W-1:0] out_part,
     output logic [QUAD_W-1:0] out_quad,
     output logic [ROW_W-1:0] out_row,
@@ -52,6 +55,9 @@ module tb_cube_map
 
   assign out_decerr = out.decerr;
   assign out_dram = out.dram;
+  assign out_comp = out.comp;
+  assign out_half = out.half;
+  assign out_elem8 = out.elem8;
   assign out_part = out.part;
   assign out_quad = out.quad;
   assign out_row = out.row;

@@ -34,7 +34,7 @@ class Decoder:
             channel ^= x & ((1 << c) - 1)
             x >>= c
         dsec = ((chunk >> c) << 6) | ((addr >> 5) & 63)
-        return ("dram", channel, dsec)
+        return ("dram", channel, dsec, 0, 0, 0)
 
     def coords(self, cube, order, offset):
         R = (1 << cube["bins_log2"]) * (8 if cube["elem8"] else 4) // 32
@@ -101,10 +101,17 @@ class Decoder:
             vt = -(-cube["chans"] // (1 << tv))
             tile = ((c >> tc) * vt + (v >> tv)) * rt + (r >> tr)
             u = (((c % (1 << tc)) * (1 << tv) + v % (1 << tv)) * (1 << tr)) + r % (1 << tr)
-            dram_addr = (cube["dram_base"] << 11) + tile * 2048 + u * 32
+            if cube["compress"]:
+                # a compressed block is one half of a sector, two tiles to a 2 KiB row
+                dram_addr = (cube["dram_base"] << 11) + tile * 1024 + (u >> 1) * 32
+            else:
+                dram_addr = (cube["dram_base"] << 11) + tile * 2048 + u * 32
             if dram_addr >= 1 << b.dram_linear_log2:
                 return ("decerr",)
-            return self.linear(dram_addr)
+            target = self.linear(dram_addr)
+            if cube["compress"]:
+                return target[:3] + (1, u & 1, cube["elem8"])
+            return target
         return ("decerr",)
 
 
@@ -140,6 +147,7 @@ def random_cube(rng, b, split):
         "chirps_log2": chirps_log2,
         "chans": chans,
         "elem8": elem8,
+        "compress": rng.randint(0, 1),
         "blk_r0": r0,
         "blk_rn_log2": rn_log2,
         "blk_c0": c0,
@@ -215,7 +223,7 @@ class Bench:
         self.rng = random.Random(seed)
         self.model = Decoder(self.b)
         self.pending = deque()
-        self.checked = {"decerr": 0, "sram": 0, "dram": 0}
+        self.checked = {"decerr": 0, "sram": 0, "dram": 0, "compressed": 0}
         self.errors = 0
         assert int(dut.num_parts.value) == self.b.parts
         assert int(dut.row_w.value) == self.b.row_w
@@ -246,6 +254,7 @@ class Bench:
         if ok and kind == "sram":
             ok = (
                 int(dut.out_dram.value) == 0
+                and int(dut.out_comp.value) == 0
                 and int(dut.out_part.value) == want[1]
                 and int(dut.out_quad.value) == want[2]
                 and int(dut.out_row.value) == want[3]
@@ -255,11 +264,17 @@ class Bench:
                 int(dut.out_dram.value) == 1
                 and int(dut.out_part.value) == want[1]
                 and int(dut.out_dsec.value) == want[2]
+                and int(dut.out_comp.value) == want[3]
             )
+            # half and element size only mean something for a compressed block
+            if ok and want[3]:
+                ok = int(dut.out_half.value) == want[4] and int(dut.out_elem8.value) == want[5]
+                self.checked["compressed"] += 1
         if not ok:
             self.errors += 1
             got = (got_decerr, int(dut.out_dram.value), int(dut.out_part.value),
-                   int(dut.out_quad.value), int(dut.out_row.value), int(dut.out_dsec.value))
+                   int(dut.out_quad.value), int(dut.out_row.value), int(dut.out_dsec.value),
+                   int(dut.out_comp.value), int(dut.out_half.value), int(dut.out_elem8.value))
             dut._log.error(f"addr {addr:#012x}: expected {want}, got {got}")
             assert self.errors < 10, "too many mismatches"
 
@@ -329,7 +344,16 @@ async def cube_sweeps(dut):
         (7, 6, 12, 0, (3, 1, 2)),
         (7, 6, 2, 1, (5, 0, 1)),
     ]
-    for bins_log2, chirps_log2, chans, elem8, (tr, tc, tv) in layouts:
+    layouts += [
+        (7, 6, 1, 0, (3, 3, 0), 1),
+        (7, 6, 4, 1, (2, 2, 2), 1),
+        (7, 6, 8, 0, (0, 3, 3), 1),
+        (7, 6, 3, 0, (1, 2, 3), 1),
+        (7, 6, 64, 0, (0, 0, 6), 1),
+        (8, 6, 2, 1, (6, 0, 0), 1),
+        (7, 6, 5, 1, (0, 6, 0), 1),
+    ]
+    for bins_log2, chirps_log2, chans, elem8, (tr, tc, tv), *compress in layouts:
         R = (1 << bins_log2) * (8 if elem8 else 4) // 32
         C = 1 << chirps_log2
         rn_log2 = min(log2_ceil(R), 8)
@@ -338,6 +362,7 @@ async def cube_sweeps(dut):
             "chirps_log2": chirps_log2,
             "chans": chans,
             "elem8": elem8,
+            "compress": compress[0] if compress else 0,
             "blk_r0": 0,
             "blk_v0": 0,
             "blk_rn_log2": rn_log2,
@@ -353,10 +378,13 @@ async def cube_sweeps(dut):
         modes = [{"split": 16, "cube": cube} for _ in range(b.parts)]
         bench.set_modes(modes, modes, 0)
         k = rng.randint(0, b.parts - 1)
-        for window in (SRAM_CUBE_BASE, DRAM_CUBE_BASE):
+        # a compressed layout changes only the DRAM window, swept over whole tiles
+        windows = (DRAM_CUBE_BASE,) if cube["compress"] else (SRAM_CUBE_BASE, DRAM_CUBE_BASE)
+        count = min(R * C * chans, 16384) if cube["compress"] else R * C * chans
+        for window in windows:
             for order in range(3):
                 base = window + (4 * k + order) * CUBE_WINDOW
-                for n in range(R * C * chans):
+                for n in range(count):
                     await bench.cycle(base + 32 * n)
     await bench.drain()
     dut._log.info(f"checked {bench.checked}")
