@@ -1125,6 +1125,9 @@ def test_dram_image_fill_poisons_only_halves_in_error():
     assert image.read(3).poison == 0xFF
     image.write(3, 0, 0x0000_FFFF, 0)
     assert (image.read(3).poison, image.rerr(3)) == (0xF0, 0b10)
+    # a bench with one flag per sector sets True, which covers both halves
+    image.error[4] = True
+    assert image.read(4).poison == 0xFF
 
 
 def test_compressed_misuse_writes_nothing():

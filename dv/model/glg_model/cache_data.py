@@ -14,6 +14,12 @@ def half_granules(half):
     return 0xF << (4 * half)
 
 
+def halves(flag):
+    """A per-half flag mask. A plain True, from a bench written for one flag per sector,
+    stands for both halves."""
+    return 0b11 if flag is True else int(flag) & 0b11
+
+
 def poisoned_halves(gmask):
     """Halves holding any poisoned granule, bit h for half h."""
     return sum(1 << h for h in range(HALVES) if gmask & half_granules(h))
@@ -131,7 +137,7 @@ class DramImage:
 
     def rerr(self, dsec):
         """Read error flag of each half."""
-        return int(self.poison.get(dsec, 0)) | int(self.error.get(dsec, 0))
+        return halves(self.poison.get(dsec, 0)) | halves(self.error.get(dsec, 0))
 
     def bad(self, dsec):
         return self.rerr(dsec) != 0
@@ -155,15 +161,16 @@ class DramImage:
         poison and clears its read error. Part of a half keeps both and ORs the bit in."""
         bits = strb_bits(strb)
         self.data[dsec] = (self.data.get(dsec, 0) & ~bits) | (data & bits)
-        kept, error = int(self.poison.get(dsec, 0)), int(self.error.get(dsec, 0))
+        kept, error = halves(self.poison.get(dsec, 0)), halves(self.error.get(dsec, 0))
+        poison = halves(poison)
         for h in range(HALVES):
             mask = strb >> (HALF_BYTES * h) & HALF_STRB
             bit = 1 << h
             if mask == HALF_STRB:
-                kept = (kept & ~bit) | (int(poison) & bit)
+                kept = (kept & ~bit) | (poison & bit)
                 error &= ~bit
             elif mask:
-                kept |= int(poison) & bit
+                kept |= poison & bit
         self.poison[dsec] = kept
         self.error[dsec] = error
 

@@ -26,6 +26,12 @@ def half_strb(half):
     return ((1 << HALF_BYTES) - 1) << (HALF_BYTES * half)
 
 
+def half_flags(flag):
+    """A per-half flag mask. A plain True, from a bench written for one flag per sector,
+    stands for both halves."""
+    return 0b11 if flag is True else int(flag) & 0b11
+
+
 def poisoned_halves(granules):
     """Halves holding any poisoned granule, bit h for half h."""
     return sum(1 << h for h in range(HALVES) if granules & half_granules(h))
@@ -138,7 +144,14 @@ class GlgModel:
     SRAM is held per partition by row and quadrant, DRAM space per channel by
     sector, each sector with a poison bit per 32-bit granule. For DRAM space
     the model keeps the value a read returns, the tags of every partition's
-    cache and the contents the DRAM device should hold.
+    cache and the contents the DRAM device should hold, with poison and read
+    error per 16-byte half.
+
+    read, write and atomic take one beat each and never pair. read_burst and
+    write_burst take a whole burst and group its beats into the sector requests
+    the port sends (sector_groups), so a compressed pair is one lookup. For
+    bursts that do not reach a compressed cube both give exactly the results of
+    the per-beat calls.
 
     Each access is taken as one tag lookup at the moment it is called, so the
     cache prediction is exact while a test issues DRAM-space accesses to one
@@ -299,13 +312,13 @@ class GlgModel:
         d = self.dram_sector(part, dsec)
         if op == 1:
             d.data[:] = data.to_bytes(SECTOR_BYTES, "little")
-            d.poison = poison & 0b11
+            d.poison = half_flags(poison)
             d.error = 0
             d.known = True
         elif op == 2:
-            d.error |= halves & 0b11
+            d.error |= half_flags(halves)
         elif op == 3:
-            d.error &= ~halves & 0b11
+            d.error &= ~half_flags(halves)
         if op in (1, 2, 3) and not self.caches[part].resident(dsec):
             self.mem[("dram", part, dsec)] = self._fetch_quiet(d)
 
