@@ -836,7 +836,7 @@ class GlgEnv:
                 continue
             data, poison, error = await self.dram_peek(chan, dsec)
             expect = int.from_bytes(d.data, "little")
-            if bool(poison) != d.poison or bool(error) != d.error or (not d.poison and data != expect):
+            if bool(poison) != bool(d.poison) or bool(error) != bool(d.error) or (not d.poison and data != expect):
                 wrong.append("channel %d sector 0x%x: data 0x%064x poison %d error %d, expected 0x%064x poison %d error %d"
                              % (chan, dsec, data, poison, error, expect, d.poison, d.error))
         if wrong:
