@@ -16,3 +16,4 @@ rtl/glg_tag_chk.sv
 rtl/glg_mshr_chk.sv
 rtl/glg_cache_chk.sv
 rtl/glg_port_order_chk.sv
+rtl/glg_bfp_enc_chk.sv

@@ -10,6 +10,8 @@ rtl/glg_dreq_if.sv
 rtl/glg_dram_if.sv
 rtl/glg_bank_if.sv
 rtl/glg_cfg_if.sv
+rtl/glg_bfp_enc.sv
+rtl/glg_bfp_dec.sv
 rtl/glg_cube_map.sv
 rtl/glg_rsv_pkg.sv
 rtl/glg_rsv_agu.sv
