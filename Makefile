@@ -29,7 +29,7 @@ lint:
 # top-level suites use one testbench and share one build, and their tests run
 # as parallel jobs.
 SIM_DIR = $(abspath $(BUILD))/sim
-UNIT_SUITES := bank dram regs port rsv cache sram_asap7
+UNIT_SUITES := bank dram regs port rsv cache bfp sram_asap7
 ROUTE_SUITES := $(foreach bench,cube_map slot_sched xbar,route_$(bench) route_$(bench)_full)
 TOP_SUITES := top top_rsv
 SUITES := $(UNIT_SUITES) $(ROUTE_SUITES) $(TOP_SUITES)
@@ -349,7 +349,7 @@ mutants: $(addprefix run-,$(MUTANT_SUITES))
 # testbenches are not design files.
 COV_DIR = $(abspath $(BUILD))/coverage
 COV_MIN ?= 90
-COV_SUITES = bank dram regs port rsv cache $(ROUTE_SUITES)
+COV_SUITES = bank dram regs port rsv cache bfp $(ROUTE_SUITES)
 
 .PHONY: coverage
 coverage: $(addprefix run-,$(COV_SUITES) $(TOP_SUITES))
