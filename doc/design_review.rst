@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows with W numbers were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows with C numbers come from a review of the plan for compressed DRAM cubes, held before their design work. Rows with W numbers were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -122,6 +122,36 @@ The architecture was reviewed before design work by reviewers who had only the r
      - serious
      - The scratchpad holds a block of the cube given by a start and an extent per axis. Coordinates are decoded relative to the block and only those outside it are DECERR.
      - ``dv/route/cube_map`` random_windows, cube_sweeps; ``dv/top_rsv`` sweep_four_ports (blocks of 192- and 256-channel cubes)
+   * - C1
+     - Scrub finds a double-bit error in half 1 of a cached compressed sector. With one poison flag per sector, a read of the clean block in half 0 gets SLVERR, and once the line is evicted the DRAM sector carries poison as a whole, so the clean block is lost for good.
+     - serious
+     - Poison moves per 16-byte half on the DRAM interface (two flags on write data and on the read error), in fills, write-backs and the partition's read response. A compressed beat looks only at its own half, and an uncompressed beat at both, as before.
+     - ``dv/top`` compressed_poison_half; ``dv/cache`` and ``dv/dram`` per-half poison tests; ``dv/model`` per-half poison tests
+   * - C2
+     - A poisoned compressed cube is rewritten in chirp-major bursts with 8 x 8 x 1 tiles, so no beats pair and each block reaches DRAM as a masked 16-byte write. A masked write keeps the sector's poison, so every later read fails although every block was rewritten, and whether it does depends on AxCACHE and queue timing.
+     - serious
+     - A DRAM write whose mask covers a whole half sets that half's poison flag to its own, and only a write covering part of a half keeps the flag.
+     - ``dv/top`` compressed_poison_half (single-beat rewrites, allocating and not); ``dv/dram`` per-half mask rules
+   * - C3
+     - A DMA reads a compressed cube range-major without allocating. If each beat issued its own sector read, both halves of a sector would miss, and a 16-beat burst would cost 16 DRAM reads and 16 tag lookups, so compression would save no DRAM traffic on reads.
+     - serious
+     - Read beats pair like write beats, and one sector read serves both beats of a pair.
+     - ``dv/top`` compressed_dram_traffic; ``dv/port`` compressed read pair tests
+   * - C4
+     - A half written through DRAM linear with an exponent field of 12 decodes to 19 bits, which a decoder truncates and a model may not.
+     - minor
+     - An exponent field above the largest legal value decodes as that value.
+     - ``dv/bfp`` test_decoder_fields_above_emax; ``dv/top`` compressed_raw_linear
+   * - C5
+     - The rounding add of 32767 + 256 wraps in a 16-bit adder, and the value decodes to -32768.
+     - minor
+     - The mantissa is (x >>> e) + x[e - 1], computed in M + 1 bits and saturated to the largest M-bit value, which cannot wrap and needs no full-width add.
+     - ``dv/bfp`` test_edge_blocks; ``dv/top`` compressed_error_bound
+   * - C6
+     - A pair returns one acknowledgement for two beats, and a refused beat gets no answer that the drain counts, so a hand-over drain that counts beats never ends.
+     - minor
+     - A pair counts as one sector request, whose response completes both beats, and a refused beat is complete when it is refused.
+     - ``dv/top`` compressed_handover; ``dv/port`` compressed in-flight tests
    * - W1
      - A non-allocating write to a line whose write-back entry has not yet queued the sector reaches DRAM first, and the older write-back then overwrites it.
      - serious

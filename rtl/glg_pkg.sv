@@ -70,11 +70,8 @@ package glg_pkg;
 
   // a compressed dram cube sector: one block in one 16-byte half of a dram sector
   localparam int HALVES = 2;
-  // the codec is not yet instantiated in either shipped build, so its widths are waived
-  /* verilator lint_off UNUSEDPARAM */
   localparam int HALF_W = DATA_W / HALVES;
   localparam int BFP_ENC_LAT = 2;
-  /* verilator lint_on UNUSEDPARAM */
 
   // dram channel
   localparam int DSEC_W = DRAM_CHAN_LOG2 - SECTOR_LOG2;
