@@ -234,7 +234,7 @@ module glg_bank_quad
     end else begin
       a_row <= cmd.row;
       a_data <= cmd.data;
-      a_poison <= (in_write && cmd.poison) ? cmd_full : '0;
+      a_poison <= in_write ? cmd_full & cmd.poison : '0;
     end
     a_src  <= in_rmw_write ? ctx_src : cmd.src;
     a_port <= rsv.port;
@@ -412,7 +412,7 @@ module glg_bank_quad
 
   // output registers
   logic [DATA_W-1:0] r_data;
-  logic r_poison;
+  logic [HALVES-1:0] r_poison;
   src_t r_src;
   logic [PORT_W-1:0] r_port;
   logic r_err;
@@ -451,7 +451,9 @@ module glg_bank_quad
 
   always_ff @(posedge clk) begin
     r_data <= clean_data;
-    r_poison <= dec_uncorrectable != '0;
+    for (int h = 0; h < HALVES; h++) begin
+      r_poison[h] <= dec_uncorrectable[h*HALF_GRANULES+:HALF_GRANULES] != '0;
+    end
     r_src <= d_src;
     r_port <= d_port;
     r_err <= d_err;
@@ -464,7 +466,7 @@ module glg_bank_quad
   assign rd.poison = r_poison;
   assign rd.data = r_data;
   assign rsv_rd.port = r_port;
-  assign rsv_rd.poison = r_poison;
+  assign rsv_rd.poison = r_poison != '0;
   assign rsv_rd.data = r_data;
   assign ack.src = r_src;
   assign ack.err = r_err;

@@ -174,7 +174,7 @@ module glg_be_arb_quad
     rrsp_in.port = rd.src.port;
     rrsp_in.tag = rd.src.tag;
     rrsp_in.err = 1'b0;
-    rrsp_in.poison = {HALVES{rd.poison}};
+    rrsp_in.poison = rd.poison;
     rrsp_in.data = rd.data;
     wrsp_in.port = ack.src.port;
     wrsp_in.tag = ack.src.tag;

@@ -514,7 +514,7 @@ module glg_cache
     dram_push_req.dreq.dsec = w_req.dsec;
     dram_push_req.dreq.tag = {1'b1, w_entry, w_sector};
     dram_push_req.dreq.mask = w_write_direct ? w_req.strb : '1;
-    dram_push_req.dreq.poison = 1'b0;
+    dram_push_req.dreq.poison = '0;
     dram_push_req.dreq.data = w_req.data;
   end
 

@@ -186,18 +186,27 @@ module glg_cache_dram
       .rd_data(slot_out)
   );
 
+  // a half with a read error returns zero data, and fills its granules with poison
+  logic [DATA_W-1:0] rsp_clean;
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    localparam int HALF_W = 8 * HALF_BYTES;
+
+    assign rsp_clean[h*HALF_W+:HALF_W] = rsp.err[h] ? '0 : rsp.data[h*HALF_W+:HALF_W];
+    assign fill_data.poison[h*HALF_GRANULES+:HALF_GRANULES] = {HALF_GRANULES{rsp.err[h]}};
+  end
+
   assign rd_push = rsp_valid && !rsp_fill;
   assign rd_rsp.port = slot_out.port;
   assign rd_rsp.tag = slot_out.tag;
   assign rd_rsp.err = 1'b0;
-  assign rd_rsp.poison = {HALVES{rsp.err}};
-  assign rd_rsp.data = rsp.err ? '0 : rsp.data;
+  assign rd_rsp.poison = rsp.err;
+  assign rd_rsp.data = rsp_clean;
 
   assign fill_valid = rsp_valid && rsp_fill;
   assign fill_entry = rsp.tag[SEC_W+:MSHR_W];
   assign fill_sector = rsp.tag[SEC_W-1:0];
-  assign fill_data.poison = rsp.err ? '1 : '0;
-  assign fill_data.data = rsp.err ? '0 : rsp.data;
+  assign fill_data.data = rsp_clean;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -219,8 +228,8 @@ module glg_cache_dram
       err_valid <= 1'b0;
       err_addr  <= '0;
     end else begin
-      err_valid <= rsp_valid && rsp.err;
-      if (rsp_valid && rsp.err) begin
+      err_valid <= rsp_valid && rsp.err != '0;
+      if (rsp_valid && rsp.err != '0) begin
         err_addr <= linear_addr(rsp_fill ? {fill_line, fill_sector} : slot_out.dsec);
       end
     end

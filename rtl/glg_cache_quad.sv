@@ -41,7 +41,7 @@ module glg_cache_quad
   // The quadrant takes the row, response address, opcode, strobes and data only, so the
   // address mapping fields are not queued.
   typedef struct packed {
-    logic poison;
+    logic [GRANULES-1:0] poison;
     logic internal;
     logic [PORT_W-1:0] port;
     logic [TAG_W-1:0] tag;
@@ -120,7 +120,7 @@ module glg_cache_quad
   always_comb begin
     hit_req = w_req;
     hit_req.internal = 1'b0;
-    hit_req.poison = 1'b0;
+    hit_req.poison = '0;
     hit_req.quad = w_quad;
     hit_req.row = {w_way, w_set};
     for (int q = 0; q < QUADS; q++) begin

@@ -8,10 +8,10 @@ interface glg_dram_if;
   logic wdata_valid;
   logic [DATA_W-1:0] wdata;
   logic [STRB_W-1:0] wmask;
-  logic wpoison;
+  logic [HALVES-1:0] wpoison;
   logic rdata_valid;
   logic [DATA_W-1:0] rdata;
-  logic rerr;
+  logic [HALVES-1:0] rerr;
 
   modport ctrl(
       output row_valid,

@@ -19,14 +19,14 @@ module glg_dram_queue
     input logic alloc_blocked,
     input logic [IDX_W-1:0] alloc_block_idx,
     input logic [STRB_W-1:0] alloc_mask,
-    input logic alloc_poison,
+    input logic [HALVES-1:0] alloc_poison,
 
     // sector match
     input logic [DSEC_W-1:0] cam_dsec,
     output logic [ENTRIES-1:0] cam_match,
     output logic [IDX_W-1:0] cam_youngest,
     output logic cam_youngest_full,
-    output logic cam_youngest_poison,
+    output logic [HALVES-1:0] cam_youngest_poison,
     input logic [ENTRIES-1:0] promote,
 
     // the other queue, for dependency release
@@ -87,7 +87,7 @@ module glg_dram_queue
   logic [IDX_W-1:0] block_idx[ENTRIES];
   logic [7:0] age[ENTRIES];
   vec_t full;
-  vec_t poison;
+  logic [HALVES-1:0] poison[ENTRIES];
 
   localparam int ROW_LSB = DRAM_COL_W + DRAM_BANK_W;
 
@@ -206,7 +206,7 @@ module glg_dram_queue
       tag[free_idx] <= alloc_tag;
       block_idx[free_idx] <= alloc_block_idx;
       full[free_idx] <= WRITE && (&alloc_mask);
-      poison[free_idx] <= WRITE && alloc_poison;
+      poison[free_idx] <= WRITE ? alloc_poison : '0;
     end
   end
 

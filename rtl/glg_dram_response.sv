@@ -18,7 +18,7 @@ module glg_dram_response
     input logic fwd_hit,
     input logic [IDX_W-1:0] fwd_idx,
     input logic [DRAM_TAG_W-1:0] fwd_tag,
-    input logic fwd_poison,
+    input logic [HALVES-1:0] fwd_poison,
     output logic [FWD_COUNT_W-1:0] fwd_count,
 
     // read column command and its data
@@ -27,18 +27,18 @@ module glg_dram_response
     output logic tag_full,
     input logic rdata_valid,
     input logic [DATA_W-1:0] rdata,
-    input logic rerr,
+    input logic [HALVES-1:0] rerr,
 
     output logic  rsp_valid,
     output drsp_t rsp
 );
 
-  localparam int FWD_W = DRAM_TAG_W + 1 + DATA_W;
+  localparam int FWD_W = DRAM_TAG_W + HALVES + DATA_W;
   localparam int TAG_DEPTH = 32;
 
   logic fwd_pend;
   logic [DRAM_TAG_W-1:0] fwd_pend_tag;
-  logic fwd_pend_poison;
+  logic [HALVES-1:0] fwd_pend_poison;
   logic [DATA_W-1:0] fwd_data;
   logic fwd_empty;
   logic fwd_pop;
@@ -130,7 +130,7 @@ module glg_dram_response
       rsp.data <= rdata;
     end else begin
       rsp.tag  <= fwd_head[FWD_W-1-:DRAM_TAG_W];
-      rsp.err  <= fwd_head[DATA_W];
+      rsp.err  <= fwd_head[DATA_W+:HALVES];
       rsp.data <= fwd_head[DATA_W-1:0];
     end
   end

@@ -159,7 +159,7 @@ module glg_dram_sched
   logic [ENTRIES-1:0] wq_match;
   logic [IDX_W-1:0] wq_youngest;
   logic wq_youngest_full;
-  logic wq_youngest_poison;
+  logic [HALVES-1:0] wq_youngest_poison;
   logic [ENTRIES-1:0] wq_promote;
   logic [ENTRIES-1:0] wq_queued;
   logic wq_issue;
@@ -171,7 +171,7 @@ module glg_dram_sched
   logic [DRAM_COL_W-1:0] wq_col_col;
   logic rq_any_promoted_unused;
   logic rq_youngest_full_unused;
-  logic rq_youngest_poison_unused;
+  logic [HALVES-1:0] rq_youngest_poison_unused;
   logic [DRAM_TAG_W-1:0] wq_col_tag_unused;
   logic wq_act_valid;
   logic [DRAM_BANK_W-1:0] wq_act_bank;
@@ -283,7 +283,7 @@ module glg_dram_sched
       .alloc_blocked(|wq_match),
       .alloc_block_idx(wq_youngest),
       .alloc_mask('0),
-      .alloc_poison(1'b0),
+      .alloc_poison('0),
       .cam_dsec(in_req.dsec),
       .cam_match(rq_match),
       .cam_youngest(rq_youngest),

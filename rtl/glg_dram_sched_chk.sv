@@ -31,7 +31,7 @@ module glg_dram_sched_chk
     input logic pin_wdata_valid,
     input logic [DATA_W-1:0] pin_wdata,
     input logic [STRB_W-1:0] pin_wmask,
-    input logic pin_wpoison
+    input logic [HALVES-1:0] pin_wpoison
 );
 
   default clocking cb @(posedge clk);
@@ -75,7 +75,7 @@ module glg_dram_sched_chk
   a_col_pins_idle :
   assert property (!pin_col_valid |-> pin_col == '0);
   a_wdata_pins_idle :
-  assert property (!pin_wdata_valid |-> pin_wdata == '0 && pin_wmask == '0 && !pin_wpoison);
+  assert property (!pin_wdata_valid |-> pin_wdata == '0 && pin_wmask == '0 && pin_wpoison == '0);
 
 endmodule
 

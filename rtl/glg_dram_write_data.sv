@@ -13,7 +13,7 @@ module glg_dram_write_data
     input logic [IDX_W-1:0] alloc_idx,
     input logic [DATA_W-1:0] alloc_data,
     input logic [STRB_W-1:0] alloc_mask,
-    input logic alloc_poison,
+    input logic [HALVES-1:0] alloc_poison,
 
     // write column command
     input logic issue,
@@ -27,7 +27,7 @@ module glg_dram_write_data
     output logic wdata_valid,
     output logic [DATA_W-1:0] wdata,
     output logic [STRB_W-1:0] wmask,
-    output logic wpoison
+    output logic [HALVES-1:0] wpoison
 );
 
   localparam int WL_SLOTS = 32;
@@ -40,7 +40,7 @@ module glg_dram_write_data
   logic wdata_stage;
   logic [DATA_W-1:0] wbuf_data;
   logic [STRB_W-1:0] wbuf_mask;
-  logic wbuf_poison;
+  logic [HALVES-1:0] wbuf_poison;
 
   assign wpipe_slot  = $clog2(WL_SLOTS)'(wl - 8'd2);
   assign release_en  = wpipe_valid[0];
@@ -71,7 +71,7 @@ module glg_dram_write_data
     if (!rst_n || !wdata_stage) begin
       wdata   <= '0;
       wmask   <= '0;
-      wpoison <= 1'b0;
+      wpoison <= '0;
     end else begin
       wdata   <= wbuf_data;
       wmask   <= wbuf_mask;
@@ -79,10 +79,10 @@ module glg_dram_write_data
     end
   end
 
-  // the byte mask and poison flag are kept beside the data
+  // the byte mask and poison flags are kept beside the data
   glg_sram_1r1w #(
       .DEPTH(ENTRIES),
-      .WIDTH(1 + STRB_W + DATA_W)
+      .WIDTH(HALVES + STRB_W + DATA_W)
   ) u_write_data (
       .clk(clk),
       .wr_en(alloc),

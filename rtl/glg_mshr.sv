@@ -334,11 +334,18 @@ module glg_mshr
     end
   end
 
+  // poison of each half of the sector, as the dram and the ports see it
+  logic [HALVES-1:0] exec_half_poison;
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    assign exec_half_poison[h] = exec_src.poison[h*HALF_GRANULES+:HALF_GRANULES] != '0;
+  end
+
   assign rd_push = s2_valid && s2_target && target_rd.kind == REQ_READ && rd_ok;
   assign rd_rsp.port = target_rd.port;
   assign rd_rsp.tag = target_rd.tag;
   assign rd_rsp.err = 1'b0;
-  assign rd_rsp.poison = {HALVES{exec_err}};
+  assign rd_rsp.poison = exec_half_poison;
   assign rd_rsp.data = exec_src.data;
 
   assign wr_push = s2_valid && s2_target && target_rd.kind != REQ_READ && wr_ok;
@@ -352,10 +359,10 @@ module glg_mshr
   assign drain_req.dsec = {line[s2_entry], s2_sector};
   assign drain_req.tag = '0;
   assign drain_req.mask = '1;
-  assign drain_req.poison = exec_src.poison != '0;
+  assign drain_req.poison = exec_half_poison;
   assign drain_req.data = exec_src.data;
 
-  // fill write: a sector with any poisoned granule is written poisoned whole
+  // fill write, keeping poison per granule
   logic [SET_W-1:0] s2_set;
 
   assign s2_set = line[s2_entry][SET_W-1:0];
@@ -368,7 +375,7 @@ module glg_mshr
     fill_out_req.quad = s2_sector ^ s2_set[QUAD_W-1:0];
     fill_out_req.row = {way[s2_entry], s2_set};
     fill_out_req.dsec = {line[s2_entry], s2_sector};
-    fill_out_req.poison = exec_src.poison != '0;
+    fill_out_req.poison = exec_src.poison;
     fill_out_req.strb = '1;
     fill_out_req.data = exec_src.data;
   end

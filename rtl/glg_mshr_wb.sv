@@ -121,12 +121,12 @@ module glg_mshr_wb
   // Quadrant q holds sector q ^ set of every line, so each quadrant returns one sector
   // of an entry and writes a RAM of its own. A sector is picked only after its have bit
   // is set, which is after its RAM write.
-  logic [QUADS-1:0][DATA_W:0] sector_q;
+  logic [QUADS-1:0][HALVES+DATA_W-1:0] sector_q;
 
   for (genvar q = 0; q < QUADS; q++) begin : g_data
     glg_sram_1r1w #(
         .DEPTH(WBS),
-        .WIDTH(DATA_W + 1)
+        .WIDTH(HALVES + DATA_W)
     ) u_data (
         .clk(clk),
         .wr_en(rd_valid[q]),
@@ -142,7 +142,7 @@ module glg_mshr_wb
   assign out_req.dsec = {line[out_entry], out_sector};
   assign out_req.tag = '0;
   assign out_req.mask = '1;
-  assign out_req.poison = sector_q[out_quad][DATA_W];
+  assign out_req.poison = sector_q[out_quad][DATA_W+:HALVES];
   assign out_req.data = sector_q[out_quad][DATA_W-1:0];
 
   always_ff @(posedge clk) begin

@@ -69,10 +69,10 @@ module glg_mss
     output logic [NUM_PARTS-1:0] dram_wvalid,
     output logic [NUM_PARTS-1:0][DATA_W-1:0] dram_wdata,
     output logic [NUM_PARTS-1:0][STRB_W-1:0] dram_wmask,
-    output logic [NUM_PARTS-1:0] dram_wpoison,
+    output logic [NUM_PARTS-1:0][HALVES-1:0] dram_wpoison,
     input logic [NUM_PARTS-1:0] dram_rvalid,
     input logic [NUM_PARTS-1:0][DATA_W-1:0] dram_rdata,
-    input logic [NUM_PARTS-1:0] dram_rerr,
+    input logic [NUM_PARTS-1:0][HALVES-1:0] dram_rerr,
 
     // interrupts
     output logic irq_error,

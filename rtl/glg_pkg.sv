@@ -70,6 +70,8 @@ package glg_pkg;
 
   // a compressed dram cube sector: one block in one 16-byte half of a dram sector
   localparam int HALVES = 2;
+  localparam int HALF_BYTES = STRB_W / HALVES;
+  localparam int HALF_GRANULES = GRANULES / HALVES;
 
   // dram channel
   localparam int DSEC_W = DRAM_CHAN_LOG2 - SECTOR_LOG2;
@@ -139,9 +141,10 @@ package glg_pkg;
     RESP_DECERR = 2'b11
   } axi_resp_e;
 
-  // best-effort sector request, port to partition
+  // best-effort sector request, port to partition, where poison marks the granules that a
+  // fill write stores as poisoned
   typedef struct packed {
-    logic poison;
+    logic [GRANULES-1:0] poison;
     logic internal;
     logic [PORT_W-1:0] port;
     logic [TAG_W-1:0] tag;
@@ -239,7 +242,7 @@ package glg_pkg;
 
   // best-effort bank command for one quadrant and bank cycle
   typedef struct packed {
-    logic poison;
+    logic [GRANULES-1:0] poison;
     bank_op_e op;
     src_t src;
     logic [ROW_W-1:0] row;
@@ -249,9 +252,10 @@ package glg_pkg;
     logic [DATA_W-1:0] data;
   } bank_cmd_t;
 
+  // poison per 16-byte half, set when any granule of the half is uncorrectable
   typedef struct packed {
     src_t src;
-    logic poison;
+    logic [HALVES-1:0] poison;
     logic [DATA_W-1:0] data;
   } bank_rd_t;
 
@@ -261,19 +265,19 @@ package glg_pkg;
     logic [BUSER_W-1:0] old;
   } bank_ack_t;
 
-  // dram channel request, partition side
+  // dram channel request, partition side, with poison and read error per 16-byte half
   typedef struct packed {
     logic write;
     logic [DSEC_W-1:0] dsec;
     logic [DRAM_TAG_W-1:0] tag;
     logic [STRB_W-1:0] mask;
-    logic poison;
+    logic [HALVES-1:0] poison;
     logic [DATA_W-1:0] data;
   } dreq_t;
 
   typedef struct packed {
     logic [DRAM_TAG_W-1:0] tag;
-    logic err;
+    logic [HALVES-1:0] err;
     logic [DATA_W-1:0] data;
   } drsp_t;
 

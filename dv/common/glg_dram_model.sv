@@ -18,20 +18,21 @@ module glg_dram_model
     input logic dram_wvalid,
     input logic [DATA_W-1:0] dram_wdata,
     input logic [STRB_W-1:0] dram_wmask,
-    input logic dram_wpoison,
+    input logic [HALVES-1:0] dram_wpoison,
     output logic dram_rvalid,
     output logic [DATA_W-1:0] dram_rdata,
-    output logic dram_rerr,
+    output logic [HALVES-1:0] dram_rerr,
 
     // backdoor
     input logic [1:0] bd_op,
     input logic [DSEC_W-1:0] bd_dsec,
     input logic [DATA_W-1:0] bd_data,
-    input logic bd_poison,
+    input logic [HALVES-1:0] bd_poison,
+    input logic [HALVES-1:0] bd_halves,
     input logic bd_clear,
     output logic [DATA_W-1:0] bd_rdata,
-    output logic bd_rpoison,
-    output logic bd_rerr,
+    output logic [HALVES-1:0] bd_rpoison,
+    output logic [HALVES-1:0] bd_rerr,
 
     // status
     output logic [31:0] violations,
@@ -83,10 +84,10 @@ module glg_dram_model
   localparam longint NEVER = -64'sd1000000;
   localparam int GROUPS = 4;
 
-  // contents survive reset
+  // contents survive reset, with poison and read error per 16-byte half
   bit [DATA_W-1:0] mem[bit [DSEC_W-1:0]];
-  bit stored_poison[bit [DSEC_W-1:0]];
-  bit read_error[bit [DSEC_W-1:0]];
+  bit [HALVES-1:0] stored_poison[bit [DSEC_W-1:0]];
+  bit [HALVES-1:0] read_error[bit [DSEC_W-1:0]];
 
   // bank and channel state
   bank_state_e state[DRAM_BANKS];
@@ -111,7 +112,7 @@ module glg_dram_model
   typedef struct {
     longint due;
     logic [DATA_W-1:0] data;
-    logic err;
+    logic [HALVES-1:0] err;
   } read_slot_t;
 
   write_slot_t write_pending[$];
@@ -238,8 +239,8 @@ module glg_dram_model
       end
       read_slot.due = now + longint'(timing.rl) - 1;
       read_slot.data = mem.exists(sector) ? mem[sector] : '0;
-      read_slot.err = (stored_poison.exists(sector) && stored_poison[sector]) ||
-          (read_error.exists(sector) && read_error[sector]);
+      read_slot.err = (stored_poison.exists(sector) ? stored_poison[sector] : '0) |
+          (read_error.exists(sector) ? read_error[sector] : '0);
       read_pending.push_back(read_slot);
       rd_time[bank] = now;
       last_rd = now;
@@ -290,21 +291,21 @@ module glg_dram_model
     end else if (bd_op == BD_WRITE) begin
       mem[bd_dsec] = bd_data;
       stored_poison[bd_dsec] = bd_poison;
-      read_error[bd_dsec] = 1'b0;
+      read_error[bd_dsec] = '0;
     end else if (bd_op == BD_SET_ERROR) begin
-      read_error[bd_dsec] = 1'b1;
+      read_error[bd_dsec] = (read_error.exists(bd_dsec) ? read_error[bd_dsec] : '0) | bd_halves;
     end else if (bd_op == BD_CLEAR_ERROR) begin
-      read_error[bd_dsec] = 1'b0;
+      read_error[bd_dsec] = (read_error.exists(bd_dsec) ? read_error[bd_dsec] : '0) & ~bd_halves;
     end
     bd_rdata <= mem.exists(bd_dsec) ? mem[bd_dsec] : '0;
-    bd_rpoison <= stored_poison.exists(bd_dsec) && stored_poison[bd_dsec];
-    bd_rerr <= read_error.exists(bd_dsec) && read_error[bd_dsec];
+    bd_rpoison <= stored_poison.exists(bd_dsec) ? stored_poison[bd_dsec] : '0;
+    bd_rerr <= read_error.exists(bd_dsec) ? read_error[bd_dsec] : '0;
 
     if (!rst_n) begin
       reset_state();
       dram_rvalid <= 1'b0;
       dram_rdata  <= '0;
-      dram_rerr   <= 1'b0;
+      dram_rerr   <= '0;
     end else begin
       bus_busy = dram_rvalid;
 
@@ -316,20 +317,27 @@ module glg_dram_model
           flag(V_WDATA_MISSING, "write data missing");
         end else begin
           bit [DATA_W-1:0] word;
+          bit [HALVES-1:0] poison;
+          bit [HALVES-1:0] error;
           word = mem.exists(slot.dsec) ? mem[slot.dsec] : '0;
           for (int b = 0; b < STRB_W; b++) begin
             if (dram_wmask[b]) word[8*b+:8] = dram_wdata[8*b+:8];
           end
           mem[slot.dsec] = word;
 
-          // a masked write leaves bytes it did not write, so their poison and read error stay
-          if (&dram_wmask) begin
-            stored_poison[slot.dsec] = dram_wpoison;
-            read_error[slot.dsec] = 1'b0;
-          end else begin
-            stored_poison[slot.dsec] = dram_wpoison ||
-                (stored_poison.exists(slot.dsec) && stored_poison[slot.dsec]);
+          // a half written in part keeps the poison and read error of the bytes left in place
+          poison = stored_poison.exists(slot.dsec) ? stored_poison[slot.dsec] : '0;
+          error  = read_error.exists(slot.dsec) ? read_error[slot.dsec] : '0;
+          for (int h = 0; h < HALVES; h++) begin
+            if (&dram_wmask[h*HALF_BYTES+:HALF_BYTES]) begin
+              poison[h] = dram_wpoison[h];
+              error[h]  = 1'b0;
+            end else if (|dram_wmask[h*HALF_BYTES+:HALF_BYTES]) begin
+              poison[h] = poison[h] | dram_wpoison[h];
+            end
           end
+          stored_poison[slot.dsec] = poison;
+          read_error[slot.dsec] = error;
         end
       end else if (dram_wvalid) begin
         flag(V_WDATA_EXTRA, "write data without a write");

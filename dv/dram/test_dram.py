@@ -5,11 +5,14 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, ClockCycles
 
-from glg_model.cache_data import DramImage
 from glg_model.dram import dram_pins
 
 DATA_BYTES = 32
 FULL_MASK = (1 << DATA_BYTES) - 1
+HALVES = 2
+HALF_BYTES = DATA_BYTES // HALVES
+HALF_MASK = (1 << HALF_BYTES) - 1
+BOTH_HALVES = (1 << HALVES) - 1
 DSEC_W = 21
 ROW_SHIFT = 10
 BANKS = 16
@@ -54,8 +57,38 @@ def bank_of(dsec):
     return dram_pins(dsec)[1]
 
 
+class HalfImage:
+    """Sector contents of the device, with poison and read error as masks of halves (bit h for
+    bytes 16h to 16h + 15). A write covering a whole half sets that half's poison to its own
+    flag and clears its read error, one covering part of a half ORs its flag in, and one
+    covering none of a half leaves it."""
+
+    def __init__(self):
+        self.data = {}
+        self.poison = {}
+        self.error = {}
+
+    def contents(self, dsec):
+        """(data, read error per half) as the device returns them."""
+        return self.data.get(dsec, 0), self.poison.get(dsec, 0) | self.error.get(dsec, 0)
+
+    def write(self, dsec, data, mask, poison):
+        bits = sum(0xFF << (8 * b) for b in range(DATA_BYTES) if mask >> b & 1)
+        self.data[dsec] = (self.data.get(dsec, 0) & ~bits) | (data & bits)
+        kept, error = self.poison.get(dsec, 0), self.error.get(dsec, 0)
+        for h in range(HALVES):
+            half = mask >> (HALF_BYTES * h) & HALF_MASK
+            flag = poison >> h & 1
+            if half == HALF_MASK:
+                kept = kept & ~(1 << h) | flag << h
+                error &= ~(1 << h)
+            elif half:
+                kept |= flag << h
+        self.poison[dsec], self.error[dsec] = kept, error
+
+
 class Request:
-    def __init__(self, write, dsec, data=0, mask=FULL_MASK, poison=False):
+    def __init__(self, write, dsec, data=0, mask=FULL_MASK, poison=0):
         self.write = write
         self.dsec = dsec
         self.data = data
@@ -73,7 +106,7 @@ class Env:
         self.dut = dut
         self.timing = timing
         self.rng = random.Random(seed)
-        self.model = DramImage()
+        self.model = HalfImage()
         self.pending = deque()
         self.free_tags = deque(range(256))
         self.outstanding = {}
@@ -105,6 +138,7 @@ class Env:
         dut.bd_dsec.value = 0
         dut.bd_data.value = 0
         dut.bd_poison.value = 0
+        dut.bd_halves.value = 0
         dut.bd_clear.value = 1
         await ClockCycles(dut.clk, reset_cycles)
         dut.bd_clear.value = 0
@@ -118,7 +152,7 @@ class Env:
         dut = self.dut
         self.timing = timing
         self.rng = random.Random(seed)
-        self.model = DramImage()
+        self.model = HalfImage()
         self.pending.clear()
         dut.rst_n.value = 0
         dut.enable.value = 0
@@ -156,7 +190,7 @@ class Env:
                 dut.req_dsec.value = current.dsec
                 dut.req_tag.value = current.tag
                 dut.req_mask.value = current.mask
-                dut.req_poison.value = int(current.poison)
+                dut.req_poison.value = current.poison
                 dut.req_data.value = current.data
             else:
                 dut.req_valid.value = 0
@@ -215,7 +249,7 @@ class Env:
                     self.errors.append(f"cycle {self.cycle}: response with unknown tag {tag}")
                     continue
                 data = int(dut.rsp_data.value)
-                err = bool(int(dut.rsp_err.value))
+                err = int(dut.rsp_err.value)
                 want_data, want_err = request.expected
                 if err != want_err or (data != want_data and not want_err) or \
                         (want_err and data != want_data):
@@ -229,36 +263,39 @@ class Env:
                 self.free_tags.append(tag)
 
     # backdoor
-    async def preload(self, dsec, data, poison=False):
+    async def preload(self, dsec, data, poison=0):
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.bd_op.value = 1
         dut.bd_dsec.value = dsec
         dut.bd_data.value = data
-        dut.bd_poison.value = int(poison)
+        dut.bd_poison.value = poison
         await RisingEdge(dut.clk)
         dut.bd_op.value = 0
         self.model.data[dsec] = data
         self.model.poison[dsec] = poison
-        self.model.error[dsec] = False
+        self.model.error[dsec] = 0
 
-    async def set_read_error(self, dsec):
+    async def set_read_error(self, dsec, halves=BOTH_HALVES, clear=False):
         dut = self.dut
         await RisingEdge(dut.clk)
-        dut.bd_op.value = 2
+        dut.bd_op.value = 3 if clear else 2
         dut.bd_dsec.value = dsec
+        dut.bd_halves.value = halves
         await RisingEdge(dut.clk)
         dut.bd_op.value = 0
-        self.model.error[dsec] = True
+        error = self.model.error.get(dsec, 0)
+        self.model.error[dsec] = error & ~halves if clear else error | halves
 
     async def backdoor_read(self, dsec):
+        """(data, poison, read error), the flags with bit h for half h."""
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.bd_dsec.value = dsec
         await RisingEdge(dut.clk)
         await RisingEdge(dut.clk)
         await ReadOnly()
-        return int(dut.bd_rdata.value), bool(int(dut.bd_rpoison.value))
+        return int(dut.bd_rdata.value), int(dut.bd_rpoison.value), int(dut.bd_rerr.value)
 
     # waiting
     async def drain(self, limit=20000):
@@ -284,8 +321,8 @@ class Env:
             mask = FULL_MASK
             if self.rng.random() < partial_share:
                 mask = self.rng.getrandbits(DATA_BYTES) or 1
-            return Request(True, dsec, self.rng.getrandbits(256), mask,
-                           self.rng.random() < poison_share)
+            poison = self.rng.randrange(1, BOTH_HALVES + 1) if self.rng.random() < poison_share else 0
+            return Request(True, dsec, self.rng.getrandbits(256), mask, poison)
         return Request(False, dsec)
 
 
@@ -411,10 +448,10 @@ async def test_reset_mid_traffic(dut):
 
         # the dram keeps its contents, so the expected contents are read back
         for dsec in sectors:
-            data, poison = await env.backdoor_read(dsec)
+            data, poison, error = await env.backdoor_read(dsec)
             env.model.data[dsec] = data
             env.model.poison[dsec] = poison
-            env.model.error[dsec] = False
+            env.model.error[dsec] = error
 
         # an access in the first cycle after reset
         env.push(Request(False, sectors[0]))
@@ -445,13 +482,13 @@ async def test_poison(dut):
     rng = env.rng
 
     # forwarded, then read from the dram after the write drained
-    env.push(Request(True, 0x100, rng.getrandbits(256), FULL_MASK, poison=True))
+    env.push(Request(True, 0x100, rng.getrandbits(256), FULL_MASK, poison=BOTH_HALVES))
     env.push(Request(False, 0x100))
     await env.drain()
     env.push(Request(False, 0x100))
     await env.drain()
-    data, poison = await env.backdoor_read(0x100)
-    assert poison, "poison flag not stored with the sector"
+    data, poison, error = await env.backdoor_read(0x100)
+    assert poison == BOTH_HALVES, "poison flags not stored with the sector"
 
     # a clean full write clears it
     env.push(Request(True, 0x100, rng.getrandbits(256), FULL_MASK, poison=False))
@@ -468,13 +505,14 @@ async def test_poison(dut):
     # masked clean writes keep the poison and the read error, a full one clears both
     for dsec, poisoned in ((0x200, True), (0x777, False)):
         if poisoned:
-            await env.preload(dsec, rng.getrandbits(256), poison=True)
+            await env.preload(dsec, rng.getrandbits(256), poison=BOTH_HALVES)
         env.push(Request(True, dsec, rng.getrandbits(256), 0x00FF_FF00))
         env.push(Request(False, dsec))
         await env.drain()
-        data, poison = await env.backdoor_read(dsec)
-        assert (data, poison) == (env.model.data[dsec], env.model.poison[dsec]), \
-            f"sector {dsec:#x} after a masked write: data {data:#x} poison {poison}"
+        data, poison, error = await env.backdoor_read(dsec)
+        assert (data, poison, error) == (env.model.data[dsec], env.model.poison[dsec],
+                                         env.model.error[dsec]), \
+            f"sector {dsec:#x} after a masked write: data {data:#x} poison {poison} error {error}"
     env.push(Request(True, 0x200, rng.getrandbits(256), FULL_MASK))
     env.push(Request(False, 0x200))
     await env.drain()
@@ -485,12 +523,165 @@ async def test_poison(dut):
     # promotes the masked write and must see the poison of the full one
     for _ in range(20):
         dsec = rng.randrange(1 << DSEC_W)
-        env.push(Request(True, dsec, rng.getrandbits(256), FULL_MASK, poison=True))
+        env.push(Request(True, dsec, rng.getrandbits(256), FULL_MASK, poison=BOTH_HALVES))
         env.push(Request(True, dsec, rng.getrandbits(256), rng.getrandbits(DATA_BYTES) | 1))
         env.push(Request(False, dsec))
         env.push(Request(True, dsec, rng.getrandbits(256), FULL_MASK))
         env.push(Request(False, dsec))
     await env.drain()
+    env.check()
+
+
+def half_mask(rng, cover, half):
+    """Byte mask over one half: none, part or all of its 16 bytes."""
+    if cover == "none":
+        bits = 0
+    elif cover == "full":
+        bits = HALF_MASK
+    else:
+        bits = rng.randrange(1, HALF_MASK)
+    return bits << (HALF_BYTES * half)
+
+
+COVERS = ("none", "part", "full")
+
+
+async def check_sectors(env, sectors):
+    """Backdoor contents of each sector against the reference image."""
+    for dsec in sectors:
+        data, poison, error = await env.backdoor_read(dsec)
+        want = (env.model.data.get(dsec, 0), env.model.poison.get(dsec, 0),
+                env.model.error.get(dsec, 0))
+        assert (data, poison, error) == want, \
+            f"sector {dsec:#x}: data {data:#x} poison {poison:#b} error {error:#b}, " \
+            f"expected data {want[0]:#x} poison {want[1]:#b} error {want[2]:#b}"
+
+
+@cocotb.test()
+async def test_poison_halves(dut):
+    """Each half's poison follows its own mask: set or cleared by a whole half, ORed by part of
+    one, kept by none, for every stored state and write flag."""
+    env = Env(dut, SET_A, seed=16)
+    await env.start()
+    await ClockCycles(dut.clk, 200)
+    rng = env.rng
+    sectors = []
+    dsec = 0x800
+    for stored in range(BOTH_HALVES + 1):
+        for flag in range(BOTH_HALVES + 1):
+            for cover0 in COVERS:
+                for cover1 in COVERS:
+                    if cover0 == cover1 == "none":
+                        continue
+                    mask = half_mask(rng, cover0, 0) | half_mask(rng, cover1, 1)
+                    await env.preload(dsec, rng.getrandbits(256), poison=stored)
+                    env.push(Request(True, dsec, rng.getrandbits(256), mask, poison=flag))
+                    env.push(Request(False, dsec))
+                    sectors.append(dsec)
+                    dsec += 0x41
+    await env.drain()
+
+    # read again from the device once every write has issued
+    for dsec in sectors:
+        env.push(Request(False, dsec))
+    await env.drain()
+    await check_sectors(env, sectors)
+    env.check()
+
+
+@cocotb.test()
+async def test_poison_half_orders(dut):
+    """Two writes to one sector, each covering one half whole and the other in part or not at
+    all, with different flags, queued together in both orders and read behind each."""
+    env = Env(dut, SET_A, seed=17)
+    await env.start()
+    await ClockCycles(dut.clk, 200)
+    rng = env.rng
+    sectors = []
+    dsec = 0x4000
+    for covers in (("full", "none"), ("full", "part"), ("part", "full"), ("none", "full")):
+        for first_flag in (1, 2):
+            for swap in (False, True):
+                mask_a = half_mask(rng, covers[0], 0) | half_mask(rng, covers[1], 1)
+                mask_b = half_mask(rng, covers[1], 0) | half_mask(rng, covers[0], 1)
+                writes = [(mask_a, first_flag), (mask_b, BOTH_HALVES ^ first_flag)]
+                if swap:
+                    writes.reverse()
+                await env.preload(dsec, rng.getrandbits(256), poison=rng.randrange(4))
+                for mask, flag in writes:
+                    env.push(Request(True, dsec, rng.getrandbits(256), mask, poison=flag))
+                    env.push(Request(False, dsec))
+                sectors.append(dsec)
+                dsec += 0x83
+    await env.drain()
+    for dsec in sectors:
+        env.push(Request(False, dsec))
+    await env.drain()
+    await check_sectors(env, sectors)
+    env.check()
+
+
+@cocotb.test()
+async def test_poison_forward_half(dut):
+    """A read behind a full write with one poisoned half is answered from the queue with that
+    write's flags, whatever the sector held."""
+    env = Env(dut, SET_A, seed=18)
+    await env.start()
+    await ClockCycles(dut.clk, 200)
+    rng = env.rng
+    sectors = []
+    for index, (stored, flag) in enumerate(((0, 1), (0, 2), (3, 1), (3, 2), (1, 2), (2, 0))):
+        dsec = 0x6000 + 0x105 * index
+        await env.preload(dsec, rng.getrandbits(256), poison=stored)
+        if index % 2:
+            await env.set_read_error(dsec, halves=1)
+        base_reads = env.rd_commands
+        env.push(Request(True, dsec, rng.getrandbits(256), FULL_MASK, poison=flag))
+        env.push(Request(False, dsec))
+        await env.drain()
+        assert env.rd_commands == base_reads, f"read of {dsec:#x} was not forwarded"
+        sectors.append(dsec)
+    await check_sectors(env, sectors)
+    env.check()
+
+
+@cocotb.test()
+async def test_read_error_half(dut):
+    """A read error injected on one half is returned on that half only, survives writes that
+    cover the half in part or cover only the other half, and is cleared by a write of the
+    whole half or by the backdoor."""
+    env = Env(dut, SET_A, seed=19)
+    await env.start()
+    await ClockCycles(dut.clk, 200)
+    rng = env.rng
+    sectors = []
+    for index, half in enumerate((0, 1, 0, 1)):
+        dsec = 0x9000 + 0x233 * index
+        other = 1 - half
+        await env.preload(dsec, rng.getrandbits(256))
+        await env.set_read_error(dsec, halves=1 << half)
+        env.push(Request(False, dsec))
+        await env.drain()
+        await check_sectors(env, [dsec])
+
+        # the other half written whole, then this half in part
+        env.push(Request(True, dsec, rng.getrandbits(256), half_mask(rng, "full", other)))
+        env.push(Request(False, dsec))
+        env.push(Request(True, dsec, rng.getrandbits(256), half_mask(rng, "part", half)))
+        env.push(Request(False, dsec))
+        await env.drain()
+        await check_sectors(env, [dsec])
+
+        # cleared by a whole-half write on even sectors and by the backdoor on odd ones
+        if index % 2:
+            await env.set_read_error(dsec, halves=1 << half, clear=True)
+        else:
+            env.push(Request(True, dsec, rng.getrandbits(256), half_mask(rng, "full", half)))
+        env.push(Request(False, dsec))
+        await env.drain()
+        sectors.append(dsec)
+    await check_sectors(env, sectors)
+    assert all(env.model.contents(dsec)[1] == 0 for dsec in sectors)
     env.check()
 
 

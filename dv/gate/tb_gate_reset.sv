@@ -42,7 +42,7 @@ module tb_gate_reset;
   logic [63:0] time_now;
   logic [NUM_PARTS-1:0] dram_rvalid;
   logic [NUM_PARTS-1:0][DATA_W-1:0] dram_rdata;
-  logic [NUM_PARTS-1:0] dram_rerr;
+  logic [NUM_PARTS-1:0][HALVES-1:0] dram_rerr;
 
   // control outputs
   logic [NUM_PORTS-1:0] s_axi_awready;
@@ -68,7 +68,7 @@ module tb_gate_reset;
   logic [NUM_PARTS-1:0] dram_wvalid;
   logic [NUM_PARTS-1:0][DATA_W-1:0] dram_wdata;
   logic [NUM_PARTS-1:0][STRB_W-1:0] dram_wmask;
-  logic [NUM_PARTS-1:0] dram_wpoison;
+  logic [NUM_PARTS-1:0][HALVES-1:0] dram_wpoison;
 
   // data outputs, unchecked
   logic [NUM_PORTS-1:0][ID_W-1:0] s_axi_bid;

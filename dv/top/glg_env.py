@@ -644,6 +644,7 @@ class GlgEnv:
         dut.dram_bd_dsec.value = 0
         dut.dram_bd_data.value = 0
         dut.dram_bd_poison.value = 0
+        dut.dram_bd_halves.value = 0
         dut.dram_bd_clear.value = 0
         self.apb = ApbMaster(dut, dut.clk)
         self.ports = [AxiPort(self, p) for p in range(self.build.ports)]
@@ -804,25 +805,28 @@ class GlgEnv:
         sig.value = int(sig.value) & ~mask | (value << (width * chan)) & mask
 
     async def dram_peek(self, chan, dsec):
-        """(data, poison, error) held by the DRAM model of a channel."""
+        """(data, poison, error) held by the DRAM model of a channel, poison and error with bit h
+        for half h."""
         b = self.build
         self._bd_set("dram_bd_dsec", chan, dsec, b.dsec_bits)
         await RisingEdge(self.dut.clk)
         await RisingEdge(self.dut.clk)
         await ReadOnly()
         data = int(self.dut.dram_bd_rdata.value) >> (256 * chan) & ((1 << 256) - 1)
-        poison = int(self.dut.dram_bd_rpoison.value) >> chan & 1
-        error = int(self.dut.dram_bd_rerr.value) >> chan & 1
+        poison = int(self.dut.dram_bd_rpoison.value) >> (2 * chan) & 3
+        error = int(self.dut.dram_bd_rerr.value) >> (2 * chan) & 3
         await RisingEdge(self.dut.clk)
         return data, poison, error
 
-    async def dram_backdoor(self, chan, dsec, op, data=0, poison=0):
-        """op 1 writes data and poison, 2 sets a read error, 3 clears it; the model follows."""
+    async def dram_backdoor(self, chan, dsec, op, data=0, poison=0, halves=3):
+        """op 1 writes data and poison, 2 sets a read error on the halves given, 3 clears it; the
+        model follows. poison and halves have bit h for half h."""
         b = self.build
         await RisingEdge(self.dut.clk)
         self._bd_set("dram_bd_dsec", chan, dsec, b.dsec_bits)
         self._bd_set("dram_bd_data", chan, data, 256)
-        self._bd_set("dram_bd_poison", chan, poison, 1)
+        self._bd_set("dram_bd_poison", chan, poison, 2)
+        self._bd_set("dram_bd_halves", chan, halves, 2)
         self._bd_set("dram_bd_op", chan, op, 2)
         await RisingEdge(self.dut.clk)
         self._bd_set("dram_bd_op", chan, 0, 2)

@@ -113,11 +113,12 @@ module tb_glg
     input logic [NUM_PARTS-1:0][1:0] dram_bd_op,
     input logic [NUM_PARTS-1:0][DSEC_W-1:0] dram_bd_dsec,
     input logic [NUM_PARTS-1:0][DATA_W-1:0] dram_bd_data,
-    input logic [NUM_PARTS-1:0] dram_bd_poison,
+    input logic [NUM_PARTS-1:0][HALVES-1:0] dram_bd_poison,
+    input logic [NUM_PARTS-1:0][HALVES-1:0] dram_bd_halves,
     input logic [NUM_PARTS-1:0] dram_bd_clear,
     output logic [NUM_PARTS-1:0][DATA_W-1:0] dram_bd_rdata,
-    output logic [NUM_PARTS-1:0] dram_bd_rpoison,
-    output logic [NUM_PARTS-1:0] dram_bd_rerr,
+    output logic [NUM_PARTS-1:0][HALVES-1:0] dram_bd_rpoison,
+    output logic [NUM_PARTS-1:0][HALVES-1:0] dram_bd_rerr,
     output logic [NUM_PARTS-1:0][31:0] dram_violations,
     output logic [NUM_PARTS-1:0][63:0] dram_data_cycles,
     output logic [63:0] cycle_count
@@ -186,10 +187,10 @@ module tb_glg
   logic [NUM_PARTS-1:0] dram_wvalid;
   logic [NUM_PARTS-1:0][DATA_W-1:0] dram_wdata;
   logic [NUM_PARTS-1:0][STRB_W-1:0] dram_wmask;
-  logic [NUM_PARTS-1:0] dram_wpoison;
+  logic [NUM_PARTS-1:0][HALVES-1:0] dram_wpoison;
   logic [NUM_PARTS-1:0] dram_rvalid;
   logic [NUM_PARTS-1:0][DATA_W-1:0] dram_rdata;
-  logic [NUM_PARTS-1:0] dram_rerr;
+  logic [NUM_PARTS-1:0][HALVES-1:0] dram_rerr;
 
   glg_mss u_mss (
       .clk(clk),
@@ -332,6 +333,7 @@ module tb_glg
         .bd_dsec(dram_bd_dsec[c]),
         .bd_data(dram_bd_data[c]),
         .bd_poison(dram_bd_poison[c]),
+        .bd_halves(dram_bd_halves[c]),
         .bd_clear(dram_bd_clear[c]),
         .bd_rdata(dram_bd_rdata[c]),
         .bd_rpoison(dram_bd_rpoison[c]),

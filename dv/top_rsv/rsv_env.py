@@ -215,6 +215,7 @@ class RsvEnv:
         dut.dram_bd_dsec.value = 0
         dut.dram_bd_data.value = 0
         dut.dram_bd_poison.value = 0
+        dut.dram_bd_halves.value = 0
         dut.dram_bd_clear.value = 0
         self.apb = ApbMaster(dut, dut.clk)
         for p in range(self.build.ports):

@@ -23,10 +23,10 @@ module glg_dram_sched_flat
     output logic dram_wvalid,
     output logic [DATA_W-1:0] dram_wdata,
     output logic [STRB_W-1:0] dram_wmask,
-    output logic dram_wpoison,
+    output logic [HALVES-1:0] dram_wpoison,
     input logic dram_rvalid,
     input logic [DATA_W-1:0] dram_rdata,
-    input logic dram_rerr
+    input logic [HALVES-1:0] dram_rerr
 );
 
   glg_cfg_if cfg ();
