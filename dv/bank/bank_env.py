@@ -11,6 +11,7 @@ from glg_model.bank import GRANULES, ArrayModel, operand_granules, reserved_afte
 from glg_model.ecc import codeword
 
 QUADS = 4
+HALVES = 2
 PART = 1
 REQ_READ, REQ_WRITE, REQ_ATOMIC = 0, 1, 2
 BANK_READ, BANK_WRITE, BANK_RMW, BANK_RMW_WRITE = 0, 1, 2, 3
@@ -48,16 +49,16 @@ class Field:
 def layouts(row_w, dsec_w):
     src = [("internal", 1), ("port", 4), ("tag", 6)]
     return {
-        "sreq": Field([("poison", 1)] + src + [("kind", 2), ("amo", 4), ("amo_dword", 1), ("dram", 1),
+        "sreq": Field([("poison", GRANULES)] + src + [("kind", 2), ("amo", 4), ("amo_dword", 1), ("dram", 1),
                              ("alloc", 1), ("accel", 1), ("part", 2), ("quad", 2),
                              ("row", row_w), ("dsec", dsec_w), ("strb", 32), ("data", 256)]),
-        "rrsp": Field([("port", 4), ("tag", 6), ("err", 1), ("poison", 1), ("data", 256)]),
+        "rrsp": Field([("port", 4), ("tag", 6), ("err", 1), ("poison", HALVES), ("data", 256)]),
         "wrsp": Field([("port", 4), ("tag", 6), ("err", 1), ("old", 64)]),
         "rsv": Field([("write", 1), ("port", 4), ("row", row_w), ("gmask", 8), ("data", 256)]),
         "rsv_rsp": Field([("port", 4), ("poison", 1), ("data", 256)]),
-        "cmd": Field([("poison", 1), ("op", 2)] + src + [("row", row_w), ("amo", 4), ("amo_dword", 1),
+        "cmd": Field([("poison", GRANULES), ("op", 2)] + src + [("row", row_w), ("amo", 4), ("amo_dword", 1),
                                           ("strb", 32), ("data", 256)]),
-        "rd": Field(src + [("poison", 1), ("data", 256)]),
+        "rd": Field(src + [("poison", HALVES), ("data", 256)]),
         "ack": Field(src + [("err", 1), ("old", 64)]),
         "evt": Field([("decerr", 1), ("slverr", 1), ("ecc_single", 3), ("ecc_double", 3),
                       ("dram_err", 1), ("rsv_conflict", 1), ("rsv_late", 1),
@@ -80,7 +81,7 @@ class BankEnv:
         self.rng = random.Random(seed)
         self.row_w = len(dut.rsv_req) // QUADS - (1 + 4 + 8 + 256)
         self.rows = 1 << self.row_w
-        dsec_w = len(dut.lane_req) // QUADS - (26 + self.row_w + 288)
+        dsec_w = len(dut.lane_req) // QUADS - (25 + GRANULES + self.row_w + 288)
         self.lay = layouts(self.row_w, dsec_w)
         self.model = ArrayModel(QUADS, self.rows, PART)
         self.errors = []
@@ -317,20 +318,26 @@ class BankEnv:
             self.exp_rsv[(q, t + RSP_LAG)] = dict(port=rsv["port"], poison=int(poison), data=data)
             self.expect_event(q, t, event)
 
+    def half_poison(self, q, row):
+        """Poison flag of each 16-byte half: any of its four granules reads as poisoned."""
+        granules = self.model.mem[q][row]
+        return sum(1 << h for h in range(HALVES)
+                   if any(gran.state()[1] for gran in granules[h * 4:h * 4 + 4]))
+
     def apply_cmd(self, q, t, cmd):
         self.bank_ops += 1
         src = dict(port=cmd["port"], tag=cmd["tag"])
         internal = cmd["internal"]
         op = cmd["op"]
         if op == BANK_READ:
-            data, poison, event = self.model.read(q, cmd["row"])
+            data, _, event = self.model.read(q, cmd["row"])
+            halves = self.half_poison(q, cmd["row"])
             self.expect_event(q, t, event)
             self.exp_bank_rd[(q, t + RSP_LAG)] = True
             if internal:
-                self.exp_int_rd[q].append(dict(internal=1, **src, poison=int(poison), data=data))
+                self.exp_int_rd[q].append(dict(internal=1, **src, poison=halves, data=data))
             else:
-                self.exp_rrsp[q].append(dict(**src, err=int(poison), poison=int(poison),
-                                             data=data))
+                self.exp_rrsp[q].append(dict(**src, err=0, poison=halves, data=data))
         elif op == BANK_WRITE:
             self.model.write_full(q, cmd["row"], cmd["strb"], cmd["data"])
             self.expect_ack(q, internal, src, 0, 0)

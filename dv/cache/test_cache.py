@@ -20,13 +20,20 @@ PORTS = 4
 TAGS = 64
 QUADS = 4
 DSEC_W = 21
-RRSP_W = 268
+GRANULES = 8
+HALVES = 2
+HALF_BITS = 128
+# rrsp_t: data, poison per half, err, tag and port
+RRSP_W = 256 + HALVES + 1 + 6 + 4
 # sreq_t bit of accel, above data, strb, dsec, row, quad and part
 ACCEL_BIT = 256 + 32 + DSEC_W + 8 + 2 + 2
-SREQ_W = ACCEL_BIT + 1 + 1 + 1 + 1 + 4 + 2 + 6 + 4 + 1 + 1
 KIND_BIT = ACCEL_BIT + 8
 TAG_BIT = KIND_BIT + 2
 PORT_BIT = TAG_BIT + 6
+INTERNAL_BIT = PORT_BIT + 4
+SREQ_W = INTERNAL_BIT + 1 + GRANULES
+# dreq_t bit of dsec, above data, poison per half, mask and tag
+DREQ_DSEC_BIT = 256 + HALVES + 32 + 8
 WRSP_W = 75
 
 TIMING_FIELDS = [
@@ -96,6 +103,8 @@ class Env:
         self.drain_level = 0
         self.drain_cycles = 0
         self.sp_hold = False
+        self.model_checks = True
+        self.dram_errors = 0
 
     @property
     def model(self):
@@ -133,6 +142,7 @@ class Env:
         dut.bd_dsec.value = 0
         dut.bd_data.value = 0
         dut.bd_poison.value = 0
+        dut.bd_halves.value = 0
         dut.bd_clear.value = 1
         await ClockCycles(dut.clk, 8)
         dut.bd_clear.value = 0
@@ -363,15 +373,19 @@ class Env:
         ways = self.timeline.class_ways(req.accel, int(cache.class_ways.value), self.cycle)
         req.expected = self.model.arrive(req, ways)
 
-    def check_response(self, key, got):
+    def check_response(self, key, got, halves=0):
+        """Compare a response with the reference. The poison flags per half are kept on the
+        request (got_halves) for the tests that check them against their own expectations."""
         req = self.outstanding.pop(key, None)
         if req is None:
             self.errors.append(f"cycle {self.cycle}: response with no request {key}")
             return
+        req.got = got
+        req.got_halves = halves
         expected = req.expected
         if expected is not None and expected[0] == "r" and len(expected) == 3:
             expected = expected + (expected[2],)
-        if expected is not None and got != expected:
+        if self.model_checks and expected is not None and got != expected:
             self.errors.append(f"cycle {self.cycle}: {req} returned {got}, "
                                f"expected {expected}")
         if req.expected is None:
@@ -400,10 +414,11 @@ class Env:
             for s in range(QUADS + 1):
                 if rvalid >> s & 1 and rr >> s & 1:
                     rsp = field(rword, s * RRSP_W, RRSP_W)
-                    port, tag = field(rsp, 264, 4), field(rsp, 258, 6)
-                    err, poison, data = field(rsp, 257, 1), field(rsp, 256, 1), field(rsp, 0, 256)
+                    port, tag = field(rsp, 265, 4), field(rsp, 259, 6)
+                    err, poison, data = field(rsp, 258, 1), field(rsp, 256, 2), field(rsp, 0, 256)
+                    # the port answers SLVERR for an error or for poison in either half
                     self.check_response(("r", port, tag),
-                                        ("r", data, bool(poison), bool(err)))
+                                        ("r", data, bool(poison), bool(err or poison)), poison)
                 if wvalid >> s & 1 and ww >> s & 1:
                     rsp = field(wword, s * WRSP_W, WRSP_W)
                     port, tag = field(rsp, 71, 4), field(rsp, 65, 6)
@@ -415,12 +430,14 @@ class Env:
             if fires:
                 words = int(dut.mon_bank_req.value)
                 for q in range(QUADS):
-                    if fires >> q & 1 and not words >> (q * SREQ_W + SREQ_W - 2) & 1:
+                    if fires >> q & 1 and not words >> (q * SREQ_W + INTERNAL_BIT) & 1:
                         self.bank_hits += 1
             cache = dut.u_cache
             if int(cache.u_wb.out_valid.value) and int(cache.u_wb.out_ready.value):
-                self.writebacks.append(int(cache.u_wb.out_req.value) >> (8 + 32 + 1 + 256)
+                self.writebacks.append(int(cache.u_wb.out_req.value) >> DREQ_DSEC_BIT
                                        & ((1 << DSEC_W) - 1))
+            if int(cache.u_dram.err_valid.value):
+                self.dram_errors += 1
             if int(cache.do_line_miss.value):
                 line = int(cache.c_line.value)
                 victim = int(cache.evict_idx.value)
@@ -496,27 +513,28 @@ class Env:
         await RisingEdge(dut.clk)
         await RisingEdge(dut.clk)
         await ReadOnly()
-        return (int(dut.bd_rdata.value), bool(int(dut.bd_rpoison.value)),
-                bool(int(dut.bd_rerr.value)))
+        return int(dut.bd_rdata.value), int(dut.bd_rpoison.value), int(dut.bd_rerr.value)
 
-    async def preload(self, dsec, data, poison=False):
+    async def preload(self, dsec, data, poison=0):
+        """Backdoor write of a dram sector, poison with bit h for half h."""
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.bd_op.value = 1
         dut.bd_dsec.value = dsec
         dut.bd_data.value = data
-        dut.bd_poison.value = int(poison)
+        dut.bd_poison.value = poison
         await RisingEdge(dut.clk)
         dut.bd_op.value = 0
         self.model.dram.data[dsec] = data
-        self.model.dram.poison[dsec] = poison
+        self.model.dram.poison[dsec] = bool(poison)
         self.model.dram.error[dsec] = False
 
-    async def set_read_error(self, dsec):
+    async def set_read_error(self, dsec, halves=(1 << HALVES) - 1):
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.bd_op.value = 2
         dut.bd_dsec.value = dsec
+        dut.bd_halves.value = halves
         await RisingEdge(dut.clk)
         dut.bd_op.value = 0
         self.model.dram.error[dsec] = True
@@ -541,8 +559,8 @@ class Env:
         for dsec in sorted(set(dsecs)):
             data, poison, err = await self.backdoor_read(dsec)
             dram.data[dsec] = data
-            dram.poison[dsec] = poison
-            dram.error[dsec] = err
+            dram.poison[dsec] = bool(poison)
+            dram.error[dsec] = bool(err)
 
     async def check_tags(self):
         await ReadOnly()
@@ -585,7 +603,7 @@ class Env:
             if way is not None and tags.sector_dirty[way] >> (dsec & 3) & 1:
                 continue
             data, poison, err = await self.backdoor_read(dsec)
-            if (poison or err) != dram.bad(dsec) or \
+            if bool(poison or err) != dram.bad(dsec) or \
                     (not dram.bad(dsec) and data != dram.data.get(dsec, 0)):
                 self.errors.append(f"dram sector {dsec:#x} holds {data:#x} {poison} {err}")
 
@@ -897,6 +915,250 @@ async def test_cached_poison(dut):
     await env.drain()
     env.push(Request(READ, 2, 0, bad, alloc=True))
     await cached_finish(env, sectors_of(lines))
+
+
+# poison per 16-byte half, checked against expectations worked out in each test, because the
+# reference keeps one poison flag per dram sector
+
+HALF_ONES = (1 << HALF_BITS) - 1
+HALF_STRB = 0xFFFF
+
+
+def half_strb(half):
+    return HALF_STRB << (16 * half)
+
+
+def zero_halves(data, halves):
+    """Sector data as a read returns it, zero in each half whose flag is set."""
+    for h in range(HALVES):
+        if halves >> h & 1:
+            data &= ~(HALF_ONES << (HALF_BITS * h))
+    return data
+
+
+def merge(old, new, strb):
+    bits = sum(0xFF << (8 * b) for b in range(32) if strb >> b & 1)
+    return old & ~bits | new & bits
+
+
+def expect_read(env, req, data, halves):
+    got = getattr(req, "got", None)
+    if got is None:
+        env.errors.append(f"{req}: no response")
+    elif got[1] != data or req.got_halves != halves or got[2] != bool(halves):
+        env.errors.append(f"{req}: data {got[1]:#x} poison {req.got_halves:#b}, "
+                          f"expected {data:#x} poison {halves:#b}")
+
+
+def expect_write(env, req, err):
+    got = getattr(req, "got", None)
+    if got is None:
+        env.errors.append(f"{req}: no response")
+    elif got[1] != err:
+        env.errors.append(f"{req}: error {got[1]}, expected {err}")
+
+
+async def expect_dram(env, dsec, data, poison, error=0):
+    got = await env.backdoor_read(dsec)
+    if got[1:] != (poison, error) or zero_halves(got[0], poison) != zero_halves(data, poison):
+        env.errors.append(f"dram sector {dsec:#x}: data {got[0]:#x} poison {got[1]:#b} "
+                          f"error {got[2]:#b}, expected {data:#x} poison {poison:#b} "
+                          f"error {error:#b}")
+
+
+async def evict_line(env, line, others):
+    """Write whole sectors of other lines of the set from a cpu port until the line leaves."""
+    rng = env.rng
+    for other in others:
+        env.push(Request(WRITE, 3, 0, other * 4, FULL_STRB, rand_data(rng), alloc=True))
+    await env.drain()
+    if env.model.sets[line % SETS].find(line) is not None:
+        env.errors.append(f"line {line:#x} was not evicted")
+
+
+def own_finish(env):
+    assert not env.errors, "\n".join(env.errors[:20])
+
+
+@cocotb.test()
+async def test_fill_half_error(dut):
+    """A fill with a read error on one half poisons only that half: hits of both halves, a
+    partial write refused only in the bad half, and one error event per fill."""
+    env = Env(dut, 1212, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    env.model_checks = False
+    await env.start()
+    rng = env.rng
+    for bad_half, line in zip((1, 0), set_lines(rng, (5,), 2)):
+        dsec = line * 4 + 1
+        bad = 1 << bad_half
+        data = rand_data(rng)
+        await env.preload(dsec, data)
+        await env.set_read_error(dsec, halves=bad)
+        errors = env.dram_errors
+        fill = Request(READ, 2, 0, dsec, alloc=True)
+        env.push(fill)
+        await env.drain()
+        hits = env.bank_hits
+        hit = Request(READ, 3, 0, dsec, alloc=True)
+        env.push(hit)
+        await env.drain()
+        if env.bank_hits == hits:
+            env.errors.append(f"read of {dsec:#x} after its fill did not hit")
+
+        # two bytes of one granule in each half
+        new = rand_data(rng)
+        good_strb = 0x3 << (16 * (1 - bad_half) + 4)
+        write_good = Request(WRITE, 2, 0, dsec, good_strb, new, alloc=True)
+        write_bad = Request(WRITE, 2, 0, dsec, 0x3 << (16 * bad_half + 4), new, alloc=True)
+        after = Request(READ, 3, 0, dsec, alloc=True)
+        for req in (write_good, write_bad, after):
+            env.push(req)
+        await env.drain()
+        expect_read(env, fill, zero_halves(data, bad), bad)
+        expect_read(env, hit, zero_halves(data, bad), bad)
+        expect_write(env, write_good, False)
+        expect_write(env, write_bad, True)
+        expect_read(env, after, zero_halves(merge(data, new, good_strb), bad), bad)
+        if env.dram_errors != errors + 1:
+            env.errors.append(f"{env.dram_errors - errors} dram error events for one fill")
+    own_finish(env)
+
+
+@cocotb.test()
+async def test_writeback_half_poison(dut):
+    """A dirty sector with a poisoned granule in one half is written back with only that half
+    poisoned, and reads of both halves give the same answer before and after the eviction."""
+    env = Env(dut, 1313, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    env.model_checks = False
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, (9,), 16)
+
+    # double-bit error in granule 4 (half 1) of a dirty sector, through the sram array
+    line = lines[0]
+    dsec = line * 4 + 2
+    data = rand_data(rng)
+    env.push(Request(WRITE, 2, 0, dsec, FULL_STRB, data, alloc=True))
+    await env.drain()
+    way = env.model.sets[line % SETS].find(line)
+    set_index = line % SETS
+    quad = (dsec & 3) ^ (set_index & 3)
+    mem = dut.u_bank.g_quad[quad].u_quad.g_bank[2].u_sram.mem
+    row = way * SETS + set_index
+    mem[row].value = int(mem[row].value) ^ 0b101
+    await ClockCycles(dut.clk, 2)
+    granule4 = ((1 << 32) - 1) << 128
+    before = [Request(READ, 2, 0, dsec, alloc=True), Request(READ, 3, 0, dsec, alloc=False)]
+    for req in before:
+        env.push(req)
+    await env.drain()
+    for req in before:
+        expect_read(env, req, data & ~granule4, 0b10)
+    await evict_line(env, line, lines[1:8])
+    if dsec not in env.writebacks:
+        env.errors.append(f"sector {dsec:#x} was not written back")
+    await expect_dram(env, dsec, data, 0b10)
+    after = [Request(READ, 3, 0, dsec, alloc=False), Request(READ, 2, 0, dsec, alloc=True),
+             Request(READ, 3, 0, dsec, alloc=True)]
+    for req in after:
+        env.push(req)
+    await env.drain()
+    for req in after:
+        expect_read(env, req, zero_halves(data, 0b10), 0b10)
+
+    # a fill with half 0 in error, half 1 rewritten whole, then evicted
+    line = lines[8]
+    dsec = line * 4 + 3
+    data = rand_data(rng)
+    await env.preload(dsec, data)
+    await env.set_read_error(dsec, halves=0b01)
+    new = rand_data(rng)
+    fill = Request(READ, 2, 0, dsec, alloc=True)
+    write = Request(WRITE, 2, 0, dsec, half_strb(1), new, alloc=True)
+    for req in (fill, write):
+        env.push(req)
+    await env.drain()
+    expect_read(env, fill, zero_halves(data, 0b01), 0b01)
+    expect_write(env, write, False)
+    await evict_line(env, line, lines[9:])
+    expected = merge(data, new, half_strb(1))
+    await expect_dram(env, dsec, expected, 0b01)
+    reread = Request(READ, 3, 0, dsec, alloc=True)
+    env.push(reread)
+    await env.drain()
+    expect_read(env, reread, zero_halves(expected, 0b01), 0b01)
+    own_finish(env)
+
+
+@cocotb.test()
+async def test_uncached_half_error(dut):
+    """An uncached read with a read error in one half returns zero data in that half only and
+    the other half's data, with one error event per response."""
+    env = Env(dut, 1414)
+    env.model_checks = False
+    await env.start()
+    rng = env.rng
+    dsecs = hot_sectors(rng, 1)
+    for dsec, halves in zip(dsecs, (0b01, 0b10, 0b11, 0b00)):
+        data = rand_data(rng)
+        await env.preload(dsec, data)
+        if halves:
+            await env.set_read_error(dsec, halves=halves)
+        errors = env.dram_errors
+        reads = [Request(READ, p, 0, dsec) for p in range(2)]
+        for req in reads:
+            env.push(req)
+        await env.drain()
+        for req in reads:
+            expect_read(env, req, zero_halves(data, halves), halves)
+        if env.dram_errors != errors + (2 if halves else 0):
+            env.errors.append(f"{env.dram_errors - errors} dram error events for two reads "
+                              f"with errors {halves:#b}")
+    own_finish(env)
+
+
+@cocotb.test()
+async def test_rewrite_poisoned_half(dut):
+    """A 16-byte write of one half of a poisoned sector, non-allocating or allocating, leaves
+    that half clean and the other poisoned, and a write of the other half clears the sector."""
+    env = Env(dut, 1515, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    env.model_checks = False
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, (3,), 10)
+    cases = [(False, "poison", 0), (False, "error", 1), (True, "poison", 0), (True, "error", 1)]
+    for index, (alloc, kind, first) in enumerate(cases):
+        dsec = lines[index] * 4 + index % 4
+        data = rand_data(rng)
+        if kind == "poison":
+            await env.preload(dsec, data, poison=0b11)
+        else:
+            await env.preload(dsec, data)
+            await env.set_read_error(dsec)
+        value = data
+        left = 0b11
+        for half in (first, 1 - first):
+            new = rand_data(rng)
+            write = Request(WRITE, 2, 0, dsec, half_strb(half), new, alloc=alloc)
+            read = Request(READ, 3, 0, dsec, alloc=alloc)
+            env.push(write)
+            env.push(read)
+            await env.drain()
+            value = merge(value, new, half_strb(half))
+            left &= ~(1 << half)
+            expect_write(env, write, False)
+            expect_read(env, read, zero_halves(value, left), left)
+        if not alloc:
+            await expect_dram(env, dsec, value, 0)
+    await evict_line(env, lines[2], lines[4:])
+    await evict_line(env, lines[3], [])
+    for index in (2, 3):
+        dsec = lines[index] * 4 + index % 4
+        got = await env.backdoor_read(dsec)
+        if got[1:] != (0, 0):
+            env.errors.append(f"dram sector {dsec:#x} after write-back: poison {got[1]:#b} "
+                              f"error {got[2]:#b}, expected clean")
+    own_finish(env)
 
 
 @cocotb.test()

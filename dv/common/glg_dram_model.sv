@@ -327,7 +327,7 @@ module glg_dram_model
 
           // a half written in part keeps the poison and read error of the bytes left in place
           poison = stored_poison.exists(slot.dsec) ? stored_poison[slot.dsec] : '0;
-          error  = read_error.exists(slot.dsec) ? read_error[slot.dsec] : '0;
+          error = read_error.exists(slot.dsec) ? read_error[slot.dsec] : '0;
           for (int h = 0; h < HALVES; h++) begin
             if (&dram_wmask[h*HALF_BYTES+:HALF_BYTES]) begin
               poison[h] = dram_wpoison[h];
