@@ -26,7 +26,8 @@ module glg_cache_chk
     input logic direct_read,
     input logic slot_avail,
     input logic dram_rd_push,
-    input rrsp_t dram_rd_rsp,
+    input logic [HALVES-1:0] dram_rd_poison,
+    input logic [DATA_W-1:0] dram_rd_data,
     input logic dram_rd_slot_busy,
     input logic [QUADS-1:0] quad_push,
     input logic [QUADS-1:0] quad_full,
@@ -85,14 +86,14 @@ module glg_cache_chk
   logic [HALVES-1:0] dram_rd_half_data;
 
   for (genvar h = 0; h < HALVES; h++) begin : g_half
-    assign dram_rd_half_data[h] = dram_rd_rsp.data[h*8*HALF_BYTES+:8*HALF_BYTES] != '0;
+    assign dram_rd_half_data[h] = dram_rd_data[h*8*HALF_BYTES+:8*HALF_BYTES] != '0;
   end
 
   direct_error_half_zero :
-  assert property (dram_rd_push |-> (dram_rd_rsp.poison & dram_rd_half_data) == '0);
+  assert property (dram_rd_push |-> (dram_rd_poison & dram_rd_half_data) == '0);
 
   direct_error_one_half :
-  cover property (dram_rd_push && $onehot(dram_rd_rsp.poison) && dram_rd_half_data != '0);
+  cover property (dram_rd_push && $onehot(dram_rd_poison) && dram_rd_half_data != '0);
 
   one_half_poisoned :
   cover property (rrsp_valid && rrsp_ready && $onehot(rrsp.poison));
@@ -203,7 +204,8 @@ bind glg_cache glg_cache_chk u_chk (
     .direct_read(w_read),
     .slot_avail(u_dram.slot_busy != '1),
     .dram_rd_push(direct_rd_push),
-    .dram_rd_rsp(direct_rd_rsp),
+    .dram_rd_poison(direct_rd_rsp.poison),
+    .dram_rd_data(direct_rd_rsp.data),
     .dram_rd_slot_busy(u_dram.slot_busy[u_dram.rsp_slot]),
     .quad_push(u_quad.push),
     .quad_full(u_quad.full),
