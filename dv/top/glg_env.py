@@ -830,7 +830,7 @@ class GlgEnv:
         self._bd_set("dram_bd_op", chan, op, 2)
         await RisingEdge(self.dut.clk)
         self._bd_set("dram_bd_op", chan, 0, 2)
-        self.model.dram_backdoor(chan, dsec, op, data, poison)
+        self.model.dram_backdoor(chan, dsec, op, data, poison, halves)
 
     async def check_dram_contents(self):
         """Every DRAM sector the model knows must be held by the DRAM device as the model says."""
@@ -840,7 +840,11 @@ class GlgEnv:
                 continue
             data, poison, error = await self.dram_peek(chan, dsec)
             expect = int.from_bytes(d.data, "little")
-            if bool(poison) != bool(d.poison) or bool(error) != bool(d.error) or (not d.poison and data != expect):
+            clean = 0
+            for h in range(2):
+                if not d.poison >> h & 1:
+                    clean |= ((1 << 128) - 1) << (128 * h)
+            if poison != d.poison or error != d.error or (data ^ expect) & clean:
                 wrong.append("channel %d sector 0x%x: data 0x%064x poison %d error %d, expected 0x%064x poison %d error %d"
                              % (chan, dsec, data, poison, error, expect, d.poison, d.error))
         if wrong:

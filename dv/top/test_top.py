@@ -728,7 +728,7 @@ async def dram_poison_partial_write(dut):
     poisoned = seq.addr(0x79, 1)
     failing = seq.addr(0x7A, 2)
     target = env.model.decode(0, poisoned)
-    await env.dram_backdoor(target.part, target.dsec, 1, data=lane_image(rng), poison=1)
+    await env.dram_backdoor(target.part, target.dsec, 1, data=lane_image(rng), poison=3)
     target = env.model.decode(0, failing)
     await env.dram_backdoor(target.part, target.dsec, 2)
     reads = []

@@ -909,7 +909,7 @@ async def dram_peek(env, chan, dsec):
     await env.clocks(2)
     await ReadOnly()
     data = int(dut.dram_bd_rdata.value) >> (256 * chan) & ((1 << 256) - 1)
-    poison = int(dut.dram_bd_rpoison.value) >> chan & 1
+    poison = int(dut.dram_bd_rpoison.value) >> (2 * chan) & 3
     await env.clocks(1)
     return data, poison
 

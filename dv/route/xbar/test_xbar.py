@@ -38,8 +38,8 @@ class Layout:
         self.req_kind = lsb + 12
         self.req_port = lsb + 20
         self.req_internal = lsb + 24
-        self.req_w = lsb + 2 + 2 + 1 + 1 + 1 + 1 + 4 + 2 + 6 + 4 + 1 + 1
-        self.rrsp_port = 256 + 1 + 1 + 6
+        self.req_w = lsb + 2 + 2 + 1 + 1 + 1 + 1 + 4 + 2 + 6 + 4 + 1 + 8
+        self.rrsp_port = 256 + 2 + 1 + 6
         self.rrsp_w = self.rrsp_port + 4
         self.wrsp_port = 64 + 1 + 6
         self.wrsp_w = self.wrsp_port + 4
