@@ -55,6 +55,14 @@ def dram_line_addr(build, chan, line, sector=0):
     return x << 11 | (line & 15) << 7 | sector << 5
 
 
+def lane_mask(lanes):
+    mask = 0
+    for j in range(32):
+        if lanes >> j & 1:
+            mask |= 0xFF << (8 * j)
+    return mask
+
+
 class ReadTxn:
     def __init__(self, port, txid, addr, length, size, burst, cache, expected):
         self.port = port
@@ -157,11 +165,8 @@ class AxiPort:
 
     # reads
     def read(self, addr, length=0, size=5, burst=1, txid=0, cache=0b0011):
-        model = self.env.model
-        alloc = allocating(cache)
-        expected = []
-        for beat in burst_beats(addr, length, size, burst):
-            expected.append((beat, model.read(self.index, beat.addr, alloc=alloc)))
+        results = self.env.model.read_burst(self.index, addr, length, size, burst, alloc=allocating(cache))
+        expected = list(zip(burst_beats(addr, length, size, burst), results))
         txn = ReadTxn(self.index, txid, addr, length, size, burst, cache, expected)
         self.reads.setdefault(txid, deque()).append(txn)
         self.outstanding += 1
@@ -212,6 +217,8 @@ class AxiPort:
         if exp.poison:
             if resp != SLVERR or not poison:
                 self.error("%s: poisoned sector answered %s poison %d" % (where, RESP_NAMES[resp], poison))
+            elif exp.data is not None and data & lane_mask(beat.lanes) != exp.data & lane_mask(beat.lanes):
+                self.error("%s: poisoned beat with data 0x%064x, expected 0x%064x" % (where, data, exp.data))
             return
         if poison:
             self.error("%s: poison flag without poison" % where)
@@ -219,10 +226,7 @@ class AxiPort:
             self.error("%s: RRESP %s, expected %s" % (where, RESP_NAMES[resp], RESP_NAMES[exp.resp]))
             return
         if exp.checkable:
-            mask = 0
-            for j in range(32):
-                if beat.lanes >> j & 1:
-                    mask |= 0xFF << (8 * j)
+            mask = lane_mask(beat.lanes)
             if (data ^ exp.data) & mask:
                 self.error("%s: data 0x%064x, expected 0x%064x (lanes 0x%08x)" % (where, data & mask, exp.data & mask, beat.lanes))
 
@@ -241,7 +245,7 @@ class AxiPort:
             resp, expected_old = model.atomic(self.index, addr, user, length, size, beats_data[0], alloc=alloc)
             resps = [resp]
         else:
-            resps = [model.write(self.index, b.addr, beats_data[k], strbs[k], alloc=alloc) for k, b in enumerate(beats)]
+            resps = model.write_burst(self.index, addr, length, size, burst, beats_data[:length + 1], strbs, alloc=alloc)
         txn = WriteTxn(self.index, txid, addr, length, size, burst, cache, user, merge_bresp(resps), expected_old)
         self.writes.setdefault(txid, deque()).append(txn)
         self.outstanding += 1
