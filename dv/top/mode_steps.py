@@ -31,7 +31,7 @@ def log2(x):
 
 
 def cube_words(cube):
-    cube0 = log2(cube.bins) | log2(cube.chirps) << 4 | cube.chans << 8 | (cube.elem == 8) << 20
+    cube0 = log2(cube.bins) | log2(cube.chirps) << 4 | cube.chans << 8 | (cube.elem == 8) << 20 | int(cube.compress) << 21
     cube1 = cube.r0 | log2(cube.rn) << 8 | cube.c0 << 16
     cube2 = cube.cn | cube.v0 << 16
     cube3 = cube.vn | cube.tile_r_log2 << 16 | cube.tile_c_log2 << 20 | cube.tile_v_log2 << 24
