@@ -7,7 +7,7 @@ export BUILD_KIND
 SIM_BUILD ?= $(ROOT)/build/verif2/top_$(BUILD_KIND)
 COCOTB_TOPLEVEL = tb_glg
 TOPLEVEL = tb_glg
-COCOTB_TEST_MODULES ?= test_top,test_modes,test_system,test_random,test_handover,test_protocol
+COCOTB_TEST_MODULES ?= test_top,test_modes,test_system,test_random,test_handover,test_protocol,test_compress
 MODULE = $(COCOTB_TEST_MODULES)
 
 # RTL_ROOT may point to a copy of the tree holding rtl/
@@ -33,7 +33,10 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   handover_drain_seed1 handover_drain_seed2 handover_drain_seed3 \
   sector_hit_during_miss noalloc_atomic_race refetch_from_writeback read_then_write_dram \
   noalloc_write_to_writeback tag_bypass_back_to_back join_at_retire target_list_full \
-  victim_in_flight two_writes_one_sector
+  victim_in_flight two_writes_one_sector \
+  compressed_write_read_orders compressed_error_bound compressed_raw_linear compressed_misuse \
+  compressed_poison_half compressed_handover compressed_mode_change compressed_reset_mid_traffic \
+  compressed_rates compressed_dram_traffic
 
 export COCOTB_RANDOM_SEED ?= 7
 
