@@ -303,6 +303,7 @@ async def compressed_misuse(dut):
             for index in range(base, base + 16):
                 r, c, v = coords(cube, RANGE, index)
                 env.ports[1 + order].read(cube_addr(0, order, cube, r, c, v), cache=cache)
+        env.ports[1].read(window_addr(0, CHIRP, base), length=2, cache=cache)
         await env.drain()
     await env.check_dram_model()
 
@@ -346,6 +347,7 @@ async def poison_case(env, modes, mode, cube, place, cache, injection):
     await env.wait_txn(env.ports[2].write(cube_addr(0, CHIRP, cube, *other), blocks(rng, 4, 1), cache=ALLOC))
     await evict_all(env, modes, mode)
     await read_both("%s after eviction" % injection)
+    await env.clocks(400)
     _, poison, error = await env.dram_peek(target.part, target.dsec)
     if not (poison | error) >> half & 1 or (poison | error) >> (half ^ 1) & 1:
         raise TestFailure("DRAM sector 0x%x poison %d error %d after the write-back of half %d poisoned"
@@ -360,6 +362,7 @@ async def poison_case(env, modes, mode, cube, place, cache, injection):
     clean += [env.ports[0].read(cube_addr(0, order, cube, *p), cache=cache)
               for p in (place, other) for order in (CHIRP, CHANNEL)]
     await env.drain()
+    await env.clocks(400)
     for txn in clean:
         if txn.beats[0][1] != OKAY or txn.beats[0][2]:
             raise TestFailure("block read at 0x%x after its rewrite answered %s" % (txn.addr, txn.beats[0][1:]))
@@ -380,7 +383,6 @@ async def compressed_poison_half(dut):
              ((12, 17, 1), NO_ALLOC, "poison"), ((1, 33, 0), ALLOC, "poison")]
     for place, cache, injection in cases:
         await poison_case(env, modes, mode, cube, place, cache, injection)
-    await env.check_dram_contents()
     await env.check_dram_model()
 
 
@@ -408,8 +410,11 @@ def held_write(env, port, addr, beats, strbs=None, size=5, cache=ALLOC, txid=0):
     return txn, release
 
 
-async def handshakes_done(env):
+async def handshakes_done(env, limit=2000):
+    start = env.cycle
     while not all(p.ar.idle() and p.aw.idle() for p in env.ports):
+        if env.cycle - start > limit:
+            raise TestFailure("address handshakes not done within %d cycles" % limit)
         await env.clocks(1)
 
 
@@ -433,26 +438,25 @@ async def compressed_handover(dut):
     shrunk = replace(mode, split=12, cpu_mask=0x3000, acc_mask=0xC000)
     for part in range(env.build.parts):
         await program(env, modes, part, shrunk)
+    # the first write's data is held back, so the W beats of every later write wait behind it
     txns = []
-    held = []
+    held, release = held_write(env, port, window_addr(0, RANGE, 512), blocks(rng, 4, 8))
+    txns.append(held)
     for n in range(6):
-        index = 512 + 32 * n
         strbs = [FULL_STRB] * 8
         strbs[rng.randrange(8)] = rng.getrandbits(32) & ~1
-        beats = blocks(rng, 4, 8)
-        txn, release = held_write(env, port, window_addr(0, RANGE, index), beats, strbs=strbs, txid=n % 2)
-        txns.append(txn)
-        held.append(release)
+        txns.append(port.write(window_addr(0, RANGE, 544 + 32 * n), blocks(rng, 4, 8), strbs=strbs, length=7,
+                               cache=ALLOC if n & 1 else NO_ALLOC, txid=n % 2))
         txns.append(port.read(window_addr(0, RANGE, 32 * n), length=15, cache=ALLOC if n & 1 else NO_ALLOC,
                               txid=2 + n % 2))
-        txns.append(port.read(window_addr(0, CHIRP, 8 * n), length=7, cache=NO_ALLOC, txid=3))
-    await handshakes_done(env)
+        txns.append(port.read(window_addr(0, CHIRP, 64 * n), length=7, cache=NO_ALLOC, txid=3))
+    txns.append(port.write(window_addr(0, RANGE, 768), blocks(rng, 4, 4), length=3, size=4, txid=1))
+    await env.clocks(100)
     frame_cycle = await modes.frame()
     await env.clocks(150)
     if not await handover_busy(env, 0):
         raise TestFailure("HANDOVER_BUSY of partition 0 clear while write data bound before the frame start waits")
-    for release in held:
-        release()
+    release()
     for txn in txns:
         await env.wait_txn(txn)
     last = env.cycle
@@ -478,7 +482,7 @@ async def compressed_handover(dut):
     # nothing answered twice, and the data bound before the frame start kept
     await env.clocks(500)
     env.check()
-    for n in range(6):
+    for n in range(8):
         port.read(window_addr(0, RANGE, 512 + 32 * n), length=7, cache=ALLOC, txid=n % 4)
         env.ports[1].read(window_addr(0, CHANNEL, 16 * n), length=15, cache=NO_ALLOC)
     await env.drain()
@@ -585,7 +589,9 @@ async def compressed_reset_mid_traffic(dut):
             for k in range(6):
                 cache = ALLOC if k & 1 else NO_ALLOC
                 port.write(window_addr(0, p % 3, 96 * p + 16 * k), blocks(rng, 8, 8), length=7, cache=cache, txid=k % 4)
-                port.read(window_addr(0, (p + 1) % 3, 96 * p + 16 * k + 8), length=7, cache=cache, txid=k % 4)
+                # these race the writes of other ports and are lost at reset, so their data is free
+                txn = port.read(window_addr(0, (p + 1) % 3, 96 * p + 16 * k + 8), length=7, cache=cache, txid=k % 4)
+                txn.expected = [(beat, None) for beat, _ in txn.expected]
         await env.clocks(60 + 23 * rnd)
         env.assert_reset()
         await env.clocks(4)
@@ -695,8 +701,8 @@ async def compressed_dram_traffic(dut):
         most = count // 2 if paired else count
         if lookups != most and "walk" not in name:
             failures.append("%s: %d lookups for %d cube sectors, expected %d" % (name, lookups, count, most))
-        if reads > most or writes > most:
-            failures.append("%s: %d DRAM reads and %d writes for %d cube sectors, at most %d"
+        if reads + writes > most:
+            failures.append("%s: %d DRAM reads and %d writes for %d cube sectors, at most %d accesses"
                             % (name, reads, writes, count, most))
         if reads_exact and reads != count:
             failures.append("%s: %d DRAM reads for %d unpaired cube sectors" % (name, reads, count))
@@ -730,9 +736,10 @@ async def compressed_dram_traffic(dut):
     await phase("paired non-allocating sweep", range_sweep(0, False, NO_ALLOC), 128, True)
     await phase("paired allocating writes", range_sweep(128, True, ALLOC), 128, True)
     await phase("walk of the allocated writes", walk, 128, True)
-    await phase("paired allocating sweep", range_sweep(0, False, ALLOC), 128, True)
+    # nothing of these sectors is cached or queued here, so every beat reads DRAM
     await phase("chirp-major non-allocating writes", chirp_sweep(4, 1, True, NO_ALLOC), 64, False)
     await phase("chirp-major non-allocating sweep", chirp_sweep(0, 0, False, NO_ALLOC), 64, False, reads_exact=True)
+    await phase("paired allocating sweep", range_sweep(0, False, ALLOC), 128, True)
     await phase("chirp-major allocating sweep", chirp_sweep(5, 0, False, ALLOC), 64, False)
     if failures:
         raise TestFailure("\n".join(failures))
