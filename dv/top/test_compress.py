@@ -68,7 +68,7 @@ def returned_blocks(txn):
     return [data for data, _, _ in txn.beats]
 
 
-# 1
+# orders
 def read_burst_at(rng, cube, order, r, c, v):
     """A read of random type, size and length that starts in the sector of (r, c, v) and stays
     inside the window of an order."""
@@ -131,7 +131,6 @@ async def compressed_write_read_orders(dut):
     await env.check_dram_model()
 
 
-# 2
 @cocotb.test()
 async def compressed_error_bound(dut):
     """blocks written through a compressed cube return within the specified error of the written
@@ -179,7 +178,6 @@ async def compressed_error_bound(dut):
     await env.check_dram_model()
 
 
-# 3
 @cocotb.test()
 async def compressed_raw_linear(dut):
     """the DRAM linear view of a compressed cube holds the encoded halves at the specified
@@ -248,7 +246,6 @@ async def compressed_raw_linear(dut):
     await env.check_dram_model()
 
 
-# 4
 @cocotb.test()
 async def compressed_misuse(dut):
     """narrow beats, partial strobes and atomics to a compressed cube get SLVERR, write nothing, are
@@ -308,7 +305,7 @@ async def compressed_misuse(dut):
     await env.check_dram_model()
 
 
-# 5
+# poison per half
 async def poison_case(env, modes, mode, cube, place, cache, injection):
     """Poison the half of one block, read both blocks of the sector before and after an eviction,
     rewrite the poisoned block alone and read it back clean."""
@@ -339,7 +336,8 @@ async def poison_case(env, modes, mode, cube, place, cache, injection):
         for txn in txns[:3]:
             data, resp, poison = txn.beats[0]
             if resp != SLVERR or not poison or data:
-                raise TestFailure("%s: poisoned block answered resp %d poison %d data 0x%x" % (what, resp, poison, data))
+                raise TestFailure("%s: poisoned block answered resp %d poison %d data 0x%x"
+                                  % (what, resp, poison, data))
         log.info("%s: block %s poisoned, its neighbour %s clean", what, place, other)
 
     await read_both("%s, %s, before eviction" % (injection, "allocating" if cache == ALLOC else "non-allocating"))
@@ -386,7 +384,7 @@ async def compressed_poison_half(dut):
     await env.check_dram_model()
 
 
-# 6
+# hand-over
 def held_write(env, port, addr, beats, strbs=None, size=5, cache=ALLOC, txid=0):
     """AW now, W beats when release() is called; the expectation binds to the modes of now."""
     length = len(beats) - 1
@@ -397,8 +395,8 @@ def held_write(env, port, addr, beats, strbs=None, size=5, cache=ALLOC, txid=0):
     port.writes.setdefault(txid, deque()).append(txn)
     port.outstanding += 1
     aw = port.aw._transaction_obj()
-    aw.awid, aw.awaddr, aw.awlen, aw.awsize, aw.awburst, aw.awcache, aw.awuser = txid, addr, length, size, INCR, cache, 0
-
+    aw.awid, aw.awaddr, aw.awlen, aw.awsize, aw.awburst = txid, addr, length, size, INCR
+    aw.awcache, aw.awuser = cache, 0
     port.aw.send_nowait(aw)
 
     def release():
@@ -491,7 +489,6 @@ async def compressed_handover(dut):
     await env.check_dram_model()
 
 
-# 7
 @cocotb.test()
 async def compressed_mode_change(dut):
     """COMPRESS toggled at frame starts between bursts: bursts bound before a frame start complete with
@@ -575,7 +572,6 @@ async def apply_later(env, modes, mode):
         await program(env, modes, part, mode)
 
 
-# 8
 @cocotb.test()
 async def compressed_reset_mid_traffic(dut):
     """reset with compressed reads and writes in flight, an access in the first cycle after reset,
@@ -627,7 +623,7 @@ async def compressed_reset_mid_traffic(dut):
     await env.check_dram_model()
 
 
-# 9
+# rates
 async def handshakes(env, valid, ready, record, stop):
     dut = env.dut
     valid, ready = getattr(dut, valid), getattr(dut, ready)
@@ -674,7 +670,6 @@ async def compressed_rates(dut):
         raise TestFailure("compressed sweeps below one beat a cycle: %s" % slow)
 
 
-# 10
 @cocotb.test()
 async def compressed_dram_traffic(dut):
     """tag lookups and DRAM column commands per cube sector: paired writes and sweeps take at most
