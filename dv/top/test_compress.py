@@ -386,7 +386,7 @@ async def compressed_poison_half(dut):
 
 # hand-over
 def held_write(env, port, addr, beats, strbs=None, size=5, cache=ALLOC, txid=0):
-    """AW now, W beats when release() is called; the expectation binds to the modes of now."""
+    """AW now, W beats once release() is called; the expectation binds to the modes of now."""
     length = len(beats) - 1
     if strbs is None:
         strbs = [beat.lanes for beat in burst_beats(addr, length, size, INCR)]
@@ -399,11 +399,17 @@ def held_write(env, port, addr, beats, strbs=None, size=5, cache=ALLOC, txid=0):
     aw.awcache, aw.awuser = cache, 0
     port.aw.send_nowait(aw)
 
+    # the W channel is paused with this burst's beats queued first, so the beats of later writes
+    # cannot overtake them
+    port.w.clear_pause_generator()
+    port.w.pause = True
+    for k, data in enumerate(beats):
+        w = port.w._transaction_obj()
+        w.wdata, w.wstrb, w.wlast = data, strbs[k], int(k == length)
+        port.w.send_nowait(w)
+
     def release():
-        for k, data in enumerate(beats):
-            w = port.w._transaction_obj()
-            w.wdata, w.wstrb, w.wlast = data, strbs[k], int(k == length)
-            port.w.send_nowait(w)
+        port.set_backpressure(*port.backpressure)
 
     return txn, release
 
