@@ -217,8 +217,8 @@ class AxiPort:
         if exp.poison:
             if resp != SLVERR or not poison:
                 self.error("%s: poisoned sector answered %s poison %d" % (where, RESP_NAMES[resp], poison))
-            elif exp.data is not None and data & lane_mask(beat.lanes) != exp.data & lane_mask(beat.lanes):
-                self.error("%s: poisoned beat with data 0x%064x, expected 0x%064x" % (where, data, exp.data))
+            elif exp.target.comp and data & lane_mask(beat.lanes):
+                self.error("%s: poisoned compressed beat with data 0x%064x, expected zero" % (where, data))
             return
         if poison:
             self.error("%s: poison flag without poison" % where)
