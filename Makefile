@@ -330,8 +330,8 @@ $(shell mkdir -p $(BUILD))
 # mutants: the mutant table rows of the units whose own tests pass, each built
 # without coverage and run on a copy until its first failing test; the watchdog
 # limits come from the suites' own run of the unmutated design
-MUTANT_UNITS = bank dram port regs route rsv cache
-MUTANT_SUITES = bank dram port regs rsv cache route_cube_map route_slot_sched route_xbar
+MUTANT_UNITS = bank dram port regs route rsv cache bfp
+MUTANT_SUITES = bank dram port regs rsv cache bfp route_cube_map route_slot_sched route_xbar
 MUTANT_JOBS ?= 4
 
 .PHONY: mutants
