@@ -250,6 +250,8 @@ module glg_port_be
       .done_local_parity(done_parity[BE_DONE_RD_LOCAL]),
       .done_rsp(done[BE_DONE_RD_RSP]),
       .done_rsp_parity(done_parity[BE_DONE_RD_RSP]),
+      .done_pair(done[BE_DONE_RD_PAIR]),
+      .done_pair_parity(done_parity[BE_DONE_RD_PAIR]),
       .idle(rd_idle)
   );
 
@@ -299,9 +301,7 @@ module glg_port_be
       .idle(wr_idle)
   );
 
-  // no compressed pairs yet
-  assign done[BE_DONE_RD_PAIR] = 1'b0;
-  assign done_parity[BE_DONE_RD_PAIR] = 1'b0;
+  // no compressed write pairs yet
   assign done[BE_DONE_WR_PAIR] = 1'b0;
   assign done_parity[BE_DONE_WR_PAIR] = 1'b0;
 

@@ -53,6 +53,8 @@ module glg_port_rd
     output logic done_local_parity,
     output logic done_rsp,
     output logic done_rsp_parity,
+    output logic done_pair,
+    output logic done_pair_parity,
 
     output logic idle
 );
@@ -99,6 +101,17 @@ module glg_port_rd
   logic pop;
   logic local_fire;
   logic local_done;
+
+  // compressed pairs
+  mapped_t hold;
+  mapped_t issue;
+  logic hold_valid;
+  logic head_waits;
+  logic partner;
+  logic pair;
+  logic issue_ready;
+  logic issue_fire;
+  logic rob_alloc;
   logic [1:0] unused_ar_cache;
   logic [PORT_W-1:0] unused_rsp_port;
 
@@ -199,12 +212,42 @@ module glg_port_rd
       .drained(mapq_drained)
   );
 
-  assign local_fire = head_valid && head.map.decerr && rob_alloc_ready;
+  // A compressed beat that is not the last of its burst waits in the hold register for the
+  // next beat's decode, which either completes its pair or lets it go alone.
+  assign head_waits = head_valid && head.map.comp && !head.map.decerr && !head.meta.last;
+  assign partner = head_valid && head.map.comp && !head.map.decerr
+      && head.map.part == hold.map.part && head.map.dsec == hold.map.dsec
+      && head.map.half != hold.map.half;
+  assign pair = hold_valid && partner;
+  assign issue = hold_valid ? hold : head;
+  assign issue_ready = hold_valid ? head_valid : head_valid && !head.map.decerr && !head_waits;
+
+  // one slot per decode error, single beat or pair
+  assign local_fire = !hold_valid && head_valid && head.map.decerr && rob_alloc_ready;
   assign local_done = local_fire && !evt_block;
-  assign cand_valid = head_valid && !head.map.decerr && rob_alloc_ready;
-  assign pop = local_done || (cand_valid && cand_take);
+  assign cand_valid = issue_ready && rob_alloc_ready;
+  assign issue_fire = cand_valid && cand_take;
+  assign rob_alloc = local_done || issue_fire;
+  assign pop = local_done || (!hold_valid && (head_waits || issue_fire))
+      || (issue_fire && hold_valid && (partner || head_waits));
   assign evt_decerr = local_done;
   assign evt_addr = head.meta.addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+    end else if (!hold_valid) begin
+      hold_valid <= head_waits;
+    end else if (issue_fire) begin
+      hold_valid <= !partner && head_waits;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((!hold_valid || (issue_fire && !partner)) && head_waits) begin
+      hold <= head;
+    end
+  end
 
   always_comb begin
     cand = '0;
@@ -213,13 +256,13 @@ module glg_port_rd
     cand.tag = rob_slot;
     cand.kind = REQ_READ;
     cand.amo = AMO_NONE;
-    cand.dram = head.map.dram;
-    cand.alloc = head.meta.alloc;
+    cand.dram = issue.map.dram;
+    cand.alloc = issue.meta.alloc;
     cand.accel = accel;
-    cand.part = head.map.part;
-    cand.quad = head.map.quad;
-    cand.row = head.map.row;
-    cand.dsec = head.map.dsec;
+    cand.part = issue.map.part;
+    cand.quad = issue.map.quad;
+    cand.row = issue.map.row;
+    cand.dsec = issue.map.dsec;
   end
 
   glg_port_rob #(
@@ -227,18 +270,23 @@ module glg_port_rd
   ) u_rob (
       .clk(clk),
       .rst_n(rst_n),
-      .alloc(pop),
+      .alloc(rob_alloc),
       .alloc_ready(rob_alloc_ready),
       .alloc_slot(rob_slot),
-      .alloc_first(head.meta.first),
-      .alloc_last(head.meta.last),
-      .alloc_bytes(head.meta.bytes),
-      .alloc_burst(head.meta.burst),
-      .alloc_decerr(head.map.decerr),
+      .alloc_first(issue.meta.first),
+      .alloc_last(pair ? head.meta.last : issue.meta.last),
+      .alloc_pair(pair),
+      .alloc_bytes(issue.meta.bytes),
+      .alloc_second_bytes(head.meta.bytes),
+      .alloc_burst(issue.meta.burst),
+      .alloc_decerr(issue.map.decerr),
+      .alloc_comp(issue.map.comp),
+      .alloc_half(issue.map.half),
+      .alloc_elem8(issue.map.elem8),
       .rsp_valid(rsp_valid),
       .rsp_tag(rsp.tag),
-      .rsp_err(rsp.err || rsp.poison != '0),
-      .rsp_poison(rsp.poison != '0),
+      .rsp_err(rsp.err),
+      .rsp_poison(rsp.poison),
       .rsp_data(rsp.data),
       .first_fill(first_fill),
       .first_fill_burst(first_fill_burst),
@@ -265,7 +313,7 @@ module glg_port_rd
       if (load_fire) begin
         first_ready[order_alloc_idx] <= 1'b0;
       end
-      if (pop && head.meta.first && head.map.decerr) begin
+      if (local_done && head.meta.first) begin
         first_ready[head.meta.burst] <= 1'b1;
       end
       if (first_fill) begin
@@ -275,25 +323,30 @@ module glg_port_rd
   end
 
   always_ff @(posedge clk) begin
-    if (pop && head.meta.first) begin
-      first_slot[head.meta.burst] <= rob_slot;
+    if (rob_alloc && issue.meta.first) begin
+      first_slot[issue.meta.burst] <= rob_slot;
     end
   end
 
-  // frame parity of every slot sent to a partition
+  // frame parity of every slot sent to a partition, and whether it serves a pair
   logic [OUTSTANDING-1:0] slot_parity;
+  logic [OUTSTANDING-1:0] slot_pair;
 
   always_ff @(posedge clk) begin
-    if (pop && !head.map.decerr) begin
-      slot_parity[rob_slot] <= head.meta.epoch;
+    if (issue_fire) begin
+      slot_parity[rob_slot] <= issue.meta.epoch;
+      slot_pair[rob_slot]   <= pair;
     end
   end
 
+  // a pair's response completes both of its beats
   assign done_local = local_done;
   assign done_local_parity = head.meta.epoch;
   assign done_rsp = rsp_valid;
   assign done_rsp_parity = slot_parity[rsp.tag];
+  assign done_pair = rsp_valid && slot_pair[rsp.tag];
+  assign done_pair_parity = slot_parity[rsp.tag];
 
-  assign idle = !gen_valid && mapq_drained && order_idle && rob_idle;
+  assign idle = !gen_valid && mapq_drained && !hold_valid && order_idle && rob_idle;
 
 endmodule

@@ -12,6 +12,7 @@ module tb_port
     input logic cfg_accel,
     input logic cfg_frame_parity,
     input logic [NUM_PARTS-1:0][4:0] cfg_split,
+    input cube_cfg_t [NUM_PARTS-1:0] cfg_cube,
 
     // axi4 subordinate
     input logic s_axi_awvalid,
@@ -91,7 +92,7 @@ module tb_port
     output logic rrsp_ready,
     input logic [TAG_W-1:0] rrsp_tag,
     input logic rrsp_err,
-    input logic rrsp_poison,
+    input logic [HALVES-1:0] rrsp_poison,
     input logic [DATA_W-1:0] rrsp_data,
     input logic wrsp_valid,
     output logic wrsp_ready,
@@ -119,11 +120,12 @@ module tb_port
   event_t evt;
   part_cfg_t [NUM_PARTS-1:0] part;
 
-  // modes: scratchpad split only, cube layouts left at zero
+  // modes: scratchpad split and cube layout
   always_comb begin
     for (int k = 0; k < NUM_PARTS; k++) begin
       part[k] = '0;
       part[k].split = cfg_split[k];
+      part[k].cube = cfg_cube[k];
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.port[p].reserved = (p == PORT) && cfg_reserved;
