@@ -4,6 +4,7 @@ rtl/glg_be_arb_rsv_chk.sv
 rtl/glg_bank_chk.sv
 rtl/glg_axi_port_chk.sv
 rtl/glg_port_inflight_chk.sv
+rtl/glg_port_rd_chk.sv
 rtl/glg_dram_sched_chk.sv
 rtl/glg_dram_response_chk.sv
 rtl/glg_cube_map_chk.sv

@@ -106,6 +106,7 @@ module glg_port_rd
   mapped_t hold;
   mapped_t issue;
   logic hold_valid;
+  logic head_comp;
   logic head_waits;
   logic partner;
   logic pair;
@@ -213,14 +214,17 @@ module glg_port_rd
   );
 
   // A compressed beat that is not the last of its burst waits in the hold register for the
-  // next beat's decode, which either completes its pair or lets it go alone.
-  assign head_waits = head_valid && head.map.comp && !head.map.decerr && !head.meta.last;
-  assign partner = head_valid && head.map.comp && !head.map.decerr
-      && head.map.part == hold.map.part && head.map.dsec == hold.map.dsec
+  // next beat's decode, which either completes its pair or lets it go alone. A compressed beat
+  // behind a held beat that goes alone takes its place even when it is the last of its burst,
+  // so that a burst boundary costs no cycle.
+  assign head_comp = head_valid && head.map.comp && !head.map.decerr;
+  assign head_waits = head_comp && !head.meta.last;
+  assign partner = head_comp && head.map.part == hold.map.part && head.map.dsec == hold.map.dsec
       && head.map.half != hold.map.half;
-  assign pair = hold_valid && partner;
+  assign pair = hold_valid && !hold.meta.last && partner;
   assign issue = hold_valid ? hold : head;
-  assign issue_ready = hold_valid ? head_valid : head_valid && !head.map.decerr && !head_waits;
+  assign issue_ready = hold_valid ? hold.meta.last || head_valid :
+      head_valid && !head.map.decerr && !head_waits;
 
   // one slot per decode error, single beat or pair
   assign local_fire = !hold_valid && head_valid && head.map.decerr && rob_alloc_ready;
@@ -229,7 +233,7 @@ module glg_port_rd
   assign issue_fire = cand_valid && cand_take;
   assign rob_alloc = local_done || issue_fire;
   assign pop = local_done || (!hold_valid && (head_waits || issue_fire))
-      || (issue_fire && hold_valid && (partner || head_waits));
+      || (issue_fire && hold_valid && (pair || head_comp));
   assign evt_decerr = local_done;
   assign evt_addr = head.meta.addr;
 
@@ -239,12 +243,12 @@ module glg_port_rd
     end else if (!hold_valid) begin
       hold_valid <= head_waits;
     end else if (issue_fire) begin
-      hold_valid <= !partner && head_waits;
+      hold_valid <= !pair && head_comp;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((!hold_valid || (issue_fire && !partner)) && head_waits) begin
+    if (hold_valid ? issue_fire && !pair && head_comp : head_waits) begin
       hold <= head;
     end
   end

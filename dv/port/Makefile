@@ -2,7 +2,7 @@ SIM ?= verilator
 TOPLEVEL_LANG = verilog
 ROOT := $(abspath ../..)
 SIM_BUILD ?= $(ROOT)/build/port/sim
-COCOTB_TEST_MODULES = test_port
+COCOTB_TEST_MODULES = test_port,test_port_comp_rd
 COCOTB_TOPLEVEL = tb_port
 
 FILE_LISTS ?= $(ROOT)/rtl/glg_reduced.f $(ROOT)/rtl/glg_chk.f
