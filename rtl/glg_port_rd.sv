@@ -227,8 +227,8 @@ module glg_port_rd
       head_valid && !head.map.decerr && !head_waits;
 
   // one slot per decode error, single beat or pair
-  assign local_fire = !hold_valid && head_valid && head.map.decerr && rob_alloc_ready;
-  assign local_done = local_fire && !evt_block;
+  assign local_fire = head_valid && head.map.decerr && rob_alloc_ready;
+  assign local_done = local_fire && !hold_valid && !evt_block;
   assign cand_valid = issue_ready && rob_alloc_ready;
   assign issue_fire = cand_valid && cand_take;
   assign rob_alloc = local_done || issue_fire;

@@ -31,7 +31,7 @@ class Cube:
         self.compress = compress
         self.layout = CubeLayout(bins=bins, chirps=chirps, chans=chans, elem=elem,
                                  dram_base=dram_base, tile_r_log2=tr, tile_c_log2=tc,
-                                 tile_v_log2=tv)
+                                 tile_v_log2=tv, compress=compress)
 
     def packed(self):
         lay = self.layout
@@ -154,6 +154,11 @@ class CompBench(PortBench):
                 return None
             linear, half = cube.block(*coords)
             target = AMAP.dram_linear(linear)
+            model = AMAP.decode(addr, modes)
+            mine = (target.part, target.dsec, half) if target.ok else None
+            theirs = (model.part, model.dsec, model.half) if model.ok and model.comp else None
+            if mine != theirs:
+                self.fail(f"0x{addr:x}: block at {mine}, the model has {theirs}")
             if not target.ok:
                 return None
             return Loc((0, target.part, target.dsec), True, half, cube.layout.elem == 8)
