@@ -197,8 +197,9 @@ module glg_port_rob
   assign first_fill = rsp_valid && is_first[rsp_tag];
   assign first_fill_burst = burst_of[rsp_tag];
 
-  // The ram's output register is the R channel's data register. It is read only when the
-  // channel is free or its beat is taken, and holds its word in between.
+  // The ram's output register is the R channel's data register for a beat that skips the
+  // decode stage, and the decoder's input for one that does not. It is read again only once
+  // its word has moved on, and holds it in between.
   glg_sram_1r1w #(
       .DEPTH(SLOTS),
       .WIDTH(DATA_W)
@@ -237,6 +238,7 @@ module glg_port_rob
     end
   end
 
+  // a beat leaves the walk when its stage has room and the ram's output register is free
   assign r_free = !rvalid || rready;
   assign direct = !beat_comp && !decode_valid && r_free;
   assign out_room = r_free || (!decode_valid && !r_from_ram);

@@ -538,3 +538,28 @@ async def test_comp_ids_out_of_order(dut):
                   bench.pair_reqs)
     assert bench.passing > 0 and bench.pair_reqs > 0
     bench.finish()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_comp_reset_mid_traffic(dut):
+    """Reset with pairs, held beats and decoded beats in flight, then a compressed pair read in
+    the first cycle after reset and init_done."""
+    bench = await setup(dut, 27)
+    bench.backpressure(valid_gap=0.1, ready_gap=0.3)
+    rng = bench.rng
+    cube = Cube("4x4x4", 4)
+    bench.configure([cube, Cube(compress=False)])
+    for n in range(24):
+        lay = cube.layout
+        addr = cube_addr(0, rng.choice(list(ORDERS)), cube, rng.randrange(lay.range_sectors),
+                         rng.randrange(lay.chirps), rng.randrange(lay.chans))
+        read(bench, addr, rng.choice((2, 5, 8, 16)), arid=n % 4)
+    await ClockCycles(dut.clk, 120)
+    assert bench.pair_reqs > 0 and bench.r_beats > 0, "reset came before any traffic"
+    await bench.reset(init_delay=1)
+    bench.no_backpressure()
+    await RisingEdge(dut.clk)
+    await wait_all([read(bench, cube_addr(0, "range", cube, 2, 1, 0), 2, arid=1)])
+    await bench.drain()
+    assert bench.ar_seq == 1 and bench.pair_reqs == 1 and bench.sector_reqs == 1
+    bench.finish()
