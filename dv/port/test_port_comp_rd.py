@@ -14,13 +14,6 @@ CUBE_WINDOW = 1 << 30
 ORDERS = {"range": 0, "chirp": 1, "channel": 2}
 SHAPES = {"8x8x1": (3, 3, 0), "1x8x8": (0, 3, 3), "2x4x8": (1, 2, 3), "4x4x4": (2, 2, 2)}
 
-# cube_cfg_t, most significant field first (reduced build: 8-bit rows, 29-bit dram base)
-CUBE_FIELDS = (("bins_log2", 4), ("chirps_log2", 4), ("chans", 9), ("elem8", 1),
-               ("compress", 1), ("blk_r0", 8), ("blk_rn_log2", 4), ("blk_c0", 9),
-               ("blk_cn", 10), ("blk_v0", 8), ("blk_vn", 9), ("base_row", 8),
-               ("dram_base", 29), ("tile_r_log2", 3), ("tile_c_log2", 3), ("tile_v_log2", 3))
-CUBE_W = sum(w for _, w in CUBE_FIELDS)
-
 AMAP = AddressMap(REDUCED)
 
 
@@ -33,19 +26,14 @@ class Cube:
                                  dram_base=dram_base, tile_r_log2=tr, tile_c_log2=tc,
                                  tile_v_log2=tv, compress=compress)
 
-    def packed(self):
+    def fields(self):
+        """The bench's cube layout inputs, which every partition shares."""
         lay = self.layout
-        fields = {"bins_log2": lay.bins.bit_length() - 1,
-                  "chirps_log2": lay.chirps.bit_length() - 1, "chans": lay.chans,
-                  "elem8": int(lay.elem == 8), "compress": int(self.compress),
-                  "dram_base": lay.dram_base >> 11, "tile_r_log2": lay.tile_r_log2,
-                  "tile_c_log2": lay.tile_c_log2, "tile_v_log2": lay.tile_v_log2}
-        value = 0
-        for name, width in CUBE_FIELDS:
-            field = fields.get(name, 0)
-            assert field >> width == 0
-            value = (value << width) | field
-        return value
+        return {"bins_log2": lay.bins.bit_length() - 1,
+                "chirps_log2": lay.chirps.bit_length() - 1, "chans": lay.chans,
+                "elem8": int(lay.elem == 8), "compress": int(self.compress),
+                "dram_base": lay.dram_base >> 11, "tile_r_log2": lay.tile_r_log2,
+                "tile_c_log2": lay.tile_c_log2, "tile_v_log2": lay.tile_v_log2}
 
     def block(self, r, c, v):
         """DRAM linear address and half of a compressed block, from the tile and its offset."""
@@ -122,18 +110,18 @@ class CompBench(PortBench):
 
     def __init__(self, dut, seed, **kwargs):
         super().__init__(dut, seed, **kwargs)
-        self.cubes = [Cube(compress=False) for _ in range(NUM_PARTS)]
+        self.cubes = [Cube(compress=False)] * NUM_PARTS
         self.poison = {}
         self.poison_rate = 0.0
 
     async def start(self):
         await super().start()
-        self.configure(self.cubes)
+        self.configure(self.cubes[0])
 
-    def configure(self, cubes):
-        self.cubes = list(cubes)
-        assert len(self.dut.cfg_cube.value) == NUM_PARTS * CUBE_W
-        self.dut.cfg_cube.value = sum(c.packed() << (CUBE_W * k) for k, c in enumerate(cubes))
+    def configure(self, cube):
+        self.cubes = [cube] * NUM_PARTS
+        for name, value in cube.fields().items():
+            getattr(self.dut, "cfg_cube_" + name).value = value
 
     def reset_state(self):
         super().reset_state()
@@ -347,7 +335,7 @@ async def test_comp_incr_sweeps(dut):
     for shape in SHAPES:
         for elem in (4, 8):
             cube = Cube(shape, elem)
-            bench.configure([cube, Cube(compress=False)])
+            bench.configure(cube)
             await ClockCycles(dut.clk, 2)
             start_reqs = bench.sector_reqs
             start_pairs = bench.pair_reqs
@@ -397,7 +385,7 @@ async def test_comp_narrow(dut):
     rng = bench.rng
     for shape, elem in (("8x8x1", 4), ("1x8x8", 8), ("4x4x4", 4)):
         cube = Cube(shape, elem)
-        bench.configure([Cube(compress=False), cube])
+        bench.configure(cube)
         await ClockCycles(dut.clk, 2)
         events = []
         start_pairs = bench.pair_reqs
@@ -428,19 +416,17 @@ async def test_comp_poison(dut):
     bench.backpressure(valid_gap=0.1, ready_gap=0.2)
     rng = bench.rng
     cube = Cube("8x8x1", 4)
-    plain = Cube("4x4x4", 8, compress=False, dram_base=0x80_0000)
-    bench.configure([cube, plain])
+    bench.configure(cube)
     events = []
     for n in range(48):
         lay = cube.layout
         order = ("range", "chirp", "channel")[n % 3]
-        addr = cube_addr(0, order, cube, rng.randrange(lay.range_sectors),
+        addr = cube_addr(n % NUM_PARTS, order, cube, rng.randrange(lay.range_sectors),
                          rng.randrange(lay.chirps), rng.randrange(lay.chans))
         events.append(read(bench, addr, rng.choice((1, 2, 4, 8)), arid=n % 3))
-        plain_addr = cube_addr(1, order, plain, rng.randrange(plain.layout.range_sectors),
-                               rng.randrange(plain.layout.chirps), rng.randrange(8))
-        events.append(read(bench, plain_addr, rng.choice((1, 4)), arid=3))
-        events.append(read(bench, rng.randrange(0x40_0000) & ~31, 2, arid=4))
+        events.append(read(bench, rng.randrange(0x40_0000) & ~31, rng.choice((1, 4)), arid=3))
+        events.append(read(bench, sp_addr(n % NUM_PARTS, rng.randrange(0x1000) & ~31), 2,
+                           arid=4))
     await wait_all(events)
     await bench.drain()
     dut._log.info("beat kinds and poison patterns seen: %s", sorted(bench.poison_seen))
@@ -456,7 +442,7 @@ async def test_comp_pairs_outstanding(dut):
     flight, and the count returns to zero once the pairs respond."""
     bench = await setup(dut, 24, req_ready_rate=1.0)
     cube = Cube("8x8x1", 4)
-    bench.configure([cube, Cube(compress=False)])
+    bench.configure(cube)
     bench.hold = True
     events = []
     for n in range(9):
@@ -481,7 +467,7 @@ async def test_comp_rate_and_latency(dut):
     latency from the sector response to the R beat against an uncompressed read."""
     bench = await setup(dut, 25, req_ready_rate=1.0, min_delay=6, max_delay=6)
     cube = Cube("8x8x1", 4)
-    bench.configure([cube, Cube(compress=False)])
+    bench.configure(cube)
     for order, want_pairs in (("range", 128), ("chirp", 0)):
         start = len(bench.r_cycles)
         start_reqs = bench.sector_reqs
@@ -518,15 +504,16 @@ async def test_comp_ids_out_of_order(dut):
     bench.backpressure(valid_gap=0.1, ready_gap=0.2)
     rng = bench.rng
     cube = Cube("2x4x8", 8)
-    bench.configure([cube, Cube("4x4x4", 4, compress=False, dram_base=0x80_0000)])
+    bench.configure(cube)
     events = []
     for n in range(160):
         beats = rng.choice((1, 2, 3, 4, 8, 16))
         lay = cube.layout
         pick = rng.random()
         if pick < 0.6:
-            addr = cube_addr(0, rng.choice(list(ORDERS)), cube, rng.randrange(lay.range_sectors),
-                             rng.randrange(lay.chirps), rng.randrange(lay.chans))
+            addr = cube_addr(rng.randrange(NUM_PARTS), rng.choice(list(ORDERS)), cube,
+                             rng.randrange(lay.range_sectors), rng.randrange(lay.chirps),
+                             rng.randrange(lay.chans))
         elif pick < 0.8:
             addr = sp_addr(rng.randrange(NUM_PARTS), rng.randrange(0x1000) & ~31)
         else:
@@ -548,7 +535,7 @@ async def test_comp_reset_mid_traffic(dut):
     bench.backpressure(valid_gap=0.1, ready_gap=0.3)
     rng = bench.rng
     cube = Cube("4x4x4", 4)
-    bench.configure([cube, Cube(compress=False)])
+    bench.configure(cube)
     for n in range(24):
         lay = cube.layout
         addr = cube_addr(0, rng.choice(list(ORDERS)), cube, rng.randrange(lay.range_sectors),
