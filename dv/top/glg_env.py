@@ -55,6 +55,14 @@ def dram_line_addr(build, chan, line, sector=0):
     return x << 11 | (line & 15) << 7 | sector << 5
 
 
+def lane_mask(lanes):
+    mask = 0
+    for j in range(32):
+        if lanes >> j & 1:
+            mask |= 0xFF << (8 * j)
+    return mask
+
+
 class ReadTxn:
     def __init__(self, port, txid, addr, length, size, burst, cache, expected):
         self.port = port
@@ -157,11 +165,8 @@ class AxiPort:
 
     # reads
     def read(self, addr, length=0, size=5, burst=1, txid=0, cache=0b0011):
-        model = self.env.model
-        alloc = allocating(cache)
-        expected = []
-        for beat in burst_beats(addr, length, size, burst):
-            expected.append((beat, model.read(self.index, beat.addr, alloc=alloc)))
+        results = self.env.model.read_burst(self.index, addr, length, size, burst, alloc=allocating(cache))
+        expected = list(zip(burst_beats(addr, length, size, burst), results))
         txn = ReadTxn(self.index, txid, addr, length, size, burst, cache, expected)
         self.reads.setdefault(txid, deque()).append(txn)
         self.outstanding += 1
@@ -212,6 +217,8 @@ class AxiPort:
         if exp.poison:
             if resp != SLVERR or not poison:
                 self.error("%s: poisoned sector answered %s poison %d" % (where, RESP_NAMES[resp], poison))
+            elif exp.target.comp and data & lane_mask(beat.lanes):
+                self.error("%s: poisoned compressed beat with data 0x%064x, expected zero" % (where, data))
             return
         if poison:
             self.error("%s: poison flag without poison" % where)
@@ -219,10 +226,7 @@ class AxiPort:
             self.error("%s: RRESP %s, expected %s" % (where, RESP_NAMES[resp], RESP_NAMES[exp.resp]))
             return
         if exp.checkable:
-            mask = 0
-            for j in range(32):
-                if beat.lanes >> j & 1:
-                    mask |= 0xFF << (8 * j)
+            mask = lane_mask(beat.lanes)
             if (data ^ exp.data) & mask:
                 self.error("%s: data 0x%064x, expected 0x%064x (lanes 0x%08x)" % (where, data & mask, exp.data & mask, beat.lanes))
 
@@ -241,7 +245,7 @@ class AxiPort:
             resp, expected_old = model.atomic(self.index, addr, user, length, size, beats_data[0], alloc=alloc)
             resps = [resp]
         else:
-            resps = [model.write(self.index, b.addr, beats_data[k], strbs[k], alloc=alloc) for k, b in enumerate(beats)]
+            resps = model.write_burst(self.index, addr, length, size, burst, beats_data[:length + 1], strbs, alloc=alloc)
         txn = WriteTxn(self.index, txid, addr, length, size, burst, cache, user, merge_bresp(resps), expected_old)
         self.writes.setdefault(txid, deque()).append(txn)
         self.outstanding += 1
@@ -644,6 +648,7 @@ class GlgEnv:
         dut.dram_bd_dsec.value = 0
         dut.dram_bd_data.value = 0
         dut.dram_bd_poison.value = 0
+        dut.dram_bd_halves.value = 0
         dut.dram_bd_clear.value = 0
         self.apb = ApbMaster(dut, dut.clk)
         self.ports = [AxiPort(self, p) for p in range(self.build.ports)]
@@ -804,29 +809,32 @@ class GlgEnv:
         sig.value = int(sig.value) & ~mask | (value << (width * chan)) & mask
 
     async def dram_peek(self, chan, dsec):
-        """(data, poison, error) held by the DRAM model of a channel."""
+        """(data, poison, error) held by the DRAM model of a channel, poison and error with bit h
+        for half h."""
         b = self.build
         self._bd_set("dram_bd_dsec", chan, dsec, b.dsec_bits)
         await RisingEdge(self.dut.clk)
         await RisingEdge(self.dut.clk)
         await ReadOnly()
         data = int(self.dut.dram_bd_rdata.value) >> (256 * chan) & ((1 << 256) - 1)
-        poison = int(self.dut.dram_bd_rpoison.value) >> chan & 1
-        error = int(self.dut.dram_bd_rerr.value) >> chan & 1
+        poison = int(self.dut.dram_bd_rpoison.value) >> (2 * chan) & 3
+        error = int(self.dut.dram_bd_rerr.value) >> (2 * chan) & 3
         await RisingEdge(self.dut.clk)
         return data, poison, error
 
-    async def dram_backdoor(self, chan, dsec, op, data=0, poison=0):
-        """op 1 writes data and poison, 2 sets a read error, 3 clears it; the model follows."""
+    async def dram_backdoor(self, chan, dsec, op, data=0, poison=0, halves=3):
+        """op 1 writes data and poison, 2 sets a read error on the halves given, 3 clears it; the
+        model follows. poison and halves have bit h for half h."""
         b = self.build
         await RisingEdge(self.dut.clk)
         self._bd_set("dram_bd_dsec", chan, dsec, b.dsec_bits)
         self._bd_set("dram_bd_data", chan, data, 256)
-        self._bd_set("dram_bd_poison", chan, poison, 1)
+        self._bd_set("dram_bd_poison", chan, poison, 2)
+        self._bd_set("dram_bd_halves", chan, halves, 2)
         self._bd_set("dram_bd_op", chan, op, 2)
         await RisingEdge(self.dut.clk)
         self._bd_set("dram_bd_op", chan, 0, 2)
-        self.model.dram_backdoor(chan, dsec, op, data, poison)
+        self.model.dram_backdoor(chan, dsec, op, data, poison, halves)
 
     async def check_dram_contents(self):
         """Every DRAM sector the model knows must be held by the DRAM device as the model says."""
@@ -836,7 +844,11 @@ class GlgEnv:
                 continue
             data, poison, error = await self.dram_peek(chan, dsec)
             expect = int.from_bytes(d.data, "little")
-            if bool(poison) != bool(d.poison) or bool(error) != bool(d.error) or (not d.poison and data != expect):
+            clean = 0
+            for h in range(2):
+                if not d.poison >> h & 1:
+                    clean |= ((1 << 128) - 1) << (128 * h)
+            if poison != d.poison or error != d.error or (data ^ expect) & clean:
                 wrong.append("channel %d sector 0x%x: data 0x%064x poison %d error %d, expected 0x%064x poison %d error %d"
                              % (chan, dsec, data, poison, error, expect, d.poison, d.error))
         if wrong:
