@@ -284,6 +284,8 @@ module glg_port_be
       .done_local_parity(done_parity[BE_DONE_RD_LOCAL]),
       .done_rsp(done[BE_DONE_RD_RSP]),
       .done_rsp_parity(done_parity[BE_DONE_RD_RSP]),
+      .done_pair(done[BE_DONE_RD_PAIR]),
+      .done_pair_parity(done_parity[BE_DONE_RD_PAIR]),
       .idle(rd_idle)
   );
 
@@ -381,10 +383,6 @@ module glg_port_be
   assign pack_first = pack_half[pack_head];
   assign pack_second = wr_out.pair ? pack_half[pack_head+1'b1] : '0;
   assign pack_data = wr_out.half ? {pack_first, pack_second} : {pack_second, pack_first};
-
-  // no compressed pairs yet
-  assign done[BE_DONE_RD_PAIR] = 1'b0;
-  assign done_parity[BE_DONE_RD_PAIR] = 1'b0;
 
   // one sector stream per direction
   always_comb begin

@@ -102,7 +102,7 @@ module tb_port
     output logic rrsp_ready,
     input logic [TAG_W-1:0] rrsp_tag,
     input logic rrsp_err,
-    input logic rrsp_poison,
+    input logic [HALVES-1:0] rrsp_poison,
     input logic [DATA_W-1:0] rrsp_data,
     input logic wrsp_valid,
     output logic wrsp_ready,
