@@ -190,8 +190,6 @@ module glg_cache_dram
   logic [DATA_W-1:0] rsp_clean;
 
   for (genvar h = 0; h < HALVES; h++) begin : g_half
-    localparam int HALF_W = 8 * HALF_BYTES;
-
     assign rsp_clean[h*HALF_W+:HALF_W] = rsp.err[h] ? '0 : rsp.data[h*HALF_W+:HALF_W];
     assign fill_data.poison[h*HALF_GRANULES+:HALF_GRANULES] = {HALF_GRANULES{rsp.err[h]}};
   end

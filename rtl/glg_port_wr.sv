@@ -86,7 +86,6 @@ module glg_port_wr
   localparam logic [AXI_SIZE_W-1:0] SIZE_WORD = 3'd2;
   localparam logic [AXI_SIZE_W-1:0] SIZE_DWORD = 3'd3;
   localparam logic [AXI_SIZE_W-1:0] SIZE_SECTOR = AXI_SIZE_W'(SECTOR_LOG2);
-  localparam int HALF_BYTES = STRB_W / HALVES;
   localparam logic [STRB_W-1:0] HALF_LOW = STRB_W'({HALF_BYTES{1'b1}});
   localparam logic [STRB_W-1:0] HALF_HIGH = ~HALF_LOW;
   localparam int PACK_COUNT_W = $clog2(PACK_DEPTH + 1);
