@@ -35,7 +35,7 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   noalloc_write_to_writeback tag_bypass_back_to_back join_at_retire target_list_full \
   victim_in_flight two_writes_one_sector \
   compressed_write_read_orders compressed_error_bound compressed_raw_linear compressed_misuse \
-  compressed_poison_half compressed_handover compressed_mode_change compressed_reset_mid_traffic \
+  compressed_poison_half compressed_handover compressed_mode_change compressed_reset_in_flight \
   compressed_rates compressed_dram_traffic
 
 export COCOTB_RANDOM_SEED ?= 7

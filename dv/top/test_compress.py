@@ -579,7 +579,7 @@ async def apply_later(env, modes, mode):
 
 
 @cocotb.test()
-async def compressed_reset_mid_traffic(dut):
+async def compressed_reset_in_flight(dut):
     """reset with compressed reads and writes in flight, an access in the first cycle after reset,
     then the cube set up again and written and read correctly"""
     env = await started(dut, 308)
