@@ -437,7 +437,7 @@ async def test_comp_poison(dut):
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
-async def test_comp_pairs_outstanding(dut):
+async def test_comp_read_pairs_outstanding(dut):
     """64 read pairs in flight with responses held: the 65th request waits, 128 beats are in
     flight, and the count returns to zero once the pairs respond."""
     bench = await setup(dut, 24, req_ready_rate=1.0)
@@ -528,7 +528,7 @@ async def test_comp_ids_out_of_order(dut):
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
-async def test_comp_reset_mid_traffic(dut):
+async def test_comp_read_reset(dut):
     """Reset with pairs, held beats and decoded beats in flight, then a compressed pair read in
     the first cycle after reset and init_done."""
     bench = await setup(dut, 27)
