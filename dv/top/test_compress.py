@@ -671,7 +671,7 @@ async def compressed_rates(dut):
     await env.drain()
     for name, value, count in figures:
         dut._log.info("compressed %s sweep: %d beats at %.3f beats a cycle", name, count, value)
-    slow = [(name, value) for name, value, count in figures if value < 0.98 or count != 256]
+    slow = [(name, value) for name, value, count in figures if value < 1.0 or count != 256]
     if slow:
         raise TestFailure("compressed sweeps below one beat a cycle: %s" % slow)
 
