@@ -126,17 +126,17 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Scrub finds a double-bit error in half 1 of a cached compressed sector. With one poison flag per sector, a read of the clean block in half 0 gets SLVERR, and once the line is evicted the DRAM sector carries poison as a whole, so the clean block is lost for good.
      - serious
      - Poison moves per 16-byte half on the DRAM interface (two flags on write data and on the read error), in fills, write-backs and the partition's read response. A compressed beat looks only at its own half, and an uncompressed beat at both, as before.
-     - ``dv/top`` compressed_poison_half; ``dv/cache`` and ``dv/dram`` per-half poison tests; ``dv/model`` per-half poison tests
+     - ``dv/top`` compressed_poison_half; ``dv/cache`` test_fill_half_error, test_writeback_half_poison; ``dv/dram`` test_poison_halves, test_read_error_half; ``dv/port`` test_comp_poison
    * - C2
      - A poisoned compressed cube is rewritten in chirp-major bursts with 8 x 8 x 1 tiles, so no beats pair and each block reaches DRAM as a masked 16-byte write. A masked write keeps the sector's poison, so every later read fails although every block was rewritten, and whether it does depends on AxCACHE and queue timing.
      - serious
      - A DRAM write whose mask covers a whole half sets that half's poison flag to its own, and only a write covering part of a half keeps the flag.
-     - ``dv/top`` compressed_poison_half (single-beat rewrites, allocating and not); ``dv/dram`` per-half mask rules
+     - ``dv/top`` compressed_poison_half (single-beat rewrites, allocating and not); ``dv/cache`` test_rewrite_poisoned_half; ``dv/dram`` test_poison_halves, test_poison_half_orders
    * - C3
      - A DMA reads a compressed cube range-major without allocating. If each beat issued its own sector read, both halves of a sector would miss, and a 16-beat burst would cost 16 DRAM reads and 16 tag lookups, so compression would save no DRAM traffic on reads.
      - serious
      - Read beats pair like write beats, and one sector read serves both beats of a pair.
-     - ``dv/top`` compressed_dram_traffic; ``dv/port`` compressed read pair tests
+     - ``dv/top`` compressed_dram_traffic; ``dv/port`` test_comp_incr_sweeps
    * - C4
      - A half written through DRAM linear with an exponent field of 12 decodes to 19 bits, which a decoder truncates and a model may not.
      - minor
@@ -151,7 +151,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A pair returns one acknowledgement for two beats, and a refused beat gets no answer that the drain counts, so a hand-over drain that counts beats never ends.
      - minor
      - A pair counts as one sector request, whose response completes both beats, and a refused beat is complete when it is refused.
-     - ``dv/top`` compressed_handover; ``dv/port`` compressed in-flight tests
+     - ``dv/top`` compressed_handover; ``dv/port`` test_comp_pairs_outstanding, test_comp_read_pairs_outstanding, test_comp_refused_beats
    * - W1
      - A non-allocating write to a line whose write-back entry has not yet queued the sector reaches DRAM first, and the older write-back then overwrites it.
      - serious

@@ -232,7 +232,7 @@ Pairs. The beats of a burst to a compressed cube are grouped in order from the f
 
 A pair takes one of the 64 read or 64 write sectors in flight of its port, and its acknowledgement or read data completes both beats. A beat that the port answers itself (DECERR, a beat that is not a full sector, a malformed atomic) is complete when it is answered. Where the specification counts sectors in flight, as in the hand-over drain, a pair is one sector request whose two beats are done together. The stream byte counters count the AXI bytes of every beat, as for any access. Behind the port a pair or a single beat is an ordinary DRAM-space sector request, and the crossbar, the cache, the miss entries and the DRAM scheduler treat it as any other, so ordering, allocation and hand-over rules are unchanged. Sweeps whose beats pair therefore take one sector request, one tag lookup and at most one DRAM access per two cube sectors, allocating or not, and a partition's DRAM-space lane carries two cube sectors a cycle. A port moves one W beat and one R beat a cycle to and from a compressed cube, as to any other window.
 
-Latency. The first beat of a pair waits for its partner: a read pair's sector request leaves the port when both beats are decoded, and a write pair's when both W beats are taken. The encoder adds at most three cycles from the W handshake of a compressed beat to its sector request, and the decoder at most one cycle from the read data of a compressed sector reaching the port to its R beat. Uncompressed accesses keep their latency.
+Latency. A compressed beat that is not the last of its burst, and not the second of a pair, waits until the next beat of the burst is decoded (and, for a write, its W beat taken), whether or not the two pair. A pair's sector request therefore leaves when both beats are decoded and, for a write, both W beats taken. The encoder adds two cycles to the time from the W handshake of a compressed beat to its sector request, and the decoder one cycle to the time from the read data of a compressed sector reaching the port to its R beat. A port sends its write sectors in beat order, so a write beat that follows compressed beats leaves after their sector requests, and an R beat that follows a compressed beat is valid no later than its own latency or the cycle after the beat before it is taken, whichever is later. Uncompressed accesses on a port without compressed traffic keep their latency.
 
 Poison. DRAM data carries a poison flag per 16-byte half (``dram_wpoison`` and ``dram_rerr`` have two bits, bit h for half h). A DRAM write whose mask covers all 16 bytes of a half sets that half's flag to the write's flag for that half, and a write that covers part of a half keeps the flag and ORs the write's flag in. A cache fill marks as poisoned only the granules of the halves whose read error is set, a write-back sets each half's flag when any granule of that half holds poison, and a partition's read data carries a poison flag per half. An uncompressed read beat gets SLVERR with RUSER[0] set when either half of its sector is poisoned, as for any sector. A compressed read beat gets SLVERR with RUSER[0] set when its own half is poisoned, and its R data is then zero, and it is not affected by the other half. One error therefore costs one block, and rewriting a block clears its poison whether the write was paired, allocating or not.
 

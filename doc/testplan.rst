@@ -11,7 +11,7 @@ The block is verified against one transaction-level reference model (``dv/model/
      - observation it needs
      - used by
    * - ``model``
-     - the value and response of every beat in every window (SRAM per partition by row and quadrant, DRAM space per channel by sector, a poison flag per 32-bit granule), atomics, the ECC events of accesses to SRAM granules with injected bit errors, the DRAM device contents and the stream byte count of a burst
+     - the value and response of every beat in every window (SRAM per partition by row and quadrant, DRAM space per channel by sector, a poison flag per 32-bit granule), compressed DRAM cubes with their pairs, encoded halves and poison per half (``bfp``, a bit-exact codec), atomics, the ECC events of accesses to SRAM granules with injected bit errors, the DRAM device contents and the stream byte count of a burst
      - accesses in the order they reach their sector
      - ``dv/top``, ``dv/top_rsv``
    * - ``cache``, ``cache_data``
@@ -90,6 +90,9 @@ Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for th
      - ``test_cached_random``, ``test_cached_ordering_cases``, ``test_cached_writeback_reuse``, ``test_cached_atomics``, ``test_cached_poison``
      - split 4 with class masks: random traffic with evictions, merged misses, hits under misses and atomics, an atomic miss then a same-ID store, write hits queued ahead of their eviction, evicted lines read again at once, atomics on hits, on misses and with no way to allocate, and a poisoned fill seen by every later read
    * - ``dv/cache``
+     - ``test_fill_half_error``, ``test_writeback_half_poison``, ``test_uncached_half_error``, ``test_rewrite_poisoned_half``
+     - a fill with a read error on one half and hits of both halves after it, a write-back of a sector with a poisoned granule in one half and the DRAM model's flags after it, an uncached read with one half in error (zero data in that half only), and a 16-byte rewrite of a poisoned half, allocating and not, read back clean
+   * - ``dv/cache``
      - ``test_mshr_limits``, ``test_cached_merge_limits``, ``test_lookup_rate``, ``test_response_backlog``
      - a full miss entry file and a full target list (both must be reached), eight targets on one miss with a ninth waiting and hits to the valid sectors meanwhile, one hit lookup a cycle, and read responses held back by the port up to the credit limit
    * - ``dv/cache``
@@ -105,6 +108,9 @@ Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for th
      - ``test_random_read_write``, ``test_read_after_write``, ``test_poison``
      - random reads and writes with full and partial masks on a few sectors, forwarding from a full write, promotion of a partial write, a lone write never blocked, writes and reads of one sector kept in order, and poison carried on write data and returned as the read error
    * - ``dv/dram``
+     - ``test_poison_halves``, ``test_poison_half_orders``, ``test_poison_forward_half``, ``test_read_error_half``
+     - poison per 16-byte half: writes covering a whole half, part of one and none, in both orders, forwarding of a full write with one poisoned half, and a read error injected on one half
+   * - ``dv/dram``
      - ``test_refresh_saturated``, ``test_refresh_idle_on_time``, ``test_age_cap``, ``test_row_hits_at_tccd``, ``test_write_drain_under_reads``, ``test_reset_mid_traffic``
      - refresh deadlines under saturated queues, refresh on time on an idle channel, the age cap, row hits every ``t_ccd_l`` from ``t_rcd`` after the ACT, the watermark drain under a full read queue, and a reset in mid-traffic followed by the start-up sequence with the contents kept
    * - ``dv/dram``
@@ -116,6 +122,15 @@ Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for th
    * - ``dv/port``
      - ``test_throughput``, ``test_mixed_throughput``, ``test_single_beat_duplex``
      - one sector a cycle each way with no bubble between bursts, with reads and writes together, and with back-to-back single-beat bursts
+   * - ``dv/port``
+     - ``test_comp_incr_every_length``, ``test_comp_wrap_fixed``, ``test_comp_chirp_major_singles``, ``test_comp_refused_beats``, ``test_comp_atomics``, ``test_comp_pairs_outstanding``, ``test_comp_paired_rate``, ``test_comp_latency``, ``test_comp_random_mix``, ``test_comp_reset_mid_traffic``
+     - compressed writes against the model's codec and the pairing rule worked from the specification: the sector requests (address, strobes, encoded data) of INCR bursts of 1 to 16 beats from even and odd sectors in four tile shapes and both element sizes, WRAP and FIXED bursts, chirp-major single beats, refused narrow and partial beats and atomics with their events, 64 pairs in flight, one W beat a cycle, the latency the encoder adds, a random mix, and a reset in mid-traffic, each with the in-flight count back at zero
+   * - ``dv/port``
+     - ``test_comp_incr_sweeps``, ``test_comp_narrow``, ``test_comp_poison``, ``test_comp_read_pairs_outstanding``, ``test_comp_rate_and_latency``, ``test_comp_ids_out_of_order``, ``test_comp_read_reset``
+     - compressed reads: request counts and decoded R data in every tile shape, element size and order, narrow INCR, WRAP and FIXED bursts from unaligned starts, every poison pattern of the two halves for pairs, single and uncompressed beats, 64 read pairs (128 beats) in flight, one R beat a cycle and the latency the decoder adds, responses out of order across IDs, and a reset in mid-traffic
+   * - ``dv/bfp``
+     - ``test_edge_blocks``, ``test_every_exponent``, ``test_decoder_fields_above_emax``, ``test_decoder_random_halves``, ``test_random_blocks_4byte``, ``test_random_blocks_8byte``, ``test_alternating_sizes``, ``test_gaps``, ``test_reset_mid_stream``
+     - the encoder and decoder bit for bit against the model's codec, one block a cycle: edge blocks (zero, lone minimum, maximum at the top exponent, rounding into saturation, negative half-way values), every exponent of both element sizes, every exponent field above the largest, 20,000 random blocks of each element size, element sizes alternating every cycle, gaps, and resets in mid-stream; every decoded value is also held within the stated error computed by the test
    * - ``dv/rsv``
      - ``test_read_sweep_exact``, ``test_write_sweep_exact``, ``test_burst_handoff``, ``test_single_beat_runs``, ``test_single_beat_runs_random``, ``test_continuing_burst_rates``, ``test_jump_burst_waits``
      - every R beat and B response of the reserved engine at its exact cycle in sweeps, back-to-back bursts and runs of single beats, one sector a cycle for continuing bursts, and the wait of a burst that jumps
@@ -144,7 +159,7 @@ Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for th
      - ``random_access``
      - the ASAP7 RAM wrappers over the flow's macro models, one-port and 1R1W, with random reads and segment writes
    * - ``dv/model``
-     - every check of ``test_glg_model.py`` (42)
+     - every check of ``test_glg_model.py`` (68)
      - the cases worked by hand that are listed above
 
 Top-level tests
@@ -311,6 +326,46 @@ Status is that of the last run of the reduced build.
      - counterexamples of the partition protocol models
      - the stimulus and expected outcome of each row of the directed tests of the protocol models, in two runs without and with backpressure; every response, the DRAM reads and writes per sector against the model and the lookup monitor, and the DRAM contents
      - pass
+   * - ``compressed_write_read_orders``
+     - compressed DRAM cubes
+     - cubes in six tile shapes and both element sizes written in each order window by INCR bursts of 1 to 16 beats from even and odd sectors, allocating and not, then read back in every order with random lengths, burst types and sizes; every beat against the model
+     - passes
+   * - ``compressed_error_bound``
+     - block floating point, C5
+     - blocks at the saturation edge and random ones written and read back, each value held within the error bound that the test computes from the written block itself, without the model's codec
+     - passes
+   * - ``compressed_raw_linear``
+     - compressed cubes seen through DRAM linear, C4
+     - the DRAM linear view of a compressed cube against the encoded halves at their specified addresses with the unused bits zero, and halves written through DRAM linear with exponent fields above the largest read through the cube window
+     - passes
+   * - ``compressed_misuse``
+     - port rules of compressed cubes
+     - narrow beats, partial strobes and atomics to a compressed cube answered SLVERR with nothing written, every refused beat counted as an error event, the other beats of the burst written
+     - passes
+   * - ``compressed_poison_half``
+     - poison per half, C1, C2
+     - one half poisoned by a DRAM read error and by a poisoned write-back, both blocks read before and after eviction (only the poisoned one SLVERR with RUSER[0] and zero data), then the poisoned block rewritten alone by single-beat bursts, allocating and not, and read back clean
+     - passes
+   * - ``compressed_handover``
+     - hand-over drain with pairs, C6
+     - a frame start moving ways out of the cache while compressed pairs and refused beats of one port are outstanding; the hand-over ends within a bound derived from the specification and every request is answered once
+     - passes
+   * - ``compressed_mode_change``
+     - COMPRESS applied at frame start
+     - COMPRESS toggled between bursts; bursts bound to the old modes complete with them, and the DRAM linear view shows plain and encoded data as written
+     - passes
+   * - ``compressed_reset_in_flight``
+     - reset in mid-traffic
+     - reset with compressed reads and writes in flight, an access in the first cycle after reset, and a clean write and read of the cube after it
+     - passes
+   * - ``compressed_rates``
+     - one beat a cycle each way
+     - a 256-beat paired write burst and two paired read sweeps on one port, twice, with every handshake counted: 256 beats in 256 cycles each
+     - passes
+   * - ``compressed_dram_traffic``
+     - DRAM traffic of paired sweeps, C3
+     - tag lookups and DRAM column commands per cube sector of paired writes and sweeps, allocating and not (at most one each per two cube sectors), and of chirp-major 8 x 8 x 1 bursts, which do not pair (one each); the lookup monitor compares every sector count with the model
+     - passes
 
 Reserved-class tests
 --------------------

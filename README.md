@@ -1,9 +1,9 @@
 # Glenelg-MSS
 
-Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, written in SystemVerilog. Twelve 256-bit AXI4 ports reach four partitions of 2 MiB SRAM. Each partition is split at run time between radar-cube scratchpad and a 16-way sectored write-back cache over its own DRAM channel. Reserved ports read and write the scratchpad at an exact latency, set by a per-partition slot table that is re-anchored at every chirp start. The interface is specified in `doc/interface.rst`. This is release 1.0.
+Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, written in SystemVerilog. Twelve 256-bit AXI4 ports reach four partitions of 2 MiB SRAM. Each partition is split at run time between radar-cube scratchpad and a 16-way sectored write-back cache over its own DRAM channel. Reserved ports read and write the scratchpad at an exact latency, set by a per-partition slot table that is re-anchored at every chirp start. A DRAM cube can be stored compressed 2:1 in block floating point, so that sweeps of a cube spilled to DRAM move half the DRAM bytes. The interface is specified in `doc/interface.rst`. This is release 1.1, which adds the compressed DRAM cubes to release 1.0.
 
 ```
- AXI4 x12 --> glg_axi_port x12 (burst split, glg_cube_map decode, reserved booking, reorder buffer)
+ AXI4 x12 --> glg_axi_port x12 (burst split, glg_cube_map decode, BFP codec, reserved booking, reorder buffer)
                  | read and write sector streams                 ^ sector responses
                  v                                               |
               glg_xbar: best-effort lanes (round-robin), reserved lanes (fixed delay),
@@ -52,10 +52,11 @@ The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1
 | area | what the RTL does |
 |---|---|
 | ports | AXI4 INCR, WRAP and FIXED bursts, narrow and unaligned; one read and one write sector a cycle, also with back-to-back single-beat bursts; 64 read and 64 write sectors in flight; 64-slot reorder buffer; per-ID order with other IDs passing; DECERR decode errors in order |
-| address map | DRAM linear with a 2 KiB channel hash, scratchpad by split, SRAM cube windows in three orders with the swapped-range XOR skew and a resident block per axis, DRAM cube windows in 2 KiB tiles of a programmable shape; each burst bound to the modes of its address handshake |
+| address map | DRAM linear with a 2 KiB channel hash, scratchpad by split, SRAM cube windows in three orders with the swapped-range XOR skew and a resident block per axis, DRAM cube windows in 2 KiB tiles of a programmable shape, stored plain or compressed; each burst bound to the modes of its address handshake |
 | reserved class | first R beat exactly 16 cycles after AR, B exactly 12 cycles after the last W; booking on the port's own rotating-slot grants in a 9-cycle window; the sectors after each read burst decoded ahead, so continuing bursts of any length follow without a gap; conflicts, late and no-grant cycles counted; errors, rows in hand-over included, answered at the exact latency; port class changes at frame start with every request answered at the latency of the class it was accepted in |
 | slot scheduler | 64-entry tables of four rotating quadrant slots, length and duration, re-anchored 16 cycles after each chirp or frame start, tables switched at the same point, full-table flag |
-| data array | four quadrants of four 64-bit banks, (39,32) Hsiao SECDED per granule, read-merge-write with busy rows and absorption of reserved writes, poison kept through RMW, scrub and DRAM (a masked DRAM write keeps the sector's poison), every ECC event counted, background scrub, zero-fill after reset |
+| data array | four quadrants of four 64-bit banks, (39,32) Hsiao SECDED per granule, read-merge-write with busy rows and absorption of reserved writes, poison kept through RMW, scrub and DRAM per 16-byte half (a DRAM write covering a whole half sets that half's poison, one covering part of it keeps it), every ECC event counted, background scrub, zero-fill after reset |
+| compressed DRAM cubes | a cube sector's 16 16-bit or 8 32-bit components in one 16-byte half of a DRAM sector with a shared exponent, rounded half up and saturated; a two-stage encoder and a one-stage decoder in each port; two beats of a burst on the two halves of one DRAM sector sent as one sector request, reads and writes, so paired sweeps take one tag lookup and at most one DRAM access per two cube sectors; narrow and partial writes and atomics refused; each block poisoned only by its own half; one beat a cycle each way |
 | atomics | add, signed and unsigned min and max, swap, compare-and-swap at 32 and 64 bits, in scratchpad and DRAM space, in arrival order, old value on BUSER, written within a stated bound whatever reserved ports write |
 | cache | 16 ways of 128-byte lines in 32-byte sectors, three-stage tag pipeline at one lookup a cycle, true LRU for CPU ports and tree PLRU for accelerators within class masks, 32 miss entries of eight targets, write-back buffer, non-allocating accesses, clean-and-invalidate walk at split and class changes that ends only when every sector bound to the previous modes is done, miss-rate ratio controller |
 | DRAM scheduler | 32-entry read and write queues, 16 banks in four groups, row-hit first with an age cap, auto-precharge when no queued request hits the row, watermark write drain, read-after-write forwarding, per-bank refresh with postponement, every timing parameter a register; command and write data pins reset and zero while their valid is low |
@@ -86,6 +87,12 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | one reserved port, read bursts of 1 to 8 beats that jump to random sectors (half of them followed by up to three continuing bursts), scratchpad and the three order windows | a jump accepted at most 5 cycles after its first bookable cycle (specification) | jumps 0 to 5 cycles after it (mean 1.85 to 2.17), continuing bursts 0, 0.77 to 0.82 sectors a cycle | ``make -C dv/rsv`` (test_jump_burst_waits) |
 | one best-effort port, back-to-back single-beat reads and writes, random IDs | 1 sector a cycle each way | 1.00 each way (307 in 307 cycles) | ``make -C dv/port`` (test_single_beat_duplex) |
 | one port, mixed reads and writes | 1 sector a cycle each way | 1.00 each way | ``make -C dv/port`` (test_mixed_throughput) |
+| one port, compressed DRAM cube, a 256-beat paired write burst and two 256-beat paired read sweeps after it, twice, allocating | 1 beat a cycle each way | 1.000 on every sweep (256 W beats in 256 cycles, 256 R beats in 256 cycles) | ``make -C dv/top`` (compressed_rates) |
+| one port alone, 256-beat paired and single compressed sweeps, partitions always ready | 1 beat a cycle each way | 256 W beats in 256 cycles paired, 192 single writes in 192 cycles, paired and single read sweeps at 1 R beat a cycle | ``make -C dv/port`` (test_comp_paired_rate, test_comp_chirp_major_singles, test_comp_rate_and_latency) |
+| tag lookups and DRAM column commands per cube sector, paired compressed writes and sweeps | at most one each per two cube sectors (specification) | 64 lookups and 64 DRAM reads or writes for 128 cube sectors in each paired phase, non-allocating and allocating (an allocating write miss fetches its sector, and the walk writes it back later); chirp-major 8 x 8 x 1 bursts, which do not pair, 64 for 64 | ``make -C dv/top`` (compressed_dram_traffic) |
+| latency the codec adds to a best-effort access | 2 cycles on writes, 1 on reads (specification) | W handshake to sector request 4 cycles for a compressed beat and 2 uncompressed (W after its address decode); sector data to R beat 6 and 5 cycles | ``make -C dv/port`` (test_comp_latency, test_comp_rate_and_latency) |
+| compressed sectors in flight per port | 64 sector requests each way, a pair counting as one (specification) | 64 write pairs and 64 read pairs (128 beats) in flight, the 65th request waiting | ``make -C dv/port`` (test_comp_pairs_outstanding, test_comp_read_pairs_outstanding) |
+| BFP codec against the model's codec | bit-exact, every value within the stated error | 40,000 random blocks (every exponent of both element sizes), 356 edge blocks, every exponent field above the largest, one block a cycle | ``make -C dv/bfp`` |
 | one partition, four best-effort ports on four quadrants | 4 sectors a cycle | at least 3.9 | ``make -C dv/top`` (four_quadrant_throughput) |
 | atomic with a reserved port rewriting its operand before every free cycle | within the bound of the specification | 48 atomics, each written 4 bank cycles after its read | ``make -C dv/top_rsv`` (atomic_progress_under_rewrites) |
 | ECC events, back to back and in several quadrants at once | every event counted | 172 single-bit and 29 double-bit events, equal to the model | ``make -C dv/top`` (ecc_injection) |
@@ -118,7 +125,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
-| ``glg_axi_port`` | 104,214 | 17,687 | 16,565 | -36.4 ps | 8 min | ``make synth-unit-axi_port`` |
+| ``glg_axi_port`` | 132,044 | 21,085 | 19,640 | +22.9 ps | 9 min | ``make synth-unit-axi_port`` |
 | ``glg_xbar`` | 330,389 | 47,816 | 41,708 | +228.2 ps | 38 min | ``make synth-unit-xbar`` |
 | ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 137,509 | 42,098 | 20,319 | +129.9 ps | 7 min | ``make synth-unit-cache`` |
 | ``glg_regs`` | 110,223 | 14,477 | 16,557 | +732.0 ps | 7 min | ``make synth-unit-regs`` |
@@ -131,29 +138,36 @@ Cells and flops of the kept modules of the three largest units, each including i
 
 | unit | instance | module | cells | flops |
 |---|---|---|---|---|
-| ``glg_axi_port`` | ``u_axi_port`` | ``glg_axi_port`` | 104,213 | 16,565 |
-|  | ``u_axi_port.u_be`` | ``glg_port_be`` | 57,436 | 9,792 |
-|  | ``u_axi_port.u_be.u_rd`` | ``glg_port_rd`` | 24,254 | 4,164 |
+| ``glg_axi_port`` | ``u_axi_port`` | ``glg_axi_port`` | 132,043 | 19,640 |
+|  | ``u_axi_port.u_be`` | ``glg_port_be`` | 85,295 | 12,853 |
+|  | ``u_axi_port.u_be.u_enc`` | ``glg_bfp_enc`` | 4,544 | 393 |
+|  | ``u_axi_port.u_be.u_rd`` | ``glg_port_rd`` | 32,890 | 5,297 |
 |  | ``u_axi_port.u_be.u_rd.u_gen`` | ``glg_port_burst`` | 578 | 68 |
-|  | ``u_axi_port.u_be.u_rd.u_order`` | ``glg_port_order`` | 7,754 | 1,216 |
+|  | ``u_axi_port.u_be.u_rd.u_order`` | ``glg_port_order`` | 7,746 | 1,216 |
 |  | ``u_axi_port.u_be.u_rd.u_order.u_arb`` | ``glg_rr_arb`` | 1,030 | 64 |
 |  | ``u_axi_port.u_be.u_rd.u_order.u_free`` | ``glg_port_freelist`` | 554 | 64 |
-|  | ``u_axi_port.u_be.u_rd.u_rob`` | ``glg_port_rob`` | 9,291 | 1,721 |
+|  | ``u_axi_port.u_be.u_rd.u_rob`` | ``glg_port_rob`` | 16,846 | 2,706 |
+|  | ``u_axi_port.u_be.u_rd.u_rob.u_data`` | ``glg_sram_1r1w`` | 5 | 0 |
+|  | ``u_axi_port.u_be.u_rd.u_rob.u_dec`` | ``glg_bfp_dec`` | 2,848 | 0 |
 |  | ``u_axi_port.u_be.u_rd.u_rob.u_free`` | ``glg_port_freelist`` | 554 | 64 |
-|  | ``u_axi_port.u_be.u_wr`` | ``glg_port_wr`` | 21,049 | 3,242 |
+|  | ``u_axi_port.u_be.u_wr`` | ``glg_port_wr`` | 23,973 | 3,737 |
+|  | ``u_axi_port.u_be.u_wr.u_addr`` | ``glg_sram_1r1w`` | 3 | 0 |
 |  | ``u_axi_port.u_be.u_wr.u_free`` | ``glg_port_freelist`` | 554 | 64 |
 |  | ``u_axi_port.u_be.u_wr.u_gen`` | ``glg_port_burst`` | 578 | 68 |
-|  | ``u_axi_port.u_be.u_wr.u_order`` | ``glg_port_order`` | 7,754 | 1,216 |
+|  | ``u_axi_port.u_be.u_wr.u_old`` | ``glg_sram_1r1w`` | 2 | 0 |
+|  | ``u_axi_port.u_be.u_wr.u_order`` | ``glg_port_order`` | 7,746 | 1,216 |
 |  | ``u_axi_port.u_be.u_wr.u_order.u_arb`` | ``glg_rr_arb`` | 1,030 | 64 |
 |  | ``u_axi_port.u_be.u_wr.u_order.u_free`` | ``glg_port_freelist`` | 554 | 64 |
-|  | ``u_axi_port.u_map_rd`` | ``glg_cube_map`` | 4,999 | 248 |
-|  | ``u_axi_port.u_map_wr`` | ``glg_cube_map`` | 4,901 | 248 |
-|  | ``u_axi_port.u_rsv`` | ``glg_port_rsv`` | 32,903 | 5,855 |
-|  | ``u_axi_port.u_rsv.u_book`` | ``glg_rsv_book`` | 7,251 | 1,062 |
-|  | ``u_axi_port.u_rsv.u_rd_front`` | ``glg_rsv_rd_front`` | 4,958 | 787 |
+|  | ``u_axi_port.u_map_rd`` | ``glg_cube_map`` | 5,043 | 255 |
+|  | ``u_axi_port.u_map_wr`` | ``glg_cube_map`` | 5,193 | 255 |
+|  | ``u_axi_port.u_rsv`` | ``glg_port_rsv`` | 32,669 | 5,855 |
+|  | ``u_axi_port.u_rsv.u_book`` | ``glg_rsv_book`` | 7,063 | 1,062 |
+|  | ``u_axi_port.u_rsv.u_book.u_wpay`` | ``glg_sram_1r1w`` | 7 | 0 |
+|  | ``u_axi_port.u_rsv.u_rd_front`` | ``glg_rsv_rd_front`` | 4,898 | 787 |
 |  | ``u_axi_port.u_rsv.u_rd_front.u_agu`` | ``glg_rsv_agu`` | 677 | 73 |
-|  | ``u_axi_port.u_rsv.u_rd_ret`` | ``glg_rsv_rd_ret`` | 11,292 | 2,173 |
-|  | ``u_axi_port.u_rsv.u_wr_front`` | ``glg_rsv_wr_front`` | 5,119 | 1,027 |
+|  | ``u_axi_port.u_rsv.u_rd_ret`` | ``glg_rsv_rd_ret`` | 11,296 | 2,173 |
+|  | ``u_axi_port.u_rsv.u_rd_ret.u_data`` | ``glg_sram_1r1w`` | 6 | 0 |
+|  | ``u_axi_port.u_rsv.u_wr_front`` | ``glg_rsv_wr_front`` | 5,129 | 1,027 |
 |  | ``u_axi_port.u_rsv.u_wr_front.u_agu`` | ``glg_rsv_agu`` | 677 | 73 |
 | ``glg_xbar`` | ``u_xbar`` | ``glg_xbar`` | 330,047 | 41,580 |
 |  | ``u_xbar.u_req`` | ``glg_xbar_req`` | 136,012 | 18,020 |
@@ -216,7 +230,7 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock except ``glg_axi_port``, which fails by 36.4 ps on its path from ``arlen`` to ``arready`` (best figure -20.7 ps, after two attempts in the release before). Laid out alone, ``glg_port_rsv`` misses the same path by 133.0 ps after clock-tree synthesis. The reserved port's test of a continuing AR must reach ARREADY in fewer gates, or be registered ahead of the AR, which the exact AR handshake rule of the specification does not allow without changing it. |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. ``glg_axi_port`` has its least margin on the reserved engine's path from ``arlen`` to ``arready``, +22.9 ps in this release's run and -36.4 ps in release 1.0's run of the same logic, so that path passes or fails with the mapping. Laid out alone, ``glg_port_rsv`` misses the same path by 133.0 ps after clock-tree synthesis. The reserved port's test of a continuing AR must reach ARREADY in fewer gates, or be registered ahead of the AR, which the exact AR handshake rule of the specification does not allow without changing it. |
 | Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_port_wr``, ``glg_port_rd`` and ``glg_tag`` pass, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` was laid out before its per-burst pending counts gained a reset, and ``glg_regs_dram`` and ``glg_port_rd`` on the RTL before this release's names of widths and signals, which change no logic. ``glg_regs_part`` missed its first layout by 324.8 ps at WC after clock-tree synthesis, on paths from its access ports to ``reject`` and ``rdata``, and its second attempt, with the access registered in the unit from the APB setup cycle, had not finished. ``glg_port_rsv`` (30,209 cells, -133.0 ps at WC after clock-tree synthesis on ``arlen`` to ``arready``) had not finished either. Before placement, ``glg_mshr`` (27,782 cells) fails by 570.9 ps on ``cmd_idx`` to ``free_idx`` and ``glg_xbar_req_part`` (10,283 cells) by 34.2 ps on ``head_valid`` to ``head_pop``, both paths from input to output that the port budgets give 20% of the period, while inside their parent units both ends are flops. ``glg_be_arb_quad`` (17,635 cells, +386.8 ps before placement), ``glg_xbar_rsv`` (17,590, +1,139 ps) and ``glg_xbar_rsp`` (17,733, read network, +216.1 ps) were not laid out for lack of time. ``glg_dram_queue`` (46,487) is too large alone and has no smaller unit of its own, and was not laid out. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
