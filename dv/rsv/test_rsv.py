@@ -50,6 +50,7 @@ def cube_word(cube, row_w):
         (log2(cube.chirps), 4),
         (cube.chans, 9),
         (int(cube.elem == 8), 1),
+        (int(cube.compress), 1),
         (cube.r0, 8),
         (log2(cube.rn), 4),
         (cube.c0, 9),
