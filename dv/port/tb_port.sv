@@ -19,6 +19,8 @@ module tb_port
     input logic [8:0] cfg_cube_chans,
     input logic cfg_cube_elem8,
     input logic cfg_cube_compress,
+    input logic cfg_cube_elem8_prev,
+    input logic cfg_cube_compress_prev,
     input logic [ADDR_W-1:DRAM_TILE_LOG2] cfg_cube_dram_base,
     input logic [2:0] cfg_cube_tile_r_log2,
     input logic [2:0] cfg_cube_tile_c_log2,
@@ -129,6 +131,7 @@ module tb_port
   glg_rsv_rsp_if rsv_rsp ();
   event_t evt;
   part_cfg_t [NUM_PARTS-1:0] part;
+  part_cfg_t [NUM_PARTS-1:0] part_prev;
 
   // modes: scratchpad split and one dram cube layout for every partition
   always_comb begin
@@ -144,6 +147,9 @@ module tb_port
       part[k].cube.tile_r_log2 = cfg_cube_tile_r_log2;
       part[k].cube.tile_c_log2 = cfg_cube_tile_c_log2;
       part[k].cube.tile_v_log2 = cfg_cube_tile_v_log2;
+      part_prev[k] = part[k];
+      part_prev[k].cube.elem8 = cfg_cube_elem8_prev;
+      part_prev[k].cube.compress = cfg_cube_compress_prev;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.port[p].reserved = (p == PORT) && cfg_reserved;
@@ -152,7 +158,7 @@ module tb_port
   end
 
   assign cfg.part = part;
-  assign cfg.part_prev = part;
+  assign cfg.part_prev = part_prev;
   assign cfg.slots = '0;
   assign cfg.frame_parity = cfg_frame_parity;
   assign cfg.dram_enable = '0;

@@ -163,6 +163,8 @@ class PortBench:
         dut.cfg_accel.value = 0
         dut.cfg_frame_parity.value = 0
         dut.cfg_split.value = sum(s << (5 * k) for k, s in enumerate(self.split))
+        for name in ("elem8", "compress", "elem8_prev", "compress_prev"):
+            getattr(dut, "cfg_cube_" + name).value = 0
         dut.rd_req_ready.value = 0
         dut.wr_req_ready.value = 0
         dut.rrsp_valid.value = 0

@@ -122,6 +122,8 @@ class CompBench(PortBench):
         self.cubes = [cube] * NUM_PARTS
         for name, value in cube.fields().items():
             getattr(self.dut, "cfg_cube_" + name).value = value
+        self.dut.cfg_cube_elem8_prev.value = int(cube.layout.elem == 8)
+        self.dut.cfg_cube_compress_prev.value = int(cube.compress)
 
     def reset_state(self):
         super().reset_state()
@@ -549,4 +551,120 @@ async def test_comp_read_reset(dut):
     await wait_all([read(bench, cube_addr(0, "range", cube, 2, 1, 0), 2, arid=1)])
     await bench.drain()
     assert bench.ar_seq == 1 and bench.pair_reqs == 1 and bench.sector_reqs == 1
+    bench.finish()
+
+
+
+def frame_start(bench, cube):
+    """Apply a new cube layout at a frame start, keeping the old one as the previous set."""
+    old = bench.cubes[0]
+    kept = {k: v for k, v in old.fields().items() if k not in ("elem8", "compress")}
+    # the bench can only vary the element size and COMPRESS of the previous set
+    assert kept == {k: v for k, v in cube.fields().items() if k not in ("elem8", "compress")}
+    bench.configure(cube)
+    bench.dut.cfg_cube_elem8_prev.value = int(old.layout.elem == 8)
+    bench.dut.cfg_cube_compress_prev.value = int(old.compress)
+    bench.dut.cfg_frame_parity.value = 1 - int(bench.dut.cfg_frame_parity.value)
+
+
+def expected_groups(bench, addr, beats):
+    burst = CompBurst(0, addr, beats - 1, 5, INCR, 0, bench.locate)
+    kinds = [(b.loc.key, b.loc.comp, b.loc.half, b.loc.elem8) if b.loc else None
+             for b in burst.beats]
+    return burst.groups, kinds
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_comp_read_mode_binding(dut):
+    """A frame start that changes COMPRESS and the element size while a burst's beats are
+    still queued leaves that burst on the modes of its address handshake."""
+    bench = await setup(dut, 28, req_ready_rate=1.0)
+    bench.backpressure(valid_gap=0.0, ready_gap=0.2)
+    rng = bench.rng
+    plain4 = Cube("8x8x1", 4, compress=False)
+    comp4 = Cube("8x8x1", 4)
+    comp8 = Cube("8x8x1", 8)
+    bench.configure(plain4)
+    await ClockCycles(dut.clk, 2)
+
+    # a 4 KiB burst held at the partition side across the frame start, then one of the new frame
+    steps = [(plain4, comp4, "range"), (comp4, comp8, "range"), (comp8, plain4, "channel")]
+    for n, (old, new, order) in enumerate(steps):
+        assert bench.cubes[0] is old
+        parity = int(dut.cfg_frame_parity.value)
+        start_ar = bench.ar_seq
+        start_reqs = bench.sector_reqs
+        start_pairs = bench.pair_reqs
+        bench.req_ready_rate = 0.0
+        old_addr = cube_addr(n % NUM_PARTS, order, old, 0, 2 * n, 0)
+        old_groups, old_kinds = expected_groups(bench, old_addr, 128)
+        events = [read(bench, old_addr, 128, arid=0)]
+        for _ in range(100):
+            await RisingEdge(dut.clk)
+            if bench.ar_seq > start_ar:
+                break
+        assert bench.ar_seq == start_ar + 1, "held burst not accepted as one burst"
+        await ClockCycles(dut.clk, 4)
+        assert bench.sector_reqs == start_reqs, "a sector left while the partition side held"
+
+        frame_start(bench, new)
+        _, alt_kinds = expected_groups(bench, old_addr, 128)
+        assert alt_kinds != old_kinds, "the new modes would decode the held burst alike"
+        await ClockCycles(dut.clk, 2)
+        lay = new.layout
+        new_addr = cube_addr((n + 1) % NUM_PARTS, "range", new, 0, rng.randrange(lay.chirps),
+                             rng.randrange(lay.chans))
+        new_groups, new_kinds = expected_groups(bench, new_addr, 16)
+        events.append(read(bench, new_addr, 16, arid=1))
+        await ClockCycles(dut.clk, 4)
+        bench.req_ready_rate = 1.0
+        await wait_all(events)
+        await bench.drain()
+
+        reqs = bench.sector_reqs - start_reqs
+        pairs = bench.pair_reqs - start_pairs
+        want_pairs = sum(len(g) == 2 for g in old_groups + new_groups)
+        dut._log.info("handshake at parity %d, COMPRESS %d to %d, element %d to %d bytes: "
+                      "%d requests, %d pairs", parity, old.compress, new.compress,
+                      old.layout.elem, new.layout.elem, reqs, pairs)
+        assert bench.ar_seq == start_ar + 2
+        assert reqs == len(old_groups) + len(new_groups) and pairs == want_pairs
+        assert all(k[1] == old.compress for k in old_kinds)
+        assert all(k[1] == new.compress for k in new_kinds)
+
+    # parity 1 with COMPRESS set and clear in the previous set
+    if int(dut.cfg_frame_parity.value):
+        frame_start(bench, plain4)
+        await ClockCycles(dut.clk, 2)
+    frame_start(bench, comp4)
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.cfg_frame_parity.value) == 1 and int(dut.cfg_cube_compress_prev.value) == 0
+    bench.backpressure(valid_gap=0.1, ready_gap=0.2)
+    bench.req_ready_rate = 0.8
+    start_reqs = bench.sector_reqs
+    start_pairs = bench.pair_reqs
+    want_reqs = want_pairs = 0
+    events = []
+    lay = comp4.layout
+    for n in range(24):
+        order = ("range", "chirp", "channel")[n % 3]
+        beats = rng.choice((2, 3, 8, 16))
+        # stay inside the cube and inside 4 KiB, which the manager would split at
+        kinds = [None]
+        while None in kinds:
+            addr = cube_addr(n % NUM_PARTS, order, comp4, rng.randrange(lay.range_sectors),
+                             rng.randrange(lay.chirps), rng.randrange(lay.chans))
+            if (addr & 0xFFF) + 32 * beats <= 0x1000:
+                groups, kinds = expected_groups(bench, addr, beats)
+        assert all(k[1] for k in kinds)
+        want_reqs += len(groups)
+        want_pairs += sum(len(g) == 2 for g in groups)
+        events.append(read(bench, addr, beats, arid=n % 4))
+    await wait_all(events)
+    await bench.drain()
+    reqs = bench.sector_reqs - start_reqs
+    pairs = bench.pair_reqs - start_pairs
+    dut._log.info("parity 1, compressed over an uncompressed previous set: %d requests, "
+                  "%d pairs", reqs, pairs)
+    assert reqs == want_reqs and pairs == want_pairs and pairs > 0
     bench.finish()

@@ -59,6 +59,7 @@ class WriteBurst:
         self.event = aw["event"]
         self.beats = burst_beats(self.addr, self.len, self.size, self.burst)
         self.locs = [bench.locate(beat.addr) for beat in self.beats]
+        self.elem8 = bench.layout.elem == 8
         self.requests = []
         self.decerr = False
         self.refused = 0
@@ -105,6 +106,8 @@ class CompWriteBench(PortBench):
         dut.cfg_cube_chans.value = layout.chans
         dut.cfg_cube_elem8.value = int(layout.elem == 8)
         dut.cfg_cube_compress.value = int(compress)
+        dut.cfg_cube_elem8_prev.value = int(layout.elem == 8)
+        dut.cfg_cube_compress_prev.value = int(compress)
         dut.cfg_cube_dram_base.value = layout.dram_base >> 11
         dut.cfg_cube_tile_r_log2.value = layout.tile_r_log2
         dut.cfg_cube_tile_c_log2.value = layout.tile_c_log2
@@ -312,14 +315,14 @@ class CompWriteBench(PortBench):
 
     def expect_single(self, burst, i):
         loc = burst.locs[i]
-        elem8 = self.layout.elem == 8
+        elem8 = burst.elem8
         self.expect(Request(burst, [i], loc.part, loc.dsec, HALF_STRB << (16 * loc.half),
                             pack(loc.half, self.block(burst, i), elem8)))
         self.singles += 1
 
     def expect_pair(self, burst, i, j):
         first, second = burst.locs[i], burst.locs[j]
-        elem8 = self.layout.elem == 8
+        elem8 = burst.elem8
         data = pack(first.half, self.block(burst, i), elem8) | \
             pack(second.half, self.block(burst, j), elem8)
         self.expect(Request(burst, [i, j], first.part, first.dsec, FULL_STRB, data))
@@ -704,4 +707,108 @@ async def test_comp_reset_mid_traffic(dut):
     await wait_all(events)
     await bench.drain()
     assert bench.pairs == 1 and bench.singles == 1 and bench.b_count == 1
+    bench.finish()
+
+
+def frame_start(bench, layout, compress):
+    """Apply a new cube layout at a frame start, keeping the old one as the previous set."""
+    dut = bench.dut
+    old, old_compress = bench.layout, bench.compress
+    # the bench can only vary the element size and COMPRESS of the previous set
+    assert (old.bins, old.chirps, old.chans, old.dram_base, old.tile_r_log2, old.tile_c_log2,
+            old.tile_v_log2) == (layout.bins, layout.chirps, layout.chans, layout.dram_base,
+                                 layout.tile_r_log2, layout.tile_c_log2, layout.tile_v_log2)
+    bench.set_layout(layout, compress)
+    dut.cfg_cube_elem8_prev.value = int(old.elem == 8)
+    dut.cfg_cube_compress_prev.value = int(old_compress)
+    dut.cfg_frame_parity.value = 1 - int(dut.cfg_frame_parity.value)
+
+
+def where(loc):
+    return None if loc is None else (loc.comp, loc.part, loc.dsec, loc.half)
+
+
+def counts(bench):
+    return bench.pairs, bench.singles, bench.plain
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_comp_write_mode_binding(dut):
+    """A frame start that changes COMPRESS and the element size while a burst's W beats are
+    still to come leaves that burst on the modes of its address handshake."""
+    plain4 = layout_for("8x8x1", False)
+    comp4 = layout_for("8x8x1", False)
+    comp8 = layout_for("8x8x1", True)
+    bench = await setup(dut, 31, plain4, compress=False, req_ready_rate=1.0)
+    bench.ready_gap = 0.2
+    rng = bench.rng
+
+    # a 4 KiB burst whose W beats are held across the frame start, then one of the new frame
+    steps = [((plain4, False), (comp4, True), ORDER_RANGE, (0, 0, 128)),
+             ((comp4, True), (comp8, True), ORDER_RANGE, (64, 0, 0)),
+             ((comp8, True), (plain4, False), ORDER_CHANNEL, (0, 128, 0))]
+    for n, (old, new, order, want_old) in enumerate(steps):
+        assert bench.layout is old[0] and bench.compress == old[1]
+        parity = int(dut.cfg_frame_parity.value)
+        before = counts(bench)
+        bench.w_gate = True
+        bench.req_ready_rate = 0.0
+        old_addr = bench.cube_addr(order, 0, 2 * n, 0, part=n % NUM_PARTS)
+        events = [bench.write(old_addr, 128, awid=0)]
+        for _ in range(100):
+            await RisingEdge(dut.clk)
+            if bench.aw_pending:
+                break
+        assert len(bench.aw_pending) == 128, "held burst not accepted"
+        held = bench.b_by_id[0][-1]
+        await ClockCycles(dut.clk, 4)
+        assert not held.w_cycles, "a W beat was taken while the bench held them"
+
+        frame_start(bench, *new)
+        alt = [bench.locate(beat.addr) for beat in held.beats]
+        assert list(map(where, alt)) != list(map(where, held.locs)), \
+            "the new modes would write the held burst alike"
+        await ClockCycles(dut.clk, 2)
+        lay = new[0]
+        new_addr = bench.cube_addr(ORDER_RANGE, 0, rng.randrange(lay.chirps),
+                                   rng.randrange(lay.chans), part=(n + 1) % NUM_PARTS)
+        events.append(bench.write(new_addr, 16, awid=1))
+        await ClockCycles(dut.clk, 4)
+        bench.w_gate = False
+        bench.req_ready_rate = 1.0
+        await wait_all(events)
+        await bench.drain()
+
+        got = tuple(a - b for a, b in zip(counts(bench), before))
+        want_new = (8, 0, 0) if new[1] else (0, 0, 16)
+        want = tuple(a + b for a, b in zip(want_old, want_new))
+        dut._log.info("handshake at parity %d, COMPRESS %d to %d, element %d to %d bytes: "
+                      "%d pairs, %d singles, %d uncompressed", parity, old[1], new[1],
+                      old[0].elem, new[0].elem, *got)
+        assert got == want, f"pairs, singles, uncompressed {got}, expected {want}"
+        assert all(loc.comp == old[1] for loc in held.locs)
+
+    # parity 1 with COMPRESS set and clear in the previous set
+    if int(dut.cfg_frame_parity.value):
+        frame_start(bench, plain4, False)
+        await ClockCycles(dut.clk, 2)
+    frame_start(bench, comp4, True)
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.cfg_frame_parity.value) == 1 and int(dut.cfg_cube_compress_prev.value) == 0
+    bench.valid_gap = 0.1
+    bench.req_ready_rate = 0.8
+    before = counts(bench)
+    events = []
+    for n in range(24):
+        order = (ORDER_RANGE, ORDER_CHIRP, ORDER_CHANNEL)[n % 3]
+        addr = bench.cube_addr(order, rng.randrange(comp4.range_sectors),
+                               rng.randrange(comp4.chirps), rng.randrange(comp4.chans),
+                               part=n % NUM_PARTS)
+        events.append(bench.write(addr, rng.choice((2, 3, 8, 16)), awid=n % 4))
+    await wait_all(events)
+    await bench.drain()
+    got = tuple(a - b for a, b in zip(counts(bench), before))
+    dut._log.info("parity 1, compressed over an uncompressed previous set: %d pairs, "
+                  "%d singles, %d uncompressed", *got)
+    assert got[0] > 0 and got[1] > 0 and got[2] == 0
     bench.finish()
