@@ -123,11 +123,11 @@ Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for th
      - ``test_throughput``, ``test_mixed_throughput``, ``test_single_beat_duplex``
      - one sector a cycle each way with no bubble between bursts, with reads and writes together, and with back-to-back single-beat bursts
    * - ``dv/port``
-     - ``test_comp_incr_every_length``, ``test_comp_wrap_fixed``, ``test_comp_chirp_major_singles``, ``test_comp_refused_beats``, ``test_comp_atomics``, ``test_comp_pairs_outstanding``, ``test_comp_paired_rate``, ``test_comp_latency``, ``test_comp_random_mix``, ``test_comp_reset_mid_traffic``
-     - compressed writes against the model's codec and the pairing rule worked from the specification: the sector requests (address, strobes, encoded data) of INCR bursts of 1 to 16 beats from even and odd sectors in four tile shapes and both element sizes, WRAP and FIXED bursts, chirp-major single beats, refused narrow and partial beats and atomics with their events, 64 pairs in flight, one W beat a cycle, the latency the encoder adds, a random mix, and a reset in mid-traffic, each with the in-flight count back at zero
+     - ``test_comp_incr_every_length``, ``test_comp_wrap_fixed``, ``test_comp_chirp_major_singles``, ``test_comp_refused_beats``, ``test_comp_atomics``, ``test_comp_pairs_outstanding``, ``test_comp_paired_rate``, ``test_comp_latency``, ``test_comp_random_mix``, ``test_comp_reset_mid_traffic``, ``test_comp_write_mode_binding``
+     - compressed writes against the model's codec and the pairing rule worked from the specification: the sector requests (address, strobes, encoded data) of INCR bursts of 1 to 16 beats from even and odd sectors in four tile shapes and both element sizes, WRAP and FIXED bursts, chirp-major single beats, refused narrow and partial beats and atomics with their events, 64 pairs in flight, one W beat a cycle, the latency the encoder adds, a random mix, a reset in mid-traffic, and bursts bound to the COMPRESS bit and element size of their handshake across a frame start, each with the in-flight count back at zero
    * - ``dv/port``
-     - ``test_comp_incr_sweeps``, ``test_comp_narrow``, ``test_comp_poison``, ``test_comp_read_pairs_outstanding``, ``test_comp_rate_and_latency``, ``test_comp_ids_out_of_order``, ``test_comp_read_reset``
-     - compressed reads: request counts and decoded R data in every tile shape, element size and order, narrow INCR, WRAP and FIXED bursts from unaligned starts, every poison pattern of the two halves for pairs, single and uncompressed beats, 64 read pairs (128 beats) in flight, one R beat a cycle and the latency the decoder adds, responses out of order across IDs, and a reset in mid-traffic
+     - ``test_comp_incr_sweeps``, ``test_comp_narrow``, ``test_comp_poison``, ``test_comp_read_pairs_outstanding``, ``test_comp_rate_and_latency``, ``test_comp_ids_out_of_order``, ``test_comp_read_reset``, ``test_comp_read_mode_binding``
+     - compressed reads: request counts and decoded R data in every tile shape, element size and order, narrow INCR, WRAP and FIXED bursts from unaligned starts, every poison pattern of the two halves for pairs, single and uncompressed beats, 64 read pairs (128 beats) in flight, one R beat a cycle and the latency the decoder adds, responses out of order across IDs, a reset in mid-traffic, and bursts bound to the modes of their handshake across a frame start
    * - ``dv/bfp``
      - ``test_edge_blocks``, ``test_every_exponent``, ``test_decoder_fields_above_emax``, ``test_decoder_random_halves``, ``test_random_blocks_4byte``, ``test_random_blocks_8byte``, ``test_alternating_sizes``, ``test_gaps``, ``test_reset_mid_stream``
      - the encoder and decoder bit for bit against the model's codec, one block a cycle: edge blocks (zero, lone minimum, maximum at the top exponent, rounding into saturation, negative half-way values), every exponent of both element sizes, every exponent field above the largest, 20,000 random blocks of each element size, element sizes alternating every cycle, gaps, and resets in mid-stream; every decoded value is also held within the stated error computed by the test
