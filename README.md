@@ -114,9 +114,9 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_cache_walk`` (1,571 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +236.9 ps and hold +83.4 ps (WC), setup +352.2 ps and hold +36.2 ps (BC) | ``make pnr-cache_walk`` |
 | layout of ``glg_regs_err`` (2,294 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +40.8 ps and hold +95.0 ps (WC), setup +255.5 ps and hold +42.0 ps (BC) | ``make pnr-regs_err`` |
 | layout of ``glg_regs_stream`` (1,499 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +48.0 ps and hold +103.8 ps (WC), setup +264.2 ps and hold +45.1 ps (BC) | ``make pnr-regs_stream`` |
-| layout of ``glg_port_wr`` (20,246 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +92.1 ps and hold +90.0 ps (WC), setup +288.8 ps and hold +13.6 ps (BC), every one of 732 ports with separate minimum and maximum delays; detailed routing took 63 minutes and 9.3 GB | ``make pnr-port_wr`` |
+| layout of ``glg_port_wr`` (20,246 cells) of release 1.0, before compressed cubes, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +92.1 ps and hold +90.0 ps (WC), setup +288.8 ps and hold +13.6 ps (BC), every one of 732 ports with separate minimum and maximum delays; detailed routing took 63 minutes and 9.3 GB | ``make pnr-port_wr`` |
 | layout of ``glg_regs_dram`` (1,212 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +70.4 ps and hold +99.9 ps (WC), setup +271.7 ps and hold +43.7 ps (BC), every one of 254 ports with separate minimum and maximum delays; 11.5 minutes and 1.38 GB | ``make pnr-regs_dram`` |
-| layout of ``glg_port_rd`` (24,619 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +197.1 ps and hold +83.3 ps (WC), setup +327.4 ps and hold +17.8 ps (BC), every one of 1,084 ports with separate minimum and maximum delays; 180 minutes in all, detailed routing 136 minutes and 8.64 GB | ``make pnr-port_rd`` |
+| layout of ``glg_port_rd`` (24,619 cells) of release 1.0, before compressed cubes, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +197.1 ps and hold +83.3 ps (WC), setup +327.4 ps and hold +17.8 ps (BC), every one of 1,084 ports with separate minimum and maximum delays; 180 minutes in all, detailed routing 136 minutes and 8.64 GB | ``make pnr-port_rd`` |
 | layout of ``glg_tag`` through its flat wrapper (12,660 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +111.7 ps and hold +82.1 ps (WC), setup +279.6 ps and hold +11.8 ps (BC), every one of 1,697 ports with separate minimum and maximum delays; 118 minutes in all, detailed routing 70 minutes and 5.54 GB | ``make pnr-tag`` |
 
 ## Synthesis
@@ -127,7 +127,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 |---|---|---|---|---|---|---|
 | ``glg_axi_port`` | 132,044 | 21,085 | 19,640 | +22.9 ps | 9 min | ``make synth-unit-axi_port`` |
 | ``glg_xbar`` | 330,389 | 47,816 | 41,708 | +228.2 ps | 38 min | ``make synth-unit-xbar`` |
-| ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 137,509 | 42,098 | 20,319 | +129.9 ps | 7 min | ``make synth-unit-cache`` |
+| ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 138,257 | 42,214 | 20,493 | +87.1 ps | 8 min | ``make synth-unit-cache`` |
 | ``glg_regs`` | 110,223 | 14,477 | 16,557 | +732.0 ps | 7 min | ``make synth-unit-regs`` |
 | ``glg_be_arb`` | 78,028 | 15,380 | 13,876 | +221.5 ps | 4 min | ``make synth-unit-be_arb`` |
 | ``glg_bank`` | 76,787 | 868,978 | 7,331 | +766.4 ps | 6 min | ``make synth-unit-bank`` |
@@ -147,14 +147,11 @@ Cells and flops of the kept modules of the three largest units, each including i
 |  | ``u_axi_port.u_be.u_rd.u_order.u_arb`` | ``glg_rr_arb`` | 1,030 | 64 |
 |  | ``u_axi_port.u_be.u_rd.u_order.u_free`` | ``glg_port_freelist`` | 554 | 64 |
 |  | ``u_axi_port.u_be.u_rd.u_rob`` | ``glg_port_rob`` | 16,846 | 2,706 |
-|  | ``u_axi_port.u_be.u_rd.u_rob.u_data`` | ``glg_sram_1r1w`` | 5 | 0 |
 |  | ``u_axi_port.u_be.u_rd.u_rob.u_dec`` | ``glg_bfp_dec`` | 2,848 | 0 |
 |  | ``u_axi_port.u_be.u_rd.u_rob.u_free`` | ``glg_port_freelist`` | 554 | 64 |
 |  | ``u_axi_port.u_be.u_wr`` | ``glg_port_wr`` | 23,973 | 3,737 |
-|  | ``u_axi_port.u_be.u_wr.u_addr`` | ``glg_sram_1r1w`` | 3 | 0 |
 |  | ``u_axi_port.u_be.u_wr.u_free`` | ``glg_port_freelist`` | 554 | 64 |
 |  | ``u_axi_port.u_be.u_wr.u_gen`` | ``glg_port_burst`` | 578 | 68 |
-|  | ``u_axi_port.u_be.u_wr.u_old`` | ``glg_sram_1r1w`` | 2 | 0 |
 |  | ``u_axi_port.u_be.u_wr.u_order`` | ``glg_port_order`` | 7,746 | 1,216 |
 |  | ``u_axi_port.u_be.u_wr.u_order.u_arb`` | ``glg_rr_arb`` | 1,030 | 64 |
 |  | ``u_axi_port.u_be.u_wr.u_order.u_free`` | ``glg_port_freelist`` | 554 | 64 |
@@ -162,11 +159,9 @@ Cells and flops of the kept modules of the three largest units, each including i
 |  | ``u_axi_port.u_map_wr`` | ``glg_cube_map`` | 5,193 | 255 |
 |  | ``u_axi_port.u_rsv`` | ``glg_port_rsv`` | 32,669 | 5,855 |
 |  | ``u_axi_port.u_rsv.u_book`` | ``glg_rsv_book`` | 7,063 | 1,062 |
-|  | ``u_axi_port.u_rsv.u_book.u_wpay`` | ``glg_sram_1r1w`` | 7 | 0 |
 |  | ``u_axi_port.u_rsv.u_rd_front`` | ``glg_rsv_rd_front`` | 4,898 | 787 |
 |  | ``u_axi_port.u_rsv.u_rd_front.u_agu`` | ``glg_rsv_agu`` | 677 | 73 |
 |  | ``u_axi_port.u_rsv.u_rd_ret`` | ``glg_rsv_rd_ret`` | 11,296 | 2,173 |
-|  | ``u_axi_port.u_rsv.u_rd_ret.u_data`` | ``glg_sram_1r1w`` | 6 | 0 |
 |  | ``u_axi_port.u_rsv.u_wr_front`` | ``glg_rsv_wr_front`` | 5,129 | 1,027 |
 |  | ``u_axi_port.u_rsv.u_wr_front.u_agu`` | ``glg_rsv_agu`` | 677 | 73 |
 | ``glg_xbar`` | ``u_xbar`` | ``glg_xbar`` | 330,047 | 41,580 |
@@ -175,24 +170,24 @@ Cells and flops of the kept modules of the three largest units, each including i
 |  | ``u_xbar.u_rrsp`` | ``glg_xbar_rsp`` | 73,863 | 8,928 |
 |  | ``u_xbar.u_rsv`` | ``glg_xbar_rsv`` | 97,150 | 11,880 |
 |  | ``u_xbar.u_wrsp`` | ``glg_xbar_rsp`` | 23,022 | 2,752 |
-| ``glg_cache`` | ``u_cache`` | ``glg_cache`` | 137,504 | 20,319 |
-|  | ``u_cache.u_dram`` | ``glg_cache_dram`` | 13,518 | 2,268 |
-|  | ``u_cache.u_dram.u_queue`` | ``glg_fifo`` | 6,963 | 1,345 |
-|  | ``u_cache.u_mshr`` | ``glg_mshr`` | 29,628 | 2,691 |
+| ``glg_cache`` | ``u_cache`` | ``glg_cache`` | 138,252 | 20,493 |
+|  | ``u_cache.u_dram`` | ``glg_cache_dram`` | 13,584 | 2,273 |
+|  | ``u_cache.u_dram.u_queue`` | ``glg_fifo`` | 6,988 | 1,349 |
+|  | ``u_cache.u_mshr`` | ``glg_mshr`` | 29,503 | 2,691 |
 |  | ``u_cache.u_mshr.u_apply`` | ``glg_mshr_apply`` | 6,704 | 0 |
 |  | ``u_cache.u_mshr.u_apply.u_alu`` | ``glg_amo_alu`` | 4,263 | 0 |
 |  | ``u_cache.u_mshr.u_pick`` | ``glg_rr_arb`` | 366 | 32 |
 |  | ``u_cache.u_mshr.u_targets`` | ``glg_sram_1r1w`` | 702 | 1 |
-|  | ``u_cache.u_quad`` | ``glg_cache_quad`` | 30,041 | 5,172 |
-|  | ``u_cache.u_quad.g_quad[0].u_queue`` (one of four) | ``glg_fifo`` | 6,695 | 1,293 |
+|  | ``u_cache.u_quad`` | ``glg_cache_quad`` | 30,642 | 5,284 |
+|  | ``u_cache.u_quad.g_quad[0].u_queue`` (one of four) | ``glg_fifo`` | 6,840 | 1,321 |
 |  | ``u_cache.u_ratio`` | ``glg_cache_ratio`` | 2,254 | 149 |
-|  | ``u_cache.u_rrsp.g_ram.u_fifo`` | ``glg_fifo_ram`` | 3,738 | 557 |
-|  | ``u_cache.u_tag`` | ``glg_tag`` | 19,134 | 2,355 |
+|  | ``u_cache.u_rrsp.g_ram.u_fifo`` | ``glg_fifo_ram`` | 3,752 | 559 |
+|  | ``u_cache.u_tag`` | ``glg_tag`` | 19,296 | 2,383 |
 |  | ``u_cache.u_tag.u_tags`` | ``glg_sram_1r1w`` | 6,504 | 3 |
-|  | ``u_cache.u_victim.u_repl`` | ``glg_tag_repl`` | 2,760 | 0 |
+|  | ``u_cache.u_victim.u_repl`` | ``glg_tag_repl`` | 2,688 | 0 |
 |  | ``u_cache.u_walk`` | ``glg_cache_walk`` | 1,768 | 192 |
-|  | ``u_cache.u_wb`` | ``glg_mshr_wb`` | 24,011 | 5,283 |
-|  | ``u_cache.u_wb.g_data[0].u_data`` (one of four) | ``glg_sram_1r1w`` | 5,203 | 1,285 |
+|  | ``u_cache.u_wb`` | ``glg_mshr_wb`` | 24,098 | 5,303 |
+|  | ``u_cache.u_wb.g_data[0].u_data`` (one of four) | ``glg_sram_1r1w`` | 5,223 | 1,290 |
 |  | ``u_cache.u_wrsp.g_flops.u_fifo`` | ``glg_fifo`` | 6,462 | 1,217 |
 
 Every row except ``glg_xbar`` was run on the release RTL, and every row with the release's constraints, in which the 25% budget of the DRAM channel reaches only the command and data pins of the channel (``dram_row*``, ``dram_col*``, ``dram_wvalid``, ``dram_wdata``, ``dram_wmask`` and ``dram_wpoison`` out, ``dram_rvalid``, ``dram_rdata`` and ``dram_rerr`` in) and no longer the crossbar's or the cache's DRAM-space ports. The crossbar's worst path through those ports is +247.9 ps. The crossbar row was run on the RTL before the release's comment changes in its files. Against the figures of the release before, the write engine's per-burst pending counts gained a reset (about 500 cells in ``glg_port_wr``), the ratio controller keeps the thresholds of an interval's last lookup (16 flops), and the DRAM pins of ``glg_dram_sched`` are reset and zeroed while idle (3,679 cells). ``glg_regs`` gained 184 cells and 180 flops by taking each partition's register access from the APB setup cycle, which moved its worst path from +159.4 ps to +732.0 ps. The write-back buffer's sector data and the direct DRAM reads of the cache sit in ``glg_sram_1r1w``, which the flow builds from flops at this size with a registered read, so that move only pays where they map to macros.
@@ -215,7 +210,7 @@ The following was not measured in this release:
 
 ## Gate-level checks
 
-`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from the release RTL, it has 1,465,799 cells and 188,942 flops, and took 81.2 minutes and 3.0 GB. ``glg_mss`` keeps 11 units below it: the two partitions, the four ports, the registers and the four networks of the crossbar.
+`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from the RTL of release 1.0, before the compressed DRAM cubes, it has 1,465,799 cells and 188,942 flops, and took 81.2 minutes and 3.0 GB. ``glg_mss`` keeps 11 units below it: the two partitions, the four ports, the registers and the four networks of the crossbar.
 
 Neither simulator holds this netlist in one process on the shared host. Icarus needs about 5 KB of memory a cell to compile it, and Verilator about 7 KB a cell followed by many minutes of C++ compilation per 100,000 cells. The checks therefore simulate it in parts. `syn/gate_netlist.py` puts each standard cell's liberty function in its place: a combinational cell becomes one continuous assignment, and a flop becomes a `reg` with an `always` block and no initial value, so that every flop starts at x. `dv/gate/cosim.py` then makes each of the 11 units an Icarus simulation of its own. The top module stays with the testbench, and a stub stands in for each unit. The stub sends its unit the unit's inputs whenever they change, and every rising clock edge, through a pair of named pipes, and drives the outputs that the unit returns. Values cross as 0, 1, x and z. The reset check runs the testbench and top module in Icarus, and the top-level test runs them in Verilator.
 
@@ -232,6 +227,9 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. ``glg_axi_port`` has its least margin on the reserved engine's path from ``arlen`` to ``arready``, +22.9 ps in this release's run and -36.4 ps in release 1.0's run of the same logic, so that path passes or fails with the mapping. Laid out alone, ``glg_port_rsv`` misses the same path by 133.0 ps after clock-tree synthesis. The reserved port's test of a continuing AR must reach ARREADY in fewer gates, or be registered ahead of the AR, which the exact AR handshake rule of the specification does not allow without changing it. |
 | Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_port_wr``, ``glg_port_rd`` and ``glg_tag`` pass, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` was laid out before its per-burst pending counts gained a reset, and ``glg_regs_dram`` and ``glg_port_rd`` on the RTL before this release's names of widths and signals, which change no logic. ``glg_regs_part`` missed its first layout by 324.8 ps at WC after clock-tree synthesis, on paths from its access ports to ``reject`` and ``rdata``, and its second attempt, with the access registered in the unit from the APB setup cycle, had not finished. ``glg_port_rsv`` (30,209 cells, -133.0 ps at WC after clock-tree synthesis on ``arlen`` to ``arready``) had not finished either. Before placement, ``glg_mshr`` (27,782 cells) fails by 570.9 ps on ``cmd_idx`` to ``free_idx`` and ``glg_xbar_req_part`` (10,283 cells) by 34.2 ps on ``head_valid`` to ``head_pop``, both paths from input to output that the port budgets give 20% of the period, while inside their parent units both ends are flops. ``glg_be_arb_quad`` (17,635 cells, +386.8 ps before placement), ``glg_xbar_rsv`` (17,590, +1,139 ps) and ``glg_xbar_rsp`` (17,733, read network, +216.1 ps) were not laid out for lack of time. ``glg_dram_queue`` (46,487) is too large alone and has no smaller unit of its own, and was not laid out. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
+| The ports with the BFP codec are not laid out | ``make synth-unit-axi_port`` times the port with the codec at full size (+22.9 ps at WC), but no layout of this release's ``glg_port_wr`` (23,973 cells at full size) or ``glg_port_rd`` (32,890 cells with the decoder) has finished. The encoder sits in ``glg_port_be`` (85,295 cells), which is too large for one layout, so it is laid out alone (``make pnr-bfp_enc``). The two layouts of the port halves in the results table are of release 1.0. |
+| The gate-level checks are of release 1.0 | ``make netlist`` takes 81 minutes and its checks about half an hour, and they were not run again on the RTL with compressed DRAM cubes and poison per half. |
+| The random top-level tests do not use compressed cubes | The ten compressed tests of ``dv/top`` are directed, on one to four ports. The scoreboard of ``test_random`` accepts, byte by byte, any value that a racing write may leave, which does not hold for a block that returns encoded and decoded, so compressed cubes are kept out of its random modes. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
