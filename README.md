@@ -118,6 +118,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_regs_dram`` (1,212 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +70.4 ps and hold +99.9 ps (WC), setup +271.7 ps and hold +43.7 ps (BC), every one of 254 ports with separate minimum and maximum delays; 11.5 minutes and 1.38 GB | ``make pnr-regs_dram`` |
 | layout of ``glg_port_rd`` (24,619 cells) of release 1.0, before compressed cubes, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +197.1 ps and hold +83.3 ps (WC), setup +327.4 ps and hold +17.8 ps (BC), every one of 1,084 ports with separate minimum and maximum delays; 180 minutes in all, detailed routing 136 minutes and 8.64 GB | ``make pnr-port_rd`` |
 | layout of ``glg_tag`` through its flat wrapper (12,660 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +111.7 ps and hold +82.1 ps (WC), setup +279.6 ps and hold +11.8 ps (BC), every one of 1,697 ports with separate minimum and maximum delays; 118 minutes in all, detailed routing 70 minutes and 5.54 GB | ``make pnr-tag`` |
+| layout of ``glg_bfp_enc`` (4,727 cells), the encoder that each port's best-effort engine holds, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +932.9 ps and hold +89.5 ps (WC), setup +1,198.1 ps and hold +38.8 ps (BC), every one of 389 ports with separate minimum and maximum delays; 30 minutes in all, detailed routing 23 minutes and 2.2 GB | ``make pnr-bfp_enc`` |
 
 ## Synthesis
 
@@ -226,7 +227,7 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 | issue | reason |
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. ``glg_axi_port`` has its least margin on the reserved engine's path from ``arlen`` to ``arready``, +22.9 ps in this release's run and -36.4 ps in release 1.0's run of the same logic, so that path passes or fails with the mapping. Laid out alone, ``glg_port_rsv`` misses the same path by 133.0 ps after clock-tree synthesis. The reserved port's test of a continuing AR must reach ARREADY in fewer gates, or be registered ahead of the AR, which the exact AR handshake rule of the specification does not allow without changing it. |
-| Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_port_wr``, ``glg_port_rd`` and ``glg_tag`` pass, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` was laid out before its per-burst pending counts gained a reset, and ``glg_regs_dram`` and ``glg_port_rd`` on the RTL before this release's names of widths and signals, which change no logic. ``glg_regs_part`` missed its first layout by 324.8 ps at WC after clock-tree synthesis, on paths from its access ports to ``reject`` and ``rdata``, and its second attempt, with the access registered in the unit from the APB setup cycle, had not finished. ``glg_port_rsv`` (30,209 cells, -133.0 ps at WC after clock-tree synthesis on ``arlen`` to ``arready``) had not finished either. Before placement, ``glg_mshr`` (27,782 cells) fails by 570.9 ps on ``cmd_idx`` to ``free_idx`` and ``glg_xbar_req_part`` (10,283 cells) by 34.2 ps on ``head_valid`` to ``head_pop``, both paths from input to output that the port budgets give 20% of the period, while inside their parent units both ends are flops. ``glg_be_arb_quad`` (17,635 cells, +386.8 ps before placement), ``glg_xbar_rsv`` (17,590, +1,139 ps) and ``glg_xbar_rsp`` (17,733, read network, +216.1 ps) were not laid out for lack of time. ``glg_dram_queue`` (46,487) is too large alone and has no smaller unit of its own, and was not laid out. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
+| Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_port_wr``, ``glg_port_rd``, ``glg_tag`` and ``glg_bfp_enc`` pass, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` was laid out before its per-burst pending counts gained a reset, and ``glg_regs_dram`` and ``glg_port_rd`` on the RTL before this release's names of widths and signals, which change no logic. ``glg_regs_part`` missed its first layout by 324.8 ps at WC after clock-tree synthesis, on paths from its access ports to ``reject`` and ``rdata``, and its second attempt, with the access registered in the unit from the APB setup cycle, had not finished. ``glg_port_rsv`` (30,209 cells, -133.0 ps at WC after clock-tree synthesis on ``arlen`` to ``arready``) had not finished either. Before placement, ``glg_mshr`` (27,782 cells) fails by 570.9 ps on ``cmd_idx`` to ``free_idx`` and ``glg_xbar_req_part`` (10,283 cells) by 34.2 ps on ``head_valid`` to ``head_pop``, both paths from input to output that the port budgets give 20% of the period, while inside their parent units both ends are flops. ``glg_be_arb_quad`` (17,635 cells, +386.8 ps before placement), ``glg_xbar_rsv`` (17,590, +1,139 ps) and ``glg_xbar_rsp`` (17,733, read network, +216.1 ps) were not laid out for lack of time. ``glg_dram_queue`` (46,487) is too large alone and has no smaller unit of its own, and was not laid out. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
 | The ports with the BFP codec are not laid out | ``make synth-unit-axi_port`` times the port with the codec at full size (+22.9 ps at WC), but no layout of this release's ``glg_port_wr`` (23,973 cells at full size) or ``glg_port_rd`` (32,890 cells with the decoder) has finished. The encoder sits in ``glg_port_be`` (85,295 cells), which is too large for one layout, so it is laid out alone (``make pnr-bfp_enc``). The two layouts of the port halves in the results table are of release 1.0. |
 | The gate-level checks are of release 1.0 | ``make netlist`` takes 81 minutes and its checks about half an hour, and they were not run again on the RTL with compressed DRAM cubes and poison per half. |
 | The random top-level tests do not use compressed cubes | The ten compressed tests of ``dv/top`` are directed, on one to four ports. The scoreboard of ``test_random`` accepts, byte by byte, any value that a racing write may leave, which does not hold for a block that returns encoded and decoded, so compressed cubes are kept out of its random modes. |
