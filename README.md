@@ -108,7 +108,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | line and branch coverage of the design files, every suite merged | 90% | 99.7% of lines (3,404 of 3,415), 99.1% of branches (1,384 of 1,397), every checker cover point hit | ``make coverage`` |
 | formal proofs | | four proved by k-induction; the MSHR proof on a file of four entries | ``make formal`` |
 | Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` 1,548,902 states in 107 to 119 s, ``tag_pipe`` 622,018 states in 152 to 185 s on a loaded host, no error; each of the six rejected rules of ``partition_msgs`` fails | ``make model``, ``make -f model/model.mk model-variants`` |
-| mutants | every one killed, at most two waived | 37 rows: 35 killed, 2 waived (m005, m018). Four rows whose lines are gone were dropped and replaced by new draws (m039 to m042), each committed before its first run | ``make mutants`` |
+| mutants | every one killed, at most two waived | 46 rows: 44 killed, 2 waived (m005, m018). The nine rows of the compressed cubes (m043 to m051) were drawn and committed before their first run; m050 survived it, because the port bench gave the port the same previous and active modes, and was killed once the bench gained its mode binding tests and the row's test list included them | ``make mutants`` |
 | layout of ``glg_slot_sched``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +792.1 ps and hold +78.8 ps (WC), setup +1,152.9 ps and hold +30.8 ps (BC) | ``make pnr-slot_sched`` |
 | layout of ``glg_bank_quad``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +612.2 ps and hold +47.7 ps (WC), setup +1,032.2 ps and hold +0.2 ps (BC) | ``make pnr-bank_quad`` |
 | layout of ``glg_cache_walk`` (1,571 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +236.9 ps and hold +83.4 ps (WC), setup +352.2 ps and hold +36.2 ps (BC) | ``make pnr-cache_walk`` |
@@ -130,9 +130,9 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | ``glg_xbar`` | 330,389 | 47,816 | 41,708 | +228.2 ps | 38 min | ``make synth-unit-xbar`` |
 | ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 138,257 | 42,214 | 20,493 | +87.1 ps | 8 min | ``make synth-unit-cache`` |
 | ``glg_regs`` | 110,223 | 14,477 | 16,557 | +732.0 ps | 7 min | ``make synth-unit-regs`` |
-| ``glg_be_arb`` | 78,028 | 15,380 | 13,876 | +221.5 ps | 4 min | ``make synth-unit-be_arb`` |
-| ``glg_bank`` | 76,787 | 868,978 | 7,331 | +766.4 ps | 6 min | ``make synth-unit-bank`` |
-| ``glg_dram_sched`` | 131,917 | 18,641 | 9,017 | +279.1 ps | 12 min | ``make synth-unit-dram_sched`` |
+| ``glg_be_arb`` | 79,027 | 15,513 | 14,080 | +371.0 ps | 4 min | ``make synth-unit-be_arb`` |
+| ``glg_bank`` | 76,819 | 868,982 | 7,335 | +777.2 ps | 8 min | ``make synth-unit-bank`` |
+| ``glg_dram_sched`` | 128,152 | 18,323 | 9,023 | +215.8 ps | 12 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 9,013 | 919 | 269 | +965.8 ps | 2 min | ``make synth-unit-slot_sched`` |
 
 Cells and flops of the kept modules of the three largest units, each including its own kept submodules:
