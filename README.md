@@ -105,7 +105,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | DRAM-space sector counts checked against the tag model fed from the tag pipelines, and the class ways of every lookup against the model's mode timeline | every one, DRAM writes exact | 100% in every test with the lookup monitor: 3,850 to 4,342 a run in ``random_mixed``, 4,380 to 5,848 in ``random_modes``, 6,994 to 8,166 in ``random_deferred_split``, 456 a seed in ``handover_drain``, 132 in ``ratio_decision_at_disable``; class ways equal to the model on every lookup and HANDOVER_BUSY in every cycle; writes exact except 0 to 8 sector counts a run that may join a non-allocating miss entry | ``make -C dv/top`` (random_mixed_*, random_modes_*, random_deferred_split_*, handover_drain_seed*, the cache tests of test_top, the walk, atomic and ratio tests of test_modes, ratio_decision_at_disable, the tests of test_protocol) |
 | reads joining a miss around the retire of its fill | every cycle from the DRAM data to the miss's R beat | lookups from 17 cycles before to 28 cycles after the data, R beat 14 to 22 cycles after it, every beat and DRAM command as the model gives | ``make -C dv/top`` (join_at_retire) |
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical | identical on three seeds, at the DRAM pins and in the model | ``make -C dv/top`` (cpu_isolation), ``make -C dv/cache`` (test_cpu_isolation) |
-| line and branch coverage of the design files, every suite merged | 90% | 99.7% of lines (3,404 of 3,415), 99.1% of branches (1,384 of 1,397), every checker cover point hit | ``make coverage`` |
+| line and branch coverage of the design files, every suite merged | 90% | 99.7% of lines (3,595 of 3,606), 99.1% of branches (1,483 of 1,496), every checker cover point hit | ``make coverage`` |
 | formal proofs | | four proved by k-induction; the MSHR proof on a file of four entries | ``make formal`` |
 | Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` 1,548,902 states in 107 to 119 s, ``tag_pipe`` 622,018 states in 152 to 185 s on a loaded host, no error; each of the six rejected rules of ``partition_msgs`` fails | ``make model``, ``make -f model/model.mk model-variants`` |
 | mutants | every one killed, at most two waived | 46 rows: 44 killed, 2 waived (m005, m018). The nine rows of the compressed cubes (m043 to m051) were drawn and committed before their first run; m050 survived it, because the port bench gave the port the same previous and active modes, and was killed once the bench gained its mode binding tests and the row's test list included them | ``make mutants`` |
