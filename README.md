@@ -33,7 +33,7 @@ Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, writt
 
 ## Running
 
-The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1.0, cocotbext-axi 0.1.28 and pytest. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and SymbiYosys on the path. It runs lint, test, elab, coverage, formal and mutants as parallel jobs: each testbench is built once with coverage counters, and one run of its suite gives both the verdicts and the coverage data. The two top-level suites share one build. The last run from a clean clone with an empty HOME took 25.6 minutes on an eight-core host with nothing else heavy running, and earlier runs of this release took 30.4 minutes beside two layouts and the gate-level checks and 38.0 minutes beside the netlist build.
+The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1.0, cocotbext-axi 0.1.28 and pytest. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and SymbiYosys on the path. It runs lint, test, elab, coverage, formal and mutants as parallel jobs: each testbench is built once with coverage counters, and one run of its suite gives both the verdicts and the coverage data. The two top-level suites share one build. The last run from a clean clone with an empty HOME took 34.2 minutes on an eight-core host beside a layout and the unit synthesis runs, and the last run of release 1.0 took 25.6 minutes with nothing else heavy running.
 
 | target | what it does |
 |---|---|
@@ -129,7 +129,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | ``glg_axi_port`` | 132,044 | 21,085 | 19,640 | +22.9 ps | 9 min | ``make synth-unit-axi_port`` |
 | ``glg_xbar`` | 330,389 | 47,816 | 41,708 | +228.2 ps | 38 min | ``make synth-unit-xbar`` |
 | ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 138,257 | 42,214 | 20,493 | +87.1 ps | 8 min | ``make synth-unit-cache`` |
-| ``glg_regs`` | 110,223 | 14,477 | 16,557 | +732.0 ps | 7 min | ``make synth-unit-regs`` |
+| ``glg_regs`` | 110,325 | 14,478 | 16,569 | +740.6 ps | 15 min | ``make synth-unit-regs`` |
 | ``glg_be_arb`` | 79,027 | 15,513 | 14,080 | +371.0 ps | 4 min | ``make synth-unit-be_arb`` |
 | ``glg_bank`` | 76,819 | 868,982 | 7,335 | +777.2 ps | 8 min | ``make synth-unit-bank`` |
 | ``glg_dram_sched`` | 128,152 | 18,323 | 9,023 | +215.8 ps | 12 min | ``make synth-unit-dram_sched`` |
