@@ -228,7 +228,7 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. ``glg_axi_port`` has its least margin on the reserved engine's path from ``arlen`` to ``arready``, +22.9 ps in this release's run and -36.4 ps in release 1.0's run of the same logic, so that path passes or fails with the mapping. Laid out alone, ``glg_port_rsv`` misses the same path by 133.0 ps after clock-tree synthesis. The reserved port's test of a continuing AR must reach ARREADY in fewer gates, or be registered ahead of the AR, which the exact AR handshake rule of the specification does not allow without changing it. |
 | Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_port_wr``, ``glg_port_rd``, ``glg_tag`` and ``glg_bfp_enc`` pass, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` was laid out before its per-burst pending counts gained a reset, and ``glg_regs_dram`` and ``glg_port_rd`` on the RTL before this release's names of widths and signals, which change no logic. ``glg_regs_part`` missed its first layout by 324.8 ps at WC after clock-tree synthesis, on paths from its access ports to ``reject`` and ``rdata``, and its second attempt, with the access registered in the unit from the APB setup cycle, had not finished. ``glg_port_rsv`` (30,209 cells, -133.0 ps at WC after clock-tree synthesis on ``arlen`` to ``arready``) had not finished either. Before placement, ``glg_mshr`` (27,782 cells) fails by 570.9 ps on ``cmd_idx`` to ``free_idx`` and ``glg_xbar_req_part`` (10,283 cells) by 34.2 ps on ``head_valid`` to ``head_pop``, both paths from input to output that the port budgets give 20% of the period, while inside their parent units both ends are flops. ``glg_be_arb_quad`` (17,635 cells, +386.8 ps before placement), ``glg_xbar_rsv`` (17,590, +1,139 ps) and ``glg_xbar_rsp`` (17,733, read network, +216.1 ps) were not laid out for lack of time. ``glg_dram_queue`` (46,487) is too large alone and has no smaller unit of its own, and was not laid out. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
-| The ports with the BFP codec are not laid out | ``make synth-unit-axi_port`` times the port with the codec at full size (+22.9 ps at WC), but no layout of this release's ``glg_port_wr`` (23,973 cells at full size) or ``glg_port_rd`` (32,890 cells with the decoder) has finished. The encoder sits in ``glg_port_be`` (85,295 cells), which is too large for one layout, so it is laid out alone (``make pnr-bfp_enc``). The two layouts of the port halves in the results table are of release 1.0. |
+| The port halves with the BFP codec are not laid out | ``make synth-unit-axi_port`` times the port with the codec at full size with no failing path (+22.9 ps at WC), and the encoder alone routes clean (``make pnr-bfp_enc``). The first layout of this release's ``glg_port_wr`` (22,776 cells at the reduced size) was stopped in detailed routing, because it had missed timing already after clock-tree synthesis (-89.8 ps) and global routing (-99.3 ps at WC) on the path from its input ``w_strb`` to its output ``w_ready``. The port budgets give that path 20% of the period, while inside ``glg_port_be`` both of its ends are flops. Reducing the strobes to a full-sector flag when the beat enters the W buffer would shorten it, and was not done. ``glg_port_rd`` with its decoder (32,890 cells at full size) was not laid out, because a layout of its size takes about three hours on this host. The encoder sits in ``glg_port_be`` (85,295 cells), which is too large for one layout. The two layouts of the port halves in the results table are of release 1.0. |
 | The gate-level checks are of release 1.0 | ``make netlist`` takes 81 minutes and its checks about half an hour, and they were not run again on the RTL with compressed DRAM cubes and poison per half. |
 | The random top-level tests do not use compressed cubes | The ten compressed tests of ``dv/top`` are directed, on one to four ports. The scoreboard of ``test_random`` accepts, byte by byte, any value that a racing write may leave, which does not hold for a block that returns encoded and decoded, so compressed cubes are kept out of its random modes. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
