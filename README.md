@@ -122,12 +122,12 @@ Each figure names the make target (and test) that measured it. Targets are the r
 
 ## Synthesis
 
-`make synth` maps and times every unit alone at full size (the full build, 1,024 sets a partition) on ASAP7 at the slow corner (WC), with the block's constraints and the 2,500 ps clock, before placement. A unit with interface ports is synthesized through its wrapper in `rtl/syn`, which brings the interface signals out to ports. Every run uses the flow's hierarchical synthesis: modules above the platform's minimum size are kept and mapped one at a time, because technology mapping of a flat port or partition did not finish. RAMs above 2 Kib go to the fakeram and fakeregfile macros. `glg_mss` and `glg_partition` add only wiring and the timing-engine input flops, so they are not synthesized as a whole. `make synth-unit-<unit>` runs one unit, and `make synth` runs them in turn (at most two at once with `make -j 2 synth`) and ends with one summary table and the failing paths of every unit, grouped by start and end point. It exits with an error when a unit has negative slack. The area includes the RAM macros, which make up most of that of ``glg_bank``. The run times are wall-clock times on a shared eight-core host and include the timing step.
+`make synth` maps and times every unit alone at full size (the full build, 1,024 sets a partition) on ASAP7 at the slow corner (WC), with the block's constraints and the 2,500 ps clock, before placement. A unit with interface ports is synthesized through its wrapper in `rtl/syn`, which brings the interface signals out to ports. Every run uses the flow's hierarchical synthesis: modules above the platform's minimum size are kept and mapped one at a time, because technology mapping of a flat port or partition did not finish. RAMs above 2 Kib go to the fakeram and fakeregfile macros. `glg_mss` and `glg_partition` add only wiring and the timing-engine input flops, so they are not synthesized as a whole. `make synth-unit-<unit>` runs one unit, and `make synth` runs them in turn (at most two at once with `make -j 2 synth`) and ends with one summary table and the failing paths of every unit, grouped by start and end point. It exits with an error when a unit has negative slack. The area includes the RAM macros, which make up most of that of ``glg_bank``. The run times are wall-clock times on a shared eight-core host and include the timing step. Every unit except ``glg_slot_sched``, whose RTL did not change, was synthesized again on the RTL of release 1.1. In this run hierarchical synthesis kept ``glg_xbar`` inside its wrapper, so its table lists the crossbar's kept submodules only.
 
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
 | ``glg_axi_port`` | 132,044 | 21,085 | 19,640 | +22.9 ps | 9 min | ``make synth-unit-axi_port`` |
-| ``glg_xbar`` | 330,389 | 47,816 | 41,708 | +228.2 ps | 38 min | ``make synth-unit-xbar`` |
+| ``glg_xbar`` | 337,908 | 48,543 | 42,216 | +228.2 ps | 55 min | ``make synth-unit-xbar`` |
 | ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 138,257 | 42,214 | 20,493 | +87.1 ps | 8 min | ``make synth-unit-cache`` |
 | ``glg_regs`` | 110,325 | 14,478 | 16,569 | +740.6 ps | 15 min | ``make synth-unit-regs`` |
 | ``glg_be_arb`` | 79,027 | 15,513 | 14,080 | +371.0 ps | 4 min | ``make synth-unit-be_arb`` |
@@ -165,10 +165,9 @@ Cells and flops of the kept modules of the three largest units, each including i
 |  | ``u_axi_port.u_rsv.u_rd_ret`` | ``glg_rsv_rd_ret`` | 11,296 | 2,173 |
 |  | ``u_axi_port.u_rsv.u_wr_front`` | ``glg_rsv_wr_front`` | 5,129 | 1,027 |
 |  | ``u_axi_port.u_rsv.u_wr_front.u_agu`` | ``glg_rsv_agu`` | 677 | 73 |
-| ``glg_xbar`` | ``u_xbar`` | ``glg_xbar`` | 330,047 | 41,580 |
-|  | ``u_xbar.u_req`` | ``glg_xbar_req`` | 136,012 | 18,020 |
-|  | ``u_xbar.u_req.g_part[0].u_part`` (one of four) | ``glg_xbar_req_part`` | 22,614 | 1,895 |
-|  | ``u_xbar.u_rrsp`` | ``glg_xbar_rsp`` | 73,863 | 8,928 |
+| ``glg_xbar`` | ``u_xbar.u_req`` | ``glg_xbar_req`` | 142,787 | 18,496 |
+|  | ``u_xbar.u_req.g_part[0].u_part`` (one of four, 23,534 to 23,999 cells) | ``glg_xbar_req_part`` | 23,999 | 1,930 |
+|  | ``u_xbar.u_rrsp`` | ``glg_xbar_rsp`` | 74,607 | 8,960 |
 |  | ``u_xbar.u_rsv`` | ``glg_xbar_rsv`` | 97,150 | 11,880 |
 |  | ``u_xbar.u_wrsp`` | ``glg_xbar_rsp`` | 23,022 | 2,752 |
 | ``glg_cache`` | ``u_cache`` | ``glg_cache`` | 138,252 | 20,493 |
