@@ -451,9 +451,7 @@ module glg_bank_quad
 
   always_ff @(posedge clk) begin
     r_data <= clean_data;
-    for (int h = 0; h < HALVES; h++) begin
-      r_poison[h] <= dec_uncorrectable[h*HALF_GRANULES+:HALF_GRANULES] != '0;
-    end
+    r_poison <= poisoned_halves(dec_uncorrectable);
     r_src <= d_src;
     r_port <= d_port;
     r_err <= d_err;

@@ -337,9 +337,7 @@ module glg_mshr
   // poison of each half of the sector, as the dram and the ports see it
   logic [HALVES-1:0] exec_half_poison;
 
-  for (genvar h = 0; h < HALVES; h++) begin : g_half
-    assign exec_half_poison[h] = exec_src.poison[h*HALF_GRANULES+:HALF_GRANULES] != '0;
-  end
+  assign exec_half_poison = poisoned_halves(exec_src.poison);
 
   assign rd_push = s2_valid && s2_target && target_rd.kind == REQ_READ && rd_ok;
   assign rd_rsp.port = target_rd.port;

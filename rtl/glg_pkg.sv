@@ -390,6 +390,15 @@ package glg_pkg;
   localparam int REG_STRB_W = REG_W / 8;
   localparam int TIME_W = 64;
 
+  // halves of a sector that hold a poisoned granule
+  function automatic logic [HALVES-1:0] poisoned_halves(logic [GRANULES-1:0] granules);
+    logic [HALVES-1:0] halves;
+    for (int h = 0; h < HALVES; h++) begin
+      halves[h] = granules[h*HALF_GRANULES+:HALF_GRANULES] != '0;
+    end
+    return halves;
+  endfunction
+
   // register write: the byte lanes selected by the strobes take the new data
   function automatic logic [REG_W-1:0] strobe_merge(logic [REG_W-1:0] old, logic [REG_W-1:0] data,
                                                     logic [REG_STRB_W-1:0] strb);
