@@ -111,6 +111,10 @@ Per-port AXI signals are packed arrays indexed by port number (``s_axi_awaddr[p]
      - out
      - 1
      - level interrupts
+   * - ``safety_alarm``
+     - out
+     - 1
+     - lockstep, table parity or ownership error, for a fault collector (see Lockstep checks)
 
 The AXI ports have no AxLOCK, AxPROT, AxQOS or AxREGION signals. Exclusive accesses are therefore performed as normal accesses and answered OKAY. AxCACHE bits 3 and 2 select allocation for DRAM space: an access with either bit set allocates on a miss, otherwise it is non-allocating. The other AxCACHE bits are ignored.
 
@@ -479,6 +483,94 @@ A walk begins in a cycle s in which HANDOVER_BUSY bit k is clear, no frame start
      - e + 1
 
 A walk that begins at the end of another (in cycle e0) leaves one cycle, e0 + 1, in which lookups use the full class ways of the modes just reached. A frame start or a decision that brings no change of modes begins no walk and changes no class ways.
+
+Lockstep checks
+---------------
+
+The slot scheduler of every partition, the decision logic of every quadrant arbiter and every round-robin arbiter of the crossbar each have a copy that runs two cycles behind on the same inputs. The copy takes every input of its main copy, and its reset, through a two-stage register pipe. The values that are compared (the compared vector of the block) pass from the main copy through a two-stage pipe of their own, and a comparator compares them bit by bit with the copy's in every cycle and registers a mismatch. Only the main copy drives the block, so no latency changes, and the copy drives nothing but its comparator. A lockstep error never stops or changes traffic, and nothing waits on a comparator.
+
+The compared vector holds the block's outputs and every flop of its decision state (indexes, counts, pointers, credits, open and wait state). A field that is not reset is compared only while its valid bit is set, and reads as zero otherwise. A comparator compares in cycle c only when ``rst_n`` is high in cycles c - 2, c - 1 and c, so resets of any length raise no error. Without a fault the copies never disagree.
+
+Storage (queues, the data array, the tag array and the slot table) is not duplicated. Each slot table entry carries a check bit instead, and each quadrant checks its accesses against the slot owners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - number
+     - checks
+   * - SCHED
+     - 0
+     - slot scheduler of partition k against its copy
+   * - ARB
+     - 1
+     - the four quadrant arbiters of partition k against their copies
+   * - PARITY
+     - 2
+     - check bits of the slot table entries of partition k, in both copies of its scheduler
+   * - OWNER
+     - 3
+     - accesses of the four quadrants of partition k against the slot owners
+   * - XREQ
+     - 4
+     - request lane arbiters of the crossbar against their copies
+   * - XRRSP
+     - 5
+     - read response arbiters of the crossbar against their copies
+   * - XWRSP
+     - 6
+     - write response arbiters of the crossbar against their copies
+
+Compared vectors
+~~~~~~~~~~~~~~~~
+
+The compared vector of a group in one partition (or of a crossbar group) is the concatenation of the vectors of its comparators, the first listed in the lowest bits. The self-test addresses a bit of it by its index.
+
+Slot table check bit
+~~~~~~~~~~~~~~~~~~~~
+
+The check bit of entry e is the XOR of the entry's valid bits and owner fields and of the 6-bit number e, so that the entry, its check bit and its number have even parity together. The register block computes it when software writes the entry and copies it with the entry at the apply. Software never reads or writes it, and the reset table carries correct check bits.
+
+Each copy of a scheduler checks the entry it reads in every cycle against its own index. The copy does not read the table, but takes the entry that the main copy reads, with its check bit, through its input pipe, so a single faulty select line of the table read is caught by both copies. The table summary of each copy (the owners that FULL_TABLE and the no-grant rule use) is a register loaded from the whole active table in the cycle after that copy sees the frame start, and every entry of the active table is checked in that cycle too. For a frame start at the block's input in cycle t these are cycle t + 2 for the main copy and t + 4 for the copy. The active table therefore must not change again before cycle t + 5, which is why frame starts at the block's input must be at least four cycles apart (an input rule that a checker asserts). Chirp starts have no such rule. Each failed check is a parity error.
+
+Ownership check
+~~~~~~~~~~~~~~~
+
+Each quadrant checks every access it performs, once its zero-fill has ended, against the owner of that bank cycle in its partition's slot table. A reserved access by a port that is not the owner, and a best-effort access (a read, write, RMW read or write, fill write, victim or walk read, or scrub) on a bank cycle that has an owner, is an ownership error. The access is performed as it would be without the check. Without a fault neither can happen, across re-anchors and table switches. The check catches a fault in the grant broadcast, in a port's booking window or in the release of a booked sector, none of which the comparators see.
+
+Reporting
+~~~~~~~~~
+
+Each error is reported in the SAFETY registers. Take x as the cycle in which a comparator compares unequal, a check bit fails or a quadrant performs an access that fails its ownership check. A wrong value in a main copy's output or decision-state flop in cycle e, or in the copy's in cycle e + 2, is compared in cycle x = e + 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cycle
+   * - error detected
+     - x
+   * - SAFETY_STATUS bit of the group and partition set
+     - x + 3
+   * - SAFETY_FIRST and SAFETY_TIME loaded, for the first error, with ``time_now`` of cycle x + 1
+     - x + 3
+   * - ``irq_error`` high, with the bit set in SAFETY_IRQ_EN
+     - x + 4
+   * - ``safety_alarm`` high, with the bit set in SAFETY_ALARM_EN
+     - x + 4
+
+A status bit stays set until software clears it and is set again in every cycle in which its group reports. After a fault in a state flop (an index or a pointer) the copies can stay apart, so the status bit and ``safety_alarm`` then stay high until the block is reset.
+
+Self-test
+~~~~~~~~~
+
+Software tests the comparators and the reporting path at start-up by writing SAFETY_TEST. For a write whose first access cycle is w, the test takes effect in cycle w + 2:
+
+* COMPARE inverts bit INDEX of the compared vector of group GROUP in partition PART (PART is ignored for crossbar groups) on the copy's side of the comparison in cycle w + 2, so x = w + 2. Neither copy's state changes. An INDEX beyond the vector does nothing.
+* PARITY inverts the main copy's check of the entry it reads in cycle w + 2 in partition PART, so x = w + 2.
+* OWNER inverts the check of the next access that quadrant QUAD of partition PART performs in cycle w + 2 or later, and x is the cycle of that access.
+
+Software clears the bits of SAFETY_ALARM_EN during its self-test when the fault collector must not see it.
 
 .. include:: registers.rst
 

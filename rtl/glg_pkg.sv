@@ -222,11 +222,54 @@ package glg_pkg;
     logic [QUADS-1:0][PORT_W-1:0] owner;
   } grant_t;
 
-  // slot table entry: owners of the four rotating slots
+  // slot table entry: owners of the four rotating slots, and a check bit that makes the
+  // entry, the bit and the entry number together of even parity
   typedef struct packed {
+    logic check;
     logic [QUADS-1:0] valid;
     logic [QUADS-1:0][PORT_W-1:0] owner;
   } slot_entry_t;
+
+  function automatic logic slot_check(slot_entry_t entry, logic [SLOT_IDX_W-1:0] index);
+    return ^{entry.valid, entry.owner, index};
+  endfunction
+
+  function automatic logic slot_entry_ok(slot_entry_t entry, logic [SLOT_IDX_W-1:0] index);
+    return entry.check == slot_check(entry, index);
+  endfunction
+
+  // lockstep copies and the ownership check
+  localparam int LOCKSTEP_DELAY = 2;
+  localparam int SAFE_PART_GROUPS = 4;
+  localparam int SAFE_XBAR_GROUPS = 3;
+  localparam int SAFE_GROUP_W = 3;
+  localparam int SAFE_INDEX_W = 16;
+
+  typedef enum logic [SAFE_GROUP_W-1:0] {
+    SAFE_SCHED  = 3'd0,
+    SAFE_ARB    = 3'd1,
+    SAFE_PARITY = 3'd2,
+    SAFE_OWNER  = 3'd3,
+    SAFE_XREQ   = 3'd4,
+    SAFE_XRRSP  = 3'd5,
+    SAFE_XWRSP  = 3'd6
+  } safe_group_e;
+
+  typedef enum logic [1:0] {
+    SAFE_TEST_COMPARE = 2'd0,
+    SAFE_TEST_PARITY  = 2'd1,
+    SAFE_TEST_OWNER   = 2'd2
+  } safe_test_e;
+
+  // self-test request, valid for one cycle
+  typedef struct packed {
+    logic valid;
+    safe_test_e mode;
+    safe_group_e group;
+    logic [PART_W-1:0] part;
+    logic [QUAD_W-1:0] quad;
+    logic [SAFE_INDEX_W-1:0] index;
+  } safe_test_t;
 
   // source of a bank access: a port sector or an internal engine
   typedef struct packed {

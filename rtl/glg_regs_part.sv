@@ -185,14 +185,26 @@ module glg_regs_part
     return word;
   endfunction
 
-  function automatic slot_entry_t unpack_slot(logic [REG_W-1:0] word);
+  function automatic slot_entry_t unpack_slot(logic [REG_W-1:0] word, logic [SLOT_IDX_W-1:0] number);
     slot_entry_t e;
     for (int v = 0; v < QUADS; v++) begin
       e.owner[v] = word[8*v+:PORT_W];
       e.valid[v] = word[8*v+7];
     end
+    e.check = slot_check(e, number);
     return e;
   endfunction
+
+  // empty table, each entry with its check bit
+  function automatic slot_entry_t [SLOT_ENTRIES-1:0] empty_slots();
+    slot_entry_t [SLOT_ENTRIES-1:0] t;
+    for (int e = 0; e < SLOT_ENTRIES; e++) begin
+      t[e] = unpack_slot('0, SLOT_IDX_W'(e));
+    end
+    return t;
+  endfunction
+
+  localparam slot_entry_t [SLOT_ENTRIES-1:0] SLOTS_RESET = empty_slots();
 
   part_cfg_t shadow;
   slot_entry_t [SLOT_ENTRIES-1:0] shadow_slots;
@@ -264,9 +276,9 @@ module glg_regs_part
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow <= PART_RESET;
-      shadow_slots <= '0;
+      shadow_slots <= SLOTS_RESET;
     end else if (write_en) begin
-      if (is_slot) shadow_slots[entry] <= unpack_slot(merged);
+      if (is_slot) shadow_slots[entry] <= unpack_slot(merged, entry);
       else shadow <= unpack(shadow, index, merged);
     end
   end
@@ -309,7 +321,7 @@ module glg_regs_part
     if (!rst_n) begin
       active <= PART_RESET;
       prev   <= PART_RESET;
-      slots  <= '0;
+      slots  <= SLOTS_RESET;
     end else if (frame_start) begin
       prev   <= active;
       active <= applied;
