@@ -30,17 +30,18 @@ module glg_lockstep_cmp
   assign enable = rst_n && (&rst_history);
 
   // self-test bit
-  logic [SAFE_INDEX_W-1:0] offset;
+  // one bit wider, so that an index below BASE comes out negative
+  logic [SAFE_INDEX_W:0] offset;
   logic in_range;
   logic [WIDTH-1:0] flip;
 
-  assign offset = inject_index - SAFE_INDEX_W'(BASE);
-  assign in_range = inject && inject_index >= SAFE_INDEX_W'(BASE) && offset < SAFE_INDEX_W'(WIDTH);
+  assign offset = {1'b0, inject_index} - (SAFE_INDEX_W + 1)'(BASE);
+  assign in_range = inject && !offset[SAFE_INDEX_W] && offset < (SAFE_INDEX_W + 1)'(WIDTH);
 
   always_comb begin
     flip = '0;
     for (int i = 0; i < WIDTH; i++) begin
-      flip[i] = in_range && offset == SAFE_INDEX_W'(i);
+      flip[i] = in_range && offset == (SAFE_INDEX_W + 1)'(i);
     end
   end
 
