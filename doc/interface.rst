@@ -526,6 +526,32 @@ Compared vectors
 
 The compared vector of a group in one partition (or of a crossbar group) is the concatenation of the vectors of its comparators, the first listed in the lowest bits. The self-test addresses a bit of it by its index.
 
+Each round-robin arbiter of the crossbar has one comparator over 2N bits: its one-hot grant in bits N - 1 to 0 and its pointer mask (the requesters after the last winner) in bits 2N - 1 to N, for N requesters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - comparators, lowest bits first
+     - N
+     - width, reduced build
+     - width, full build
+   * - XREQ
+     - lane l of partition k at comparator 5k + l (lanes 0 to 3 the scratchpad quadrants, lane 4 DRAM space)
+     - 2 x ``NUM_PORTS`` request streams (read stream of port p at 2p, write stream at 2p + 1)
+     - 160
+     - 960
+   * - XRRSP
+     - port p at comparator p
+     - 5 x ``NUM_PARTS`` response sources (quadrant q of partition k at 4k + q, then the DRAM side of partition k at 4 x ``NUM_PARTS`` + k)
+     - 80
+     - 480
+   * - XWRSP
+     - as XRRSP, for write acknowledgements
+     - as XRRSP
+     - 80
+     - 480
+
 Slot table check bit
 ~~~~~~~~~~~~~~~~~~~~
 

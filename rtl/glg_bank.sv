@@ -7,7 +7,12 @@ module glg_bank
     input logic rst_n,
     glg_cfg_if.unit cfg,
     glg_bank_if.bank bus,
-    output event_t evt
+    output event_t evt,
+
+    // owners of bank cycle now + LOCAL_LEAD, and the ownership check
+    input grant_t local_grant,
+    input safe_test_t test,
+    output logic owner_error
 );
 
   // zero-fill after reset
@@ -64,8 +69,29 @@ module glg_bank
   logic [QUADS-1:0] quad_evt_single;
   logic [QUADS-1:0] quad_evt_double;
   logic [QUADS-1:0][ADDR_W-1:0] quad_evt_addr;
+  logic [QUADS-1:0] quad_owner_test;
+  logic [QUADS-1:0] quad_owner_error;
+
+  // owners one cycle on, for the commands of the next bank cycle
+  grant_t owner_next;
+  safe_test_t test_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner_next <= '0;
+      test_q <= '0;
+      owner_error <= 1'b0;
+    end else begin
+      owner_next <= local_grant;
+      test_q <= test;
+      owner_error <= |quad_owner_error;
+    end
+  end
 
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
+    assign quad_owner_test[q] = test_q.valid && test_q.mode == SAFE_TEST_OWNER
+        && test_q.part == PART_W'(PART) && test_q.quad == QUAD_W'(q);
+
     glg_bank_quad #(
         .PART(PART),
         .QUAD(q)
@@ -102,7 +128,12 @@ module glg_bank
         .evt_valid(quad_evt_valid[q]),
         .evt_single(quad_evt_single[q]),
         .evt_double(quad_evt_double[q]),
-        .evt_addr(quad_evt_addr[q])
+        .evt_addr(quad_evt_addr[q]),
+        .owner_valid(owner_next.valid[q]),
+        .owner_port(owner_next.owner[q]),
+        .owner_check(init_done),
+        .owner_test(quad_owner_test[q]),
+        .owner_error(quad_owner_error[q])
     );
   end
 

@@ -20,7 +20,8 @@ module glg_bank_chk
     input logic [GRANULES-1:0] a_absorb,
     input logic [GRANULES-1:0] a_we,
     input logic scrub_valid,
-    input logic scrub_tick
+    input logic scrub_tick,
+    input logic owner_error
 );
 
   default clocking cb @(posedge clk);
@@ -61,6 +62,14 @@ module glg_bank_chk
   scrub_ticks_when_free :
   assert property (scrub_tick |-> !init_busy);
 
+  // fault-injection tests raise ownership errors on purpose
+  bit faults_expected;
+
+  initial faults_expected = $test$plusargs("glg_faults");
+
+  no_owner_error :
+  assert property (disable iff (!rst_n || faults_expected) !owner_error);
+
   rsv_absorbed :
   cover property (a_absorb != '0);
 
@@ -95,5 +104,6 @@ bind glg_bank_quad glg_bank_chk u_chk (
     .a_absorb(a_absorb),
     .a_we(a_we),
     .scrub_valid(scrub_valid),
-    .scrub_tick(scrub_tick)
+    .scrub_tick(scrub_tick),
+    .owner_error(owner_error)
 );

@@ -50,7 +50,14 @@ module glg_bank_quad
     output logic evt_valid,
     output logic evt_single,
     output logic evt_double,
-    output logic [ADDR_W-1:0] evt_addr
+    output logic [ADDR_W-1:0] evt_addr,
+
+    // owner of the next bank cycle, checked against every access once the zero-fill is over
+    input logic owner_valid,
+    input logic [PORT_W-1:0] owner_port,
+    input logic owner_check,
+    input logic owner_test,
+    output logic owner_error
 );
 
   typedef enum logic [1:0] {
@@ -488,5 +495,31 @@ module glg_bank_quad
 
   assign scrub_valid = scrub_pending;
   assign scrub_row   = scrub_ptr;
+
+  // ownership check: a reserved access by a port that does not own the bank cycle, or a
+  // best-effort access in an owned one
+  logic owner_fail_next;
+  logic owner_access;
+  logic owner_fail;
+  logic owner_armed;
+  logic owner_invert;
+
+  assign owner_fail_next = (rsv_valid && !(owner_valid && owner_port == rsv.port))
+                        || (cmd_valid && owner_valid);
+  assign owner_invert = owner_armed || owner_test;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner_access <= 1'b0;
+      owner_fail <= 1'b0;
+      owner_armed <= 1'b0;
+      owner_error <= 1'b0;
+    end else begin
+      owner_access <= owner_check && (rsv_valid || cmd_valid);
+      owner_fail <= owner_fail_next;
+      owner_armed <= owner_invert && !owner_access;
+      owner_error <= owner_access && (owner_fail ^ owner_invert);
+    end
+  end
 
 endmodule

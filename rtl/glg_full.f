@@ -25,6 +25,7 @@ rtl/glg_axi_port.sv
 rtl/glg_rr_arb.sv
 rtl/glg_lockstep_pipe.sv
 rtl/glg_lockstep_cmp.sv
+rtl/glg_rr_arb_lockstep.sv
 rtl/glg_sram_1r1w.sv
 rtl/glg_port_skid.sv
 rtl/glg_port_freelist.sv

@@ -252,7 +252,8 @@ module glg_mshr
       .rst_n(rst_n),
       .req(ready_vec),
       .gnt(pick_vec),
-      .advance(pick)
+      .advance(pick),
+      .mask()
   );
 
   // step sequencer: targets in arrival order, then modified sectors

@@ -228,6 +228,12 @@ module glg_mss
     );
   end
 
+  // lockstep self-test and errors
+  safe_test_t safety_test;
+  logic [SAFE_XBAR_GROUPS-1:0] xbar_safety;
+
+  assign safety_test = '0;
+
   glg_xbar u_xbar (
       .clk(clk),
       .rst_n(rst_n),
@@ -249,7 +255,9 @@ module glg_mss
       .part_grant(part_grant),
       .part_owns(part_owns),
       .port_grant(port_grant),
-      .port_owns(port_owns)
+      .port_owns(port_owns),
+      .test(safety_test),
+      .xbar_error(xbar_safety)
   );
 
   // partitions

@@ -41,6 +41,7 @@ module glg_partition
 );
 
   grant_t local_grant;
+  logic owner_error;
   event_t bank_evt;
   event_t cache_evt;
   logic bank_init_done;
@@ -109,7 +110,10 @@ module glg_partition
       .rst_n(rst_n),
       .cfg  (cfg),
       .bus  (bank_bus),
-      .evt  (bank_evt)
+      .evt  (bank_evt),
+      .local_grant(local_grant),
+      .test('0),
+      .owner_error(owner_error)
   );
 
   glg_cache #(

@@ -68,7 +68,8 @@ module glg_port_order
       .rst_n(rst_n),
       .req(eligible),
       .gnt(gnt),
-      .advance(sel_fire)
+      .advance(sel_fire),
+      .mask()
   );
 
   always_comb begin

@@ -5,11 +5,12 @@ module glg_rr_arb #(
     input logic rst_n,
     input logic [N-1:0] req,
     output logic [N-1:0] gnt,
-    input logic advance
+    input logic advance,
+
+    // requesters after the last winner
+    output logic [N-1:0] mask
 );
 
-  // mask of requesters after the last winner
-  logic [N-1:0] mask;
   logic [N-1:0] masked_req;
   logic [N-1:0] masked_gnt;
   logic [N-1:0] plain_gnt;

@@ -27,7 +27,11 @@ module glg_xbar
     input grant_t [NUM_PARTS-1:0] part_grant,
     input logic [NUM_PARTS-1:0][NUM_PORTS-1:0] part_owns,
     output grant_t [NUM_PARTS-1:0] port_grant,
-    output logic [NUM_PARTS-1:0][NUM_PORTS-1:0] port_owns
+    output logic [NUM_PARTS-1:0][NUM_PORTS-1:0] port_owns,
+
+    // lockstep arbiter copies
+    input safe_test_t test,
+    output logic [SAFE_XBAR_GROUPS-1:0] xbar_error
 );
 
   // scratchpad lanes first, then one dram lane per partition
@@ -190,6 +194,32 @@ module glg_xbar
     assign part_ready[k][QUADS]   = lane_ready[SP_LANES+k];
   end
 
+  // self-test, registered on entry
+  safe_test_t test_q;
+  logic [SAFE_XBAR_GROUPS-1:0] inject;
+  logic [SAFE_XBAR_GROUPS-1:0] mismatch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_q <= '0;
+    end else begin
+      test_q <= test;
+    end
+  end
+
+  for (genvar g = 0; g < SAFE_XBAR_GROUPS; g++) begin : g_inject
+    assign inject[g] = test_q.valid && test_q.mode == SAFE_TEST_COMPARE
+        && test_q.group == safe_group_e'(int'(SAFE_XREQ) + g);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xbar_error <= '0;
+    end else begin
+      xbar_error <= mismatch;
+    end
+  end
+
   glg_xbar_req #(
       .PORTS (NUM_PORTS),
       .PARTS (NUM_PARTS),
@@ -212,7 +242,10 @@ module glg_xbar
       .out_valid(part_valid),
       .out_ready(part_ready),
       .out_head(part_head),
-      .out_body(part_body)
+      .out_body(part_body),
+      .inject(inject[0]),
+      .inject_index(test_q.index),
+      .mismatch(mismatch[0])
   );
 
   // read and write responses
@@ -228,7 +261,10 @@ module glg_xbar
       .src_port(src_rrsp_port),
       .src_data(src_rrsp),
       .out_valid(rrsp_valid),
-      .out_data(rrsp)
+      .out_data(rrsp),
+      .inject(inject[1]),
+      .inject_index(test_q.index),
+      .mismatch(mismatch[1])
   );
 
   glg_xbar_rsp #(
@@ -243,7 +279,10 @@ module glg_xbar
       .src_port(src_wrsp_port),
       .src_data(src_wrsp),
       .out_valid(wrsp_valid),
-      .out_data(wrsp)
+      .out_data(wrsp),
+      .inject(inject[2]),
+      .inject_index(test_q.index),
+      .mismatch(mismatch[2])
   );
 
   // reserved lanes and return pipes

@@ -37,6 +37,9 @@ module glg_xbar_chk
     input logic [SP_LANES-1:0] rsv_src_valid,
     input rsv_rsp_t [SP_LANES-1:0] rsv_src,
 
+    // lockstep arbiter copies
+    input logic [SAFE_XBAR_GROUPS-1:0] xbar_error,
+
     // request buffers and the network of each partition
     input logic [STREAMS-1:0] head_valid,
     input logic [STREAMS-1:0] head_pop,
@@ -205,6 +208,17 @@ module glg_xbar_chk
     assert property (@(posedge clk) disable iff (!rst_n) rsv_lane_valid[l] == hit_seen);
   end
 
+  // fault-injection tests raise the lockstep errors on purpose
+  bit faults_expected;
+
+  initial faults_expected = $test$plusargs("glg_faults");
+
+  a_no_lockstep_error :
+  assert property (@(posedge clk) disable iff (!rst_n || faults_expected) xbar_error == '0);
+
+  c_lockstep_error :
+  cover property (@(posedge clk) disable iff (!rst_n) xbar_error != '0);
+
 endmodule
 
 bind glg_xbar glg_xbar_chk u_xbar_chk (
@@ -235,6 +249,7 @@ bind glg_xbar glg_xbar_chk u_xbar_chk (
     .rsv_lane_valid(rsv_lane_valid),
     .rsv_src_valid(rsv_src_valid),
     .rsv_src(rsv_src),
+    .xbar_error(xbar_error),
     .head_valid(u_req.head_valid),
     .head_pop(u_req.head_pop),
     .part_pop(u_req.part_pop)

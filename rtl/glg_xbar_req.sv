@@ -29,7 +29,12 @@ module glg_xbar_req
     output logic [PARTS-1:0][PART_LANES-1:0] out_valid,
     input logic [PARTS-1:0][PART_LANES-1:0] out_ready,
     output logic [PARTS-1:0][PART_LANES-1:0][HEAD_W-1:0] out_head,
-    output logic [PARTS-1:0][PART_LANES-1:0][BODY_W-1:0] out_body
+    output logic [PARTS-1:0][PART_LANES-1:0][BODY_W-1:0] out_body,
+
+    // lockstep arbiter copies
+    input logic inject,
+    input logic [SAFE_INDEX_W-1:0] inject_index,
+    output logic mismatch
 );
 
   localparam int STREAMS = 2 * PORTS;
@@ -95,6 +100,7 @@ module glg_xbar_req
   // one request network per partition, and a stream head bound for one partition is
   // popped by one network at most
   logic [PARTS-1:0][STREAMS-1:0] part_pop;
+  logic [PARTS-1:0] part_mismatch;
 
   for (genvar k = 0; k < PARTS; k++) begin : g_part
     logic [STREAMS-1:0] part_valid;
@@ -107,7 +113,8 @@ module glg_xbar_req
         .PORTS (PORTS),
         .LANES (PART_LANES),
         .HEAD_W(HEAD_W),
-        .BODY_W(BODY_W)
+        .BODY_W(BODY_W),
+        .CMP_BASE(2 * STREAMS * PART_LANES * k)
     ) u_part (
         .clk(clk),
         .rst_n(rst_n),
@@ -119,9 +126,14 @@ module glg_xbar_req
         .out_valid(out_valid[k]),
         .out_ready(out_ready[k]),
         .out_head(out_head[k]),
-        .out_body(out_body[k])
+        .out_body(out_body[k]),
+        .inject(inject),
+        .inject_index(inject_index),
+        .mismatch(part_mismatch[k])
     );
   end
+
+  assign mismatch = |part_mismatch;
 
   always_comb begin
     head_pop = '0;

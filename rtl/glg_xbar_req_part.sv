@@ -5,6 +5,7 @@ module glg_xbar_req_part
     parameter  int LANES   = PART_LANES,
     parameter  int HEAD_W  = $bits(sreq_t) - STRB_W - DATA_W,
     parameter  int BODY_W  = STRB_W + DATA_W,
+    parameter  int CMP_BASE = 0,
     localparam int STREAMS = 2 * PORTS,
     localparam int LANE_W  = $clog2(LANES)
 ) (
@@ -23,13 +24,19 @@ module glg_xbar_req_part
     output logic [LANES-1:0] out_valid,
     input logic [LANES-1:0] out_ready,
     output logic [LANES-1:0][HEAD_W-1:0] out_head,
-    output logic [LANES-1:0][BODY_W-1:0] out_body
+    output logic [LANES-1:0][BODY_W-1:0] out_body,
+
+    // lockstep arbiter copies
+    input logic inject,
+    input logic [SAFE_INDEX_W-1:0] inject_index,
+    output logic mismatch
 );
 
   // one winner per lane, head of line per stream
   logic [LANES-1:0][STREAMS-1:0] lane_req;
   logic [LANES-1:0][STREAMS-1:0] lane_gnt;
   logic [LANES-1:0] lane_load;
+  logic [LANES-1:0] lane_mismatch;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     for (genvar s = 0; s < STREAMS; s++) begin : g_req
@@ -38,14 +45,18 @@ module glg_xbar_req_part
 
     assign lane_load[l] = !out_valid[l] || out_ready[l];
 
-    glg_rr_arb #(
-        .N(STREAMS)
-    ) u_arb (
+    glg_rr_arb_lockstep #(
+        .N(STREAMS),
+        .BASE(CMP_BASE + 2 * STREAMS * l)
+    ) u_lock (
         .clk(clk),
         .rst_n(rst_n),
         .req(lane_req[l]),
         .gnt(lane_gnt[l]),
-        .advance(lane_load[l])
+        .advance(lane_load[l]),
+        .inject(inject),
+        .inject_index(inject_index),
+        .mismatch(lane_mismatch[l])
     );
 
     // only write streams drive the body select
@@ -78,6 +89,8 @@ module glg_xbar_req_part
       end
     end
   end
+
+  assign mismatch = |lane_mismatch;
 
   always_comb begin
     head_pop = '0;

@@ -3,7 +3,8 @@ module glg_xbar_rsp
 #(
     parameter int SRCS  = PART_RSP_SRCS * NUM_PARTS,
     parameter int PORTS = NUM_PORTS,
-    parameter int WIDTH = 1
+    parameter int WIDTH = 1,
+    parameter int CMP_BASE = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,7 +17,12 @@ module glg_xbar_rsp
 
     // ports, which always accept
     output logic [PORTS-1:0] out_valid,
-    output logic [PORTS-1:0][WIDTH-1:0] out_data
+    output logic [PORTS-1:0][WIDTH-1:0] out_data,
+
+    // lockstep arbiter copies
+    input logic inject,
+    input logic [SAFE_INDEX_W-1:0] inject_index,
+    output logic mismatch
 );
 
   // source registers
@@ -55,20 +61,25 @@ module glg_xbar_rsp
 
   logic [PORTS-1:0][SRCS-1:0] port_req;
   logic [PORTS-1:0][SRCS-1:0] port_gnt;
+  logic [PORTS-1:0] port_mismatch;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     for (genvar s = 0; s < SRCS; s++) begin : g_req
       assign port_req[p][s] = head_valid[s] && (head_port[s] == PORT_W'(p));
     end
 
-    glg_rr_arb #(
-        .N(SRCS)
-    ) u_arb (
+    glg_rr_arb_lockstep #(
+        .N(SRCS),
+        .BASE(CMP_BASE + 2 * SRCS * p)
+    ) u_lock (
         .clk(clk),
         .rst_n(rst_n),
         .req(port_req[p]),
         .gnt(port_gnt[p]),
-        .advance(1'b1)
+        .advance(1'b1),
+        .inject(inject),
+        .inject_index(inject_index),
+        .mismatch(port_mismatch[p])
     );
 
     logic [WIDTH-1:0] winner;
@@ -92,6 +103,8 @@ module glg_xbar_rsp
       out_data[p] <= winner;
     end
   end
+
+  assign mismatch = |port_mismatch;
 
   // a register is read only by the port that chose it
   always_comb begin

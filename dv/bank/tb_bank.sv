@@ -42,7 +42,11 @@ module tb_bank
     output logic [QUADS-1:0] mon_scrub_valid,
 
     output event_t evt,
-    output logic   init_done
+    output logic   init_done,
+
+    // ownership check, with the self-test input
+    input safe_test_t bank_test,
+    output logic owner_error
 );
 
   glg_cfg_if cfg ();
@@ -107,7 +111,10 @@ module tb_bank
       .rst_n(rst_n),
       .cfg  (cfg),
       .bus  (bus),
-      .evt  (evt)
+      .evt  (evt),
+      .local_grant(local_grant),
+      .test(bank_test),
+      .owner_error(owner_error)
   );
 
   assign mon_cmd_valid = bus.cmd_valid;

@@ -26,7 +26,11 @@ module glg_bank_flat
     output logic [QUADS-1:0][ROW_W-1:0] scrub_row,
     output logic init_done,
 
-    output event_t evt
+    output event_t evt,
+
+    input grant_t local_grant,
+    input safe_test_t test,
+    output logic owner_error
 );
 
   glg_cfg_if cfg ();
@@ -69,7 +73,10 @@ module glg_bank_flat
       .rst_n(rst_n),
       .cfg  (cfg),
       .bus  (bus),
-      .evt  (evt)
+      .evt  (evt),
+      .local_grant(local_grant),
+      .test(test),
+      .owner_error(owner_error)
   );
 
 endmodule

@@ -58,7 +58,11 @@ module glg_xbar_flat
     input grant_t [NUM_PARTS-1:0] part_grant,
     input logic [NUM_PARTS-1:0][NUM_PORTS-1:0] part_owns,
     output grant_t [NUM_PARTS-1:0] port_grant,
-    output logic [NUM_PARTS-1:0][NUM_PORTS-1:0] port_owns
+    output logic [NUM_PARTS-1:0][NUM_PORTS-1:0] port_owns,
+
+    // lockstep self-test and errors
+    input safe_test_t test,
+    output logic [SAFE_XBAR_GROUPS-1:0] xbar_error
 );
 
   glg_sreq_if p_rd[NUM_PORTS] ();
@@ -151,7 +155,9 @@ module glg_xbar_flat
       .part_grant  (part_grant),
       .part_owns   (part_owns),
       .port_grant  (port_grant),
-      .port_owns   (port_owns)
+      .port_owns   (port_owns),
+      .test        (test),
+      .xbar_error  (xbar_error)
   );
 
 endmodule

@@ -13,7 +13,11 @@ module glg_xbar_rsp_flat
     input rrsp_t [SRCS-1:0] src_data,
 
     output logic  [NUM_PORTS-1:0] out_valid,
-    output rrsp_t [NUM_PORTS-1:0] out_data
+    output rrsp_t [NUM_PORTS-1:0] out_data,
+
+    input logic inject,
+    input logic [SAFE_INDEX_W-1:0] inject_index,
+    output logic mismatch
 );
 
   glg_xbar_rsp #(
@@ -28,7 +32,10 @@ module glg_xbar_rsp_flat
       .src_port (src_port),
       .src_data (src_data),
       .out_valid(out_valid),
-      .out_data (out_data)
+      .out_data (out_data),
+      .inject   (inject),
+      .inject_index(inject_index),
+      .mismatch (mismatch)
   );
 
 endmodule

@@ -15,6 +15,9 @@ VERILOG_SOURCES = \
 	$(RTL)/glg_rsv_rsp_if.sv \
 	$(RTL)/glg_fifo.sv \
 	$(RTL)/glg_rr_arb.sv \
+	$(RTL)/glg_lockstep_pipe.sv \
+	$(RTL)/glg_lockstep_cmp.sv \
+	$(RTL)/glg_rr_arb_lockstep.sv \
 	$(RTL)/glg_xbar_req_part.sv \
 	$(RTL)/glg_xbar_req.sv \
 	$(RTL)/glg_xbar_rsp.sv \
@@ -31,7 +34,9 @@ COCOTB_RESULTS_FILE = $(SIM_BUILD)/results.xml
 ifeq ($(BUILD),reduced)
 COMPILE_ARGS += +define+GLG_REDUCED
 endif
-EXTRA_ARGS += --assert
+EXTRA_ARGS += --assert --public-flat-rw
+# the lockstep tests raise xbar_error on purpose, and the bench checks it in every cycle
+SIM_ARGS += +glg_faults
 
 export COCOTB_RANDOM_SEED ?= 1
 export GLG_BUILD := $(BUILD)

@@ -58,6 +58,10 @@ module tb_xbar
     output grant_t [NUM_PARTS-1:0] port_grant,
     output logic [NUM_PARTS-1:0][NUM_PORTS-1:0] port_owns,
 
+    // lockstep self-test and errors
+    input safe_test_t safety_test,
+    output logic [SAFE_XBAR_GROUPS-1:0] xbar_error,
+
     // build size
     output logic [7:0] num_ports,
     output logic [7:0] num_parts
@@ -153,7 +157,9 @@ module tb_xbar
       .part_grant(part_grant),
       .part_owns(part_owns),
       .port_grant(port_grant),
-      .port_owns(port_owns)
+      .port_owns(port_owns),
+      .test(safety_test),
+      .xbar_error(xbar_error)
   );
 
   assign num_ports = 8'(NUM_PORTS);

@@ -4,7 +4,7 @@ from collections import defaultdict, deque
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from route_common import build, pack_array, start
+from route_common import build, pack, pack_array, start
 
 QUADS = 4
 ID_BITS = 32
@@ -13,6 +13,14 @@ REQ_ID_LSB = 256 + 32
 REQ_ID_BITS = 24
 REQ_READ = 0
 WRITE_KINDS = (1, 2)
+
+# self-test request, and the crossbar's lockstep groups with the bit of each in xbar_error
+TEST_FIELDS = [("valid", 1), ("mode", 2), ("group", 3), ("part", 2), ("quad", 2), ("index", 16)]
+TEST_COMPARE = 0
+XBAR_GROUPS = {"xreq": 4, "xrrsp": 5, "xwrsp": 6}
+# cycles from the test input, or from a wrong main pointer, to xbar_error
+TEST_TO_ERROR = 3
+MAIN_TO_ERROR = 4
 
 
 def field(value, lsb, width):
@@ -79,6 +87,9 @@ class Bench:
         self.target = None
         self.rsp_target = None
         self.issue = True
+        # expected xbar_error by cycle, zero elsewhere, unless the check is off
+        self.error_due = {}
+        self.error_check = True
 
     def clear(self):
         n = self.lanes
@@ -307,7 +318,20 @@ class Bench:
         dut.part_owns.value = owns
         self.grant_due = (grant, owns)
 
+    def group_width(self, group):
+        """Compared bits of a crossbar group: grant and pointer of each round-robin arbiter."""
+        if group == XBAR_GROUPS["xreq"]:
+            return self.parts * (QUADS + 1) * 2 * self.streams
+        return self.ports * 2 * self.lanes
+
+    def check_error(self):
+        if self.error_check:
+            got = int(self.dut.xbar_error.value)
+            want = self.error_due.pop(self.cycle, 0)
+            assert got == want, f"cycle {self.cycle}: xbar_error {got:#x} expected {want:#x}"
+
     async def step(self):
+        self.check_error()
         self.check_outputs()
         self.take_lanes()
         self.drive_ports()
@@ -342,6 +366,7 @@ async def setup(dut, seed):
     dut.wr_req_valid.value = 0
     dut.sp_ready.value = 0
     dut.dram_ready.value = 0
+    dut.safety_test.value = 0
     for name in ("sp_rrsp_valid", "sp_wrsp_valid", "dram_rrsp_valid", "dram_wrsp_valid",
                  "rsv_rd_valid", "rsv_wr_valid", "rsv_rsp_valid", "part_grant", "part_owns"):
         getattr(dut, name).value = 0
@@ -427,13 +452,9 @@ async def shared_lane_mix(dut):
     await bench.drain()
 
 
-@cocotb.test()
-async def reset_in_traffic(dut):
-    """Reset under load drops everything in flight, and traffic restarts in the first cycle after it."""
-    bench = await setup(dut, 34)
-    bench.lane_ready_rate = 0.3
-    for _ in range(300):
-        await bench.step()
+async def reset_bench(bench):
+    """Two reset cycles with every input idle, checking that nothing is valid, and a clean bench after."""
+    dut = bench.dut
     dut.rst_n.value = 0
     dut.rd_req_valid.value = 0
     dut.wr_req_valid.value = 0
@@ -451,6 +472,16 @@ async def reset_in_traffic(dut):
     dut.rst_n.value = 1
     bench.clear()
     bench.rsv_ret_due = [{}, {}]
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset under load drops everything in flight, and traffic restarts in the first cycle after it."""
+    bench = await setup(dut, 34)
+    bench.lane_ready_rate = 0.3
+    for _ in range(300):
+        await bench.step()
+    await reset_bench(bench)
     bench.lane_ready_rate = 0.7
     for _ in range(1000):
         await bench.step()
@@ -489,4 +520,64 @@ async def response_full_rate(dut):
         dut._log.info(f"{bench.stats[name]} {name} responses in {cycles} cycles")
         assert bench.stats[name] >= bench.ports * (cycles - 4), f"{name}: {bench.stats[name]} in {cycles} cycles"
     bench.rsp_target = None
+    await bench.drain()
+
+
+@cocotb.test()
+async def lockstep_self_test(dut):
+    """Each compared bit of every crossbar group, flipped once by the self-test under traffic, is reported by its own group alone."""
+    bench = await setup(dut, 37)
+    # the comparators start three cycles after reset
+    for _ in range(4):
+        await bench.step()
+    for group in XBAR_GROUPS.values():
+        width = bench.group_width(group)
+        # one index past the vector flips nothing
+        for index in range(width + 1):
+            dut.safety_test.value = pack(TEST_FIELDS, {"valid": 1, "mode": TEST_COMPARE, "group": group,
+                                                       "part": index % bench.parts, "index": index})
+            if index < width:
+                bench.error_due[bench.cycle + TEST_TO_ERROR] = 1 << (group - XBAR_GROUPS["xreq"])
+            await bench.step()
+            dut.safety_test.value = 0
+            await bench.step()
+    await bench.drain()
+    assert not bench.error_due, f"errors never seen: {bench.error_due}"
+
+
+async def upset_pointer(bench, arbiter, value, group_bit, delay):
+    """Deposit a wrong pointer mask for one cycle and expect its group from `delay` cycles later on."""
+    await bench.step()
+    right = int(arbiter.mask.value)
+    arbiter.mask.value = value if value != right else right ^ 1
+    first = bench.cycle + delay
+    bench.error_check = False
+    while bench.cycle < first + 8:
+        got = int(bench.dut.xbar_error.value)
+        if bench.cycle < first:
+            assert got == 0, f"cycle {bench.cycle}: xbar_error {got:#x} before the upset reached the comparator"
+        elif bench.cycle == first:
+            assert got == group_bit, f"cycle {bench.cycle}: xbar_error {got:#x} expected {group_bit:#x}"
+        else:
+            assert got & ~group_bit == 0, f"cycle {bench.cycle}: xbar_error {got:#x} outside the upset group"
+        await bench.step()
+
+
+@cocotb.test()
+async def lockstep_upset(dut):
+    """A one-cycle upset of a pointer in a main arbiter and in a copy is reported, and every request and response still arrives."""
+    bench = await setup(dut, 38)
+    lane = dut.u_dut.u_req.g_part[0].u_part.g_lane[1].u_lock
+    port = dut.u_dut.u_rrsp.g_port[bench.ports - 1].u_lock
+    for _ in range(200):
+        await bench.step()
+    cases = ((lane.u_arb, 1, MAIN_TO_ERROR), (lane.u_arb_copy, 1, MAIN_TO_ERROR - 2),
+             (port.u_arb, 2, MAIN_TO_ERROR), (dut.u_dut.u_wrsp.g_port[0].u_lock.u_arb_copy, 4, MAIN_TO_ERROR - 2))
+    for arbiter, group_bit, delay in cases:
+        await upset_pointer(bench, arbiter, 0, group_bit, delay)
+        # the copies may stay apart, so only a reset brings the groups back to zero
+        await reset_bench(bench)
+        bench.error_check = True
+        for _ in range(300):
+            await bench.step()
     await bench.drain()
