@@ -74,7 +74,10 @@ module glg_bank
 
   // owners one cycle on, for the commands of the next bank cycle
   grant_t owner_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the ownership test names no group or bit
   safe_test_t test_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

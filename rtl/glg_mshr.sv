@@ -245,6 +245,11 @@ module glg_mshr
     end
   end
 
+  // the pointer is compared only where the arbiter has a lockstep copy
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MSHRS-1:0] pick_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   glg_rr_arb #(
       .N(MSHRS)
   ) u_pick (
@@ -253,7 +258,7 @@ module glg_mshr
       .req(ready_vec),
       .gnt(pick_vec),
       .advance(pick),
-      .mask()
+      .mask(pick_mask)
   );
 
   // step sequencer: targets in arrival order, then modified sectors

@@ -61,6 +61,11 @@ module glg_port_order
   assign sel_valid = eligible != '0;
   assign sel_fire = sel_valid && sel_ready;
 
+  // the pointer is compared only where the arbiter has a lockstep copy
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [N-1:0] arb_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   glg_rr_arb #(
       .N(N)
   ) u_arb (
@@ -69,7 +74,7 @@ module glg_port_order
       .req(eligible),
       .gnt(gnt),
       .advance(sel_fire),
-      .mask()
+      .mask(arb_mask)
   );
 
   always_comb begin

@@ -195,7 +195,10 @@ module glg_xbar
   end
 
   // self-test, registered on entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  // crossbar groups have no partition or quadrant
   safe_test_t test_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SAFE_XBAR_GROUPS-1:0] inject;
   logic [SAFE_XBAR_GROUPS-1:0] mismatch;
 
