@@ -317,9 +317,12 @@ netlist-split-check:
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
+# a unit with more pins than its cells' die can hold gets a lower utilization
+PNR_ARGS_xbar_rsv = CORE_UTILIZATION=10
+
 pnr-%:
-	$(FLOW) GLG_BUILD=reduced $(call UNIT_ARGS,$*) WORK_HOME=$(SYN_WORK)/pnr
-	$(FLOW) GLG_BUILD=reduced $(call UNIT_ARGS,$*) WORK_HOME=$(SYN_WORK)/pnr run \
+	$(FLOW) GLG_BUILD=reduced $(call UNIT_ARGS,$*) $(PNR_ARGS_$*) WORK_HOME=$(SYN_WORK)/pnr
+	$(FLOW) GLG_BUILD=reduced $(call UNIT_ARGS,$*) $(PNR_ARGS_$*) WORK_HOME=$(SYN_WORK)/pnr run \
 	  RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=signoff
 
 clean:
