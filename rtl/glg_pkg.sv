@@ -230,9 +230,12 @@ package glg_pkg;
     logic [QUADS-1:0][PORT_W-1:0] owner;
   } slot_entry_t;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the check bit is not part of its own parity
   function automatic logic slot_check(slot_entry_t entry, logic [SLOT_IDX_W-1:0] index);
     return ^{entry.valid, entry.owner, index};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic slot_entry_ok(slot_entry_t entry, logic [SLOT_IDX_W-1:0] index);
     return entry.check == slot_check(entry, index);
