@@ -19,6 +19,8 @@ module glg_rr_arb_lockstep
 
   logic [N-1:0] mask;
 
+  // both copies stay separate instances through synthesis
+  (* keep_hierarchy *)
   glg_rr_arb #(
       .N(N)
   ) u_arb (
@@ -46,6 +48,7 @@ module glg_rr_arb_lockstep
       .out_value({copy_rst_n, copy_advance, copy_req})
   );
 
+  (* keep_hierarchy *)
   glg_rr_arb #(
       .N(N)
   ) u_arb_copy (
