@@ -325,6 +325,12 @@ module glg_mss
     assign phy.rerr = dram_rerr[k];
   end
 
+  // safety reports and self-test, not yet wired to the partitions or a port
+  /* verilator lint_off UNUSEDSIGNAL */
+  safe_test_t safety_test;
+  logic safety_alarm;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   glg_regs u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -350,7 +356,11 @@ module glg_mss
       .rd_bytes(rd_bytes),
       .wr_bytes(wr_bytes),
       .irq_error(irq_error),
-      .irq_deadline(irq_deadline)
+      .irq_deadline(irq_deadline),
+      .part_safety('0),
+      .xbar_safety('0),
+      .safety_test(safety_test),
+      .safety_alarm(safety_alarm)
   );
 
 endmodule

@@ -79,5 +79,6 @@ rtl/glg_regs_part.sv
 rtl/glg_regs_stream.sv
 rtl/glg_regs_dram.sv
 rtl/glg_regs_err.sv
+rtl/glg_regs_safety.sv
 rtl/glg_regs.sv
 rtl/glg_mss.sv

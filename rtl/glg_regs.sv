@@ -37,7 +37,13 @@ module glg_regs
     input logic [NUM_PORTS-1:0][BEAT_BYTES_W-1:0] wr_bytes,
 
     output logic irq_error,
-    output logic irq_deadline
+    output logic irq_deadline,
+
+    // lockstep, parity and ownership reports, and the self-test
+    input logic [NUM_PARTS-1:0][SAFE_PART_GROUPS-1:0] part_safety,
+    input logic [SAFE_XBAR_GROUPS-1:0] xbar_safety,
+    output safe_test_t safety_test,
+    output logic safety_alarm
 );
 
   typedef enum logic [5:0] {
@@ -342,6 +348,33 @@ module glg_regs
     handover_status_done & handover_irq_done, handover_status_deferred & handover_irq_deferred
   };
 
+  // safety registers
+  logic safety_hit;
+  logic safety_reject;
+  logic [REG_W-1:0] safety_data;
+  logic [REG_W-1:0] safety_status;
+  logic safety_irq;
+
+  glg_regs_safety u_safety (
+      .clk(clk),
+      .rst_n(rst_n),
+      .addr(global_index),
+      .write_en(global_write),
+      .read_en(global_read),
+      .wdata(pwdata),
+      .wstrb(pstrb),
+      .hit(safety_hit),
+      .reject(safety_reject),
+      .rdata(safety_data),
+      .part_safety(part_safety),
+      .xbar_safety(xbar_safety),
+      .time_now(time_now),
+      .status_word(safety_status),
+      .irq(safety_irq),
+      .alarm(safety_alarm),
+      .test(safety_test)
+  );
+
   // errors, deadline events and interrupts
   logic err_hit;
   logic err_reject;
@@ -364,7 +397,7 @@ module glg_regs
       .rd_over(rd_over),
       .wr_over(wr_over),
       .ecc_single_mask(ecc_single_mask),
-      .other_error(handover_irq),
+      .other_error(handover_irq || safety_irq),
       .irq_error(irq_error),
       .irq_deadline(irq_deadline)
   );
@@ -458,6 +491,9 @@ module glg_regs
     end else if (sel_global && err_hit) begin
       resp_error = pwrite && err_reject;
       read_data  = err_data;
+    end else if (sel_global && safety_hit) begin
+      resp_error = pwrite && safety_reject;
+      read_data  = safety_data;
     end else if (sel_port && port_hit[port_sel]) begin
       resp_error = pwrite && port_reject[port_sel];
       read_data  = port_data[port_sel];

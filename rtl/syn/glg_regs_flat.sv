@@ -42,7 +42,13 @@ module glg_regs_flat
     input logic [NUM_PORTS-1:0][5:0] wr_bytes,
 
     output logic irq_error,
-    output logic irq_deadline
+    output logic irq_deadline,
+
+    // safety
+    input logic [NUM_PARTS-1:0][SAFE_PART_GROUPS-1:0] part_safety,
+    input logic [SAFE_XBAR_GROUPS-1:0] xbar_safety,
+    output safe_test_t safety_test,
+    output logic safety_alarm
 );
 
   glg_cfg_if cfg ();
@@ -82,7 +88,11 @@ module glg_regs_flat
       .rd_bytes     (rd_bytes),
       .wr_bytes     (wr_bytes),
       .irq_error    (irq_error),
-      .irq_deadline (irq_deadline)
+      .irq_deadline (irq_deadline),
+      .part_safety  (part_safety),
+      .xbar_safety  (xbar_safety),
+      .safety_test  (safety_test),
+      .safety_alarm (safety_alarm)
   );
 
 endmodule
