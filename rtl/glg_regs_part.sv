@@ -175,17 +175,20 @@ module glg_regs_part
     return next;
   endfunction
 
-  function automatic logic [REG_W-1:0] pack_slot(slot_entry_t e);
+  // software sees the valid and owner fields only, never the check bit
+  function automatic logic [REG_W-1:0] pack_slot(logic [QUADS-1:0] valid,
+                                                 logic [QUADS-1:0][PORT_W-1:0] owner);
     logic [REG_W-1:0] word;
     word = '0;
     for (int v = 0; v < QUADS; v++) begin
-      word[8*v+:PORT_W] = e.owner[v];
-      word[8*v+7] = e.valid[v];
+      word[8*v+:PORT_W] = owner[v];
+      word[8*v+7] = valid[v];
     end
     return word;
   endfunction
 
-  function automatic slot_entry_t unpack_slot(logic [REG_W-1:0] word, logic [SLOT_IDX_W-1:0] number);
+  function automatic slot_entry_t unpack_slot(logic [REG_W-1:0] word,
+                                              logic [SLOT_IDX_W-1:0] number);
     slot_entry_t e;
     for (int v = 0; v < QUADS; v++) begin
       e.owner[v] = word[8*v+:PORT_W];
@@ -243,9 +246,17 @@ module glg_regs_part
 
   assign hit = !addr[9] && (is_slot || (addr[7:6] == 2'd0 && index < 4'(NUM_REGS)));
 
-  assign shadow_word = is_slot ? pack_slot(shadow_slots[entry]) : pack(shadow, index);
-  assign active_word = is_slot ? pack_slot(slots[entry]) : pack(active, index);
-  assign rdata = is_active ? active_word : shadow_word;
+  always_comb begin
+    if (is_slot) begin
+      shadow_word = pack_slot(shadow_slots[entry].valid, shadow_slots[entry].owner);
+      active_word = pack_slot(slots[entry].valid, slots[entry].owner);
+    end else begin
+      shadow_word = pack(shadow, index);
+      active_word = pack(active, index);
+    end
+  end
+
+  assign rdata  = is_active ? active_word : shadow_word;
 
   assign merged = strobe_merge(shadow_word, wdata, wstrb);
 
