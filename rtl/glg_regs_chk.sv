@@ -26,8 +26,15 @@ module glg_regs_chk
     input port_cfg_t [NUM_PORTS-1:0] class_active,
     input logic frame_parity,
     input logic [NUM_PARTS-1:0] dram_enable,
-    input dram_timing_t [NUM_PARTS-1:0] dram_timing
+    input dram_timing_t [NUM_PARTS-1:0] dram_timing,
+
+    input logic [REG_W-1:0] safety_status
 );
+
+  // tests that inject faults or run the self-test pass +glg_faults
+  bit faults;
+
+  initial faults = $test$plusargs("glg_faults");
 
   // requester rules
   a_penable_in_transfer :
@@ -73,12 +80,28 @@ module glg_regs_chk
       class_active
   ));
 
+  // frame starts at least four cycles apart, so that both scheduler copies load their table
+  // summaries before the next apply
+  logic [2:0] frame_history;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) frame_history <= '0;
+    else frame_history <= {frame_history[1:0], frame_start};
+  end
+
+  a_frame_start_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> frame_history == '0);
+
   a_parity_toggles :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> frame_parity == ($past(
       frame_parity
   ) ^ $past(
       frame_start
   )));
+
+  // no lockstep, parity or ownership error without a fault
+  a_no_safety_error :
+  assert property (@(posedge clk) disable iff (!rst_n || faults) safety_status == '0);
 
   for (genvar k = 0; k < NUM_PARTS; k++) begin : g_part
     a_split_legal :
@@ -115,5 +138,6 @@ bind glg_regs glg_regs_chk u_regs_chk (
     .class_active(class_active),
     .frame_parity(frame_parity),
     .dram_enable(dram_enable),
-    .dram_timing(dram_timing)
+    .dram_timing(dram_timing),
+    .safety_status(safety_status)
 );
