@@ -12,6 +12,7 @@ VERILOG_SOURCES = \
 	$(RTL)/glg_regs_stream.sv \
 	$(RTL)/glg_regs_dram.sv \
 	$(RTL)/glg_regs_err.sv \
+	$(RTL)/glg_regs_safety.sv \
 	$(RTL)/glg_regs.sv \
 	$(RTL)/glg_regs_chk.sv \
 	$(CURDIR)/glg_regs_tb.sv
@@ -27,6 +28,8 @@ endif
 EXTRA_ARGS += --assert
 COMPILE_ARGS += --x-assign unique --x-initial unique
 SIM_ARGS += +verilator+rand+reset+2 +verilator+seed+7
+# the bench drives the safety reports of the partitions and the crossbar itself
+SIM_ARGS += +glg_faults
 
 export COCOTB_RANDOM_SEED ?= 1
 export GLG_BUILD := $(BUILD)

@@ -31,6 +31,12 @@ module glg_regs_tb
     output logic irq_error,
     output logic irq_deadline,
 
+    // group outputs of the partitions and the crossbar, already registered there
+    input logic [NUM_PARTS-1:0][SAFE_PART_GROUPS-1:0] part_safety,
+    input logic [SAFE_XBAR_GROUPS-1:0] xbar_safety,
+    output safe_test_t safety_test,
+    output logic safety_alarm,
+
     // modes seen by the units
     output part_cfg_t [NUM_PARTS-1:0] cfg_part,
     output part_cfg_t [NUM_PARTS-1:0] cfg_part_prev,
@@ -86,7 +92,11 @@ module glg_regs_tb
       .rd_bytes(rd_bytes),
       .wr_bytes(wr_bytes),
       .irq_error(irq_error),
-      .irq_deadline(irq_deadline)
+      .irq_deadline(irq_deadline),
+      .part_safety(part_safety),
+      .xbar_safety(xbar_safety),
+      .safety_test(safety_test),
+      .safety_alarm(safety_alarm)
   );
 
   assign cfg_part = cfg.part;

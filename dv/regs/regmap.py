@@ -3,7 +3,7 @@
 import re
 from dataclasses import dataclass, field
 
-ACCESS_NAMES = {0: "RO", 1: "RW", 2: "W1C", 3: "W1S", 4: "WC"}
+ACCESS_NAMES = {0: "RO", 1: "RW", 2: "W1C", 3: "W1S", 4: "WC", 5: "WO"}
 
 # per-instance blocks: name prefix, base macro, instance count macro
 BLOCKS = (

@@ -63,7 +63,20 @@ EVENT_FIELDS = (
     ("addr", ADDR_W),
 )
 EVENT_W = 6 + 2 * ECC_COUNT_W + ADDR_W
-SLOT_W = 20
+# slot_entry_t: check bit, four valid bits, four 4-bit owners
+SLOT_W = 21
+
+# lockstep groups: four per partition, three of the crossbar
+SAFE_PART_GROUPS = 4
+SAFE_XBAR_GROUPS = 3
+SAFE_TEST_FIELDS = (
+    ("valid", 1),
+    ("mode", 2),
+    ("group", 3),
+    ("part", 2),
+    ("quad", 2),
+    ("index", 16),
+)
 
 
 def width(fields):
@@ -103,6 +116,11 @@ def slot_entry(value):
     """Packed slot_entry_t as four (valid, port) pairs, rotating slot 0 first."""
     valid = value >> 16
     return [((valid >> v) & 1, (value >> (4 * v)) & 0xF) for v in range(4)]
+
+
+def slot_check_ok(value, number):
+    """The entry, its check bit and its 6-bit entry number have even parity together."""
+    return (bin(value & ((1 << SLOT_W) - 1)).count("1") + bin(number & 0x3F).count("1")) % 2 == 0
 
 
 def event(**kw):

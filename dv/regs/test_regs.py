@@ -41,6 +41,19 @@ def part_addr(short, k, active=False):
     return a + hval("PART_ACTIVE_DELTA") if active else a
 
 
+# SAFETY registers: status bit 4k + g for partition k and group g, crossbar groups from XREQ on
+SAFETY_ALL = hval("SAFETY_ALL_BITS")
+SAFETY_PART = hval("SAFETY_STATUS_PART_MASK")
+SAFETY_XBAR_SHIFT = hval("SAFETY_STATUS_XREQ_SHIFT")
+SAFETY_BITS = [b for b in range(32) if SAFETY_ALL >> b & 1]
+
+
+def drive_safety(dut, bits):
+    """Group outputs of the partitions and the crossbar, as SAFETY_STATUS bits."""
+    dut.part_safety.value = bits & SAFETY_PART
+    dut.xbar_safety.value = (bits & SAFETY_ALL) >> SAFETY_XBAR_SHIFT
+
+
 class Tb:
     def __init__(self, dut):
         self.dut = dut
@@ -56,6 +69,8 @@ class Tb:
         dut.full_table.value = 0
         dut.handover_busy.value = 0
         dut.handover_done.value = 0
+        dut.part_safety.value = 0
+        dut.xbar_safety.value = 0
         self.drive_inputs()
 
     @staticmethod
@@ -77,6 +92,7 @@ class Tb:
         self.rd_bytes = [0] * m.NUM_PORTS
         self.wr_bytes = [0] * m.NUM_PORTS
         self.drive_inputs()
+        drive_safety(self.dut, 0)
 
     async def start(self):
         Clock(self.dut.clk, 10, unit="ns").start()
@@ -107,9 +123,12 @@ class Tb:
         sig = self.dut.cfg_part_prev if prev else self.dut.cfg_part
         return m.unpack(m.PART_FIELDS, m.element(int(sig.value), k, m.PART_W))
 
-    def cfg_slots(self, k):
+    def cfg_slot_words(self, k):
         vec = int(self.dut.cfg_slots.value)
-        return [m.slot_entry(m.element(vec, k * m.SLOT_ENTRIES + e, m.SLOT_W)) for e in range(m.SLOT_ENTRIES)]
+        return [m.element(vec, k * m.SLOT_ENTRIES + e, m.SLOT_W) for e in range(m.SLOT_ENTRIES)]
+
+    def cfg_slots(self, k):
+        return [m.slot_entry(w) for w in self.cfg_slot_words(k)]
 
     def cfg_class(self):
         vec = int(self.dut.cfg_port.value)
@@ -234,6 +253,9 @@ async def test_access_types(dut):
         elif r.access in ("W1C", "WC"):
             await tb.apb.write_ok(r.addr, 0xFFFF_FFFF)
             assert await tb.apb.read_ok(r.addr) == 0, f"{r.name}: bits appeared on a write"
+        elif r.access == "WO":
+            await tb.apb.write_ok(r.addr, rng.getrandbits(32))
+            assert await tb.apb.read_ok(r.addr) == 0, f"{r.name}: write-only register read back"
         else:
             raise AssertionError(f"{r.name}: unknown access {r.access}")
 
@@ -266,6 +288,8 @@ def check_cfg_part(tb, k, words, slots, what):
     got_slots = tb.cfg_slots(k)
     exp_slots = [slot_word_to_entry(w) for w in slots]
     assert got_slots == exp_slots, f"partition {k} {what}: slot table differs"
+    bad = [e for e, w in enumerate(tb.cfg_slot_words(k)) if not m.slot_check_ok(w, e)]
+    assert not bad, f"partition {k} {what}: wrong check bit in entries {bad}"
 
 
 async def check_active_readback(tb, k, words, slots):
@@ -522,11 +546,15 @@ async def test_time_capture(dut):
     capture = TimeCapture()
     for round_ in range(6):
         p_chirp = 0.1 if round_ else 0.5
-        for _ in range(150):
+        last_frame = -4
+        for cycle in range(150):
             await RisingEdge(dut.clk)
             now = rng.getrandbits(64)
             chirp = rng.random() < p_chirp
-            frame = rng.random() < 0.04
+            # frame starts at least four cycles apart (input rule)
+            frame = rng.random() < 0.04 and cycle - last_frame >= 4
+            if frame:
+                last_frame = cycle
             dut.time_now.value = now
             dut.chirp_start.value = int(chirp)
             dut.frame_start.value = int(frame)
@@ -959,20 +987,28 @@ async def test_reset_mid_traffic(dut):
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(61)
-    writable = [r for r in REGS if r.access in ("RW", "W1S") and not r.name.startswith("GLG_MSS_CHAN_TIMING")]
+    safety_rng = random.Random(62)
+    writable = [r for r in REGS if r.access in ("RW", "W1S") and not r.name.startswith("GLG_MSS_CHAN_TIMING")
+                and not r.name.startswith("GLG_MSS_SAFETY_")]
     running = True
 
     async def traffic():
+        last_frame = -4
+        cycle = 0
         while running:
             await RisingEdge(dut.clk)
+            cycle += 1
             tb.port_evt = [random_event(rng, 0.2) for _ in range(m.NUM_PORTS)]
             tb.part_evt = [random_event(rng, 0.2) for _ in range(m.NUM_PARTS)]
             tb.rd_bytes = [rng.choice([0, 32]) for _ in range(m.NUM_PORTS)]
             tb.wr_bytes = [rng.choice([0, 32]) for _ in range(m.NUM_PORTS)]
             tb.drive_inputs()
             dut.chirp_start.value = int(rng.random() < 0.05)
-            dut.frame_start.value = int(rng.random() < 0.02)
+            frame = rng.random() < 0.02 and cycle - last_frame >= 4
+            last_frame = cycle if frame else last_frame
+            dut.frame_start.value = int(frame)
             dut.time_now.value = rng.getrandbits(64)
+            drive_safety(dut, random_report(safety_rng, 0.02))
 
     async def writer():
         while True:
@@ -985,10 +1021,13 @@ async def test_reset_mid_traffic(dut):
         await tb.apb.write_ok(addr("PORT_RD_QUOTA", p), 64)
     await tb.apb.write_ok(addr("ERR_IRQ_EN"), 0x1F)
     await tb.apb.write_ok(addr("DL_IRQ_EN"), 0xF)
+    await tb.apb.write_ok(addr("SAFETY_IRQ_EN"), SAFETY_ALL)
+    await tb.apb.write_ok(addr("SAFETY_ALARM_EN"), SAFETY_ALL & ~1)
     traffic_task = cocotb.start_soon(traffic())
     writer_task = cocotb.start_soon(writer())
     await tb.cycles(400)
     assert int(dut.irq_error.value) and int(dut.irq_deadline.value), "traffic raised no interrupt"
+    assert int(dut.safety_alarm.value), "safety reports raised no alarm"
 
     # reset in the middle of a transfer
     while not (int(dut.psel.value) and int(dut.penable.value)):
@@ -1012,6 +1051,7 @@ async def test_reset_mid_traffic(dut):
     assert await tb.apb.read_ok(addr("SCRUB_INTERVAL")) == 0x77
     await tb.apb.write_ok(addr("SCRUB_INTERVAL"), hval("SCRUB_INTERVAL_RESET"))
     assert int(dut.irq_error.value) == 0 and int(dut.irq_deadline.value) == 0
+    assert int(dut.safety_alarm.value) == 0 and int(dut.safety_test.value) == 0
     for r in REGS:
         data = await tb.apb.read_ok(r.addr)
         assert data == r.reset, f"{r.name}{r.instance}: 0x{data:08x} after reset"
@@ -1043,3 +1083,336 @@ async def test_quota_chirp_boundary(dut):
     assert await tb.apb.read_ok(addr("QUOTA_STATUS")) == 1, "no crossing in the new chirp"
     assert await tb.apb.read_ok(addr("DL_STATUS")) == hval("DL_STATUS_QUOTA_MASK")
     tb.clear_inputs()
+
+
+def safety_first_word(bit):
+    """SAFETY_FIRST for a first error reported on status bit `bit`."""
+    if bit < SAFETY_XBAR_SHIFT:
+        group, part = bit % m.SAFE_PART_GROUPS, bit // m.SAFE_PART_GROUPS
+    else:
+        group, part = hval("SAFETY_GROUP_XREQ") + bit - SAFETY_XBAR_SHIFT, 0
+    return (1 << hval("SAFETY_FIRST_VALID_SHIFT") | part << hval("SAFETY_FIRST_PART_SHIFT")
+            | group << hval("SAFETY_FIRST_GROUP_SHIFT"))
+
+
+class SafetyModel:
+    """SAFETY registers after each cycle, as the register description gives them."""
+
+    def __init__(self):
+        self.status = hval("SAFETY_STATUS_RESET")
+        self.irq_en = hval("SAFETY_IRQ_EN_RESET")
+        self.alarm_en = hval("SAFETY_ALARM_EN_RESET")
+        self.first = hval("SAFETY_FIRST_RESET")
+        self.time = 0
+        # how often the rules under test were met
+        self.loads = 0
+        self.loads_on_clear = 0
+        self.events_over_clear = 0
+        self.held = 0
+
+    def step(self, report, time_seen, write=None):
+        """One cycle: the reports at glg_regs, the time_now it sees (the pin a cycle earlier),
+        and a write whose first access cycle this is."""
+        clear = 0
+        if write is not None:
+            name, value, strb = write
+            if name == "SAFETY_STATUS":
+                clear = rules.merge(0, value, strb) & SAFETY_ALL
+            elif name == "SAFETY_IRQ_EN":
+                self.irq_en = rules.merge(self.irq_en, value, strb) & SAFETY_ALL
+            elif name == "SAFETY_ALARM_EN":
+                self.alarm_en = rules.merge(self.alarm_en, value, strb) & SAFETY_ALL
+        kept = self.status & ~clear
+        if report and kept == 0:
+            self.first = safety_first_word((report & -report).bit_length() - 1)
+            self.time = time_seen
+            self.loads += 1
+            self.loads_on_clear += self.status != 0
+        elif report:
+            self.held += 1
+        self.events_over_clear += (report & clear & self.status) != 0
+        self.status = kept | report
+
+    def irq(self):
+        return int(self.status & self.irq_en != 0)
+
+    def alarm(self):
+        return int(self.status & self.alarm_en != 0)
+
+
+class SafetyBench:
+    """Steps the model with the block, cycle by cycle, and checks irq_error and safety_alarm
+    in every cycle. The other interrupt sources stay quiet."""
+
+    def __init__(self, tb, model):
+        self.tb = tb
+        self.model = model
+        self.writes = []
+        self.time_seen = int(tb.dut.time_now.value)
+        self.expect = (model.irq(), model.alarm())
+
+    async def write(self, name, value, strb=0xF, **hooks):
+        """A write for a caller that steps the cycles itself."""
+
+        def seen():
+            self.writes.append((name, value, strb))
+            if "on_access" in hooks:
+                hooks["on_access"]()
+
+        return await self.tb.apb.write(addr(name), value, strb, on_access=seen)
+
+    async def apply(self, name, value, strb=0xF, report=0):
+        """A write with every cycle stepped, and `report` in its first access cycle, then two
+        quiet cycles so that the outputs follow the model again."""
+        task = cocotb.start_soon(self.write(name, value, strb,
+                                            on_access=lambda: report_one_cycle(self.tb.dut, report)))
+        while not task.done():
+            await self.cycle(None, self.time_seen)
+        assert await task == 0, f"{name} write refused"
+        await self.settle(2)
+
+    async def cycle(self, report, time_pin):
+        """One cycle with `report` at glg_regs, or with whatever a write hook drives when None."""
+        dut = self.tb.dut
+        await RisingEdge(dut.clk)
+        if report is not None:
+            drive_safety(dut, report)
+        dut.time_now.value = time_pin
+        await ReadOnly()
+        if report is None:
+            report = int(dut.part_safety.value) | int(dut.xbar_safety.value) << SAFETY_XBAR_SHIFT
+        assert (int(dut.irq_error.value), int(dut.safety_alarm.value)) == self.expect, \
+            f"irq_error, safety_alarm {self.expect} expected"
+        self.expect = (self.model.irq(), self.model.alarm())
+        assert len(self.writes) <= 1
+        self.model.step(report, self.time_seen, self.writes.pop() if self.writes else None)
+        self.time_seen = time_pin
+
+    async def run(self, reports, times):
+        for report, time_pin in zip(reports, times):
+            await self.cycle(report, time_pin)
+
+    async def settle(self, cycles=3):
+        for _ in range(cycles):
+            await self.cycle(0, self.time_seen)
+
+    async def check_registers(self):
+        model = self.model
+        assert await self.tb.apb.read_ok(addr("SAFETY_STATUS")) == model.status, "SAFETY_STATUS"
+        assert await self.tb.apb.read_ok(addr("SAFETY_IRQ_EN")) == model.irq_en, "SAFETY_IRQ_EN"
+        assert await self.tb.apb.read_ok(addr("SAFETY_ALARM_EN")) == model.alarm_en, "SAFETY_ALARM_EN"
+        first = await self.tb.apb.read_ok(addr("SAFETY_FIRST"))
+        assert first == model.first, f"SAFETY_FIRST 0x{first:08x}, expected 0x{model.first:08x}"
+        assert await read64(self.tb, "SAFETY_TIME") == model.time, "SAFETY_TIME"
+
+
+def report_one_cycle(dut, bits):
+    """Reports in the current cycle only, from inside an APB hook."""
+    drive_safety(dut, bits)
+
+    async def drop():
+        await RisingEdge(dut.clk)
+        drive_safety(dut, 0)
+
+    cocotb.start_soon(drop())
+
+
+def random_report(rng, density):
+    if rng.random() >= density:
+        return 0
+    if rng.random() < 0.5:
+        return 1 << rng.choice(SAFETY_BITS)
+    return rng.getrandbits(32) & rng.getrandbits(32) & SAFETY_ALL
+
+
+@cocotb.test()
+async def test_safety_each_bit(dut):
+    """Every implemented SAFETY_STATUS bit: set from its group's report, first-error record,
+    irq_error and safety_alarm two cycles after the report at glg_regs (x + 4), and W1C."""
+    tb = Tb(dut)
+    await tb.start()
+    rng = random.Random(71)
+    model = SafetyModel()
+    bench = SafetyBench(tb, model)
+    assert len(SAFETY_BITS) == m.NUM_PARTS * m.SAFE_PART_GROUPS + m.SAFE_XBAR_GROUPS
+    for bit in SAFETY_BITS:
+        await bench.apply("SAFETY_IRQ_EN", 1 << bit if rng.random() < 0.5 else 0)
+        await bench.run([0, 1 << bit, 0, 0, 0], [rng.getrandbits(64) for _ in range(5)])
+        assert model.status == 1 << bit and model.first == safety_first_word(bit)
+        await bench.check_registers()
+        # a clear of every other bit leaves it, its own clears it
+        await bench.apply("SAFETY_STATUS", SAFETY_ALL & ~(1 << bit))
+        assert await tb.apb.read_ok(addr("SAFETY_STATUS")) == 1 << bit
+        await bench.apply("SAFETY_STATUS", 1 << bit)
+        await bench.check_registers()
+        assert model.status == 0 and int(dut.safety_alarm.value) == 0 and int(dut.irq_error.value) == 0
+
+
+@cocotb.test()
+async def test_safety_status_cycle(dut):
+    """A report at glg_regs in cycle c (x + 2) is readable in cycle c + 1 and not in c."""
+    tb = Tb(dut)
+    await tb.start()
+    bit = SAFETY_BITS[-1]
+
+    def report_now():
+        drive_safety(dut, 1 << bit)
+
+        async def drop():
+            await RisingEdge(dut.clk)
+            drive_safety(dut, 0)
+
+        cocotb.start_soon(drop())
+
+    # a read returns the register as it is in its first access cycle
+    data, err = await tb.apb.read(addr("SAFETY_STATUS"), on_access=report_now)
+    assert not err and data == 0, "status set in the cycle of the report"
+    await tb.apb.write_ok(addr("SAFETY_STATUS"), SAFETY_ALL)
+    data, err = await tb.apb.read(addr("SAFETY_STATUS"), on_setup=report_now)
+    assert not err and data == 1 << bit, "status not set in the cycle after the report"
+
+
+@cocotb.test()
+async def test_safety_random(dut):
+    """Random reports, clearing writes and enable writes against the model in every cycle:
+    event over clear, first error with the lowest bit, hold until all clear, clear in the
+    cycle of the report, time of cycle x + 1, irq_error and safety_alarm."""
+    tb = Tb(dut)
+    await tb.start()
+    rng = random.Random(73)
+    model = SafetyModel()
+    bench = SafetyBench(tb, model)
+    names = ["SAFETY_STATUS"] * 4 + ["SAFETY_IRQ_EN", "SAFETY_ALARM_EN"]
+
+    async def writer(count):
+        for _ in range(count):
+            await tb.cycles(rng.randrange(0, 4))
+            name = rng.choice(names)
+            value = rng.choice([0xFFFF_FFFF, SAFETY_ALL, rng.getrandbits(32)])
+            strb = 0xF if rng.random() < 0.7 else rng.randrange(16)
+            assert await bench.write(name, value, strb) == 0, f"{name} write refused"
+
+    for phase, density in enumerate((0.05, 0.2, 0.6, 0.1)):
+        task = cocotb.start_soon(writer(120))
+        while not task.done():
+            await bench.cycle(random_report(rng, density), rng.getrandbits(64))
+        await task
+        await bench.settle()
+        await bench.check_registers()
+    assert model.loads > 20 and model.loads_on_clear > 3, (model.loads, model.loads_on_clear)
+    assert model.events_over_clear > 3 and model.held > 20, (model.events_over_clear, model.held)
+
+
+@cocotb.test()
+async def test_safety_first_rules(dut):
+    """First-error record: the lowest bit of a cycle wins, later reports do not replace it,
+    a partial clear keeps it, and a report meeting the clear of the last bit replaces it."""
+    tb = Tb(dut)
+    await tb.start()
+    rng = random.Random(75)
+    model = SafetyModel()
+    bench = SafetyBench(tb, model)
+    top = SAFETY_BITS[-1]
+    low, mid = SAFETY_BITS[1], SAFETY_BITS[len(SAFETY_BITS) // 2]
+
+    # lowest bit of the cycle, and the time of the cycle before it at the pins
+    times = [rng.getrandbits(64) for _ in range(4)]
+    await bench.run([0, 1 << top | 1 << mid | 1 << low, 0, 0], times)
+    assert model.first == safety_first_word(low) and model.time == times[0]
+    await bench.check_registers()
+
+    # held through later reports and a partial clear
+    await bench.run([1 << SAFETY_BITS[0], 0], [rng.getrandbits(64) for _ in range(2)])
+    await bench.apply("SAFETY_STATUS", 1 << low | 1 << SAFETY_BITS[0])
+    await bench.run([1 << top, 0, 0], [rng.getrandbits(64) for _ in range(3)])
+    assert model.first == safety_first_word(low)
+    await bench.check_registers()
+
+    # a report in the first access cycle of the write that clears the last bit is recorded
+    await bench.apply("SAFETY_STATUS", SAFETY_ALL, report=1 << mid)
+    assert model.status == 1 << mid and model.first == safety_first_word(mid)
+    await bench.check_registers()
+
+    # a report meeting the clear of its own bit keeps the bit and the record
+    await bench.apply("SAFETY_STATUS", 1 << mid, report=1 << mid)
+    assert model.status == 1 << mid and model.first == safety_first_word(mid)
+    await bench.check_registers()
+
+    # a report meeting a clear that leaves another bit set does not replace the record
+    await bench.run([1 << low, 0], [rng.getrandbits(64) for _ in range(2)])
+    await bench.apply("SAFETY_STATUS", 1 << mid, report=1 << top)
+    assert model.status == 1 << low | 1 << top and model.first == safety_first_word(mid)
+    await bench.check_registers()
+
+
+@cocotb.test()
+async def test_safety_alarm_enable(dut):
+    """safety_alarm: low in and after reset, every implemented bit enabled at reset, high two
+    cycles after a report at glg_regs, low one cycle after its enable or status bit is cleared."""
+    tb = Tb(dut)
+    await tb.start()
+    rng = random.Random(77)
+    assert await tb.apb.read_ok(addr("SAFETY_ALARM_EN")) == SAFETY_ALL
+    model = SafetyModel()
+    bench = SafetyBench(tb, model)
+    for bit in rng.sample(SAFETY_BITS, 6):
+        await bench.run([1 << bit, 0, 0, 0], [0] * 4)
+        await bench.apply("SAFETY_ALARM_EN", SAFETY_ALL & ~(1 << bit))
+        assert int(dut.safety_alarm.value) == 0
+        await bench.apply("SAFETY_ALARM_EN", SAFETY_ALL)
+        assert int(dut.safety_alarm.value) == 1
+        await bench.apply("SAFETY_STATUS", SAFETY_ALL)
+        assert int(dut.safety_alarm.value) == 0
+
+    # reset with the alarm high
+    await bench.run([1 << SAFETY_BITS[0], 0, 0], [0] * 3)
+    assert int(dut.safety_alarm.value) == 1
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.safety_alarm.value) == 0, "safety_alarm high in the cycle after the first reset cycle"
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await tb.cycles(2)
+    assert int(dut.safety_alarm.value) == 0
+    await SafetyBench(tb, SafetyModel()).check_registers()
+
+
+def safety_test_fields(value, strb):
+    """safe_test_t driven for a SAFETY_TEST write, from the header fields."""
+    word = rules.merge(0, value, strb)
+    out = {"valid": 1}
+    for name in ("mode", "group", "part", "quad", "index"):
+        shift = hval(f"SAFETY_TEST_{name.upper()}_SHIFT")
+        mask = hval(f"SAFETY_TEST_{name.upper()}_MASK")
+        out[name] = (word & mask) >> shift
+    return out
+
+
+@cocotb.test()
+async def test_safety_test_register(dut):
+    """A SAFETY_TEST write whose first access cycle is w drives safety_test valid in w + 1 only,
+    with the written fields, and the register reads zero."""
+    tb = Tb(dut)
+    await tb.start()
+    rng = random.Random(79)
+    idle = m.pack(m.SAFE_TEST_FIELDS, {})
+
+    async def watch(samples):
+        for _ in range(4):
+            await ReadOnly()
+            samples.append(m.unpack(m.SAFE_TEST_FIELDS, int(dut.safety_test.value)))
+            await RisingEdge(dut.clk)
+
+    for _ in range(40):
+        value = rng.getrandbits(32)
+        strb = 0xF if rng.random() < 0.6 else rng.randrange(16)
+        samples = []
+        assert await tb.apb.write(addr("SAFETY_TEST"), value, strb,
+                                  on_access=lambda: cocotb.start_soon(watch(samples))) == 0
+        await tb.cycles(3)
+        assert len(samples) == 4
+        assert samples[0] == samples[2] == samples[3] == m.unpack(m.SAFE_TEST_FIELDS, idle), samples
+        assert samples[1] == safety_test_fields(value, strb), f"0x{value:08x}/{strb:x}: {samples[1]}"
+        assert await tb.apb.read_ok(addr("SAFETY_TEST")) == 0
