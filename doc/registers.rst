@@ -1,7 +1,7 @@
 Registers
 ---------
 
-The registers sit behind the APB4 port. Software writes the run-time modes of each partition and the port classes into shadow sets, arms them, and the next frame start makes them active. The block also captures the time of every chirp start and frame start, counts the bytes of every stream against a per-chirp quota, holds the DRAM timing set of every channel, and logs errors and deadline events. The C header ``sw/glg_mss_regs.h`` gives every offset, field, reset value and access type below, for both builds.
+The registers sit behind the APB4 port. Software writes the run-time modes of each partition and the port classes into shadow sets, arms them, and the next frame start makes them active. The block also captures the time of every chirp start and frame start, counts the bytes of every stream against a per-chirp quota, holds the DRAM timing set of every channel, logs errors and deadline events, and reports the lockstep, table parity and ownership errors of the safety checks. The C header ``sw/glg_mss_regs.h`` gives every offset, field, reset value and access type below, for both builds.
 
 APB4 transfers
 ~~~~~~~~~~~~~~
@@ -36,6 +36,9 @@ A transfer gets PSLVERR, and a write then has no effect, in these cases:
    * - WC
      - value
      - clears the counter
+   * - WO
+     - zero
+     - acts on the written value
 
 Reserved bits read as zero and ignore writes. Counters saturate at 0xFFFF_FFFF. When a hardware event and a write meet on one register in the same cycle, the event wins: a W1C bit stays set, and a WC counter restarts from the count it adds in that cycle.
 
@@ -206,6 +209,41 @@ Global registers
      - W1C
      - 0
      - RD [p], WR [16 + p]
+   * - 0x0A0
+     - SAFETY_STATUS
+     - W1C
+     - 0
+     - PART [4k + g] for partition k and group g (0 SCHED, 1 ARB, 2 PARITY, 3 OWNER), XREQ [16], XRRSP [17], XWRSP [18]
+   * - 0x0A4
+     - SAFETY_IRQ_EN
+     - RW
+     - 0
+     - as SAFETY_STATUS
+   * - 0x0A8
+     - SAFETY_ALARM_EN
+     - RW
+     - every implemented bit
+     - as SAFETY_STATUS
+   * - 0x0AC
+     - SAFETY_FIRST
+     - RO
+     - 0
+     - GROUP [2:0], PART [9:8], VALID [31]
+   * - 0x0B0
+     - SAFETY_TIME_LO
+     - RO
+     - 0
+     - TIME [31:0]
+   * - 0x0B4
+     - SAFETY_TIME_HI
+     - RO
+     - 0
+     - TIME [63:32]
+   * - 0x0B8
+     - SAFETY_TEST
+     - WO
+     - 0
+     - MODE [1:0] (0 COMPARE, 1 PARITY, 2 OWNER), GROUP [6:4], PART [9:8], QUAD [13:12], INDEX [31:16]
 
 BUILD reads 0x0400_040C in the full build and 0x0010_0204 in the reduced build. STATUS follows its inputs: INIT_DONE is set once every partition has finished its zero-fill, FULL_TABLE bit k is set while the active slot table of partition k owns every slot of every entry, and HANDOVER_BUSY bit k is set while partition k runs a hand-over. HANDOVER_STATUS.DONE bit k is set when a hand-over of partition k ends, in the cycle after HANDOVER_BUSY bit k falls. HANDOVER_STATUS.SPLIT_DEFERRED bit k is set when a frame start meets a hand-over of partition k and keeps back a split that differs from the active one. With ``frame_start`` high at the block's input in cycle t, it is readable from cycle t + 2. ECC_CTRL.SINGLE_MASK keeps single-bit ECC events out of the error interrupt. They are still logged and counted. SCRUB_INTERVAL is the number of cycles between two scrub accesses of one quadrant, and zero stops scrub.
 
@@ -412,6 +450,8 @@ The split is the exception to the whole-set copy. A frame start that meets a han
      - unchanged
      - unchanged
 
+Frame start pulses at the block's input must be at least four cycles apart, so that both copies of every slot scheduler have loaded their table summaries before the active table changes again (see Lockstep checks). A checker asserts this rule.
+
 At every frame start the block also keeps, for each partition, the set that was active before it (used by the ports to decode a burst with the modes active at its address handshake), and toggles a frame parity bit.
 
 Time capture and chirp count
@@ -440,12 +480,23 @@ Deadline events
 
 DL_STATUS sets RSV_CONFLICT, RSV_LATE and RSV_NOGRANT when any port or partition reports that class, readable from the next cycle, and QUOTA as described for quotas. CONFLICT_COUNT and LATE_COUNT of port p count the cycles in which port p reports a reserved conflict or a late reserved response.
 
+Safety errors
+~~~~~~~~~~~~~
+
+SAFETY_STATUS has one bit for each group of every partition and for each crossbar group, and the bits of partitions the build does not have read as zero. A bit is set in every cycle in which its group reports, and it stays set until software clears it. The groups, and the cycles in which the status, the first-error record, ``irq_error`` and ``safety_alarm`` follow an error, are given under Lockstep checks.
+
+SAFETY_FIRST and SAFETY_TIME record the first error. They are loaded when a group reports while every SAFETY_STATUS bit is clear, counting a clearing write in the same cycle as already done. When several groups report in that cycle, the lowest SAFETY_STATUS bit wins. GROUP is the group number (0 to 3 for a partition, 4 to 6 for the crossbar) and PART is the partition, which is 0 for a crossbar group. SAFETY_TIME holds ``time_now`` of the cycle that Lockstep checks gives. The record then holds until SAFETY_STATUS is all clear again. VALID is set by the first load after reset and stays set, and the record keeps its last value after the status is cleared, until the next first error replaces it. SAFETY_TIME_HI is read through a holding register, as CHIRP_TIME_HI is.
+
+Each write to SAFETY_TEST starts one self-test with the fields written, and byte lanes that PSTRB leaves out are taken as zero. A write that names no mode, group or partition of the build starts no test. The register reads as zero.
+
+``safety_alarm`` is a registered output. It is high in the cycle after one in which a bit of SAFETY_STATUS and the same bit of SAFETY_ALARM_EN are both set, and it is low in reset. Every implemented bit of SAFETY_ALARM_EN is set at reset, so the alarm works without programming.
+
 Interrupts
 ~~~~~~~~~~
 
 Both interrupts are level outputs, registered, and follow the status and enable registers by one cycle:
 
-* ``irq_error`` is high when a bit of ERR_STATUS and the same bit of ERR_IRQ_EN are both set, except that ECC_SINGLE does not count while ECC_CTRL.SINGLE_MASK is set, or when a bit of HANDOVER_STATUS and the same bit of HANDOVER_IRQ_EN are both set;
+* ``irq_error`` is high when a bit is set both in a status register and in its enable register, for ERR_STATUS with ERR_IRQ_EN, HANDOVER_STATUS with HANDOVER_IRQ_EN and SAFETY_STATUS with SAFETY_IRQ_EN, except that ECC_SINGLE does not count while ECC_CTRL.SINGLE_MASK is set;
 * ``irq_deadline`` is high when a bit of DL_STATUS and the same bit of DL_IRQ_EN are both set.
 
-A reset clears every status, count, log, enable and shadow or active set to its reset value and lowers both interrupts.
+A reset returns every status, count, log, enable and shadow or active set to its reset value and lowers both interrupts and ``safety_alarm``.
