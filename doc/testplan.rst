@@ -63,7 +63,7 @@ Model analyses
 Unit tests
 ----------
 
-Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for the crossbar, the cube map and the slot scheduler) and is part of ``make test``. Expected values come from the reference model, except in ``dv/sram_asap7``, where the test keeps the memory contents itself. The cache bench feeds the cache model in the order of the compare-stage monitor, and the DRAM bench checks every command with the DRAM device model.
+Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for the crossbar, the cube map and the slot scheduler) and is part of ``make test``. Expected values come from the reference model, except in ``dv/sram_asap7``, where the test keeps the memory contents itself, and for the SAFETY registers in ``dv/regs``, whose model is a small cycle model in the test, written from the register description. The cache bench feeds the cache model in the order of the compare-stage monitor, and the DRAM bench checks every command with the DRAM device model.
 
 .. list-table::
    :header-rows: 1
@@ -144,8 +144,11 @@ Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for th
      - ``test_chirp_reanchor``, ``test_frame_start_lookahead``, ``test_lookahead_decode_error``, ``test_ar_rule_random``, ``test_ar_rule_shared_quadrants``, ``test_random_long``, ``test_enable_and_reset``, ``test_reset_drops_run``
      - chirp starts at every phase, frame starts that move the block during decoded-ahead runs, runs into decode errors, the AR handshake cycle for random reads and for reads sharing a quadrant with writes, long random traffic with errors, poison, mode flips and enable drops, and resets in mid-traffic and mid-run
    * - ``dv/regs``
-     - every test of ``test_regs.py`` (17)
-     - the register map of the C header in both builds (``make -C dv/regs both``), access types, value checks, shadow sets and frame start, time capture, quotas, the error log and counters, hand-over status and reset
+     - every test of ``test_regs.py`` (23)
+     - the register map of the C header in both builds (``make -C dv/regs both``), access types, value checks, shadow sets and frame start, the check bits of the applied and reset slot tables, time capture, quotas, the error log and counters, hand-over status and reset
+   * - ``dv/regs``
+     - ``test_safety_each_bit``, ``test_safety_status_cycle``, ``test_safety_random``, ``test_safety_first_rules``, ``test_safety_alarm_enable``, ``test_safety_test_register``
+     - the SAFETY registers against a cycle model of the register description in the test: every status bit from its report, reports meeting clearing writes, the first-error record and its time, ``irq_error`` and ``safety_alarm`` checked in every cycle, the alarm enables and reset, and the self-test request of each SAFETY_TEST write
    * - ``dv/route/cube_map``
      - ``random_windows``, ``cube_sweeps``, ``window_edges``, ``reset_mid_stream``
      - decode of random addresses in every window, layout and order with mode changes, every sector of small cubes in all three orders, window bases, ends and gaps, and requests in flight at reset
