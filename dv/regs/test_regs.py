@@ -1256,13 +1256,7 @@ async def test_safety_status_cycle(dut):
     bit = SAFETY_BITS[-1]
 
     def report_now():
-        drive_safety(dut, 1 << bit)
-
-        async def drop():
-            await RisingEdge(dut.clk)
-            drive_safety(dut, 0)
-
-        cocotb.start_soon(drop())
+        report_one_cycle(dut, 1 << bit)
 
     # a read returns the register as it is in its first access cycle
     data, err = await tb.apb.read(addr("SAFETY_STATUS"), on_access=report_now)
