@@ -74,9 +74,10 @@ module glg_mss
     input logic [NUM_PARTS-1:0][DATA_W-1:0] dram_rdata,
     input logic [NUM_PARTS-1:0][HALVES-1:0] dram_rerr,
 
-    // interrupts
+    // interrupts and the lockstep alarm
     output logic irq_error,
-    output logic irq_deadline
+    output logic irq_deadline,
+    output logic safety_alarm
 );
 
   // timing engine inputs
@@ -231,8 +232,7 @@ module glg_mss
   // lockstep self-test and errors
   safe_test_t safety_test;
   logic [SAFE_XBAR_GROUPS-1:0] xbar_safety;
-
-  assign safety_test = '0;
+  logic [NUM_PARTS-1:0][SAFE_PART_GROUPS-1:0] part_safety;
 
   glg_xbar u_xbar (
       .clk(clk),
@@ -305,6 +305,8 @@ module glg_mss
         .grant(part_grant[k]),
         .owns_any(part_owns[k]),
         .full_table(full_table[k]),
+        .test(safety_test),
+        .safety(part_safety[k]),
         .inflight(inflight),
         .handover_ways(part_handover_ways[k]),
         .phy(phy),
@@ -333,12 +335,6 @@ module glg_mss
     assign phy.rerr = dram_rerr[k];
   end
 
-  // safety reports and self-test, not yet wired to the partitions or a port
-  /* verilator lint_off UNUSEDSIGNAL */
-  safe_test_t safety_test;
-  logic safety_alarm;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   glg_regs u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -365,8 +361,8 @@ module glg_mss
       .wr_bytes(wr_bytes),
       .irq_error(irq_error),
       .irq_deadline(irq_deadline),
-      .part_safety('0),
-      .xbar_safety('0),
+      .part_safety(part_safety),
+      .xbar_safety(xbar_safety),
       .safety_test(safety_test),
       .safety_alarm(safety_alarm)
   );

@@ -37,7 +37,11 @@ module glg_partition
     output event_t evt,
     output logic   handover_busy,
     output logic   handover_done,
-    output logic   init_done
+    output logic   init_done,
+
+    // lockstep, table parity and ownership errors, and the self-test
+    input safe_test_t test,
+    output logic [SAFE_PART_GROUPS-1:0] safety
 );
 
   grant_t local_grant;
@@ -112,7 +116,7 @@ module glg_partition
       .bus  (bank_bus),
       .evt  (bank_evt),
       .local_grant(local_grant),
-      .test('0),
+      .test(test),
       .owner_error(owner_error)
   );
 
@@ -158,6 +162,11 @@ module glg_partition
   end
 
   assign init_done = bank_init_done && cache_init_done;
+
+  always_comb begin
+    safety = '0;
+    safety[2'(SAFE_OWNER)] = owner_error;
+  end
   assign bank_init_done = bank_bus.init_done;
 
 endmodule

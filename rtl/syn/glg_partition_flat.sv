@@ -67,7 +67,11 @@ module glg_partition_flat
     output event_t evt,
     output logic   handover_busy,
     output logic   handover_done,
-    output logic   init_done
+    output logic   init_done,
+
+    // lockstep errors and self-test
+    input safe_test_t test,
+    output logic [SAFE_PART_GROUPS-1:0] safety
 );
 
   glg_cfg_if cfg ();
@@ -156,7 +160,9 @@ module glg_partition_flat
       .evt          (evt),
       .handover_busy(handover_busy),
       .handover_done(handover_done),
-      .init_done    (init_done)
+      .init_done    (init_done),
+      .test         (test),
+      .safety       (safety)
   );
 
 endmodule
