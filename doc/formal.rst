@@ -52,7 +52,7 @@ Results
      - smtbmc, bitwuzla
      - proved by k-induction at depth 6
      - 88 s
-     - 117 s
+     - 10 to 13 s
    * - ``port_order``
      - smtbmc, yices
      - proved by k-induction at depth 8
@@ -64,7 +64,9 @@ Results
      - 11 s
      - 4 s
 
-The run times are those of one ``make formal`` on the shared eight-core host at a load of about 12. Every cover statement was reached. The ``rsv_book`` cover task came within 33 seconds of the 150-second limit there, so a more heavily loaded host can fail it by time-out.
+The run times are those of one ``make formal`` on the shared eight-core host at a load of about 12. The ``rsv_book`` cover time is that of four runs of ``make formal-rsv_book-cover`` on the same host at a load of 18 to 20. Every cover statement was reached.
+
+The ``rsv_book`` cover task reaches all six of its cover statements by step 12 of its 24-step bound. Its traces are simulated by Yosys from the solver's witness files (the ``vcd_sim`` option of SymbiYosys). The solver's own VCD dump reads every signal of the harness back from the solver at every step, and took 28 of the task's 36 seconds at a load of 7. A cover statement that cannot be reached fails the task with the statement named, after about 18 seconds.
 
 The MSHR proof is made with a file of four entries, set by the ``GLG_FORMAL_MSHRS`` define of the cache package. Every entry has the same logic, and the entry count only sets the width of the valid and busy vectors, the free-entry priority and the round-robin pick, so four entries hold every case the property depends on: two entries with lines, a third opened in the write stage and a full file. A lookup that finds the file full is reached at cycle 7. With 32 entries the induction step had not finished after 6 minutes at length 1, 5 minutes at length 2 and 11 minutes at length 4, and a PDR run (abc ``pdr``) had not converged after 8 minutes, when each was stopped. The 32-entry file is checked by the SVA twins in every simulation. The base case of the proof is a 10-cycle bounded check, which finds a counterexample when the write-stage entry is left out of the match.
 

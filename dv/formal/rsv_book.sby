@@ -8,6 +8,9 @@ prove: depth 6
 timeout 150
 cover: mode cover
 cover: depth 24
+# smtbmc's own VCD dump reads every harness signal back from the solver, which took
+# most of the cover run, so the traces are simulated from the witness files instead
+cover: vcd_sim on
 
 [engines]
 smtbmc bitwuzla
