@@ -139,6 +139,7 @@ module glg_port_be
   // write data buffer
   logic [DATA_W-1:0] w_data[W_DEPTH];
   logic [STRB_W-1:0] w_strb[W_DEPTH];
+  logic w_full_sector[W_DEPTH];
   logic [W_PTR_W-1:0] w_tail;
   logic [W_PTR_W-1:0] w_issue;
   logic [W_PTR_W-1:0] w_send;
@@ -238,10 +239,13 @@ module glg_port_be
     end
   end
 
+  // The compressed-cube test for a full sector is made here, as the beat is stored, so that
+  // WSTRB does not reach the write engine's W ready.
   always_ff @(posedge clk) begin
     if (w_push) begin
       w_data[w_tail] <= wdata;
       w_strb[w_tail] <= wstrb;
+      w_full_sector[w_tail] <= &wstrb;
     end
   end
 
@@ -307,6 +311,7 @@ module glg_port_be
       .w_valid(w_q_valid),
       .w_ready(w_q_ready),
       .w_strb(w_strb[w_issue]),
+      .w_full_sector(w_full_sector[w_issue]),
       .w_local_ok(w_local_ok),
       .w_hold(w_hold),
       .pack_push(pack_push),

@@ -24,6 +24,7 @@ module glg_port_wr
     input logic w_valid,
     output logic w_ready,
     input logic [STRB_W-1:0] w_strb,
+    input logic w_full_sector,
     input logic w_local_ok,
     output logic w_hold,
 
@@ -327,7 +328,7 @@ module glg_port_wr
   // until no uncompressed beat is left in the sector skid.
   assign head_present = head_valid && w_valid;
   assign head_comp = head.map.comp && !head.map.decerr;
-  assign head_full = head.meta.full_size && (&w_strb);
+  assign head_full = head.meta.full_size && w_full_sector;
   assign head_refused = head_comp && (head.meta.atomic || !head_full);
   assign head_local = head.map.decerr || head.meta.bad || head_refused;
   assign head_pack = head_comp && !head_local;
