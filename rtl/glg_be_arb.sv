@@ -1,6 +1,8 @@
 module glg_be_arb
   import glg_pkg::*;
-(
+#(
+    parameter int PART = 0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,8 +32,31 @@ module glg_be_arb
     output logic [QUADS-1:0] int_rd_valid,
     output bank_rd_t [QUADS-1:0] int_rd,
     output logic [QUADS-1:0] int_ack_valid,
-    output bank_ack_t [QUADS-1:0] int_ack
+    output bank_ack_t [QUADS-1:0] int_ack,
+
+    // lockstep self-test and error
+    input safe_test_t test,
+    output logic arb_error
 );
+
+  // self-test request
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the quadrant field selects the ownership test only
+  safe_test_t test_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic inject;
+  logic [QUADS-1:0] mismatch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_q <= '0;
+    end else begin
+      test_q <= test;
+    end
+  end
+
+  assign inject = test_q.valid && test_q.mode == SAFE_TEST_COMPARE && test_q.group == SAFE_ARB
+               && test_q.part == PART_W'(PART);
 
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
     logic  lane_valid;
@@ -66,7 +91,9 @@ module glg_be_arb
     assign rsv_rsp[q].valid = bank.rsv_rd_valid[q];
     assign rsv_rsp[q].rsp = bank.rsv_rd[q];
 
-    glg_be_arb_quad u_quad (
+    glg_be_arb_quad #(
+        .Q(q)
+    ) u_quad (
         .clk(clk),
         .rst_n(rst_n),
         .init_done(bank.init_done),
@@ -96,8 +123,19 @@ module glg_be_arb
         .int_rd_valid(int_rd_valid[q]),
         .int_rd(int_rd[q]),
         .int_ack_valid(int_ack_valid[q]),
-        .int_ack(int_ack[q])
+        .int_ack(int_ack[q]),
+        .inject(inject),
+        .inject_index(test_q.index),
+        .mismatch(mismatch[q])
     );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arb_error <= 1'b0;
+    end else begin
+      arb_error <= |mismatch;
+    end
   end
 
 endmodule

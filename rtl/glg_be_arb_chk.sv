@@ -28,13 +28,19 @@ module glg_be_arb_chk
     input logic [RSP_COUNT_W-1:0] rrsp_count,
     input logic [RSP_COUNT_W-1:0] wrsp_count,
     input logic [RSP_COUNT_W-1:0] rd_inflight,
-    input logic [RSP_COUNT_W-1:0] wr_inflight
+    input logic [RSP_COUNT_W-1:0] wr_inflight,
+    input logic mismatch
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
+
+  // fault and self-test runs raise the lockstep flags on purpose
+  bit faults;
+
+  initial faults = $test$plusargs("glg_faults");
 
   // reserved cycles and initialization
   owned_cycle_free :
@@ -83,6 +89,10 @@ module glg_be_arb_chk
   assert property (init_done && !owned && rmw_open && rmw_wr_ready |=> cmd_valid
                    && cmd_op == BANK_RMW_WRITE);
 
+  // the delayed copy agrees with its main copy
+  lockstep_match :
+  assert property (disable iff (!rst_n || faults) !mismatch);
+
   rmw_write_seen :
   cover property (cmd_valid && cmd_op == BANK_RMW_WRITE);
 
@@ -100,7 +110,7 @@ bind glg_be_arb_quad glg_be_arb_chk #(
     .lane_req(lane_req),
     .cmd_valid(cmd_valid),
     .cmd_op(cmd.op),
-    .rmw_open(rmw_open),
+    .rmw_open(u_pick.rmw_open),
     .rmw_wr_ready(rmw_wr_ready),
     .rrsp_push(rrsp_push),
     .rrsp_full(rrsp_full),
@@ -114,6 +124,7 @@ bind glg_be_arb_quad glg_be_arb_chk #(
     .wrsp(wrsp),
     .rrsp_count(rrsp_count),
     .wrsp_count(wrsp_count),
-    .rd_inflight(rd_inflight),
-    .wr_inflight(wr_inflight)
+    .rd_inflight(u_pick.rd_inflight),
+    .wr_inflight(u_pick.wr_inflight),
+    .mismatch(mismatch)
 );

@@ -4,8 +4,10 @@ module glg_be_arb_quad
     parameter int LANE_DEPTH = 4,
     parameter int RSP_DEPTH = 8,
     parameter int SCRUB_PATIENCE = 255,
+    parameter int Q = 0,
     localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1),
-    localparam int SCRUB_WAIT_W = $clog2(SCRUB_PATIENCE + 1)
+    localparam int SCRUB_WAIT_W = $clog2(SCRUB_PATIENCE + 1),
+    localparam int COMPARE_W = 14 + 2 * RSP_COUNT_W + SCRUB_WAIT_W + ROW_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,7 +46,12 @@ module glg_be_arb_quad
     output logic int_rd_valid,
     output bank_rd_t int_rd,
     output logic int_ack_valid,
-    output bank_ack_t int_ack
+    output bank_ack_t int_ack,
+
+    // lockstep self-test and result
+    input logic inject,
+    input logic [SAFE_INDEX_W-1:0] inject_index,
+    output logic mismatch
 );
 
   // request to bank command
@@ -137,7 +144,7 @@ module glg_be_arb_quad
 
   assign cache_ready = cache_valid && cache_skid_ready;
 
-  // response queues and their credits
+  // response queues
   logic rrsp_push;
   logic wrsp_push;
   logic rrsp_full;
@@ -146,27 +153,20 @@ module glg_be_arb_quad
   logic wrsp_empty;
   logic [RSP_COUNT_W-1:0] rrsp_count;
   logic [RSP_COUNT_W-1:0] wrsp_count;
-  logic [RSP_COUNT_W-1:0] rd_inflight;
-  logic [RSP_COUNT_W-1:0] wr_inflight;
-  logic rd_credit;
-  logic wr_credit;
+  logic bank_rd_push;
+  logic bank_wr_push;
+  logic refuse_rd_push;
+  logic refuse_wr_push;
   rrsp_t rrsp_in;
   wrsp_t wrsp_in;
 
-  // refused requests wait for a cycle in which the bank returns nothing to their queue
-  logic refuse_valid;
-  logic refuse_read;
+  // the refused request's port and tag
+  logic refuse_take;
   logic [PORT_W-1:0] refuse_port;
   logic [TAG_W-1:0] refuse_tag;
-  logic refuse_rd_push;
-  logic refuse_wr_push;
-  logic bank_rd_push;
-  logic bank_wr_push;
 
   assign bank_rd_push = rd_valid && !rd.src.internal;
   assign bank_wr_push = ack_valid && !ack.src.internal;
-  assign refuse_rd_push = refuse_valid && refuse_read && !bank_rd_push;
-  assign refuse_wr_push = refuse_valid && !refuse_read && !bank_wr_push;
   assign rrsp_push = bank_rd_push || refuse_rd_push;
   assign wrsp_push = bank_wr_push || refuse_wr_push;
 
@@ -191,6 +191,13 @@ module glg_be_arb_quad
       wrsp_in.port = refuse_port;
       wrsp_in.tag = refuse_tag;
       wrsp_in.err = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refuse_take) begin
+      refuse_port <= lane_cmd.src.port;
+      refuse_tag  <= lane_cmd.src.tag;
     end
   end
 
@@ -233,41 +240,99 @@ module glg_be_arb_quad
   assign int_ack_valid = ack_valid && ack.src.internal;
   assign int_ack = ack;
 
-  assign rd_credit = (rrsp_count + rd_inflight) < RSP_COUNT_W'(RSP_DEPTH);
-  assign wr_credit = (wrsp_count + wr_inflight) < RSP_COUNT_W'(RSP_DEPTH);
+  // decision inputs, also delayed for the copy
+  typedef struct packed {
+    logic init_done;
+    logic owned;
+    logic [WAYS-1:0] handover_ways;
+    logic lane_valid;
+    logic lane_internal;
+    bank_op_e lane_op;
+    logic [ROW_W-1:0] lane_row;
+    logic cache_valid;
+    logic cache_internal;
+    bank_op_e cache_op;
+    logic [ROW_W-1:0] cache_row;
+    logic [RSP_COUNT_W-1:0] rrsp_count;
+    logic [RSP_COUNT_W-1:0] wrsp_count;
+    logic bank_rd_push;
+    logic bank_wr_push;
+    logic rmw_wr_ready;
+    logic scrub_valid;
+    logic [ROW_W-1:0] scrub_row;
+  } pick_in_t;
 
-  // candidate commands
-  logic rmw_open;
+  pick_in_t pick_in;
+
+  assign pick_in.init_done = init_done;
+  assign pick_in.owned = owned;
+  assign pick_in.handover_ways = handover_ways;
+  assign pick_in.lane_valid = !lane_empty;
+  assign pick_in.lane_internal = lane_cmd.src.internal;
+  assign pick_in.lane_op = lane_cmd.op;
+  assign pick_in.lane_row = lane_cmd.row;
+  assign pick_in.cache_valid = cache_head_valid;
+  assign pick_in.cache_internal = cache_cmd.src.internal;
+  assign pick_in.cache_op = cache_cmd.op;
+  assign pick_in.cache_row = cache_cmd.row;
+  assign pick_in.rrsp_count = rrsp_count;
+  assign pick_in.wrsp_count = wrsp_count;
+  assign pick_in.bank_rd_push = bank_rd_push;
+  assign pick_in.bank_wr_push = bank_wr_push;
+  assign pick_in.rmw_wr_ready = rmw_wr_ready;
+  assign pick_in.scrub_valid = scrub_valid;
+  assign pick_in.scrub_row = scrub_row;
+
+  // main copy
+  logic pick_rmw_write;
+  logic pick_scrub;
+  logic pick_lane;
+  logic pick_cache;
   logic [ROW_W-1:0] rmw_open_row;
+  logic [COMPARE_W-1:0] main_compare;
+
+  glg_be_arb_pick #(
+      .RSP_DEPTH(RSP_DEPTH),
+      .SCRUB_PATIENCE(SCRUB_PATIENCE)
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(pick_in.init_done),
+      .owned(pick_in.owned),
+      .handover_ways(pick_in.handover_ways),
+      .lane_valid(pick_in.lane_valid),
+      .lane_internal(pick_in.lane_internal),
+      .lane_op(pick_in.lane_op),
+      .lane_row(pick_in.lane_row),
+      .cache_valid(pick_in.cache_valid),
+      .cache_internal(pick_in.cache_internal),
+      .cache_op(pick_in.cache_op),
+      .cache_row(pick_in.cache_row),
+      .rrsp_count(pick_in.rrsp_count),
+      .wrsp_count(pick_in.wrsp_count),
+      .bank_rd_push(pick_in.bank_rd_push),
+      .bank_wr_push(pick_in.bank_wr_push),
+      .rmw_wr_ready(pick_in.rmw_wr_ready),
+      .scrub_valid(pick_in.scrub_valid),
+      .scrub_row(pick_in.scrub_row),
+      .pick_rmw_write(pick_rmw_write),
+      .pick_scrub(pick_scrub),
+      .pick_lane(pick_lane),
+      .pick_cache(pick_cache),
+      .lane_pop(lane_pop),
+      .cache_pop(cache_pop),
+      .refuse_take(refuse_take),
+      .refuse_rd_push(refuse_rd_push),
+      .refuse_wr_push(refuse_wr_push),
+      .cmd_valid(cmd_valid),
+      .rmw_open_row(rmw_open_row),
+      .compare(main_compare)
+  );
+
+  // bank command of the main copy's pick
   bank_cmd_t scrub_cmd;
   bank_cmd_t rmw_write_cmd;
-  logic lane_ok;
-  logic cache_ok;
-  logic scrub_ok;
-
-  // a request waits for its response credit and for an open rmw on its row, and while a
-  // refusal waits, nothing else is issued that answers into its queue
-  logic lane_credit;
-  logic cache_credit;
-  logic lane_refused;
-  logic refuse_take;
-  logic cache_blocked;
-
-  assign lane_credit = lane_cmd.src.internal
-                    || ((lane_cmd.op == BANK_READ) ? rd_credit : wr_credit);
-  assign cache_credit = cache_cmd.src.internal
-                     || ((cache_cmd.op == BANK_READ) ? rd_credit : wr_credit);
-  assign lane_refused = handover_ways[lane_cmd.row[ROW_W-1-:WAY_W]];
-  assign refuse_take = !lane_empty && lane_refused && lane_credit && !refuse_valid;
-  // a refusal taken in this cycle holds the last credit of its queue as well
-  assign cache_blocked = !cache_cmd.src.internal
-      && ((refuse_valid && ((cache_cmd.op == BANK_READ) == refuse_read))
-          || (refuse_take && ((cache_cmd.op == BANK_READ) == (lane_cmd.op == BANK_READ))));
-  assign lane_ok = !lane_empty && !lane_refused && lane_credit && !refuse_valid
-                && !(rmw_open && (lane_cmd.op == BANK_RMW || lane_cmd.row == rmw_open_row));
-  assign cache_ok = cache_head_valid && cache_credit && !cache_blocked
-                 && !(rmw_open && (cache_cmd.op == BANK_RMW || cache_cmd.row == rmw_open_row));
-  assign scrub_ok = scrub_valid && !rmw_open;
+  bank_cmd_t pick_cmd;
 
   always_comb begin
     scrub_cmd = '0;
@@ -280,48 +345,6 @@ module glg_be_arb_quad
     rmw_write_cmd.op = BANK_RMW_WRITE;
     rmw_write_cmd.row = rmw_open_row;
   end
-
-  // pick for bank cycle now + 2: rmw write, round-robin lane and cache, scrub
-  logic free;
-  logic rr_cache_first;
-  logic [SCRUB_WAIT_W-1:0] scrub_wait;
-  logic scrub_urgent;
-  logic pick_rmw_write;
-  logic pick_scrub;
-  logic pick_lane;
-  logic pick_cache;
-  logic pick_any;
-  bank_cmd_t pick_cmd;
-
-  assign free = init_done && !owned;
-  assign scrub_urgent = scrub_wait == SCRUB_WAIT_W'(SCRUB_PATIENCE);
-
-  always_comb begin
-    pick_rmw_write = 1'b0;
-    pick_scrub = 1'b0;
-    pick_lane = 1'b0;
-    pick_cache = 1'b0;
-    if (free) begin
-      if (rmw_open) begin
-        pick_rmw_write = rmw_wr_ready;
-      end else if (scrub_ok && scrub_urgent) begin
-        pick_scrub = 1'b1;
-      end
-      if (!pick_rmw_write && !pick_scrub) begin
-        if (lane_ok && (!cache_ok || !rr_cache_first)) begin
-          pick_lane = 1'b1;
-        end else if (cache_ok) begin
-          pick_cache = 1'b1;
-        end else begin
-          pick_scrub = scrub_ok;
-        end
-      end
-    end
-  end
-
-  assign pick_any  = pick_rmw_write || pick_scrub || pick_lane || pick_cache;
-  assign lane_pop  = pick_lane || refuse_take;
-  assign cache_pop = pick_cache;
 
   always_comb begin
     if (pick_rmw_write) begin
@@ -336,69 +359,95 @@ module glg_be_arb_quad
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_valid <= 1'b0;
-      rmw_open <= 1'b0;
-      rr_cache_first <= 1'b0;
-      scrub_wait <= '0;
-      rd_inflight <= '0;
-      wr_inflight <= '0;
-    end else begin
-      cmd_valid <= pick_any;
-      if (pick_any && pick_cmd.op == BANK_RMW) begin
-        rmw_open <= 1'b1;
-      end else if (pick_rmw_write) begin
-        rmw_open <= 1'b0;
-      end
-      if (pick_lane) begin
-        rr_cache_first <= 1'b1;
-      end else if (pick_cache) begin
-        rr_cache_first <= 1'b0;
-      end
-      if (!scrub_valid || pick_scrub) begin
-        scrub_wait <= '0;
-      end else if (!scrub_urgent) begin
-        scrub_wait <= scrub_wait + 1'b1;
-      end
-      rd_inflight <= rd_inflight
-                   + RSP_COUNT_W'((pick_lane || pick_cache) && !pick_cmd.src.internal
-                                  && pick_cmd.op == BANK_READ)
-                   + RSP_COUNT_W'(refuse_take && lane_cmd.op == BANK_READ)
-                   - RSP_COUNT_W'(rrsp_push);
-      wr_inflight <= wr_inflight
-                   + RSP_COUNT_W'((pick_lane || pick_cache) && !pick_cmd.src.internal
-                                  && pick_cmd.op != BANK_READ)
-                   + RSP_COUNT_W'(refuse_take && lane_cmd.op != BANK_READ)
-                   - RSP_COUNT_W'(wrsp_push);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick_any) begin
+    if (pick_rmw_write || pick_scrub || pick_lane || pick_cache) begin
       cmd <= pick_cmd;
     end
-    if (pick_any && pick_cmd.op == BANK_RMW) begin
-      rmw_open_row <= pick_cmd.row;
-    end
   end
 
-  // refusal register
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      refuse_valid <= 1'b0;
-    end else if (refuse_take) begin
-      refuse_valid <= 1'b1;
-    end else if (refuse_rd_push || refuse_wr_push) begin
-      refuse_valid <= 1'b0;
-    end
-  end
+  // delayed copy, which drives nothing but the comparator
+  pick_in_t copy_in;
+  logic copy_rst_n;
+  logic [COMPARE_W-1:0] main_delayed;
+  logic [COMPARE_W-1:0] copy_compare;
 
-  always_ff @(posedge clk) begin
-    if (refuse_take) begin
-      refuse_read <= lane_cmd.op == BANK_READ;
-      refuse_port <= lane_cmd.src.port;
-      refuse_tag  <= lane_cmd.src.tag;
-    end
-  end
+  glg_lockstep_pipe #(
+      .WIDTH($bits(pick_in_t)),
+      .DEPTH(LOCKSTEP_DELAY)
+  ) u_in_pipe (
+      .clk(clk),
+      .in_value(pick_in),
+      .out_value(copy_in)
+  );
+
+  glg_lockstep_pipe #(
+      .WIDTH(1),
+      .DEPTH(LOCKSTEP_DELAY)
+  ) u_rst_pipe (
+      .clk(clk),
+      .in_value(rst_n),
+      .out_value(copy_rst_n)
+  );
+
+  glg_lockstep_pipe #(
+      .WIDTH(COMPARE_W),
+      .DEPTH(LOCKSTEP_DELAY)
+  ) u_out_pipe (
+      .clk(clk),
+      .in_value(main_compare),
+      .out_value(main_delayed)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  glg_be_arb_pick #(
+      .RSP_DEPTH(RSP_DEPTH),
+      .SCRUB_PATIENCE(SCRUB_PATIENCE)
+  ) u_pick_copy (
+      .clk(clk),
+      .rst_n(copy_rst_n),
+      .init_done(copy_in.init_done),
+      .owned(copy_in.owned),
+      .handover_ways(copy_in.handover_ways),
+      .lane_valid(copy_in.lane_valid),
+      .lane_internal(copy_in.lane_internal),
+      .lane_op(copy_in.lane_op),
+      .lane_row(copy_in.lane_row),
+      .cache_valid(copy_in.cache_valid),
+      .cache_internal(copy_in.cache_internal),
+      .cache_op(copy_in.cache_op),
+      .cache_row(copy_in.cache_row),
+      .rrsp_count(copy_in.rrsp_count),
+      .wrsp_count(copy_in.wrsp_count),
+      .bank_rd_push(copy_in.bank_rd_push),
+      .bank_wr_push(copy_in.bank_wr_push),
+      .rmw_wr_ready(copy_in.rmw_wr_ready),
+      .scrub_valid(copy_in.scrub_valid),
+      .scrub_row(copy_in.scrub_row),
+      .pick_rmw_write(),
+      .pick_scrub(),
+      .pick_lane(),
+      .pick_cache(),
+      .lane_pop(),
+      .cache_pop(),
+      .refuse_take(),
+      .refuse_rd_push(),
+      .refuse_wr_push(),
+      .cmd_valid(),
+      .rmw_open_row(),
+      .compare(copy_compare)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  glg_lockstep_cmp #(
+      .WIDTH(COMPARE_W),
+      .BASE (Q * COMPARE_W)
+  ) u_cmp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .main_value(main_delayed),
+      .copy_value(copy_compare),
+      .inject(inject),
+      .inject_index(inject_index),
+      .mismatch(mismatch)
+  );
 
 endmodule

@@ -69,7 +69,13 @@ module glg_partition
       .full_table(full_table)
   );
 
-  glg_be_arb u_be_arb (
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic arb_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  glg_be_arb #(
+      .PART(PART)
+  ) u_be_arb (
       .clk(clk),
       .rst_n(rst_n),
       .lane(sp_lane),
@@ -84,7 +90,9 @@ module glg_partition
       .int_rd_valid(int_rd_valid),
       .int_rd(int_rd),
       .int_ack_valid(int_ack_valid),
-      .int_ack(int_ack)
+      .int_ack(int_ack),
+      .test('0),
+      .arb_error(arb_error)
   );
 
   // A hand-over ends only after every sector bound before the latest frame start is done.

@@ -50,6 +50,7 @@ rtl/glg_ecc_enc.sv
 rtl/glg_ecc_dec.sv
 rtl/glg_amo_alu.sv
 rtl/glg_aou.sv
+rtl/glg_be_arb_pick.sv
 rtl/glg_be_arb_quad.sv
 rtl/glg_be_arb.sv
 rtl/glg_bank_quad.sv

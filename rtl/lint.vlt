@@ -6,3 +6,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/glg_cfg_if.sv" -match "*'ecc_single_mask'*"
 // the arbiter tracks its own open read-merge-write; the bank's copy feeds the bound checker and testbenches
 lint_off -rule UNUSEDSIGNAL -file "*/glg_bank_if.sv" -match "*'rmw_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*/glg_bank_if.sv" -match "*'rmw_row'*"
+
+// a comparator at the bottom of its group's vector has BASE 0, where the lower bound check is always true
+lint_off -rule UNSIGNED -file "*/glg_lockstep_cmp.sv"

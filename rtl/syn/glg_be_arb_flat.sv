@@ -1,6 +1,8 @@
 module glg_be_arb_flat
   import glg_pkg::*;
-(
+#(
+    parameter int PART = 0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -51,7 +53,11 @@ module glg_be_arb_flat
     output logic [QUADS-1:0] int_rd_valid,
     output bank_rd_t [QUADS-1:0] int_rd,
     output logic [QUADS-1:0] int_ack_valid,
-    output bank_ack_t [QUADS-1:0] int_ack
+    output bank_ack_t [QUADS-1:0] int_ack,
+
+    // lockstep
+    input safe_test_t test,
+    output logic arb_error
 );
 
   glg_sreq_if lane[QUADS] ();
@@ -98,7 +104,9 @@ module glg_be_arb_flat
   assign bank.scrub_row = bank_scrub_row;
   assign bank.init_done = bank_init_done;
 
-  glg_be_arb u_be_arb (
+  glg_be_arb #(
+      .PART(PART)
+  ) u_be_arb (
       .clk          (clk),
       .rst_n        (rst_n),
       .lane         (lane),
@@ -113,7 +121,9 @@ module glg_be_arb_flat
       .int_rd_valid (int_rd_valid),
       .int_rd       (int_rd),
       .int_ack_valid(int_ack_valid),
-      .int_ack      (int_ack)
+      .int_ack      (int_ack),
+      .test         (test),
+      .arb_error    (arb_error)
   );
 
 endmodule
