@@ -5,9 +5,9 @@ ROOT := $(abspath ../..)
 SIM_BUILD ?= $(ROOT)/build/bank
 
 VERILOG_SOURCES = $(ROOT)/dv/bank/tb_bank.sv
-EXTRA_ARGS += --assert --public-flat-rw -Wno-fatal -Wno-lint -Wno-style -j 2 \
+EXTRA_ARGS += --assert --public-flat-rw -Wno-fatal -Wno-lint -Wno-style -j 2 $(ROOT)/dv/bank/lockstep.vlt \
   +define+GLG_REDUCED \
-  $(addprefix $(ROOT)/,$(shell grep -v '^+' $(ROOT)/rtl/glg_reduced.f | grep -E 'glg_pkg|_if\.sv|glg_fifo|glg_sram|glg_ecc|glg_amo_alu|glg_aou|glg_port_skid|glg_be_arb|glg_bank')) \
+  $(addprefix $(ROOT)/,$(shell grep -v '^+' $(ROOT)/rtl/glg_reduced.f | grep -E 'glg_pkg|_if\.sv|glg_fifo|glg_sram|glg_ecc|glg_amo_alu|glg_aou|glg_port_skid|glg_be_arb|glg_lockstep|glg_bank')) \
   $(addprefix $(ROOT)/,$(shell grep -E 'glg_be_arb_chk|glg_fifo_ram_chk|glg_bank_chk' $(ROOT)/rtl/glg_chk.f))
 
 COCOTB_TOPLEVEL = tb_bank
@@ -17,5 +17,26 @@ MODULE = test_bank
 export COCOTB_RANDOM_SEED ?= 20240611
 export PYTHONPATH := $(ROOT)/dv/bank:$(ROOT)/dv/model:$(PYTHONPATH)
 
+# The lockstep fault and self-test tests raise the lockstep flags on purpose, so
+# they run in a second simulation of the same build with +glg_faults, which turns
+# the no-mismatch assertions off. A run that names its own tests (the mutant
+# runner) runs only those.
+LOCKSTEP_RESULTS = $(basename $(COCOTB_RESULTS_FILE))_lockstep.xml
+
+.PHONY: bank lockstep
+ifeq ($(origin COCOTB_TEST_FILTER),undefined)
+bank: sim
+	$(MAKE) --no-print-directory lockstep
+else
+bank: sim
+endif
+
+lockstep:
+	$(MAKE) --no-print-directory sim -o $(SIM_BUILD)/Vtop.mk -o $(SIM_BUILD)/Vtop \
+	  COCOTB_TEST_MODULES=test_lockstep MODULE=test_lockstep COCOTB_PLUSARGS=+glg_faults \
+	  COCOTB_RESULTS_FILE=$(LOCKSTEP_RESULTS)
+
 include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+.DEFAULT_GOAL := bank

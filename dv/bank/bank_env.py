@@ -203,6 +203,7 @@ class BankEnv:
         dut.lane_req.value = 0
         dut.cache_req.value = 0
         dut.rsv_req.value = 0
+        dut.test.value = 0
 
     # one cycle: sample at the falling edge, drive after the rising edge
     async def step(self):

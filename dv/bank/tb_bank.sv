@@ -42,7 +42,11 @@ module tb_bank
     output logic [QUADS-1:0] mon_scrub_valid,
 
     output event_t evt,
-    output logic   init_done
+    output logic   init_done,
+
+    // lockstep self-test and error
+    input  safe_test_t test,
+    output logic       arb_error
 );
 
   glg_cfg_if cfg ();
@@ -83,7 +87,9 @@ module tb_bank
     assign wrsp_bus[q].ready = wrsp_ready[q];
   end
 
-  glg_be_arb u_be_arb (
+  glg_be_arb #(
+      .PART(1)
+  ) u_be_arb (
       .clk(clk),
       .rst_n(rst_n),
       .lane(lane),
@@ -97,7 +103,9 @@ module tb_bank
       .int_rd_valid(int_rd_valid),
       .int_rd(int_rd),
       .int_ack_valid(int_ack_valid),
-      .int_ack(int_ack)
+      .int_ack(int_ack),
+      .test(test),
+      .arb_error(arb_error)
   );
 
   glg_bank #(

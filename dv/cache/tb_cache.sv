@@ -179,7 +179,11 @@ module tb_cache
   assign wrsp[0] = dram_wrsp.rsp;
   assign dram_wrsp.ready = wrsp_ready[0];
 
-  glg_be_arb u_be_arb (
+  logic arb_error;
+
+  glg_be_arb #(
+      .PART(PART)
+  ) u_be_arb (
       .clk(clk),
       .rst_n(rst_n),
       .lane(sp_lane),
@@ -194,7 +198,9 @@ module tb_cache
       .int_rd_valid(int_rd_valid),
       .int_rd(int_rd),
       .int_ack_valid(int_ack_valid),
-      .int_ack(int_ack)
+      .int_ack(int_ack),
+      .test('0),
+      .arb_error(arb_error)
   );
 
   glg_bank #(

@@ -1,0 +1,4 @@
+`verilator_config
+
+// the lockstep tests force the main arbiter's lane pick for one cycle
+forceable -module "glg_be_arb_pick" -var "pick_lane"
