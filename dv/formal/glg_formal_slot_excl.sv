@@ -96,6 +96,7 @@ module glg_formal_slot_excl
   bank_rd_t [QUADS-1:0] int_rd;
   logic [QUADS-1:0] int_ack_valid;
   bank_ack_t [QUADS-1:0] int_ack;
+  logic arb_error;
 
   glg_slot_sched #(
       .PART(0)
@@ -125,7 +126,9 @@ module glg_formal_slot_excl
       .int_rd_valid(int_rd_valid),
       .int_rd(int_rd),
       .int_ack_valid(int_ack_valid),
-      .int_ack(int_ack)
+      .int_ack(int_ack),
+      .test('0),
+      .arb_error(arb_error)
   );
 
   // owners of the bank cycle that the lanes and commands now address
