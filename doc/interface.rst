@@ -526,6 +526,40 @@ Compared vectors
 
 The compared vector of a group in one partition (or of a crossbar group) is the concatenation of the vectors of its comparators, the first listed in the lowest bits. The self-test addresses a bit of it by its index.
 
+ARB. Each quadrant arbiter has one comparator, and the ARB vector of a partition is the vectors of quadrants 0 to 3 in that order, so that bit b of quadrant q has index q x W + b. W is 44 in the full build and 38 in the reduced build (30 bits plus the row width of 14 or 8), which makes 176 and 152 bits a partition. The outputs in bits 1 to 9 are those of the cycle in which the arbiter picks the command for bank cycle now + 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - best-effort command valid to the quadrant
+   * - 1, 2, 3, 4
+     - pick of the RMW write, the scrub, the lane head and the cache head
+   * - 5, 6
+     - pop of the lane queue and of the cache queue
+   * - 7
+     - lane head taken as refused (row in hand-over)
+   * - 8, 9
+     - refusal pushed into the read and into the write response queue
+   * - 10
+     - RMW open
+   * - 11
+     - refusal waiting
+   * - 12
+     - the waiting refusal is a read (0 while none waits)
+   * - 13
+     - round-robin turn of the cache head
+   * - 17:14
+     - read responses in flight
+   * - 21:18
+     - write responses in flight
+   * - 29:22
+     - cycles the scrub has waited
+   * - W-1:30
+     - row of the open RMW (0 while no RMW is open)
+
 Slot table check bit
 ~~~~~~~~~~~~~~~~~~~~
 

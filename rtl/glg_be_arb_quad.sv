@@ -283,7 +283,7 @@ module glg_be_arb_quad
   assign pick_in.scrub_valid = scrub_valid;
   assign pick_in.scrub_row = scrub_row;
 
-  // main copy
+  // main copy, kept as its own instance through synthesis so that it cannot merge with the copy
   logic pick_rmw_write;
   logic pick_scrub;
   logic pick_lane;
@@ -291,6 +291,7 @@ module glg_be_arb_quad
   logic [ROW_W-1:0] rmw_open_row;
   logic [COMPARE_W-1:0] main_compare;
 
+  (* keep_hierarchy *)
   glg_be_arb_pick #(
       .RSP_DEPTH(RSP_DEPTH),
       .SCRUB_PATIENCE(SCRUB_PATIENCE)
@@ -398,6 +399,7 @@ module glg_be_arb_quad
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
+  (* keep_hierarchy *)
   glg_be_arb_pick #(
       .RSP_DEPTH(RSP_DEPTH),
       .SCRUB_PATIENCE(SCRUB_PATIENCE)
