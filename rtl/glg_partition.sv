@@ -55,6 +55,9 @@ module glg_partition
   glg_sreq_if cache_req[QUADS] ();
   logic drain_busy;
 
+  logic unused_sched_error;
+  logic unused_parity_error;
+
   glg_slot_sched #(
       .PART(PART)
   ) u_slot_sched (
@@ -63,10 +66,13 @@ module glg_partition
       .cfg(cfg),
       .chirp_start(chirp_start),
       .frame_start(frame_start),
+      .test('0),
       .grant(grant),
       .owns_any(owns_any),
       .local_grant(local_grant),
-      .full_table(full_table)
+      .full_table(full_table),
+      .sched_error(unused_sched_error),
+      .parity_error(unused_parity_error)
   );
 
   glg_be_arb u_be_arb (

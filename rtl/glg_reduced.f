@@ -42,6 +42,7 @@ rtl/glg_xbar_req.sv
 rtl/glg_xbar_rsp.sv
 rtl/glg_xbar_rsv.sv
 rtl/glg_xbar.sv
+rtl/glg_slot_core.sv
 rtl/glg_slot_sched.sv
 rtl/glg_fifo.sv
 rtl/glg_fifo_ram.sv

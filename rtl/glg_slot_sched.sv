@@ -8,21 +8,19 @@ module glg_slot_sched
     glg_cfg_if.unit cfg,
     input logic chirp_start,
     input logic frame_start,
+    input safe_test_t test,
     output grant_t grant,
     output logic [NUM_PORTS-1:0] owns_any,
     output grant_t local_grant,
-    output logic full_table
+    output logic full_table,
+    output logic sched_error,
+    output logic parity_error
 );
 
-  // the table is read one cycle before the grant register shows its bank cycle
-  localparam int READ_LEAD = GRANT_LEAD + 1;
-  localparam logic [QUAD_W-1:0] PHASE_RESET = QUAD_W'(READ_LEAD % QUADS);
   localparam int LOCAL_DELAY = GRANT_LEAD - LOCAL_LEAD;
-
-  // the pulse input register in glg_mss and the index register add one cycle each
-  if (READ_LEAD + 2 != SLOT_LOOKAHEAD) begin : g_anchor_check
-    $error("re-anchor latency does not match SLOT_LOOKAHEAD");
-  end
+  localparam int STATE_W = SLOT_IDX_W + SLOT_DUR_W + QUAD_W + 1 + (LOCAL_DELAY + 1) * $bits(grant_t)
+                         + NUM_PORTS + 1;
+  localparam int INPUT_W = 2 + SLOT_IDX_W + SLOT_DUR_W + $bits(slot_entry_t);
 
   logic [SLOT_IDX_W-1:0] len_m1;
   logic [SLOT_DUR_W-1:0] dur_m1;
@@ -32,105 +30,157 @@ module glg_slot_sched
   assign dur_m1 = cfg.part[PART].slot_dur_m1;
   assign table_now = cfg.slots[PART];
 
-  // slot index and phase of bank cycle now + READ_LEAD
-  logic [SLOT_IDX_W-1:0] slot_index;
-  logic [SLOT_DUR_W-1:0] slot_count;
-  logic [QUAD_W-1:0] phase;
-  logic anchor;
-
-  // A pulse seen here in cycle t starts entry 0 on bank cycle t + SLOT_LOOKAHEAD - 1, which
-  // the index registers hold from the next cycle. A later pulse does not cancel it, because the
-  // owners of that bank cycle go out to the ports before the later pulse arrives.
-  assign anchor = chirp_start || frame_start;
+  // self-test request, registered once. QUAD serves only the ownership test.
+  /* verilator lint_off UNUSEDSIGNAL */
+  safe_test_t test_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic compare_inject;
+  logic check_invert;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_index <= '0;
-      slot_count <= '0;
-      phase <= PHASE_RESET;
+      test_q <= '0;
     end else begin
-      phase <= phase + 1'b1;
-      if (anchor) begin
-        slot_index <= '0;
-        slot_count <= '0;
-      end else if (slot_count >= dur_m1) begin
-        slot_count <= '0;
-        slot_index <= (slot_index >= len_m1) ? '0 : slot_index + 1'b1;
-      end else begin
-        slot_count <= slot_count + 1'b1;
-      end
+      test_q <= test;
     end
   end
 
-  // rotating slot v of bank cycle b is physical quadrant (v + b) mod 4
-  slot_entry_t entry;
-  logic [QUADS-1:0][QUADS-1:0] rotate;
-  grant_t grant_next;
+  assign compare_inject = test_q.valid && test_q.mode == SAFE_TEST_COMPARE
+      && test_q.group == SAFE_SCHED && test_q.part == PART_W'(PART);
+  assign check_invert = test_q.valid && test_q.mode == SAFE_TEST_PARITY
+      && test_q.part == PART_W'(PART);
 
-  assign entry = table_now[slot_index];
+  // main copy, the only one that reads the table at its index
+  logic [SLOT_IDX_W-1:0] table_read_index;
+  slot_entry_t main_entry;
+  logic [STATE_W-1:0] main_state;
+  logic main_parity;
 
-  always_comb begin
-    grant_next = '0;
-    for (int q = 0; q < QUADS; q++) begin
-      for (int v = 0; v < QUADS; v++) begin
-        rotate[q][v] = QUAD_W'(v) + phase == QUAD_W'(q);
-        if (rotate[q][v]) begin
-          grant_next.valid[q] = entry.valid[v];
-          grant_next.owner[q] = entry.owner[v];
-        end
-      end
-    end
-  end
+  assign main_entry = table_now[table_read_index];
+
+  glg_slot_core #(
+      .STATE_W(STATE_W)
+  ) u_main (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chirp_start(chirp_start),
+      .frame_start(frame_start),
+      .len_m1(len_m1),
+      .dur_m1(dur_m1),
+      .slot_index(table_read_index),
+      .entry(main_entry),
+      .slots(table_now),
+      .check_invert(check_invert),
+      .grant(grant),
+      .owns_any(owns_any),
+      .local_grant(local_grant),
+      .full_table(full_table),
+      .state(main_state),
+      .parity_flag(main_parity)
+  );
+
+  // copy, two cycles behind on the same inputs and reset
+  logic copy_rst_n;
+  logic copy_chirp_start;
+  logic copy_frame_start;
+  logic [SLOT_IDX_W-1:0] copy_len_m1;
+  logic [SLOT_DUR_W-1:0] copy_dur_m1;
+  slot_entry_t copy_entry;
+
+  glg_lockstep_pipe #(
+      .WIDTH(1),
+      .DEPTH(LOCKSTEP_DELAY)
+  ) u_copy_reset (
+      .clk(clk),
+      .in_value(rst_n),
+      .out_value(copy_rst_n)
+  );
+
+  glg_lockstep_pipe #(
+      .WIDTH(INPUT_W),
+      .DEPTH(LOCKSTEP_DELAY)
+  ) u_copy_inputs (
+      .clk(clk),
+      .in_value({chirp_start, frame_start, len_m1, dur_m1, main_entry}),
+      .out_value({copy_chirp_start, copy_frame_start, copy_len_m1, copy_dur_m1, copy_entry})
+  );
+
+  // the copy's outputs reach the comparator through its compared vector only
+  logic [SLOT_IDX_W-1:0] unused_copy_index;
+  grant_t unused_copy_grant;
+  logic [NUM_PORTS-1:0] unused_copy_owns_any;
+  grant_t unused_copy_local_grant;
+  logic unused_copy_full_table;
+  logic [STATE_W-1:0] copy_state;
+  logic copy_parity;
+
+  // The copy loads its summary straight from the active table, which holds still from the
+  // main copy's load to its own under the frame start spacing rule.
+  glg_slot_core #(
+      .STATE_W(STATE_W)
+  ) u_copy (
+      .clk(clk),
+      .rst_n(copy_rst_n),
+      .chirp_start(copy_chirp_start),
+      .frame_start(copy_frame_start),
+      .len_m1(copy_len_m1),
+      .dur_m1(copy_dur_m1),
+      .slot_index(unused_copy_index),
+      .entry(copy_entry),
+      .slots(table_now),
+      .check_invert(1'b0),
+      .grant(unused_copy_grant),
+      .owns_any(unused_copy_owns_any),
+      .local_grant(unused_copy_local_grant),
+      .full_table(unused_copy_full_table),
+      .state(copy_state),
+      .parity_flag(copy_parity)
+  );
+
+  // comparison
+  logic [STATE_W-1:0] main_state_late;
+  logic mismatch;
+
+  glg_lockstep_pipe #(
+      .WIDTH(STATE_W),
+      .DEPTH(LOCKSTEP_DELAY)
+  ) u_main_state (
+      .clk(clk),
+      .in_value(main_state),
+      .out_value(main_state_late)
+  );
+
+  glg_lockstep_cmp #(
+      .WIDTH(STATE_W),
+      .BASE (0)
+  ) u_cmp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .main_value(main_state_late),
+      .copy_value(copy_state),
+      .inject(compare_inject),
+      .inject_index(test_q.index),
+      .mismatch(mismatch)
+  );
+
+  // The copy's check counts only when rst_n was high in its cycle and the two before, as for
+  // the comparator, because until then the copy's pipes can hold values from before the reset.
+  logic [LOCKSTEP_DELAY-1:0] rst_history;
+  logic copy_checked;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      grant <= '0;
-    end else begin
-      grant <= grant_next;
-    end
+    rst_history  <= {rst_history[LOCKSTEP_DELAY-2:0], rst_n};
+    copy_checked <= rst_n && (&rst_history);
   end
 
-  // partition-local copy for the bank arbiter
-  grant_t [LOCAL_DELAY-1:0] grant_delay;
-
+  // group outputs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      grant_delay <= '0;
+      sched_error  <= 1'b0;
+      parity_error <= 1'b0;
     end else begin
-      grant_delay <= {grant_delay[LOCAL_DELAY-2:0], grant};
-    end
-  end
-
-  assign local_grant = grant_delay[LOCAL_DELAY-1];
-
-  // table summary over entries 0 to L-1
-  logic [NUM_PORTS-1:0] owns_next;
-  logic full_next;
-
-  always_comb begin
-    owns_next = '0;
-    full_next = 1'b1;
-    for (int e = 0; e < SLOT_ENTRIES; e++) begin
-      if (SLOT_IDX_W'(e) <= len_m1) begin
-        full_next = full_next && (&table_now[e].valid);
-        for (int v = 0; v < QUADS; v++) begin
-          for (int p = 0; p < NUM_PORTS; p++) begin
-            if (table_now[e].valid[v] && table_now[e].owner[v] == PORT_W'(p)) begin
-              owns_next[p] = 1'b1;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owns_any   <= '0;
-      full_table <= 1'b0;
-    end else begin
-      owns_any   <= owns_next;
-      full_table <= full_next;
+      sched_error  <= mismatch;
+      parity_error <= main_parity || (copy_parity && copy_checked);
     end
   end
 

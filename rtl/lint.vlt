@@ -6,3 +6,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/glg_cfg_if.sv" -match "*'ecc_single_mask'*"
 // the arbiter tracks its own open read-merge-write; the bank's copy feeds the bound checker and testbenches
 lint_off -rule UNUSEDSIGNAL -file "*/glg_bank_if.sv" -match "*'rmw_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*/glg_bank_if.sv" -match "*'rmw_row'*"
+
+// the lower bound of the self-test index is constant for the first comparator of a group (BASE 0)
+lint_off -rule UNSIGNED -file "*/glg_lockstep_cmp.sv"

@@ -10,11 +10,14 @@ module glg_slot_sched_flat
     input slot_entry_t [SLOT_ENTRIES-1:0] slots,
     input logic chirp_start,
     input logic frame_start,
+    input safe_test_t test,
 
     output grant_t grant,
     output logic [NUM_PORTS-1:0] owns_any,
     output grant_t local_grant,
-    output logic full_table
+    output logic full_table,
+    output logic sched_error,
+    output logic parity_error
 );
 
   glg_cfg_if cfg ();
@@ -43,10 +46,13 @@ module glg_slot_sched_flat
       .cfg(cfg),
       .chirp_start(chirp_start),
       .frame_start(frame_start),
+      .test(test),
       .grant(grant),
       .owns_any(owns_any),
       .local_grant(local_grant),
-      .full_table(full_table)
+      .full_table(full_table),
+      .sched_error(sched_error),
+      .parity_error(parity_error)
   );
 
 endmodule
