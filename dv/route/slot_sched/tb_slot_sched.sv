@@ -16,16 +16,37 @@ module tb_slot_sched
     input logic [SLOT_DUR_W-1:0] shadow_dur_m1,
     input logic apply,
 
+    // self-test request, one cycle, as glg_regs drives it
+    input logic test_valid,
+    input logic [1:0] test_mode,
+    input logic [2:0] test_group,
+    input logic [PART_W-1:0] test_part,
+    input logic [SAFE_INDEX_W-1:0] test_index,
+
+    // fault: one select line of the table read inverted
+    input logic select_fault,
+    input logic [2:0] select_line,
+
     output logic [QUADS-1:0] grant_valid,
     output logic [QUADS*PORT_W-1:0] grant_owner,
     output logic [QUADS-1:0] local_valid,
     output logic [QUADS*PORT_W-1:0] local_owner,
     output logic [NUM_PORTS-1:0] owns_any,
     output logic full_table,
+    output logic sched_error,
+    output logic parity_error,
     output logic [7:0] num_ports
 );
 
   localparam logic [SLOT_IDX_W-1:0] LEN_RESET = '1;
+
+  // empty entries whose check bit is the parity of the entry number
+  function automatic slot_entry_t [SLOT_ENTRIES-1:0] empty_table();
+    for (int e = 0; e < SLOT_ENTRIES; e++) begin
+      empty_table[e] = '0;
+      empty_table[e].check = ^6'(e);
+    end
+  endfunction
 
   // pins registered once, as at the top level
   logic chirp_q;
@@ -62,7 +83,7 @@ module tb_slot_sched
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_slots <= '0;
+      active_slots <= empty_table();
       active_len <= LEN_RESET;
       active_dur <= '0;
     end else if (frame_q && apply_q) begin
@@ -97,6 +118,16 @@ module tb_slot_sched
 
   grant_t grant;
   grant_t local_grant;
+  safe_test_t test;
+
+  always_comb begin
+    test = '0;
+    test.valid = test_valid;
+    test.mode = safe_test_e'(test_mode);
+    test.group = safe_group_e'(test_group);
+    test.part = test_part;
+    test.index = test_index;
+  end
 
   glg_slot_sched #(
       .PART(PART)
@@ -106,10 +137,13 @@ module tb_slot_sched
       .cfg(cfg),
       .chirp_start(chirp_q),
       .frame_start(frame_q),
+      .test(test),
       .grant(grant),
       .owns_any(owns_any),
       .local_grant(local_grant),
-      .full_table(full_table)
+      .full_table(full_table),
+      .sched_error(sched_error),
+      .parity_error(parity_error)
   );
 
   assign grant_valid = grant.valid;
@@ -117,5 +151,14 @@ module tb_slot_sched
   assign local_valid = local_grant.valid;
   assign local_owner = local_grant.owner;
   assign num_ports = 8'(NUM_PORTS);
+
+  // the index is still while the fault is applied, from one falling edge to the next
+  always @(posedge select_fault) begin
+    force u_dut.table_read_index = u_dut.u_main.slot_index ^ (SLOT_IDX_W'(1) << select_line);
+  end
+
+  always @(negedge select_fault) begin
+    release u_dut.table_read_index;
+  end
 
 endmodule

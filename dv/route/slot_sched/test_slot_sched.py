@@ -13,6 +13,8 @@ ENTRIES = 64
 GRANT_LEAD = 13
 LOCAL_LEAD = 2
 EMPTY = (None,) * QUADS
+INDEX_W = 6
+ENTRY_W = 1 + QUADS + PORT_W * QUADS
 
 
 class Schedule:
@@ -51,13 +53,24 @@ def summary(ports, active):
     return owns, full
 
 
-def pack_entry(entry):
+def parity(word):
+    return bin(word).count("1") & 1
+
+
+def pack_entry(entry, index, bad_check=False):
+    """An entry with its check bit: the entry's valid bits, owner fields, check
+    bit and 6-bit entry number have even parity together."""
     valid, owner = 0, 0
     for v, o in enumerate(entry):
         if o is not None:
             valid |= 1 << v
             owner |= o << (PORT_W * v)
-    return (valid << (PORT_W * QUADS)) | owner
+    check = parity(valid) ^ parity(owner) ^ parity(index) ^ int(bad_check)
+    return (check << (QUADS + PORT_W * QUADS)) | (valid << (PORT_W * QUADS)) | owner
+
+
+def pack_table(table, bad_entries=()):
+    return pack_array([pack_entry(e, i, i in bad_entries) for i, e in enumerate(table)], ENTRY_W)
 
 
 def decode(valid, owner):
@@ -96,42 +109,85 @@ class Bench:
         dut.chirp_pin.value = 0
         dut.frame_pin.value = 0
         dut.apply.value = 0
+        dut.select_fault.value = 0
+        dut.select_line.value = 0
         dut.shadow_slots.value = 0
         dut.shadow_len_m1.value = 0
         dut.shadow_dur_m1.value = 0
+        self.clear_test()
 
     def reset_model(self):
         self.model = Schedule([EMPTY] * ENTRIES, 64, 1)
         self.cycle = 0
+        self.last_frame = None
+        self.expect_clean()
+
+    def expect_clean(self):
+        # outputs a fault test expects to differ from the schedule, as (cycle, output) pairs
+        self.skip = set()
+        self.outputs_checked = True
+        # error flags expected high, as predicates of the cycle
+        self.sched_expected = lambda y: False
+        self.parity_expected = lambda y: False
+
+    def clear_test(self):
+        dut = self.dut
+        dut.test_valid.value = 0
+        dut.test_mode.value = 0
+        dut.test_group.value = 0
+        dut.test_part.value = 0
+        dut.test_index.value = 0
+
+    def check_errors(self):
+        dut, y = self.dut, self.cycle
+        got = int(dut.sched_error.value)
+        assert got == int(self.sched_expected(y)), f"cycle {y}: sched_error {got}"
+        got = int(dut.parity_error.value)
+        assert got == int(self.parity_expected(y)), f"cycle {y}: parity_error {got}"
 
     def check(self):
         dut, y = self.dut, self.cycle
+        self.check_errors()
+        if not self.outputs_checked:
+            return
         want = self.model.owners(y + GRANT_LEAD) if y >= 1 else EMPTY
         got = decode(int(dut.grant_valid.value), int(dut.grant_owner.value))
-        assert got == want, f"cycle {y}: grant for bank cycle {y + GRANT_LEAD} is {got}, expected {want}"
+        if (y, "grant") not in self.skip:
+            assert got == want, f"cycle {y}: grant for bank cycle {y + GRANT_LEAD} is {got}, expected {want}"
         want_local = self.model.owners(y + LOCAL_LEAD) if y >= GRANT_LEAD - LOCAL_LEAD else EMPTY
         got_local = decode(int(dut.local_valid.value), int(dut.local_owner.value))
-        assert got_local == want_local, f"cycle {y}: local grant {got_local}, expected {want_local}"
+        if (y, "local") not in self.skip:
+            assert got_local == want_local, f"cycle {y}: local grant {got_local}, expected {want_local}"
         owns, full = summary(self.b.ports, self.model.active(y - 1)) if y >= 1 else (0, 0)
         assert int(dut.owns_any.value) == owns, f"cycle {y}: owns_any {int(dut.owns_any.value):#x}, expected {owns:#x}"
         assert int(dut.full_table.value) == full, f"cycle {y}: full_table"
         self.checked += 1
         self.granted += sum(o is not None for o in got)
 
-    async def step(self, chirp=False, frame=None):
+    def frame_allowed(self):
+        """Frame starts at the block's input must be at least four cycles apart."""
+        return self.last_frame is None or self.cycle - self.last_frame >= 4
+
+    async def step(self, chirp=False, frame=None, bad_entries=(), action=None):
         """Check this cycle's outputs, then drive the pins for it.
 
         frame is None for no frame start, False for a frame start with nothing
-        armed, or a (table, length, duration) tuple to apply.
+        armed, or a (table, length, duration) tuple to apply. bad_entries get a
+        wrong check bit, and action runs after the check, in the same cycle.
         """
         self.check()
         dut = self.dut
+        if action is not None:
+            action()
         dut.chirp_pin.value = int(chirp)
         dut.frame_pin.value = int(frame is not None)
         dut.apply.value = 0
+        if frame is not None:
+            assert self.frame_allowed(), f"cycle {self.cycle}: frame start too close to the last one"
+            self.last_frame = self.cycle
         if frame:
             table, length, duration = frame
-            dut.shadow_slots.value = pack_array([pack_entry(e) for e in table], 2 * QUADS + PORT_W * QUADS - QUADS)
+            dut.shadow_slots.value = pack_table(table, bad_entries)
             dut.shadow_len_m1.value = length - 1
             dut.shadow_dur_m1.value = duration - 1
             dut.apply.value = 1
@@ -163,7 +219,9 @@ async def random_schedule(dut):
         gap = rng.choice(spacings + [rng.randint(1, 300)])
         await bench.idle(gap - 1)
         what = rng.random()
-        if what < 0.15:
+        if what < 0.25 and not bench.frame_allowed():
+            await bench.step(chirp=True)
+        elif what < 0.15:
             await bench.step(frame=random_frame(rng, bench.b.ports))
         elif what < 0.2:
             await bench.step(frame=False)
@@ -248,3 +306,98 @@ async def reset_mid_schedule(dut):
     bench.reset_model()
     await bench.step(frame=(random_table(rng, bench.b.ports, 1.0), 6, 2))
     await bench.idle(100)
+
+
+@cocotb.test()
+async def frame_starts_four_apart(dut):
+    """Tables applied at frame starts four to six cycles apart, some with chirp starts, raise no error."""
+    rng = random.Random(26)
+    bench = Bench(dut)
+    await start(dut)
+    for _ in range(200):
+        frame = random_frame(rng, bench.b.ports) if rng.random() < 0.8 else False
+        await bench.step(chirp=rng.random() < 0.2, frame=frame)
+        for _ in range(rng.choice([4, 4, 4, 5, 6]) - 1):
+            await bench.step(chirp=rng.random() < 0.1)
+    await bench.idle(40)
+
+
+# every flop of the scheduler, its copy, the pipes and the comparator
+STATE_FLOPS = [f"{core}.{name}" for core in ("u_main", "u_copy") for name in (
+    "slot_index", "slot_count", "phase", "grant", "grant_delay", "summary_load", "owns_any",
+    "full_table", "parity_flag")] + [
+    "u_copy_reset.stage", "u_copy_inputs.stage", "u_main_state.stage", "u_cmp.rst_history",
+    "u_cmp.mismatch", "test_q", "rst_history", "copy_checked", "sched_error", "parity_error"]
+
+
+def scramble(dut, rng):
+    for path in STATE_FLOPS:
+        handle = dut.u_dut
+        for name in path.split("."):
+            handle = getattr(handle, name)
+        handle.value = rng.getrandbits(len(handle))
+
+
+async def reset_for(bench, cycles, rng=None):
+    """Reset from this cycle on for the given number of cycles, from a random state
+    when rng is given. The error flags stay low throughout."""
+    dut = bench.dut
+    bench.check()
+    bench.expect_clean()
+    dut.rst_n.value = 0
+    dut.chirp_pin.value = 0
+    dut.frame_pin.value = 0
+    dut.apply.value = 0
+    if rng is not None:
+        scramble(dut, rng)
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        if rng is None:
+            bench.check_errors()
+    dut.rst_n.value = 1
+    bench.reset_model()
+
+
+async def busy_run(bench, rng, cycles):
+    """Random tables at frame starts at least four cycles apart, and chirp starts."""
+    end = bench.cycle + cycles
+    while bench.cycle < end:
+        if bench.frame_allowed() and rng.random() < 0.3:
+            await bench.step(frame=random_frame(rng, bench.b.ports), chirp=rng.random() < 0.3)
+        else:
+            await bench.step(chirp=rng.random() < 0.05)
+
+
+@cocotb.test()
+async def resets_mid_run(dut):
+    """Resets of 1, 2, 3 and 20 cycles at every offset from a frame start, with no error."""
+    rng = random.Random(27)
+    bench = Bench(dut)
+    await start(dut)
+    for cycles in (1, 2, 3, 20):
+        for offset in range(8):
+            await busy_run(bench, rng, 40)
+            while not bench.frame_allowed():
+                await bench.step()
+            await bench.step(frame=random_frame(rng, bench.b.ports))
+            await bench.idle(offset)
+            await reset_for(bench, cycles)
+            if rng.random() < 0.5:
+                await bench.step(frame=random_frame(rng, bench.b.ports))
+            await busy_run(bench, rng, 40)
+    await bench.idle(40)
+
+
+@cocotb.test()
+async def resets_from_random_state(dut):
+    """Resets of 1, 2, 3 and 20 cycles from random values in every flop, with no error after them."""
+    rng = random.Random(28)
+    bench = Bench(dut)
+    scramble(dut, rng)
+    await start(dut, reset_cycles=1)
+    for cycles in (1, 2, 3, 20) * 4:
+        await busy_run(bench, rng, 60)
+        await reset_for(bench, cycles, rng)
+        await bench.step(frame=random_frame(rng, bench.b.ports))
+    await busy_run(bench, rng, 60)
+    await bench.idle(40)
