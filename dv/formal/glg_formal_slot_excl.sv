@@ -92,6 +92,8 @@ module glg_formal_slot_excl
   grant_t local_grant;
   logic [NUM_PORTS-1:0] owns_any;
   logic full_table;
+  logic sched_error;
+  logic parity_error;
   logic [QUADS-1:0] int_rd_valid;
   bank_rd_t [QUADS-1:0] int_rd;
   logic [QUADS-1:0] int_ack_valid;
@@ -105,10 +107,13 @@ module glg_formal_slot_excl
       .cfg(cfg),
       .chirp_start(chirp_start),
       .frame_start(frame_start),
+      .test('0),
       .grant(grant),
       .owns_any(owns_any),
       .local_grant(local_grant),
-      .full_table(full_table)
+      .full_table(full_table),
+      .sched_error(sched_error),
+      .parity_error(parity_error)
   );
 
   glg_be_arb u_be_arb (
@@ -138,6 +143,13 @@ module glg_formal_slot_excl
       checking <= 1'b1;
     end else begin
       owned_history <= {owned_history[AGE-2:0], grant.valid};
+    end
+  end
+
+  // table entries carry correct check bits
+  always_comb begin
+    for (int e = 0; e < SLOT_ENTRIES; e++) begin
+      assume (slot_entry_ok(slots[e], SLOT_IDX_W'(e)));
     end
   end
 
