@@ -526,12 +526,49 @@ Compared vectors
 
 The compared vector of a group in one partition (or of a crossbar group) is the concatenation of the vectors of its comparators, the first listed in the lowest bits. The self-test addresses a bit of it by its index.
 
+The SCHED vector has one comparator. Its fields are given for the main copy in cycle c, with P = ``NUM_PORTS``. A grant field holds, for each quadrant q, the owner port in bits 4q + 3 to 4q and the valid bit in bit 16 + q of the field. PARITY has no compared vector, because its errors are the failed check bits of both copies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bits
+     - field
+   * - SCHED
+     - 5:0
+     - slot index of bank cycle c + 14, which is the table entry read in cycle c
+   * - SCHED
+     - 13:6
+     - cycles elapsed in the current slot
+   * - SCHED
+     - 15:14
+     - bank cycle c + 14 mod 4 (rotation phase)
+   * - SCHED
+     - 16
+     - summary load, set in the cycle after the scheduler sees a frame start
+   * - SCHED
+     - 36:17
+     - grant output, the owners of bank cycle c + 13
+   * - SCHED
+     - 20s + 56 : 20s + 37
+     - stage s of the local grant delay (s = 0 to 10), the grant of cycle c - 1 - s. Stage 10 is the local grant output.
+   * - SCHED
+     - P + 256 : 257
+     - owns_any, bit p for port p
+   * - SCHED
+     - P + 257
+     - full-table flag
+
+The SCHED vector is therefore 262 bits wide in the reduced build and 270 bits in the full build.
+
 Slot table check bit
 ~~~~~~~~~~~~~~~~~~~~
 
 The check bit of entry e is the XOR of the entry's valid bits and owner fields and of the 6-bit number e, so that the entry, its check bit and its number have even parity together. The register block computes it when software writes the entry and copies it with the entry at the apply. Software never reads or writes it, and the reset table carries correct check bits.
 
-Each copy of a scheduler checks the entry it reads in every cycle against its own index. The copy does not read the table, but takes the entry that the main copy reads, with its check bit, through its input pipe, so a single faulty select line of the table read is caught by both copies. The table summary of each copy (the owners that FULL_TABLE and the no-grant rule use) is a register loaded from the whole active table in the cycle after that copy sees the frame start, and every entry of the active table is checked in that cycle too. For a frame start at the block's input in cycle t these are cycle t + 2 for the main copy and t + 4 for the copy. The active table therefore must not change again before cycle t + 5, which is why frame starts at the block's input must be at least four cycles apart (an input rule that a checker asserts). Chirp starts have no such rule. Each failed check is a parity error.
+Each copy of a scheduler checks the entry it reads in every cycle against its own index. In cycle c the main copy reads the entry of bank cycle c + 14, and the copy checks that same entry in cycle c + 2. The copy does not read the table, but takes the entry that the main copy reads, with its check bit, through its input pipe, so a single faulty select line of the table read is caught by both copies. The table summary of each copy (the owners that FULL_TABLE and the no-grant rule use) is a register loaded from the whole active table in the cycle after that copy sees the frame start, and every entry of the active table is checked in that cycle too. For a frame start at the block's input in cycle t these are cycle t + 2 for the main copy and t + 4 for the copy. The active table therefore must not change again before cycle t + 5, which is why frame starts at the block's input must be at least four cycles apart (an input rule that a checker asserts). Chirp starts have no such rule. Each failed check is a parity error. Like a comparison, a check of the copy in cycle x counts only when ``rst_n`` is high in cycles x - 2, x - 1 and x.
+
+A wrong slot index in either copy is reported in SCHED, and also in PARITY in every cycle in which the copy checks an entry read at an index that differs from its own in an odd number of bits. A faulty select line of the table read gives the same wrong entry to both copies, so it is reported in PARITY only, in cycle x by the main copy and in x + 2 by the copy, and the grant of that entry is driven.
 
 Ownership check
 ~~~~~~~~~~~~~~~
@@ -567,7 +604,7 @@ Self-test
 Software tests the comparators and the reporting path at start-up by writing SAFETY_TEST. For a write whose first access cycle is w, the test takes effect in cycle w + 2:
 
 * COMPARE inverts bit INDEX of the compared vector of group GROUP in partition PART (PART is ignored for crossbar groups) on the copy's side of the comparison in cycle w + 2, so x = w + 2. Neither copy's state changes. An INDEX beyond the vector does nothing.
-* PARITY inverts the main copy's check of the entry it reads in cycle w + 2 in partition PART, so x = w + 2.
+* PARITY inverts the main copy's check of the entry it reads in cycle w + 2 in partition PART, so x = w + 2. GROUP is not used.
 * OWNER inverts the check of the next access that quadrant QUAD of partition PART performs in cycle w + 2 or later, and x is the cycle of that access.
 
 Software clears the bits of SAFETY_ALARM_EN during its self-test when the fault collector must not see it.
