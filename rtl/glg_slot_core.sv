@@ -30,8 +30,8 @@ module glg_slot_core
   localparam int READ_LEAD = GRANT_LEAD + 1;
   localparam logic [QUAD_W-1:0] PHASE_RESET = QUAD_W'(READ_LEAD % QUADS);
   localparam int LOCAL_DELAY = GRANT_LEAD - LOCAL_LEAD;
-  localparam int LAYOUT_W = SLOT_IDX_W + SLOT_DUR_W + QUAD_W + 1 + (LOCAL_DELAY + 1) * $bits(grant_t)
-                          + NUM_PORTS + 1;
+  localparam int GRANT_W = $bits(grant_t);
+  localparam int LAYOUT_W = SLOT_IDX_W + SLOT_DUR_W + QUAD_W + 1 + (LOCAL_DELAY + 1) * GRANT_W + NUM_PORTS + 1;
 
   // the pulse input register in glg_mss and the index register add one cycle each
   if (READ_LEAD + 2 != SLOT_LOOKAHEAD) begin : g_anchor_check

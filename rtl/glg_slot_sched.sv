@@ -18,8 +18,8 @@ module glg_slot_sched
 );
 
   localparam int LOCAL_DELAY = GRANT_LEAD - LOCAL_LEAD;
-  localparam int STATE_W = SLOT_IDX_W + SLOT_DUR_W + QUAD_W + 1 + (LOCAL_DELAY + 1) * $bits(grant_t)
-                         + NUM_PORTS + 1;
+  localparam int GRANT_W = $bits(grant_t);
+  localparam int STATE_W = SLOT_IDX_W + SLOT_DUR_W + QUAD_W + 1 + (LOCAL_DELAY + 1) * GRANT_W + NUM_PORTS + 1;
   localparam int INPUT_W = 2 + SLOT_IDX_W + SLOT_DUR_W + $bits(slot_entry_t);
 
   logic [SLOT_IDX_W-1:0] len_m1;
@@ -58,6 +58,9 @@ module glg_slot_sched
 
   assign main_entry = table_now[table_read_index];
 
+  // Both copies are kept as instances of their own, because hierarchical synthesis flattens
+  // modules of this size and would then share their logic.
+  (* keep_hierarchy *)
   glg_slot_core #(
       .STATE_W(STATE_W)
   ) u_main (
@@ -116,6 +119,7 @@ module glg_slot_sched
 
   // The copy loads its summary straight from the active table, which holds still from the
   // main copy's load to its own under the frame start spacing rule.
+  (* keep_hierarchy *)
   glg_slot_core #(
       .STATE_W(STATE_W)
   ) u_copy (
