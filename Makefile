@@ -148,7 +148,7 @@ PNR_UNITS ?= slot_sched bank_quad cache_walk regs_err regs_stream port_wr regs_d
 # and maps them one at a time (SYNTH_HIERARCHICAL), because technology mapping
 # of a flat port or partition did not finish in 98 minutes.
 SYNTH_UNITS ?= axi_port xbar cache regs be_arb bank dram_sched slot_sched
-SYNTH_DETAIL_UNITS ?= axi_port xbar cache
+SYNTH_DETAIL_UNITS ?= axi_port xbar cache slot_sched
 SYNTH_HIER_ARGS = SYNTH_HIERARCHICAL=1
 UNIT_WORK = $(SYN_WORK)/units
 unit_results = $(UNIT_WORK)/results/asap7/$(call UNIT_TOP,$(1))_full/base
