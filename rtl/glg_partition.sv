@@ -60,6 +60,11 @@ module glg_partition
   glg_sreq_if cache_req[QUADS] ();
   logic drain_busy;
 
+  // lockstep and check errors, each from a register of its unit
+  logic sched_error;
+  logic parity_error;
+  logic arb_error;
+
   glg_slot_sched #(
       .PART(PART)
   ) u_slot_sched (
@@ -68,15 +73,14 @@ module glg_partition
       .cfg(cfg),
       .chirp_start(chirp_start),
       .frame_start(frame_start),
+      .test(test),
       .grant(grant),
       .owns_any(owns_any),
       .local_grant(local_grant),
-      .full_table(full_table)
+      .full_table(full_table),
+      .sched_error(sched_error),
+      .parity_error(parity_error)
   );
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic arb_error;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   glg_be_arb #(
       .PART(PART)
@@ -96,7 +100,7 @@ module glg_partition
       .int_rd(int_rd),
       .int_ack_valid(int_ack_valid),
       .int_ack(int_ack),
-      .test('0),
+      .test(test),
       .arb_error(arb_error)
   );
 
@@ -171,10 +175,7 @@ module glg_partition
 
   assign init_done = bank_init_done && cache_init_done;
 
-  always_comb begin
-    safety = '0;
-    safety[2'(SAFE_OWNER)] = owner_error;
-  end
+  assign safety = {owner_error, parity_error, arb_error, sched_error};
   assign bank_init_done = bank_bus.init_done;
 
 endmodule
