@@ -48,6 +48,7 @@ module glg_rsv_rd_front
   logic ar_stream;
   logic ar_match;
   logic ar_cont;
+  logic cont_q;
   logic head_ready;
   logic want_pend;
   logic pend_flush;
@@ -108,6 +109,18 @@ module glg_rsv_rd_front
   assign ar_stream = arlen == '0 || (arburst == BURST_INCR && arsize >= SIZE_SECTOR);
   assign ar_match = araddr[ADDR_W-1:SECTOR_LOG2] == chain_base;
   assign ar_cont = chain_valid && ar_stream && ar_match;
+
+  // The test is registered so that ARREADY sees no AR input, and a continuing AR is taken from its
+  // second valid cycle. The AR is held stable until its handshake, and the chain base only moves at
+  // a handshake, so the registered result still holds. A chain that only becomes valid is not
+  // seen until the cycle after.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cont_q <= 1'b0;
+    end else begin
+      cont_q <= enable && arvalid && ar_cont && !hs;
+    end
+  end
 
   // uncommitted sectors are dropped when the modes flip, the pending ar leaves, another ar needs
   // its own decode, or the port leaves the reserved class
@@ -324,15 +337,13 @@ module glg_rsv_rd_front
     head.beat.id = boundary ? arid : cur_id;
   end
 
-  // this puts ARADDR, ARLEN and ARVALID on the ARREADY path, one compare against a register deep
   assign head_open = enable && arvalid && !flip && q_head.beat.epoch == frame_parity &&
-      (pend_active || ar_cont);
+      (pend_active || cont_q);
 
-  // ARREADY takes the registered terms first and the AR's own fields in its last gates
+  // ARREADY from flops only, without ARVALID, which a waiting AR keeps high
   assign head_ready = head_can && enable && head_valid && boundary && !flip &&
       q_head.beat.epoch == frame_parity;
-  assign arready = (arvalid && head_ready && pend_active) ||
-      (arvalid && head_ready && chain_valid && ar_stream && ar_match);
+  assign arready = head_ready && (pend_active || cont_q);
 
   // an accepted burst still has sectors to book
   assign busy = !boundary;

@@ -20,7 +20,7 @@ module glg_rsv_rd_front_chk
     input logic pend_active,
     input logic chain_valid,
     input logic [SADDR_W-1:0] chain_base,
-    input logic ar_cont,
+    input logic cont_q,
     input logic flip,
     input logic flush,
     input logic rewind,
@@ -112,6 +112,10 @@ module glg_rsv_rd_front_chk
   a_committed_source :
   assert property (@(posedge clk) disable iff (!rst_n) gen_commit != '0 |-> agu_busy || run_on);
 
+  // ARREADY waits for the registered test, so no ar is taken in the first cycle it is valid
+  a_ar_not_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) hs |-> ar_age != '0);
+
   a_handshake_no_flush :
   assert property (@(posedge clk) disable iff (!rst_n) hs |-> !flush);
 
@@ -124,9 +128,10 @@ module glg_rsv_rd_front_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     boundary && head_valid && !pend_active |-> chain_valid && head_saddr == chain_base);
 
-  // A continuing ar finds its first sector decoded and open unless the run restarted within the
-  // decode time, and any ar does so once it and the modes have been there for the decode time. Both
-  // are judged on registered copies, because the ages are updated on the same edge.
+  // An ar found continuing in the cycle before finds its first sector decoded and open unless the
+  // run restarted within the decode time, and any ar does so once it and the modes have been there
+  // for the decode time. Both are judged on registered copies, because the ages are updated on the
+  // same edge.
   logic continuing_fault;
   logic waiting_fault;
 
@@ -135,7 +140,7 @@ module glg_rsv_rd_front_chk
       continuing_fault <= 1'b0;
       waiting_fault <= 1'b0;
     end else begin
-      continuing_fault <= boundary && enable && arvalid && ar_cont && !pend_active && !flip &&
+      continuing_fault <= boundary && enable && arvalid && cont_q && !pend_active && !flip &&
           rewind_age == AGE_FULL && !(head_valid && head_open);
       waiting_fault <= boundary && enable && arvalid && ar_age == AGE_FULL && !flip &&
           flip_age == AGE_FULL && !(head_valid && head_open);
@@ -178,7 +183,7 @@ bind glg_rsv_rd_front glg_rsv_rd_front_chk u_glg_rsv_rd_front_chk (
     .pend_active(pend_active),
     .chain_valid(chain_valid),
     .chain_base(chain_base),
-    .ar_cont(ar_cont),
+    .cont_q(cont_q),
     .flip(flip),
     .flush(flush),
     .rewind(rewind),
