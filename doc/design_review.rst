@@ -277,3 +277,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - minor
      - An interval ends at the first lookup that brings the count to the interval or beyond. An interval of zero never ends and counts nothing, as the RTL already did, because a count kept running under it would wrap. The RTL compares with at-or-above, and the model follows the specification.
      - ``dv/model`` test_ratio_interval_lowered_below_count, test_ratio_interval_zero_never_ends; ``dv/top`` ratio_interval_lowered, ratio_interval_zero
+   * - W26
+     - After W16, ARREADY of a reserved port still depended on ARADDR, ARLEN, ARSIZE and ARBURST through the test of whether the AR continues the previous burst. Laid out alone at the reduced size, ``glg_port_rsv`` missed this input-to-output path by 133.0 ps after clock-tree synthesis, and two versions with fewer gates on it had failed the synthesis of the full-size port.
+     - moderate
+     - The continuing test is made in the first cycle an AR is valid and registered, and a continuing AR is accepted from the cycle after. ARREADY then comes from flops, with no ARVALID term, because AXI holds the AR stable until its handshake. Bursts of two or more beats still run at one sector a cycle, because the next AR is tested while the current burst books its second sector. Back-to-back single-beat reads drop to one sector every two cycles, and writes keep one beat a cycle.
+     - ``dv/model`` test_reserved_ar_handshake_cycles, test_reserved_ar_at_open_burst_limit; ``dv/rsv`` (every test); ``dv/top_rsv`` single_beat_rates, the burst sweeps, mixed_ar_wait_bound, class_change_reserved_reads and every other test; assertion a_ar_not_first_cycle of the read front; synthesis of ``glg_port_rsv`` at the reduced size

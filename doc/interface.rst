@@ -359,7 +359,7 @@ A port is reserved or best-effort, by a shadowed register. A reserved port may a
 
 A reserved port raises ARREADY only in a cycle in which sector 0 of the waiting burst can be booked, so the handshake cycle t is chosen by the block, and the latency is counted from it. Sector k of a read is booked at t + k. AWs are accepted ahead of their data, and WREADY is high only in a cycle in which the next beat can be booked. Each sector is performed in the bank on one bank cycle in the window t + 3 to t + 11 of its booking cycle t (9 cycles).
 
-A reserved port books at most one read sector and one W beat per cycle, and it reaches that rate whenever the sectors find grants, apart from the one-cycle holds given below for a read and a W beat of the same cycle. Every read sector is decoded before it is booked, and the decode of the first sector of an AR takes five cycles. Because the next AR is only seen after the handshake of the current one, the port also decodes in advance the sectors that follow the sector of the last beat of each read burst, as one run of consecutive sectors with the modes active at the time. An AR continues the previous read burst of its port when it starts in the sector after the sector of that burst's last beat, and it has a single beat or is an INCR burst with an AxSIZE of 5 or more. The first AR after reset, and the first after the port becomes reserved, does not continue. For an AR first valid in cycle a, whose previous read burst had its last sector booked in cycle L, the handshake is in the first cycle in which sector 0 can be booked that is at or after L + 1 and at or after a for a continuing AR, or a + 5 for any other AR. A non-continuing AR therefore waits at most 5 cycles beyond the first cycle in which its sector 0 could be booked, as long as sector 0 can still be booked in cycle a + 5. No AR is accepted in the first five cycles with the modes of a frame start (t + 2 to t + 6 for a pulse in cycle t), because the decodes made with the previous modes are discarded, and an AR waiting at that point counts as first valid in cycle t + 2. A port also holds back its next AR while 31 of its read bursts have not returned their last beat. Taking a as the cycle after the last beat of one of them is taken, such an AR is accepted no earlier than the rule above gives and no later than it gives for a non-continuing AR. Sweeps in bursts of any lengths, in the scratchpad or in any order window, therefore move one read sector a cycle, each burst with its first R beat exactly 16 cycles after its handshake. Write beats are decoded in order from the queued AWs, so back-to-back single-beat writes move one W beat a cycle at any addresses, each with its B response exactly 12 cycles after its W handshake. A port that owns two rotating slots in a partition can book one read and one write there every cycle.
+A reserved port books at most one read sector and one W beat per cycle, and it reaches that rate whenever the sectors find grants, apart from the cycle after a single-beat read burst and the one-cycle holds given below for a read and a W beat of the same cycle. Every read sector is decoded before it is booked, and the decode of the first sector of an AR takes five cycles. Because the next AR is only seen after the handshake of the current one, the port also decodes in advance the sectors that follow the sector of the last beat of each read burst, as one run of consecutive sectors with the modes active at the time. An AR continues the previous read burst of its port when it starts in the sector after the sector of that burst's last beat, and it has a single beat or is an INCR burst with an AxSIZE of 5 or more. The first AR after reset, and the first after the port becomes reserved, does not continue. The port tests whether an AR continues in the first cycle it is valid and registers the result, so ARREADY depends on no AR signal of the same cycle. For an AR first valid in cycle a, whose previous read burst had its last sector booked in cycle L, the handshake is in the first cycle in which sector 0 can be booked that is at or after L + 1 and at or after a + 1 for a continuing AR, or a + 5 for any other AR. No AR is therefore accepted in the first cycle it is valid. A non-continuing AR waits at most 5 cycles beyond the first cycle in which its sector 0 could be booked, as long as sector 0 can still be booked in cycle a + 5. No AR is accepted in the first five cycles with the modes of a frame start (t + 2 to t + 6 for a pulse in cycle t), because the decodes made with the previous modes are discarded, and an AR waiting at that point counts as first valid in cycle t + 2. A port also holds back its next AR while 31 of its read bursts have not returned their last beat. Taking a as the cycle after the last beat of one of them is taken, such an AR is accepted no earlier than the rule above gives and no later than it gives for a non-continuing AR. Sweeps in bursts of two or more beats, in the scratchpad or in any order window, move one read sector a cycle, because the next AR is tested while the current burst books its second sector, and each burst returns its first R beat exactly 16 cycles after its handshake. A single-beat burst followed by a continuing AR costs one cycle, so back-to-back single-beat reads move one read sector every two cycles. Write beats are decoded in order from the queued AWs, so back-to-back single-beat writes move one W beat a cycle at any addresses, each with its B response exactly 12 cycles after its W handshake. A port that owns two rotating slots in a partition can book one read and one write there every cycle.
 
 A reserved request that is not allowed is answered at exactly the reserved latency without touching a bank: DECERR for an address that is unmapped or outside the layout or block, SLVERR for DRAM space, an atomic, a row in hand-over, or a partition whose active table gives the port no rotating slot. A write beat whose strobes cover part of a 32-bit granule writes its whole granules, leaves the partial ones unchanged and gets SLVERR.
 
@@ -369,7 +369,7 @@ Conflicts are counted on sectors after the first. Waiting for sector 0 of a read
 
 With conflicts or backpressure, beat k of a read is valid at the latest of t + 16 + k, b_k + 5 (b_k being sector k's bank cycle) and the cycle after beat k - 1 was taken. The conflict count of a read burst grows by the number of cycles its last beat is later than its first beat already was, and late cycles are counted against these conflict-shifted cycles, so a conflict alone is never late. A reserved AR waiting when a frame start applies new modes is decoded again with the new modes, and the cycle of its handshake is then chosen by the block as usual.
 
-When a read sector and a W beat of one port book in the same cycle, the read sector chooses first, except that sector 0 of a burst chooses after the W beat when that beat was already offered in the previous cycle (WVALID high without a handshake) or when ARVALID was low in the previous cycle. ARREADY never depends on the W channel and WREADY never depends on the AR channel, so each ready leaves room for the side that chooses first, whether or not that side is offered. An AR is therefore accepted only if its sector 0 can be booked after a W beat that chooses first, once that beat is decoded. A beat after the first of a write is decoded by the cycle after the beat before it is taken. On a port with no write in progress, the first beat of a write can be taken from the sixth cycle after its AW handshake. The first beat of any other write can be taken from the later of the sixth cycle after its AW handshake and the cycle after the last beat of the write before it is taken. An AR in its first cycle after ARVALID was low can be held for one cycle by the first beat of a write that is decoded but not offered. A W beat that chooses second is taken only if it can also be booked after the read sector at the head of the port, which for sector 0 is the sector 0 of a waiting AR or the decoded sector that would continue the previous read burst, whether or not an AR is valid. Such a W beat can be held for one cycle although it could be booked. The bank cycles follow the handshakes made, so each side chooses after the other only if the other is taken in the same cycle.
+When a read sector and a W beat of one port book in the same cycle, the read sector chooses first, except that sector 0 of a burst chooses after the W beat when that beat was already offered in the previous cycle (WVALID high without a handshake) or when ARVALID was low in the previous cycle. ARREADY never depends on the W channel and WREADY never depends on the AR channel, so each ready leaves room for the side that chooses first, whether or not that side is offered. An AR is therefore accepted only if its sector 0 can be booked after a W beat that chooses first, once that beat is decoded. A beat after the first of a write is decoded by the cycle after the beat before it is taken. On a port with no write in progress, the first beat of a write can be taken from the sixth cycle after its AW handshake. The first beat of any other write can be taken from the later of the sixth cycle after its AW handshake and the cycle after the last beat of the write before it is taken. A decoded first beat of a write that is not offered chooses first in the cycle after ARVALID was low, but it never holds an AR, because that is the first cycle in which the AR is valid. A W beat that chooses second is taken only if it can also be booked after the read sector at the head of the port, which for sector 0 is the sector 0 of a waiting AR or the decoded sector that would continue the previous read burst, whether or not an AR is valid. Such a W beat can be held for one cycle although it could be booked. The bank cycles follow the handshakes made, so each side chooses after the other only if the other is taken in the same cycle.
 
 A port changes class only at a frame start that applies the CLASS set. Every AR and AW has the class of its port in the cycle of its address handshake, and it keeps that class until its response. For a frame start pulse at the block's input in cycle t that changes the class of a port, an AR or AW taken in cycle t + 2 or earlier still has the old class. This is one cycle later than the other modes. From cycle t + 3 the port takes no AR or AW until every burst of the old class has its response, and it takes addresses of the new class from cycle s, the later of t + 5 and c + 3, where c is the cycle in which the last R beat or B response of the old class is taken.
 
