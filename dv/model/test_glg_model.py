@@ -471,18 +471,21 @@ def ar_handshakes(accept, frame=None):
 
 
 def test_reserved_ar_handshake_cycles():
-    # first AR at a + 5, a continuing one right after the last sector before it, a jump five cycles after it is valid
-    assert ar_handshakes({15, 19, 25, 40, 53}).errors == []
-    assert len(ar_handshakes({15, 19, 24, 40, 53}).errors) == 1
-    assert len(ar_handshakes({15, 20, 26, 40, 53}).errors) == 1
+    # first AR at a + 5, a continuing one right after the last sector before it, a jump five cycles after
+    # it is valid, and continuing ones after idle one cycle after they are valid
+    assert ar_handshakes({15, 19, 25, 41, 54}).errors == []
+    assert len(ar_handshakes({15, 19, 24, 41, 54}).errors) == 1
+    assert len(ar_handshakes({15, 20, 26, 41, 54}).errors) == 1
+    assert len(ar_handshakes({15, 19, 25, 40, 54}).errors) == 1
+    assert len(ar_handshakes({15, 19, 25, 41, 55}).errors) == 1
     # a frame start in cycle 50 holds every AR in cycles 52 to 56
-    assert ar_handshakes({15, 19, 25, 40, 57}, frame=50).errors == []
-    assert len(ar_handshakes({15, 19, 25, 40, 53}, frame=50).errors) == 1
+    assert ar_handshakes({15, 19, 25, 41, 57}, frame=50).errors == []
+    assert len(ar_handshakes({15, 19, 25, 41, 54}, frame=50).errors) == 1
 
 
 def ar_after_open_limit(last_accept):
-    """32 single-beat reads of consecutive sectors; R beats are refused until cycle 50, so the last AR meets 31
-    open bursts. ARs before it are taken as they become due (cycle 5, then one a cycle)."""
+    """32 single-beat reads of consecutive sectors; R beats are refused until cycle 80, so the last AR meets 31
+    open bursts. ARs before it are taken as they become due (cycle 5, then one every two cycles)."""
     from glg_model.rsv_timing import RsvBurst, RsvPortTiming, RsvSchedules, fixed_table
     model = GlgModel(REDUCED)
     schedules = RsvSchedules(REDUCED.parts, [fixed_table((0, 0, 0, 0))] * REDUCED.parts)
@@ -490,24 +493,25 @@ def ar_after_open_limit(last_accept):
     timing.exact_ar = True
     for sector in range(32):
         timing.queue_read(RsvBurst(0x10_0000_0000 + 32 * sector, 0))
-    accept = set(range(5, 36)) | {last_accept}
-    for cycle in range(80):
+    accept = set(range(5, 67, 2)) | {last_accept}
+    for cycle in range(110):
         valid = bool(timing.ar_queue)
         timing.step(cycle, valid, valid and cycle in accept, 0, 0, 0, 0)
         head = timing.r_expect[0] if timing.r_expect else None
         rvalid = head is not None and cycle >= head.present_at
         if rvalid:
-            timing.check_r(cycle, 1, int(cycle >= 50), head.data or 0, head.resp, int(head.last), 0, head.txid)
+            timing.check_r(cycle, 1, int(cycle >= 80), head.data or 0, head.resp, int(head.last), 0, head.txid)
     return timing
 
 
 def test_reserved_ar_at_open_burst_limit():
-    # the beat taken in cycle 50 frees the continuing AR from cycle 51, and it is due by cycle 56
-    for cycle in (51, 53, 56):
+    # the beat taken in cycle 80 frees the continuing AR from cycle 81, so it may be taken from cycle 82 and is
+    # due by cycle 86
+    for cycle in (82, 84, 86):
         timing = ar_after_open_limit(cycle)
         assert timing.errors == [] and timing.open_limit_waits == 1
-    assert len(ar_after_open_limit(50).errors) == 1
-    assert len(ar_after_open_limit(57).errors) == 1
+    assert len(ar_after_open_limit(81).errors) == 1
+    assert len(ar_after_open_limit(87).errors) == 1
 
 
 # registers

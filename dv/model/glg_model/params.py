@@ -23,6 +23,8 @@ RSV_WINDOW = RSV_BOOK_MAX - RSV_BOOK_MIN + 1
 ANCHOR_DELAY = 16
 # decode of the first sector of a reserved AR
 RSV_AR_DECODE = 5
+# first valid cycle of a reserved AR that continues the previous read burst to its earliest handshake
+RSV_AR_CONT = 1
 # AW handshake to the first cycle the first W beat of an idle reserved port can be taken
 RSV_W_DECODE = 6
 # first cycle with the modes of a frame start, after the pulse

@@ -134,7 +134,6 @@ class BookingModel:
         self.rd_pending = deque()
         self.rd_wait = 0
         self.wr_wait = 0
-        self.phantom = None
         self.wr_wait_first = 0
         self.r_beats = deque()
         self.b_resps = deque()
@@ -253,27 +252,6 @@ class BookingModel:
                 self.take_read(sector, cycle, None, SLVERR)
         self.rd_pending.extend(sectors[1:])
         return sector
-
-    def phantom_read(self, cycle, burst):
-        """A read that could book this cycle but whose AR was withdrawn still shapes the write's choice."""
-        if self.rd_pending:
-            return
-        addr = beat_addrs(burst.addr, burst.length, burst.size, burst.kind)[0]
-        sector = Sector(burst, 0, addr, self.build)
-        if self.slots_used >= RET_SLOTS or not self.needs_bank(sector, False):
-            return
-        bank = self.find(sector, cycle, False)
-        if bank is not None:
-            self.booker.take(cycle, sector.part, sector.quad, bank, False)
-            self.rd_book[bank] = (sector.part, sector.quad, sector.row, None)
-            self.phantom = (sector.part, sector.quad, bank)
-
-    def end_cycle(self):
-        if self.phantom is not None:
-            part, quad, bank = self.phantom
-            self.booker.release(part, quad, bank, False)
-            self.rd_book.pop(bank, None)
-            self.phantom = None
 
     # writes
     def w_bookable(self, w_sector, cycle):

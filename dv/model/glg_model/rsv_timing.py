@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 
 from .addrmap import OKAY, SLVERR, Target
 from .model import burst_beats, merge_bresp
-from .params import (QUADS, RSV_AR_DECODE, RSV_BOOK_MAX, RSV_BOOK_MIN, RSV_MODE_DELAY, RSV_OPEN_READS, RSV_RD_LAT,
+from .params import (QUADS, RSV_AR_CONT, RSV_AR_DECODE, RSV_BOOK_MAX, RSV_BOOK_MIN, RSV_MODE_DELAY, RSV_OPEN_READS, RSV_RD_LAT,
                      RSV_W_DECODE, RSV_WR_LAT, SECTOR_LOG2, SLOT_ENTRIES)
 from .slots import ReservedBooker, SlotSchedule, SlotTable
 
@@ -176,8 +176,8 @@ class RsvPortTiming:
     With exact_ar set, as it is unless a test clears it, the AR handshake
     cycle is checked both ways: an AR first valid in cycle a, after a
     previous read whose last sector booked in cycle L, is taken in the first
-    cycle at or after L + 1 and a (a + 5 unless it continues that read) in
-    which its sector 0 can be booked, after a decoded W beat that chooses
+    cycle at or after L + 1 and a + 1 (a + 5 unless it continues that read)
+    in which its sector 0 can be booked, after a decoded W beat that chooses
     first, outside the five cycles from the first cycle with the modes of a
     frame start and while fewer than 31 read bursts lack their last beat. An
     AR held at that limit counts as first valid in the cycle after a last
@@ -200,7 +200,7 @@ class RsvPortTiming:
         self.open_limit_waits = 0
         self.ar_early = 0
         self.ar_held = 0
-        # AR cycles in which the decoded first beat of a write, not taken, held sector 0
+        # AR cycles in which the decoded first beat of a write, not taken, would hold sector 0
         self.first_w_holds = 0
         # a waiting AR is decoded again once the modes of a frame start are active
         self.decode_epoch = 0
@@ -316,7 +316,7 @@ class RsvPortTiming:
             burst.ready_at = None
         if free and burst.ready_at is None:
             burst.ready_at = cycle
-        lead = 0 if burst.continues else RSV_AR_DECODE
+        lead = RSV_AR_CONT if burst.continues else RSV_AR_DECODE
         allowed = free and cycle >= first + lead
         # an AR held at the open-burst limit may take up to the decode time of one that does not continue
         due = free and cycle >= first + (RSV_AR_DECODE if burst.limit_held else lead)
