@@ -133,7 +133,7 @@ Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for th
      - the encoder and decoder bit for bit against the model's codec, one block a cycle: edge blocks (zero, lone minimum, maximum at the top exponent, rounding into saturation, negative half-way values), every exponent of both element sizes, every exponent field above the largest, 20,000 random blocks of each element size, element sizes alternating every cycle, gaps, and resets in mid-stream; every decoded value is also held within the stated error computed by the test
    * - ``dv/rsv``
      - ``test_read_sweep_exact``, ``test_write_sweep_exact``, ``test_burst_handoff``, ``test_single_beat_runs``, ``test_single_beat_runs_random``, ``test_continuing_burst_rates``, ``test_jump_burst_waits``
-     - every R beat and B response of the reserved engine at its exact cycle in sweeps, back-to-back bursts and runs of single beats, one sector a cycle for continuing bursts, and the wait of a burst that jumps
+     - every R beat and B response of the reserved engine at its exact cycle in sweeps, back-to-back bursts and runs of single beats, one sector a cycle for continuing bursts of two or more beats and one every two cycles for single beats, and the wait of a burst that jumps
    * - ``dv/rsv``
      - ``test_rw_one_slot``, ``test_rw_one_slot_short_table``, ``test_rw_two_slots``
      - one port reading and writing one partition through one rotating slot, through one slot of a one-cycle table, and full duplex through two
@@ -407,19 +407,19 @@ Reserved-class tests
      - one port reading and writing one partition with one and two rotating slots
    * - ``single_beat_rates``
      - port rate with single-beat bursts
-     - one port with two rotating slots issues back-to-back single-beat reads of consecutive sectors and single-beat writes; one AR and one W handshake a cycle, each in the first cycle the model's slot schedule allows, R exactly 16 and B exactly 12 cycles later, zero conflicts
+     - one port with two rotating slots issues back-to-back single-beat reads of consecutive sectors and single-beat writes; one W handshake a cycle and one AR handshake every two cycles, the rate the specification gives for single-beat reads, each in the cycle the model gives, R exactly 16 and B exactly 12 cycles later, zero conflicts
    * - ``burst_sweep_range_major``, ``burst_sweep_chirp_major``, ``burst_sweep_channel_major``
      - one sector a cycle per port in sweeps, reserved AR handshake cycle
-     - one port with one rotating slot sweeps three blocks of its order's SRAM cube window (both element sizes, 1 to 8 channels), each one address range read in INCR bursts of 1 to 8 beats drawn at random, each continuing the last; every AR taken in the cycle the model gives, every beat's data and its latency of exactly 16 cycles plus its index, zero conflicts, and 1.00 read sector a cycle from the first AR handshake to the last sector's booking with RREADY held high
+     - one port with one rotating slot sweeps three blocks of its order's SRAM cube window (both element sizes, 1 to 8 channels), each one address range read in INCR bursts of 2 to 8 beats drawn at random (shorter only at the end of the range), each continuing the last; every AR taken in the cycle the model gives, every beat's data and its latency of exactly 16 cycles plus its index, zero conflicts, and 1.00 read sector a cycle from the first AR handshake to the last sector's booking with RREADY held high
    * - ``ar_held_by_first_w_beat``
-     - an AR held by the decoded first beat of a write
-     - 200 continuing single-beat reads, each after a cycle with ARVALID low, on a port that owns its rotating slot on half the bank cycles of partition 0, each meeting a single-beat write to the quadrant of its sector whose W beat the driver holds back until the AR is taken. The AR is first valid one cycle before, in or one cycle after the sixth cycle from the AW handshake, and must be taken in the cycle the model gives, held by the beat only from that sixth cycle (99 of the AR cycles are held). The check fails if the model's decode time is moved by one cycle either way
+     - an AR met by the decoded first beat of a write that is not offered
+     - 200 continuing single-beat reads, each after a cycle with ARVALID low, on a port that owns its rotating slot on half the bank cycles of partition 0, each meeting a single-beat write to the quadrant of its sector whose W beat the driver holds back until the AR is taken. The AR is first valid one cycle before, in or one cycle after the sixth cycle from the AW handshake, and must be taken in the cycle the model gives. From that sixth cycle the beat would hold sector 0 in the AR's first valid cycle, in which no AR is taken, so the test also fails if the beat meets fewer than 50 ARs there or any AR is taken in its first valid cycle
    * - ``mixed_ar_wait_bound``
      - reserved AR handshake cycle and its bound
-     - 600 read bursts in two partitions, about half continuing the last (INCR of 1 to 8 full-width beats, or a single beat of any size) and the rest jumping, or starting at the next sector as a FIXED, WRAP or narrow INCR burst, with random idle gaps and frame and chirp starts among them; every AR taken in the cycle the model gives, a continuing AR with no wait and any other at most five cycles after the first cycle its sector 0 could be booked, every beat exact; then 400 single-beat reads under RREADY held low in three windows, each AR held at 31 open bursts taken no earlier than its own rule and no later than the rule of an AR that does not continue, late cycles counted
+     - 600 read bursts in two partitions, about half continuing the last (INCR of 1 to 8 full-width beats, or a single beat of any size) and the rest jumping, or starting at the next sector as a FIXED, WRAP or narrow INCR burst, with random idle gaps and frame and chirp starts among them; every AR taken in the cycle the model gives, a continuing AR at most one cycle after the first cycle its sector 0 could be booked (it is taken from the cycle after it is first valid) and any other at most five cycles after it, every beat exact; then 400 single-beat reads under RREADY held low in three windows, each AR held at 31 open bursts taken no earlier than its own rule and no later than the rule of an AR that does not continue, late cycles counted
    * - ``class_change_reserved_reads``
      - port class change between reserved read bursts, the first AR after a port becomes reserved
-     - port 0 becomes best effort by a frame start in the cycle after it took its last reserved AR, with 46 reserved beats of two 32-beat reads still due; those beats return exactly, a best-effort read issued during them is answered in order, and a partial-granule write, an atomic and a DRAM-space write are then served as best effort; the port becomes reserved again three times (by the class alone, by the class with a new slot table in the same frame start, and once more), and the first AR after each change starts in the sector after the last beat of the previous best-effort or reserved read (8, 1 and 4 beats); each must be taken as not continuing, at most five cycles after its first bookable cycle (5 in each run), and the 12 to 20 continuing bursts of 1 to 8 beats after it at once; every AR cycle, R beat and response as the model gives, CLASS_ACTIVE after each frame start, zero conflicts and late cycles
+     - port 0 becomes best effort by a frame start in the cycle after it took its last reserved AR, with 46 reserved beats of two 32-beat reads still due; those beats return exactly, a best-effort read issued during them is answered in order, and a partial-granule write, an atomic and a DRAM-space write are then served as best effort; the port becomes reserved again three times (by the class alone, by the class with a new slot table in the same frame start, and once more), and the first AR after each change starts in the sector after the last beat of the previous best-effort or reserved read (8, 1 and 4 beats); each must be taken as not continuing, at most five cycles after its first bookable cycle (5 in each run), and the 12 to 20 continuing bursts of 1 to 8 beats after it each in the first cycle its sector 0 can be booked from the cycle after it is first valid; every AR cycle, R beat and response as the model gives, CLASS_ACTIVE after each frame start, zero conflicts and late cycles
    * - ``class_change_waiting_requests``
      - port class change with requests waiting, in both directions
      - port 0 changes from reserved to best effort and back while three best-effort ports load both partitions and DRAM space. Each time, reads of 1 to 8 beats and writes of 1 to 4 beats with shared IDs are queued so that some are taken in the old class and some still wait at the frame start, and more arrive while the change drains. ARs wait behind reserved bursts, or behind 80 sectors of uncached DRAM reads when the port leaves best effort, and AWs behind 24 writes whose data comes only after the frame start. At least four requests, ARs and AWs among them, must be waiting. Every address handshake has the class of its cycle, none comes between cycle t + 3 and the first cycle of the new class, and that cycle follows the last response of the old class as specified. Requests of the reserved class are exact (R 16 cycles after AR, B 12 cycles after the last W, each AR in its specified cycle, the first after the change not continuing), best-effort ones match the model in data and per-ID order, and a waiting DRAM-space read that becomes reserved gets SLVERR at the reserved latency. Every accepted request gets one response and nothing else is returned, and the written sectors are read back.
@@ -433,8 +433,8 @@ Reserved-class tests
      - a restoring frame start in the cycle of the last reserved response
      - as ``class_change_dropped`` with t' = c, so t' + 3 is s. The change completes with no best-effort handshake, and the second frame start is a change back to reserved of its own that takes no address before t' + 5 and its first AR, not continuing, from t' + 10.
    * - ``four_ports_burst_sweep``
-     - the zero-conflict target with bursts of any length, one sector a cycle per port
-     - four ports with one rotating slot each sweep the nine blocks of the three sweep tests at once, each starting a quarter further on and wrapping, in INCR bursts of 1 to 8 beats, under tables of 1 to 4 entries and chirp starts; zero conflicts, every AR cycle and beat exact, and 1.00 read sector a cycle per port over every run of continuing bursts
+     - the zero-conflict target with bursts of two or more beats, one sector a cycle per port
+     - four ports with one rotating slot each sweep the nine blocks of the three sweep tests at once, each starting a quarter further on and wrapping, in INCR bursts of 2 to 8 beats, under tables of 1 to 4 entries and chirp starts; zero conflicts, every AR cycle and beat exact, and 1.00 read sector a cycle per port over every run of continuing bursts
    * - ``be_rmw_under_tables``
      - R5
      - best-effort atomics, partial writes and scrub complete under three-owner and long-slot tables
@@ -593,10 +593,10 @@ Requirements and corner cases
      - ``latency_under_full_load`` (full build)
    * - zero conflict cycles for four sweeping ports
      - ``sweep_four_ports``, ``four_ports_burst_sweep``, ``dv/analysis/booking_lag.py``
-   * - sweeps of one sector a cycle per port in each order, in bursts of any length
-     - ``burst_sweep_range_major``, ``burst_sweep_chirp_major``, ``burst_sweep_channel_major``, ``four_ports_burst_sweep``; ``single_beat_rates`` for single-beat bursts; ``test_continuing_burst_rates``, ``test_frame_start_lookahead``, ``test_lookahead_decode_error`` and ``test_reset_drops_run`` in ``dv/rsv``
+   * - sweeps of one sector a cycle per port in each order, in bursts of two or more beats
+     - ``burst_sweep_range_major``, ``burst_sweep_chirp_major``, ``burst_sweep_channel_major``, ``four_ports_burst_sweep``; ``single_beat_rates`` for single-beat bursts (one read every two cycles, the specification's rate for them); ``test_continuing_burst_rates``, ``test_frame_start_lookahead``, ``test_lookahead_decode_error`` and ``test_reset_drops_run`` in ``dv/rsv``
    * - reserved AR handshake cycle, continuing or not, and the wait bound of a non-continuing AR
-     - ``mixed_ar_wait_bound``, ``ar_held_by_first_w_beat`` (an AR held by the decoded first beat of a write), ``class_change_reserved_reads`` (the first AR after a port becomes reserved), ``class_change_dropped`` (the first AR after a dropped class change), and every AR of every other reserved-class test; ``test_jump_burst_waits``, ``test_ar_rule_random``, ``test_ar_rule_shared_quadrants`` (reads and writes in one quadrant) and ``test_ar_held_by_first_w_beat`` (an AR held by the decoded first beat of a write) in ``dv/rsv``
+     - ``mixed_ar_wait_bound``, ``ar_held_by_first_w_beat`` (an AR met in its first valid cycle by the decoded first beat of a write), ``class_change_reserved_reads`` (the first AR after a port becomes reserved), ``class_change_dropped`` (the first AR after a dropped class change), and every AR of every other reserved-class test; ``test_jump_burst_waits``, ``test_ar_rule_random``, ``test_ar_rule_shared_quadrants`` (reads and writes in one quadrant) and ``test_ar_held_by_first_w_beat`` (an AR met in its first valid cycle by the decoded first beat of a write) in ``dv/rsv``
    * - DRAM utilization on tiled and random streams
      - ``test_util_tiled_a``, ``test_util_tiled_b``, ``test_util_random_a`` and ``test_util_random_b`` in ``dv/dram`` (unit level only; no top-level test)
 

@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from glg_model.cube import CubeLayout
-from glg_model.params import CUBE_WINDOW, RSV_W_DECODE, SRAM_CUBE_BASE
+from glg_model.params import CUBE_WINDOW, RSV_AR_CONT, RSV_W_DECODE, SRAM_CUBE_BASE
 from glg_model.rsv_engine import (
     BOOK_MIN,
     BURST_FIXED,
@@ -406,8 +406,8 @@ class Bench:
 
         def read_side():
             if arready and not arvalid and self.ar_presented is not None:
-                # the engine offered a handshake for an address that was withdrawn
-                m.phantom_read(c, self.ar_presented)
+                # ARREADY for an address that was withdrawn, which books nothing and leaves the W beat
+                # its own choice
                 self.phantoms += 1
             self.check_ar_rule(c, arvalid, arready)
             ar_burst = None
@@ -459,7 +459,6 @@ class Bench:
             write_side()
         self.w_waiting = bool(wvalid and not wready)
         self.ar_live = bool(arvalid)
-        m.end_cycle()
 
         self.check_releases(c)
         self.check_r(c, rvalid)
@@ -487,8 +486,8 @@ class Bench:
 
     def check_ar_rule(self, c, arvalid, arready):
         """AR handshake cycles by the interface specification: the first cycle in which sector 0 can be
-        booked, at or after the cycle the AR is valid (five later unless it continues the previous
-        burst), and at least five cycles after a frame start."""
+        booked, at or after the cycle after the AR is first valid (five cycles after it unless it continues
+        the previous burst), and at least five cycles after a frame start."""
         m = self.model
         if not arvalid or self.ar_cur is None:
             return
@@ -520,7 +519,7 @@ class Bench:
         if could and getattr(b, "first_could", None) is None:
             b.first_could = c
         cont = self.continues(b)
-        eligible = could and c >= self.ar_since + (0 if cont else DECODE) and c >= self.flip_cycle + DECODE
+        eligible = could and c >= self.ar_since + (RSV_AR_CONT if cont else DECODE) and c >= self.flip_cycle + DECODE
         if getattr(b, "held", False):
             # a held-back AR is taken no earlier than the rule allows, and no later than a non-continuing one
             latest = could and c >= self.ar_since + DECODE and c >= self.flip_cycle + DECODE
@@ -826,8 +825,9 @@ async def test_burst_handoff(dut):
 
 @cocotb.test()
 async def test_single_beat_runs(dut):
-    """Single-beat reads of consecutive sectors are taken one a cycle; a jump, or a longer burst that
-    continues the sequence, waits for its own decode and the run then resumes at one a cycle."""
+    """Single-beat reads of consecutive sectors are taken one every two cycles, because a continuing AR
+    is taken no earlier than the cycle after it is first valid; a jump, or a longer burst that continues
+    the sequence, waits for its own decode and the run then resumes at the same rate."""
     bench = Bench(dut, 17)
     one_slot_table(bench.slots, 0, slot=1)
     one_slot_table(bench.slots, 1, slot=3)
@@ -851,7 +851,7 @@ async def test_single_beat_runs(dut):
     handshakes = [[bench.ar_handshakes[id(b)] for b in run] for run in runs]
     for k, cycles in enumerate(handshakes):
         gaps = [b - a for a, b in zip(cycles, cycles[1:])]
-        assert set(gaps) <= {1}, f"run {k}: AR spacing {gaps}"
+        assert set(gaps) <= {1 + RSV_AR_CONT}, f"run {k}: AR spacing {gaps}"
     # a jump waits for its own decode, and a single beat after the four-beat burst it continues is
     # taken as soon as that burst's last sector has booked
     for k in (1, 2):
@@ -891,10 +891,9 @@ async def test_single_beat_runs_random(dut):
         sector = (sector + length + 1) % sectors
     await bench.drain(60000)
     bench.finish()
-    ar = sorted(bench.ar_handshakes.values())
-    back_to_back = sum(b - a == 1 for a, b in zip(ar, ar[1:]))
-    dut._log.info("%d of %d ARs taken in the cycle after the previous one", back_to_back, len(ar))
-    assert back_to_back >= len(ar) // 4, "too few ARs taken back to back to exercise the decode ahead"
+    ahead = sum(e["hs"] == e["a"] + RSV_AR_CONT for e in bench.ar_log)
+    dut._log.info("%d of %d ARs taken in the cycle after they were first valid", ahead, len(bench.ar_log))
+    assert ahead >= len(bench.ar_log) // 4, "too few ARs taken at once to exercise the decode ahead"
 
 
 async def read_write_one_partition(dut, seed, two_slots):
@@ -1199,6 +1198,17 @@ def rate(log):
     return sectors, log[-1]["hs"] + log[-1]["beats"] - log[0]["hs"]
 
 
+def due(e):
+    """First cycle in which sector 0 can be booked, from the cycle after the AR is first valid."""
+    return max(e["could"], e["a"] + RSV_AR_CONT)
+
+
+def sweep_cycles(log):
+    """Cycles a run of continuing bursts takes: one a sector, and one more after each single-beat burst that
+    another burst follows, because the next AR is then first valid in the cycle its sector 0 could book."""
+    return sum(e["beats"] for e in log) + sum(e["beats"] == 1 for e in log[:-1])
+
+
 def one_slot_each(bench):
     one_slot_table(bench.slots, 0, slot=1)
     one_slot_table(bench.slots, 1, slot=3)
@@ -1212,8 +1222,10 @@ def check_decoded(bench, addr_of, sectors):
 @cocotb.test()
 async def test_continuing_burst_rates(dut):
     """Sweeps in continuing bursts of 1 to 8 beats and of 256 beats, in the scratchpad and the three
-    order windows: every AR is taken in the first cycle its sector 0 can be booked, so the port books
-    one read sector a cycle, and every R beat is exact."""
+    order windows: every AR is taken in the first cycle its sector 0 can be booked from the cycle after
+    it is first valid, so the port books one read sector a cycle in bursts of two or more beats and one
+    every two cycles in single-beat bursts, the bound the specification gives for them, and every R
+    beat is exact."""
     bench = Bench(dut, 101)
     cube_modes(bench)
     one_slot_each(bench)
@@ -1236,13 +1248,15 @@ async def test_continuing_burst_rates(dut):
         log = bench.ar_log[first:end]
         # the first burst of each run is a jump and waits for its decode
         assert not log[0]["cont"] and all(e["cont"] for e in log[1:])
-        assert all(e["hs"] == e["could"] for e in log[1:]), f"{name} {lengths}: a continuing AR waited"
+        assert all(e["hs"] == due(e) for e in log[1:]), f"{name} {lengths}: a continuing AR waited"
         sectors, cycles = rate(log[1:])
         dut._log.info(
             "%s, bursts of %s beats: %d sectors in %d cycles (%.3f a cycle), %d AR handshakes",
             name, lengths, sectors, cycles, sectors / cycles, len(log) - 1,
         )
-        assert sectors == cycles, f"{name} {lengths}: {sectors} sectors in {cycles} cycles"
+        assert cycles == sweep_cycles(log[1:]), f"{name} {lengths}: {sectors} sectors in {cycles} cycles"
+        if all(e["beats"] > 1 for e in log[1:-1]):
+            assert sectors == cycles, f"{name} {lengths}: below one sector a cycle"
 
 
 @cocotb.test()
@@ -1250,7 +1264,8 @@ async def test_jump_burst_waits(dut):
     """Bursts of 1 to 8 beats that do not continue the previous burst, alone and each followed by
     continuing ones, in the scratchpad and the three order windows: a jump is taken in the first
     cycle its sector 0 can be booked at least five cycles after it is valid, so it waits at most
-    five cycles beyond the first cycle it could be booked, and the bursts after it do not wait."""
+    five cycles beyond the first cycle it could be booked, and a burst after it waits only for the
+    cycle after it is first valid, which costs a cycle behind a single-beat burst."""
     bench = Bench(dut, 102)
     rng = bench.rng
     cube_modes(bench)
@@ -1277,7 +1292,8 @@ async def test_jump_burst_waits(dut):
             name, len(jumps), sorted(set(jumps)), sum(jumps) / len(jumps), len(follows),
             sorted(set(follows)), sectors, cycles, sectors / cycles,
         )
-        assert max(jumps) <= DECODE and follows and set(follows) == {0}
+        assert max(jumps) <= DECODE and follows
+        assert all(e["hs"] == due(e) for e in log if e["cont"]), f"{name}: a continuing AR waited"
     bench.finish()
     # a jump changes the quadrant phase of the sweep, so its later sectors may conflict
     assert not bench.model.decerrs
@@ -1338,7 +1354,8 @@ async def test_frame_start_lookahead(dut):
 async def test_lookahead_decode_error(dut):
     """Continuing bursts that run off the end of a cube block into decode errors, across the end of
     one partition's scratchpad window into the next partition, and past the last partition: every
-    error sector is answered at the exact latency, and the sweep keeps one sector a cycle."""
+    error sector is answered at the exact latency, and the sweep keeps one sector a cycle, apart from
+    the cycle after each single-beat burst."""
     bench = Bench(dut, 104)
     cube_modes(bench)
     one_slot_each(bench)
@@ -1361,10 +1378,10 @@ async def test_lookahead_decode_error(dut):
     assert bench.measured_first and set(bench.measured_first) == {16}
     for first, end in zip(bounds, bounds[1:]):
         log = bench.ar_log[first + 1:end]
-        assert all(e["cont"] and e["hs"] == e["could"] for e in log)
+        assert all(e["cont"] and e["hs"] == due(e) for e in log)
         sectors, cycles = rate(log)
         dut._log.info("%d sectors in %d cycles across a decode boundary", sectors, cycles)
-        assert sectors == cycles
+        assert cycles == sweep_cycles(log)
 
 
 @cocotb.test()
@@ -1466,7 +1483,7 @@ async def test_ar_rule_shared_quadrants(dut):
 async def test_reset_drops_run(dut):
     """A reset in the middle of a continuing sweep drops the decoded run: the AR for the next
     sector in the first cycle after reset does not continue and waits for its own decode, and the
-    sweep then runs at one sector a cycle again."""
+    sweep then runs at one sector a cycle again from its second burst."""
     bench = Bench(dut, 106)
     cube_modes(bench)
     one_slot_each(bench)
@@ -1484,7 +1501,7 @@ async def test_reset_drops_run(dut):
     bench.finish()
     log = bench.ar_log[first:]
     assert not log[0]["cont"] and log[0]["hs"] == log[0]["a"] + DECODE
-    assert all(e["cont"] and e["hs"] == e["could"] for e in log[1:])
+    assert all(e["cont"] and e["hs"] == due(e) for e in log[1:])
     sectors, cycles = rate(log[1:])
     assert sectors == cycles
     assert bench.measured_first and set(bench.measured_first) == {16}
@@ -1494,8 +1511,9 @@ async def test_reset_drops_run(dut):
 async def test_ar_held_by_first_w_beat(dut):
     """Continuing reads after AR gaps and single-beat writes with W gaps share one rotating slot, so a
     continuing AR in its first valid cycle often meets the decoded first beat of a write that is not
-    offered: every AR taken exactly when sector 0 can still be booked after that beat, and every W beat
-    taken from the sixth cycle after its AW handshake or later."""
+    offered. Such an AR cannot be taken in that cycle, so the beat never holds it: every AR taken
+    exactly in the cycle the specification gives, and every W beat taken from the sixth cycle after its
+    AW handshake or later."""
     bench = Bench(dut, 108)
     rng = bench.rng
     # the port owns one rotating slot on half the bank cycles, so a quadrant has about one grant in a window
@@ -1532,8 +1550,9 @@ async def test_ar_held_by_first_w_beat(dut):
     await bench.drain(60000)
     bench.finish()
     dut._log.info(
-        "%d ARs, %d continuing, %d taken after a W beat of their cycle; AR cycles held by the decoded first "
-        "beat of a write that was not offered: %d with no write in progress at its AW, %d behind another write",
+        "%d ARs, %d continuing, %d taken after a W beat of their cycle; AR cycles in which the decoded first "
+        "beat of a write that was not offered would hold sector 0: %d with no write in progress at its AW, %d "
+        "behind another write",
         len(bench.ar_log), sum(e["cont"] for e in bench.ar_log), bench.ar_after_w, bench.ar_held_by_idle_w,
         bench.ar_held_by_queued_w,
     )

@@ -5,7 +5,7 @@ import cocotb
 from glg_env import TestFailure, allocating
 from glg_model import burst_beats, merge_bresp
 from glg_model.addrmap import OKAY, SLVERR
-from glg_model.params import RSV_AR_DECODE
+from glg_model.params import RSV_AR_CONT, RSV_AR_DECODE
 from rsv_env import RsvDriver, RsvEnv
 from rsv_stim import one_slot_table, rand_data
 from test_rsv_sweep import check_reads, preload, random_bursts
@@ -235,11 +235,12 @@ async def to_reserved(env, driver, what, table_part=None, table=None):
 async def reserved_run(env, part, first, sectors, first_beats, what):
     """Read bursts from sector first of a partition: one of first_beats beats, then bursts of 1 to 8
     beats that each continue the one before, all queued in one cycle. The first AR is the first since
-    the port became reserved, so it must not be taken as continuing, and the rest must be."""
+    the port became reserved, so it must not be taken as continuing, and the rest must be, each in the
+    first cycle its sector 0 can be booked from the cycle after it is first valid."""
     d = env.drivers[0]
     rng = env.rng
     addrs = [env.scratch(part, n) for n in range(first + first_beats, first + sectors)]
-    bursts = [(env.scratch(part, first), first_beats)] + random_bursts(rng, addrs)
+    bursts = [(env.scratch(part, first), first_beats)] + random_bursts(rng, addrs, min_beats=1)
     await clear_counters(env, (0,))
     begin = env.cycle + 4
     reads = [d.read(addr, length=beats - 1, txid=rng.randrange(BE_ID), start=begin) for addr, beats in bursts]
@@ -261,7 +262,7 @@ async def reserved_run(env, part, first, sectors, first_beats, what):
         env.errors.append("%s: first AR taken %d cycles after its first bookable cycle, bound %d"
                           % (what, wait, RSV_AR_DECODE))
     for b in reads[1:]:
-        if not b.continues or b.ready_at is None or b.handshake != b.ready_at:
+        if not b.continues or b.ready_at is None or b.handshake != max(b.ready_at, b.first_valid + RSV_AR_CONT):
             env.errors.append("%s: burst 0x%x (continues %s) taken in cycle %d, first bookable %s"
                               % (what, b.addr, b.continues, b.handshake, b.ready_at))
     if len(reads) < 4:
@@ -275,7 +276,8 @@ async def reserved_run(env, part, first, sectors, first_beats, what):
 async def class_change_reserved_reads(dut):
     """port 0 changes between reserved and best effort: reserved reads in flight complete exactly, best-effort
     accesses follow the best-effort rules, and the first reserved AR after each change is taken as not continuing,
-    within five cycles of its first bookable cycle, with the continuing bursts after it taken at once"""
+    within five cycles of its first bookable cycle, with the continuing bursts after it taken from the cycle after
+    they are first valid"""
     env = ClassEnv(dut, (0,), seed=301)
     await setup(env, {0: one_slot_table((0,)), 1: one_slot_table((0,))}, reserved=(0,))
     await measure_leads(env, 0, 0)
@@ -287,8 +289,8 @@ async def class_change_reserved_reads(dut):
     await env.program_class(0)
     await clear_counters(env, (0,))
     begin = env.cycle + 4
-    bursts = random_bursts(env.rng, [env.scratch(0, n) for n in range(96)]) + [(env.scratch(0, 96), 32),
-                                                                              (env.scratch(0, 128), 32)]
+    bursts = random_bursts(env.rng, [env.scratch(0, n) for n in range(96)], min_beats=1)
+    bursts += [(env.scratch(0, 96), 32), (env.scratch(0, 128), 32)]
     reads = [d.read(addr, length=beats - 1, txid=env.rng.randrange(BE_ID), start=begin) for addr, beats in bursts]
     while reads[-1].handshake is None:
         if env.cycle > begin + 2000:

@@ -24,7 +24,7 @@ from rsv_env import (
     port_reg,
     RsvEnv,
 )
-from glg_model.params import RSV_AR_DECODE, RSV_RD_LAT, RSV_W_DECODE, RSV_WR_LAT
+from glg_model.params import RSV_AR_CONT, RSV_AR_DECODE, RSV_RD_LAT, RSV_W_DECODE, RSV_WR_LAT
 from rsv_load import BeLoad, DramActivity, dram_region, latency_summary, reserved_stream, scratch_region
 from rsv_stim import (
     block_sweep,
@@ -508,7 +508,8 @@ async def ar_held_by_first_w_beat(dut):
     """continuing single-beat reads, each after a cycle with ARVALID low, meet the first beat of a
     single-beat write to the same quadrant that the driver holds back, from one cycle before that beat is
     decoded to one cycle after, on a port that owns its rotating slot on half the bank cycles: every AR is
-    taken in the cycle the model gives, held by the beat only once it is decoded"""
+    taken in the cycle the model gives. An AR is never taken in its first valid cycle, so the beat, which
+    would hold sector 0 there once it is decoded, never holds an AR"""
     env = RsvEnv(dut, (0,), seed=93)
     await setup(env, {0: one_slot_table((0,))}, reserved=(0,))
     await measure_leads(env, 0, 0)
@@ -537,11 +538,13 @@ async def ar_held_by_first_w_beat(dut):
         d.w_beats = deque((b, k, release if b is write else c) for b, k, c in d.w_beats)
     await env.drain()
     continuing = sum(r.continues for r in reads)
-    env.dut._log.info("%d ARs (%d continuing), %d AR cycles held by the decoded first beat of a write",
-                      len(reads), continuing, t.first_w_holds)
-    if continuing < len(reads) - 1 or t.first_w_holds < 50:
-        env.errors.append("%d continuing ARs of %d and %d held by a first W beat, expected all but one and 50"
-                          % (continuing, len(reads), t.first_w_holds))
+    early = sum(r.handshake == r.first_valid for r in reads)
+    env.dut._log.info("%d ARs (%d continuing), %d first valid AR cycles in which the decoded first beat of a "
+                      "write would hold sector 0, %d ARs taken in their first valid cycle",
+                      len(reads), continuing, t.first_w_holds, early)
+    if continuing < len(reads) - 1 or t.first_w_holds < 50 or early:
+        env.errors.append("%d continuing ARs of %d, %d met by a first W beat and %d taken in their first valid "
+                          "cycle, expected all but one, 50 and none" % (continuing, len(reads), t.first_w_holds, early))
     env.check()
 
 
@@ -553,7 +556,8 @@ def rate_window(name, cycles, first, last):
 @cocotb.test()
 async def single_beat_rates(dut):
     """single-beat reads of consecutive sectors and single-beat writes back to back on one port with
-    two rotating slots: one read and one write a cycle, every latency exact"""
+    two rotating slots: one write a cycle and one read every two cycles, the rate the specification gives
+    for single-beat reads, every latency exact"""
     env = RsvEnv(dut, (0,), seed=91)
     await setup(env, {0: one_slot_table((0, None, 0))}, reserved=(0,))
     await measure_leads(env, 0, 0)
@@ -567,9 +571,8 @@ async def single_beat_rates(dut):
     await clear_counters(env, (0,))
     report_bubbles(env, (0,), "preload")
 
-    # a single-beat AR that continues the sector sequence may be taken in its first valid cycle,
-    # so the model requires each handshake in the first cycle the slot schedule allows it
-    t.read_lead = 0
+    # a single-beat AR that continues the sector sequence is taken from the cycle after it is first valid
+    t.read_lead = RSV_AR_CONT
     begin = env.cycle + 8
     reads = [d.read(env.scratch(0, base_r + n), txid=env.rng.randrange(256), start=begin) for n in range(count)]
     writes = [d.write(env.scratch(0, base_w + n), [rand_data(env.rng)], txid=env.rng.randrange(256), start=begin)
@@ -590,11 +593,11 @@ async def single_beat_rates(dut):
     last = min(ar[-1], w[-1])
     if last - first + 1 < count // 2:
         env.errors.append("reads and writes overlapped for only %d cycles" % (last - first + 1))
-    for name, cycles in (("AR handshakes", ar), ("W handshakes", w)):
+    for name, cycles, spacing in (("AR handshakes", ar, 1 + RSV_AR_CONT), ("W handshakes", w, 1)):
         text, seen = rate_window(name, cycles, first, last)
         env.dut._log.info("single-beat rate: %s", text)
-        if seen != last - first + 1:
-            env.errors.append("single-beat rate: " + text + ", target one a cycle")
+        if seen < (last - first + 1) // spacing:
+            env.errors.append("single-beat rate: %s, bound one every %d cycles" % (text, spacing))
 
     read_lat = set(t.read_latencies[-count:])
     write_lat = set(t.write_latencies[-count:])
