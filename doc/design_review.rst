@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows with C numbers come from a review of the plan for compressed DRAM cubes, held before their design work. Rows with W numbers were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows with C numbers come from a review of the plan for compressed DRAM cubes, held before their design work, and rows with L numbers from the review of the plan for the lockstepped slot scheduler and arbiters. Rows with W numbers were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -152,6 +152,31 @@ The architecture was reviewed before design work by reviewers who had only the r
      - minor
      - A pair counts as one sector request, whose response completes both beats, and a refused beat is complete when it is refused.
      - ``dv/top`` compressed_handover; ``dv/port`` test_comp_pairs_outstanding, test_comp_read_pairs_outstanding, test_comp_refused_beats
+   * - L1
+     - An upset sets one bit of port 1's grant window for quadrant 2 on a bank cycle that has no owner. Port 1 books it, the quadrant arbiters (main and copy agreeing) issue a best-effort write on the same cycle, and the bank writes the reserved row with mixed fields while every compared output matches. A flip in the crossbar's grant pipe does the same.
+     - serious
+     - Each quadrant checks every access after its zero-fill against the owner of its bank cycle. A reserved access by a port that is not the owner, and a best-effort access on an owned cycle, set the OWNER status of the partition, which has a self-test bit of its own.
+     - ``dv/top_rsv`` ownership tests with one grant window bit and one grant pipe bit forced; ``dv/top`` self-test of OWNER; assertion no_owner_error in every top-level test
+   * - L2
+     - The copy of the slot scheduler rebuilds owns_any and the full-table flag from the active table. Every frame start that changes ownership then differs for two cycles between the copies, and delaying the whole table to the copy costs about 2,700 flops a partition.
+     - serious
+     - The table summary is a register in each copy, loaded from the active table in the cycle after that copy sees the frame start, with the check bit of every entry checked in that cycle. Frame starts at the block's input are at least four cycles apart, an input rule that the register checker and the scheduler checker assert.
+     - ``dv/route/slot_sched`` frame_starts_four_apart; ``dv/top`` the frame start test of test_safety; ``make formal-lockstep_sched-prove``, which fails with frame starts two cycles apart
+   * - L3
+     - The copy leaves reset two cycles after the main copy, so for two cycles after every reset the compared phase differs and the alarm rises. With the pipes reset to the main copy's reset values, a one-cycle reset pulse fails the same way.
+     - serious
+     - A comparator compares only when ``rst_n`` was high in the current cycle and the two before it. The copy's own parity check of its table read is gated the same way.
+     - ``dv/route/slot_sched`` resets_mid_run, resets_from_random_state; ``dv/bank`` resets_no_false_alarm; ``dv/route/xbar`` lockstep_upset; ``dv/top`` reset tests of test_safety, with the no-error assertions on
+   * - L4
+     - A response credit count or the scrub wait counter of a quadrant arbiter differs between the copies while the quadrant is idle, and shows only at a later pick, after a response FIFO has overfilled. k-induction finds a counterexample at every depth.
+     - serious
+     - Every decision-state flop is part of the compared vector, a field that is not reset only while its valid bit is set.
+     - ``make formal-lockstep_sched-prove`` and ``make formal-lockstep_arb-prove`` (the arbiter proof fails with the read credit count left out of the vector); ``dv/bank`` upset_copy_rd_inflight
+   * - L5
+     - One select line of the 64:1 table read sticks, so index 5 reads entry 7, whose check bit is good, and the copy takes the same entry, so a port silently loses its grants.
+     - minor
+     - The check bit covers the entry's data and its entry number, and each copy checks the entry it reads against its own index. A fault that changes two select lines at once is not covered.
+     - ``dv/route/slot_sched`` forced_select_line, corrupt_entry; ``dv/top`` the select line test of test_safety
    * - W1
      - A non-allocating write to a line whose write-back entry has not yet queued the sector reaches DRAM first, and the older write-back then overwrites it.
      - serious
