@@ -32,24 +32,49 @@ set_input_delay -max [expr {$clk_period * 0.40}] {*}$io_clock [all_inputs -no_cl
 set_input_delay -max [expr {$clk_period * 0.25}] {*}$io_clock \
   [get_ports -quiet -filter "direction == input" {dram_rvalid dram_rdata* dram_rerr*}]
 
-# mode and grant inputs of a unit laid out alone come straight from flops:
-# the mode registers in glg_regs, the slot scheduler's grant and ownership
-# registers, and the crossbar's grant pipe. The response of a port's read or
-# write half comes from the output flops of the response crossbar.
-set flop_ports [get_ports -quiet -filter "direction == input" \
-  {part_cfg* part_prev* slots* port_cfg* frame_parity dram_enable* dram_timing* \
-  scrub_interval* ecc_single_mask grant* owns_any* part_grant* part_owns* local_grant* \
-  rsp rsp_valid}]
-if { [llength $flop_ports] > 0 } {
-  set_input_delay -max [expr {$clk_period * 0.10}] {*}$io_clock $flop_ports
+# A port of a unit laid out alone that meets a flop of the surrounding design
+# with no logic between gets the flop budget: an input delay of 10% of the
+# period, or as output delay only the setup of that flop. 60 ps is above the
+# worst setup of DFFHQNx1 at the slow corner (56 ps). An entry for * covers
+# every unit that has the port. An entry that names its units must match a
+# port in each of them, and make budget-check checks every entry against the
+# netlist of the parent.
+set flop_input_delay [expr {$clk_period * 0.10}]
+set flop_output_delay 60
+proc flop_budget { units direction patterns } {
+  upvar 1 io_clock io_clock flop_input_delay flop_input_delay flop_output_delay flop_output_delay
+  if { $units ne "*" && [current_design] ni $units } {
+    return
+  }
+  set ports {}
+  foreach pattern $patterns {
+    set matched [get_ports -quiet -filter "direction == $direction" $pattern]
+    if { $units ne "*" && [llength $matched] == 0 } {
+      error "flop budget: [current_design] has no $direction port $pattern"
+    }
+    lappend ports {*}$matched
+  }
+  if { [llength $ports] == 0 } {
+    return
+  }
+  if { $direction eq "input" } {
+    set_input_delay -max $flop_input_delay {*}$io_clock $ports
+  } else {
+    set_output_delay -max $flop_output_delay {*}$io_clock $ports
+  }
 }
 
-# glg_mss registers the hand-over ways on their way to the ports, so a port
-# laid out alone sees them from a flop too. The quadrant arbiter gets them
-# through the cache's split decode and keeps the 40% input delay.
-if { [llength [get_ports -quiet arready]] > 0 } {
-  set_input_delay -max [expr {$clk_period * 0.10}] {*}$io_clock [get_ports -quiet handover_ways*]
-}
+# mode and grant inputs: the mode registers in glg_regs, the slot scheduler's
+# grant and ownership registers, and the crossbar's grant pipe. The response
+# of a port's read or write half comes from the output flops of the response
+# crossbar.
+flop_budget * input {part_cfg* part_prev* slots* port_cfg* frame_parity dram_enable* dram_timing*
+  scrub_interval* ecc_single_mask grant* owns_any* part_grant* part_owns* local_grant* rsp rsp_valid}
+
+# glg_mss registers the hand-over ways on their way to the ports. The quadrant
+# arbiter gets them through the cache's split decode and keeps the 40% input
+# delay.
+flop_budget {glg_axi_port_flat glg_port_rsv_flat} input {handover_ways*}
 
 # reset leaves a synchronizer in this clock domain early in the cycle
 set_input_delay -max [expr {$clk_period * 0.20}] {*}$io_clock [get_ports -quiet rst_n]
@@ -62,6 +87,50 @@ set_output_delay -max [expr {$clk_period * 0.40}] {*}$io_clock [all_outputs]
 set_output_delay -max [expr {$clk_period * 0.25}] {*}$io_clock \
   [get_ports -quiet -filter "direction == output" \
   {dram_row* dram_col* dram_wvalid dram_wdata* dram_wmask* dram_wpoison*}]
+
+# Sub-units laid out alone, by the flops that face their ports in the parent.
+# No output of these units qualifies, since each one feeds logic in its
+# parent. glg_xbar_req_part has no entry, because its stream heads come from
+# the read muxes of the input buffers and its lanes feed the lane queues.
+
+# glg_mshr: the read and compare stage registers of glg_tag, the write stage
+# registers of glg_cache and the fill return registers of glg_cache_dram
+flop_budget glg_mshr input {r_line c_valid c_walk c_line c_sector}
+flop_budget glg_mshr input {open join_entry fetch cmd_idx cmd_line cmd_sector open_way open_way_idx target}
+flop_budget glg_mshr input {fill_entry fill_sector}
+
+# glg_regs_part: the frame-start input flop of glg_mss and the busy flag of
+# the partition's hand-over walk. The access ports are decoded from the apb
+# inputs and keep the 40% delay.
+flop_budget glg_regs_part input {frame_start handover_busy}
+
+# glg_be_arb_quad: the output registers of its bank quadrant, the init flag of
+# glg_bank, the slot scheduler's grant delay line and the lane registers of
+# the crossbar's partition stage
+flop_budget glg_be_arb_quad input {rd rd_valid ack ack_valid rmw_wr_ready scrub_row scrub_valid init_done}
+flop_budget glg_be_arb_quad input {owned lane_valid lane_req}
+
+# glg_xbar_rsv: the release registers of each port's reserved booking, and
+# the reserved read valid of each bank quadrant. Some bits of ret_rsp are
+# formed in the quadrant, so it keeps the 40% input delay.
+flop_budget glg_xbar_rsv input {rd_valid rd_part rd_quad rd_req wr_valid wr_part wr_quad wr_req ret_valid}
+
+# the read response network: the head register of each quadrant's response
+# queue. Its valid is formed from the queue state and keeps the 40% delay.
+flop_budget glg_xbar_rsp_flat input {src_data src_port}
+
+# glg_dram_queue: the scheduler's input request, timing and release
+# registers, and the open row state of glg_dram_bank. One layout stands for
+# both queues, and release_idx is left out because the write queue gets it
+# from logic in glg_dram_write_data.
+flop_budget glg_dram_queue input {age_cap alloc_dsec alloc_tag cam_dsec open open_row release_en}
+
+# port halves: the class and frame parity registers of glg_regs, the output
+# registers of the address decode (glg_cube_map), and for the read half the
+# write half's event acknowledgement
+flop_budget glg_port_wr input {accel aw_epoch map_out}
+flop_budget glg_port_rd input {accel ar_epoch map_out evt_block}
+flop_budget glg_port_rsv_flat input {map_rd_out map_rd_out_valid map_wr_out map_wr_out_valid}
 
 # hold: the fastest source is a flop beside the port, and the fastest sink
 # has no logic in front of its flop
