@@ -322,6 +322,46 @@ pnr-%:
 	$(FLOW) GLG_BUILD=reduced $(call UNIT_ARGS,$*) WORK_HOME=$(SYN_WORK)/pnr run \
 	  RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=signoff
 
+# budget-check: every port that the constraints give the flop budget, checked
+# in a generic Yosys netlist of the reduced parent with the sub-unit kept, where
+# an input must come from a flop Q and an output feed only flop D pins. The
+# parent is the nearest one in which that flop is visible.
+BUDGET_WORK = $(abspath $(BUILD))/budget
+BUDGET_UNITS ?= mshr xbar_req_part regs_part be_arb_quad xbar_rsv xbar_rsp dram_queue port_rsv port_wr port_rd
+budget_parent_mshr = glg_cache_flat
+budget_instances_mshr = u_cache.u_mshr
+budget_parent_xbar_req_part = glg_mss
+budget_instances_xbar_req_part = u_xbar.u_req.g_part[0].u_part u_xbar.u_req.g_part[1].u_part
+budget_parent_regs_part = glg_mss
+budget_instances_regs_part = u_regs.g_part[0].u_part u_regs.g_part[1].u_part
+budget_parent_be_arb_quad = glg_mss
+budget_instances_be_arb_quad = $(foreach part,0 1,$(foreach quad,0 1 2 3,g_part[$(part)].u_partition.u_be_arb.g_quad[$(quad)].u_quad))
+budget_parent_xbar_rsv = glg_mss
+budget_instances_xbar_rsv = u_xbar.u_rsv
+# only the read network is laid out
+budget_parent_xbar_rsp = glg_mss
+budget_instances_xbar_rsp = u_xbar.u_rrsp
+budget_parent_dram_queue = glg_dram_sched_flat
+budget_instances_dram_queue = u_dram_sched.u_read_queue u_dram_sched.u_write_queue
+budget_parent_port_rsv = glg_mss
+budget_instances_port_rsv = $(foreach port,0 1 2 3,g_port[$(port)].u_port.u_rsv)
+budget_parent_port_wr = glg_mss
+budget_instances_port_wr = $(foreach port,0 1 2 3,g_port[$(port)].u_port.u_be.u_wr)
+budget_parent_port_rd = glg_mss
+budget_instances_port_rd = $(foreach port,0 1 2 3,g_port[$(port)].u_port.u_be.u_rd)
+budget_wrapper = $(if $(wildcard rtl/syn/glg_$(1)_flat.sv),glg_$(1)_flat)
+
+.PHONY: budget-check
+budget-check: $(addprefix budget-check-,$(BUDGET_UNITS))
+
+budget-check-%:
+	@mkdir -p $(BUDGET_WORK)
+	BUDGET_TOP=$(budget_parent_$*) BUDGET_UNIT=glg_$* BUDGET_WRAPPER=$(call budget_wrapper,$*) \
+	  BUDGET_FILES="$(wildcard rtl/syn/$(budget_parent_$*).sv rtl/syn/glg_$*_flat.sv)" BUDGET_JSON=$(BUDGET_WORK)/$*.json \
+	  yosys -q -l $(BUDGET_WORK)/$*.log -c syn/budget_check.tcl
+	python3 syn/budget_check.py --json $(BUDGET_WORK)/$*.json --sdc syn/constraints.sdc --top $(budget_parent_$*) \
+	  --unit glg_$* --wrapper "$(call budget_wrapper,$*)" $(foreach instance,$(budget_instances_$*),--instance '$(instance)')
+
 clean:
 	rm -rf $(BUILD)
 
