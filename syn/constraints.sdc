@@ -130,7 +130,11 @@ flop_budget glg_dram_queue input {age_cap alloc_dsec alloc_tag cam_dsec open ope
 # write half's event acknowledgement
 flop_budget glg_port_wr input {accel aw_epoch map_out}
 flop_budget glg_port_rd input {accel ar_epoch map_out evt_block}
+
+# glg_port_rsv: the output registers of both address decodes, and the port
+# registers of the reserved return pipes in glg_xbar_rsv
 flop_budget glg_port_rsv_flat input {map_rd_out map_rd_out_valid map_wr_out map_wr_out_valid}
+flop_budget glg_port_rsv_flat input {rsv_rsp rsv_rsp_valid}
 
 # hold: the fastest source is a flop beside the port, and the fastest sink
 # has no logic in front of its flop
