@@ -16,8 +16,9 @@ sys.path.insert(0, os.path.join(HERE, "..", "common"))
 from apb import ApbMaster  # noqa: E402
 from glg_model import FULL, REDUCED, GlgModel, burst_beats, merge_bresp  # noqa: E402
 from glg_model.addrmap import DECERR, OKAY, SLVERR  # noqa: E402
-from glg_model.cache import ATOMIC, KEEP, UNCACHED, WRITE, FrameSettings, ModeTimeline, PartitionCache  # noqa: E402
+from glg_model.cache import ATOMIC, KEEP, READ, UNCACHED, FrameSettings, ModeTimeline, PartitionCache  # noqa: E402
 from glg_model.dram import dram_sector  # noqa: E402
+from glg_model.params import LINE_SECTORS  # noqa: E402
 
 CLOCK_NS = 10
 RESP_NAMES = {OKAY: "OKAY", 1: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
@@ -345,50 +346,66 @@ class DramMonitor:
                     self.log.append((self.env.cycle, c, "WR" if is_write else "RD", dsec))
 
 
-class SharedWrites:
-    """Predicted DRAM writes that may be shared with a non-allocating miss entry.
+class MissEntries:
+    """Non-allocating miss entries of one partition, opened and joined by the lookups as they leave
+    the compare stage, and freed when the MSHR retires them.
 
-    A non-allocating atomic that misses takes a miss entry, which writes each sector it changes
-    once. A later non-allocating atomic to the line, or a non-allocating write to a sector that the
-    entry fetches, joins the entry while it is in flight and adds no write of its own. The lookup
-    order does not show whether the entry was still in flight, so such a write is optional. An
-    allocating lookup of the line waits for the entry to finish, which ends the group.
+    A non-allocating atomic that misses opens an entry, which fetches its sector and writes each
+    sector it changed to DRAM once, when it retires. Until then a later non-allocating atomic to
+    the line joins it, and so does a non-allocating read or write to a sector that the entry
+    fetches. Such a join adds no DRAM access of its own. A lookup that meets the entry while the
+    MSHR applies it waits for the retire, so the entry takes joins for exactly as long as the MSHR
+    has not retired it. An allocating lookup of the line waits for the retire too.
     """
 
     def __init__(self):
-        self.entries = {}
-        self.optional = Counter()
+        self.fetched = {}
+        self.opening = deque()
+        self.lines = {}
 
-    def note(self, result):
-        line = (result.part, result.dsec >> 2)
+    def lookup(self, result):
+        """Drops the DRAM fetch and write of a lookup that joins an entry holding its sector, and
+        returns whether it did. None means an allocating lookup passed a live entry of its line."""
+        line = result.dsec // LINE_SECTORS
+        fetched = self.fetched.get(line)
+        if fetched is None:
+            if result.outcome == UNCACHED and result.kind == ATOMIC:
+                self.fetched[line] = {result.dsec}
+                self.opening.append(line)
+            return False
         if result.outcome != UNCACHED:
-            self.entries.pop(line, None)
-            return
-        fetched = self.entries.get(line)
-        key = (result.part, result.dsec)
+            return None
+        if result.dsec in fetched:
+            result.fetch = False
+            result.dram_write = False
+            return True
         if result.kind == ATOMIC:
-            if fetched is None:
-                self.entries[line] = {result.dsec}
-            elif result.dsec in fetched:
-                self.optional[key] += 1
-            else:
-                fetched.add(result.dsec)
-        elif result.kind == WRITE and fetched is not None and result.dsec in fetched:
-            self.optional[key] += 1
+            fetched.add(result.dsec)
+        return False
+
+    def opened(self, index, line):
+        """The MSHR opens entry index without a way; returns False unless the model opened one for the line."""
+        if not self.opening or self.opening[0] != line:
+            return False
+        self.opening.popleft()
+        self.lines[index] = line
+        return True
+
+    def retire(self, index):
+        line = self.lines.pop(index, None)
+        if line is not None:
+            del self.fetched[line]
 
 
-def sector_count_errors(predicted_reads, seen_reads, predicted_writes, seen_writes, shared=None):
+def sector_count_errors(predicted_reads, seen_reads, predicted_writes, seen_writes):
     """DRAM reads and writes per (channel, sector) against a prediction. Writes are never merged, so
-    their count must be exact, apart from the optional writes of shared (see SharedWrites). A queued
-    full write answers a later read of its sector without a DRAM access, so a sector that was written
-    may show fewer reads than predicted, never more."""
+    their count must be exact. A queued full write answers a later read of its sector without a DRAM
+    access, so a sector that was written may show fewer reads than predicted, never more."""
     errors = []
-    optional = shared.optional if shared is not None else Counter()
     for key in sorted(set(predicted_writes) | set(seen_writes)):
         want, got = predicted_writes[key], seen_writes[key]
-        if got > want or got < want - optional[key]:
-            fewest = "" if not optional[key] else " to %d" % (want - optional[key])
-            errors.append("channel %d sector 0x%x written %d times, predicted %d%s" % (key + (got, want, fewest)))
+        if got != want:
+            errors.append("channel %d sector 0x%x written %d times, predicted %d" % (key + (got, want)))
     for key in sorted(set(predicted_reads) | set(seen_reads)):
         want, got = predicted_reads[key], seen_reads[key]
         if got > want or (got < want and not predicted_writes[key]):
@@ -405,7 +422,9 @@ class LookupMonitor:
     pipeline, and each is matched with its exit from the compare stage, where it acts. The class
     ways a lookup allocates in are read from the walk unit and must be exactly those the model's
     mode timeline gives for that cycle. HANDOVER_BUSY is checked against the timeline in every
-    cycle, and only the end of each hand-over is taken from the design.
+    cycle, and only the end of each hand-over is taken from the design. Likewise the retire of each
+    non-allocating miss entry is taken from the MSHR (see MissEntries), and every entry it opens
+    without a way must be one that the model opened.
     """
 
     QUIET = 300
@@ -424,6 +443,8 @@ class LookupMonitor:
         self.compared = 0
         self.dropped = 0
         self.joined = 0
+        # writes that lookups joined to a non-allocating miss entry did not make, since the start
+        self.absorbed = Counter()
         # (cycle, partition, sector, outcome) of every lookup as it leaves the compare stage
         self.trace = []
         self.reset_state()
@@ -432,7 +453,9 @@ class LookupMonitor:
         mss = env.dut.u_mss
         self.lanes = [mss.xb_dram_lane[k] for k in range(b.parts)]
         caches = [mss.g_part[k].u_partition.u_cache for k in range(b.parts)]
+        self.cache_units = caches
         self.tags = [cache.u_tag for cache in caches]
+        self.mshrs = [cache.u_mshr for cache in caches]
         self.walk_units = [cache.u_walk for cache in caches]
         self.handover = [cache.handover_busy for cache in caches]
         self.done = [cache.handover_done for cache in caches]
@@ -460,7 +483,7 @@ class LookupMonitor:
         self.entered = [deque() for _ in range(parts)]
         self.reads.clear()
         self.writes.clear()
-        self.shared = SharedWrites()
+        self.entries = [MissEntries() for _ in range(parts)]
         if self.env.dram_monitor is not None:
             self.seen_reads = Counter(self.env.dram_monitor.reads)
             self.seen_writes = Counter(self.env.dram_monitor.writes)
@@ -496,7 +519,14 @@ class LookupMonitor:
         result = cache.lookup(dsec, req["kind"], bool(req["alloc"]), accel, expected)
         self.lookups += 1
         self.trace.append((cycle, part, dsec, result.outcome))
-        self.shared.note(result)
+        joined = self.entries[part].lookup(result)
+        if joined is None:
+            self.error("partition %d lookup of sector 0x%x (%s) passed the non-allocating miss entry of its line"
+                       % (part, dsec, result.outcome))
+        elif joined:
+            self.joined += 1
+            if result.kind != READ:
+                self.absorbed[(part, dsec)] += 1
         if result.fetch:
             self.reads[(part, dsec)] += 1
         if result.dram_write:
@@ -559,6 +589,18 @@ class LookupMonitor:
                 lane = self.lanes[part]
                 if int(lane.valid.value) and int(lane.ready.value):
                     self.arrivals[part].append(self.unpack(int(lane.req.value)))
+                self.follow_entries(part)
+
+    def follow_entries(self, part):
+        unit, mshr = self.cache_units[part], self.mshrs[part]
+        entries = self.entries[part]
+        if int(unit.w_open.value) and not int(unit.w_open_way.value):
+            index, line = int(unit.w_entry.value), int(unit.w_line.value)
+            if not entries.opened(index, line):
+                self.error("partition %d: the MSHR opens entry %d for line 0x%x without a way, the model opens %s"
+                           % (part, index, line, [hex(x) for x in entries.opening] or "none"))
+        if int(mshr.s2_fire.value) and int(mshr.s2_last.value):
+            entries.retire(int(mshr.s2_entry.value))
 
     async def check(self):
         """Wait until the DRAM pins are quiet, then compare the commands since the last check with the
@@ -581,9 +623,7 @@ class LookupMonitor:
         if any(self.arrivals) or any(self.entered):
             errors.append("requests or walk steps still in the tag pipeline at a quiet point: %s, %s"
                           % ([len(q) for q in self.arrivals], [len(q) for q in self.entered]))
-        errors += sector_count_errors(self.reads, reads, self.writes, writes, self.shared)
-        self.joined += sum(1 for key in self.shared.optional if writes[key] < self.writes[key])
-        self.shared.optional.clear()
+        errors += sector_count_errors(self.reads, reads, self.writes, writes)
         self.compared += len(set(self.writes) | set(writes)) + len(set(self.reads) | set(reads))
         self.reads.clear()
         self.writes.clear()
@@ -608,8 +648,8 @@ class LookupMonitor:
         share = 100.0 * self.compared / total if total else 0.0
         walks = self.walks + sum(len(timeline.begun) for timeline in self.timelines)
         log.info("lookup monitor: %d lookups checked against the model's class ways, %d walk steps, %d walks "
-                 "begun, compared %d of %d DRAM-space sector counts (%.1f%%), %d of them with writes joined "
-                 "to a non-allocating miss entry",
+                 "begun, compared %d of %d DRAM-space sector counts (%.1f%%), writes exact, %d lookups joined "
+                 "a non-allocating miss entry holding their sector",
                  self.lookups, self.steps, walks, self.compared, total, share, self.joined)
         return share
 

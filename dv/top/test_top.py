@@ -1,7 +1,9 @@
+from collections import Counter
+
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from glg_env import GlgEnv, SharedWrites, TestFailure, sector_count_errors
+from glg_env import GlgEnv, TestFailure, sector_count_errors
 from glg_model import FIXED, INCR, WRAP, amo_compute
 from glg_model.addrmap import DECERR, OKAY, SLVERR
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SCRATCH_BASE, SCRATCH_WINDOW, SRAM_CUBE_BASE
@@ -475,10 +477,12 @@ def check_dram_traffic(env):
     errors = []
     if seen.unknown_rows:
         errors.append("%d column commands to a bank with no row open" % seen.unknown_rows)
-    shared = SharedWrites()
-    for lookup in model.lookups:
-        shared.note(lookup)
-    errors += sector_count_errors(model.dram_fetches, seen.reads, model.dram_writes, seen.writes, shared)
+    # the model takes every non-allocating atomic as a miss entry of its own, and only the lookup
+    # monitor knows which of them joined an entry still in flight
+    writes = Counter(model.dram_writes)
+    if env.lookup_monitor is not None:
+        writes.subtract(env.lookup_monitor.absorbed)
+    errors += sector_count_errors(model.dram_fetches, seen.reads, writes, seen.writes)
     if errors:
         for cycle, chan, cmd, dsec in seen.log:
             env.dut._log.info("dram cycle %d channel %d %s sector 0x%x", cycle, chan, cmd, dsec)
