@@ -4,8 +4,11 @@ from dataclasses import replace
 import cocotb
 from cocotb.triggers import RisingEdge
 
+from compress_stim import pack, random_values
 from glg_env import ReadTxn, TestFailure, WriteTxn
-from glg_model import FIXED, INCR, WRAP, CubeLayout, PartitionMode, amo_compute, amo_malformed, burst_beats
+from glg_model import FIXED, INCR, WRAP, CubeLayout, PartitionMode, amo_compute, amo_malformed, burst_beats, merge_bresp
+from glg_model.bfp import decode as bfp_decode
+from glg_model.bfp import encode as bfp_encode
 from glg_model.addrmap import DECERR, OKAY, SLVERR
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SCRATCH_BASE, SCRATCH_WINDOW, SRAM_CUBE_BASE, WAYS
 from mode_steps import (ARM, ARM_PORT, BASE_ROW, CLASS, CUBE0, CUBE1, CUBE2, CUBE3, HANDOVER_BUSY_BIT,
@@ -14,6 +17,8 @@ from test_top import dram_addr, serializations_exist, started
 
 DRAM_BASE_LO, DRAM_BASE_HI = 0x018, 0x01C
 SECTOR = 32
+HALF = 16
+HALF_BYTES = (1 << HALF) - 1
 CACHE_ATTRS = (0b0000, 0b0011, 0b0100, 0b1000, 0b1111)
 
 # atomic words: bytes 8 to 15 of every atomic sector, never touched by plain writes
@@ -77,10 +82,16 @@ class Scoreboard:
     is certainly ahead of a read when its B handshake came before the read was issued, and one
     write is ordered before another by its stream's issue order or by its B handshake coming
     before the other was issued.
+
+    DRAM sectors that hold compressed blocks are kept as the DRAM holds them, and every write to
+    them covers each half whole or not at all. A half is then one of the candidate halves, never a
+    mix, so a compressed read must return the model's decode of one candidate, and a raw read the
+    bytes of one.
     """
 
-    def __init__(self, env):
+    def __init__(self, env, is_block=lambda key: False):
         self.env = env
+        self.is_block = is_block
         self.sectors = {}
         self.seq = [0] * env.build.ports
         self.lowest_split = [WAYS] * env.build.parts
@@ -88,6 +99,12 @@ class Scoreboard:
         self.bytes_raced = 0
         self.words_checked = 0
         self.amo_reads_checked = 0
+        self.blocks_checked = 0
+        self.blocks_raced = 0
+        self.raw_halves_checked = 0
+
+    def amo(self, key):
+        return amo_sector(key) and not self.is_block(key)
 
     def record(self, key):
         rec = self.sectors.get(key)
@@ -104,25 +121,57 @@ class Scoreboard:
         raw = data.to_bytes(SECTOR, "little")
         self.record(key).writes.append(WriteRecord(port, self.seq[port], self.env.cycle, raw, mask, txn))
 
-    def candidates(self, rec, j, issue, done):
-        writes = [w for w in rec.writes if w.mask >> j & 1 and w.issue <= done]
+    def latest(self, writes, issue):
+        """The writes a read issued in cycle issue may find last, and whether one is certainly ahead."""
         ahead = [w for w in writes if w.txn.b_cycle is not None and w.txn.b_cycle < issue]
         last_issue = max((w.issue for w in ahead), default=-1)
         last_seq = {}
         for w in ahead:
             last_seq[w.port] = max(last_seq.get(w.port, 0), w.seq)
-        values = set()
-        for w in writes:
-            if w.seq < last_seq.get(w.port, 0):
-                continue
-            if w.txn.b_cycle is not None and w.txn.b_cycle < last_issue:
-                continue
-            values.add(w.data[j])
+        latest = [w for w in writes if w.seq >= last_seq.get(w.port, 0)
+                  and not (w.txn.b_cycle is not None and w.txn.b_cycle < last_issue)]
+        return latest, bool(ahead)
+
+    def candidates(self, rec, j, issue, done):
+        writes = [w for w in rec.writes if w.mask >> j & 1 and w.issue <= done]
+        latest, ahead = self.latest(writes, issue)
+        values = {w.data[j] for w in latest}
         if not ahead:
             if not rec.known >> j & 1:
                 return None
             values.add(rec.value[j])
         return values
+
+    def half_candidates(self, rec, half, issue, done):
+        """Whole-half values a read may find, or None when a write covers part of the half or the
+        half is not known."""
+        mask = HALF_BYTES << (HALF * half)
+        writes = [w for w in rec.writes if w.mask & mask and w.issue <= done]
+        if any(w.mask & mask != mask for w in writes):
+            return None
+        latest, ahead = self.latest(writes, issue)
+        values = {bytes(w.data[HALF * half:HALF * (half + 1)]) for w in latest}
+        if not ahead:
+            if rec.known & mask != mask:
+                return None
+            values.add(bytes(rec.value[HALF * half:HALF * (half + 1)]))
+        return values
+
+    def check_block(self, key, half, elem8, lanes, data, issue, done):
+        """A compressed read beat against the decode of each candidate half; returns the mismatches."""
+        values = self.half_candidates(self.record(key), half, issue, done)
+        if values is None:
+            return []
+        raw = data.to_bytes(SECTOR, "little")
+        shown = strb_set(lanes)
+        blocks = {bfp_decode(value, elem8) for value in values}
+        self.blocks_checked += 1
+        self.blocks_raced += len(values) > 1
+        if any(all(raw[j] == block[j] for j in shown) for block in blocks):
+            return []
+        return ["half %d lanes 0x%08x hold 0x%s, the decode of no candidate block (%s)"
+                % (half, lanes, bytes(raw[j] for j in shown).hex(),
+                   ", ".join(bytes(block[j] for j in shown).hex() for block in sorted(blocks)))]
 
     def check_beat(self, key, lanes, data, issue, done):
         """Returns (mismatches, checked byte mask)."""
@@ -135,8 +184,23 @@ class Scoreboard:
             rec.amo_reads.append((raw, lanes))
         wrong = []
         checked = 0
+        if self.is_block(key):
+            for half in range(2):
+                mask = lanes & HALF_BYTES << (HALF * half)
+                values = self.half_candidates(rec, half, issue, done) if mask else None
+                if values is None:
+                    continue
+                shown = strb_set(mask)
+                lanes &= ~mask
+                checked |= mask
+                self.raw_halves_checked += 1
+                self.bytes_checked += len(shown)
+                self.bytes_raced += len(shown) * (len(values) > 1)
+                if not any(all(raw[j] == value[j - HALF * half] for j in shown) for value in values):
+                    wrong.append("half %d is %s, no candidate (%s)" % (half, bytes(raw[j] for j in shown).hex(),
+                                 ", ".join(sorted(bytes(v[j - HALF * half] for j in shown).hex() for v in values))))
         for j in strb_set(lanes):
-            if amo_sector(key) and AMO_BYTES >> j & 1:
+            if self.amo(key) and AMO_BYTES >> j & 1:
                 if amo_busy or not rec.known >> j & 1:
                     continue
                 values = {rec.value[j]}
@@ -155,19 +219,21 @@ class Scoreboard:
 class Traffic:
     """Constrained-random best-effort traffic of every port on a small set of hot sectors."""
 
-    def __init__(self, env, rng):
+    def __init__(self, env, rng, compress=None, raw=False):
         self.env = env
         self.rng = rng
+        self.raw = raw
         # every port draws its own stream, so a port's traffic does not depend on when the others issue
         self.port_rngs = [env.stream_rng("traffic", port) for port in range(env.build.ports)]
         b = env.build
         self.build = b
         self.modes = [PartitionMode() for _ in range(b.parts)]
         self.other_modes = None
-        self.board = Scoreboard(env)
         self.focus_rows = self.focus_lines = None
         self.limit = 6
         self.issued = 0
+        self.blocks_written = 0
+        self.pairs_written = 0
 
         # hot rows: one row of every way in one of two sets, so splits move some of them
         hot_sets = rng.sample(range(b.sets), 2)
@@ -177,13 +243,20 @@ class Traffic:
         line_sets = rng.sample(range(b.sets), 3)
         self.hot_lines = [b.sets * (16 + j) + s for j in range(10) for s in line_sets]
 
+        # compress maps a partition to the element size of its compressed cube
+        compress = compress or {}
         self.cubes = []
+        self.block_regions = []
         for part in range(b.parts):
-            cube = CubeLayout(bins=128, chirps=64, chans=3, elem=4, r0=0, rn=16, c0=2, cn=4, v0=0, vn=3,
-                              base_row=8 + 24 * part, dram_base=0x40000 + 0x20000 * part,
-                              tile_r_log2=3, tile_c_log2=2, tile_v_log2=1)
+            cube = CubeLayout(bins=128, chirps=64, chans=3, elem=compress.get(part, 4), r0=0, rn=16, c0=2, cn=4,
+                              v0=0, vn=3, base_row=8 + 24 * part, dram_base=0x40000 + 0x20000 * part,
+                              tile_r_log2=3, tile_c_log2=2, tile_v_log2=1, compress=part in compress)
             self.cubes.append(cube)
             self.modes[part] = replace(self.modes[part], cube=cube)
+            if cube.compress:
+                tiles = cube.tile_offset(cube.range_sectors - 1, cube.chirps - 1, cube.chans - 1)[0] + 1
+                self.block_regions.append((cube.dram_base, cube.dram_base + 1024 * tiles))
+        self.board = Scoreboard(env, self.is_block)
         self.cube_coords = [[(rng.randrange(16), rng.randrange(2, 6), rng.randrange(3)) for _ in range(10)]
                             for _ in range(b.parts)]
         self.dram_coords = [[(rng.randrange(16), rng.randrange(64), rng.randrange(3)) for _ in range(8)]
@@ -195,7 +268,7 @@ class Traffic:
             scratch = [SCRATCH_BASE + part * SCRATCH_WINDOW + 32 * n for row, n in rows
                        if amo_sector(("sram", part, row, (n ^ row) & 3))]
             dram = [dram_addr(b, part, line, s) for line in self.hot_lines[:6] for s in range(4)
-                    if amo_sector(("dram", part, 4 * line + s))]
+                    if self.board.amo(("dram", part, 4 * line + s))]
             self.amo_hot += scratch[:2] + dram[:2]
         self.bad = [
             1 << b.dram_linear_log2,
@@ -208,6 +281,12 @@ class Traffic:
             0xFF_FFFF_FFE0,
         ]
 
+    def is_block(self, key):
+        if key[0] != "dram" or not self.block_regions:
+            return False
+        addr = self.canonical(key)
+        return any(low <= addr < high for low, high in self.block_regions)
+
     # decode
     def decode(self, port, addr):
         target = self.env.model.amap.decode(addr, self.modes)
@@ -215,6 +294,10 @@ class Traffic:
             if self.env.model.amap.decode(addr, modes) != target:
                 return None
         return target
+
+    def compressed(self, addr):
+        target = self.decode(0, addr)
+        return target is not None and target.comp
 
     def stable(self, port, addr, length, size, burst):
         """Targets of every beat, or None when a beat decodes differently in the coming modes."""
@@ -250,6 +333,10 @@ class Traffic:
             base = SRAM_CUBE_BASE if window == "sram_cube" else DRAM_CUBE_BASE
             return base + (4 * part + order) * CUBE_WINDOW + cube.encode(order, r, c, v)
         if window == "dram":
+            compressed = [k for k, cube in enumerate(self.cubes) if cube.compress]
+            if self.raw and compressed and rng.random() < 0.3:
+                k = rng.choice(compressed)
+                return self.cubes[k].dram_linear(*rng.choice(self.dram_coords[k]))
             line = rng.choice(self.focus_lines if rng.random() < 0.7 else self.hot_lines)
             return dram_addr(b, part, line, rng.randrange(4))
         return rng.choice(self.bad)
@@ -273,6 +360,17 @@ class Traffic:
             if rng.random() < 0.5:
                 addr -= addr % nbytes
         return addr, length, size, burst
+
+    def half_strobe(self, rng, lanes):
+        """Strobes of whole halves within the lanes, so that a half holding a compressed block is
+        replaced whole."""
+        wanted = rng.choice((3, 3, 1, 2, 0))
+        strb = 0
+        for half in range(2):
+            mask = HALF_BYTES << (HALF * half)
+            if wanted >> half & 1 and lanes & mask == mask:
+                strb |= mask
+        return strb
 
     def strobe(self, rng, lanes):
         pick = rng.random()
@@ -344,8 +442,13 @@ class Traffic:
             if not target.ok:
                 txn.checked.append(0)
                 continue
-            wrong, checked = self.board.check_beat(target.key, beat.lanes, data, txn.issue_cycle, txn.done_cycle)
-            txn.checked.append(checked)
+            if target.comp:
+                wrong = self.board.check_block(target.key, target.half, target.elem8, beat.lanes, data,
+                                               txn.issue_cycle, txn.done_cycle)
+                txn.checked.append(0)
+            else:
+                wrong, checked = self.board.check_beat(target.key, beat.lanes, data, txn.issue_cycle, txn.done_cycle)
+                txn.checked.append(checked)
             if wrong:
                 env.errors.append("%s, cycles %d to %d, %s: %s" % (where, txn.issue_cycle, txn.done_cycle,
                                                                   target.key, "; ".join(wrong[:4])))
@@ -366,6 +469,10 @@ class Traffic:
                 length = 0
             if kind == "malformed":
                 return self.malformed(rng, port, addr, cache, txid)
+            if kind == "write" and self.compressed(addr):
+                if self.block_write(rng, port, addr, cache, txid):
+                    return True
+                continue
             targets = self.stable(port, addr, length, size, burst)
             if targets is None:
                 continue
@@ -386,7 +493,9 @@ class Traffic:
         beats_data, strbs, resp = [], [], OKAY
         for beat, target in targets:
             strb = self.strobe(rng, beat.lanes)
-            if target.ok and amo_sector(target.key):
+            if target.ok and self.board.is_block(target.key):
+                strb = self.half_strobe(rng, beat.lanes)
+            elif target.ok and self.board.amo(target.key):
                 strb &= ~AMO_BYTES
             beats_data.append(rng.getrandbits(256))
             strbs.append(strb)
@@ -397,6 +506,46 @@ class Traffic:
             if target.ok:
                 self.board.add_write(port, target.key, data, strb, txn)
 
+    def block_write(self, rng, port, addr, cache, txid):
+        """A burst into a compressed cube: full-sector beats of random blocks, with now and then a
+        narrow burst or a partial beat, which the model refuses with SLVERR."""
+        burst = rng.choices((INCR, WRAP, FIXED), (70, 15, 15))[0]
+        size = 5 if rng.random() < 0.9 else rng.randrange(5)
+        addr -= addr % (1 << size)
+        length = rng.choice((1, 3)) if burst == WRAP else rng.choice((0, 1, 1, 2, 3, 5, 7))
+        targets = self.stable(port, addr, length, size, burst)
+        if targets is None:
+            return False
+        elems = {target.elem8 for _, target in targets if target.comp}
+        elem8 = elems.pop() if elems else False
+        beats_data, strbs = [], []
+        for beat, _ in targets:
+            beats_data.append(pack(random_values(rng, 8 if elem8 else 4), 8 if elem8 else 4))
+            full = beat.lanes == (1 << SECTOR) - 1
+            strbs.append(beat.lanes if full and rng.random() < 0.92 else beat.lanes & rng.getrandbits(SECTOR))
+        groups = self.env.model.sector_groups(addr, length, size, burst, True, self.modes, strbs)
+        resp = merge_bresp([OKAY if group.sent else group.resp for group in groups])
+        txn = self.new_write(port, addr, length, size, burst, cache, txid, 0, beats_data, strbs, resp)
+        for group in groups:
+            if not group.sent:
+                continue
+            for k, target in zip(group.beats, group.targets):
+                half = bfp_encode(beats_data[k].to_bytes(SECTOR, "little"), target.elem8)
+                self.board.add_write(port, target.key, int.from_bytes(half, "little") << (8 * HALF * target.half),
+                                     HALF_BYTES << (HALF * target.half), txn)
+                self.blocks_written += 1
+            self.pairs_written += group.pair
+        return True
+
+    def block_atomic(self, rng, port, sector, cache, txid):
+        size = rng.choice((2, 3))
+        addr = sector + rng.randrange(0, SECTOR, 1 << size)
+        op = rng.randrange(1, 8)
+        image = rng.getrandbits(256)
+        resp, _ = self.env.model.atomic(port, addr, op, 0, size, image, modes=self.modes)
+        self.new_write(port, addr, 0, size, INCR, cache, txid, op, [image], [(1 << SECTOR) - 1], resp)
+        return True
+
     def atomic(self, rng, port, cache, txid):
         window = rng.choices(("scratch", "sram_cube", "dram", "dram_cube"), (30, 15, 40, 15))[0]
         if rng.random() < 0.6:
@@ -404,7 +553,9 @@ class Traffic:
         else:
             sector = self.hot_address(rng, window) & ~(SECTOR - 1)
         target = self.decode(port, sector)
-        if target is None or not target.ok or not amo_sector(target.key):
+        if target is not None and target.comp:
+            return self.block_atomic(rng, port, sector, cache, txid)
+        if target is None or not target.ok or not self.board.amo(target.key):
             return False
         size = amo_size(target.key)
         nbytes = 1 << size
@@ -499,11 +650,11 @@ class Traffic:
             rec = self.board.sectors[key]
             data = txn.beats[0][0]
             raw = data.to_bytes(SECTOR, "little")
-            if amo_sector(key):
+            if self.board.amo(key):
                 self.check_atomics(key, rec, raw)
             checked = txn.checked[0] if txn.checked else 0
             for j in range(SECTOR):
-                if checked >> j & 1 or (amo_sector(key) and AMO_BYTES >> j & 1):
+                if checked >> j & 1 or (self.board.amo(key) and AMO_BYTES >> j & 1):
                     rec.value[j] = raw[j]
                     rec.known |= 1 << j
             rec.writes = []
@@ -730,13 +881,13 @@ async def chirps(env, rng, stop):
         await env.pulse("chirp_start")
 
 
-async def setup(dut, seed):
+async def setup(dut, seed, compress=None, raw=False):
     env = await started(dut, seed, backpressure=False)
     rng = env.rng
     for port in env.ports:
         port.set_backpressure(rng.choice((0.0, 0.1, 0.3)), rng.choice((0.0, 0.2, 0.5)))
     env.monitor_lookups()
-    traffic = Traffic(env, rng)
+    traffic = Traffic(env, rng, compress, raw)
     traffic.refocus()
     control = ModeControl(env, traffic)
     # frequent scrub, so that scrub read-modify-writes meet partial writes and atomics
@@ -764,14 +915,21 @@ async def finish(env, traffic, control):
                       "racing writes, %d atomic words and %d reads racing atomics checked", traffic.issued,
                       len(board.sectors), count, board.bytes_checked, board.bytes_raced, board.words_checked,
                       board.amo_reads_checked)
+    if traffic.block_regions:
+        env.dut._log.info("%d compressed blocks written, %d of them in pairs, %d compressed read beats checked, %d "
+                          "of them racing writes, %d raw halves of compressed sectors checked whole",
+                          traffic.blocks_written, 2 * traffic.pairs_written, board.blocks_checked,
+                          board.blocks_raced, board.raw_halves_checked)
+        if not (board.blocks_checked and board.blocks_raced and traffic.pairs_written and board.raw_halves_checked):
+            raise TestFailure("the stimulus made no compressed read, racing compressed read, pair or raw half to check")
     if not (count and board.bytes_raced and board.words_checked and lookups.compared):
         raise TestFailure("the stimulus made no DRAM sector, racing read, contended atomic word or DRAM command to check")
     if share < 100.0:
         raise TestFailure("the lookup monitor compared only %.1f%% of the DRAM-space sector counts" % share)
 
 
-async def mixed_body(dut, seed, phases=8, per_phase=100):
-    env, traffic, control = await setup(dut, seed)
+async def mixed_body(dut, seed, phases=8, per_phase=100, compress=None, raw=False):
+    env, traffic, control = await setup(dut, seed, compress, raw)
     stop = [False]
     cocotb.start_soon(chirps(env, env.stream_rng("chirps"), stop))
     for _ in range(phases):
@@ -799,8 +957,8 @@ def random_settings(rng, build, control, traffic):
     return settings or {0: part_settings(rng, control, traffic, 0)}
 
 
-async def modes_body(dut, seed, changes=7, per_phase=60, deferred=False):
-    env, traffic, control = await setup(dut, seed)
+async def modes_body(dut, seed, changes=7, per_phase=60, deferred=False, compress=None, raw=False):
+    env, traffic, control = await setup(dut, seed, compress, raw)
     rng = env.rng
     stop = [False]
     cocotb.start_soon(chirps(env, env.stream_rng("chirps"), stop))
@@ -835,26 +993,30 @@ async def random_mixed_1(dut):
 
 @cocotb.test()
 async def random_mixed_2(dut):
-    """random traffic of every port over every window, with atomics and races on hot sectors (seed 2)"""
-    await mixed_body(dut, 2)
+    """random traffic of every port over every window, with atomics and races on hot sectors, the cube
+    of partition 1 compressed and read and written through DRAM linear too (seed 2)"""
+    await mixed_body(dut, 2, compress={1: 4}, raw=True)
 
 
 @cocotb.test()
 async def random_mixed_3(dut):
-    """random traffic of every port over every window, with atomics and races on hot sectors (seed 3)"""
-    await mixed_body(dut, 3)
+    """random traffic of every port over every window, with atomics and races on hot sectors, the cube
+    of partition 0 compressed with 8-byte elements (seed 3)"""
+    await mixed_body(dut, 3, compress={0: 8})
 
 
 @cocotb.test()
 async def random_modes_1(dut):
-    """random traffic across frame starts that change splits, masks, ratio enable and classes (seed 1)"""
-    await modes_body(dut, 1)
+    """random traffic across frame starts that change splits, masks, ratio enable and classes, the cube
+    of partition 0 compressed and read and written through DRAM linear too (seed 1)"""
+    await modes_body(dut, 1, compress={0: 4}, raw=True)
 
 
 @cocotb.test()
 async def random_modes_2(dut):
-    """random traffic across frame starts that change splits, masks, ratio enable and classes (seed 2)"""
-    await modes_body(dut, 2)
+    """random traffic across frame starts that change splits, masks, ratio enable and classes, both
+    cubes compressed, with 4- and 8-byte elements (seed 2)"""
+    await modes_body(dut, 2, compress={0: 4, 1: 8})
 
 
 @cocotb.test()
@@ -871,11 +1033,13 @@ async def random_deferred_split_1(dut):
 
 @cocotb.test()
 async def random_deferred_split_2(dut):
-    """frame starts during hand-overs with differing splits, then traffic in the kept split (seed 2)"""
-    await modes_body(dut, 2, deferred=True)
+    """frame starts during hand-overs with differing splits, then traffic in the kept split, the cube of
+    partition 1 compressed with 8-byte elements and read and written through DRAM linear too (seed 2)"""
+    await modes_body(dut, 2, deferred=True, compress={1: 8}, raw=True)
 
 
 @cocotb.test()
 async def random_deferred_split_3(dut):
-    """frame starts during hand-overs with differing splits, then traffic in the kept split (seed 3)"""
-    await modes_body(dut, 3, deferred=True)
+    """frame starts during hand-overs with differing splits, then traffic in the kept split, both cubes
+    compressed and read and written through DRAM linear too (seed 3)"""
+    await modes_body(dut, 3, deferred=True, compress={0: 8, 1: 4}, raw=True)
