@@ -39,13 +39,15 @@ The reserved port is predicted at two interfaces. ``rsv_timing`` follows a reser
 
 ``make -C dv/model`` runs plain checks of the model against cases worked by hand from the specification: the LRU and tree PLRU victim order for given masks, the ratio thresholds and masks, a ratio kept while the controller is disabled, the cycle in which each kind of mode change begins its walk and the class ways of the lookups around it, the ratio kept by a frame start that disables the controller two cycles before to two cycles after an interval's last lookup, a decision taken with the thresholds of its last lookup, the walks of a split or class change with each dirty sector written back once, a walk without a step started again toward later modes, a line allocated behind the walk in a way that leaves the cache, SECDED codewords and decode including the poison code, slot anchoring and table switches, time capture, byte counts, quotas and the error log.
 
-The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Every channel draws its backpressure from a generator of its own, and so does every stimulus stream that runs alongside others (each port of the random tests, the chirp and frame pulses, the accelerator ports of ``cpu_isolation`` and the best-effort load and reserved streams of ``dv/top_rsv``), each seeded from the test's seed. A seed therefore fixes every channel's backpressure cycle by cycle and every stream's sequence of requests, whatever the design's timing, and only the cycles at which a stream that waits for completions issues them follow the design. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. The scheduler never merges writes, so the number of writes to every sector must equal the prediction. The one exception is a non-allocating miss entry. A non-allocating atomic that misses takes an entry, which writes each sector it changes once, and a later non-allocating atomic to the line, or a non-allocating write to a sector that the entry fetches, joins the entry while it is in flight and adds no write. The lookup order does not show whether the entry was still in flight, so for such a sector the check accepts any count from one write per entry to one per request. An allocating lookup of the line waits for the entry and ends the group. A queued full write answers a later read of its sector without a DRAM access, so a sector that was also written may show fewer reads than predicted, never more. Each test runs in its own simulator process with assertions on.
+The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Every channel draws its backpressure from a generator of its own, and so does every stimulus stream that runs alongside others (each port of the random tests, the chirp and frame pulses, the accelerator ports of ``cpu_isolation`` and the best-effort load and reserved streams of ``dv/top_rsv``), each seeded from the test's seed. A seed therefore fixes every channel's backpressure cycle by cycle and every stream's sequence of requests, whatever the design's timing, and only the cycles at which a stream that waits for completions issues them follow the design. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. The scheduler never merges writes, so the number of writes to every sector must equal the prediction exactly. A non-allocating atomic that misses takes a miss entry, which writes each sector it changes once, when the entry retires. Until then a later non-allocating atomic to the line joins the entry, and so does a non-allocating read or write to a sector that the entry fetches, and such a join adds no DRAM access of its own. Whether a request joined depends on when the entry retired, which the lookup order does not show, so the lookup monitor also follows the MSHR. It takes from the MSHR the retire of every entry opened without a way, and each such entry that the MSHR opens must be one that the model opened for the same line. A lookup that meets an entry while the MSHR applies it waits for the retire, so in the model a request joins exactly while the entry of its line has not retired, and an allocating lookup that passes a live entry of its line is an error. Where the model takes the lookups in issue order instead (the directed DRAM-space tests), the writes that the lookup monitor saw absorbed by a join are subtracted from its prediction. A queued full write answers a later read of its sector without a DRAM access, so a sector that was also written may show fewer reads than predicted, never more. Each test runs in its own simulator process with assertions on.
 
 ``make -C dv/top`` runs the reduced-build suite and fails if any test fails. ``make -C dv/top full`` runs the smoke test on the full build. Setting ``RTL_ROOT`` builds from a copy of the tree.
 
 Tests that race writes from several ports on one address check the outcome against every serialization that keeps each port's issue order, as the ordering rules allow. A read that follows a write of the same sector on one port waits for the write's B response. Other random traffic gives each port its own addresses.
 
 The random tests (``test_random``) run every port at once on a small set of hot rows, lines and cube coordinates, so that reads race writes, partial writes and atomics meet in one row, misses merge and dirty lines are evicted. Their scoreboard does not depend on the lookup order. It keeps, per sector decoded by the model's address map, the bytes known at the last settling point and the writes since. A read byte must equal one of the writes that no write certainly ahead of the read follows, or the settled byte when no write is certainly ahead. A write is certainly ahead of a read when its B handshake came before the read was issued, and one write follows another when it is later in the same port's stream or was issued after the other's B handshake. Atomics go to bytes 8 to 15 of a third of the sectors, which plain writes never touch. Each contended word is checked against every serialization of its old values, and a read racing its atomics must return a value the word held at some point. At each settling point the traffic drains, every sector written is read back and checked, and the read values become known. A run ends by moving every way to the scratchpad, which writes back every dirty line, and then checks every known scratchpad sector through the ports and every known DRAM sector in the DRAM device. Traffic that crosses a frame start only uses addresses that decode alike in every mode it may meet, and rows that were ever cache ways are unknown until written. Scrub runs every 8 to 64 cycles, so its read-modify-writes meet those of partial writes and atomics. A run fails when it made no racing read, no contended atomic word or no DRAM sector to check.
+
+In six of the nine runs the DRAM cube of one or both partitions is compressed, with 4- or 8-byte elements. Writes to a compressed cube are INCR, WRAP and FIXED bursts of full-sector beats of random blocks, so that neighbouring beats pair, with now and then a narrow burst, a partial beat or an atomic. Their responses and their pairing come from the model's sector grouping. The scoreboard keeps a compressed sector as the DRAM holds it. A written block is recorded as its encoded half from the model's codec, and every write that reaches such a sector covers each half whole or not at all, so a half always holds exactly one candidate. The race rule above selects the candidate halves as a whole: the racing blocks that no write certainly ahead follows, and the settled half when no write is certainly ahead. A compressed read beat must equal, on its lanes, the model's decode of one of them. In four runs DRAM linear traffic also reads and writes the compressed sectors, with whole-half strobes, so a half may hold bytes that are no encoded block, and a compressed read then returns their decode. A raw read of a compressed sector, the reads of the settling points included, must return one candidate half whole. Compressed sectors hold no atomic words. A run with a compressed cube also fails when it made no compressed read, no compressed read racing a write, no pair or no raw half to check.
 
 Model analyses
 --------------
@@ -296,15 +298,15 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``random_mixed_1`` to ``random_mixed_3``
      - ordering rules under contention, cache transparency, atomics, decode errors
-     - four ports with random valid gaps and ready backpressure issue random INCR, WRAP and FIXED bursts, narrow and unaligned, with random and partial-granule strobes and random AxCACHE, over the scratchpad, the SRAM and DRAM cube windows in all three orders and DRAM linear space, with atomics of every opcode and size, malformed atomics and decode errors, in split 8 with chirp starts; every response, every read byte under the race rule, every contended atomic word, final scratchpad and DRAM contents and DRAM timing, and at every settling point the DRAM reads and writes of each sector against the tag model fed from the lookup monitor (3,850 to 4,342 sector counts a run, every one compared)
+     - four ports with random valid gaps and ready backpressure issue random INCR, WRAP and FIXED bursts, narrow and unaligned, with random and partial-granule strobes and random AxCACHE, over the scratchpad, the SRAM and DRAM cube windows in all three orders and DRAM linear space, with atomics of every opcode and size, malformed atomics and decode errors, in split 8 with chirp starts; every response, every read byte under the race rule, every contended atomic word, final scratchpad and DRAM contents and DRAM timing, and at every settling point the DRAM reads and writes of each sector against the tag model fed from the lookup monitor (3,778 to 4,144 sector counts a run, every one compared, writes exact). Run 2 compresses the cube of partition 1 (4-byte elements) and adds DRAM linear traffic to its sectors, and run 3 compresses the cube of partition 0 (8-byte elements); every compressed read beat against the decode of one candidate block and every raw half against one candidate half
      - passes
    * - ``random_modes_1`` to ``random_modes_3``
      - hand-over and ratio walks with traffic
-     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again; at every settling point the DRAM reads and writes of every sector against the lookup monitor, walk steps included (4,380 to 5,848 sector counts a run, every one compared)
+     - the traffic of ``random_mixed`` across frame starts that grow and shrink the split, change the way masks and port classes and enable or disable the ratio controller with a short interval, and half of them followed by a second frame start while the hand-over runs; the checks of ``random_mixed``, the active split after every frame start, SPLIT_DEFERRED only for a differing split, and a deferred split applied when armed again; at every settling point the DRAM reads and writes of every sector against the lookup monitor, walk steps included (4,380 to 4,560 sector counts a run, every one compared, writes exact). Run 1 compresses the cube of partition 0 with DRAM linear traffic to its sectors, and run 2 both cubes (4- and 8-byte elements), checked as in ``random_mixed``
      - passes
    * - ``random_deferred_split_1`` to ``random_deferred_split_3``
      - a frame start during a hand-over with a differing split
-     - the traffic of ``random_modes`` with every frame start followed by a second one whose split differs, then the active SPLIT against the kept split, traffic and reads of the rows between the two splits while the old split is kept, and the deferred split armed again at a third frame start; the checks of ``random_modes`` (6,994 to 8,166 sector counts a run, every one compared)
+     - the traffic of ``random_modes`` with every frame start followed by a second one whose split differs, then the active SPLIT against the kept split, traffic and reads of the rows between the two splits while the old split is kept, and the deferred split armed again at a third frame start; the checks of ``random_modes`` (5,773 to 8,166 sector counts a run, every one compared, writes exact). Runs 2 and 3 compress the cube of partition 1 (8-byte elements) and both cubes, each with DRAM linear traffic to the compressed sectors
      - passes
    * - ``stream_bytes_quota``
      - stream byte counters and quotas, deadline interrupt
@@ -587,6 +589,10 @@ Requirements and corner cases
      - ``dram_read_error``, ``cache_poison_writeback``; ``test_poison`` in ``dv/dram``
    * - MSHR merging, write-back buffer and lookup order
      - ``cache_fill_evict``, ``cache_non_allocating``, ``atomic_joins_miss``, ``target_list_full``, ``tag_bypass_back_to_back``, ``join_at_retire``, ``victim_in_flight``, ``refetch_from_writeback``, ``noalloc_write_to_writeback``; ``test_cached_merge_limits``, ``test_mshr_limits``, ``test_cached_ordering_cases``, ``test_cached_writeback_reuse`` and ``test_response_backlog`` in ``dv/cache``; single miss allocation proof in ``dv/formal``
+   * - DRAM writes of non-allocating atomics and writes that join a non-allocating miss entry, counted exactly
+     - ``noalloc_atomic_race``, ``atomics_one_dram_word``, ``random_mixed_1`` to ``random_mixed_3``, ``random_modes_1`` to ``random_modes_3``, ``random_deferred_split_1`` to ``random_deferred_split_3`` (the lookup monitor following the MSHR)
+   * - racing writes to a compressed block, which leave one written block and never a mix, and its raw view through DRAM linear
+     - ``random_mixed_2``, ``random_mixed_3``, ``random_modes_1``, ``random_modes_2``, ``random_deferred_split_2``, ``random_deferred_split_3``
    * - registers, shadow sets and error logging
      - ``register_reset_values``, ``scrub_under_traffic``, ``decode_errors``; every test in ``dv/regs``
    * - exact reserved latency over 100,000 requests under load
