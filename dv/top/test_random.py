@@ -234,6 +234,7 @@ class Traffic:
         self.issued = 0
         self.blocks_written = 0
         self.pairs_written = 0
+        self.blocks_refused = 0
 
         # hot rows: one row of every way in one of two sets, so splits move some of them
         hot_sets = rng.sample(range(b.sets), 2)
@@ -528,6 +529,7 @@ class Traffic:
         txn = self.new_write(port, addr, length, size, burst, cache, txid, 0, beats_data, strbs, resp)
         for group in groups:
             if not group.sent:
+                self.blocks_refused += group.resp == SLVERR
                 continue
             for k, target in zip(group.beats, group.targets):
                 half = bfp_encode(beats_data[k].to_bytes(SECTOR, "little"), target.elem8)
@@ -543,6 +545,7 @@ class Traffic:
         op = rng.randrange(1, 8)
         image = rng.getrandbits(256)
         resp, _ = self.env.model.atomic(port, addr, op, 0, size, image, modes=self.modes)
+        self.blocks_refused += resp == SLVERR
         self.new_write(port, addr, 0, size, INCR, cache, txid, op, [image], [(1 << SECTOR) - 1], resp)
         return True
 
@@ -916,10 +919,10 @@ async def finish(env, traffic, control):
                       len(board.sectors), count, board.bytes_checked, board.bytes_raced, board.words_checked,
                       board.amo_reads_checked)
     if traffic.block_regions:
-        env.dut._log.info("%d compressed blocks written, %d of them in pairs, %d compressed read beats checked, %d "
-                          "of them racing writes, %d raw halves of compressed sectors checked whole",
-                          traffic.blocks_written, 2 * traffic.pairs_written, board.blocks_checked,
-                          board.blocks_raced, board.raw_halves_checked)
+        env.dut._log.info("%d compressed blocks written, %d of them in pairs, %d beats and atomics refused, %d "
+                          "compressed read beats checked, %d of them racing writes, %d raw halves of compressed "
+                          "sectors checked whole", traffic.blocks_written, 2 * traffic.pairs_written,
+                          traffic.blocks_refused, board.blocks_checked, board.blocks_raced, board.raw_halves_checked)
         if not (board.blocks_checked and board.blocks_raced and traffic.pairs_written and board.raw_halves_checked):
             raise TestFailure("the stimulus made no compressed read, racing compressed read, pair or raw half to check")
     if not (count and board.bytes_raced and board.words_checked and lookups.compared):
