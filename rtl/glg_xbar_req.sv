@@ -38,63 +38,48 @@ module glg_xbar_req
 );
 
   localparam int STREAMS = 2 * PORTS;
-  localparam int BUF_DEPTH = 2;
-  localparam int BUF_COUNT_W = $clog2(BUF_DEPTH + 1);
 
-  // two-entry input buffers keep the stream ready a register, with the read stream
-  // of port p at 2p and its write stream at 2p + 1
+  // Two-entry skid buffers keep the stream ready a register and hold each stream head,
+  // with its partition as a one-hot valid, in flops, so that the lane arbiters start
+  // from registers. The read stream of port p is at 2p and its write stream at 2p + 1.
   logic [STREAMS-1:0] head_valid;
-  logic [STREAMS-1:0][PART_W-1:0] head_part;
+  logic [STREAMS-1:0][PARTS-1:0] head_part_valid;
   logic [STREAMS-1:0][LANE_W-1:0] head_lane;
   logic [STREAMS-1:0][HEAD_W-1:0] head_head;
   logic [PORTS-1:0][BODY_W-1:0] head_body;
   logic [STREAMS-1:0] head_pop;
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_in
-    logic rd_full;
-    logic rd_empty;
-    logic [BUF_COUNT_W-1:0] rd_count;
-    logic wr_full;
-    logic wr_empty;
-    logic [BUF_COUNT_W-1:0] wr_count;
+  // the one-hot partition is zero without a request, so the head holds zero once it empties
+  function automatic logic [PARTS-1:0] part_onehot(logic valid, logic [PART_W-1:0] part);
+    return valid ? PARTS'(1) << part : '0;
+  endfunction
 
-    glg_fifo #(
-        .WIDTH(PART_W + LANE_W + HEAD_W),
-        .DEPTH(BUF_DEPTH)
+  for (genvar p = 0; p < PORTS; p++) begin : g_in
+    glg_port_skid #(
+        .WIDTH(PARTS + LANE_W + HEAD_W)
     ) u_rd_buf (
         .clk(clk),
         .rst_n(rst_n),
-        .push(rd_valid[p]),
-        .push_data({rd_part[p], rd_lane[p], rd_head[p]}),
-        .full(rd_full),
-        .pop(head_pop[2*p]),
-        .pop_data({head_part[2*p], head_lane[2*p], head_head[2*p]}),
-        .empty(rd_empty),
-        .count(rd_count)
+        .in_valid(rd_valid[p]),
+        .in_ready(rd_ready[p]),
+        .in_data({part_onehot(rd_valid[p], rd_part[p]), rd_lane[p], rd_head[p]}),
+        .out_valid(head_valid[2*p]),
+        .out_ready(head_pop[2*p]),
+        .out_data({head_part_valid[2*p], head_lane[2*p], head_head[2*p]})
     );
 
-    glg_fifo #(
-        .WIDTH(PART_W + LANE_W + HEAD_W + BODY_W),
-        .DEPTH(BUF_DEPTH)
+    glg_port_skid #(
+        .WIDTH(PARTS + LANE_W + HEAD_W + BODY_W)
     ) u_wr_buf (
         .clk(clk),
         .rst_n(rst_n),
-        .push(wr_valid[p]),
-        .push_data({wr_part[p], wr_lane[p], wr_head[p], wr_body[p]}),
-        .full(wr_full),
-        .pop(head_pop[2*p+1]),
-        .pop_data({head_part[2*p+1], head_lane[2*p+1], head_head[2*p+1], head_body[p]}),
-        .empty(wr_empty),
-        .count(wr_count)
+        .in_valid(wr_valid[p]),
+        .in_ready(wr_ready[p]),
+        .in_data({part_onehot(wr_valid[p], wr_part[p]), wr_lane[p], wr_head[p], wr_body[p]}),
+        .out_valid(head_valid[2*p+1]),
+        .out_ready(head_pop[2*p+1]),
+        .out_data({head_part_valid[2*p+1], head_lane[2*p+1], head_head[2*p+1], head_body[p]})
     );
-
-    assign rd_ready[p] = !rd_full;
-    assign wr_ready[p] = !wr_full;
-    assign head_valid[2*p] = !rd_empty;
-    assign head_valid[2*p+1] = !wr_empty;
-
-    logic unused_count;
-    assign unused_count = ^{rd_count, wr_count};
   end
 
   // one request network per partition, and a stream head bound for one partition is
@@ -106,7 +91,7 @@ module glg_xbar_req
     logic [STREAMS-1:0] part_valid;
 
     for (genvar s = 0; s < STREAMS; s++) begin : g_stream
-      assign part_valid[s] = head_valid[s] && (head_part[s] == PART_W'(k));
+      assign part_valid[s] = head_part_valid[s][k];
     end
 
     glg_xbar_req_part #(

@@ -90,8 +90,12 @@ set_output_delay -max [expr {$clk_period * 0.25}] {*}$io_clock \
 
 # Sub-units laid out alone, by the flops that face their ports in the parent.
 # No output of these units qualifies, since each one feeds logic in its
-# parent. glg_xbar_req_part has no entry, because its stream heads come from
-# the read muxes of the input buffers and its lanes feed the lane queues.
+# parent.
+
+# glg_xbar_req_part: the head registers of the input skid buffers of
+# glg_xbar_req, which hold the partition of each head as a one-hot valid,
+# and the crossbar's self-test register
+flop_budget glg_xbar_req_part input {head_valid head_lane head_head head_body inject_index}
 
 # glg_mshr: the read and compare stage registers of glg_tag, the write stage
 # registers of glg_cache and the fill return registers of glg_cache_dram
@@ -117,7 +121,7 @@ flop_budget glg_xbar_rsv input {rd_valid rd_part rd_quad rd_req wr_valid wr_part
 
 # the read response network: the head register of each quadrant's response
 # queue. Its valid is formed from the queue state and keeps the 40% delay.
-flop_budget glg_xbar_rsp_flat input {src_data src_port}
+flop_budget glg_xbar_rsp_flat input {src_data src_port inject_index}
 
 # glg_dram_queue: the scheduler's input request, timing and release
 # registers, and the open row state of glg_dram_bank. One layout stands for

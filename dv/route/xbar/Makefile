@@ -14,6 +14,7 @@ VERILOG_SOURCES = \
 	$(RTL)/glg_rsv_lane_if.sv \
 	$(RTL)/glg_rsv_rsp_if.sv \
 	$(RTL)/glg_fifo.sv \
+	$(RTL)/glg_port_skid.sv \
 	$(RTL)/glg_rr_arb.sv \
 	$(RTL)/glg_lockstep_pipe.sv \
 	$(RTL)/glg_lockstep_cmp.sv \
