@@ -80,6 +80,7 @@ module glg_rsv_rd_front
   logic agu_last_issue;
 
   logic credit;
+  logic gen_valid;
   logic issue;
   logic tag_commit;
   logic [SADDR_W-1:0] issue_saddr;
@@ -147,12 +148,15 @@ module glg_rsv_rd_front
   end
 
   assign credit = (q_count + in_flight) < DEC_FULL;
-  assign issue = (agu_busy || run_on) && credit && (gen_commit != '0 || !flush);
+  assign gen_valid = (agu_busy || run_on) && credit;
+  assign issue = gen_valid && (gen_commit != '0 || !flush);
   assign agu_last_issue = issue && agu_busy && agu_beat.last;
   assign issue_saddr = agu_busy ? agu_beat.saddr : run_saddr;
   assign issue_epoch = agu_busy ? agu_beat.epoch : (gen_commit != '0 ? commit_epoch : frame_parity);
 
-  assign map_valid = issue;
+  // The cube map also gets the sector offered in a flush cycle, which the flight line does not
+  // take. This keeps the AR fields, which reach flush through want_pend, off map_valid.
+  assign map_valid = gen_valid;
   assign map_addr = agu_busy ? agu_addr : {run_saddr, SECTOR_LOG2'(0)};
   assign map_epoch = issue_epoch;
 
