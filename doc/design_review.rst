@@ -282,3 +282,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - moderate
      - The continuing test is made in the first cycle an AR is valid and registered, and a continuing AR is accepted from the cycle after. ARREADY then comes from flops, with no ARVALID term, because AXI holds the AR stable until its handshake. Bursts of two or more beats still run at one sector a cycle, because the next AR is tested while the current burst books its second sector. Back-to-back single-beat reads drop to one sector every two cycles, and writes keep one beat a cycle.
      - ``dv/model`` test_reserved_ar_handshake_cycles, test_reserved_ar_at_open_burst_limit; ``dv/rsv`` (every test); ``dv/top_rsv`` single_beat_rates, the burst sweeps, mixed_ar_wait_bound, class_change_reserved_reads and every other test; assertion a_ar_not_first_cycle of the read front; synthesis of ``glg_port_rsv`` at the reduced size
+   * - W27
+     - With ARREADY registered (W26), the AR fields still reached ``map_rd_valid`` of a reserved port in the same cycle, through the test for a non-continuing AR that restarts the decode and discards the uncommitted sectors. Synthesized alone at the reduced size, ``glg_port_rsv`` failed this input-to-output path by 78.2 ps at WC before placement.
+     - moderate
+     - No change to the specification. The read front sends the cube map every sector it can decode within its credit, and a sector offered in the cycle that discards the uncommitted ones is left out of the sectors that travel beside the map. The cube map keeps no state, so the extra decode has no effect, and no AR signal reaches an output of the reserved engine in the cycle it arrives.
+     - ``dv/rsv`` (every test); ``dv/top_rsv`` (every test); synthesis of ``glg_port_rsv`` at the reduced size
