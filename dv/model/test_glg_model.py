@@ -1189,3 +1189,117 @@ def test_uncompressed_bursts_match_beat_calls():
     assert [(lk.dsec, lk.outcome, lk.way) for lk in models[0].lookups] == \
         [(lk.dsec, lk.outcome, lk.way) for lk in models[1].lookups]
     assert models[0].dram_writes == models[1].dram_writes
+
+
+# lockstep checks
+
+def test_safety_status_bits():
+    from glg_model import safety as s
+    assert s.status_bit(s.OWNER, 1) == 7 and s.status_bit(s.SCHED, 3) == 12
+    assert [s.status_bit(g) for g in (s.XREQ, s.XRRSP, s.XWRSP)] == [16, 17, 18]
+    assert s.bit_source(7) == (s.OWNER, 1) and s.bit_source(18) == (s.XWRSP, 0)
+    assert s.implemented_bits(2) == 0x700FF and s.implemented_bits(4) == 0x7FFFF
+    assert s.test_word(s.COMPARE, s.XRRSP, index=5) == 0x0005_0050
+    assert s.test_word(s.TEST_OWNER, s.SCHED, 1, 3) == 0x3102
+
+
+def test_slot_check_bit():
+    from glg_model.rsv_timing import slot_word
+    from glg_model.safety import slot_check, slot_entry_ok
+    # port 3 valid in slot 0: three ones in the entry, entry 5 adds two
+    assert slot_check(0x83, 5) == 1
+    assert slot_check(0x83, 4) == 0
+    # the reset table is empty, so the check bit is the parity of the entry number
+    assert [slot_check(0, e) for e in (0, 1, 3, 62, 63)] == [0, 1, 0, 1, 0]
+    word = slot_word((2, None, 11, 0))
+    assert slot_check(word, 9) == (1 + 1 + 3 + 1 + 1 + 2) % 2
+    # a single select line flips the parity of the number, so a wrong entry with the same data fails
+    for index in range(64):
+        for bit in range(6):
+            assert not slot_entry_ok(word, slot_check(word, index ^ 1 << bit), index)
+    # bits outside the valid and owner fields are not covered
+    assert slot_check(word | 0x70, 9) == slot_check(word, 9)
+
+
+def test_safety_timeline():
+    from glg_model.safety import detect_cycle, self_test_cycle, timeline
+    assert detect_cycle(50) == 52 and detect_cycle(50, copy=True) == 50
+    assert self_test_cycle(10) == 12
+    t = timeline(100)
+    assert (t.group_output, t.status, t.time_cycle, t.irq, t.alarm) == (102, 103, 101, 104, 104)
+
+
+def run_safety(regs, steps):
+    """Steps a SafetyRegs over cycles 0 onwards with time_now = 1000 + cycle; steps maps a cycle to
+    the keyword arguments of its step. Returns (status, alarm, irq) after every cycle."""
+    trace = []
+    for cycle in range(max(steps) + 3):
+        regs.step(time=1000 + cycle - 1, **steps.get(cycle, {}))
+        trace.append((regs.status, regs.alarm, regs.irq))
+    return trace
+
+
+def test_safety_report_and_alarm():
+    from glg_model import safety as s
+    regs = s.SafetyRegs(2)
+    bit = 1 << s.status_bit(s.ARB, 1)
+    trace = run_safety(regs, {12: {"reports": bit}, 3: {"irq_en": bit}})
+    # reported in x + 2 = 12: status from 13, alarm and interrupt from 14, time of 11
+    assert trace[11] == (0, 0, 0) and trace[12] == (bit, 0, 0) and trace[13] == (bit, 1, 1)
+    assert regs.first == s.first_word(s.ARB, 1) == 0x8000_0101 and regs.time == 1011
+    # alarm enable cleared by a write in cycle 20: alarm low from 22, interrupt kept
+    regs = s.SafetyRegs(2)
+    trace = run_safety(regs, {12: {"reports": bit}, 3: {"irq_en": bit}, 20: {"alarm_en": 0}})
+    assert trace[20] == (bit, 1, 1) and trace[21] == (bit, 0, 1)
+
+
+def test_safety_first_record():
+    from glg_model import safety as s
+    regs = s.SafetyRegs(4)
+    owner1 = 1 << s.status_bit(s.OWNER, 1)
+    xreq, xwrsp = 1 << s.status_bit(s.XREQ), 1 << s.status_bit(s.XWRSP)
+    # the lowest bit wins among reports of one cycle
+    run_safety(regs, {5: {"reports": owner1 | xreq}})
+    assert regs.first == s.first_word(s.OWNER, 1) and regs.time == 1004
+    # held while any bit is set
+    run_safety(regs, {2: {"reports": 1}, 4: {"clear": owner1}})
+    assert regs.first == s.first_word(s.OWNER, 1) and regs.status == xreq | 1
+    # a report meeting the write that clears every bit finds the status clear
+    run_safety(regs, {3: {"reports": xwrsp | xreq, "clear": 0xFFFF_FFFF}})
+    assert regs.status == xwrsp | xreq and regs.first == s.first_word(s.XREQ) and regs.time == 1002
+    # an event wins over the clear of its own bit
+    run_safety(regs, {1: {"reports": xreq, "clear": xreq}})
+    assert regs.status == xwrsp | xreq
+
+
+def test_safety_reset_values():
+    from glg_model import safety as s
+    regs = s.SafetyRegs(2)
+    assert [regs.read(o) for o in (s.SAFETY_STATUS, s.SAFETY_IRQ_EN, s.SAFETY_ALARM_EN, s.SAFETY_FIRST,
+                                   s.SAFETY_TIME_LO, s.SAFETY_TIME_HI, s.SAFETY_TEST)] == [0, 0, 0x700FF, 0, 0, 0, 0]
+    # bits of partitions the build does not have are never set
+    regs.step(reports=1 << s.status_bit(s.SCHED, 3))
+    assert regs.status == 0
+
+
+def test_comparator_enable_after_reset():
+    from glg_model.safety import compares
+    # reset low in cycle 10 alone: no compare in 10, 11 and 12
+    rst = [1] * 10 + [0] + [1] * 10
+    assert [c for c in range(8, 16) if not compares(rst, c)] == [10, 11, 12]
+    rst = [0] * 3 + [1] * 10
+    assert [compares(rst, c) for c in range(3, 7)] == [False, False, True, True]
+
+
+def test_frame_start_rule():
+    from glg_model.safety import frame_starts_legal, summary_load_cycles
+    assert frame_starts_legal([0, 4, 8, 100])
+    assert not frame_starts_legal([0, 4, 7])
+    assert summary_load_cycles(20) == (22, 24)
+
+
+def test_compare_test_reports():
+    from glg_model import safety as s
+    assert s.compare_test_report(s.XRRSP, 1, 3, 8) == 1 << 17
+    assert s.compare_test_report(s.SCHED, 1, 8, 8) == 0
+    assert s.compare_test_report(s.PARITY, 0, 0, 8) == 0
