@@ -7,14 +7,14 @@ export BUILD_KIND
 SIM_BUILD ?= $(ROOT)/build/verif2/top_$(BUILD_KIND)
 COCOTB_TOPLEVEL = tb_glg
 TOPLEVEL = tb_glg
-COCOTB_TEST_MODULES ?= test_top,test_modes,test_system,test_random,test_handover,test_protocol,test_compress
+COCOTB_TEST_MODULES ?= test_top,test_modes,test_system,test_random,test_handover,test_protocol,test_compress,test_safety
 MODULE = $(COCOTB_TEST_MODULES)
 
 # RTL_ROOT may point to a copy of the tree holding rtl/
 RTL_ROOT ?= $(ROOT)
 FILE_LISTS = $(RTL_ROOT)/rtl/glg_$(BUILD_KIND).f $(RTL_ROOT)/rtl/glg_chk.f
 LIST_ENTRIES := $(shell cat $(FILE_LISTS))
-VERILOG_SOURCES = $(addprefix $(RTL_ROOT)/,$(filter-out +%,$(LIST_ENTRIES))) \
+VERILOG_SOURCES = $(ROOT)/dv/top/glg_faults.vlt $(addprefix $(RTL_ROOT)/,$(filter-out +%,$(LIST_ENTRIES))) \
   $(ROOT)/dv/common/glg_dram_model.sv $(ROOT)/dv/top/tb_glg.sv
 EXTRA_ARGS += $(filter +%,$(LIST_ENTRIES)) --assert --public-flat-rw -y $(RTL_ROOT)/rtl \
   -Wno-lint -Wno-style -j 2 -CFLAGS -O1 $(TB_DEFINES)
@@ -36,13 +36,24 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   victim_in_flight two_writes_one_sector \
   compressed_write_read_orders compressed_error_bound compressed_raw_linear compressed_misuse \
   compressed_poison_half compressed_handover compressed_mode_change compressed_reset_in_flight \
-  compressed_rates compressed_dram_traffic
+  compressed_rates compressed_dram_traffic \
+  lockstep_sched_faults lockstep_arb_faults lockstep_xbar_faults lockstep_table_parity \
+  lockstep_frame_starts_four_apart lockstep_resets_mid_traffic lockstep_random_state_reset_1 \
+  lockstep_random_state_reset_2 lockstep_random_state_reset_3 lockstep_random_state_reset_20 \
+  lockstep_self_test lockstep_self_test_every_bit
+
+# Fault and self-test runs turn off the checkers that hold every lockstep error low, and the
+# random-state runs start every flop at a random value.
+FAULT_TESTS = lockstep_sched_faults lockstep_arb_faults lockstep_xbar_faults lockstep_table_parity \
+  lockstep_self_test lockstep_self_test_every_bit
+$(addprefix run-,$(FAULT_TESTS)): export TEST_PLUSARGS = +glg_faults
+$(foreach n,1 2 3 20,run-lockstep_random_state_reset_$(n)): export TEST_PLUSARGS = +verilator+rand+reset+2 +verilator+seed+5
 
 export COCOTB_RANDOM_SEED ?= 7
 
 # assertion failures and dram model violations do not stop the simulator, so
 # every test runs to its end
-PLUSARGS += +verilator+error+limit+1000000
+PLUSARGS += +verilator+error+limit+1000000 $(TEST_PLUSARGS)
 .PHONY: full
 include $(ROOT)/dv/common/suite.mk
 

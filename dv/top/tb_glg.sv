@@ -108,6 +108,7 @@ module tb_glg
 
     output logic irq_error,
     output logic irq_deadline,
+    output logic safety_alarm,
 
     // dram device model backdoor and status, index c for channel c
     input logic [NUM_PARTS-1:0][1:0] dram_bd_op,
@@ -258,8 +259,18 @@ module tb_glg
       .dram_rdata(dram_rdata),
       .dram_rerr(dram_rerr),
       .irq_error(irq_error),
-      .irq_deadline(irq_deadline)
+      .irq_deadline(irq_deadline),
+      .safety_alarm(safety_alarm)
   );
+
+  // no safety alarm without an injected fault (plusarg glg_faults). Every alarm enable is set
+  // from reset, so any SAFETY_STATUS bit, and with it the safety cause of irq_error, raises it.
+  logic faults_injected;
+
+  initial faults_injected = $test$plusargs("glg_faults");
+
+  assert property (@(posedge clk) disable iff (!rst_n || faults_injected) !safety_alarm)
+  else $error("safety_alarm high without an injected fault");
 
   // timing set a, the reset value of the channel timing registers; a test that
   // reprograms a channel must write the same values here

@@ -25,7 +25,7 @@ COCOTB_RESULTS_FILE ?= $(SIM_BUILD)/results.xml
 RTL_ROOT ?= $(ROOT)
 FILE_LISTS = $(RTL_ROOT)/rtl/glg_$(BUILD_KIND).f $(RTL_ROOT)/rtl/glg_chk.f
 LIST_ENTRIES := $(shell cat $(FILE_LISTS))
-VERILOG_SOURCES = $(addprefix $(RTL_ROOT)/,$(filter-out +%,$(LIST_ENTRIES))) \
+VERILOG_SOURCES = $(ROOT)/dv/top/glg_faults.vlt $(addprefix $(RTL_ROOT)/,$(filter-out +%,$(LIST_ENTRIES))) \
   $(ROOT)/dv/common/glg_dram_model.sv $(ROOT)/dv/top/tb_glg.sv
 EXTRA_ARGS += $(filter +%,$(LIST_ENTRIES)) --assert --public-flat-rw -y $(RTL_ROOT)/rtl \
   -Wno-lint -Wno-style -j 2 -CFLAGS -O1
