@@ -30,6 +30,10 @@ The block is verified against one transaction-level reference model (``dv/model/
      - register value rules, shadow set application at frame start, chirp and frame time capture, chirp count, stream byte counters and quotas, the error log and counters, and both interrupts
      - the pulses, the bytes moved and the events of every cycle
      - ``dv/regs``
+   * - ``safety``
+     - the SAFETY registers, ``irq_error``'s safety cause and ``safety_alarm`` cycle by cycle, the cycle of each lockstep, parity or ownership report from the cycle of a fault or of a SAFETY_TEST write, the slot table check bit, the comparator enable after reset and the frame start rule
+     - the cycle of each injected fault and the APB writes of every cycle
+     - ``dv/top``
 
 The cache model is tag-exact for both classes. A sector's valid bit is set at the lookup that allocates or joins for it, and a victim's dirty sectors are written back at the lookup that evicts it, so merged misses, joined targets and the write-back buffer need no state of their own once the lookup order is known. The cache testbench takes that order from a monitor of the compare stage. The top-level model treats each DRAM-space access as one lookup when it is made, which is the lookup order of one request stream. A directed top-level cache test therefore issues one transaction at a time, or gives each concurrent stream its own sets. The model performs the hand-over walk at once at the frame start that applies new modes, and the walk of a ratio decision after the data of the lookup that ends the interval. The mode-change tests wait for the address handshakes of the traffic in flight, and a few cycles for its lookups, before the frame start, so the walk follows those lookups. Traffic issued during a walk stays away from the lines of walked ways, whose outcome depends on the walk's progress. The random top-level tests, the cache tests of ``test_top``, the hand-over drain tests, and the split, class change, atomic and ratio walk tests of ``test_modes`` also feed a separate tag model of each partition from the lookup monitor. It takes each request at the DRAM-space lane into the cache and each walk step at the walk port of the tag pipeline, and feeds both to the model in the order in which they leave the compare stage, where they act. It reads the class ways of each lookup from the walk unit, and they must equal, with no tolerance, the ways that the model's mode timeline (``ModeTimeline``) gives for the cycle in which the lookup leaves the compare stage. The timeline follows the cycle rules of the specification for frame starts, ratio decisions and the ends of walks. It counts each lookup under the ratio registers of its cycle, lets a decision take effect three cycles after its last lookup, begins every walk in the cycle the specification gives and checks HANDOVER_BUSY against it in every cycle. Only the end of each hand-over is taken from the design, because it waits on DRAM and port traffic. The ``dv/cache`` testbench checks the class ways of every lookup and HANDOVER_BUSY against the same timeline. At every settling point the DRAM reads and writes of every sector are compared with the prediction, and each of these tests logs the compared share of its sector counts (a sector read, or written, in one interval between two checks) and fails below 100%. A full-sector write that misses still fetches its sector.
 
@@ -37,11 +41,13 @@ The bank model holds the one ordering rule of a reserved write against an atomic
 
 The reserved port is predicted at two interfaces. ``rsv_timing`` follows a reserved port at the AXI pins for the top level, and ``rsv_engine`` follows the reserved engine at its own interface in ``dv/rsv``. Both book through the same booker on the same slot schedule, and only their cycle bookkeeping of beats and events is separate.
 
-``make -C dv/model`` runs plain checks of the model against cases worked by hand from the specification: the LRU and tree PLRU victim order for given masks, the ratio thresholds and masks, a ratio kept while the controller is disabled, the cycle in which each kind of mode change begins its walk and the class ways of the lookups around it, the ratio kept by a frame start that disables the controller two cycles before to two cycles after an interval's last lookup, a decision taken with the thresholds of its last lookup, the walks of a split or class change with each dirty sector written back once, a walk without a step started again toward later modes, a line allocated behind the walk in a way that leaves the cache, SECDED codewords and decode including the poison code, slot anchoring and table switches, time capture, byte counts, quotas and the error log.
+``make -C dv/model`` runs plain checks of the model against cases worked by hand from the specification: the LRU and tree PLRU victim order for given masks, the ratio thresholds and masks, a ratio kept while the controller is disabled, the cycle in which each kind of mode change begins its walk and the class ways of the lookups around it, the ratio kept by a frame start that disables the controller two cycles before to two cycles after an interval's last lookup, a decision taken with the thresholds of its last lookup, the walks of a split or class change with each dirty sector written back once, a walk without a step started again toward later modes, a line allocated behind the walk in a way that leaves the cache, SECDED codewords and decode including the poison code, slot anchoring and table switches, time capture, byte counts, quotas and the error log. It also runs cases of the lockstep checks worked by hand: the SAFETY_STATUS bit of every group, the check bit of a few entries and of a wrong entry read through one faulty select line, the report cycles of a fault in the main copy, in the copy and of a self-test, a report meeting a clearing write, the lowest bit winning the first-error record, the record held while a bit is set, the alarm enable cleared with the status set, the comparator enable after a one-cycle reset and the frame start rule.
 
 The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Every channel draws its backpressure from a generator of its own, and so does every stimulus stream that runs alongside others (each port of the random tests, the chirp and frame pulses, the accelerator ports of ``cpu_isolation`` and the best-effort load and reserved streams of ``dv/top_rsv``), each seeded from the test's seed. A seed therefore fixes every channel's backpressure cycle by cycle and every stream's sequence of requests, whatever the design's timing, and only the cycles at which a stream that waits for completions issues them follow the design. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. The scheduler never merges writes, so the number of writes to every sector must equal the prediction. The one exception is a non-allocating miss entry. A non-allocating atomic that misses takes an entry, which writes each sector it changes once, and a later non-allocating atomic to the line, or a non-allocating write to a sector that the entry fetches, joins the entry while it is in flight and adds no write. The lookup order does not show whether the entry was still in flight, so for such a sector the check accepts any count from one write per entry to one per request. An allocating lookup of the line waits for the entry and ends the group. A queued full write answers a later read of its sector without a DRAM access, so a sector that was also written may show fewer reads than predicted, never more. Each test runs in its own simulator process with assertions on.
 
 ``make -C dv/top`` runs the reduced-build suite and fails if any test fails. ``make -C dv/top full`` runs the smoke test on the full build. Setting ``RTL_ROOT`` builds from a copy of the tree.
+
+The bench's assertion holds ``safety_alarm`` low in every test run without the plusarg ``glg_faults``. Every alarm enable is set from reset and no other test writes the SAFETY registers, so a SAFETY_STATUS bit set by any group, and with it the safety cause of ``irq_error``, would raise it. The lockstep tests (``test_safety``) pass the plusarg only where they inject faults or run the self-test, which also turns off the no-mismatch assertions of the units' checkers. A watch samples ``safety_alarm``, ``irq_error``, the group reports at the inputs of ``glg_regs`` and the APB writes in every cycle and replays the ``safety`` model over the whole run. Each fault is expected in the cycle x that the model gives from the cycle of the fault or of the SAFETY_TEST write, its report must reach ``glg_regs`` in x + 2 and no earlier, and every other cycle of the alarm and the interrupt must equal the model. A report may repeat after its first cycle until the next reset, because the two copies can stay apart after a fault in a state flop. SAFETY_STATUS, SAFETY_FIRST, SAFETY_TIME and the enables are read through APB after each fault and compared with the model, with ``time_now`` above 2^32. A flop is upset by a deposit into it, one nanosecond after the clock edge, so that it holds the wrong value for the rest of that cycle and evolves from it. A signal driven by logic is forced for the same span and released, which needs it marked forceable in ``dv/top/glg_faults.vlt``. For a fault in a copy the R and B handshakes of every port (cycle, ID, data and response) must equal those of the same traffic run after a reset without the fault. The random-state tests start the simulator with every flop at a random value (``+verilator+rand+reset+2``) and reset it for 1, 2, 3 or 20 cycles.
 
 Tests that race writes from several ports on one address check the outcome against every serialization that keeps each port's issue order, as the ordering rules allow. A read that follows a write of the same sector on one port waits for the write's B response. Other random traffic gives each port its own addresses.
 
@@ -367,6 +373,43 @@ Status is that of the last run of the reduced build.
      - tag lookups and DRAM column commands per cube sector of paired writes and sweeps, allocating and not (at most one each per two cube sectors), and of chirp-major 8 x 8 x 1 bursts, which do not pair (one each); the lookup monitor compares every sector count with the model
      - passes
 
+   * - ``lockstep_sched_faults``
+     - lockstep slot scheduler
+     - one bit of ``slot_index`` upset and one bit of ``grant`` forced for one cycle, in the copy and then in the main copy of partition 1, under traffic: the SCHED report, status, first-error record, time, ``irq_error`` and ``safety_alarm`` at the cycles the model gives, every response arriving and matching the model, and for the copy every R and B handshake as in the run without the fault
+     - not run
+   * - ``lockstep_arb_faults``
+     - lockstep quadrant arbiter
+     - as above for ``rr_cache_first`` and ``rmw_open_row`` of quadrant 2 of partition 0 (ARB), with scrub off so that no RMW opens
+     - not run
+   * - ``lockstep_xbar_faults``
+     - lockstep crossbar arbiters
+     - one mask bit upset in the copy and then in the main copy of a request lane arbiter (XREQ), a read response arbiter (XRRSP) and a write response arbiter (XWRSP)
+     - not run
+   * - ``lockstep_table_parity``
+     - R27, slot table check bit
+     - a one-entry table read in every cycle: its check bit flipped in the active table of partition 0 and an owner bit in partition 1, each a PARITY report with x the cycle of the upset; each of the six select lines of the table read forced for one cycle, a PARITY report with x that cycle (main copy) and x two cycles later (copy)
+     - not run
+   * - ``lockstep_frame_starts_four_apart``
+     - R24, frame start input rule
+     - frame starts exactly four cycles apart while back-to-back APB writes change slot entries of both partitions and arm them, under traffic: no lockstep error, and every active entry as the shadow set model applies it
+     - not run
+   * - ``lockstep_resets_mid_traffic``
+     - R25, reset of the copies
+     - resets of 1, 2, 3 and 20 cycles in mid-traffic, each followed by traffic: no lockstep error
+     - not run
+   * - ``lockstep_random_state_reset_1``, ``_2``, ``_3``, ``_20``
+     - R25, reset from a random state
+     - every flop random at the start, a first reset of 1, 2, 3 or 20 cycles, then traffic: no lockstep error
+     - not run
+   * - ``lockstep_self_test``
+     - lockstep self-test
+     - SAFETY_TEST under traffic: COMPARE of SCHED and ARB in each partition and of XREQ, XRRSP and XWRSP, PARITY of each partition, with the alarm enable set and then clear; OWNER of one quadrant in each partition, reported once at its next access (that cycle is not visible at the ports, so x is taken from the report and every later cycle from the model)
+     - not run
+   * - ``lockstep_self_test_every_bit``
+     - lockstep self-test
+     - COMPARE of every bit index of the SCHED vector of partition 1 and of the first index beyond it, which reports nothing
+     - not run
+
 Reserved-class tests
 --------------------
 
@@ -414,6 +457,10 @@ Reserved-class tests
    * - ``ar_held_by_first_w_beat``
      - an AR held by the decoded first beat of a write
      - 200 continuing single-beat reads, each after a cycle with ARVALID low, on a port that owns its rotating slot on half the bank cycles of partition 0, each meeting a single-beat write to the quadrant of its sector whose W beat the driver holds back until the AR is taken. The AR is first valid one cycle before, in or one cycle after the sixth cycle from the AW handshake, and must be taken in the cycle the model gives, held by the beat only from that sixth cycle (99 of the AR cycles are held). The check fails if the model's decode time is moved by one cycle either way
+   * - ``lockstep_grant_pipe_fault``, ``lockstep_grant_window_fault``
+     - R23, ownership check
+     - one reserved port owning every fourth bank cycle of partition 0 reads a sweep. The grant pipe of the crossbar and the port's grant window are first matched against the model's slot owners to find the bank cycle each bit stands for. Then one bit is set for one cycle so that the port believes it owns a bank cycle that has no owner, on the quadrant its waiting sector needs. The port's model books that bank cycle too, and the OWNER report, status, record, time, ``irq_error`` and ``safety_alarm`` must follow the model with x that bank cycle, while every AR, R beat and datum stays exact
+     - not run
    * - ``mixed_ar_wait_bound``
      - reserved AR handshake cycle and its bound
      - 600 read bursts in two partitions, about half continuing the last (INCR of 1 to 8 full-width beats, or a single beat of any size) and the rest jumping, or starting at the next sector as a FIXED, WRAP or narrow INCR burst, with random idle gaps and frame and chirp starts among them; every AR taken in the cycle the model gives, a continuing AR with no wait and any other at most five cycles after the first cycle its sector 0 could be booked, every beat exact; then 400 single-beat reads under RREADY held low in three windows, each AR held at 31 open bursts taken no earlier than its own rule and no later than the rule of an AR that does not continue, late cycles counted
@@ -520,6 +567,21 @@ Review findings
    * - R16 half-written shadow set
      - ``test_frame_mid_update`` in ``dv/regs``
      - passes
+   * - R23 grants corrupted after the scheduler
+     - ``lockstep_grant_pipe_fault``, ``lockstep_grant_window_fault`` in ``dv/top_rsv``
+     - not run
+   * - R24 table summary after a frame start
+     - ``lockstep_frame_starts_four_apart``
+     - not run
+   * - R25 comparator running during reset
+     - ``lockstep_resets_mid_traffic``, ``lockstep_random_state_reset_1`` to ``_20``
+     - not run
+   * - R26 hidden decision state
+     - ``lockstep_arb_faults`` (credit and round-robin state upsets)
+     - not run
+   * - R27 wrong table entry with good parity
+     - ``lockstep_table_parity``
+     - not run
 
 Requirements and corner cases
 -----------------------------

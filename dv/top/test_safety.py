@@ -28,11 +28,15 @@ TIME_OFFSET = 0x3_FFFF_F000
 
 # fault targets in the reduced build
 SCHED_PART = 1
-SCHED_STATE = "slot_index"
-SCHED_OUTPUT = "grant"
+SCHED_STATE = [("slot_index", flip(0))]
+# a valid bit of the grant broadcast: with every port best-effort nobody books it
+SCHED_OUTPUT = ("grant", flip(16))
 ARB_PART, ARB_QUAD = 0, 2
-ARB_STATE = "rr_cache_first"
-ARB_OUTPUT = "rmw_open_row"
+ARB_STATE = [("rr_cache_first", flip(0))]
+ARB_OUTPUT = ("rmw_open_row", flip(0))
+# a credit count one above the responses in flight; in the main copy it would hold back a
+# response credit for good
+ARB_COPY_STATE = [("rd_inflight", lambda value: value + 1)]
 
 
 def scratch(part, n):
@@ -150,13 +154,20 @@ async def reference_run(env, watch):
     return events
 
 
-async def unit_faults(env, watch, unit, main, copy, state, output, bit):
+async def unit_faults(env, watch, unit, main, copy, state, output, bit, copy_only=()):
+    """State and output faults in the copy, then in the main copy. The signals of copy_only are
+    upset in the copy alone, where a wrong value cannot change the traffic."""
     reference = await reference_run(env, watch)
     for name, core, is_copy in (("copy", copy, True), ("main", main, False)):
-        await fault_case(env, watch, "%s %s state %s" % (unit, name, state), getattr(core, state), flip(0),
-                         is_copy, bit, reference=reference if is_copy else None)
-        await fault_case(env, watch, "%s %s output %s" % (unit, name, output), getattr(core, output), flip(0),
+        for signal, change in state:
+            await fault_case(env, watch, "%s %s state %s" % (unit, name, signal), getattr(core, signal), change,
+                             is_copy, bit, reference=reference if is_copy else None)
+        signal, change = output
+        await fault_case(env, watch, "%s %s output %s" % (unit, name, signal), getattr(core, signal), change,
                          is_copy, bit, force=True, reference=reference if is_copy else None)
+    for signal, change in copy_only:
+        await fault_case(env, watch, "%s copy state %s" % (unit, signal), getattr(copy, signal), change, True, bit,
+                         reference=reference)
 
 
 @cocotb.test()
@@ -176,7 +187,7 @@ async def lockstep_arb_faults(dut):
     await prepare(env)
     quad = dut.u_mss.g_part[ARB_PART].u_partition.u_be_arb.g_quad[ARB_QUAD].u_quad
     await unit_faults(env, watch, "quadrant arbiter", quad.u_pick, quad.u_pick_copy, ARB_STATE, ARB_OUTPUT,
-                      safety.status_bit(safety.ARB, ARB_PART))
+                      safety.status_bit(safety.ARB, ARB_PART), copy_only=ARB_COPY_STATE)
 
 
 @cocotb.test()

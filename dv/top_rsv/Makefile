@@ -10,14 +10,14 @@ ifeq ($(BUILD_KIND),full)
 COCOTB_TEST_MODULES ?= test_rsv_full
 TESTS ?= latency_under_full_load
 else
-COCOTB_TEST_MODULES ?= test_rsv_top,test_rsv_atomic,test_rsv_sweep,test_rsv_class,test_rsv_change
+COCOTB_TEST_MODULES ?= test_rsv_top,test_rsv_atomic,test_rsv_sweep,test_rsv_class,test_rsv_change,test_rsv_safety
 TESTS ?= smoke_reserved sweep_four_ports burst_handoff anchor_and_switch reserved_errors poisoned_reserved_read \
   ready_held_low conflicts_counted duplex_one_port be_rmw_under_tables full_table_stalls_be \
   latency_under_load no_grant_sectors atomic_progress_under_rewrites rsv_handover_refused \
   single_beat_rates rsv_drain_across_shrink burst_sweep_range_major burst_sweep_chirp_major \
   burst_sweep_channel_major mixed_ar_wait_bound four_ports_burst_sweep class_change_reserved_reads \
   class_change_waiting_requests class_change_write_straddle class_change_dropped class_change_restored_at_switch \
-  ar_held_by_first_w_beat
+  ar_held_by_first_w_beat lockstep_grant_pipe_fault lockstep_grant_window_fault
 endif
 MODULE = $(COCOTB_TEST_MODULES)
 COCOTB_RESULTS_FILE ?= $(SIM_BUILD)/results.xml
@@ -29,6 +29,10 @@ VERILOG_SOURCES = $(ROOT)/dv/top/glg_faults.vlt $(addprefix $(RTL_ROOT)/,$(filte
   $(ROOT)/dv/common/glg_dram_model.sv $(ROOT)/dv/top/tb_glg.sv
 EXTRA_ARGS += $(filter +%,$(LIST_ENTRIES)) --assert --public-flat-rw -y $(RTL_ROOT)/rtl \
   -Wno-lint -Wno-style -j 2 -CFLAGS -O1
+
+# the corrupted grant tests expect ownership errors, which the checkers hold low otherwise
+run-lockstep_grant_pipe_fault run-lockstep_grant_window_fault: export TEST_PLUSARGS = +glg_faults
+PLUSARGS += $(TEST_PLUSARGS)
 
 export COCOTB_RANDOM_SEED ?= 5
 export PYTHONPATH := $(ROOT)/dv/top_rsv:$(ROOT)/dv/top:$(ROOT)/dv/model:$(ROOT)/dv/common:$(PYTHONPATH)
