@@ -407,7 +407,7 @@ Status is that of the last run of the reduced build.
      - not run
    * - ``lockstep_self_test_every_bit``
      - lockstep self-test
-     - COMPARE of every bit index of the SCHED vector of partition 1 and of the first index beyond it, which reports nothing
+     - COMPARE of every bit index of the XRRSP vector (its four comparators) and of the first index beyond it, which reports nothing
      - not run
 
 Reserved-class tests

@@ -16,12 +16,8 @@ PART_ACTIVE = 0x400
 PART_SLOT_CTRL = 0x020
 PART_SLOT = 0x100
 SLOT_ENTRIES = 64
-# slot_entry_t, lowest field first: owners, valid bits, check bit
-ENTRY_W = 21
+# check bit of entry 0 of slot_entry_t [SLOT_ENTRIES-1:0]
 ENTRY_CHECK = 20
-
-# widths of the compared vectors in the reduced build (interface specification, Compared vectors)
-COMPARED_WIDTHS = {}
 
 # time_now runs above 2^32 so that SAFETY_TIME_HI is seen
 TIME_OFFSET = 0x3_FFFF_F000
@@ -37,6 +33,17 @@ ARB_OUTPUT = ("rmw_open_row", flip(0))
 # a credit count one above the responses in flight; in the main copy it would hold back a
 # response credit for good
 ARB_COPY_STATE = [("rd_inflight", lambda value: value + 1)]
+
+
+def compared_widths(build):
+    """Widths of the compared vectors (interface specification, Compared vectors). A crossbar
+    arbiter compares its grant and its mask, 2N bits for N requesters."""
+    lanes, sources, streams = 5 * build.parts, 5 * build.parts, 2 * build.ports
+    return {
+        safety.XREQ: lanes * 2 * streams,
+        safety.XRRSP: build.ports * 2 * sources,
+        safety.XWRSP: build.ports * 2 * sources,
+    }
 
 
 def scratch(part, n):
@@ -82,7 +89,7 @@ async def started(dut, seed, reset_cycles=8):
     env = GlgEnv(dut, seed=seed)
     env.time_offset = TIME_OFFSET
     await env.start(reset_cycles)
-    watch = SafetyWatch(dut, lambda: env.cycle, env.build.parts, COMPARED_WIDTHS)
+    watch = SafetyWatch(dut, lambda: env.cycle, env.build.parts, compared_widths(env.build))
     await env.wait_init()
     env.set_backpressure(0.2, 0.2)
     return env, watch
@@ -442,18 +449,21 @@ async def lockstep_self_test(dut):
 
 @cocotb.test()
 async def lockstep_self_test_every_bit(dut):
-    """COMPARE of every bit index of the slot scheduler's compared vector, and of the first index
-    beyond it, which does nothing"""
+    """COMPARE of every bit index of the read response arbiters' compared vector, and of the first
+    index beyond it, which does nothing"""
     env, watch = await started(dut, 908)
     await prepare(env)
-    width = COMPARED_WIDTHS[safety.SCHED]
+    width = compared_widths(env.build)[safety.XRRSP]
     traffic(env, rounds=32)
     for index in range(width + 1):
-        await env.apb.write_ok(safety.SAFETY_TEST, safety.test_word(safety.COMPARE, safety.SCHED, 1, index=index))
+        await env.apb.write_ok(safety.SAFETY_TEST, safety.test_word(safety.COMPARE, safety.XRRSP, index=index))
         await env.clocks(3)
         await env.apb.write_ok(safety.SAFETY_STATUS, 0xFFFF_FFFF)
         if index % 16 == 0:
-            await watch.check_registers(env.apb, "SCHED index %d" % index)
+            await watch.check_registers(env.apb, "XRRSP index %d" % index)
     await env.drain()
     await env.clocks(8)
-    watch.check("every bit of the SCHED vector")
+    watch.check("every bit of the XRRSP vector")
+    reports = sum(1 for s in watch.trace if s.groups)
+    if reports != width:
+        raise TestFailure("%d cycles with a report for %d indices" % (reports, width))
