@@ -150,9 +150,9 @@ class SafetyWatch:
         for offset in (safety.SAFETY_STATUS, safety.SAFETY_FIRST, safety.SAFETY_TIME_LO, safety.SAFETY_TIME_HI,
                        safety.SAFETY_IRQ_EN, safety.SAFETY_ALARM_EN):
             await ReadOnly()
-            start = self.cycle()
+            first_access = self.cycle() + 2
             value = await apb.read_ok(offset)
-            model, _ = self.replay(start + 1)
+            model, _ = self.replay(first_access)
             if value != model.read(offset):
                 errors.append("0x%03x reads 0x%08x, the model gives 0x%08x" % (offset, value, model.read(offset)))
         if errors:

@@ -97,7 +97,9 @@ async def started(dut, seed, reset_cycles=8):
 
 async def prepare(env, irq=True):
     """Every port's read half written and drained, scrub off so that no RMW opens, and every
-    safety interrupt enabled."""
+    safety interrupt enabled. The backpressure restarts from the seed, so that a run after a reset
+    repeats the one before it cycle for cycle."""
+    env.reseed(env.seed)
     await env.apb.write_ok(REG_SCRUB_INTERVAL, 0)
     if irq:
         await env.apb.write_ok(safety.SAFETY_IRQ_EN, safety.implemented_bits(env.build.parts))
