@@ -207,9 +207,9 @@ async def lockstep_xbar_faults(dut):
     await prepare(env)
     xbar = dut.u_mss.u_xbar
     arbiters = (
-        ("request lane arbiter", xbar.u_req.g_part[1].u_part.g_lane[1], safety.XREQ),
-        ("read response arbiter", xbar.u_rrsp.g_port[2], safety.XRRSP),
-        ("write response arbiter", xbar.u_wrsp.g_port[3], safety.XWRSP),
+        ("request lane arbiter", xbar.u_req.g_part[1].u_part.g_lane[1].u_lock, safety.XREQ),
+        ("read response arbiter", xbar.u_rrsp.g_port[2].u_lock, safety.XRRSP),
+        ("write response arbiter", xbar.u_wrsp.g_port[3].u_lock, safety.XWRSP),
     )
     reference = await reference_run(env, watch)
     for what, block, group in arbiters:
