@@ -363,7 +363,7 @@ A port is reserved or best-effort, by a shadowed register. A reserved port may a
 
 A reserved port raises ARREADY only in a cycle in which sector 0 of the waiting burst can be booked, so the handshake cycle t is chosen by the block, and the latency is counted from it. Sector k of a read is booked at t + k. AWs are accepted ahead of their data, and WREADY is high only in a cycle in which the next beat can be booked. Each sector is performed in the bank on one bank cycle in the window t + 3 to t + 11 of its booking cycle t (9 cycles).
 
-A reserved port books at most one read sector and one W beat per cycle, and it reaches that rate whenever the sectors find grants, apart from the one-cycle holds given below for a read and a W beat of the same cycle. Every read sector is decoded before it is booked, and the decode of the first sector of an AR takes five cycles. Because the next AR is only seen after the handshake of the current one, the port also decodes in advance the sectors that follow the sector of the last beat of each read burst, as one run of consecutive sectors with the modes active at the time. An AR continues the previous read burst of its port when it starts in the sector after the sector of that burst's last beat, and it has a single beat or is an INCR burst with an AxSIZE of 5 or more. The first AR after reset, and the first after the port becomes reserved, does not continue. For an AR first valid in cycle a, whose previous read burst had its last sector booked in cycle L, the handshake is in the first cycle in which sector 0 can be booked that is at or after L + 1 and at or after a for a continuing AR, or a + 5 for any other AR. A non-continuing AR therefore waits at most 5 cycles beyond the first cycle in which its sector 0 could be booked, as long as sector 0 can still be booked in cycle a + 5. No AR is accepted in the first five cycles with the modes of a frame start (t + 2 to t + 6 for a pulse in cycle t), because the decodes made with the previous modes are discarded, and an AR waiting at that point counts as first valid in cycle t + 2. A port also holds back its next AR while 31 of its read bursts have not returned their last beat. Taking a as the cycle after the last beat of one of them is taken, such an AR is accepted no earlier than the rule above gives and no later than it gives for a non-continuing AR. Sweeps in bursts of any lengths, in the scratchpad or in any order window, therefore move one read sector a cycle, each burst with its first R beat exactly 16 cycles after its handshake. Write beats are decoded in order from the queued AWs, so back-to-back single-beat writes move one W beat a cycle at any addresses, each with its B response exactly 12 cycles after its W handshake. A port that owns two rotating slots in a partition can book one read and one write there every cycle.
+A reserved port books at most one read sector and one W beat per cycle, and it reaches that rate whenever the sectors find grants, apart from the cycle after a single-beat read burst and the one-cycle holds given below for a read and a W beat of the same cycle. Every read sector is decoded before it is booked, and the decode of the first sector of an AR takes five cycles. Because the next AR is only seen after the handshake of the current one, the port also decodes in advance the sectors that follow the sector of the last beat of each read burst, as one run of consecutive sectors with the modes active at the time. An AR continues the previous read burst of its port when it starts in the sector after the sector of that burst's last beat, and it has a single beat or is an INCR burst with an AxSIZE of 5 or more. The first AR after reset, and the first after the port becomes reserved, does not continue. The port tests whether an AR continues in the first cycle it is valid and registers the result, so ARREADY depends on no AR signal of the same cycle. For an AR first valid in cycle a, whose previous read burst had its last sector booked in cycle L, the handshake is in the first cycle in which sector 0 can be booked that is at or after L + 1 and at or after a + 1 for a continuing AR, or a + 5 for any other AR. No AR is therefore accepted in the first cycle it is valid. A non-continuing AR waits at most 5 cycles beyond the first cycle in which its sector 0 could be booked, as long as sector 0 can still be booked in cycle a + 5. No AR is accepted in the first five cycles with the modes of a frame start (t + 2 to t + 6 for a pulse in cycle t), because the decodes made with the previous modes are discarded, and an AR waiting at that point counts as first valid in cycle t + 2. A port also holds back its next AR while 31 of its read bursts have not returned their last beat. Taking a as the cycle after the last beat of one of them is taken, such an AR is accepted no earlier than the rule above gives and no later than it gives for a non-continuing AR. Sweeps in bursts of two or more beats, in the scratchpad or in any order window, move one read sector a cycle, because the next AR is tested while the current burst books its second sector, and each burst returns its first R beat exactly 16 cycles after its handshake. A single-beat burst followed by a continuing AR costs one cycle, so back-to-back single-beat reads move one read sector every two cycles. Write beats are decoded in order from the queued AWs, so back-to-back single-beat writes move one W beat a cycle at any addresses, each with its B response exactly 12 cycles after its W handshake. A port that owns two rotating slots in a partition can book one read and one write there every cycle.
 
 A reserved request that is not allowed is answered at exactly the reserved latency without touching a bank: DECERR for an address that is unmapped or outside the layout or block, SLVERR for DRAM space, an atomic, a row in hand-over, or a partition whose active table gives the port no rotating slot. A write beat whose strobes cover part of a 32-bit granule writes its whole granules, leaves the partial ones unchanged and gets SLVERR.
 
@@ -373,7 +373,7 @@ Conflicts are counted on sectors after the first. Waiting for sector 0 of a read
 
 With conflicts or backpressure, beat k of a read is valid at the latest of t + 16 + k, b_k + 5 (b_k being sector k's bank cycle) and the cycle after beat k - 1 was taken. The conflict count of a read burst grows by the number of cycles its last beat is later than its first beat already was, and late cycles are counted against these conflict-shifted cycles, so a conflict alone is never late. A reserved AR waiting when a frame start applies new modes is decoded again with the new modes, and the cycle of its handshake is then chosen by the block as usual.
 
-When a read sector and a W beat of one port book in the same cycle, the read sector chooses first, except that sector 0 of a burst chooses after the W beat when that beat was already offered in the previous cycle (WVALID high without a handshake) or when ARVALID was low in the previous cycle. ARREADY never depends on the W channel and WREADY never depends on the AR channel, so each ready leaves room for the side that chooses first, whether or not that side is offered. An AR is therefore accepted only if its sector 0 can be booked after a W beat that chooses first, once that beat is decoded. A beat after the first of a write is decoded by the cycle after the beat before it is taken. On a port with no write in progress, the first beat of a write can be taken from the sixth cycle after its AW handshake. The first beat of any other write can be taken from the later of the sixth cycle after its AW handshake and the cycle after the last beat of the write before it is taken. An AR in its first cycle after ARVALID was low can be held for one cycle by the first beat of a write that is decoded but not offered. A W beat that chooses second is taken only if it can also be booked after the read sector at the head of the port, which for sector 0 is the sector 0 of a waiting AR or the decoded sector that would continue the previous read burst, whether or not an AR is valid. Such a W beat can be held for one cycle although it could be booked. The bank cycles follow the handshakes made, so each side chooses after the other only if the other is taken in the same cycle.
+When a read sector and a W beat of one port book in the same cycle, the read sector chooses first, except that sector 0 of a burst chooses after the W beat when that beat was already offered in the previous cycle (WVALID high without a handshake) or when ARVALID was low in the previous cycle. ARREADY never depends on the W channel and WREADY never depends on the AR channel, so each ready leaves room for the side that chooses first, whether or not that side is offered. An AR is therefore accepted only if its sector 0 can be booked after a W beat that chooses first, once that beat is decoded. A beat after the first of a write is decoded by the cycle after the beat before it is taken. On a port with no write in progress, the first beat of a write can be taken from the sixth cycle after its AW handshake. The first beat of any other write can be taken from the later of the sixth cycle after its AW handshake and the cycle after the last beat of the write before it is taken. A decoded first beat of a write that is not offered chooses first in the cycle after ARVALID was low, but it never holds an AR, because that is the first cycle in which the AR is valid. A W beat that chooses second is taken only if it can also be booked after the read sector at the head of the port, which for sector 0 is the sector 0 of a waiting AR or the decoded sector that would continue the previous read burst, whether or not an AR is valid. Such a W beat can be held for one cycle although it could be booked. The bank cycles follow the handshakes made, so each side chooses after the other only if the other is taken in the same cycle.
 
 A port changes class only at a frame start that applies the CLASS set. Every AR and AW has the class of its port in the cycle of its address handshake, and it keeps that class until its response. For a frame start pulse at the block's input in cycle t that changes the class of a port, an AR or AW taken in cycle t + 2 or earlier still has the old class. This is one cycle later than the other modes. From cycle t + 3 the port takes no AR or AW until every burst of the old class has its response, and it takes addresses of the new class from cycle s, the later of t + 5 and c + 3, where c is the cycle in which the last R beat or B response of the old class is taken.
 
@@ -526,12 +526,109 @@ Compared vectors
 
 The compared vector of a group in one partition (or of a crossbar group) is the concatenation of the vectors of its comparators, the first listed in the lowest bits. The self-test addresses a bit of it by its index.
 
+The SCHED vector has one comparator. Its fields are given for the main copy in cycle c, with P = ``NUM_PORTS``. A grant field holds, for each quadrant q, the owner port in bits 4q + 3 to 4q and the valid bit in bit 16 + q of the field. PARITY has no compared vector, because its errors are the failed check bits of both copies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bits
+     - field
+   * - SCHED
+     - 5:0
+     - slot index of bank cycle c + 14, which is the table entry read in cycle c
+   * - SCHED
+     - 13:6
+     - cycles elapsed in the current slot
+   * - SCHED
+     - 15:14
+     - bank cycle c + 14 mod 4 (rotation phase)
+   * - SCHED
+     - 16
+     - summary load, set in the cycle after the scheduler sees a frame start
+   * - SCHED
+     - 36:17
+     - grant output, the owners of bank cycle c + 13
+   * - SCHED
+     - 20s + 56 : 20s + 37
+     - stage s of the local grant delay (s = 0 to 10), the grant of cycle c - 1 - s. Stage 10 is the local grant output.
+   * - SCHED
+     - P + 256 : 257
+     - owns_any, bit p for port p
+   * - SCHED
+     - P + 257
+     - full-table flag
+
+The SCHED vector is therefore 262 bits wide in the reduced build and 270 bits in the full build.
+
+XREQ, XRRSP and XWRSP. Each round-robin arbiter of the crossbar has one comparator over 2N bits: its one-hot grant in bits N - 1 to 0 and its pointer mask (the requesters after the last winner) in bits 2N - 1 to N, for N requesters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - comparators, lowest bits first
+     - N
+     - width, reduced build
+     - width, full build
+   * - XREQ
+     - lane l of partition k at comparator 5k + l (lanes 0 to 3 the scratchpad quadrants, lane 4 DRAM space)
+     - 2 x ``NUM_PORTS`` request streams (read stream of port p at 2p, write stream at 2p + 1)
+     - 160
+     - 960
+   * - XRRSP
+     - port p at comparator p
+     - 5 x ``NUM_PARTS`` response sources (quadrant q of partition k at 4k + q, then the DRAM side of partition k at 4 x ``NUM_PARTS`` + k)
+     - 80
+     - 480
+   * - XWRSP
+     - as XRRSP, for write acknowledgements
+     - as XRRSP
+     - 80
+     - 480
+
+ARB. Each quadrant arbiter has one comparator, and the ARB vector of a partition is the vectors of quadrants 0 to 3 in that order, so that bit b of quadrant q has index q x W + b. W is 44 in the full build and 38 in the reduced build (30 bits plus the row width of 14 or 8), which makes 176 and 152 bits a partition. The outputs in bits 1 to 9 are those of the cycle in which the arbiter picks the command for bank cycle now + 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - best-effort command valid to the quadrant
+   * - 1, 2, 3, 4
+     - pick of the RMW write, the scrub, the lane head and the cache head
+   * - 5, 6
+     - pop of the lane queue and of the cache queue
+   * - 7
+     - lane head taken as refused (row in hand-over)
+   * - 8, 9
+     - refusal pushed into the read and into the write response queue
+   * - 10
+     - RMW open
+   * - 11
+     - refusal waiting
+   * - 12
+     - the waiting refusal is a read (0 while none waits)
+   * - 13
+     - round-robin turn of the cache head
+   * - 17:14
+     - read responses in flight
+   * - 21:18
+     - write responses in flight
+   * - 29:22
+     - cycles the scrub has waited
+   * - W-1:30
+     - row of the open RMW (0 while no RMW is open)
+
 Slot table check bit
 ~~~~~~~~~~~~~~~~~~~~
 
 The check bit of entry e is the XOR of the entry's valid bits and owner fields and of the 6-bit number e, so that the entry, its check bit and its number have even parity together. The register block computes it when software writes the entry and copies it with the entry at the apply. Software never reads or writes it, and the reset table carries correct check bits.
 
-Each copy of a scheduler checks the entry it reads in every cycle against its own index. The copy does not read the table, but takes the entry that the main copy reads, with its check bit, through its input pipe, so a single faulty select line of the table read is caught by both copies. The table summary of each copy (the owners that FULL_TABLE and the no-grant rule use) is a register loaded from the whole active table in the cycle after that copy sees the frame start, and every entry of the active table is checked in that cycle too. For a frame start at the block's input in cycle t these are cycle t + 2 for the main copy and t + 4 for the copy. The active table therefore must not change again before cycle t + 5, which is why frame starts at the block's input must be at least four cycles apart (an input rule that a checker asserts). Chirp starts have no such rule. Each failed check is a parity error.
+Each copy of a scheduler checks the entry it reads in every cycle against its own index. In cycle c the main copy reads the entry of bank cycle c + 14, and the copy checks that same entry in cycle c + 2. The copy does not read the table, but takes the entry that the main copy reads, with its check bit, through its input pipe, so a single faulty select line of the table read is caught by both copies. The table summary of each copy (the owners that FULL_TABLE and the no-grant rule use) is a register loaded from the whole active table in the cycle after that copy sees the frame start, and every entry of the active table is checked in that cycle too. For a frame start at the block's input in cycle t these are cycle t + 2 for the main copy and t + 4 for the copy. The active table therefore must not change again before cycle t + 5, which is why frame starts at the block's input must be at least four cycles apart (an input rule that a checker asserts). Chirp starts have no such rule. Each failed check is a parity error. Like a comparison, a check of the copy in cycle x counts only when ``rst_n`` is high in cycles x - 2, x - 1 and x.
+
+A wrong slot index in either copy is reported in SCHED, and also in PARITY in every cycle in which the copy checks an entry read at an index that differs from its own in an odd number of bits. A faulty select line of the table read gives the same wrong entry to both copies, so it is reported in PARITY only, in cycle x by the main copy and in x + 2 by the copy, and the grant of that entry is driven.
 
 Ownership check
 ~~~~~~~~~~~~~~~
@@ -567,7 +664,7 @@ Self-test
 Software tests the comparators and the reporting path at start-up by writing SAFETY_TEST. For a write whose first access cycle is w, the test takes effect in cycle w + 2:
 
 * COMPARE inverts bit INDEX of the compared vector of group GROUP in partition PART (PART is ignored for crossbar groups) on the copy's side of the comparison in cycle w + 2, so x = w + 2. Neither copy's state changes. An INDEX beyond the vector does nothing.
-* PARITY inverts the main copy's check of the entry it reads in cycle w + 2 in partition PART, so x = w + 2.
+* PARITY inverts the main copy's check of the entry it reads in cycle w + 2 in partition PART, so x = w + 2. GROUP is not used.
 * OWNER inverts the check of the next access that quadrant QUAD of partition PART performs in cycle w + 2 or later, and x is the cycle of that access.
 
 Software clears the bits of SAFETY_ALARM_EN during its self-test when the fault collector must not see it.

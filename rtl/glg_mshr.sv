@@ -245,6 +245,11 @@ module glg_mshr
     end
   end
 
+  // the pointer is compared only where the arbiter has a lockstep copy
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MSHRS-1:0] pick_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   glg_rr_arb #(
       .N(MSHRS)
   ) u_pick (
@@ -252,7 +257,8 @@ module glg_mshr
       .rst_n(rst_n),
       .req(ready_vec),
       .gnt(pick_vec),
-      .advance(pick)
+      .advance(pick),
+      .mask(pick_mask)
   );
 
   // step sequencer: targets in arrival order, then modified sectors

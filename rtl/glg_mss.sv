@@ -74,9 +74,10 @@ module glg_mss
     input logic [NUM_PARTS-1:0][DATA_W-1:0] dram_rdata,
     input logic [NUM_PARTS-1:0][HALVES-1:0] dram_rerr,
 
-    // interrupts
+    // interrupts and the lockstep alarm
     output logic irq_error,
-    output logic irq_deadline
+    output logic irq_deadline,
+    output logic safety_alarm
 );
 
   // timing engine inputs
@@ -228,6 +229,11 @@ module glg_mss
     );
   end
 
+  // lockstep self-test and errors
+  safe_test_t safety_test;
+  logic [SAFE_XBAR_GROUPS-1:0] xbar_safety;
+  logic [NUM_PARTS-1:0][SAFE_PART_GROUPS-1:0] part_safety;
+
   glg_xbar u_xbar (
       .clk(clk),
       .rst_n(rst_n),
@@ -249,7 +255,9 @@ module glg_mss
       .part_grant(part_grant),
       .part_owns(part_owns),
       .port_grant(port_grant),
-      .port_owns(port_owns)
+      .port_owns(port_owns),
+      .test(safety_test),
+      .xbar_error(xbar_safety)
   );
 
   // partitions
@@ -297,6 +305,8 @@ module glg_mss
         .grant(part_grant[k]),
         .owns_any(part_owns[k]),
         .full_table(full_table[k]),
+        .test(safety_test),
+        .safety(part_safety[k]),
         .inflight(inflight),
         .handover_ways(part_handover_ways[k]),
         .phy(phy),
@@ -350,7 +360,11 @@ module glg_mss
       .rd_bytes(rd_bytes),
       .wr_bytes(wr_bytes),
       .irq_error(irq_error),
-      .irq_deadline(irq_deadline)
+      .irq_deadline(irq_deadline),
+      .part_safety(part_safety),
+      .xbar_safety(xbar_safety),
+      .safety_test(safety_test),
+      .safety_alarm(safety_alarm)
   );
 
 endmodule

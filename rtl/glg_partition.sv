@@ -37,10 +37,15 @@ module glg_partition
     output event_t evt,
     output logic   handover_busy,
     output logic   handover_done,
-    output logic   init_done
+    output logic   init_done,
+
+    // lockstep, table parity and ownership errors, and the self-test
+    input safe_test_t test,
+    output logic [SAFE_PART_GROUPS-1:0] safety
 );
 
   grant_t local_grant;
+  logic owner_error;
   event_t bank_evt;
   event_t cache_evt;
   logic bank_init_done;
@@ -55,6 +60,11 @@ module glg_partition
   glg_sreq_if cache_req[QUADS] ();
   logic drain_busy;
 
+  // lockstep and check errors, each from a register of its unit
+  logic sched_error;
+  logic parity_error;
+  logic arb_error;
+
   glg_slot_sched #(
       .PART(PART)
   ) u_slot_sched (
@@ -63,13 +73,18 @@ module glg_partition
       .cfg(cfg),
       .chirp_start(chirp_start),
       .frame_start(frame_start),
+      .test(test),
       .grant(grant),
       .owns_any(owns_any),
       .local_grant(local_grant),
-      .full_table(full_table)
+      .full_table(full_table),
+      .sched_error(sched_error),
+      .parity_error(parity_error)
   );
 
-  glg_be_arb u_be_arb (
+  glg_be_arb #(
+      .PART(PART)
+  ) u_be_arb (
       .clk(clk),
       .rst_n(rst_n),
       .lane(sp_lane),
@@ -84,7 +99,9 @@ module glg_partition
       .int_rd_valid(int_rd_valid),
       .int_rd(int_rd),
       .int_ack_valid(int_ack_valid),
-      .int_ack(int_ack)
+      .int_ack(int_ack),
+      .test(test),
+      .arb_error(arb_error)
   );
 
   // A hand-over ends only after every sector bound before the latest frame start is done.
@@ -109,7 +126,10 @@ module glg_partition
       .rst_n(rst_n),
       .cfg  (cfg),
       .bus  (bank_bus),
-      .evt  (bank_evt)
+      .evt  (bank_evt),
+      .local_grant(local_grant),
+      .test(test),
+      .owner_error(owner_error)
   );
 
   glg_cache #(
@@ -154,6 +174,8 @@ module glg_partition
   end
 
   assign init_done = bank_init_done && cache_init_done;
+
+  assign safety = {owner_error, parity_error, arb_error, sched_error};
   assign bank_init_done = bank_bus.init_done;
 
 endmodule

@@ -61,6 +61,11 @@ module glg_port_order
   assign sel_valid = eligible != '0;
   assign sel_fire = sel_valid && sel_ready;
 
+  // the pointer is compared only where the arbiter has a lockstep copy
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [N-1:0] arb_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   glg_rr_arb #(
       .N(N)
   ) u_arb (
@@ -68,7 +73,8 @@ module glg_port_order
       .rst_n(rst_n),
       .req(eligible),
       .gnt(gnt),
-      .advance(sel_fire)
+      .advance(sel_fire),
+      .mask(arb_mask)
   );
 
   always_comb begin

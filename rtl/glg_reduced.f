@@ -26,6 +26,7 @@ rtl/glg_axi_port.sv
 rtl/glg_rr_arb.sv
 rtl/glg_lockstep_pipe.sv
 rtl/glg_lockstep_cmp.sv
+rtl/glg_rr_arb_lockstep.sv
 rtl/glg_sram_1r1w.sv
 rtl/glg_port_skid.sv
 rtl/glg_port_freelist.sv
@@ -42,6 +43,7 @@ rtl/glg_xbar_req.sv
 rtl/glg_xbar_rsp.sv
 rtl/glg_xbar_rsv.sv
 rtl/glg_xbar.sv
+rtl/glg_slot_core.sv
 rtl/glg_slot_sched.sv
 rtl/glg_fifo.sv
 rtl/glg_fifo_ram.sv
@@ -50,6 +52,7 @@ rtl/glg_ecc_enc.sv
 rtl/glg_ecc_dec.sv
 rtl/glg_amo_alu.sv
 rtl/glg_aou.sv
+rtl/glg_be_arb_pick.sv
 rtl/glg_be_arb_quad.sv
 rtl/glg_be_arb.sv
 rtl/glg_bank_quad.sv
@@ -79,5 +82,6 @@ rtl/glg_regs_part.sv
 rtl/glg_regs_stream.sv
 rtl/glg_regs_dram.sv
 rtl/glg_regs_err.sv
+rtl/glg_regs_safety.sv
 rtl/glg_regs.sv
 rtl/glg_mss.sv

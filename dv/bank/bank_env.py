@@ -198,11 +198,13 @@ class BankEnv:
         dut.cache_valid.value = 0
         dut.rsv_valid.value = 0
         dut.local_grant.value = 0
+        dut.bank_test.value = 0
         dut.rrsp_ready.value = 0xF
         dut.wrsp_ready.value = 0xF
         dut.lane_req.value = 0
         dut.cache_req.value = 0
         dut.rsv_req.value = 0
+        dut.test.value = 0
 
     # one cycle: sample at the falling edge, drive after the rising edge
     async def step(self):

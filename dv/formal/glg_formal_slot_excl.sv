@@ -92,10 +92,13 @@ module glg_formal_slot_excl
   grant_t local_grant;
   logic [NUM_PORTS-1:0] owns_any;
   logic full_table;
+  logic sched_error;
+  logic parity_error;
   logic [QUADS-1:0] int_rd_valid;
   bank_rd_t [QUADS-1:0] int_rd;
   logic [QUADS-1:0] int_ack_valid;
   bank_ack_t [QUADS-1:0] int_ack;
+  logic arb_error;
 
   glg_slot_sched #(
       .PART(0)
@@ -105,10 +108,13 @@ module glg_formal_slot_excl
       .cfg(cfg),
       .chirp_start(chirp_start),
       .frame_start(frame_start),
+      .test('0),
       .grant(grant),
       .owns_any(owns_any),
       .local_grant(local_grant),
-      .full_table(full_table)
+      .full_table(full_table),
+      .sched_error(sched_error),
+      .parity_error(parity_error)
   );
 
   glg_be_arb u_be_arb (
@@ -125,7 +131,9 @@ module glg_formal_slot_excl
       .int_rd_valid(int_rd_valid),
       .int_rd(int_rd),
       .int_ack_valid(int_ack_valid),
-      .int_ack(int_ack)
+      .int_ack(int_ack),
+      .test('0),
+      .arb_error(arb_error)
   );
 
   // owners of the bank cycle that the lanes and commands now address
@@ -138,6 +146,13 @@ module glg_formal_slot_excl
       checking <= 1'b1;
     end else begin
       owned_history <= {owned_history[AGE-2:0], grant.valid};
+    end
+  end
+
+  // table entries carry correct check bits
+  always_comb begin
+    for (int e = 0; e < SLOT_ENTRIES; e++) begin
+      assume (slot_entry_ok(slots[e], SLOT_IDX_W'(e)));
     end
   end
 
