@@ -24,22 +24,29 @@ TIME_OFFSET = 0x3_FFFF_F000
 
 # fault targets in the reduced build
 SCHED_PART = 1
-SCHED_STATE = [("slot_index", flip(0))]
+# The copy takes the entry the main copy reads and checks it against its own index, so a wrong
+# index in either copy is also a parity error of the copy in the same cycle x.
+SCHED_STATE = [("slot_index", flip(0), (safety.PARITY,))]
 # a valid bit of the grant broadcast: with every port best-effort nobody books it
-SCHED_OUTPUT = ("grant", flip(16))
+SCHED_OUTPUT = {"main": ("grant", flip(16)), "copy": ("grant", flip(16))}
 ARB_PART, ARB_QUAD = 0, 2
-ARB_STATE = [("rr_cache_first", flip(0))]
-ARB_OUTPUT = ("rmw_open_row", flip(0))
+ARB_STATE = [("rr_cache_first", flip(0), ())]
+# A wrong command valid of the main copy would write the bank, so the main copy's fault is
+# placed on the command valid as its compared vector carries it.
+ARB_OUTPUT = {"main": ("compare", flip(0)), "copy": ("cmd_valid", flip(0))}
 # a credit count one above the responses in flight; in the main copy it would hold back a
 # response credit for good
-ARB_COPY_STATE = [("rd_inflight", lambda value: value + 1)]
+ARB_COPY_STATE = [("rd_inflight", lambda value: value + 1, ())]
 
 
 def compared_widths(build):
     """Widths of the compared vectors (interface specification, Compared vectors). A crossbar
     arbiter compares its grant and its mask, 2N bits for N requesters."""
     lanes, sources, streams = 5 * build.parts, 5 * build.parts, 2 * build.ports
+    row_w = (build.rows - 1).bit_length()
     return {
+        safety.SCHED: build.ports + 258,
+        safety.ARB: 4 * (30 + row_w),
         safety.XREQ: lanes * 2 * streams,
         safety.XRRSP: build.ports * 2 * sources,
         safety.XWRSP: build.ports * 2 * sources,
@@ -131,7 +138,7 @@ async def restart(env):
     await prepare(env)
 
 
-async def fault_case(env, watch, what, handle, change, copy, bit, force=False, reference=None, lead=60):
+async def fault_case(env, watch, what, handle, change, copy, bits, force=False, reference=None, lead=60):
     """One upset under traffic, reported at the cycles the model gives. For a fault in the copy the
     R and B handshakes must equal those of the reference run cycle for cycle."""
     pins = PinTrace(env)
@@ -139,7 +146,7 @@ async def fault_case(env, watch, what, handle, change, copy, bit, force=False, r
     await env.clocks(lead)
     e = await upset(env.dut, lambda: env.cycle, handle, change, force)
     x = safety.detect_cycle(e, copy)
-    watch.expect(x, 1 << bit, persistent=True)
+    watch.expect(x, bits, persistent=True)
     env.dut._log.info("%s: fault in cycle %d, compared in %d", what, e, x)
     await env.clocks(12)
     watch.check(what)
@@ -163,20 +170,24 @@ async def reference_run(env, watch):
     return events
 
 
-async def unit_faults(env, watch, unit, main, copy, state, output, bit, copy_only=()):
+async def unit_faults(env, watch, unit, part, group, main, copy, state, outputs, copy_only=()):
     """State and output faults in the copy, then in the main copy. The signals of copy_only are
     upset in the copy alone, where a wrong value cannot change the traffic."""
+    def bits(groups):
+        return sum(1 << safety.status_bit(g, part) for g in (group,) + groups)
+
     reference = await reference_run(env, watch)
     for name, core, is_copy in (("copy", copy, True), ("main", main, False)):
-        for signal, change in state:
+        runs = reference if is_copy else None
+        for signal, change, also in state:
             await fault_case(env, watch, "%s %s state %s" % (unit, name, signal), getattr(core, signal), change,
-                             is_copy, bit, reference=reference if is_copy else None)
-        signal, change = output
+                             is_copy, bits(also), reference=runs)
+        signal, change = outputs[name]
         await fault_case(env, watch, "%s %s output %s" % (unit, name, signal), getattr(core, signal), change,
-                         is_copy, bit, force=True, reference=reference if is_copy else None)
-    for signal, change in copy_only:
-        await fault_case(env, watch, "%s copy state %s" % (unit, signal), getattr(copy, signal), change, True, bit,
-                         reference=reference)
+                         is_copy, bits(()), force=True, reference=runs)
+    for signal, change, also in copy_only:
+        await fault_case(env, watch, "%s copy state %s" % (unit, signal), getattr(copy, signal), change, True,
+                         bits(also), reference=reference)
 
 
 @cocotb.test()
@@ -185,8 +196,8 @@ async def lockstep_sched_faults(dut):
     env, watch = await started(dut, 901)
     await prepare(env)
     sched = dut.u_mss.g_part[SCHED_PART].u_partition.u_slot_sched
-    await unit_faults(env, watch, "slot scheduler", sched.u_main, sched.u_copy, SCHED_STATE, SCHED_OUTPUT,
-                      safety.status_bit(safety.SCHED, SCHED_PART))
+    await unit_faults(env, watch, "slot scheduler", SCHED_PART, safety.SCHED, sched.u_main, sched.u_copy,
+                      SCHED_STATE, SCHED_OUTPUT)
 
 
 @cocotb.test()
@@ -195,8 +206,8 @@ async def lockstep_arb_faults(dut):
     env, watch = await started(dut, 902)
     await prepare(env)
     quad = dut.u_mss.g_part[ARB_PART].u_partition.u_be_arb.g_quad[ARB_QUAD].u_quad
-    await unit_faults(env, watch, "quadrant arbiter", quad.u_pick, quad.u_pick_copy, ARB_STATE, ARB_OUTPUT,
-                      safety.status_bit(safety.ARB, ARB_PART), copy_only=ARB_COPY_STATE)
+    await unit_faults(env, watch, "quadrant arbiter", ARB_PART, safety.ARB, quad.u_pick, quad.u_pick_copy,
+                      ARB_STATE, ARB_OUTPUT, copy_only=ARB_COPY_STATE)
 
 
 @cocotb.test()
@@ -213,9 +224,9 @@ async def lockstep_xbar_faults(dut):
     )
     reference = await reference_run(env, watch)
     for what, block, group in arbiters:
-        bit = safety.status_bit(group)
-        await fault_case(env, watch, what + " copy", block.u_arb_copy.mask, flip(1), True, bit, reference=reference)
-        await fault_case(env, watch, what + " main", block.u_arb.mask, flip(1), False, bit)
+        bits = 1 << safety.status_bit(group)
+        await fault_case(env, watch, what + " copy", block.u_arb_copy.mask, flip(1), True, bits, reference=reference)
+        await fault_case(env, watch, what + " main", block.u_arb.mask, flip(1), False, bits)
 
 
 async def program_table(env, part, length, entries):
