@@ -378,11 +378,11 @@ Status is that of the last run of the reduced build.
 
    * - ``lockstep_sched_faults``
      - lockstep slot scheduler
-     - one bit of ``slot_index`` upset and one bit of ``grant`` forced for one cycle, in the copy and then in the main copy of partition 1, under traffic: the SCHED report, status, first-error record, time, ``irq_error`` and ``safety_alarm`` at the cycles the model gives, every response arriving and matching the model, and for the copy every R and B handshake as in the run without the fault
+     - one bit of ``slot_index`` upset and a valid bit of ``grant`` forced for one cycle, in the copy and then in the main copy of partition 1, under traffic: the SCHED report (with the copy's PARITY report in the same cycle after a wrong index), status, first-error record, time, ``irq_error`` and ``safety_alarm`` at the cycles the model gives, every response arriving and matching the model, and for the copy every R and B handshake as in the run without the fault
      - not run
    * - ``lockstep_arb_faults``
      - lockstep quadrant arbiter
-     - as above for ``rr_cache_first`` and ``rmw_open_row`` of quadrant 2 of partition 0 (ARB), with scrub off so that no RMW opens
+     - as above for ``rr_cache_first`` of quadrant 2 of partition 0 (ARB), the command valid of the copy and, in the main copy, the command valid as the compared vector carries it (the command itself would write the bank); ``rd_inflight`` one above the responses in flight in the copy alone
      - not run
    * - ``lockstep_xbar_faults``
      - lockstep crossbar arbiters
