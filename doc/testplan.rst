@@ -47,7 +47,7 @@ The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which spli
 
 ``make -C dv/top`` runs the reduced-build suite and fails if any test fails. ``make -C dv/top full`` runs the smoke test on the full build. Setting ``RTL_ROOT`` builds from a copy of the tree.
 
-The bench's assertion holds ``safety_alarm`` low in every test run without the plusarg ``glg_faults``. Every alarm enable is set from reset and no other test writes the SAFETY registers, so a SAFETY_STATUS bit set by any group, and with it the safety cause of ``irq_error``, would raise it. The lockstep tests (``test_safety``) pass the plusarg only where they inject faults or run the self-test, which also turns off the no-mismatch assertions of the units' checkers. A watch samples ``safety_alarm``, ``irq_error``, the group reports at the inputs of ``glg_regs`` and the APB writes in every cycle and replays the ``safety`` model over the whole run. Each fault is expected in the cycle x that the model gives from the cycle of the fault or of the SAFETY_TEST write, its report must reach ``glg_regs`` in x + 2 and no earlier, and every other cycle of the alarm and the interrupt must equal the model. A report may repeat after its first cycle until the next reset, because the two copies can stay apart after a fault in a state flop. SAFETY_STATUS, SAFETY_FIRST, SAFETY_TIME and the enables are read through APB after each fault and compared with the model, with ``time_now`` above 2^32. A flop is upset by a deposit into it, one nanosecond after the clock edge, so that it holds the wrong value for the rest of that cycle and evolves from it. A signal driven by logic is forced for the same span and released, which needs it marked forceable in ``dv/top/glg_faults.vlt``. For a fault in a copy the R and B handshakes of every port (cycle, ID, data and response) must equal those of the same traffic run after a reset without the fault. The random-state tests start the simulator with every flop at a random value (``+verilator+rand+reset+2``) and reset it for 1, 2, 3 or 20 cycles.
+The bench's assertion holds ``safety_alarm`` low in every test run without the plusarg ``glg_faults``. Every alarm enable is set from reset and no other test writes the SAFETY registers, so a SAFETY_STATUS bit set by any group, and with it the safety cause of ``irq_error``, would raise it. The lockstep tests (``test_safety``) pass the plusarg only where they inject faults or run the self-test, which also turns off the no-mismatch assertions of the units' checkers. A watch samples ``safety_alarm``, ``irq_error``, the group reports at the inputs of ``glg_regs`` and the APB writes in every cycle and replays the ``safety`` model over the whole run. Each fault is expected in the cycle x that the model gives from the cycle of the fault or of the SAFETY_TEST write, its report must reach ``glg_regs`` in x + 2 and no earlier, and every other cycle of the alarm and the interrupt must equal the model. A report may repeat after its first cycle until the next reset, because the two copies can stay apart after a fault in a state flop. SAFETY_STATUS, SAFETY_FIRST, SAFETY_TIME and the enables are read through APB after each fault and compared with the model, with ``time_now`` above 2^32. A flop is upset by a deposit into it, one nanosecond after the clock edge, so that it holds the wrong value for the rest of that cycle and evolves from it. A signal driven by logic is forced for the same span and released, which needs it marked forceable in ``dv/top/glg_faults.vlt``. For a fault in a copy the R and B handshakes of every port (cycle, ID, data and response) must equal those of the same traffic run after a reset without the fault. The random-state tests start the simulator with every flop at a random value (``+verilator+rand+reset+2``) and reset it for 1, 2, 3 or 20 cycles. The plusarg ``glg_random_state`` holds the assertions off until the cycle after that first reset, because Verilator may evaluate them once at time 0 on random sampled values.
 
 Tests that race writes from several ports on one address check the outcome against every serialization that keeps each port's issue order, as the ordering rules allow. A read that follows a write of the same sector on one port waits for the write's B response. Other random traffic gives each port its own addresses.
 
@@ -388,9 +388,13 @@ Status is that of the last run of the reduced build.
      - lockstep crossbar arbiters
      - one mask bit upset in the copy and then in the main copy of a request lane arbiter (XREQ), a read response arbiter (XRRSP) and a write response arbiter (XWRSP)
      - not run
+   * - ``lockstep_active_table_upset``
+     - slot table check bit
+     - a one-entry table read in every cycle: its check bit flipped in the active table of partition 0 and an owner bit in partition 1, each a PARITY report with x the cycle of the upset, repeated until the reset that follows
+     - not run
    * - ``lockstep_table_parity``
      - R27, slot table check bit
-     - a one-entry table read in every cycle: its check bit flipped in the active table of partition 0 and an owner bit in partition 1, each a PARITY report with x the cycle of the upset; each of the six select lines of the table read forced for one cycle, a PARITY report with x that cycle (main copy) and x two cycles later (copy)
+     - each of the six select lines of the table read of partition 0 forced to the other value for one cycle: a PARITY report with x that cycle (main copy) and x two cycles later (copy), and nothing else
      - not run
    * - ``lockstep_frame_starts_four_apart``
      - R24, frame start input rule

@@ -37,17 +37,17 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   compressed_write_read_orders compressed_error_bound compressed_raw_linear compressed_misuse \
   compressed_poison_half compressed_handover compressed_mode_change compressed_reset_in_flight \
   compressed_rates compressed_dram_traffic \
-  lockstep_sched_faults lockstep_arb_faults lockstep_xbar_faults lockstep_table_parity \
+  lockstep_sched_faults lockstep_arb_faults lockstep_xbar_faults lockstep_active_table_upset lockstep_table_parity \
   lockstep_frame_starts_four_apart lockstep_resets_mid_traffic lockstep_random_state_reset_1 \
   lockstep_random_state_reset_2 lockstep_random_state_reset_3 lockstep_random_state_reset_20 \
   lockstep_self_test lockstep_self_test_every_bit
 
 # Fault and self-test runs turn off the checkers that hold every lockstep error low, and the
 # random-state runs start every flop at a random value.
-FAULT_TESTS = lockstep_sched_faults lockstep_arb_faults lockstep_xbar_faults lockstep_table_parity \
+FAULT_TESTS = lockstep_sched_faults lockstep_arb_faults lockstep_xbar_faults lockstep_active_table_upset lockstep_table_parity \
   lockstep_self_test lockstep_self_test_every_bit
 $(addprefix run-,$(FAULT_TESTS)): export TEST_PLUSARGS = +glg_faults
-$(foreach n,1 2 3 20,run-lockstep_random_state_reset_$(n)): export TEST_PLUSARGS = +verilator+rand+reset+2 +verilator+seed+5
+$(foreach n,1 2 3 20,run-lockstep_random_state_reset_$(n)): export TEST_PLUSARGS = +verilator+rand+reset+2 +verilator+seed+5 +glg_random_state
 
 export COCOTB_RANDOM_SEED ?= 7
 

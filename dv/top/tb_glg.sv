@@ -272,6 +272,27 @@ module tb_glg
   assert property (@(posedge clk) disable iff (!rst_n || faults_injected) !safety_alarm)
   else $error("safety_alarm high without an injected fault");
 
+  // A run from a random state (plusarg glg_random_state) holds every assertion off until the
+  // cycle after its first reset, because before it the flops and the values the assertions
+  // sample are random, and Verilator may evaluate them once at time 0.
+  logic held_for_reset;
+  logic reset_seen;
+
+  initial begin
+    held_for_reset = $test$plusargs("glg_random_state");
+    reset_seen = 1'b0;
+    if (held_for_reset) $assertoff;
+  end
+
+  always @(posedge clk)
+    if (held_for_reset) begin
+      if (!rst_n) reset_seen <= 1'b1;
+      else if (reset_seen) begin
+        held_for_reset <= 1'b0;
+        $asserton;
+      end
+    end
+
   // timing set a, the reset value of the channel timing registers; a test that
   // reprograms a channel must write the same values here
   dram_timing_t dram_timing[NUM_PARTS];

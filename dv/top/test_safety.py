@@ -1,5 +1,5 @@
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from glg_env import GlgEnv, TestFailure
 from glg_model import safety
@@ -239,9 +239,9 @@ async def program_table(env, part, length, entries):
 
 
 @cocotb.test()
-async def lockstep_table_parity(dut):
-    """a wrong check bit and a wrong owner in the active table, and a select line of the table read
-    forced to another entry, each a parity error"""
+async def lockstep_active_table_upset(dut):
+    """a wrong check bit and a wrong owner in the active table, each a parity error from the cycle
+    of the upset"""
     env, watch = await started(dut, 904)
     await prepare(env)
     # one entry, read in every cycle, with port 3 owning rotating slot 1
@@ -249,14 +249,12 @@ async def lockstep_table_parity(dut):
     for part in range(env.build.parts):
         await program_table(env, part, 1, [word])
 
-    cases = (("check bit", 0, ENTRY_CHECK), ("owner", 1, 4))
-    for what, part, bit in cases:
+    for what, part, bit in (("check bit", 0, ENTRY_CHECK), ("owner", 1, 4)):
         table = dut.u_mss.u_regs.g_part[part].u_part.slots
-        report = 1 << safety.status_bit(safety.PARITY, part)
         traffic(env)
         await env.clocks(40)
         e = await upset(dut, lambda: env.cycle, table, flip(bit))
-        watch.expect(e, report, persistent=True)
+        watch.expect(e, 1 << safety.status_bit(safety.PARITY, part), persistent=True)
         await env.clocks(12)
         watch.check("active table %s of partition %d" % (what, part))
         await watch.check_registers(env.apb, "active table %s" % what)
@@ -265,15 +263,23 @@ async def lockstep_table_parity(dut):
         for k in range(env.build.parts):
             await program_table(env, k, 1, [word])
 
-    # the copy checks the same wrong entry two cycles later
+
+@cocotb.test()
+async def lockstep_table_parity(dut):
+    """each select line of the table read forced to the other value for one cycle, a parity error
+    of the main copy in that cycle and of the copy two cycles later"""
+    env, watch = await started(dut, 909)
+    await prepare(env)
+    word = slot_word((None, 3, None, None))
+    await program_table(env, 0, 1, [word])
     sched = dut.u_mss.g_part[0].u_partition.u_slot_sched
     report = 1 << safety.status_bit(safety.PARITY, 0)
     for line in range(6):
         traffic(env, rounds=4)
         await env.clocks(20)
         e = await upset(dut, lambda: env.cycle, sched.table_read_index, flip(line), force=True)
-        watch.expect(safety.detect_cycle(e), report)
         watch.expect(e, report)
+        watch.expect(safety.detect_cycle(e), report)
         await env.clocks(12)
         watch.check("table read select line %d" % line)
         await watch.check_registers(env.apb, "select line %d" % line)
@@ -373,6 +379,10 @@ async def lockstep_resets_mid_traffic(dut):
 
 
 async def random_state_reset(dut, cycles):
+    # reset is low before the first clock edge, which would otherwise sample a random rst_n
+    dut.rst_n.value = 0
+    dut.clk.value = 0
+    await Timer(1, unit="ns")
     env, watch = await started(dut, 910 + cycles, reset_cycles=cycles)
     await prepare(env)
     traffic(env)
