@@ -466,7 +466,7 @@ Reserved-class tests
      - 200 continuing single-beat reads, each after a cycle with ARVALID low, on a port that owns its rotating slot on half the bank cycles of partition 0, each meeting a single-beat write to the quadrant of its sector whose W beat the driver holds back until the AR is taken. The AR is first valid one cycle before, in or one cycle after the sixth cycle from the AW handshake, and must be taken in the cycle the model gives. From that sixth cycle the beat would hold sector 0 in the AR's first valid cycle, in which no AR is taken, so the test also fails if the beat meets fewer than 50 ARs there or any AR is taken in its first valid cycle
    * - ``lockstep_grant_pipe_fault``, ``lockstep_grant_window_fault``
      - R23, ownership check
-     - one reserved port owning every fourth bank cycle of partition 0 reads a sweep. The grant pipe of the crossbar and the port's grant window are first matched against the model's slot owners to find the bank cycle each bit stands for. Then one bit is set for one cycle so that the port believes it owns a bank cycle that has no owner, on the quadrant its waiting sector needs. The port's model books that bank cycle too, and the OWNER report, status, record, time, ``irq_error`` and ``safety_alarm`` must follow the model with x that bank cycle, while every AR, R beat and datum stays exact
+     - one reserved port owning every seventh bank cycle of partition 0 reads a sweep. The grant pipe of the crossbar and the port's grant window are first matched against the model's slot owners to find the bank cycle each bit stands for. Then one bit is set for one cycle so that the port believes it owns a bank cycle that has no owner, on the quadrant its waiting sector needs. The port's model books that bank cycle too, and the OWNER report, status, record, time, ``irq_error`` and ``safety_alarm`` must follow the model with x that bank cycle, while every AR, R beat and datum stays exact
      - not run
    * - ``mixed_ar_wait_bound``
      - reserved AR handshake cycle and its bound

@@ -272,11 +272,12 @@ module tb_glg
   assert property (@(posedge clk) disable iff (!rst_n || faults_injected) !safety_alarm)
   else $error("safety_alarm high without an injected fault");
 
-  // A run from a random state (plusarg glg_random_state) holds every assertion off until the
-  // cycle after its first reset, because before it the flops and the values the assertions
-  // sample are random, and Verilator may evaluate them once at time 0.
+  // A run from a random state (plusarg glg_random_state) holds every assertion and the DRAM
+  // device models off until the cycle after its first reset, because before it the flops and
+  // the values the assertions sample are random, and Verilator may evaluate them once at time 0.
   logic held_for_reset;
   logic reset_seen;
+  logic dram_rst_n;
 
   initial begin
     held_for_reset = $test$plusargs("glg_random_state");
@@ -292,6 +293,8 @@ module tb_glg
         $asserton;
       end
     end
+
+  assign dram_rst_n = rst_n && !held_for_reset;
 
   // timing set a, the reset value of the channel timing registers; a test that
   // reprograms a channel must write the same values here
@@ -343,7 +346,7 @@ module tb_glg
 
     glg_dram_model u_dram (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(dram_rst_n),
         .timing(dram_timing[c]),
         .dram_row_valid(dram_row_valid[c]),
         .dram_row_cmd(dram_row_cmd[c]),

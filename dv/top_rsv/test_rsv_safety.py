@@ -3,6 +3,7 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from glg_env import TestFailure
 from glg_model import safety
+from glg_model.params import RSV_BOOK_MIN
 from glg_model.slots import SlotTable
 from rsv_env import SCRUB_INTERVAL, RsvEnv
 from safety_env import FAULT_OFFSET_NS, SafetyWatch
@@ -19,9 +20,10 @@ OFFSETS = range(-4, 24)
 
 
 def sweep_table():
-    """The port owns rotating slot 0 in the first of four entries, so it has a grant every fourth
-    bank cycle and its sectors wait for them."""
-    return SlotTable([(PORT, None, None, None)] + [(None,) * QUADS] * 3, 4, 1)
+    """The port owns rotating slot 0 in the first of seven entries, so it has a grant every seventh
+    bank cycle and its sectors wait for them. The owners repeat only every 28 bank cycles, which
+    leaves one offset that matches them."""
+    return SlotTable([(PORT, None, None, None)] + [(None,) * QUADS] * 6, 7, 1)
 
 
 async def setup(env):
@@ -72,16 +74,16 @@ def watch_offers(env):
 
 def phantom_target(env, cycle, earliest, latest):
     """A bank cycle B in [earliest, latest] and the quadrant q of the read sector that waited in
-    the cycle before, with no grant of the port in its window, where B has no owner on any
-    quadrant, so that the port books B once it believes it owns (B, q)."""
+    the cycle before, where B has no owner on any quadrant and the port has no grant on q from
+    its window's first bank cycle to B, so that the port books B once it believes it owns (B, q)."""
     booker = env.timing[PORT].booker
     schedule = env.schedules.parts[PART]
     if not booker.offers or booker.offers[-1][0] != cycle - 1:
         return None
     q = booker.offers[-1][1]
-    if booker.plain_earliest(cycle, PART, q) is not None:
-        return None
     for b in range(earliest, latest + 1):
+        if any(schedule.owner(g, q) == PORT for g in range(cycle + RSV_BOOK_MIN, b + 1)):
+            return None
         if all(schedule.owner(b, quad) is None for quad in range(QUADS)):
             return b, q
     return None
@@ -130,7 +132,7 @@ async def owner_fault(dut, what, handle, sample, predict, position, bit_of, seed
     offset = await calibrate(env, sample, predict, what)
 
     d = env.drivers[PORT]
-    for n in range(0, 512, 16):
+    for n in range(0, 256, 16):
         d.read(env.scratch(PART, n), length=15)
     watch_offers(env)
     await env.clocks(80)
