@@ -30,8 +30,10 @@ VERILOG_SOURCES = $(ROOT)/dv/top/glg_faults.vlt $(addprefix $(RTL_ROOT)/,$(filte
 EXTRA_ARGS += $(filter +%,$(LIST_ENTRIES)) --assert --public-flat-rw -y $(RTL_ROOT)/rtl \
   -Wno-lint -Wno-style -j 2 -CFLAGS -O1
 
-# the corrupted grant tests expect ownership errors, which the checkers hold low otherwise
-run-lockstep_grant_pipe_fault run-lockstep_grant_window_fault: export TEST_PLUSARGS = +glg_faults
+# The corrupted grant tests expect ownership errors, which the checkers hold low otherwise, and
+# run to their end after a failed assertion so that their own checks are seen too.
+run-lockstep_grant_pipe_fault run-lockstep_grant_window_fault: export TEST_PLUSARGS = +glg_faults \
+  +verilator+error+limit+1000000
 PLUSARGS += $(TEST_PLUSARGS)
 
 export COCOTB_RANDOM_SEED ?= 5
