@@ -379,43 +379,43 @@ Status is that of the last run of the reduced build.
    * - ``lockstep_sched_faults``
      - lockstep slot scheduler
      - one bit of ``slot_index`` upset and a valid bit of ``grant`` forced for one cycle, in the copy and then in the main copy of partition 1, under traffic: the SCHED report (with the copy's PARITY report in the same cycle after a wrong index), status, first-error record, time, ``irq_error`` and ``safety_alarm`` at the cycles the model gives, every response arriving and matching the model, and for the copy every R and B handshake as in the run without the fault
-     - not run
+     - passes
    * - ``lockstep_arb_faults``
      - lockstep quadrant arbiter
      - as above for ``rr_cache_first`` of quadrant 2 of partition 0 (ARB), the command valid of the copy and, in the main copy, the command valid as the compared vector carries it (the command itself would write the bank); ``rd_inflight`` one above the responses in flight in the copy alone
-     - not run
+     - passes
    * - ``lockstep_xbar_faults``
      - lockstep crossbar arbiters
      - one mask bit upset in the copy and then in the main copy of a request lane arbiter (XREQ), a read response arbiter (XRRSP) and a write response arbiter (XWRSP)
-     - not run
+     - passes
    * - ``lockstep_active_table_upset``
      - slot table check bit
      - a one-entry table read in every cycle: its check bit flipped in the active table of partition 0 and an owner bit in partition 1, each a PARITY report with x the cycle of the upset, repeated until the reset that follows
-     - not run
+     - fails: the reports, registers and alarm follow the model, but the regs checker (``a_active_held``) flags the upset, since ``glg_faults`` does not turn it off
    * - ``lockstep_table_parity``
      - R27, slot table check bit
      - each of the six select lines of the table read of partition 0 forced to the other value for one cycle: a PARITY report with x that cycle (main copy) and x two cycles later (copy), and nothing else
-     - not run
+     - passes
    * - ``lockstep_frame_starts_four_apart``
      - R24, frame start input rule
      - frame starts exactly four cycles apart while back-to-back APB writes change slot entries of both partitions and arm them, under traffic: no lockstep error, and every active entry as the shadow set model applies it
-     - not run
+     - passes (55 frame starts, 24 armed sets applied)
    * - ``lockstep_resets_mid_traffic``
      - R25, reset of the copies
      - resets of 1, 2, 3 and 20 cycles in mid-traffic, each followed by traffic: no lockstep error
-     - not run
+     - passes
    * - ``lockstep_random_state_reset_1``, ``_2``, ``_3``, ``_20``
      - R25, reset from a random state
      - every flop random at the start, a first reset of 1, 2, 3 or 20 cycles, then traffic: no lockstep error
-     - not run
+     - passes
    * - ``lockstep_self_test``
      - lockstep self-test
      - SAFETY_TEST under traffic: COMPARE of SCHED and ARB in each partition and of XREQ, XRRSP and XWRSP, PARITY of each partition, with the alarm enable set and then clear; OWNER of one quadrant in each partition, reported once at its next access (that cycle is not visible at the ports, so x is taken from the report and every later cycle from the model)
-     - not run
+     - passes
    * - ``lockstep_self_test_every_bit``
      - lockstep self-test
      - COMPARE of every bit index of the XRRSP vector (its four comparators) and of the first index beyond it, which reports nothing
-     - not run
+     - passes
 
 Reserved-class tests
 --------------------
@@ -467,7 +467,7 @@ Reserved-class tests
    * - ``lockstep_grant_pipe_fault``, ``lockstep_grant_window_fault``
      - R23, ownership check
      - one reserved port owning every seventh bank cycle of partition 0 reads a sweep. The grant pipe of the crossbar and the port's grant window are first matched against the model's slot owners to find the bank cycle each bit stands for. Then one bit is set for one cycle so that the port believes it owns a bank cycle that has no owner, on the quadrant its waiting sector needs. The port's model books that bank cycle too, and the OWNER report, status, record, time, ``irq_error`` and ``safety_alarm`` must follow the model with x that bank cycle, while every AR, R beat and datum stays exact
-     - not run
+     - the grant pipe case passes; the window case fails: its reports follow the model, but the port checker (``a_rd_granted``) flags the booking, since ``glg_faults`` does not turn it off, and one R beat comes 8 cycles late, which the test allows
    * - ``mixed_ar_wait_bound``
      - reserved AR handshake cycle and its bound
      - 600 read bursts in two partitions, about half continuing the last (INCR of 1 to 8 full-width beats, or a single beat of any size) and the rest jumping, or starting at the next sector as a FIXED, WRAP or narrow INCR burst, with random idle gaps and frame and chirp starts among them; every AR taken in the cycle the model gives, a continuing AR at most one cycle after the first cycle its sector 0 could be booked (it is taken from the cycle after it is first valid) and any other at most five cycles after it, every beat exact; then 400 single-beat reads under RREADY held low in three windows, each AR held at 31 open bursts taken no earlier than its own rule and no later than the rule of an AR that does not continue, late cycles counted
@@ -576,19 +576,19 @@ Review findings
      - passes
    * - R23 grants corrupted after the scheduler
      - ``lockstep_grant_pipe_fault``, ``lockstep_grant_window_fault`` in ``dv/top_rsv``
-     - not run
+     - pipe passes, window fails on a checker (see the test)
    * - R24 table summary after a frame start
      - ``lockstep_frame_starts_four_apart``
-     - not run
+     - passes
    * - R25 comparator running during reset
      - ``lockstep_resets_mid_traffic``, ``lockstep_random_state_reset_1`` to ``_20``
-     - not run
+     - passes
    * - R26 hidden decision state
      - ``lockstep_arb_faults`` (credit and round-robin state upsets)
-     - not run
+     - passes
    * - R27 wrong table entry with good parity
      - ``lockstep_table_parity``
-     - not run
+     - passes
 
 Requirements and corner cases
 -----------------------------
@@ -668,6 +668,8 @@ Requirements and corner cases
      - ``mixed_ar_wait_bound``, ``ar_held_by_first_w_beat`` (an AR met in its first valid cycle by the decoded first beat of a write), ``class_change_reserved_reads`` (the first AR after a port becomes reserved), ``class_change_dropped`` (the first AR after a dropped class change), and every AR of every other reserved-class test; ``test_jump_burst_waits``, ``test_ar_rule_random``, ``test_ar_rule_shared_quadrants`` (reads and writes in one quadrant) and ``test_ar_held_by_first_w_beat`` (an AR met in its first valid cycle by the decoded first beat of a write) in ``dv/rsv``
    * - DRAM utilization on tiled and random streams
      - ``test_util_tiled_a``, ``test_util_tiled_b``, ``test_util_random_a`` and ``test_util_random_b`` in ``dv/dram`` (unit level only; no top-level test)
+   * - lockstepped slot scheduler and arbiters: no false alarm, every report at its cycle, self-test
+     - ``lockstep_sched_faults``, ``lockstep_arb_faults``, ``lockstep_xbar_faults``, ``lockstep_table_parity``, ``lockstep_active_table_upset``, ``lockstep_frame_starts_four_apart``, ``lockstep_resets_mid_traffic``, ``lockstep_random_state_reset_1`` to ``_20``, ``lockstep_self_test``, ``lockstep_self_test_every_bit``; ``lockstep_grant_pipe_fault`` and ``lockstep_grant_window_fault`` in ``dv/top_rsv``; the no-alarm assertion of ``tb_glg`` in every other top-level test
 
 Not built at the top level
 --------------------------
