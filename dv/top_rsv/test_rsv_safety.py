@@ -41,7 +41,8 @@ async def setup(env):
 def pipe_grants(value):
     """Owner of each quadrant of one grant_t, None where not valid."""
     grant = value >> GRANT_BITS * PART
-    return tuple((grant >> 4 * q & 15) if grant >> GRANT_VALID + q & 1 else None for q in range(QUADS))
+    owner_mask = (1 << PORT_BITS) - 1
+    return tuple(grant >> PORT_BITS * q & owner_mask if grant >> GRANT_VALID + q & 1 else None for q in range(QUADS))
 
 
 async def calibrate(env, sample, predict, what):
