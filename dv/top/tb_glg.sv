@@ -108,6 +108,7 @@ module tb_glg
 
     output logic irq_error,
     output logic irq_deadline,
+    output logic safety_alarm,
 
     // dram device model backdoor and status, index c for channel c
     input logic [NUM_PARTS-1:0][1:0] dram_bd_op,
@@ -258,8 +259,42 @@ module tb_glg
       .dram_rdata(dram_rdata),
       .dram_rerr(dram_rerr),
       .irq_error(irq_error),
-      .irq_deadline(irq_deadline)
+      .irq_deadline(irq_deadline),
+      .safety_alarm(safety_alarm)
   );
+
+  // no safety alarm without an injected fault (plusarg glg_faults). Every alarm enable is set
+  // from reset, so any SAFETY_STATUS bit, and with it the safety cause of irq_error, raises it.
+  logic faults_injected;
+
+  initial faults_injected = $test$plusargs("glg_faults");
+
+  assert property (@(posedge clk) disable iff (!rst_n || faults_injected) !safety_alarm)
+  else $error("safety_alarm high without an injected fault");
+
+  // A run from a random state (plusarg glg_random_state) holds every assertion and the DRAM
+  // device models off until the cycle after its first reset, because before it the flops and
+  // the values the assertions sample are random, and Verilator may evaluate them once at time 0.
+  logic held_for_reset;
+  logic reset_seen;
+  logic dram_rst_n;
+
+  initial begin
+    held_for_reset = $test$plusargs("glg_random_state");
+    reset_seen = 1'b0;
+    if (held_for_reset) $assertoff;
+  end
+
+  always @(posedge clk)
+    if (held_for_reset) begin
+      if (!rst_n) reset_seen <= 1'b1;
+      else if (reset_seen) begin
+        held_for_reset <= 1'b0;
+        $asserton;
+      end
+    end
+
+  assign dram_rst_n = rst_n && !held_for_reset;
 
   // timing set a, the reset value of the channel timing registers; a test that
   // reprograms a channel must write the same values here
@@ -311,7 +346,7 @@ module tb_glg
 
     glg_dram_model u_dram (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(dram_rst_n),
         .timing(dram_timing[c]),
         .dram_row_valid(dram_row_valid[c]),
         .dram_row_cmd(dram_row_cmd[c]),
