@@ -91,16 +91,20 @@ module glg_port_rsv_chk
   a_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !arready && !awready);
 
-  // bookings stay on own grants
+  // bookings stay on own grants, unless a fault test corrupts the booking window
+  bit faults;
+
+  initial faults = $test$plusargs("glg_faults");
+
   a_rd_granted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || faults)
     rel_rd_valid && history_valid[GRANT_AGE-1] |->
       owned(
       history[GRANT_AGE-1], rel_rd_part, rel_rd_quad
   ));
 
   a_wr_granted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || faults)
     rel_wr_valid && history_valid[GRANT_AGE-1] |->
       owned(
       history[GRANT_AGE-1], rel_wr_part, rel_wr_quad

@@ -71,8 +71,9 @@ module glg_regs_chk
       arm_port_set
   ));
 
+  // a fault test may upset the active table itself
   a_active_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !frame_start |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || faults) !frame_start |=> $stable(
       part_active
   ) && $stable(
       part_slots
