@@ -77,20 +77,20 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | reserved read, first beat after AR | exactly 16 cycles | exactly 16 on every read | ``make -C dv/top_rsv`` (every test), ``make -C dv/rsv`` |
 | reserved write, B after last W | exactly 12 cycles | exactly 12 on every write | ``make -C dv/top_rsv`` (every test), ``make -C dv/rsv`` |
 | conflict cycles, four reserved ports sweeping one partition in each order | 0 | 0 over 37 layout and order cases (1 to 256 channels, both element sizes, chirp starts at every phase) | ``make -C dv/top_rsv`` (sweep_four_ports) |
-| range-major SRAM cube sweeps in random INCR bursts of 1 to 8 beats, each continuing the last, one rotating slot a port, RREADY high | 1 sector a cycle per port, every latency exact | 1.000 for one port (2,816 sectors in 2,816 cycles over three blocks) and for each of four ports at once (11,264 sectors in 11,264 cycles), 0 conflicts, every AR in the cycle the specification gives | ``make -C dv/top_rsv`` (burst_sweep_range_major, four_ports_burst_sweep) |
+| range-major SRAM cube sweeps in random INCR bursts of 2 to 8 beats, each continuing the last, one rotating slot a port, RREADY high | 1 sector a cycle per port, every latency exact | 1.000 for one port (2,816 sectors in 2,816 cycles over three blocks) and for each of four ports at once (11,264 sectors in 11,264 cycles), 0 conflicts, every AR in the cycle the specification gives | ``make -C dv/top_rsv`` (burst_sweep_range_major, four_ports_burst_sweep) |
 | chirp-major SRAM cube sweeps, as above | 1 sector a cycle per port, every latency exact | 1.000 for one port (2,560 in 2,560 cycles) and for each of four ports (10,240 in 10,240), 0 conflicts | ``make -C dv/top_rsv`` (burst_sweep_chirp_major, four_ports_burst_sweep) |
 | channel-major SRAM cube sweeps, as above | 1 sector a cycle per port, every latency exact | 1.000 for one port (2,816 in 2,816 cycles) and for each of four ports (11,264 in 11,264), 0 conflicts | ``make -C dv/top_rsv`` (burst_sweep_channel_major, four_ports_burst_sweep) |
-| reserved ARs that do not continue the previous burst, among continuing ones, idle gaps and frame starts | at most 5 cycles beyond the first cycle sector 0 can be booked (specification) | 0 to 5 cycles over 320 such ARs, 0 over 280 continuing ARs, every AR in the cycle the specification gives | ``make -C dv/top_rsv`` (mixed_ar_wait_bound) |
-| first reserved AR after a port returns from best-effort, starting in the sector that would continue the previous read | not continuing, so accepted at most 5 cycles after its first bookable cycle (specification) | three changes, each first AR taken exactly 5 cycles after it, and the 12 to 20 continuing bursts after it without wait; the reserved beats due at a change to best-effort returned at the exact latency | ``make -C dv/top_rsv`` (class_change_reserved_reads) |
-| reserved AR held by the decoded first beat of a write that is not offered | in the cycle the specification gives | every AR in that cycle: 99 held AR cycles over 200 reads (top level), 27 over 1,400 reads in the unit bench (10 with no write in progress, 17 behind another write) | ``make -C dv/top_rsv`` (ar_held_by_first_w_beat), ``make -C dv/rsv`` (test_ar_held_by_first_w_beat) |
+| reserved ARs that do not continue the previous burst, among continuing ones, idle gaps and frame starts | at most 5 cycles beyond the first cycle sector 0 can be booked (specification) | 0 to 5 cycles over 320 non-continuing ARs, 0 to 1 over 280 continuing ARs (taken from the cycle after they are first valid), every AR in the cycle the specification gives; 3 ARs held at 31 open bursts, each taken in the cycle after it counts as first valid | ``make -C dv/top_rsv`` (mixed_ar_wait_bound) |
+| first reserved AR after a port returns from best-effort, starting in the sector that would continue the previous read | not continuing, so accepted at most 5 cycles after its first bookable cycle (specification) | three changes, each first AR taken exactly 5 cycles after its first bookable cycle, and the 12 to 20 continuing bursts after it 0 or 1 cycle after theirs, each in the cycle the specification gives; the reserved beats due at a change to best-effort returned at the exact latency | ``make -C dv/top_rsv`` (class_change_reserved_reads) |
+| reserved AR met by the decoded first beat of a write that is not offered | in the cycle the specification gives | every AR in the cycle the specification gives, none in its first valid cycle; 76 first AR cycles met over 200 reads (top level), 34 over 1,400 in the unit bench (9 with no write in progress, 25 behind another write) | ``make -C dv/top_rsv`` (ar_held_by_first_w_beat), ``make -C dv/rsv`` (test_ar_held_by_first_w_beat) |
 | requests waiting at a port class change | one response each, at the latency of its class | 31 requests moved to best effort (7 ARs and 20 AWs waiting at t + 3) and 41 to reserved (12 ARs and 24 AWs), each answered once; 714 reserved R beats at 16 cycles and 43 B at 12; the new class exactly from the cycle the specification gives | ``make -C dv/top_rsv`` (class_change_waiting_requests) |
 | writes with 4 of 8 W beats after a class change, reserved and best-effort | reserved B exactly 12 cycles after the last W, best-effort write answered as best effort | both as specified, and the waiting read taken 5 cycles after the new class begins | ``make -C dv/top_rsv`` (class_change_write_straddle) |
 | class changes dropped by a second frame start before the drain ends, and completed ones followed by a change of their own | every handshake in the class and cycle the specification gives | reserved reads exactly 16 over 904 beats and writes exactly 12 over 42 writes, every handshake's class and cycle as specified, also with the second frame start in the cycle of the last old-class response | ``make -C dv/top_rsv`` (class_change_dropped, class_change_restored_at_switch) |
 | worst booking lag over every layout, block extent and order (window 9) | below 9 | 8 | ``python3 dv/analysis/booking_lag.py`` |
-| exact latency under load, full build | 100,000 requests, no variation | 100,000 sectors (50,000 reads, 50,000 writes) all exact, 0 conflicts, with eight best-effort ports loading scratchpad and cached DRAM space and refresh running | ``make -C dv/top_rsv full`` |
-| one reserved port, back-to-back single-beat reads and writes of consecutive sectors, two rotating slots | 1 sector a cycle each way | 255 AR and 255 W handshakes in 255 cycles, every latency exact | ``make -C dv/top_rsv`` (single_beat_rates) |
-| one reserved port, read sweeps in continuing bursts of 1 to 8 beats and of 256 beats, scratchpad and the three order windows, one rotating slot | 1 sector a cycle | 1.000 sectors a cycle in each of 36 runs, every AR taken in the first cycle its sector 0 can be booked, every R beat exact | ``make -C dv/rsv`` (test_continuing_burst_rates) |
-| one reserved port, read bursts of 1 to 8 beats that jump to random sectors (half of them followed by up to three continuing bursts), scratchpad and the three order windows | a jump accepted at most 5 cycles after its first bookable cycle (specification) | jumps 0 to 5 cycles after it (mean 1.85 to 2.17), continuing bursts 0, 0.77 to 0.82 sectors a cycle | ``make -C dv/rsv`` (test_jump_burst_waits) |
+| exact latency under load, full build | 100,000 requests, no variation | 100,000 sectors (50,000 reads, 50,000 writes) all exact, 0 conflicts, with eight best-effort ports loading scratchpad and cached DRAM space and refresh running. Measured on release 1.1's RTL and not run again on this release's | ``make -C dv/top_rsv full`` |
+| one reserved port, back-to-back single-beat reads and writes of consecutive sectors, two rotating slots | 1 sector a cycle each way | writes 255 W handshakes in 255 cycles; reads 128 AR handshakes in the same 255 cycles, one every two cycles as the specification now gives, below the budget (see the known issues); every latency exact | ``make -C dv/top_rsv`` (single_beat_rates) |
+| one reserved port, read sweeps in continuing bursts of 2 to 8 beats, of 256 beats and of single beats, scratchpad and the three order windows, one rotating slot | 1 sector a cycle | 1.000 sectors a cycle in each of 28 runs of 2 to 8 beats; 256, 3, 256, 1, 7 beats 267 in 268 cycles; single beats 47 sectors in 93 cycles (0.505), the specification's one every two cycles; every AR in the cycle the specification gives, every R beat exact | ``make -C dv/rsv`` (test_continuing_burst_rates) |
+| one reserved port, read bursts of 1 to 8 beats that jump to random sectors (half of them followed by up to three continuing bursts), scratchpad and the three order windows | a jump accepted at most 5 cycles after its first bookable cycle (specification) | jumps 0 to 5 cycles after it (mean 1.77 to 2.17), continuing bursts 0 or 1 (1 only behind a single-beat burst), 0.768 to 0.818 sectors a cycle | ``make -C dv/rsv`` (test_jump_burst_waits) |
 | one best-effort port, back-to-back single-beat reads and writes, random IDs | 1 sector a cycle each way | 1.00 each way (307 in 307 cycles) | ``make -C dv/port`` (test_single_beat_duplex) |
 | one port, mixed reads and writes | 1 sector a cycle each way | 1.00 each way | ``make -C dv/port`` (test_mixed_throughput) |
 | one port, compressed DRAM cube, a 256-beat paired write burst and two 256-beat paired read sweeps after it, twice, allocating | 1 beat a cycle each way | 1.000 on every sweep (256 W beats in 256 cycles, 256 R beats in 256 cycles) | ``make -C dv/top`` (compressed_rates) |
@@ -108,7 +108,13 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | DRAM cube sweeps at ten placements each, channel-major 4 x 4 x 4 | 85% | 92.9 to 97.2% (A), 89.5 to 93.2% (B) | ``make -C dv/dram`` (cube sweep tests) |
 | DRAM cube sweeps at ten placements each, channel-major 8 x 2 x 4 | 85% | 86.3 to 96.9% (A), 79.7 to 90.8% (B), below target in B | ``make -C dv/dram`` (test_util_sweep_channel_824_b expected to fail) |
 | DRAM bus utilization, random sector reads | 50% | 47.2% (A), 30.8% (B), below target | ``make -C dv/dram`` (test_util_random_a, _b) |
-| DRAM-space sector counts checked against the tag model fed from the tag pipelines, and the class ways of every lookup against the model's mode timeline | every one, DRAM writes exact | 100% in every test with the lookup monitor: 3,850 to 4,342 a run in ``random_mixed``, 4,380 to 5,848 in ``random_modes``, 6,994 to 8,166 in ``random_deferred_split``, 456 a seed in ``handover_drain``, 132 in ``ratio_decision_at_disable``; class ways equal to the model on every lookup and HANDOVER_BUSY in every cycle; writes exact except 0 to 8 sector counts a run that may join a non-allocating miss entry | ``make -C dv/top`` (random_mixed_*, random_modes_*, random_deferred_split_*, handover_drain_seed*, the cache tests of test_top, the walk, atomic and ratio tests of test_modes, ratio_decision_at_disable, the tests of test_protocol) |
+| DRAM-space sector counts checked against the tag model fed from the tag pipelines, and the class ways of every lookup against the model's mode timeline | every one, DRAM writes exact | 100% in every test with the lookup monitor: 3,778 to 4,144 a run in ``random_mixed``, 4,380 to 4,560 in ``random_modes``, 5,773 to 8,166 in ``random_deferred_split``, 456 a seed in ``handover_drain``, 132 in ``ratio_decision_at_disable``; class ways equal to the model on every lookup and HANDOVER_BUSY in every cycle; every DRAM write exact, the joins to non-allocating miss entries (0 to 30 lookups a run) predicted from the MSHR's open and retire | ``make -C dv/top`` (random_mixed_*, random_modes_*, random_deferred_split_*, handover_drain_seed*, the cache tests of test_top, the walk, atomic and ratio tests of test_modes, ratio_decision_at_disable, the tests of test_protocol) |
+| racing writes to compressed blocks in the random top-level tests | each read beat the decode of one candidate block | 552 to 1,805 compressed read beats a run checked (62 to 212 racing writes), 272 to 3,336 raw halves checked whole through DRAM linear, 26 to 156 pairs, 70 to 248 refused beats and atomics | ``make -C dv/top`` (random_mixed_2, _3, random_modes_1, _2, random_deferred_split_2, _3) |
+| lockstep errors reported at the cycles of the specification | every report, status bit, record, time, interrupt and alarm as the model gives | 15 one-cycle faults in the slot scheduler, a quadrant arbiter and three crossbar arbiters (main copy and copy), 6 select-line faults, 2 active-table upsets and a grant-pipe fault, each at the model's cycle; every response of the traffic arrives, and with a fault in a copy every R and B handshake is the fault-free run's, cycle for cycle | ``make -C dv/top`` (test_safety), ``make -C dv/top_rsv`` (lockstep tests) |
+| lockstep faults in each unit, at the unit's outputs | group error at x + 2 | main and copy upsets, forced outputs and the COMPARE self-test of every bit: 270 SCHED bits of the scheduler, 38 bits of one quadrant arbiter, every XREQ, XRRSP and XWRSP bit of the crossbar; corrupted entries and every select line of the table read | ``make -C dv/route/slot_sched``, ``make -C dv/bank`` (test_lockstep), ``make -C dv/route/xbar`` (lockstep_self_test, lockstep_upset) |
+| no false lockstep alarm | none | none in every existing top-level test with the no-alarm assertion, in 55 frame starts four cycles apart, and after resets of 1, 2, 3 and 20 cycles in mid-traffic and from a random state | ``make -C dv/top``, ``make -C dv/top_rsv``, ``make -C dv/route/slot_sched``, ``make -C dv/bank`` |
+| lockstep self-test from the register | every group and bit index reported, nothing beyond the vector | COMPARE of all five groups in both partitions with the alarm enable on and off, PARITY, OWNER, and XRRSP indices 0 to 80 | ``make -C dv/top`` (test_safety) |
+| SAFETY registers | as specified | status, enables, first-error record with the lowest-bit and same-cycle clear rules, time of cycle x + 1, interrupt and alarm cycles, test register fields | ``make -C dv/regs`` |
 | reads joining a miss around the retire of its fill | every cycle from the DRAM data to the miss's R beat | lookups from 17 cycles before to 28 cycles after the data, R beat 14 to 22 cycles after it, every beat and DRAM command as the model gives | ``make -C dv/top`` (join_at_retire) |
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical | identical on three seeds, at the DRAM pins and in the model | ``make -C dv/top`` (cpu_isolation), ``make -C dv/cache`` (test_cpu_isolation) |
 | line and branch coverage of the design files, every suite merged | 90% | 99.7% of lines (3,595 of 3,606), 99.1% of branches (1,483 of 1,496), every checker cover point hit | ``make coverage`` |
