@@ -353,14 +353,19 @@ mutants: $(addprefix run-,$(MUTANT_SUITES))
 COV_DIR = $(abspath $(BUILD))/coverage
 COV_MIN ?= 90
 COV_SUITES = bank dram regs port rsv cache bfp $(ROUTE_SUITES)
+# the suites that run a second simulation, and the name it gives its results
+COV_RUNS_bank = lockstep
+COV_RUNS_route_slot_sched = faults
+COV_RUNS_route_slot_sched_full = faults
+COV_DATA = $(foreach suite,$(COV_SUITES),$(foreach run,results $(addprefix results_,$(COV_RUNS_$(suite))), \
+  $(SIM_DIR)/$(suite)/$(run)_coverage.dat))
 
 .PHONY: coverage
 coverage: $(addprefix run-,$(COV_SUITES) $(TOP_SUITES))
 	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
 	@missing=0; files=; \
-	for suite in $(COV_SUITES); do \
-	  data=$(SIM_DIR)/$$suite/results_coverage.dat; \
-	  if test -s $$data; then files="$$files $$data"; else echo "no coverage data from $$suite"; missing=1; fi; \
+	for data in $(COV_DATA); do \
+	  if test -s $$data; then files="$$files $$data"; else echo "no coverage data in $$data"; missing=1; fi; \
 	done; \
 	for suite in $(TOP_SUITES); do \
 	  tests=$$(sed -nE 's/^(PASS|FAIL|XFAIL) ([a-z0-9_]+).*/\2/p' $(SIM_DIR)/$$suite.log); \

@@ -23,22 +23,26 @@ export PYTHONPATH := $(ROOT)/dv/bank:$(ROOT)/dv/model:$(PYTHONPATH)
 
 # The lockstep fault and self-test tests raise the lockstep flags on purpose, so
 # they run in a second simulation of the same build with +glg_faults, which turns
-# the no-mismatch assertions off. A run that names its own tests (the mutant
-# runner) runs only those.
+# the no-mismatch assertions off. The second run goes ahead when the first fails,
+# and the suite fails if either does. A run that names its own tests (the mutant
+# runner) is one simulation, with +glg_faults when it runs test_lockstep.
 LOCKSTEP_RESULTS = $(basename $(COCOTB_RESULTS_FILE))_lockstep.xml
+comma := ,
+ifneq ($(filter test_lockstep,$(subst $(comma), ,$(COCOTB_TEST_MODULES))),)
+COCOTB_PLUSARGS += +glg_faults
+endif
 
 .PHONY: bank lockstep
 ifeq ($(origin COCOTB_TEST_FILTER),undefined)
-bank: sim
-	$(MAKE) --no-print-directory lockstep
+bank:
+	@$(MAKE) --no-print-directory sim; status=$$?; $(MAKE) --no-print-directory lockstep && exit $$status
 else
 bank: sim
 endif
 
 lockstep:
 	$(MAKE) --no-print-directory sim -o $(SIM_BUILD)/Vtop.mk -o $(SIM_BUILD)/Vtop \
-	  COCOTB_TEST_MODULES=test_lockstep MODULE=test_lockstep COCOTB_PLUSARGS=+glg_faults \
-	  COCOTB_RESULTS_FILE=$(LOCKSTEP_RESULTS)
+	  COCOTB_TEST_MODULES=test_lockstep MODULE=test_lockstep COCOTB_RESULTS_FILE=$(LOCKSTEP_RESULTS)
 
 include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

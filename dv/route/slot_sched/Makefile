@@ -29,20 +29,28 @@ export GLG_BUILD := $(BUILD)
 export PYTHONPATH := $(CURDIR)/..:$(ROOT)/dv/model:$(PYTHONPATH)
 
 # Fault and self-test tests run in a second simulation with +glg_faults, which turns the
-# checker's error assertions off, after the others.
-ifeq ($(FAULTS),1)
-COCOTB_TEST_MODULES = test_slot_sched_faults
+# checker's error assertions off, after the others. The second run goes ahead when the first
+# fails, and the suite fails if either does. A run that names its own tests (the mutant
+# runner) is one simulation, with +glg_faults when it runs test_slot_sched_faults.
+COCOTB_TEST_MODULES ?= test_slot_sched
+comma := ,
+ifneq ($(filter test_slot_sched_faults,$(subst $(comma), ,$(COCOTB_TEST_MODULES))),)
 COCOTB_PLUSARGS += +glg_faults
-else
-COCOTB_TEST_MODULES = test_slot_sched
 endif
+
+.PHONY: suite faults
+ifeq ($(origin COCOTB_TEST_FILTER),undefined)
+suite:
+	@$(MAKE) --no-print-directory sim; status=$$?; $(MAKE) --no-print-directory faults && exit $$status
+else
+suite: sim
+endif
+
+faults:
+	$(MAKE) --no-print-directory sim -o $(SIM_BUILD)/Vtop.mk -o $(SIM_BUILD)/Vtop \
+	  COCOTB_TEST_MODULES=test_slot_sched_faults COCOTB_RESULTS_FILE=$(basename $(COCOTB_RESULTS_FILE))_faults.xml
 
 include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
-ifneq ($(FAULTS),1)
-.PHONY: faults
-all: faults
-faults: sim
-	$(MAKE) FAULTS=1 COCOTB_RESULTS_FILE=$(basename $(COCOTB_RESULTS_FILE))_faults.xml
-endif
+.DEFAULT_GOAL := suite
