@@ -30,7 +30,8 @@ UNITS = {
     ],
     "route": [
         (r"glg_xbar(_\w+)?\.sv", "route/xbar"),
-        (r"glg_slot_sched\.sv", "route/slot_sched"),
+        (r"glg_slot_(sched|core)\.sv", "route/slot_sched"),
+        (r"glg_rr_arb_lockstep\.sv", "route/xbar"),
         (r"glg_cube_map\.sv", "route/cube_map"),
     ],
     "port": [(r"glg_axi_port\.sv", "port"), (r"glg_port_\w+\.sv", "port")],
@@ -42,24 +43,26 @@ UNITS = {
     ],
 }
 
-# tests a mutant runs against, per testbench; measurement-only tests stay out
+# test modules a mutant runs against, per testbench, each in a simulation of its own;
+# measurement-only tests stay out
 BENCH_TESTS = {
-    "regs": "test_regs",
-    "dram": "test_dram",
-    "rsv": "test_rsv",
-    "bank": "test_bank",
-    "port": "test_port",
-    "bfp": "test_bfp",
-    "cache": "test_cache",
-    "route/xbar": "test_xbar",
-    "route/slot_sched": "test_slot_sched",
-    "route/cube_map": "test_cube_map",
+    "regs": ["test_regs"],
+    "dram": ["test_dram"],
+    "rsv": ["test_rsv"],
+    "bank": ["test_bank", "test_lockstep"],
+    "port": ["test_port"],
+    "bfp": ["test_bfp"],
+    "cache": ["test_cache"],
+    "route/xbar": ["test_xbar"],
+    "route/slot_sched": ["test_slot_sched", "test_slot_sched_faults"],
+    "route/cube_map": ["test_cube_map"],
 }
 MEASUREMENT = re.compile(r"^(test_)?(util_|throughput)")
 
-# packages, interfaces, checkers, top wiring and shared primitives
+# packages, interfaces, checkers, top wiring and shared primitives (the lockstep pipe and
+# comparator serve the slot scheduler, the quadrant arbiters and the crossbar alike)
 EXCLUDED = re.compile(
-    r"(_pkg|_if|_chk)\.sv$|^glg_(mss|partition|fifo|rr_arb|sram_\w+)\.sv$"
+    r"(_pkg|_if|_chk)\.sv$|^glg_(mss|partition|fifo|rr_arb|lockstep_\w+|sram_\w+)\.sv$"
 )
 
 OPERATORS = [
@@ -437,15 +440,17 @@ def builds(rtl_dir, file, line, new_text, work):
 
 
 def bench_tests(root, bench, modules=None):
-    module = (modules or {}).get(bench, BENCH_TESTS[bench])
-    path = root / "dv" / bench / f"{module}.py"
-    if not path.exists():
-        return None
-    names = re.findall(r"@cocotb\.test\([^)]*\)\s*\n\s*async def (\w+)", path.read_text())
-    names = [name for name in names if not MEASUREMENT.match(name)]
-    if not names:
-        return None
-    return f"{bench}::{module}:" + "|".join(names)
+    groups = []
+    for module in (modules or {}).get(bench, ",".join(BENCH_TESTS[bench])).split(","):
+        path = root / "dv" / bench / f"{module}.py"
+        if not path.exists():
+            return None
+        names = re.findall(r"@cocotb\.test\([^)]*\)\s*\n\s*async def (\w+)", path.read_text())
+        names = [name for name in names if not MEASUREMENT.match(name)]
+        if not names:
+            return None
+        groups.append(f"{module}:" + "|".join(names))
+    return f"{bench}::" + ";".join(groups)
 
 
 def read_table(path):
@@ -476,7 +481,7 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--files", nargs="+", help="draw only from these rtl file names")
     parser.add_argument("--module", nargs="+", default=[], metavar="BENCH=MODULE",
-                        help="run a bench's rows against another test module of it")
+                        help="run a bench's rows against other test modules of it (comma list)")
     parser.add_argument("--list", action="store_true", help="list candidate lines and stop")
     args = parser.parse_args()
 

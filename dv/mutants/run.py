@@ -44,10 +44,13 @@ def read_tsv(path):
 
 
 def parse_test(spec):
-    """'bench::module:test|test' to (bench, module, [tests])."""
+    """'bench::module:test|test;module:test' to (bench, [(module, [tests]), ...])."""
     bench, rest = spec.split("::", 1)
-    module, names = rest.split(":", 1)
-    return bench, module, names.split("|")
+    groups = []
+    for group in rest.split(";"):
+        module, names = group.split(":", 1)
+        groups.append((module, names.split("|")))
+    return bench, groups
 
 
 def make_copy(target):
@@ -104,10 +107,12 @@ def make_args(copy, module, tests):
     ]
 
 
-def read_results(path):
-    """Per test: (passed, message, simulated ns)."""
+def read_results(path, module=None):
+    """Per test: (passed, message, simulated ns, skipped, wall seconds)."""
     outcome = {}
     for case in ET.parse(path).iter("testcase"):
+        if module and case.get("classname") != module:
+            continue
         problem = case.find("failure")
         if problem is None:
             problem = case.find("error")
@@ -124,17 +129,14 @@ def read_results(path):
     return outcome
 
 
-def build_and_run(copy, bench, module, tests, env, limits, run_limit):
-    """Return (status, detail, wall seconds, results)."""
+def build_and_run(copy, bench, groups, env, limits, run_limit):
+    """Build once and run each test module in turn, the first to fail killing the mutant.
+
+    Return (status, detail, wall seconds, results per module)."""
     log = copy / "run.log"
     bench_dir = copy / "dv" / bench
-    sim_build, results, args = make_args(copy, module, tests)
-    env = dict(env)
-    env["GLG_WATCHDOG_NS"] = json.dumps(limits)
-    if limits:
-        env["GLG_MUTANT_RUN"] = "1"
+    sim_build, _, args = make_args(copy, groups[0][0], groups[0][1])
     start = time.monotonic()
-
     code, late = run_limited(
         ["make", "-C", str(bench_dir)] + args + [str(sim_build / "Vtop")],
         copy, env, log, BUILD_LIMIT_S,
@@ -144,8 +146,33 @@ def build_and_run(copy, bench, module, tests, env, limits, run_limit):
     if code != 0 or not (sim_build / "Vtop").exists():
         return "no-build", "", time.monotonic() - start, {}
 
+    wall = 0.0
+    outcomes = {}
+    for module, tests in groups:
+        status, detail, seconds, outcome = run_module(
+            copy, bench, module, tests, env, limits.get(module, {}), run_limit - wall
+        )
+        wall += seconds
+        outcomes[module] = outcome
+        if status != "survived":
+            return status, detail, wall, outcomes
+    return "survived", "", wall, outcomes
+
+
+def run_module(copy, bench, module, tests, env, limits, run_limit):
+    """Run one test module on the build that is in place; return (status, detail, wall, results)."""
+    log = copy / "run.log"
+    bench_dir = copy / "dv" / bench
+    sim_build, results, args = make_args(copy, module, tests)
+    if results.exists():
+        results.unlink()
+    env = dict(env)
+    env["GLG_WATCHDOG_NS"] = json.dumps(limits)
+    if limits:
+        env["GLG_MUTANT_RUN"] = "1"
+
     run_start = time.monotonic()
-    code, late = run_limited(["make", "-C", str(bench_dir)] + args, copy, env, log, run_limit)
+    code, late = run_limited(["make", "-C", str(bench_dir)] + args, copy, env, log, max(run_limit, 1))
     wall = time.monotonic() - run_start
     if late:
         return "timeout", f"wall-clock limit {run_limit:.0f} s", wall, {}
@@ -188,11 +215,12 @@ def baseline(bench, module, tests, work):
     copy = work / "baseline" / f"{bench.replace('/', '_')}_{module}"
     make_copy(copy)
     env = bench_env(copy, bench)
-    status, detail, wall, outcome = build_and_run(
-        copy, bench, module, tests, env, {}, BUILD_LIMIT_S
+    status, detail, wall, outcomes = build_and_run(
+        copy, bench, [(module, tests)], env, {}, BUILD_LIMIT_S
     )
     if status != "survived":
         return None, f"{status} {detail}".strip(), copy
+    outcome = outcomes[module]
     limits = {
         name: int(WATCHDOG_FACTOR * outcome[name][2] + WATCHDOG_MARGIN_NS)
         for name in tests
@@ -201,12 +229,16 @@ def baseline(bench, module, tests, work):
     return (limits, run_limit), "", copy
 
 
-def suite_baseline(bench, tests, suites):
-    """Limits from the suite's own run of the unmutated design, as the test target left it."""
-    results = suites / bench.replace("/", "_") / "results.xml"
-    if not results.exists():
-        return None, f"no suite results in {results}"
-    outcome = read_results(results)
+def suite_baseline(bench, module, tests, suites):
+    """Limits from the suite's own run of the unmutated design, as the test target left it.
+
+    A bench whose tests run in more than one simulation leaves one results file for each."""
+    folder = suites / bench.replace("/", "_")
+    outcome = {}
+    for results in sorted(folder.glob("results*.xml")):
+        outcome.update(read_results(results, module))
+    if not outcome:
+        return None, f"no suite results of {module} in {folder}"
     failed = [name for name in tests if name not in outcome or not outcome[name][0]]
     if failed:
         return None, "suite run failed: " + ",".join(failed)
@@ -237,7 +269,7 @@ def locate(path, line, old):
 def run_mutant(row, setting, work, keep):
     copy = work / row["id"]
     make_copy(copy)
-    bench, module, tests = parse_test(row["test"])
+    bench, groups = parse_test(row["test"])
     path = copy / row["file"]
     if not path.exists():
         return "line-gone", "file gone", 0.0
@@ -249,7 +281,7 @@ def run_mutant(row, setting, work, keep):
 
     limits, run_limit = setting
     env = bench_env(copy, bench)
-    status, detail, wall, _ = build_and_run(copy, bench, module, tests, env, limits, run_limit)
+    status, detail, wall, _ = build_and_run(copy, bench, groups, env, limits, run_limit)
     if note:
         detail = f"{detail} [{note}]".strip()
     if not keep:
@@ -301,12 +333,13 @@ def main():
     # unmutated run of every test set, for the watchdog and to prove the tests pass
     groups = {}
     for spec in {row["test"] for row in rows}:
-        bench, module, tests = parse_test(spec)
-        groups.setdefault((bench, module), set()).update(tests)
+        bench, modules = parse_test(spec)
+        for module, tests in modules:
+            groups.setdefault((bench, module), set()).update(tests)
     measured = {}
     if args.suites:
         for (bench, module), tests in groups.items():
-            measured[(bench, module)] = suite_baseline(bench, sorted(tests), args.suites.resolve())
+            measured[(bench, module)] = suite_baseline(bench, module, sorted(tests), args.suites.resolve())
     else:
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             futures = {
@@ -318,14 +351,19 @@ def main():
     settings = {}
     broken = {}
     for spec in {row["test"] for row in rows}:
-        bench, module, tests = parse_test(spec)
-        setting, problem = measured[(bench, module)]
-        if setting is None:
-            print(f"baseline {bench}::{module}: {problem}", file=sys.stderr)
-            broken[spec] = problem
+        bench, modules = parse_test(spec)
+        limits = {}
+        run_limit = 0.0
+        for module, tests in modules:
+            setting, problem = measured[(bench, module)]
+            if setting is None:
+                print(f"baseline {bench}::{module}: {problem}", file=sys.stderr)
+                broken[spec] = problem
+                break
+            limits[module] = {name: setting[0][name] for name in tests}
+            run_limit += setting[1]
         else:
-            limits, run_limit = setting
-            settings[spec] = ({name: limits[name] for name in tests}, run_limit)
+            settings[spec] = (limits, run_limit)
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
