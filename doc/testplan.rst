@@ -83,6 +83,9 @@ Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for th
    * - ``dv/bank``
      - ``random_traffic``, ``backpressure``, ``throughput``
      - random reads, writes, partial writes and atomics beside reserved traffic with backpressure, response queues held full without loss, and four sectors a cycle with no reserved owner
+   * - ``dv/bank``
+     - ``handover_refusals``
+     - lane reads, writes and atomics to rows of ways in hand-over answered with SLVERR and zero read data and no bank access, alone against stopped response queues and between bank accesses of the same lane, and every row unchanged when the hand-over ends
    * - ``dv/cache``
      - ``test_uncached_directed``, ``test_uncached_random``, ``test_atomic_pairs``, ``test_uncached_dram_error``, ``test_uncached_reset``
      - a partition with no cache way: reads, full and partial writes and every atomic one at a time, random traffic from four ports on a few hot lines, two atomic adds to one DRAM word from two ports, a DRAM read error returned poisoned and kept by an atomic, and a reset in mid-traffic

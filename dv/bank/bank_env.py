@@ -198,6 +198,7 @@ class BankEnv:
         dut.cache_valid.value = 0
         dut.rsv_valid.value = 0
         dut.local_grant.value = 0
+        dut.handover_ways.value = 0
         dut.bank_test.value = 0
         dut.rrsp_ready.value = 0xF
         dut.wrsp_ready.value = 0xF

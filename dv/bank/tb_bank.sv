@@ -5,6 +5,7 @@ module tb_bank
     input logic rst_n,
     input logic [23:0] scrub_interval,
     input grant_t local_grant,
+    input logic [WAYS-1:0] handover_ways,
 
     // best-effort lanes and cache-side queues
     input  logic  [QUADS-1:0] lane_valid,
@@ -101,6 +102,7 @@ module tb_bank
       .rsv(rsv),
       .rsv_rsp(rsv_ret),
       .local_grant(local_grant),
+      .handover_ways(handover_ways),
       .bank(bus),
       .rrsp(rrsp_bus),
       .wrsp(wrsp_bus),

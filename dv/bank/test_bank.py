@@ -518,6 +518,85 @@ async def reset_in_traffic(dut):
 
 
 @cocotb.test()
+async def handover_refusals(dut):
+    """Lane requests to rows of ways in hand-over get SLVERR with zero data and never reach the
+    bank: alone, between bank accesses of the same lane and against stopped response queues."""
+    env = BankEnv(dut, 12)
+    await env.start()
+    rng = env.rng
+    ways = len(dut.handover_ways)
+    set_w = env.row_w - (ways - 1).bit_length()
+    rows = list(range(env.rows))
+    for q in range(QUADS):
+        for row in rows:
+            env.write(q, row, FULL, rand256(rng))
+    await env.drain()
+
+    # rows are {way, set}
+    mask = sum(1 << way for way in rng.sample(range(ways), ways // 3))
+    dut.handover_ways.value = mask
+    refused = [row for row in rows if mask >> (row >> set_w) & 1]
+    served = [row for row in rows if not mask >> (row >> set_w) & 1]
+
+    def refused_op(q, kinds):
+        kind = rng.choice(kinds)
+        row = rng.choice(refused)
+        if kind == "read":
+            req = env.read(q, row)
+            env.exp_rrsp[q].append(dict(port=req["port"], tag=req["tag"], err=1, data=0))
+            return
+        if kind == "write":
+            req = env.write(q, row, rng.getrandbits(32), rand256(rng))
+        else:
+            dword = rng.randrange(2)
+            size = 8 if dword else 4
+            req = env.atomic(q, row, rng.choice(AMO_OPS), dword, size * rng.randrange(32 // size),
+                             rand256(rng))
+        env.exp_wrsp[q].append(dict(port=req["port"], tag=req["tag"], err=1))
+
+    # refusals alone, with the response queues stopped for a while
+    stop = env.cycle + 150
+    env.rrsp_ready = lambda q, t: t > stop or t % 5 == 0
+    env.wrsp_ready = lambda q, t: t > stop
+    before = env.bank_ops
+    for _ in range(30):
+        for q in range(QUADS):
+            refused_op(q, ("read", "write", "atomic"))
+    await env.drain()
+    env.check(env.bank_ops == before, f"{env.bank_ops - before} bank accesses for refused requests")
+    env.rrsp_ready = lambda q, t: True
+    env.wrsp_ready = lambda q, t: True
+
+    # Refusals among bank accesses of the other response queue only, because the order of
+    # responses between a refusal and a bank access is free.
+    for kinds, other in ((("read",), "write"), (("write", "atomic"), "read")):
+        for _ in range(60):
+            for q in range(QUADS):
+                if rng.random() < 0.5:
+                    refused_op(q, kinds)
+                elif other == "read":
+                    env.read(q, rng.choice(served))
+                elif rng.random() < 0.7:
+                    env.write(q, rng.choice(served), rng.getrandbits(32), rand256(rng))
+                else:
+                    dword = rng.randrange(2)
+                    size = 8 if dword else 4
+                    env.atomic(q, rng.choice(served), rng.choice(AMO_OPS), dword,
+                               size * rng.randrange(32 // size), rand256(rng))
+            await env.run(rng.randrange(2))
+        await env.drain()
+
+    # every row as before the hand-over
+    dut.handover_ways.value = 0
+    await env.run(2)
+    await read_back(env, rows)
+    for q in range(QUADS):
+        for row in rng.sample(refused, 8):
+            check_backdoor(env, q, row)
+    env.finish()
+
+
+@cocotb.test()
 async def throughput(dut):
     """Four quadrants move four sectors a cycle with no reserved owners."""
     env = BankEnv(dut, 11)
