@@ -1,5 +1,6 @@
 module glg_port_skid #(
-    parameter int WIDTH = 8
+    parameter int WIDTH = 8,
+    parameter int RESET_BITS = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,12 +35,44 @@ module glg_port_skid #(
     end
   end
 
+  logic [WIDTH-1:0] out_next;
+
+  assign out_next = skid_valid ? skid_data : in_data;
+
   always_ff @(posedge clk) begin
-    if (out_load) begin
-      out_data <= skid_valid ? skid_data : in_data;
-    end else if (in_fire) begin
+    if (!out_load && in_fire) begin
       skid_data <= in_data;
     end
+  end
+
+  // The top RESET_BITS of the output register are reset, for a field that must read zero
+  // while the register is empty, also right after a reset of one cycle.
+  localparam int KEEP_BITS = WIDTH - RESET_BITS;
+
+  if (RESET_BITS > 0) begin : g_reset_bits
+    logic [RESET_BITS-1:0] out_reset;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        out_reset <= '0;
+      end else if (out_load) begin
+        out_reset <= out_next[WIDTH-1:KEEP_BITS];
+      end
+    end
+
+    assign out_data[WIDTH-1:KEEP_BITS] = out_reset;
+  end
+
+  if (KEEP_BITS > 0) begin : g_keep_bits
+    logic [KEEP_BITS-1:0] out_keep;
+
+    always_ff @(posedge clk) begin
+      if (out_load) begin
+        out_keep <= out_next[KEEP_BITS-1:0];
+      end
+    end
+
+    assign out_data[KEEP_BITS-1:0] = out_keep;
   end
 
 endmodule

@@ -49,14 +49,16 @@ module glg_xbar_req
   logic [PORTS-1:0][BODY_W-1:0] head_body;
   logic [STREAMS-1:0] head_pop;
 
-  // the one-hot partition is zero without a request, so the head holds zero once it empties
+  // the one-hot partition is zero without a request and reset, so that it reads zero
+  // whenever its buffer is empty
   function automatic logic [PARTS-1:0] part_onehot(logic valid, logic [PART_W-1:0] part);
     return valid ? PARTS'(1) << part : '0;
   endfunction
 
   for (genvar p = 0; p < PORTS; p++) begin : g_in
     glg_port_skid #(
-        .WIDTH(PARTS + LANE_W + HEAD_W)
+        .WIDTH(PARTS + LANE_W + HEAD_W),
+        .RESET_BITS(PARTS)
     ) u_rd_buf (
         .clk(clk),
         .rst_n(rst_n),
@@ -69,7 +71,8 @@ module glg_xbar_req
     );
 
     glg_port_skid #(
-        .WIDTH(PARTS + LANE_W + HEAD_W + BODY_W)
+        .WIDTH(PARTS + LANE_W + HEAD_W + BODY_W),
+        .RESET_BITS(PARTS)
     ) u_wr_buf (
         .clk(clk),
         .rst_n(rst_n),
