@@ -241,17 +241,18 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 | Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_port_wr``, ``glg_port_rd``, ``glg_tag`` and ``glg_bfp_enc`` pass, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` was laid out before its per-burst pending counts gained a reset, and ``glg_regs_dram`` and ``glg_port_rd`` on the RTL before this release's names of widths and signals, which change no logic. ``glg_regs_part`` missed its first layout by 324.8 ps at WC after clock-tree synthesis, on paths from its access ports to ``reject`` and ``rdata``, and its second attempt, with the access registered in the unit from the APB setup cycle, had not finished. ``glg_port_rsv`` (30,209 cells, -133.0 ps at WC after clock-tree synthesis on ``arlen`` to ``arready``) had not finished either. Before placement, ``glg_mshr`` (27,782 cells) fails by 570.9 ps on ``cmd_idx`` to ``free_idx`` and ``glg_xbar_req_part`` (10,283 cells) by 34.2 ps on ``head_valid`` to ``head_pop``, both paths from input to output that the port budgets give 20% of the period, while inside their parent units both ends are flops. ``glg_be_arb_quad`` (17,635 cells, +386.8 ps before placement), ``glg_xbar_rsv`` (17,590, +1,139 ps) and ``glg_xbar_rsp`` (17,733, read network, +216.1 ps) were not laid out for lack of time. ``glg_dram_queue`` (46,487) is too large alone and has no smaller unit of its own, and was not laid out. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
 | The port halves with the BFP codec are not laid out | ``make synth-unit-axi_port`` times the port with the codec at full size with no failing path (+22.9 ps at WC), and the encoder alone routes clean (``make pnr-bfp_enc``). The first layout of this release's ``glg_port_wr`` (22,776 cells at the reduced size) was stopped in detailed routing, because it had missed timing already after clock-tree synthesis (-89.8 ps) and global routing (-99.3 ps at WC) on the path from its input ``w_strb`` to its output ``w_ready``. The port budgets give that path 20% of the period, while inside ``glg_port_be`` both of its ends are flops. Reducing the strobes to a full-sector flag when the beat enters the W buffer would shorten it, and was not done. ``glg_port_rd`` with its decoder (32,890 cells at full size) was not laid out, because a layout of its size takes about three hours on this host. The encoder sits in ``glg_port_be`` (85,295 cells), which is too large for one layout. The two layouts of the port halves in the results table are of release 1.0. |
 | The gate-level checks are of release 1.0 | ``make netlist`` takes 81 minutes and its checks about half an hour, and they were not run again on the RTL with compressed DRAM cubes and poison per half. |
-| The random top-level tests do not use compressed cubes | The ten compressed tests of ``dv/top`` are directed, on one to four ports. The scoreboard of ``test_random`` accepts, byte by byte, any value that a racing write may leave, which does not hold for a block that returns encoded and decoded, so compressed cubes are kept out of its random modes. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
-| Reserved read ARs that do not continue the previous burst wait up to five cycles | The address of a jump is only seen at its AR, and its first sector takes five cycles to decode, so a sweep that jumps after bursts of fewer than six beats leaves gaps (0.77 to 0.82 sectors a cycle with random jumps among bursts of 1 to 8 beats, ``make -C dv/rsv`` test_jump_burst_waits). Continuing bursts of any length run at one sector a cycle. |
+| Reserved read ARs that do not continue the previous burst wait up to five cycles, and back-to-back single-beat reserved reads run at one every two cycles | The address of a jump is only seen at its AR, and its first sector takes five cycles to decode, so a sweep that jumps after bursts of fewer than six beats leaves gaps (0.768 to 0.818 sectors a cycle with random jumps among bursts of 1 to 8 beats, ``make -C dv/rsv`` test_jump_burst_waits). The test of whether an AR continues the previous burst is registered, so that ARREADY comes from flops, and a continuing AR is accepted from the cycle after it is first valid. Continuing bursts of two or more beats still run at one sector a cycle, but back-to-back single-beat reads run at one every two cycles (0.505, ``make -C dv/rsv`` test_continuing_burst_rates), below the port's budget of one sector a cycle each way. Single-beat writes keep one beat a cycle. |
 | Hand-overs wait for every sector bound before the frame start | The drain counts DRAM-space sectors too, and a burst left open for more than one frame period delays every hand-over until it completes. This costs hand-over time only. |
 | Top-level seeds fix the requests of each stream, not their cycles | Stimulus, backpressure and pacing draw from generators of their own, seeded from the test's seed, but a stream that waits for its completions still issues at cycles set by the design. ``scrub_under_traffic`` runs as many rounds of traffic as the scrub needs to fire, and in the random tests a compare-and-swap operand copied from the last read value depends on the order in which racing atomics landed. |
 | An AR held back at 31 open read bursts is accepted within a window | The specification gives the handshake of such an AR only between the continuing and the non-continuing rule, not as one cycle. It arises only while RREADY is held low. The latency counted from the handshake is exact. |
 | Three ``dv/rsv`` tests run without the AR rule | ``test_single_beat_runs_random``, ``test_random_long`` and ``test_enable_and_reset`` drop the reserved engine's enable input, which the specification does not describe, so their AR handshake cycles are not checked. Every other reserved test, in ``dv/rsv`` and ``dv/top_rsv``, checks every AR handshake at one cycle. |
 | State behind valid flags is not reset | Some pipeline and sequencer fields are left without reset where a reset valid flag qualifies them: in ``glg_mshr`` (sequencer and execute stage), ``glg_tag`` (walk flags of the read and compare stages), ``glg_bank_quad`` (RMW context), ``glg_port_burst``, ``glg_port_order``, ``glg_dram_queue``, ``glg_rsv_agu`` and ``glg_rsv_wr_front``. The DRAM interface outputs are reset and held at zero while their valid is low. ``make netlist-reset`` checks every bit of them and every handshake, APB and interrupt output, but not the AXI response fields (BID, BRESP, BUSER, RID, RDATA, RRESP, RLAST, RUSER) or PRDATA. |
-| Non-allocating atomics that may share a miss entry | The top-level DRAM check counts the writes of every sector exactly, except that a later non-allocating atomic to a line, or a non-allocating write to a sector that a non-allocating atomic's miss entry fetches, may join that entry and add no write of its own. The lookup order does not show whether the entry was still in flight, so for such a sector the check accepts from one write per entry to one per request (0 to 8 sector counts a run), and a lost write among them would not be caught. |
-| The reserved booking cover of ``make formal`` is near its time limit | ``rsv_book`` cover took 117 s of its 150 s limit at host load 12, so a busier host can fail ``make formal`` by time-out. |
-| Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The SVA twins check the full sizes in every simulation. |
-| The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037) and m038 were committed before their runs. |
+| The lockstep checks cover a single fault at a time | A fault that changes two select lines of the table read at once can select an entry whose check bit matches, and is not caught (specification). A fault that hits the main copy and its pipes identically in two cycles two apart is not caught either. Storage (queues, the data array, the tag array) is outside the lockstep, as specified. |
+| The OWNER self-test is checked from its report | The cycle of the next access of a quadrant is not visible at the block's ports, so the top-level self-test takes x from the report and checks every later cycle against the model. The unit and top-level ownership tests with forced grant bits check x exactly. |
+| A reserved R beat can be late after a forced grant window bit | In the top-level test that sets one bit of a port's booking window, the ownership error is reported at the specified cycle, and one R beat of the burst arrives 8 cycles late. The specification gives no latency under a faulty booking. |
+| Unit benches that drive the lockstep flags on purpose turn the no-error assertions off | ``dv/regs`` and ``dv/route/xbar`` run with ``+glg_faults``, because their tests drive or check the flags cycle by cycle. ``dv/bank`` runs its ordinary tests with ``+glg_free_grants``, which turns off only the ownership assertion, because its bench drives reserved accesses and grants independently. Every no-error assertion is on in the top-level suites, apart from the fault and self-test runs. |
+| Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and one quadrant arbiter pair at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
+| The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037), m038, the compressed rows (m043 to m051) and the lockstep rows (m052 to m059) were committed before their runs. The lockstep primitives (``glg_lockstep_pipe``, ``glg_lockstep_cmp``) fall under the draw script's exclusion of shared primitives, so no mutant is drawn in the comparator itself. |
