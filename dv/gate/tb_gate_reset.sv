@@ -54,6 +54,7 @@ module tb_gate_reset;
   logic pslverr;
   logic irq_error;
   logic irq_deadline;
+  logic safety_alarm;
 
   // dram interface, every bit checked
   logic [NUM_PARTS-1:0] dram_row_valid;
@@ -147,7 +148,8 @@ module tb_gate_reset;
       .dram_rdata(dram_rdata),
       .dram_rerr(dram_rerr),
       .irq_error(irq_error),
-      .irq_deadline(irq_deadline)
+      .irq_deadline(irq_deadline),
+      .safety_alarm(safety_alarm)
   );
 
   initial begin
@@ -182,9 +184,9 @@ module tb_gate_reset;
                s_axi_wready, s_axi_bvalid, s_axi_arready, s_axi_rvalid);
       errors++;
     end
-    if ((^{pready, pslverr, irq_error, irq_deadline}) === 1'bx) begin
-      $display("%s: register or interrupt x (pready %b pslverr %b irq %b %b)", when, pready,
-               pslverr, irq_error, irq_deadline);
+    if ((^{pready, pslverr, irq_error, irq_deadline, safety_alarm}) === 1'bx) begin
+      $display("%s: register or interrupt x (pready %b pslverr %b irq %b %b alarm %b)", when,
+               pready, pslverr, irq_error, irq_deadline, safety_alarm);
       errors++;
     end
     if ((^{dram_row_valid, dram_col_valid, dram_wvalid}) === 1'bx) begin
