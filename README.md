@@ -222,16 +222,16 @@ The following was not measured in this release:
 
 ## Gate-level checks
 
-`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from the RTL of release 1.0, before the compressed DRAM cubes, it has 1,465,799 cells and 188,942 flops, and took 81.2 minutes and 3.0 GB. ``glg_mss`` keeps 11 units below it: the two partitions, the four ports, the registers and the four networks of the crossbar.
+`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from the RTL with compressed DRAM cubes, poison per half and the lockstep checks (as merged, before the crossbar's skid buffers and the reserved engine's earlier cube map request), it has 1,591,779 cells and 207,504 flops besides 342 RAM macros, and took 41.1 minutes and 3.15 GB. ``glg_mss`` keeps 25 units below it: the four ports, the registers, the four networks of the crossbar, and in each partition the banks, the cache, the DRAM scheduler, the slot scheduler and the four quadrant arbiters. ``glg_partition`` and ``glg_be_arb`` are no longer kept, because the gates of the lockstep copies, kept as instances of their own, no longer count towards the size at which the flow keeps a module.
 
-Neither simulator holds this netlist in one process on the shared host. Icarus needs about 5 KB of memory a cell to compile it, and Verilator about 7 KB a cell followed by many minutes of C++ compilation per 100,000 cells. The checks therefore simulate it in parts. `syn/gate_netlist.py` puts each standard cell's liberty function in its place: a combinational cell becomes one continuous assignment, and a flop becomes a `reg` with an `always` block and no initial value, so that every flop starts at x. `dv/gate/cosim.py` then makes each of the 11 units an Icarus simulation of its own. The top module stays with the testbench, and a stub stands in for each unit. The stub sends its unit the unit's inputs whenever they change, and every rising clock edge, through a pair of named pipes, and drives the outputs that the unit returns. Values cross as 0, 1, x and z. The reset check runs the testbench and top module in Icarus, and the top-level test runs them in Verilator.
+Neither simulator holds this netlist in one process on the shared host. Icarus needs about 5 KB of memory a cell to compile it, and Verilator about 7 KB a cell followed by many minutes of C++ compilation per 100,000 cells. The checks therefore simulate it in parts. `syn/gate_netlist.py` puts each standard cell's liberty function in its place: a combinational cell becomes one continuous assignment, and a flop becomes a `reg` with an `always` block and no initial value, so that every flop starts at x. `dv/gate/cosim.py` then makes each of the 25 units an Icarus simulation of its own. The top module stays with the testbench, and a stub stands in for each unit. The stub sends its unit the unit's inputs whenever they change, and every rising clock edge, through a pair of named pipes, and drives the outputs that the unit returns. Values cross as 0, 1, x and z. The reset check runs the testbench and top module in Icarus, and the top-level test runs them in Verilator.
 
 | target | what it checks | result | run time | peak memory |
 |---|---|---|---|---|
-| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output and every bit of the DRAM interface outputs (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | pass | 18.7 minutes from the netlist with the fault check below, of which most compile the 11 units two at a time (a partition takes 5.5 minutes and 2.4 GB) and 3.9 simulate | 3.08 GB, every unit and the root together |
-| ``make netlist-test`` | ``smoke_scratchpad`` and ``reset_mid_traffic`` of ``dv/top``, the responses compared with the reference model | both pass (840 and 1,084 cycles) | 1.5 and 1.9 minutes with the units built, 9.2 minutes in all with the units and the testbench built again | 3.11 GB |
-| ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle and known after it | 1.7 minutes with the units built | 3.08 GB |
-| ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its four kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (680,400 bits), and with Verilator in place of Icarus as the root, equal wherever the single process is known (555,818 bits). Measured on the previous release's port netlist | 4.3 minutes | 0.6 GB |
+| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output, ``safety_alarm`` and every bit of the DRAM interface outputs (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | fails: ``safety_alarm`` x from the third cycle after reset on, every other checked output known (see the known issues) | 4.0 minutes from the netlist, of which 2.7 compile the 25 units two at a time (largest 0.80 GB) and 0.5 simulate | 3.40 GB, every unit and the root together |
+| ``make netlist-test`` | ``smoke_scratchpad`` and ``reset_mid_traffic`` of ``dv/top``, the responses compared with the reference model | both pass (840 and 1,084 cycles) | 0.8 and 1.1 minutes with the units built, 4.4 minutes in all with the testbench built again | 3.43 GB |
+| ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle and known after it; run as ``make -o netlist-reset netlist-reset-fault``, because its prerequisite fails | 0.5 minutes with the units built | 3.41 GB |
+| ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its four kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (680,400 bits), and with Verilator in place of Icarus as the root, equal wherever the single process is known (555,818 bits). Measured on release 1.0's port netlist and not run again | 4.3 minutes | 0.6 GB |
 
 ## Known issues
 
@@ -240,7 +240,7 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. ``glg_axi_port`` has its least margin on the reserved engine's path from ``arlen`` to ``arready``, +22.9 ps in this release's run and -36.4 ps in release 1.0's run of the same logic, so that path passes or fails with the mapping. Laid out alone, ``glg_port_rsv`` misses the same path by 133.0 ps after clock-tree synthesis. The reserved port's test of a continuing AR must reach ARREADY in fewer gates, or be registered ahead of the AR, which the exact AR handshake rule of the specification does not allow without changing it. |
 | Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_port_wr``, ``glg_port_rd``, ``glg_tag`` and ``glg_bfp_enc`` pass, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` was laid out before its per-burst pending counts gained a reset, and ``glg_regs_dram`` and ``glg_port_rd`` on the RTL before this release's names of widths and signals, which change no logic. ``glg_regs_part`` missed its first layout by 324.8 ps at WC after clock-tree synthesis, on paths from its access ports to ``reject`` and ``rdata``, and its second attempt, with the access registered in the unit from the APB setup cycle, had not finished. ``glg_port_rsv`` (30,209 cells, -133.0 ps at WC after clock-tree synthesis on ``arlen`` to ``arready``) had not finished either. Before placement, ``glg_mshr`` (27,782 cells) fails by 570.9 ps on ``cmd_idx`` to ``free_idx`` and ``glg_xbar_req_part`` (10,283 cells) by 34.2 ps on ``head_valid`` to ``head_pop``, both paths from input to output that the port budgets give 20% of the period, while inside their parent units both ends are flops. ``glg_be_arb_quad`` (17,635 cells, +386.8 ps before placement), ``glg_xbar_rsv`` (17,590, +1,139 ps) and ``glg_xbar_rsp`` (17,733, read network, +216.1 ps) were not laid out for lack of time. ``glg_dram_queue`` (46,487) is too large alone and has no smaller unit of its own, and was not laid out. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
 | The port halves with the BFP codec are not laid out | ``make synth-unit-axi_port`` times the port with the codec at full size with no failing path (+22.9 ps at WC), and the encoder alone routes clean (``make pnr-bfp_enc``). The first layout of this release's ``glg_port_wr`` (22,776 cells at the reduced size) was stopped in detailed routing, because it had missed timing already after clock-tree synthesis (-89.8 ps) and global routing (-99.3 ps at WC) on the path from its input ``w_strb`` to its output ``w_ready``. The port budgets give that path 20% of the period, while inside ``glg_port_be`` both of its ends are flops. Reducing the strobes to a full-sector flag when the beat enters the W buffer would shorten it, and was not done. ``glg_port_rd`` with its decoder (32,890 cells at full size) was not laid out, because a layout of its size takes about three hours on this host. The encoder sits in ``glg_port_be`` (85,295 cells), which is too large for one layout. The two layouts of the port halves in the results table are of release 1.0. |
-| The gate-level checks are of release 1.0 | ``make netlist`` takes 81 minutes and its checks about half an hour, and they were not run again on the RTL with compressed DRAM cubes and poison per half. |
+| The gate-level reset check fails on ``safety_alarm`` | In partition 0's slot scheduler, ABC maps the reset and enable of the main copy's ``slot_index[0]`` so that its D input reads ``q & (~q | ~load)``, which is 0 for either value of q but x from an x start, so the flop never leaves x in the simulation. The x passes through the entry check to ``parity_error``, ``SAFETY_STATUS`` and ``safety_alarm``. The same RTL leaves reset known in partition 1, in ``make rtl-reset`` and in every RTL test from a random state. A run from random initial flop values, or an RTL form that the mapping cannot fold this way, was not tried. The gate-level checks ran on the netlist of the RTL as the lockstep checks were merged, before the crossbar's skid buffers and the reserved engine's earlier cube map request, and its ``tb_glg`` does not connect the alarm, so ``make netlist-test`` does not see it. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
