@@ -138,81 +138,47 @@ Each figure names the make target (and test) that measured it. Targets are the r
 
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
-| ``glg_axi_port`` | 132,044 | 21,085 | 19,640 | +22.9 ps | 9 min | ``make synth-unit-axi_port`` |
-| ``glg_xbar`` | 337,908 | 48,543 | 42,216 | +228.2 ps | 55 min | ``make synth-unit-xbar`` |
+| ``glg_axi_port`` | 132,379 | 21,094 | 19,648 | +105.4 ps | 11 min | ``make synth-unit-axi_port`` |
+| ``glg_xbar`` | 366,410 | 53,663 | 49,293 | +284.4 ps | 27 min | ``make synth-unit-xbar`` |
 | ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 138,257 | 42,214 | 20,493 | +87.1 ps | 8 min | ``make synth-unit-cache`` |
-| ``glg_regs`` | 110,325 | 14,478 | 16,569 | +740.6 ps | 15 min | ``make synth-unit-regs`` |
-| ``glg_be_arb`` | 79,027 | 15,513 | 14,080 | +371.0 ps | 4 min | ``make synth-unit-be_arb`` |
-| ``glg_bank`` | 76,819 | 868,982 | 7,335 | +777.2 ps | 8 min | ``make synth-unit-bank`` |
+| ``glg_regs`` | 113,959 | 14,989 | 17,267 | +566.4 ps | 7 min | ``make synth-unit-regs`` |
+| ``glg_be_arb`` | 83,000 | 16,284 | 15,257 | +250.5 ps | 2 min | ``make synth-unit-be_arb`` |
+| ``glg_bank`` | 77,948 | 869,032 | 7,379 | +782.9 ps | 5 min | ``make synth-unit-bank`` |
 | ``glg_dram_sched`` | 128,152 | 18,323 | 9,023 | +215.8 ps | 12 min | ``make synth-unit-dram_sched`` |
-| ``glg_slot_sched`` | 9,013 | 919 | 269 | +965.8 ps | 2 min | ``make synth-unit-slot_sched`` |
+| ``glg_slot_sched`` | 20,759 | 2,407 | 1,188 | +908.2 ps | 4 min | ``make synth-unit-slot_sched`` |
 
-Cells and flops of the kept modules of the three largest units, each including its own kept submodules:
+``glg_cache`` and ``glg_dram_sched`` were not synthesized again for this release. Their RTL changed only in a name (the unused pointer output of the MSHR's round-robin arbiter). ``glg_axi_port`` was run on the RTL with the registered reserved AR test and the full-sector flag of the W buffer, and the crossbar before its request heads' one-hot partition gained a reset (24 flops at full size). The reserved engine's ``arready`` now comes from flops (+217.8 ps at WC, 8 gates from a flop of the read front), and the port's worst path runs within the reserved engine to a booking register (+105.4 ps).
 
-| unit | instance | module | cells | flops |
+Both copies of every lockstepped block are kept as instances of their own through hierarchical synthesis, by a ``keep_hierarchy`` attribute on each instance, and each copy maps to the same cells and flops as its main:
+
+| block, full build | main | copy | comparator | pipes and group logic |
 |---|---|---|---|---|
-| ``glg_axi_port`` | ``u_axi_port`` | ``glg_axi_port`` | 132,043 | 19,640 |
-|  | ``u_axi_port.u_be`` | ``glg_port_be`` | 85,295 | 12,853 |
-|  | ``u_axi_port.u_be.u_enc`` | ``glg_bfp_enc`` | 4,544 | 393 |
-|  | ``u_axi_port.u_be.u_rd`` | ``glg_port_rd`` | 32,890 | 5,297 |
-|  | ``u_axi_port.u_be.u_rd.u_gen`` | ``glg_port_burst`` | 578 | 68 |
-|  | ``u_axi_port.u_be.u_rd.u_order`` | ``glg_port_order`` | 7,746 | 1,216 |
-|  | ``u_axi_port.u_be.u_rd.u_order.u_arb`` | ``glg_rr_arb`` | 1,030 | 64 |
-|  | ``u_axi_port.u_be.u_rd.u_order.u_free`` | ``glg_port_freelist`` | 554 | 64 |
-|  | ``u_axi_port.u_be.u_rd.u_rob`` | ``glg_port_rob`` | 16,846 | 2,706 |
-|  | ``u_axi_port.u_be.u_rd.u_rob.u_dec`` | ``glg_bfp_dec`` | 2,848 | 0 |
-|  | ``u_axi_port.u_be.u_rd.u_rob.u_free`` | ``glg_port_freelist`` | 554 | 64 |
-|  | ``u_axi_port.u_be.u_wr`` | ``glg_port_wr`` | 23,973 | 3,737 |
-|  | ``u_axi_port.u_be.u_wr.u_free`` | ``glg_port_freelist`` | 554 | 64 |
-|  | ``u_axi_port.u_be.u_wr.u_gen`` | ``glg_port_burst`` | 578 | 68 |
-|  | ``u_axi_port.u_be.u_wr.u_order`` | ``glg_port_order`` | 7,746 | 1,216 |
-|  | ``u_axi_port.u_be.u_wr.u_order.u_arb`` | ``glg_rr_arb`` | 1,030 | 64 |
-|  | ``u_axi_port.u_be.u_wr.u_order.u_free`` | ``glg_port_freelist`` | 554 | 64 |
-|  | ``u_axi_port.u_map_rd`` | ``glg_cube_map`` | 5,043 | 255 |
-|  | ``u_axi_port.u_map_wr`` | ``glg_cube_map`` | 5,193 | 255 |
-|  | ``u_axi_port.u_rsv`` | ``glg_port_rsv`` | 32,669 | 5,855 |
-|  | ``u_axi_port.u_rsv.u_book`` | ``glg_rsv_book`` | 7,063 | 1,062 |
-|  | ``u_axi_port.u_rsv.u_rd_front`` | ``glg_rsv_rd_front`` | 4,898 | 787 |
-|  | ``u_axi_port.u_rsv.u_rd_front.u_agu`` | ``glg_rsv_agu`` | 677 | 73 |
-|  | ``u_axi_port.u_rsv.u_rd_ret`` | ``glg_rsv_rd_ret`` | 11,296 | 2,173 |
-|  | ``u_axi_port.u_rsv.u_wr_front`` | ``glg_rsv_wr_front`` | 5,129 | 1,027 |
-|  | ``u_axi_port.u_rsv.u_wr_front.u_agu`` | ``glg_rsv_agu`` | 677 | 73 |
-| ``glg_xbar`` | ``u_xbar.u_req`` | ``glg_xbar_req`` | 142,787 | 18,496 |
-|  | ``u_xbar.u_req.g_part[0].u_part`` (one of four, 23,534 to 23,999 cells) | ``glg_xbar_req_part`` | 23,999 | 1,930 |
-|  | ``u_xbar.u_rrsp`` | ``glg_xbar_rsp`` | 74,607 | 8,960 |
-|  | ``u_xbar.u_rsv`` | ``glg_xbar_rsv`` | 97,150 | 11,880 |
-|  | ``u_xbar.u_wrsp`` | ``glg_xbar_rsp`` | 23,022 | 2,752 |
-| ``glg_cache`` | ``u_cache`` | ``glg_cache`` | 138,252 | 20,493 |
-|  | ``u_cache.u_dram`` | ``glg_cache_dram`` | 13,584 | 2,273 |
-|  | ``u_cache.u_dram.u_queue`` | ``glg_fifo`` | 6,988 | 1,349 |
-|  | ``u_cache.u_mshr`` | ``glg_mshr`` | 29,503 | 2,691 |
-|  | ``u_cache.u_mshr.u_apply`` | ``glg_mshr_apply`` | 6,704 | 0 |
-|  | ``u_cache.u_mshr.u_apply.u_alu`` | ``glg_amo_alu`` | 4,263 | 0 |
-|  | ``u_cache.u_mshr.u_pick`` | ``glg_rr_arb`` | 366 | 32 |
-|  | ``u_cache.u_mshr.u_targets`` | ``glg_sram_1r1w`` | 702 | 1 |
-|  | ``u_cache.u_quad`` | ``glg_cache_quad`` | 30,642 | 5,284 |
-|  | ``u_cache.u_quad.g_quad[0].u_queue`` (one of four) | ``glg_fifo`` | 6,840 | 1,321 |
-|  | ``u_cache.u_ratio`` | ``glg_cache_ratio`` | 2,254 | 149 |
-|  | ``u_cache.u_rrsp.g_ram.u_fifo`` | ``glg_fifo_ram`` | 3,752 | 559 |
-|  | ``u_cache.u_tag`` | ``glg_tag`` | 19,296 | 2,383 |
-|  | ``u_cache.u_tag.u_tags`` | ``glg_sram_1r1w`` | 6,504 | 3 |
-|  | ``u_cache.u_victim.u_repl`` | ``glg_tag_repl`` | 2,688 | 0 |
-|  | ``u_cache.u_walk`` | ``glg_cache_walk`` | 1,768 | 192 |
-|  | ``u_cache.u_wb`` | ``glg_mshr_wb`` | 24,098 | 5,303 |
-|  | ``u_cache.u_wb.g_data[0].u_data`` (one of four) | ``glg_sram_1r1w`` | 5,223 | 1,290 |
-|  | ``u_cache.u_wrsp.g_flops.u_fifo`` | ``glg_fifo`` | 6,462 | 1,217 |
+| slot scheduler (``u_main``, ``u_copy`` of ``glg_slot_core``), one partition | 8,028 cells, 271 flops | 8,022 cells, 271 flops | 1,270 cells, 3 flops | 3,438 cells, 643 flops |
+| quadrant arbiter (``u_pick``, ``u_pick_copy`` of ``glg_be_arb_pick``), one quadrant | 399 cells, 35 flops | 399 cells, 35 flops | 261 to 322 cells, 3 flops | 250 flops |
+| request lane arbiter of the crossbar (``glg_rr_arb``, 24 requesters), one of 20 | 283 cells, 24 flops | 283 cells, 24 flops | 256 to 324 cells, 3 flops | 148 flops |
+| response arbiter of the crossbar (``glg_rr_arb``, 20 sources), one of 12 per network | 240 cells, 20 flops | 221 to 240 cells, 20 flops | 230 to 275 cells, 3 flops | 124 flops |
 
-Every row except ``glg_xbar`` was run on the release RTL, and every row with the release's constraints, in which the 25% budget of the DRAM channel reaches only the command and data pins of the channel (``dram_row*``, ``dram_col*``, ``dram_wvalid``, ``dram_wdata``, ``dram_wmask`` and ``dram_wpoison`` out, ``dram_rvalid``, ``dram_rdata`` and ``dram_rerr`` in) and no longer the crossbar's or the cache's DRAM-space ports. The crossbar's worst path through those ports is +247.9 ps. The crossbar row was run on the RTL before the release's comment changes in its files. Against the figures of the release before, the write engine's per-burst pending counts gained a reset (about 500 cells in ``glg_port_wr``), the ratio controller keeps the thresholds of an interval's last lookup (16 flops), and the DRAM pins of ``glg_dram_sched`` are reset and zeroed while idle (3,679 cells). ``glg_regs`` gained 184 cells and 180 flops by taking each partition's register access from the APB setup cycle, which moved its worst path from +159.4 ps to +732.0 ps. The write-back buffer's sector data and the direct DRAM reads of the cache sit in ``glg_sram_1r1w``, which the flow builds from flops at this size with a registered read, so that move only pays where they map to macros.
+Against release 1.1, the lockstep checks add per partition 11,746 cells and 919 flops in the slot scheduler, 3,973 cells and 1,177 flops in the quadrant arbiters, and 1,129 cells and 44 flops in the bank for the ownership check, about 16,800 cells and 2,140 flops in all, and 128 flops of check bits in ``glg_regs``. The crossbar gains 28,502 cells and 7,077 flops, of which the request head registers are a few hundred flops and the rest are the copies, pipes and comparators of its 44 arbiters. ``glg_regs`` gains 3,634 cells and 698 flops (the SAFETY registers and 512 check bits), and its worst path, from ``pwrite`` to the slot table write enable of ``glg_regs_part``, moved from +740.6 ps to +566.4 ps.
 
-The timing step reads only the slow-corner libraries and runs on one thread. OpenSTA keeps the tags of every input port's paths in one hash bucket, so its first timing update grows with the number of input ports times their fan-out, and the 26,698 input ports of the crossbar's wrapper kept it busy for more than 29 minutes with both corners. The one failing path at WC is this:
-
-| unit | path | slack | endpoints |
-|---|---|---|---|
-| ``glg_axi_port`` | ``arlen`` to ``arready``: the reserved read front's test of whether the AR continues the previous burst (ARLEN, ARSIZE and ARBURST for one sector a beat, ARADDR against the sector after that burst's last beat), then the best-effort ARREADY (8 cells) | -36.4 ps | 1 |
-
-The port path is input to output, which the constraints give 20% of the period. No W input reaches ARREADY and no AR input reaches WREADY, so what is left is the AR's own fields. Its logic is the same as in the release before, where it measured -21.1 ps, and the difference comes from the mapping. Two versions of that RTL measured -20.7 ps (an earlier booking order, which held W beats behind an idle AR channel) and -26.4 ps (with the best-effort ARREADY merged into the last gate of the reserved one), and were not kept. After these two attempts the path is listed in the known issues.
+The timing step reads only the slow-corner libraries and runs on one thread. In the last run the crossbar's timing step took under 10 minutes.
 
 The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue's aged hold and forced precharge are formed before the read or write mode is chosen, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. Its worst path inside the unit runs within ``u_bank`` from ``pre_count`` to ``pre_count`` (+376.2 ps).
+
+Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. Every listed port passes it: ``glg_mshr`` (16 ports, checked in ``glg_cache``), ``glg_dram_queue`` (7, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv`` (9), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5) and ``glg_port_rd`` (6). The check was run on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes.
+
+Timed alone after the flow's synthesis step at the reduced size (the first step of ``make pnr-<unit>``, with ``syn/timing.tcl``), at WC before placement:
+
+| sub-unit | cells | worst slack | worst path |
+|---|---|---|---|
+| ``glg_mshr`` | 28,190 | +200.5 ps | ``cmd_idx`` to ``free_idx`` +238.1 ps (-570.9 ps with the 40% budget) |
+| ``glg_xbar_req_part`` | 11,472 | -68.6 ps | ``head_lane`` to ``head_pop``, before its heads came from registers; not timed again alone |
+| ``glg_regs_part`` | 20,503 | +215.1 ps | ``apply`` to ``split_deferred`` |
+| ``glg_be_arb_quad`` | 18,239 | +398.1 ps | ``cache_valid`` to ``cache_ready`` |
+| ``glg_xbar_rsv`` | 17,590 | +1,342.4 ps | flop to ``lane_req`` |
+| ``glg_xbar_rsp`` (read network) | 17,733 | +271.0 ps | ``src_valid`` to ``src_ready`` |
+| ``glg_dram_queue`` | 44,561 | -497.1 ps | ``bank_col_ok`` to ``col_tag`` (45 endpoints) |
+| ``glg_port_rsv`` | 30,003 | +177.6 ps | ``enable`` to ``rd_sector_take``; ``arready`` +361.2 ps, and no AR input reaches an output |
+| ``glg_port_wr`` | 22,926 | +64.3 ps | ``w_valid`` to ``evt_decerr``; ``w_full_sector`` to ``w_ready`` +203.0 ps |
 
 The following was not measured in this release:
 
