@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-Properties that simulation reaches only by chance are proved with SymbiYosys on the reduced build: slot exclusivity, reserved booking, per-ID response order, single MSHR allocation per line and the agreement of a lockstepped quadrant arbiter with its copy. Each proof runs on a harness module in ``dv/formal`` that instantiates the unit, drives every input it does not constrain freely, and states the property as immediate assertions. A reference for the property (a grant history, a table of entries in use with their age, or a tagged transaction) is kept in the harness and written from this specification, not from the RTL. Every proved property also has a concurrent SVA twin in a bound checker, so it is checked in every simulation.
+Properties that simulation reaches only by chance are proved with SymbiYosys on the reduced build: slot exclusivity, reserved booking, per-ID response order, single MSHR allocation per line and the agreement of a lockstepped slot scheduler and of a lockstepped quadrant arbiter with their copies. Each proof runs on a harness module in ``dv/formal`` that instantiates the unit, drives every input it does not constrain freely, and states the property as immediate assertions. A reference for the property (a grant history, a table of entries in use with their age, or a tagged transaction) is kept in the harness and written from this specification, not from the RTL. Every proved property also has a concurrent SVA twin in a bound checker, so it is checked in every simulation.
 
 ``make formal`` runs the proof and the cover task of every ``.sby`` file. A proof that fails, is undecided (k-induction that neither passes nor finds a counterexample), times out after 150 seconds or does not elaborate fails the target, and so does a cover statement that is never reached. The cover statements show that the constrained inputs still reach the interesting cases, such as a best-effort command beside a reserved access, or a read and a write released on one bank cycle.
 
@@ -31,6 +31,10 @@ Properties
      - ``glg_mshr``, 4 entries
      - No two valid entries hold the same line. A lookup in the compare stage matches exactly when an entry holds its line, counting the entry that the write stage opens in that cycle, and the matched entry is one of them.
      - ``one_entry_per_line``, ``one_match`` (``glg_mshr_chk``)
+   * - ``lockstep_sched``
+     - ``glg_slot_sched`` of one partition: ``glg_slot_core`` and its delayed copy, with the pipes and the comparator
+     - The comparator's mismatch flag, ``sched_error`` and ``parity_error`` never rise. The cover task frees the main copy's slot index and reaches both errors.
+     - the no-error assertions of ``glg_slot_sched_chk``
    * - ``lockstep_arb``
      - ``glg_be_arb_pick`` and its delayed copy, with the input, reset and output pipes and the comparator of one quadrant
      - The comparator's mismatch flag never rises. The cover task allows an upset of the copy's delayed inputs and reaches a raised flag.
@@ -67,6 +71,11 @@ Results
      - proved by k-induction at depth 10
      - 11 s
      - 4 s
+   * - ``lockstep_sched``
+     - smtbmc
+     - proved by k-induction at depth 8
+     - 21 s (``make formal-lockstep_sched-prove``)
+     - 12 s (``make formal-lockstep_sched-cover``)
    * - ``lockstep_arb``
      - smtbmc, yices
      - proved by k-induction (passes at depth 4 of 8)
@@ -87,6 +96,7 @@ Each harness constrains its inputs only as the neighbouring unit guarantees.
 * ``slot_excl``: a reserved lane request arrives only for a bank cycle whose quadrant has an owner in the grant that the slot scheduler broadcast ``GRANT_LEAD - 1`` cycles earlier. This is what ``rsv_book`` proves for every port, together with the fixed delay of the reserved crossbar lanes. The slot table, its length and duration, the chirp and frame pulses, the lane traffic and every bank response are free.
 * ``rsv_book``: decoded partitions lie inside the build. Grants, table sizes, port ownership and the queue heads are free. The table period multiplier is cut to a free value, so the timeout is checked for every period.
 * ``port_order``: allocated IDs take one of four values. The table only compares IDs for equality, so four values give every pattern of equal and different IDs among its four entries.
+* ``lockstep_sched``: every table entry carries a correct check bit, frame starts are at least four cycles apart (the specification's input rule) and no self-test is requested. The table, its length and duration, the chirp and frame pulses and the reset are free. With frame starts two cycles apart the proof fails, and with three it still passes, so the input rule has one cycle of margin.
 * ``lockstep_arb``: none. Every input of the main copy and the reset are free after a reset in the first cycle, so the proof covers resets of any length in mid-operation. Without the read credit count in the compared vector the induction step fails, which shows that the vector holds the state the proof needs.
 * ``mshr``: the harness holds the compare and write stages of the tag pipeline. A lookup opens an entry only when nothing matches and an entry is free, and joins only a matched entry that is neither full nor being applied. Fills arrive only for sectors that an entry has fetched. Lines, stalls, walk steps and all downstream ready signals are free, and the target and fill memories read as free data.
 
