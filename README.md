@@ -220,5 +220,6 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 | The OWNER self-test is checked from its report | The cycle of the next access of a quadrant is not visible at the block's ports, so the top-level self-test takes x from the report and checks every later cycle against the model. The unit and top-level ownership tests with forced grant bits check x exactly. |
 | A reserved R beat can be late after a forced grant window bit | In the top-level test that sets one bit of a port's booking window, the ownership error is reported at the specified cycle, and one R beat of the burst arrives 8 cycles late. The specification gives no latency under a faulty booking. |
 | Unit benches that drive the lockstep flags on purpose turn the no-error assertions off | ``dv/regs`` and ``dv/route/xbar`` run with ``+glg_faults``, because their tests drive or check the flags cycle by cycle. ``dv/bank`` runs its ordinary tests with ``+glg_free_grants``, which turns off only the ownership assertion, because its bench drives reserved accesses and grants independently. Every no-error assertion is on in the top-level suites, apart from the fault and self-test runs. |
+| The quadrant arbiter proof is made on a harness of its own | ``make formal-lockstep_arb-prove`` proves the pick module, its copy, the pipes and the comparator wired in the harness as ``glg_be_arb_quad`` wires them, not ``glg_be_arb_quad`` itself with its queues, so the quadrant's own wiring of the pair is checked only in simulation (the no-mismatch assertion in every test, and the unit fault tests of ``dv/bank``). The slot scheduler proof instantiates ``glg_slot_sched`` itself. |
 | Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and one quadrant arbiter pair at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
 | The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037), m038, the compressed rows (m043 to m051) and the lockstep rows (m052 to m059) were committed before their runs. The lockstep primitives (``glg_lockstep_pipe``, ``glg_lockstep_cmp``) fall under the draw script's exclusion of shared primitives, so no mutant is drawn in the comparator itself. |
