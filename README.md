@@ -38,7 +38,7 @@ Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, writt
 
 ## Running
 
-The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1.0, cocotbext-axi 0.1.28 and pytest. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and SymbiYosys on the path. It runs lint, test, elab, coverage, formal and mutants as parallel jobs: each testbench is built once with coverage counters, and one run of its suite gives both the verdicts and the coverage data. The two top-level suites share one build. The last run from a clean clone with an empty HOME took 34.2 minutes on an eight-core host beside a layout and the unit synthesis runs, and the last run of release 1.0 took 25.6 minutes with nothing else heavy running.
+The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1.0, cocotbext-axi 0.1.28 and pytest. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and SymbiYosys on the path. It runs lint, test, elab, coverage, formal and mutants as parallel jobs: each testbench is built once with coverage counters, and one run of its suite gives both the verdicts and the coverage data. The two top-level suites share one build. The last run from a clean clone with an empty HOME took 21.1 minutes on an eight-core host beside two layouts and a unit synthesis, with every target passing.
 
 | target | what it does |
 |---|---|
@@ -117,10 +117,10 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | SAFETY registers | as specified | status, enables, first-error record with the lowest-bit and same-cycle clear rules, time of cycle x + 1, interrupt and alarm cycles, test register fields | ``make -C dv/regs`` |
 | reads joining a miss around the retire of its fill | every cycle from the DRAM data to the miss's R beat | lookups from 17 cycles before to 28 cycles after the data, R beat 14 to 22 cycles after it, every beat and DRAM command as the model gives | ``make -C dv/top`` (join_at_retire) |
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical | identical on three seeds, at the DRAM pins and in the model | ``make -C dv/top`` (cpu_isolation), ``make -C dv/cache`` (test_cpu_isolation) |
-| line and branch coverage of the design files, every suite merged | 90% | 99.7% of lines (3,595 of 3,606), 99.1% of branches (1,483 of 1,496), every checker cover point hit | ``make coverage`` |
-| formal proofs | | four proved by k-induction; the MSHR proof on a file of four entries | ``make formal`` |
+| line and branch coverage of the design files, every suite merged | 90% | 99.6% of lines (3,770 of 3,786), 99.2% of branches (1,553 of 1,565), every checker cover point hit; every new and changed file of the lockstep checks at 100% of lines and branches | ``make coverage`` |
+| formal proofs | | six proved by k-induction, among them the slot scheduler pair (depth 8) and a quadrant arbiter pair (passes at depth 4 of 8); the MSHR proof on a file of four entries | ``make formal`` |
 | Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` 1,548,902 states in 107 to 119 s, ``tag_pipe`` 622,018 states in 152 to 185 s on a loaded host, no error; each of the six rejected rules of ``partition_msgs`` fails | ``make model``, ``make -f model/model.mk model-variants`` |
-| mutants | every one killed, at most two waived | 46 rows: 44 killed, 2 waived (m005, m018). The nine rows of the compressed cubes (m043 to m051) were drawn and committed before their first run; m050 survived it, because the port bench gave the port the same previous and active modes, and was killed once the bench gained its mode binding tests and the row's test list included them | ``make mutants`` |
+| mutants | every one killed, at most two waived | 54 rows: 51 killed, 2 waived (m005, m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32). The eight lockstep rows (m052 to m059) were drawn and committed before their first run; m053 and m054 survived it, because the bank bench never drove the hand-over ways, and were killed by handover_refusals once the row's test list included it | ``make mutants`` |
 | layout of ``glg_slot_sched``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +792.1 ps and hold +78.8 ps (WC), setup +1,152.9 ps and hold +30.8 ps (BC) | ``make pnr-slot_sched`` |
 | layout of ``glg_bank_quad``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +612.2 ps and hold +47.7 ps (WC), setup +1,032.2 ps and hold +0.2 ps (BC) | ``make pnr-bank_quad`` |
 | layout of ``glg_cache_walk`` (1,571 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +236.9 ps and hold +83.4 ps (WC), setup +352.2 ps and hold +36.2 ps (BC) | ``make pnr-cache_walk`` |
