@@ -139,7 +139,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
 | ``glg_axi_port`` | 132,379 | 21,094 | 19,648 | +105.4 ps | 11 min | ``make synth-unit-axi_port`` |
-| ``glg_xbar`` | 366,410 | 53,663 | 49,293 | +284.4 ps | 27 min | ``make synth-unit-xbar`` |
+| ``glg_xbar`` | 366,580 | 53,686 | 49,293 | +284.4 ps | 26 min | ``make synth-unit-xbar`` |
 | ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 138,257 | 42,214 | 20,493 | +87.1 ps | 8 min | ``make synth-unit-cache`` |
 | ``glg_regs`` | 113,959 | 14,989 | 17,267 | +566.4 ps | 7 min | ``make synth-unit-regs`` |
 | ``glg_be_arb`` | 83,000 | 16,284 | 15,257 | +250.5 ps | 2 min | ``make synth-unit-be_arb`` |
@@ -147,7 +147,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | ``glg_dram_sched`` | 128,152 | 18,323 | 9,023 | +215.8 ps | 12 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 20,759 | 2,407 | 1,188 | +908.2 ps | 4 min | ``make synth-unit-slot_sched`` |
 
-``glg_cache`` and ``glg_dram_sched`` were not synthesized again for this release. Their RTL changed only in a name (the unused pointer output of the MSHR's round-robin arbiter). ``glg_axi_port`` was run on the RTL with the registered reserved AR test and the full-sector flag of the W buffer, and the crossbar before its request heads' one-hot partition gained a reset (24 flops at full size). The reserved engine's ``arready`` now comes from flops (+217.8 ps at WC, 8 gates from a flop of the read front), and the port's worst path runs within the reserved engine to a booking register (+105.4 ps).
+``glg_cache`` and ``glg_dram_sched`` were not synthesized again for this release. Their RTL changed only in a name (the unused pointer output of the MSHR's round-robin arbiter). ``glg_axi_port`` was run on the RTL with the registered reserved AR test and the full-sector flag of the W buffer,. The reserved engine's ``arready`` now comes from flops (+217.8 ps at WC, 8 gates from a flop of the read front), and the port's worst path runs within the reserved engine to a booking register (+105.4 ps).
 
 Both copies of every lockstepped block are kept as instances of their own through hierarchical synthesis, by a ``keep_hierarchy`` attribute on each instance, and each copy maps to the same cells and flops as its main:
 
@@ -158,7 +158,7 @@ Both copies of every lockstepped block are kept as instances of their own throug
 | request lane arbiter of the crossbar (``glg_rr_arb``, 24 requesters), one of 20 | 283 cells, 24 flops | 283 cells, 24 flops | 256 to 324 cells, 3 flops | 148 flops |
 | response arbiter of the crossbar (``glg_rr_arb``, 20 sources), one of 12 per network | 240 cells, 20 flops | 221 to 240 cells, 20 flops | 230 to 275 cells, 3 flops | 124 flops |
 
-Against release 1.1, the lockstep checks add per partition 11,746 cells and 919 flops in the slot scheduler, 3,973 cells and 1,177 flops in the quadrant arbiters, and 1,129 cells and 44 flops in the bank for the ownership check, about 16,800 cells and 2,140 flops in all, and 128 flops of check bits in ``glg_regs``. The crossbar gains 28,502 cells and 7,077 flops, of which the request head registers are a few hundred flops and the rest are the copies, pipes and comparators of its 44 arbiters. ``glg_regs`` gains 3,634 cells and 698 flops (the SAFETY registers and 512 check bits), and its worst path, from ``pwrite`` to the slot table write enable of ``glg_regs_part``, moved from +740.6 ps to +566.4 ps.
+Against release 1.1, the lockstep checks add per partition 11,746 cells and 919 flops in the slot scheduler, 3,973 cells and 1,177 flops in the quadrant arbiters, and 1,129 cells and 44 flops in the bank for the ownership check, about 16,800 cells and 2,140 flops in all, and 128 flops of check bits in ``glg_regs``. The crossbar gains 28,672 cells and 7,077 flops, of which the request head registers are a few hundred flops and the rest are the copies, pipes and comparators of its 44 arbiters. ``glg_regs`` gains 3,634 cells and 698 flops (the SAFETY registers and 512 check bits), and its worst path, from ``pwrite`` to the slot table write enable of ``glg_regs_part``, moved from +740.6 ps to +566.4 ps.
 
 The timing step reads only the slow-corner libraries and runs on one thread. In the last run the crossbar's timing step took under 10 minutes.
 
