@@ -203,9 +203,9 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. ``glg_axi_port`` has its least margin on the reserved engine's path from ``arlen`` to ``arready``, +22.9 ps in this release's run and -36.4 ps in release 1.0's run of the same logic, so that path passes or fails with the mapping. Laid out alone, ``glg_port_rsv`` misses the same path by 133.0 ps after clock-tree synthesis. The reserved port's test of a continuing AR must reach ARREADY in fewer gates, or be registered ahead of the AR, which the exact AR handshake rule of the specification does not allow without changing it. |
-| Layout covers only some units | At the reduced size ``glg_axi_port`` (96,400 cells after synthesis), ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). Of these ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_port_wr``, ``glg_port_rd``, ``glg_tag`` and ``glg_bfp_enc`` pass, and ``make pnr`` runs only the units that pass. ``glg_port_wr`` was laid out before its per-burst pending counts gained a reset, and ``glg_regs_dram`` and ``glg_port_rd`` on the RTL before this release's names of widths and signals, which change no logic. ``glg_regs_part`` missed its first layout by 324.8 ps at WC after clock-tree synthesis, on paths from its access ports to ``reject`` and ``rdata``, and its second attempt, with the access registered in the unit from the APB setup cycle, had not finished. ``glg_port_rsv`` (30,209 cells, -133.0 ps at WC after clock-tree synthesis on ``arlen`` to ``arready``) had not finished either. Before placement, ``glg_mshr`` (27,782 cells) fails by 570.9 ps on ``cmd_idx`` to ``free_idx`` and ``glg_xbar_req_part`` (10,283 cells) by 34.2 ps on ``head_valid`` to ``head_pop``, both paths from input to output that the port budgets give 20% of the period, while inside their parent units both ends are flops. ``glg_be_arb_quad`` (17,635 cells, +386.8 ps before placement), ``glg_xbar_rsv`` (17,590, +1,139 ps) and ``glg_xbar_rsp`` (17,733, read network, +216.1 ps) were not laid out for lack of time. ``glg_dram_queue`` (46,487) is too large alone and has no smaller unit of its own, and was not laid out. ``glg_bank_quad`` is laid out instead of ``glg_bank`` because a whole bank is about 60,000 cells. Its BC hold margin is only +0.2 ps after 852 hold buffers on input-to-flop paths. The sign-off check for separate min and max delays on every port came after the ``glg_slot_sched`` and ``glg_bank_quad`` layouts, which have not been rerun with it. |
-| The port halves with the BFP codec are not laid out | ``make synth-unit-axi_port`` times the port with the codec at full size with no failing path (+22.9 ps at WC), and the encoder alone routes clean (``make pnr-bfp_enc``). The first layout of this release's ``glg_port_wr`` (22,776 cells at the reduced size) was stopped in detailed routing, because it had missed timing already after clock-tree synthesis (-89.8 ps) and global routing (-99.3 ps at WC) on the path from its input ``w_strb`` to its output ``w_ready``. The port budgets give that path 20% of the period, while inside ``glg_port_be`` both of its ends are flops. Reducing the strobes to a full-sector flag when the beat enters the W buffer would shorten it, and was not done. ``glg_port_rd`` with its decoder (32,890 cells at full size) was not laid out, because a layout of its size takes about three hours on this host. The encoder sits in ``glg_port_be`` (85,295 cells), which is too large for one layout. The two layouts of the port halves in the results table are of release 1.0. |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. The reserved engine's ARREADY now comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +217.8 ps in ``make synth-unit-axi_port``). |
+| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_slot_sched`` with its lockstep copy (pass, see the results). The layout of ``glg_xbar_rsv`` (17,590 cells at a core utilization of 10%, so that its 7,626 pins fit the die) reached +499.1 ps at WC after global routing and was stopped in its first detailed routing iteration at 7,929 violations and 17.4 GB, to free memory for the other layouts, after a layout of ``glg_port_rd`` beside it had been killed for lack of memory in detailed routing (+54.9 ps at WC after global routing, 8,841 violations in its first iteration). ``glg_mshr``, ``glg_regs_part``, ``glg_xbar_rsp``, ``glg_bank_quad`` (changed by the ownership check), ``glg_port_wr`` and ``glg_xbar_req_part`` were not laid out for lack of time; their timing before placement is in the Synthesis section. ``glg_dram_queue`` (44,561 cells) is too large alone, has no smaller unit of its own, and misses its port budget by 497.1 ps before placement on ``bank_col_ok`` to ``col_tag``, because the bank timing checks are formed by logic in ``glg_dram_sched``. ``glg_regs_part`` missed its first layout, of release 1.0's RTL, by 324.8 ps at WC after clock-tree synthesis; with its frame-start and hand-over inputs at the flop budget it meets the clock before placement (+215.1 ps). The layouts of ``glg_bank_quad``, ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units, and ``glg_bank_quad`` was not run again under the check of separate minimum and maximum delays on every port. |
+| The port halves with the BFP codec are not laid out | The strobes are now reduced to a full-sector flag as each beat enters the W buffer of ``glg_port_be``, so WSTRB no longer reaches the write engine's ``w_ready`` (+203.0 ps before placement at the reduced size, 22,926 cells), and the unit's worst path is now ``w_valid`` to ``evt_decerr`` (+64.3 ps). The first layout lost 131 ps on ``w_ready`` between synthesis and global routing, so these paths may still fail after layout, which was not run again. ``glg_port_rd`` with its decoder was laid out to global routing (+54.9 ps at WC), and its detailed routing was killed for lack of memory beside another layout. The two layouts of the port halves in the results table are of release 1.0. |
 | The gate-level reset check fails on ``safety_alarm`` | In partition 0's slot scheduler, ABC maps the reset and enable of the main copy's ``slot_index[0]`` so that its D input reads ``q & (~q | ~load)``, which is 0 for either value of q but x from an x start, so the flop never leaves x in the simulation. The x passes through the entry check to ``parity_error``, ``SAFETY_STATUS`` and ``safety_alarm``. The same RTL leaves reset known in partition 1, in ``make rtl-reset`` and in every RTL test from a random state. A run from random initial flop values, or an RTL form that the mapping cannot fold this way, was not tried. The gate-level checks ran on the netlist of the RTL as the lockstep checks were merged, before the crossbar's skid buffers and the reserved engine's earlier cube map request, and its ``tb_glg`` does not connect the alarm, so ``make netlist-test`` does not see it. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
