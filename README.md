@@ -123,7 +123,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | mutants | every one killed, at most two waived | 54 rows: 51 killed, 2 waived (m005, m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32). The eight lockstep rows (m052 to m059) were drawn and committed before their first run; m053 and m054 survived it, because the bank bench never drove the hand-over ways, and were killed by handover_refusals once the row's test list included it | ``make mutants`` |
 | layout of ``glg_slot_sched`` with its lockstep copy, comparator and check bits (4,484 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +729.3 ps and hold +46.0 ps (WC), setup +1,120.2 ps and hold +15.4 ps (BC), every one of 1,434 ports with separate minimum and maximum delays; 56 minutes in all, detailed routing 43 minutes and 4.9 GB | ``make pnr-slot_sched`` |
 | layout of ``glg_port_rsv``, the reserved engine with ARREADY from flops (30,003 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +49.9 ps and hold +49.8 ps (WC), setup +253.0 ps and hold +5.5 ps (BC), every one of 2,219 ports with separate minimum and maximum delays; +37.3 ps after clock-tree synthesis and +25.5 ps after global routing at WC; 77 minutes in all, detailed routing 53 minutes and 10.9 GB | ``make pnr-port_rsv`` |
-| layout of ``glg_bank_quad``, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +612.2 ps and hold +47.7 ps (WC), setup +1,032.2 ps and hold +0.2 ps (BC) | ``make pnr-bank_quad`` |
+| layout of ``glg_bank_quad`` of release 1.1, before the ownership check, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +612.2 ps and hold +47.7 ps (WC), setup +1,032.2 ps and hold +0.2 ps (BC) | ``make pnr-bank_quad`` |
 | layout of ``glg_cache_walk`` (1,571 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +236.9 ps and hold +83.4 ps (WC), setup +352.2 ps and hold +36.2 ps (BC) | ``make pnr-cache_walk`` |
 | layout of ``glg_regs_err`` (2,294 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +40.8 ps and hold +95.0 ps (WC), setup +255.5 ps and hold +42.0 ps (BC) | ``make pnr-regs_err`` |
 | layout of ``glg_regs_stream`` (1,499 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +48.0 ps and hold +103.8 ps (WC), setup +264.2 ps and hold +45.1 ps (BC) | ``make pnr-regs_stream`` |
