@@ -135,7 +135,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 
 ## Synthesis
 
-`make synth` maps and times every unit alone at full size (the full build, 1,024 sets a partition) on ASAP7 at the slow corner (WC), with the block's constraints and the 2,500 ps clock, before placement. A unit with interface ports is synthesized through its wrapper in `rtl/syn`, which brings the interface signals out to ports. Every run uses the flow's hierarchical synthesis: modules above the platform's minimum size are kept and mapped one at a time, because technology mapping of a flat port or partition did not finish. RAMs above 2 Kib go to the fakeram and fakeregfile macros. `glg_mss` and `glg_partition` add only wiring and the timing-engine input flops, so they are not synthesized as a whole. `make synth-unit-<unit>` runs one unit, and `make synth` runs them in turn (at most two at once with `make -j 2 synth`) and ends with one summary table and the failing paths of every unit, grouped by start and end point. It exits with an error when a unit has negative slack. The area includes the RAM macros, which make up most of that of ``glg_bank``. The run times are wall-clock times on a shared eight-core host and include the timing step. Every unit except ``glg_slot_sched``, whose RTL did not change, was synthesized again on the RTL of release 1.1. In this run hierarchical synthesis kept ``glg_xbar`` inside its wrapper, so its table lists the crossbar's kept submodules only.
+`make synth` maps and times every unit alone at full size (the full build, 1,024 sets a partition) on ASAP7 at the slow corner (WC), with the block's constraints and the 2,500 ps clock, before placement. A unit with interface ports is synthesized through its wrapper in `rtl/syn`, which brings the interface signals out to ports. Every run uses the flow's hierarchical synthesis: modules above the platform's minimum size are kept and mapped one at a time, because technology mapping of a flat port or partition did not finish. RAMs above 2 Kib go to the fakeram and fakeregfile macros. `glg_mss` and `glg_partition` add only wiring and the timing-engine input flops, so they are not synthesized as a whole. `make synth-unit-<unit>` runs one unit, and `make synth` runs them in turn (at most two at once with `make -j 2 synth`) and ends with one summary table and the failing paths of every unit, grouped by start and end point. It exits with an error when a unit has negative slack. The area includes the RAM macros, which make up most of that of ``glg_bank``. The run times are wall-clock times on a shared eight-core host and include the timing step. Every unit whose RTL changed in this release was synthesized again on it (see below for the two that were not).
 
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
