@@ -136,7 +136,7 @@ SYNTH_RESULTS = $(SYN_WORK)/full/results/asap7/glg_mss_full/base
 SYNTH_REPORTS = $(SYN_WORK)/full/reports/asap7/glg_mss_full/base
 # the units that pass layout at the reduced size. A unit over about 40,000
 # cells is laid out as its sub-units, and the README lists those not yet done.
-PNR_UNITS ?= slot_sched bank_quad cache_walk regs_err regs_stream port_wr regs_dram port_rd tag bfp_enc port_rsv
+PNR_UNITS ?= slot_sched bank_quad cache_walk regs_err regs_stream port_wr regs_dram port_rd tag bfp_enc port_rsv be_arb_quad
 
 # The twelve ports alone come to well over a million cells, too many for flat
 # synthesis on one host, so make synth maps and times each unit at full size
@@ -319,6 +319,7 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 # a unit with more pins than its cells' die can hold gets a lower utilization
 PNR_ARGS_xbar_rsv = CORE_UTILIZATION=10
+PNR_ARGS_xbar_req_part = CORE_UTILIZATION=25
 
 pnr-%:
 	$(FLOW) GLG_BUILD=reduced $(call UNIT_ARGS,$*) $(PNR_ARGS_$*) WORK_HOME=$(SYN_WORK)/pnr
