@@ -123,6 +123,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | mutants | every one killed, at most two waived | 54 rows: 51 killed, 2 waived (m005, m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32). The eight lockstep rows (m052 to m059) were drawn and committed before their first run; m053 and m054 survived it, because the bank bench never drove the hand-over ways, and were killed by handover_refusals once the row's test list included it | ``make mutants`` |
 | layout of ``glg_slot_sched`` with its lockstep copy, comparator and check bits (4,484 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +729.3 ps and hold +46.0 ps (WC), setup +1,120.2 ps and hold +15.4 ps (BC), every one of 1,434 ports with separate minimum and maximum delays; 56 minutes in all, detailed routing 43 minutes and 4.9 GB | ``make pnr-slot_sched`` |
 | layout of ``glg_port_rsv``, the reserved engine with ARREADY from flops (30,003 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +49.9 ps and hold +49.8 ps (WC), setup +253.0 ps and hold +5.5 ps (BC), every one of 2,219 ports with separate minimum and maximum delays; +37.3 ps after clock-tree synthesis and +25.5 ps after global routing at WC; 77 minutes in all, detailed routing 53 minutes and 10.9 GB | ``make pnr-port_rsv`` |
+| layout of ``glg_be_arb_quad`` with the lockstep copy of its decision logic (18,445 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +245.5 ps and hold +43.0 ps (WC), setup +342.8 ps and hold +15.7 ps (BC), every one of 2,116 ports with separate minimum and maximum delays; 45 minutes in all, detailed routing 31 minutes and 7.5 GB | ``make pnr-be_arb_quad`` |
 | layout of ``glg_bank_quad`` of release 1.1, before the ownership check, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +612.2 ps and hold +47.7 ps (WC), setup +1,032.2 ps and hold +0.2 ps (BC) | ``make pnr-bank_quad`` |
 | layout of ``glg_cache_walk`` (1,571 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +236.9 ps and hold +83.4 ps (WC), setup +352.2 ps and hold +36.2 ps (BC) | ``make pnr-cache_walk`` |
 | layout of ``glg_regs_err`` (2,294 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +40.8 ps and hold +95.0 ps (WC), setup +255.5 ps and hold +42.0 ps (BC) | ``make pnr-regs_err`` |
@@ -205,7 +206,7 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 | issue | reason |
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. The reserved engine's ARREADY now comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +217.8 ps in ``make synth-unit-axi_port``). |
-| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_slot_sched`` with its lockstep copy and ``glg_port_rsv`` with ARREADY from flops, and both pass (see the results). The layout of ``glg_xbar_rsv`` (17,590 cells at a core utilization of 10%, so that its 7,626 pins fit the die) reached +499.1 ps at WC after global routing and was stopped in its first detailed routing iteration at 7,929 violations and 17.4 GB, to free memory for the other layouts, after a layout of ``glg_port_rd`` beside it had been killed for lack of memory in detailed routing (+54.9 ps at WC after global routing, 8,841 violations in its first iteration). ``glg_mshr``, ``glg_regs_part``, ``glg_xbar_rsp``, ``glg_bank_quad`` (changed by the ownership check), ``glg_port_wr`` and ``glg_xbar_req_part`` were not laid out for lack of time; their timing before placement is in the Synthesis section. ``glg_dram_queue`` (44,561 cells) is too large alone, has no smaller unit of its own, and misses its port budget by 497.1 ps before placement on ``bank_col_ok`` to ``col_tag``, because the bank timing checks are formed by logic in ``glg_dram_sched``. ``glg_regs_part`` missed its first layout, of release 1.0's RTL, by 324.8 ps at WC after clock-tree synthesis; with its frame-start and hand-over inputs at the flop budget it meets the clock before placement (+215.1 ps). The layouts of ``glg_bank_quad``, ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units, and ``glg_bank_quad`` was not run again under the check of separate minimum and maximum delays on every port. |
+| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_slot_sched`` and ``glg_be_arb_quad`` with their lockstep copies and ``glg_port_rsv`` with ARREADY from flops, and all three pass (see the results). The first layout of ``glg_xbar_req_part`` with its lockstep arbiters stopped at pin placement, because its 3,468 pins need a die perimeter of 333 µm where the default utilization gives 274 µm. ``make pnr-xbar_req_part`` now lays it out at a core utilization of 25%, and that run had not finished. The layout of ``glg_xbar_rsv`` (17,590 cells at a core utilization of 10%, so that its 7,626 pins fit the die) reached +499.1 ps at WC after global routing and was stopped in its first detailed routing iteration at 7,929 violations and 17.4 GB, to free memory for the other layouts, after a layout of ``glg_port_rd`` beside it had been killed for lack of memory in detailed routing (+54.9 ps at WC after global routing, 8,841 violations in its first iteration). ``glg_mshr``, ``glg_regs_part``, ``glg_xbar_rsp``, ``glg_bank_quad`` (changed by the ownership check) and ``glg_port_wr`` were not laid out for lack of time; their timing before placement is in the Synthesis section. ``glg_dram_queue`` (44,561 cells) is too large alone, has no smaller unit of its own, and misses its port budget by 497.1 ps before placement on ``bank_col_ok`` to ``col_tag``, because the bank timing checks are formed by logic in ``glg_dram_sched``. ``glg_regs_part`` missed its first layout, of release 1.0's RTL, by 324.8 ps at WC after clock-tree synthesis; with its frame-start and hand-over inputs at the flop budget it meets the clock before placement (+215.1 ps). The layouts of ``glg_bank_quad``, ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units, and ``glg_bank_quad`` was not run again under the check of separate minimum and maximum delays on every port. |
 | The port halves with the BFP codec are not laid out | The strobes are now reduced to a full-sector flag as each beat enters the W buffer of ``glg_port_be``, so WSTRB no longer reaches the write engine's ``w_ready`` (+203.0 ps before placement at the reduced size, 22,926 cells), and the unit's worst path is now ``w_valid`` to ``evt_decerr`` (+64.3 ps). The first layout lost 131 ps on ``w_ready`` between synthesis and global routing, so these paths may still fail after layout, which was not run again. ``glg_port_rd`` with its decoder was laid out to global routing (+54.9 ps at WC), and its detailed routing was killed for lack of memory beside another layout. The two layouts of the port halves in the results table are of release 1.0. |
 | The gate-level reset check fails on ``safety_alarm`` | In partition 0's slot scheduler, ABC maps the reset and enable of the main copy's ``slot_index[0]`` so that its D input reads ``q & (~q | ~load)``, which is 0 for either value of q but x from an x start, so the flop never leaves x in the simulation. The x passes through the entry check to ``parity_error``, ``SAFETY_STATUS`` and ``safety_alarm``. The same RTL leaves reset known in partition 1, in ``make rtl-reset`` and in every RTL test from a random state. A run from random initial flop values, or an RTL form that the mapping cannot fold this way, was not tried. The gate-level checks ran on the netlist of the RTL as the lockstep checks were merged, before the crossbar's skid buffers and the reserved engine's earlier cube map request, and its ``tb_glg`` does not connect the alarm, so ``make netlist-test`` does not see it. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
