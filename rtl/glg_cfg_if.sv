@@ -9,8 +9,8 @@ interface glg_cfg_if;
   logic frame_parity;
 
   // dram channels
-  logic [NUM_PARTS-1:0] dram_enable;
-  dram_timing_t [NUM_PARTS-1:0] dram_timing;
+  logic [NUM_CHANS-1:0] dram_enable;
+  dram_timing_t [NUM_CHANS-1:0] dram_timing;
 
   // scrub and ecc
   logic [SCRUB_INTERVAL_W-1:0] scrub_interval;

@@ -35,6 +35,15 @@ package glg_pkg;
   localparam int SET_W = $clog2(SETS);
   localparam int ROW_W = WAY_W + SET_W;
   localparam int ROWS = WAYS * SETS;
+
+  // two cache slices per partition, each over a dram channel of its own; channel c is
+  // slice c[0] of partition c >> 1, and the slice is the top bit of the set index
+  localparam int SLICES = 2;
+  localparam int SLICE_W = $clog2(SLICES);
+  localparam int NUM_CHANS = NUM_PARTS * SLICES;
+  localparam int CHAN_IDX_W = $clog2(NUM_CHANS);
+  localparam int SLICE_SETS = SETS / SLICES;
+  localparam int SLICE_SET_W = SET_W - SLICE_W;
   localparam int SECTOR_BYTES = 32;
   localparam int SECTOR_LOG2 = $clog2(SECTOR_BYTES);
   localparam int LINE_SECTORS = 4;
@@ -91,7 +100,7 @@ package glg_pkg;
   localparam int SCRATCH_WINDOW_LOG2 = 21;
   localparam int CUBE_WINDOW_LOG2 = 30;
   localparam int DRAM_TILE_LOG2 = 11;
-  localparam int DRAM_LINEAR_LOG2 = DRAM_CHAN_LOG2 + $clog2(NUM_PARTS);
+  localparam int DRAM_LINEAR_LOG2 = DRAM_CHAN_LOG2 + CHAN_IDX_W;
 
   // reserved class timing, in cycles
   localparam int RSV_RD_LAT = 16;
@@ -106,9 +115,9 @@ package glg_pkg;
   localparam int SLOT_LOOKAHEAD = 16;
   localparam int LOCAL_LEAD = 2;
 
-  // response sources per partition: four quadrants and the dram side
-  localparam int PART_RSP_SRCS = QUADS + 1;
-  localparam int PART_LANES = QUADS + 1;
+  // lanes and response sources per partition: four quadrants, then one per slice
+  localparam int PART_RSP_SRCS = QUADS + SLICES;
+  localparam int PART_LANES = QUADS + SLICES;
 
   // scratchpad split, in ways
   localparam int SPLIT_W = $clog2(WAYS + 1);
@@ -157,6 +166,7 @@ package glg_pkg;
     logic alloc;
     logic accel;
     logic [PART_W-1:0] part;
+    logic [SLICE_W-1:0] slice;
     logic [QUAD_W-1:0] quad;
     logic [ROW_W-1:0] row;
     logic [DSEC_W-1:0] dsec;
@@ -195,6 +205,7 @@ package glg_pkg;
     logic half;
     logic elem8;
     logic [PART_W-1:0] part;
+    logic [SLICE_W-1:0] slice;
     logic [QUAD_W-1:0] quad;
     logic [ROW_W-1:0] row;
     logic [DSEC_W-1:0] dsec;
