@@ -6,9 +6,9 @@ module glg_be_arb
     input logic clk,
     input logic rst_n,
 
-    // scratchpad lanes and cache-side queues
+    // scratchpad lanes, and the cache-side queues of slice s at s * QUADS + q
     glg_sreq_if.dst lane[QUADS],
-    glg_sreq_if.dst cache_req[QUADS],
+    glg_sreq_if.dst cache_req[SLICES*QUADS],
 
     // reserved lanes
     glg_rsv_lane_if.dst rsv[QUADS],
@@ -29,9 +29,9 @@ module glg_be_arb
     // responses to ports, and internal results to the cache side
     glg_rrsp_if.src rrsp[QUADS],
     glg_wrsp_if.src wrsp[QUADS],
-    output logic [QUADS-1:0] int_rd_valid,
+    output logic [SLICES-1:0][QUADS-1:0] int_rd_valid,
     output bank_rd_t [QUADS-1:0] int_rd,
-    output logic [QUADS-1:0] int_ack_valid,
+    output logic [SLICES-1:0][QUADS-1:0] int_ack_valid,
     output bank_ack_t [QUADS-1:0] int_ack,
 
     // lockstep self-test and error
@@ -59,25 +59,33 @@ module glg_be_arb
                && test_q.part == PART_W'(PART);
 
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
-    logic  lane_valid;
-    logic  lane_ready;
+    logic lane_valid;
+    logic lane_ready;
     sreq_t lane_req;
-    logic  cache_valid;
-    logic  cache_ready;
-    sreq_t cache_sreq;
-    logic  rrsp_valid;
-    logic  rrsp_ready;
+    logic [SLICES-1:0] cache_valid;
+    logic [SLICES-1:0] cache_ready;
+    sreq_t [SLICES-1:0] cache_sreq;
+    logic [SLICES-1:0] quad_int_rd_valid;
+    logic [SLICES-1:0] quad_int_ack_valid;
+    logic rrsp_valid;
+    logic rrsp_ready;
     rrsp_t rrsp_data;
-    logic  wrsp_valid;
-    logic  wrsp_ready;
+    logic wrsp_valid;
+    logic wrsp_ready;
     wrsp_t wrsp_data;
 
     assign lane_valid = lane[q].valid;
     assign lane_req = lane[q].req;
     assign lane[q].ready = lane_ready;
-    assign cache_valid = cache_req[q].valid;
-    assign cache_sreq = cache_req[q].req;
-    assign cache_req[q].ready = cache_ready;
+
+    for (genvar s = 0; s < SLICES; s++) begin : g_slice
+      assign cache_valid[s] = cache_req[s*QUADS+q].valid;
+      assign cache_sreq[s] = cache_req[s*QUADS+q].req;
+      assign cache_req[s*QUADS+q].ready = cache_ready[s];
+      assign int_rd_valid[s][q] = quad_int_rd_valid[s];
+      assign int_ack_valid[s][q] = quad_int_ack_valid[s];
+    end
+
     assign rrsp[q].valid = rrsp_valid;
     assign rrsp[q].rsp = rrsp_data;
     assign rrsp_ready = rrsp[q].ready;
@@ -120,9 +128,9 @@ module glg_be_arb
         .wrsp_valid(wrsp_valid),
         .wrsp(wrsp_data),
         .wrsp_ready(wrsp_ready),
-        .int_rd_valid(int_rd_valid[q]),
+        .int_rd_valid(quad_int_rd_valid),
         .int_rd(int_rd[q]),
-        .int_ack_valid(int_ack_valid[q]),
+        .int_ack_valid(quad_int_ack_valid),
         .int_ack(int_ack[q]),
         .inject(inject),
         .inject_index(test_q.index),

@@ -11,6 +11,9 @@ module glg_be_arb_chk
     input logic lane_valid,
     input logic lane_ready,
     input sreq_t lane_req,
+    input logic [SLICES+2:0] picks,
+    input logic [SLICES-1:0] int_rd_valid,
+    input logic [SLICES-1:0] int_ack_valid,
     input logic cmd_valid,
     input bank_op_e cmd_op,
     input logic rmw_open,
@@ -57,6 +60,16 @@ module glg_be_arb_chk
       rmw_open
   ));
 
+  one_pick :
+  assert property ($onehot0(picks));
+
+  // an internal result goes to one slice only
+  int_rd_one_slice :
+  assert property ($onehot0(int_rd_valid));
+
+  int_ack_one_slice :
+  assert property ($onehot0(int_ack_valid));
+
   one_rmw_open :
   assert property (cmd_valid && cmd_op == BANK_RMW |-> !$past(rmw_open));
 
@@ -96,6 +109,11 @@ module glg_be_arb_chk
   rmw_write_seen :
   cover property (cmd_valid && cmd_op == BANK_RMW_WRITE);
 
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    cache_pick_seen :
+    cover property (picks[3+s]);
+  end
+
 endmodule
 
 bind glg_be_arb_quad glg_be_arb_chk #(
@@ -108,6 +126,9 @@ bind glg_be_arb_quad glg_be_arb_chk #(
     .lane_valid(lane_valid),
     .lane_ready(lane_ready),
     .lane_req(lane_req),
+    .picks({u_pick.pick_cache, u_pick.pick_lane, u_pick.pick_scrub, u_pick.pick_rmw_write}),
+    .int_rd_valid(int_rd_valid),
+    .int_ack_valid(int_ack_valid),
     .cmd_valid(cmd_valid),
     .cmd_op(cmd.op),
     .rmw_open(u_pick.rmw_open),

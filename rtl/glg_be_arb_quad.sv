@@ -7,7 +7,7 @@ module glg_be_arb_quad
     parameter int Q = 0,
     localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1),
     localparam int SCRUB_WAIT_W = $clog2(SCRUB_PATIENCE + 1),
-    localparam int COMPARE_W = 14 + 2 * RSP_COUNT_W + SCRUB_WAIT_W + ROW_W
+    localparam int COMPARE_W = 17 + 2 * RSP_COUNT_W + SCRUB_WAIT_W + ROW_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,12 +18,12 @@ module glg_be_arb_quad
     input logic [WAYS-1:0] handover_ways,
 
     // requests
-    input  logic  lane_valid,
-    input  sreq_t lane_req,
-    output logic  lane_ready,
-    input  logic  cache_valid,
-    input  sreq_t cache_req,
-    output logic  cache_ready,
+    input logic lane_valid,
+    input sreq_t lane_req,
+    output logic lane_ready,
+    input logic [SLICES-1:0] cache_valid,
+    input sreq_t [SLICES-1:0] cache_req,
+    output logic [SLICES-1:0] cache_ready,
 
     // data array
     output logic cmd_valid,
@@ -43,9 +43,9 @@ module glg_be_arb_quad
     output logic wrsp_valid,
     output wrsp_t wrsp,
     input logic wrsp_ready,
-    output logic int_rd_valid,
+    output logic [SLICES-1:0] int_rd_valid,
     output bank_rd_t int_rd,
-    output logic int_ack_valid,
+    output logic [SLICES-1:0] int_ack_valid,
     output bank_ack_t int_ack,
 
     // lockstep self-test and result
@@ -121,28 +121,40 @@ module glg_be_arb_quad
   // cache requests enter a skid so that cache_ready comes from a flop and not
   // from the decode and hazard checks on the request. Ready is still gated by
   // valid because the cache advances its pipeline on it.
-  logic cache_skid_ready;
-  logic cache_head_valid;
-  logic cache_pop;
-  bank_cmd_t cache_in;
-  bank_cmd_t cache_cmd;
+  logic [SLICES-1:0] cache_skid_ready;
+  logic [SLICES-1:0] cache_head_valid;
+  logic [SLICES-1:0] cache_pop;
+  bank_cmd_t [SLICES-1:0] cache_in;
+  bank_cmd_t [SLICES-1:0] cache_cmd;
 
-  assign cache_in = to_cmd(cache_req);
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    // an internal access carries its slice in the port field, which comes back with
+    // the bank result and steers it to that slice
+    always_comb begin
+      cache_in[s] = to_cmd(cache_req[s]);
+      if (cache_req[s].internal) begin
+        cache_in[s].src.port = PORT_W'(s);
+      end
+    end
 
-  glg_port_skid #(
-      .WIDTH($bits(bank_cmd_t))
-  ) u_cache_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(cache_valid),
-      .in_ready(cache_skid_ready),
-      .in_data(cache_in),
-      .out_valid(cache_head_valid),
-      .out_ready(cache_pop),
-      .out_data(cache_cmd)
-  );
+    glg_port_skid #(
+        .WIDTH($bits(bank_cmd_t))
+    ) u_cache_skid (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(cache_valid[s]),
+        .in_ready(cache_skid_ready[s]),
+        .in_data(cache_in[s]),
+        .out_valid(cache_head_valid[s]),
+        .out_ready(cache_pop[s]),
+        .out_data(cache_cmd[s])
+    );
 
-  assign cache_ready = cache_valid && cache_skid_ready;
+    assign cache_ready[s] = cache_valid[s] && cache_skid_ready[s];
+    assign int_rd_valid[s] = rd_valid && rd.src.internal && rd.src.port[SLICE_W-1:0] == SLICE_W'(s);
+    assign int_ack_valid[s] = ack_valid && ack.src.internal
+                           && ack.src.port[SLICE_W-1:0] == SLICE_W'(s);
+  end
 
   // response queues
   logic rrsp_push;
@@ -235,9 +247,7 @@ module glg_be_arb_quad
   assign rrsp_valid = !rrsp_empty;
   assign wrsp_valid = !wrsp_empty;
 
-  assign int_rd_valid = rd_valid && rd.src.internal;
   assign int_rd = rd;
-  assign int_ack_valid = ack_valid && ack.src.internal;
   assign int_ack = ack;
 
   // decision inputs, also delayed for the copy
@@ -249,10 +259,10 @@ module glg_be_arb_quad
     logic lane_internal;
     bank_op_e lane_op;
     logic [ROW_W-1:0] lane_row;
-    logic cache_valid;
-    logic cache_internal;
-    bank_op_e cache_op;
-    logic [ROW_W-1:0] cache_row;
+    logic [SLICES-1:0] cache_valid;
+    logic [SLICES-1:0] cache_internal;
+    bank_op_e [SLICES-1:0] cache_op;
+    logic [SLICES-1:0][ROW_W-1:0] cache_row;
     logic [RSP_COUNT_W-1:0] rrsp_count;
     logic [RSP_COUNT_W-1:0] wrsp_count;
     logic bank_rd_push;
@@ -272,9 +282,13 @@ module glg_be_arb_quad
   assign pick_in.lane_op = lane_cmd.op;
   assign pick_in.lane_row = lane_cmd.row;
   assign pick_in.cache_valid = cache_head_valid;
-  assign pick_in.cache_internal = cache_cmd.src.internal;
-  assign pick_in.cache_op = cache_cmd.op;
-  assign pick_in.cache_row = cache_cmd.row;
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_head
+    assign pick_in.cache_internal[s] = cache_cmd[s].src.internal;
+    assign pick_in.cache_op[s] = cache_cmd[s].op;
+    assign pick_in.cache_row[s] = cache_cmd[s].row;
+  end
+
   assign pick_in.rrsp_count = rrsp_count;
   assign pick_in.wrsp_count = wrsp_count;
   assign pick_in.bank_rd_push = bank_rd_push;
@@ -287,7 +301,7 @@ module glg_be_arb_quad
   logic pick_rmw_write;
   logic pick_scrub;
   logic pick_lane;
-  logic pick_cache;
+  logic [SLICES-1:0] pick_cache;
   logic [ROW_W-1:0] rmw_open_row;
   logic [COMPARE_W-1:0] main_compare;
 
@@ -352,15 +366,17 @@ module glg_be_arb_quad
       pick_cmd = rmw_write_cmd;
     end else if (pick_scrub) begin
       pick_cmd = scrub_cmd;
-    end else if (pick_cache) begin
-      pick_cmd = cache_cmd;
+    end else if (pick_cache[0]) begin
+      pick_cmd = cache_cmd[0];
+    end else if (pick_cache[1]) begin
+      pick_cmd = cache_cmd[1];
     end else begin
       pick_cmd = lane_cmd;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pick_rmw_write || pick_scrub || pick_lane || pick_cache) begin
+    if (pick_rmw_write || pick_scrub || pick_lane || |pick_cache) begin
       cmd <= pick_cmd;
     end
   end

@@ -6,13 +6,13 @@ module glg_be_arb_flat
     input logic clk,
     input logic rst_n,
 
-    // scratchpad lanes and cache-side queues
-    input  logic  [QUADS-1:0] lane_valid,
-    output logic  [QUADS-1:0] lane_ready,
-    input  sreq_t [QUADS-1:0] lane_req,
-    input  logic  [QUADS-1:0] cache_valid,
-    output logic  [QUADS-1:0] cache_ready,
-    input  sreq_t [QUADS-1:0] cache_req,
+    // scratchpad lanes, and the cache-side queues of both slices
+    input logic [QUADS-1:0] lane_valid,
+    output logic [QUADS-1:0] lane_ready,
+    input sreq_t [QUADS-1:0] lane_req,
+    input logic [SLICES*QUADS-1:0] cache_valid,
+    output logic [SLICES*QUADS-1:0] cache_ready,
+    input sreq_t [SLICES*QUADS-1:0] cache_req,
 
     // reserved lanes
     input logic [QUADS-1:0] rsv_valid,
@@ -50,9 +50,9 @@ module glg_be_arb_flat
     output logic [QUADS-1:0] wrsp_valid,
     input logic [QUADS-1:0] wrsp_ready,
     output wrsp_t [QUADS-1:0] wrsp,
-    output logic [QUADS-1:0] int_rd_valid,
+    output logic [SLICES-1:0][QUADS-1:0] int_rd_valid,
     output bank_rd_t [QUADS-1:0] int_rd,
-    output logic [QUADS-1:0] int_ack_valid,
+    output logic [SLICES-1:0][QUADS-1:0] int_ack_valid,
     output bank_ack_t [QUADS-1:0] int_ack,
 
     // lockstep
@@ -61,7 +61,7 @@ module glg_be_arb_flat
 );
 
   glg_sreq_if lane[QUADS] ();
-  glg_sreq_if cache[QUADS] ();
+  glg_sreq_if cache[SLICES*QUADS] ();
   glg_rsv_lane_if rsv[QUADS] ();
   glg_rsv_rsp_if rsv_out[QUADS] ();
   glg_rrsp_if rsp_rd[QUADS] ();
@@ -72,9 +72,6 @@ module glg_be_arb_flat
     assign lane[q].valid = lane_valid[q];
     assign lane[q].req = lane_req[q];
     assign lane_ready[q] = lane[q].ready;
-    assign cache[q].valid = cache_valid[q];
-    assign cache[q].req = cache_req[q];
-    assign cache_ready[q] = cache[q].ready;
     assign rsv[q].valid = rsv_valid[q];
     assign rsv[q].req = rsv_req[q];
     assign rsv_rsp_valid[q] = rsv_out[q].valid;
@@ -85,6 +82,12 @@ module glg_be_arb_flat
     assign wrsp_valid[q] = rsp_wr[q].valid;
     assign wrsp[q] = rsp_wr[q].rsp;
     assign rsp_wr[q].ready = wrsp_ready[q];
+  end
+
+  for (genvar i = 0; i < SLICES * QUADS; i++) begin : g_cache
+    assign cache[i].valid = cache_valid[i];
+    assign cache[i].req   = cache_req[i];
+    assign cache_ready[i] = cache[i].ready;
   end
 
   assign bank_cmd_valid = bank.cmd_valid;
