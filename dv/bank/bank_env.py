@@ -1,7 +1,7 @@
 """Cycle driver, monitor and scoreboard for the quadrant pipeline testbench."""
 
 import random
-from collections import deque
+from collections import Counter, deque
 
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
@@ -11,6 +11,7 @@ from glg_model.bank import GRANULES, ArrayModel, operand_granules, reserved_afte
 from glg_model.ecc import codeword
 
 QUADS = 4
+SLICES = 2
 HALVES = 2
 PART = 1
 REQ_READ, REQ_WRITE, REQ_ATOMIC = 0, 1, 2
@@ -20,6 +21,8 @@ CODE_W = 39
 RSP_LAG = 3
 RMW_GAP = 3
 RMW_GAP_ATOMIC = 4
+# an internal access of slice s carries s in its port field, and the scrub carries all ones
+SCRUB_PORT = 15
 # a quadrant's ecc event reaches the partition event bus four cycles after its bank command
 EVT_LAG = 4
 
@@ -50,7 +53,7 @@ def layouts(row_w, dsec_w):
     src = [("internal", 1), ("port", 4), ("tag", 6)]
     return {
         "sreq": Field([("poison", GRANULES)] + src + [("kind", 2), ("amo", 4), ("amo_dword", 1), ("dram", 1),
-                             ("alloc", 1), ("accel", 1), ("part", 2), ("quad", 2),
+                             ("alloc", 1), ("accel", 1), ("part", 2), ("slice", 1), ("quad", 2),
                              ("row", row_w), ("dsec", dsec_w), ("strb", 32), ("data", 256)]),
         "rrsp": Field([("port", 4), ("tag", 6), ("err", 1), ("poison", HALVES), ("data", 256)]),
         "wrsp": Field([("port", 4), ("tag", 6), ("err", 1), ("old", 64)]),
@@ -81,7 +84,9 @@ class BankEnv:
         self.rng = random.Random(seed)
         self.row_w = len(dut.rsv_req) // QUADS - (1 + 4 + 8 + 256)
         self.rows = 1 << self.row_w
-        dsec_w = len(dut.lane_req) // QUADS - (25 + GRANULES + self.row_w + 288)
+        # rows are {way, set}, and the top bit of the set is the slice
+        self.set_w = self.row_w - (len(dut.handover_ways) - 1).bit_length()
+        dsec_w = len(dut.lane_req) // QUADS - (26 + GRANULES + self.row_w + 288)
         self.lay = layouts(self.row_w, dsec_w)
         self.model = ArrayModel(QUADS, self.rows, PART)
         self.errors = []
@@ -96,12 +101,25 @@ class BankEnv:
 
     def clear(self):
         self.lane = [deque() for _ in range(QUADS)]
-        self.cache = [deque() for _ in range(QUADS)]
+        self.cache = [[deque() for _ in range(QUADS)] for _ in range(SLICES)]
+        # requests each source has handed over and the arbiter has not yet issued, with the
+        # cycle of their handshake
+        self.sent = [{source: deque() for source in ("lane",) + tuple(range(SLICES))}
+                     for _ in range(QUADS)]
+        self.issues = [[] for _ in range(QUADS)]
+        self.slice_turn = [0] * QUADS
+        self.cache_first = [False] * QUADS
+        self.turn_check = False
+        self.issued = Counter()
+        self.returned = Counter()
+        self.requested = Counter()
+        # port responses matched by port and tag, where the test leaves their order free
+        self.unordered = False
         self.rsv_ops = [deque() for _ in range(QUADS)]
         self.exp_rrsp = [deque() for _ in range(QUADS)]
         self.exp_wrsp = [deque() for _ in range(QUADS)]
-        self.exp_int_rd = [deque() for _ in range(QUADS)]
-        self.exp_int_ack = [deque() for _ in range(QUADS)]
+        self.exp_int_rd = [[deque() for _ in range(QUADS)] for _ in range(SLICES)]
+        self.exp_int_ack = [[deque() for _ in range(QUADS)] for _ in range(SLICES)]
         self.exp_rsv = {}
         self.exp_bank_rd = {}
         self.pending = [None] * QUADS
@@ -116,7 +134,7 @@ class BankEnv:
         self.rsv_done = 0
         self.gate_wait = [0] * QUADS
         self.drive_lane = [None] * QUADS
-        self.drive_cache = [None] * QUADS
+        self.drive_cache = [[None] * QUADS for _ in range(SLICES)]
 
     def set_owned(self, fn):
         # grants already broadcast stay as they were
@@ -135,11 +153,13 @@ class BankEnv:
         return self.tag
 
     def request(self, quad, kind, row, strb=0, data=0, amo=AMO_NONE, dword=0, port=None,
-                internal=0, cache=False):
+                internal=0, cache=False, slice=0):
         req = dict(internal=internal, port=self.rng.randrange(16) if port is None else port,
                    tag=self.next_tag(), kind=kind, amo=amo, amo_dword=dword, quad=quad,
-                   part=PART, row=row, strb=strb, data=data)
-        (self.cache if cache else self.lane)[quad].append(req)
+                   part=PART, slice=slice if cache else 0, row=row, strb=strb, data=data)
+        (self.cache[slice] if cache else self.lane)[quad].append(req)
+        if cache and internal:
+            self.requested[("int_rd" if kind == REQ_READ else "int_ack", slice)] += 1
         return req
 
     def read(self, quad, row, **kw):
@@ -223,11 +243,17 @@ class BankEnv:
         lay = self.lay
         lane_ready = int(dut.lane_ready.value)
         cache_ready = int(dut.cache_ready.value)
+        handover = int(dut.handover_ways.value)
         for q in range(QUADS):
             if self.drive_lane[q] is not None and lane_ready >> q & 1:
-                self.lane[q].popleft()
-            if self.drive_cache[q] is not None and cache_ready >> q & 1:
-                self.cache[q].popleft()
+                self.sent[q]["lane"].append((self.lane[q].popleft(), t))
+            for s in range(SLICES):
+                if self.drive_cache[s][q] is not None and cache_ready >> (s * QUADS + q) & 1:
+                    self.sent[q][s].append((self.cache[s][q].popleft(), t))
+            # lane heads in rows of ways in hand-over are refused and never reach the bank
+            lane_sent = self.sent[q]["lane"]
+            while lane_sent and handover >> (lane_sent[0][0]["row"] >> self.set_w) & 1:
+                lane_sent.popleft()
 
         # bank interface
         cmd_valid = int(dut.mon_cmd_valid.value)
@@ -268,21 +294,29 @@ class BankEnv:
             for q in range(QUADS):
                 if valid_v >> q & 1 and ready_v >> q & 1:
                     got = lay[key].unpack(values[q])
-                    if not exp[q]:
+                    index = 0
+                    if self.unordered:
+                        index = next((i for i, e in enumerate(exp[q])
+                                      if (e["port"], e["tag"]) == (got["port"], got["tag"])), None)
+                    if not exp[q] or index is None:
                         self.check(False, f"q{q} unexpected {name} {got}")
                     else:
-                        self.compare(f"q{q} {name}", got, exp[q].popleft())
+                        want = exp[q][index]
+                        del exp[q][index]
+                        self.compare(f"q{q} {name}", got, want)
         for name, valid, exp, key in (("int_rd", dut.int_rd_valid, self.exp_int_rd, "rd"),
                                       ("int_ack", dut.int_ack_valid, self.exp_int_ack, "ack")):
             valid_v = int(valid.value)
             values = split(int(getattr(dut, name).value), lay[key].width, QUADS)
-            for q in range(QUADS):
-                if valid_v >> q & 1:
-                    got = lay[key].unpack(values[q])
-                    if not exp[q]:
-                        self.check(False, f"q{q} unexpected {name} {got}")
-                    else:
-                        self.compare(f"q{q} {name}", got, exp[q].popleft())
+            for s in range(SLICES):
+                for q in range(QUADS):
+                    if valid_v >> (s * QUADS + q) & 1:
+                        got = lay[key].unpack(values[q])
+                        if not exp[s][q]:
+                            self.check(False, f"q{q} unexpected {name} of slice {s} {got}")
+                        else:
+                            self.returned[(name, s)] += 1
+                            self.compare(f"q{q} {name} of slice {s}", got, exp[s][q].popleft())
 
         evt = lay["evt"].unpack(int(dut.evt.value))
         want = sorted(self.exp_events.pop(t, []))
@@ -327,23 +361,99 @@ class BankEnv:
         return sum(1 << h for h in range(HALVES)
                    if any(gran.state()[1] for gran in granules[h * 4:h * 4 + 4]))
 
+    def slice_of(self, row):
+        return (row >> (self.set_w - 1)) & 1
+
+    def slice_rows(self, s):
+        """Rows of the sets of slice s."""
+        return [row for row in range(self.rows) if self.slice_of(row) == s]
+
+    @staticmethod
+    def bank_op(req):
+        if req["kind"] == REQ_READ:
+            return BANK_READ
+        nibbles = [req["strb"] >> (4 * g) & 0xF for g in range(GRANULES)]
+        if req["kind"] == REQ_WRITE and all(n in (0, 0xF) for n in nibbles):
+            return BANK_WRITE
+        return BANK_RMW
+
+    def source_port(self, source, req):
+        return source if req["internal"] and source != "lane" else req["port"]
+
+    def match(self, q, t, cmd):
+        """The source whose oldest request this command is. Each source issues in its own order,
+        so only the heads can match."""
+        found = None
+        for source, queue in self.sent[q].items():
+            if not queue:
+                continue
+            req = queue[0][0]
+            if (cmd["internal"] == req["internal"] and cmd["tag"] == req["tag"]
+                    and cmd["row"] == req["row"] and cmd["op"] == self.bank_op(req)
+                    and cmd["port"] == self.source_port(source, req)):
+                found = source
+                break
+        if found is None:
+            self.check(False, f"q{q} bank command {cmd['op']} row {cmd['row']} tag {cmd['tag']} "
+                       f"port {cmd['port']} is not the oldest request of any source")
+            return None, None
+        # the pick was made in t - 1, where requests handed over up to t - 2 were waiting
+        waiting = {source for source, queue in self.sent[q].items() if queue and queue[0][1] <= t - 2}
+        req = self.sent[q][found].popleft()[0]
+        self.issued[(found, cmd["op"], cmd["internal"])] += 1
+        self.turn(q, t, found, waiting)
+        return found, req
+
+    def turn(self, q, t, source, waiting):
+        """Round robin of the cache heads against the lane head, and of the two slices when
+        both cache heads wait, checked where the test keeps every head eligible."""
+        caches = [s for s in range(SLICES) if s in waiting]
+        self.issues[q].append((t, source, frozenset(waiting)))
+        if self.turn_check:
+            if "lane" in waiting and caches:
+                want = "cache" if self.cache_first[q] else "lane"
+                got = "lane" if source == "lane" else "cache"
+                self.check(got == want, f"q{q} picked the {got} head, the {want} head had its turn")
+            if source != "lane" and len(caches) == SLICES:
+                self.check(source == self.slice_turn[q],
+                           f"q{q} picked slice {source}, slice {self.slice_turn[q]} had its turn")
+        if source == "lane":
+            self.cache_first[q] = True
+        else:
+            self.cache_first[q] = False
+            self.slice_turn[q] = 1 - source
+
     def apply_cmd(self, q, t, cmd):
         self.bank_ops += 1
-        src = dict(port=cmd["port"], tag=cmd["tag"])
         internal = cmd["internal"]
         op = cmd["op"]
+        pend = self.pending[q]
+        if op != BANK_RMW_WRITE and pend is not None:
+            self.check(cmd["row"] != pend["row"], f"q{q} access to row {cmd['row']} of an open rmw")
+        scrub = op == BANK_RMW and internal and cmd["port"] == SCRUB_PORT
+        source = None
+        if op != BANK_RMW_WRITE and not scrub:
+            source, req = self.match(q, t, cmd)
+            if source is None:
+                return
+            if internal and source == "lane":
+                self.check(False, f"q{q} internal request on the lane")
+                return
+        src = dict(port=cmd["port"], tag=cmd["tag"])
+        cmd = dict(cmd, slice=source)
         if op == BANK_READ:
             data, _, event = self.model.read(q, cmd["row"])
             halves = self.half_poison(q, cmd["row"])
             self.expect_event(q, t, event)
             self.exp_bank_rd[(q, t + RSP_LAG)] = True
             if internal:
-                self.exp_int_rd[q].append(dict(internal=1, **src, poison=halves, data=data))
+                self.exp_int_rd[source][q].append(dict(internal=1, port=source, tag=cmd["tag"],
+                                                       poison=halves, data=data))
             else:
                 self.exp_rrsp[q].append(dict(**src, err=0, poison=halves, data=data))
         elif op == BANK_WRITE:
             self.model.write_full(q, cmd["row"], cmd["strb"], cmd["data"])
-            self.expect_ack(q, internal, src, 0, 0)
+            self.expect_ack(q, source, internal, src, 0, 0)
         elif op == BANK_RMW:
             self.check(self.pending[q] is None, f"q{q} second rmw in flight")
             _, _, event = self.model.read(q, cmd["row"])
@@ -372,8 +482,8 @@ class BankEnv:
             if scrub:
                 self.scrubs[q] += 1
             else:
-                self.expect_ack(q, pend["internal"], dict(port=pend["port"], tag=pend["tag"]),
-                                int(err), old)
+                self.expect_ack(q, pend["slice"], pend["internal"],
+                                dict(port=pend["port"], tag=pend["tag"]), int(err), old)
 
     def check_write_cycle(self, q, pend, read, write):
         """The write takes the first free bank cycle at least G after the read, whatever the
@@ -399,9 +509,10 @@ class BankEnv:
             return late[0][1]
         return None
 
-    def expect_ack(self, q, internal, src, err, old):
+    def expect_ack(self, q, source, internal, src, err, old):
         if internal:
-            self.exp_int_ack[q].append(dict(internal=1, **src, err=err, old=old))
+            self.exp_int_ack[source][q].append(dict(internal=1, port=source, tag=src["tag"],
+                                                    err=err, old=old))
         else:
             self.exp_wrsp[q].append(dict(**src, err=err, old=old))
 
@@ -410,17 +521,19 @@ class BankEnv:
         lay = self.lay
         lane_valid = cache_valid = rsv_valid = grant = 0
         lane_words = [0] * QUADS
-        cache_words = [0] * QUADS
+        cache_words = [0] * (SLICES * QUADS)
         rsv_words = [0] * QUADS
         for q in range(QUADS):
             self.drive_lane[q] = self.lane[q][0] if self.lane[q] else None
             if self.drive_lane[q] is not None:
                 lane_valid |= 1 << q
                 lane_words[q] = lay["sreq"].pack(**self.drive_lane[q])
-            self.drive_cache[q] = self.cache[q][0] if self.cache[q] else None
-            if self.drive_cache[q] is not None:
-                cache_valid |= 1 << q
-                cache_words[q] = lay["sreq"].pack(**self.drive_cache[q])
+            for s in range(SLICES):
+                head = self.cache[s][q][0] if self.cache[s][q] else None
+                self.drive_cache[s][q] = head
+                if head is not None:
+                    cache_valid |= 1 << (s * QUADS + q)
+                    cache_words[s * QUADS + q] = lay["sreq"].pack(**head)
             if self.owned(q, t + 2):
                 grant |= 1 << q
             if self.rsv_ops[q] and self.rsv_ops[q][0]["after_rmw"]:
@@ -446,8 +559,10 @@ class BankEnv:
         dut.wrsp_ready.value = sum(int(bool(self.wrsp_ready(q, t))) << q for q in range(QUADS))
 
     def busy(self):
-        return (any(self.lane) or any(self.cache) or any(self.rsv_ops) or any(self.exp_rrsp)
-                or any(self.exp_wrsp) or any(self.exp_int_rd) or any(self.exp_int_ack)
+        return (any(self.lane) or any(any(c) for c in self.cache) or any(self.rsv_ops)
+                or any(any(queue for queue in sent.values()) for sent in self.sent)
+                or any(self.exp_rrsp) or any(self.exp_wrsp)
+                or any(any(e) for e in self.exp_int_rd) or any(any(e) for e in self.exp_int_ack)
                 or self.exp_rsv
                 or any(p is not None and not (p["amo"] == AMO_NONE and p["strb"] == 0)
                        for p in self.pending))

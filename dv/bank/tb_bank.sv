@@ -7,13 +7,13 @@ module tb_bank
     input grant_t local_grant,
     input logic [WAYS-1:0] handover_ways,
 
-    // best-effort lanes and cache-side queues
-    input  logic  [QUADS-1:0] lane_valid,
-    input  sreq_t [QUADS-1:0] lane_req,
-    output logic  [QUADS-1:0] lane_ready,
-    input  logic  [QUADS-1:0] cache_valid,
-    input  sreq_t [QUADS-1:0] cache_req,
-    output logic  [QUADS-1:0] cache_ready,
+    // best-effort lanes, and the cache-side queues of slice s at s * QUADS + q
+    input logic [QUADS-1:0] lane_valid,
+    input sreq_t [QUADS-1:0] lane_req,
+    output logic [QUADS-1:0] lane_ready,
+    input logic [SLICES*QUADS-1:0] cache_valid,
+    input sreq_t [SLICES*QUADS-1:0] cache_req,
+    output logic [SLICES*QUADS-1:0] cache_ready,
 
     // reserved lanes
     input logic [QUADS-1:0] rsv_valid,
@@ -28,9 +28,9 @@ module tb_bank
     output logic [QUADS-1:0] wrsp_valid,
     output wrsp_t [QUADS-1:0] wrsp,
     input logic [QUADS-1:0] wrsp_ready,
-    output logic [QUADS-1:0] int_rd_valid,
+    output logic [SLICES-1:0][QUADS-1:0] int_rd_valid,
     output bank_rd_t [QUADS-1:0] int_rd,
-    output logic [QUADS-1:0] int_ack_valid,
+    output logic [SLICES-1:0][QUADS-1:0] int_ack_valid,
     output bank_ack_t [QUADS-1:0] int_ack,
 
     // bank interface, for the monitor
@@ -57,7 +57,7 @@ module tb_bank
   glg_cfg_if cfg ();
   glg_bank_if bus ();
   glg_sreq_if lane[QUADS] ();
-  glg_sreq_if cache[QUADS] ();
+  glg_sreq_if cache[SLICES*QUADS] ();
   glg_rsv_lane_if rsv[QUADS] ();
   glg_rsv_rsp_if rsv_ret[QUADS] ();
   glg_rrsp_if rrsp_bus[QUADS] ();
@@ -77,9 +77,6 @@ module tb_bank
     assign lane[q].valid = lane_valid[q];
     assign lane[q].req = lane_req[q];
     assign lane_ready[q] = lane[q].ready;
-    assign cache[q].valid = cache_valid[q];
-    assign cache[q].req = cache_req[q];
-    assign cache_ready[q] = cache[q].ready;
     assign rsv[q].valid = rsv_valid[q];
     assign rsv[q].req = rsv_req[q];
     assign rsv_rsp_valid[q] = rsv_ret[q].valid;
@@ -90,6 +87,12 @@ module tb_bank
     assign wrsp_valid[q] = wrsp_bus[q].valid;
     assign wrsp[q] = wrsp_bus[q].rsp;
     assign wrsp_bus[q].ready = wrsp_ready[q];
+  end
+
+  for (genvar i = 0; i < SLICES * QUADS; i++) begin : g_cache
+    assign cache[i].valid = cache_valid[i];
+    assign cache[i].req   = cache_req[i];
+    assign cache_ready[i] = cache[i].ready;
   end
 
   glg_be_arb #(
@@ -117,11 +120,11 @@ module tb_bank
   glg_bank #(
       .PART(1)
   ) u_bank (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .cfg  (cfg),
-      .bus  (bus),
-      .evt  (evt),
+      .cfg(cfg),
+      .bus(bus),
+      .evt(evt),
       .local_grant(local_grant),
       .test(bank_test),
       .owner_error(owner_error)

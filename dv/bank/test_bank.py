@@ -1,6 +1,6 @@
 import cocotb
 
-from bank_env import (BANK_W, QUADS, BankEnv, granule_mask_strb)
+from bank_env import (BANK_RMW, QUADS, SLICES, BankEnv, granule_mask_strb)
 from glg_model.atomics import (AMO_ADD, AMO_CAS, AMO_NONE, AMO_SMAX, AMO_SMIN, AMO_SWAP,
                                AMO_UMAX, AMO_UMIN)
 from glg_model.bank import AMO_OPS, GRANULES
@@ -32,25 +32,29 @@ async def read_back(env, rows, quads=range(QUADS)):
     await env.drain()
 
 
-def random_op(env, q, rows, internal_share=0.0):
+def random_op(env, q, rows, internal_share=0.0, hit_share=0.0):
+    """A random access to one of rows. Cache-side requests go to the slice that holds the row,
+    as internal accesses or, with hit_share, as hits answered to a port."""
     rng = env.rng
     row = rng.choice(rows)
     cache = rng.random() < internal_share
     internal = 1 if cache else 0
+    if not cache and hit_share and rng.random() < hit_share:
+        cache = True
+    kw = dict(internal=internal, cache=cache, slice=env.slice_of(row))
     pick = rng.random()
     if pick < 0.3:
-        env.read(q, row, internal=internal, cache=cache)
+        env.read(q, row, **kw)
     elif pick < 0.55:
         gmask = rng.getrandbits(GRANULES)
-        env.write(q, row, granule_mask_strb(gmask), rand256(rng), internal=internal, cache=cache)
+        env.write(q, row, granule_mask_strb(gmask), rand256(rng), **kw)
     elif pick < 0.8:
-        env.write(q, row, rng.getrandbits(32), rand256(rng), internal=internal, cache=cache)
+        env.write(q, row, rng.getrandbits(32), rand256(rng), **kw)
     else:
         dword = rng.randrange(2)
         size = 8 if dword else 4
         offset = size * rng.randrange(32 // size)
-        env.atomic(q, row, rng.choice(AMO_OPS), dword, offset, rand256(rng), internal=internal,
-                   cache=cache)
+        env.atomic(q, row, rng.choice(AMO_OPS), dword, offset, rand256(rng), **kw)
 
 
 @cocotb.test()
@@ -150,8 +154,8 @@ async def rmw_ordering(dut):
             env.atomic(q, row, AMO_SWAP, 0, 4, rand256(rng), port=port)
             env.read(q, row, port=port)
             # cache-side internal requests to the same row
-            env.write(q, row, 0x1, rand256(rng), internal=1, cache=True)
-            env.read(q, row, internal=1, cache=True)
+            env.write(q, row, 0x1, rand256(rng), internal=1, cache=True, slice=env.slice_of(row))
+            env.read(q, row, internal=1, cache=True, slice=env.slice_of(row))
     await env.drain()
     env.finish()
 
@@ -445,7 +449,7 @@ async def random_traffic(dut):
     env.set_owned(lambda q, b: table[q][b % 997])
     env.rrsp_ready = lambda q, t: (t * 7 + q * 3) % 10 < 7
     env.wrsp_ready = lambda q, t: (t * 5 + q) % 9 < 6
-    rows = list(range(8))
+    rows = env.slice_rows(0)[:4] + env.slice_rows(1)[:4]
     for _ in range(600):
         for q in range(QUADS):
             random_op(env, q, rows, internal_share=0.2)
@@ -619,4 +623,214 @@ async def throughput(dut):
                   env.bank_ops - start_ops, cycles, rate)
     env.check(rate >= 3.9, f"throughput {rate:.3f} sectors per cycle")
     await env.drain()
+    env.finish()
+
+
+def longest_wait(issues, source):
+    """Most picks of other sources in a row while source waited."""
+    longest = run = 0
+    for _, picked, waiting in issues:
+        if picked == source:
+            run = 0
+        elif source in waiting:
+            run += 1
+            longest = max(longest, run)
+    return longest
+
+
+@cocotb.test()
+async def slice_alternation(dut):
+    """Cache heads of both slices waiting on one quadrant take turns, and beside a saturated
+    lane the lane and cache heads alternate, so neither slice waits more than three picks."""
+    env = BankEnv(dut, 13)
+    await env.start()
+    rng = env.rng
+    env.turn_check = True
+    rows = [env.slice_rows(s)[:8] for s in range(SLICES)]
+
+    # cache heads alone
+    for q in range(QUADS):
+        for _ in range(60):
+            for s in range(SLICES):
+                env.read(q, rng.choice(rows[s]), internal=1, cache=True, slice=s)
+    await env.drain()
+    for q in range(QUADS):
+        both = sum(1 for _, picked, waiting in env.issues[q] if {0, 1} <= waiting)
+        env.check(both >= 100, f"q{q}: both slices waited at {both} picks only")
+        for s in range(SLICES):
+            wait = longest_wait(env.issues[q], s)
+            env.check(wait <= 1, f"q{q}: slice {s} waited {wait} picks behind the other")
+
+    # a saturated lane beside both slices
+    start = [len(issues) for issues in env.issues]
+    for q in range(QUADS):
+        for i in range(300):
+            row = rng.randrange(env.rows)
+            if i % 2:
+                env.read(q, row)
+            else:
+                env.write(q, row, FULL, rand256(rng))
+        for _ in range(120):
+            for s in range(SLICES):
+                if rng.random() < 0.5:
+                    env.read(q, rng.choice(rows[s]), internal=1, cache=True, slice=s)
+                else:
+                    env.write(q, rng.choice(rows[s]), FULL, rand256(rng), internal=1, cache=True,
+                              slice=s)
+    await env.drain()
+    for q in range(QUADS):
+        issues = env.issues[q][start[q]:]
+        full = [picked for _, picked, waiting in issues if len(waiting) == 3]
+        env.check(len(full) >= 200, f"q{q}: all three heads waited at {len(full)} picks only")
+        for source in ("lane", 0, 1):
+            share = full.count(source) / max(1, len(full))
+            want = 0.5 if source == "lane" else 0.25
+            env.check(abs(share - want) < 0.03,
+                      f"q{q}: {source} took {share:.3f} of the picks, expected {want}")
+        for s in range(SLICES):
+            wait = longest_wait(issues, s)
+            env.check(wait <= 3, f"q{q}: slice {s} waited {wait} picks")
+        dut._log.info("q%d: %d picks with all three heads waiting", q, len(full))
+    env.finish()
+
+
+@cocotb.test()
+async def slice_returns(dut):
+    """Internal reads, writes and atomics of both slices come back on their own slice's valid
+    with the slice in the port field, beside hits of both slices answered to the ports, under
+    reserved owners, scrub and backpressure."""
+    env = BankEnv(dut, 14)
+    await env.start(scrub_interval=40)
+    rng = env.rng
+    table = [[rng.random() < 0.25 for _ in range(991)] for _ in range(QUADS)]
+    env.set_owned(lambda q, b: table[q][b % 991])
+    env.rrsp_ready = lambda q, t: (t * 7 + q * 3) % 10 < 7
+    env.wrsp_ready = lambda q, t: (t * 5 + q) % 9 < 6
+    rows = env.slice_rows(0)[:6] + env.slice_rows(1)[:6]
+    for _ in range(500):
+        for q in range(QUADS):
+            random_op(env, q, rows, internal_share=0.4, hit_share=0.4)
+            if rng.random() < 0.4:
+                random_op(env, q, rows)
+        await env.run(1)
+    await env.drain()
+    for s in range(SLICES):
+        for name in ("int_rd", "int_ack"):
+            count = env.returned[(name, s)]
+            want = env.requested[(name, s)]
+            env.check(count == want and want > 50,
+                      f"slice {s}: {count} {name} results for {want} requests")
+        hits = sum(n for (source, _, internal), n in env.issued.items()
+                   if source == s and not internal)
+        env.check(hits > 100, f"slice {s}: {hits} hits issued")
+    dut._log.info("internal results %s", dict(env.returned))
+    env.scrub_interval = 0
+    dut.scrub_interval.value = 0
+    env.set_owned(lambda q, b: False)
+    env.rrsp_ready = lambda q, t: True
+    env.wrsp_ready = lambda q, t: True
+    await read_back(env, rows)
+    env.finish()
+
+
+@cocotb.test()
+async def refusals_both_slices(dut):
+    """Lane requests to rows in hand-over are refused while both slices issue hits and internal
+    accesses. A waiting refusal holds back the hits that answer into its queue, and no refused
+    request reaches the bank."""
+    env = BankEnv(dut, 15)
+    await env.start()
+    rng = env.rng
+    ways = len(dut.handover_ways)
+    rows = list(range(env.rows))
+    mask = sum(1 << way for way in rng.sample(range(ways), ways // 3))
+    refused = [row for row in rows if mask >> (row >> env.set_w) & 1]
+    served = [[row for row in env.slice_rows(s) if not mask >> (row >> env.set_w) & 1][:16]
+              for s in range(SLICES)]
+    dut.handover_ways.value = mask
+    await env.run(2)
+
+    def refused_op(q, read):
+        row = rng.choice(refused)
+        if read:
+            req = env.read(q, row)
+            env.exp_rrsp[q].append(dict(port=req["port"], tag=req["tag"], err=1, data=0))
+        else:
+            req = env.write(q, row, rng.getrandbits(32), rand256(rng))
+            env.exp_wrsp[q].append(dict(port=req["port"], tag=req["tag"], err=1))
+
+    def slice_op(q, read):
+        s = rng.randrange(SLICES)
+        row = rng.choice(served[s])
+        if rng.random() < 0.3:
+            random_op(env, q, [row], internal_share=1.0)
+        elif read:
+            env.read(q, row, cache=True, slice=s)
+        else:
+            env.write(q, row, rng.getrandbits(32), rand256(rng), cache=True, slice=s)
+
+    # Refusals and hits of the other response queue, in order, then of the same queue, whose
+    # order is free, so that the refusal holds the hits back.
+    for same in (False, True):
+        env.unordered = same
+        for read in (True, False):
+            stop = env.cycle + 100
+            env.rrsp_ready = lambda q, t: t > stop or t % 4 == 0
+            env.wrsp_ready = lambda q, t: t > stop or t % 3 == 0
+            for _ in range(80):
+                for q in range(QUADS):
+                    if rng.random() < 0.4:
+                        refused_op(q, read)
+                    slice_op(q, read == same)
+                await env.run(rng.randrange(2))
+            await env.drain()
+    env.unordered = False
+    env.rrsp_ready = lambda q, t: True
+    env.wrsp_ready = lambda q, t: True
+    for s in range(SLICES):
+        hits = sum(n for (source, op, internal), n in env.issued.items()
+                   if source == s and not internal)
+        env.check(hits >= 200, f"slice {s}: {hits} hits issued")
+    env.check(not any(source == "lane" for source, _, _ in env.issued),
+              "a refused lane request reached the bank")
+    dut.handover_ways.value = 0
+    await env.run(2)
+    await read_back(env, served[0] + served[1])
+    env.finish()
+
+
+@cocotb.test()
+async def rmw_rows_both_slices(dut):
+    """Partial writes and atomics of the lane and both slices on a few rows: one read-merge-write
+    is open at a time, nothing reaches its row until its write, each source keeps its order,
+    and the array ends as the model's."""
+    env = BankEnv(dut, 16)
+    await env.start(scrub_interval=30)
+    rng = env.rng
+    table = [[rng.random() < 0.2 for _ in range(983)] for _ in range(QUADS)]
+    env.set_owned(lambda q, b: table[q][b % 983])
+    env.rrsp_ready = lambda q, t: (t + q) % 3 != 0
+    env.wrsp_ready = lambda q, t: (t * 3 + q) % 5 < 3
+    rows = env.slice_rows(0)[:2] + env.slice_rows(1)[:2]
+    for _ in range(400):
+        for q in range(QUADS):
+            for s in range(SLICES):
+                if rng.random() < 0.6:
+                    random_op(env, q, rows[2 * s:2 * s + 2], internal_share=0.5, hit_share=1.0)
+            if rng.random() < 0.5:
+                random_op(env, q, rows)
+        await env.run(1)
+    await env.drain()
+    for s in range(SLICES):
+        rmws = sum(n for (source, op, _), n in env.issued.items() if source == s and op == BANK_RMW)
+        env.check(rmws >= 200, f"slice {s}: {rmws} read-merge-writes issued")
+    env.scrub_interval = 0
+    dut.scrub_interval.value = 0
+    env.set_owned(lambda q, b: False)
+    env.rrsp_ready = lambda q, t: True
+    env.wrsp_ready = lambda q, t: True
+    await read_back(env, rows)
+    for q in range(QUADS):
+        for row in rows:
+            check_backdoor(env, q, row)
     env.finish()

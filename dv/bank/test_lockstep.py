@@ -13,7 +13,7 @@ SAFE_TEST_COMPARE, SAFE_TEST_PARITY = 0, 1
 SAFE_SCHED, SAFE_ARB = 0, 1
 RSP_DEPTH = 8
 # fields of the ARB compared vector below the open row, in the order of the specification
-FIXED_BITS = 30
+FIXED_BITS = 33
 
 
 def pack_test(mode, group, part, index, quad=0):
@@ -66,11 +66,11 @@ class Monitor:
 
 async def traffic(env, cycles, reserved=True):
     rng = env.rng
-    rows = list(range(8))
+    rows = env.slice_rows(0)[:4] + env.slice_rows(1)[:4]
     for _ in range(cycles):
         for q in range(QUADS):
             if rng.random() < 0.7:
-                random_op(env, q, rows, internal_share=0.3)
+                random_op(env, q, rows, internal_share=0.3, hit_share=0.2)
             if reserved and rng.random() < 0.2:
                 env.reserved(q, rng.choice(rows), rng.randrange(2), rng.getrandbits(8),
                              rand256(rng))
@@ -118,7 +118,8 @@ async def upset(dut, seed, q, copy, field):
                 return False
             pick.rd_inflight.value = value + 1
         else:
-            pick.rr_cache_first.value = 1 - int(pick.rr_cache_first.value)
+            handle = getattr(pick, field)
+            handle.value = 1 - int(handle.value)
         return True
 
     await traffic(env, 100)
@@ -155,6 +156,56 @@ async def upset_copy_rd_inflight(dut):
 async def upset_copy_rr_cache_first(dut):
     """A flipped round-robin flop in the copy is reported, and traffic is unchanged."""
     await upset(dut, 34, 0, True, "rr_cache_first")
+
+
+@cocotb.test()
+async def upset_main_slice_turn(dut):
+    """A flipped slice turn in the main copy is reported, and traffic completes."""
+    await upset(dut, 38, 1, False, "slice_turn")
+
+
+@cocotb.test()
+async def upset_copy_slice_turn(dut):
+    """A flipped slice turn in the copy is reported, and traffic is unchanged."""
+    await upset(dut, 39, 2, True, "slice_turn")
+
+
+async def forced_pick(dut, seed, q, name, value):
+    """The main copy's pick held low for one cycle in which it picks is reported at the stated
+    cycles, and the request is issued later."""
+    env, mon = await start(dut, seed)
+    since = mon.count + 1
+    pick = quad(dut, q).u_pick
+    state = {}
+
+    def force(n):
+        if int(getattr(pick, name).value) != value:
+            return False
+        getattr(pick, name).value = Force(0)
+        state["release"] = n + 1
+        return True
+
+    def release(n):
+        if state.get("release") != n:
+            return False
+        getattr(pick, name).value = Release()
+        return True
+
+    await traffic(env, 100)
+    mon.arm("force", force)
+    mon.arm("release", release)
+    await traffic(env, 300)
+    e = mon.fired["force"]
+    dut._log.info("q%d %s forced low in cycle %d", q, name, e)
+    check_report(env, mon, q, e + 2, since)
+    await finish(env)
+
+
+@cocotb.test()
+async def forced_cache_pick(dut):
+    """The main copy's pick of the slice 1 cache head held low for one cycle is reported at
+    the stated cycles, and the head is issued later."""
+    await forced_pick(dut, 40, 3, "pick_cache", 2)
 
 
 @cocotb.test()
@@ -247,7 +298,7 @@ def randomize(dut, rng):
         unit = quad(dut, q)
         for pick in (unit.u_pick, unit.u_pick_copy):
             for name in ("cmd_valid", "rmw_open", "rmw_open_row", "rr_cache_first", "scrub_wait",
-                         "rd_inflight", "wr_inflight", "refuse_valid", "refuse_read"):
+                         "rd_inflight", "wr_inflight", "refuse_valid", "refuse_read", "slice_turn"):
                 handle = getattr(pick, name)
                 handle.value = rng.getrandbits(len(handle))
         for pipe in (unit.u_in_pipe, unit.u_rst_pipe, unit.u_out_pipe):
@@ -279,4 +330,63 @@ async def resets_no_false_alarm(dut):
     await finish(env)
     error, flags = mon.high(since)
     env.check(not error and not any(flags), "lockstep flag after the last reset")
+    env.finish()
+
+
+@cocotb.test()
+async def compare_layout(dut):
+    """The ARB compared vector of every quadrant holds each decision output and state flop at
+    its place in the specification's layout, under traffic with both slices."""
+    env, _ = await start(dut, 41)
+    row_w = env.row_w
+    seen = [0] * QUADS
+
+    def fields(pick):
+        read = lambda name: int(getattr(pick, name).value)
+        pick_cache = read("pick_cache")
+        rmw_open = read("rmw_open")
+        refuse_valid = read("refuse_valid")
+        return [
+            (0, 1, read("cmd_valid")),
+            (1, 1, read("pick_rmw_write")),
+            (2, 1, read("pick_scrub")),
+            (3, 1, read("pick_lane")),
+            (4, 2, pick_cache),
+            (6, 1, read("lane_pop")),
+            (7, 2, read("cache_pop")),
+            (9, 1, read("refuse_take")),
+            (10, 1, read("refuse_rd_push")),
+            (11, 1, read("refuse_wr_push")),
+            (12, 1, rmw_open),
+            (13, 1, refuse_valid),
+            (14, 1, refuse_valid & read("refuse_read")),
+            (15, 1, read("rr_cache_first")),
+            (16, 1, read("slice_turn")),
+            (17, 4, read("rd_inflight")),
+            (21, 4, read("wr_inflight")),
+            (25, 8, read("scrub_wait")),
+            (33, row_w, read("rmw_open_row") if rmw_open else 0),
+        ]
+
+    async def sample():
+        while True:
+            await FallingEdge(dut.clk)
+            for q in range(QUADS):
+                pick = quad(dut, q).u_pick
+                vector = int(pick.compare.value)
+                env.check(len(pick.compare) == FIXED_BITS + row_w,
+                          f"q{q} compared vector of {len(pick.compare)} bits")
+                for base, width, value in fields(pick):
+                    got = (vector >> base) & ((1 << width) - 1)
+                    env.check(got == value, f"q{q} compare[{base + width - 1}:{base}] = {got:#x}, "
+                              f"expected {value:#x}")
+                seen[q] |= vector
+
+    task = cocotb.start_soon(sample())
+    await traffic(env, 400)
+    await env.drain()
+    task.cancel()
+    for q in range(QUADS):
+        for bit in (0, 3, 4, 5, 7, 8, 12, 15, 16):
+            env.check(seen[q] >> bit & 1, f"q{q} compared bit {bit} never set")
     env.finish()
