@@ -33,6 +33,7 @@ module glg_regs
     input logic [NUM_PARTS-1:0] handover_done,
     input event_t [NUM_PORTS-1:0] port_evt,
     input event_t [NUM_PARTS-1:0] part_evt,
+    input event_t [NUM_CHANS-1:0] chan_evt,
     input logic [NUM_PORTS-1:0][BEAT_BYTES_W-1:0] rd_bytes,
     input logic [NUM_PORTS-1:0][BEAT_BYTES_W-1:0] wr_bytes,
 
@@ -74,10 +75,11 @@ module glg_regs
   localparam int ARM_PORT_BIT = 16;
   localparam int PORT_SEL_W = $clog2(NUM_PORTS);
   localparam int PART_SEL_W = $clog2(NUM_PARTS);
+  localparam int CHAN_FIELD_W = 3;
 
   // window bases, upper address bits
   localparam logic [15:9] PORT_WINDOW = 7'h01;
-  localparam logic [15:7] CHAN_WINDOW = 9'h008;
+  localparam logic [15:8] CHAN_WINDOW = 8'h04;
   localparam logic [15:13] PART_WINDOW = 3'b001;
 
   function automatic logic [REG_W-1:0] pack_class(port_cfg_t [NUM_PORTS-1:0] ports);
@@ -136,21 +138,21 @@ module glg_regs
   logic sel_chan;
   logic sel_part;
   logic [PORT_W-1:0] port_index;
-  logic [PART_W-1:0] chan_index;
+  logic [CHAN_FIELD_W-1:0] chan_index;
   logic [PART_W-1:0] part_index;
   logic [PORT_SEL_W-1:0] port_sel;
-  logic [PART_SEL_W-1:0] chan_sel;
+  logic [CHAN_IDX_W-1:0] chan_sel;
   logic [PART_SEL_W-1:0] part_sel;
 
   assign port_index = addr_q[5+:PORT_W];
-  assign chan_index = addr_q[5+:PART_W];
+  assign chan_index = addr_q[5+:CHAN_FIELD_W];
   assign part_index = addr_q[11+:PART_W];
   assign port_sel   = port_index[PORT_SEL_W-1:0];
-  assign chan_sel   = chan_index[PART_SEL_W-1:0];
+  assign chan_sel   = chan_index[CHAN_IDX_W-1:0];
   assign part_sel   = part_index[PART_SEL_W-1:0];
   assign sel_global = addr_q[15:8] == '0;
   assign sel_port   = addr_q[15:9] == PORT_WINDOW && 32'(port_index) < NUM_PORTS;
-  assign sel_chan   = addr_q[15:7] == CHAN_WINDOW && 32'(chan_index) < NUM_PARTS;
+  assign sel_chan   = addr_q[15:8] == CHAN_WINDOW && 32'(chan_index) < NUM_CHANS;
   assign sel_part   = addr_q[15:13] == PART_WINDOW && 32'(part_index) < NUM_PARTS;
 
   // global registers
@@ -394,6 +396,7 @@ module glg_regs
       .rdata(err_data),
       .port_evt(port_evt),
       .part_evt(part_evt),
+      .chan_evt(chan_evt),
       .rd_over(rd_over),
       .wr_over(wr_over),
       .ecc_single_mask(ecc_single_mask),
@@ -429,18 +432,18 @@ module glg_regs
   end
 
   // dram channels
-  logic [NUM_PARTS-1:0] chan_hit;
-  logic [NUM_PARTS-1:0] chan_reject;
-  logic [NUM_PARTS-1:0][REG_W-1:0] chan_data;
-  logic [NUM_PARTS-1:0] dram_enable;
-  dram_timing_t [NUM_PARTS-1:0] dram_timing;
+  logic [NUM_CHANS-1:0] chan_hit;
+  logic [NUM_CHANS-1:0] chan_reject;
+  logic [NUM_CHANS-1:0][REG_W-1:0] chan_data;
+  logic [NUM_CHANS-1:0] dram_enable;
+  dram_timing_t [NUM_CHANS-1:0] dram_timing;
 
-  for (genvar c = 0; c < NUM_PARTS; c++) begin : g_chan
+  for (genvar c = 0; c < NUM_CHANS; c++) begin : g_chan
     glg_regs_dram u_dram (
         .clk(clk),
         .rst_n(rst_n),
         .addr(addr_q[4:2]),
-        .write_en(write_ok && sel_chan && chan_index == PART_W'(c)),
+        .write_en(write_ok && sel_chan && chan_index == CHAN_FIELD_W'(c)),
         .wdata(pwdata),
         .wstrb(pstrb),
         .hit(chan_hit[c]),

@@ -25,8 +25,8 @@ module glg_regs_chk
     input slot_entry_t [NUM_PARTS-1:0][SLOT_ENTRIES-1:0] part_slots,
     input port_cfg_t [NUM_PORTS-1:0] class_active,
     input logic frame_parity,
-    input logic [NUM_PARTS-1:0] dram_enable,
-    input dram_timing_t [NUM_PARTS-1:0] dram_timing,
+    input logic [NUM_CHANS-1:0] dram_enable,
+    input dram_timing_t [NUM_CHANS-1:0] dram_timing,
 
     input logic [REG_W-1:0] safety_status
 );
@@ -108,10 +108,12 @@ module glg_regs_chk
     a_split_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
         !part_active[k].split[0] && part_active[k].split <= SPLIT_W'(WAYS));
+  end
 
+  for (genvar c = 0; c < NUM_CHANS; c++) begin : g_chan
     a_timing_frozen :
-    assert property (@(posedge clk) disable iff (!rst_n) dram_enable[k] |=> $stable(
-        dram_timing[k]
+    assert property (@(posedge clk) disable iff (!rst_n) dram_enable[c] |=> $stable(
+        dram_timing[c]
     ));
   end
 

@@ -16,6 +16,7 @@ module glg_regs_err
     // events
     input event_t [NUM_PORTS-1:0] port_evt,
     input event_t [NUM_PARTS-1:0] part_evt,
+    input event_t [NUM_CHANS-1:0] chan_evt,
     input logic   [NUM_PORTS-1:0] rd_over,
     input logic   [NUM_PORTS-1:0] wr_over,
 
@@ -58,9 +59,10 @@ module glg_regs_err
 
   localparam int ERR_CLASSES = 5;
   localparam int DL_CLASSES = 4;
-  localparam int SOURCES = NUM_PORTS + NUM_PARTS;
+  localparam int SOURCES = NUM_PORTS + NUM_PARTS + NUM_CHANS;
   localparam int SOURCE_W = 5;
   localparam int PART_SOURCE_BASE = 16;
+  localparam int CHAN_SOURCE_BASE = 24;
   localparam int COUNT_W = 32;
   localparam int INC_W = $clog2(SOURCES * (2 ** ECC_COUNT_W - 1) + 1);
   localparam int QUOTA_WR_SHIFT = 16;
@@ -72,7 +74,7 @@ module glg_regs_err
     return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
   endfunction
 
-  // sources in priority order: ports, then partitions
+  // sources in priority order: ports, then partitions, then channels
   event_t [SOURCES-1:0] evt;
   logic [SOURCES-1:0][ERR_CLASSES-1:0] evt_err;
   logic [SOURCES-1:0][ERR_CLASSES-1:0][ECC_COUNT_W-1:0] evt_count;
@@ -81,7 +83,16 @@ module glg_regs_err
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      evt[s] = s < NUM_PORTS ? port_evt[s] : part_evt[s-NUM_PORTS];
+      if (s < NUM_PORTS) begin
+        evt[s] = port_evt[s];
+        evt_source[s] = SOURCE_W'(s);
+      end else if (s < NUM_PORTS + NUM_PARTS) begin
+        evt[s] = part_evt[s-NUM_PORTS];
+        evt_source[s] = SOURCE_W'(PART_SOURCE_BASE + s - NUM_PORTS);
+      end else begin
+        evt[s] = chan_evt[s-NUM_PORTS-NUM_PARTS];
+        evt_source[s] = SOURCE_W'(CHAN_SOURCE_BASE + s - NUM_PORTS - NUM_PARTS);
+      end
       evt_count[s] = {
         ECC_COUNT_W'(evt[s].dram_err),
         evt[s].ecc_double,
@@ -91,7 +102,6 @@ module glg_regs_err
       };
       for (int c = 0; c < ERR_CLASSES; c++) evt_err[s][c] = evt_count[s][c] != '0;
       evt_any[s] = |evt_err[s];
-      evt_source[s] = s < NUM_PORTS ? SOURCE_W'(s) : SOURCE_W'(PART_SOURCE_BASE + s - NUM_PORTS);
     end
   end
 
