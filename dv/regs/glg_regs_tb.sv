@@ -25,6 +25,7 @@ module glg_regs_tb
     input logic [NUM_PARTS-1:0] handover_done,
     input event_t [NUM_PORTS-1:0] port_evt,
     input event_t [NUM_PARTS-1:0] part_evt,
+    input event_t [NUM_CHANS-1:0] chan_evt,
     input logic [NUM_PORTS-1:0][5:0] rd_bytes,
     input logic [NUM_PORTS-1:0][5:0] wr_bytes,
 
@@ -43,8 +44,8 @@ module glg_regs_tb
     output slot_entry_t [NUM_PARTS-1:0][SLOT_ENTRIES-1:0] cfg_slots,
     output port_cfg_t [NUM_PORTS-1:0] cfg_port,
     output logic cfg_frame_parity,
-    output logic [NUM_PARTS-1:0] cfg_dram_enable,
-    output dram_timing_t [NUM_PARTS-1:0] cfg_dram_timing,
+    output logic [NUM_CHANS-1:0] cfg_dram_enable,
+    output dram_timing_t [NUM_CHANS-1:0] cfg_dram_timing,
     output logic [23:0] cfg_scrub_interval,
     output logic cfg_ecc_single_mask
 );
@@ -89,6 +90,7 @@ module glg_regs_tb
       .handover_done(handover_done),
       .port_evt(port_evt),
       .part_evt(part_evt),
+      .chan_evt(chan_evt),
       .rd_bytes(rd_bytes),
       .wr_bytes(wr_bytes),
       .irq_error(irq_error),

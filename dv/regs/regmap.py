@@ -8,7 +8,7 @@ ACCESS_NAMES = {0: "RO", 1: "RW", 2: "W1C", 3: "W1S", 4: "WC", 5: "WO"}
 # per-instance blocks: name prefix, base macro, instance count macro
 BLOCKS = (
     ("GLG_MSS_PORT_", "GLG_MSS_PORT_BASE", "GLG_MSS_NUM_PORTS"),
-    ("GLG_MSS_CHAN_", "GLG_MSS_CHAN_BASE", "GLG_MSS_NUM_PARTS"),
+    ("GLG_MSS_CHAN_", "GLG_MSS_CHAN_BASE", "GLG_MSS_NUM_CHANS"),
     ("GLG_MSS_PART_", "GLG_MSS_PART_BASE", "GLG_MSS_NUM_PARTS"),
 )
 
@@ -123,6 +123,10 @@ def load(path, reduced):
         if not hdr.has(stem + "_MASK"):
             raise HeaderError(f"field {stem} has no MASK")
         fields[owner][stem[len(owner) + 1 :]] = (hdr.get(macro), hdr.get(stem + "_MASK"))
+
+    for block in BLOCKS:
+        if not hdr.has(block[2]):
+            raise HeaderError(f"{block[2]} is not defined")
 
     regs = []
     for n in names:

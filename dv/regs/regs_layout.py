@@ -3,6 +3,7 @@ import os
 REDUCED = os.environ.get("GLG_BUILD", "reduced") == "reduced"
 NUM_PORTS = 4 if REDUCED else 12
 NUM_PARTS = 2 if REDUCED else 4
+NUM_CHANS = 2 * NUM_PARTS
 SETS = 16 if REDUCED else 1024
 ROW_W = 4 + (SETS.bit_length() - 1)
 SLOT_ENTRIES = 64

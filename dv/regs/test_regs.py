@@ -9,7 +9,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 import regmap
 import regs_layout as m
 from glg_model import regs as rules
-from glg_model.regs import ErrorLog, HandoverStatus, ShadowSets, StreamQuotas, TimeCapture
+from glg_model.regs import CHAN_SOURCE, ErrorLog, HandoverStatus, ShadowSets, StreamQuotas, TimeCapture
 from apb import ApbMaster
 
 ROOT = os.environ["GLG_ROOT"]
@@ -60,6 +60,7 @@ class Tb:
         self.apb = ApbMaster(dut, dut.clk)
         self.port_evt = [0] * m.NUM_PORTS
         self.part_evt = [0] * m.NUM_PARTS
+        self.chan_evt = [0] * m.NUM_CHANS
         self.rd_bytes = [0] * m.NUM_PORTS
         self.wr_bytes = [0] * m.NUM_PORTS
         dut.chirp_start.value = 0
@@ -83,12 +84,14 @@ class Tb:
     def drive_inputs(self):
         self.dut.port_evt.value = self.flat(self.port_evt, m.EVENT_W)
         self.dut.part_evt.value = self.flat(self.part_evt, m.EVENT_W)
+        self.dut.chan_evt.value = self.flat(self.chan_evt, m.EVENT_W)
         self.dut.rd_bytes.value = self.flat(self.rd_bytes, 6)
         self.dut.wr_bytes.value = self.flat(self.wr_bytes, 6)
 
     def clear_inputs(self):
         self.port_evt = [0] * m.NUM_PORTS
         self.part_evt = [0] * m.NUM_PARTS
+        self.chan_evt = [0] * m.NUM_CHANS
         self.rd_bytes = [0] * m.NUM_PORTS
         self.wr_bytes = [0] * m.NUM_PORTS
         self.drive_inputs()
@@ -174,6 +177,8 @@ async def test_reset_values(dut):
         assert not err, f"{r.name}{r.instance} at 0x{r.addr:04x}: PSLVERR"
         assert data == r.reset, f"{r.name}{r.instance}: read 0x{data:08x}, header reset 0x{r.reset:08x}"
     assert hval("BUILD_RESET") == m.NUM_PORTS | (m.NUM_PARTS << 8) | (m.SETS << 16)
+    channels = {r.instance[0] for r in REGS if r.name.startswith("GLG_MSS_CHAN_")}
+    assert channels == set(range(m.NUM_CHANS)), f"header has DRAM channel blocks {sorted(channels)}"
 
 
 @cocotb.test()
@@ -653,6 +658,17 @@ def random_event(rng, density):
     return m.event(**kw)
 
 
+def chan_event(rng, density):
+    """A channel reports DRAM read errors only."""
+    if rng.random() >= density:
+        return 0
+    return m.event(dram_err=1, addr=rng.getrandbits(m.ADDR_W))
+
+
+def model_step(model, tb):
+    model.step(decoded(tb.port_evt), decoded(tb.part_evt), chan_events=decoded(tb.chan_evt))
+
+
 async def run_events(tb, model, rng, cycles, density, err_en, mask, dl_en):
     """Random events with the interrupts checked every cycle against the model."""
     dut = tb.dut
@@ -661,6 +677,7 @@ async def run_events(tb, model, rng, cycles, density, err_en, mask, dl_en):
         await RisingEdge(dut.clk)
         tb.port_evt = [random_event(rng, density) for _ in range(m.NUM_PORTS)]
         tb.part_evt = [random_event(rng, density) for _ in range(m.NUM_PARTS)]
+        tb.chan_evt = [chan_event(rng, density) for _ in range(m.NUM_CHANS)]
         tb.drive_inputs()
         await ReadOnly()
         # the interrupts follow the status of the previous cycle
@@ -668,12 +685,12 @@ async def run_events(tb, model, rng, cycles, density, err_en, mask, dl_en):
             assert int(dut.irq_error.value) == irq_exp[0], "irq_error differs from the model"
             assert int(dut.irq_deadline.value) == irq_exp[1], "irq_deadline differs from the model"
         irq_exp = (model.irq_error(err_en, mask), model.irq_deadline(dl_en))
-        model.step(decoded(tb.port_evt), decoded(tb.part_evt))
+        model_step(model, tb)
     await RisingEdge(dut.clk)
     tb.clear_inputs()
-    model.step(decoded(tb.port_evt), decoded(tb.part_evt))
+    model_step(model, tb)
     await RisingEdge(dut.clk)
-    model.step(decoded(tb.port_evt), decoded(tb.part_evt))
+    model_step(model, tb)
 
 
 async def check_events(tb, model):
@@ -736,10 +753,11 @@ async def test_error_log_rules(dut):
     tb = Tb(dut)
     await tb.start()
 
-    async def one_cycle(port_evt=None, part_evt=None):
+    async def one_cycle(port_evt=None, part_evt=None, chan_evt=None):
         await RisingEdge(dut.clk)
         tb.port_evt = port_evt or [0] * m.NUM_PORTS
         tb.part_evt = part_evt or [0] * m.NUM_PARTS
+        tb.chan_evt = chan_evt or [0] * m.NUM_CHANS
         tb.drive_inputs()
         await RisingEdge(dut.clk)
         tb.clear_inputs()
@@ -795,6 +813,118 @@ async def test_error_log_rules(dut):
 
 
 @cocotb.test()
+async def test_error_log_channels(dut):
+    """DRAM read errors of each channel are logged as source 24 + c, the lowest channel first and
+    behind every port and partition, and ERR_COUNT_DRAM_ERR adds the errors of every channel of a
+    cycle."""
+    tb = Tb(dut)
+    await tb.start()
+    model = ErrorLog(m.NUM_PORTS)
+    rng = random.Random(71)
+    dram_err = ERR_CLASSES.index("DRAM_ERR")
+
+    async def one_cycle(port_evt=None, part_evt=None, chan_evt=None):
+        await RisingEdge(dut.clk)
+        tb.port_evt = port_evt or [0] * m.NUM_PORTS
+        tb.part_evt = part_evt or [0] * m.NUM_PARTS
+        tb.chan_evt = chan_evt or [0] * m.NUM_CHANS
+        tb.drive_inputs()
+        model_step(model, tb)
+        await RisingEdge(dut.clk)
+        tb.clear_inputs()
+        for _ in range(3):
+            model_step(model, tb)
+            await RisingEdge(dut.clk)
+
+    async def log():
+        lo = await tb.apb.read_ok(addr("ERR_ADDR_LO"))
+        hi = await tb.apb.read_ok(addr("ERR_ADDR_HI"))
+        return ((hi & 0xFF) << 32) | lo, (hi >> 16) & 0x1F
+
+    async def clear():
+        await tb.apb.write_ok(addr("ERR_STATUS"), 0x1F)
+        model.status = 0
+
+    def chans(*numbers):
+        return [m.event(dram_err=1, addr=0x30_0000_0000 + 0x40 * c) if c in numbers else 0
+                for c in range(m.NUM_CHANS)]
+
+    # every channel alone, then every pair of channels
+    for c in range(m.NUM_CHANS):
+        await one_cycle(chan_evt=chans(c))
+        assert await log() == (0x30_0000_0000 + 0x40 * c, CHAN_SOURCE + c), f"channel {c} alone"
+        assert await log() == (model.log_addr, model.log_source)
+        await clear()
+    for low in range(m.NUM_CHANS):
+        for high in range(low + 1, m.NUM_CHANS):
+            await one_cycle(chan_evt=chans(low, high))
+            assert await log() == (0x30_0000_0000 + 0x40 * low, CHAN_SOURCE + low), f"channels {low}, {high}"
+            await clear()
+
+    # a partition wins over every channel, and a port over both
+    everything = chans(*range(m.NUM_CHANS))
+    part = [0] * m.NUM_PARTS
+    part[m.NUM_PARTS - 1] = m.event(ecc_single=1, addr=0x123)
+    await one_cycle(part_evt=part, chan_evt=everything)
+    assert await log() == (0x123, 16 + m.NUM_PARTS - 1)
+    await clear()
+    port = [0] * m.NUM_PORTS
+    port[m.NUM_PORTS - 1] = m.event(slverr=1, addr=0x456)
+    await one_cycle(port_evt=port, part_evt=part, chan_evt=everything)
+    assert await log() == (0x456, m.NUM_PORTS - 1)
+    await clear()
+
+    # the count adds the errors of every channel of a cycle, with those of ports and partitions
+    await tb.apb.write_ok(addr("ERR_COUNT_DRAM_ERR"), 0, 0x1)
+    await tb.cycles(2)
+    model.count[dram_err] = 0
+    model.pending[dram_err] = 0
+    await one_cycle(chan_evt=everything)
+    assert await tb.apb.read_ok(addr("ERR_COUNT_DRAM_ERR")) == m.NUM_CHANS
+    await one_cycle(port_evt=[m.event(dram_err=1)] * m.NUM_PORTS, chan_evt=chans(0, m.NUM_CHANS - 1))
+    assert await tb.apb.read_ok(addr("ERR_COUNT_DRAM_ERR")) == m.NUM_CHANS + m.NUM_PORTS + 2
+    assert model.count[dram_err] == m.NUM_CHANS + m.NUM_PORTS + 2
+    await clear()
+
+    # random mixtures against the model
+    for _ in range(40):
+        await one_cycle([random_event(rng, 0.1) for _ in range(m.NUM_PORTS)],
+                        [random_event(rng, 0.2) for _ in range(m.NUM_PARTS)],
+                        [chan_event(rng, 0.5) for _ in range(m.NUM_CHANS)])
+        await check_events(tb, model)
+        await clear()
+
+
+@cocotb.test()
+async def test_chan_blocks(dut):
+    """The register block of each DRAM channel sets only that channel's enable and timing set."""
+    tb = Tb(dut)
+    await tb.start()
+    rng = random.Random(73)
+    reset = [hval(f"CHAN_TIMING{i}_RESET") for i in range(6)]
+    sets = [list(reset) for _ in range(m.NUM_CHANS)]
+    every = (1 << m.NUM_CHANS) - 1
+    for c in range(m.NUM_CHANS):
+        await tb.apb.write_ok(addr("CHAN_CTRL", c), 0)
+        assert int(dut.cfg_dram_enable.value) == every & ~(1 << c), f"enables with channel {c} off"
+        for d in range(m.NUM_CHANS):
+            assert await tb.apb.read_ok(addr("CHAN_CTRL", d)) == int(d != c)
+            if d != c:
+                assert await tb.apb.write(addr("CHAN_TIMING0", d), 0) == 1, f"channel {d} running"
+        for i in range(6):
+            w = rng.getrandbits(32) & BY_NAME[f"GLG_MSS_CHAN_TIMING{i}"][0].mask
+            await tb.apb.write_ok(addr(f"CHAN_TIMING{i}", c), w)
+            sets[c][i] = w
+        for d in range(m.NUM_CHANS):
+            assert tb.cfg_timing(d) == rules.timing_fields(sets[d]), f"channel {d} after writes to {c}"
+        await tb.apb.write_ok(addr("CHAN_CTRL", c), 1)
+    assert int(dut.cfg_dram_enable.value) == every
+    for c in range(m.NUM_CHANS):
+        for i in range(6):
+            assert await tb.apb.read_ok(addr(f"CHAN_TIMING{i}", c)) == sets[c][i], f"channel {c} TIMING{i}"
+
+
+@cocotb.test()
 async def test_write_checks(dut):
     """PSLVERR and no effect for illegal split, cube and tile values, active copies and running timing."""
     tb = Tb(dut)
@@ -835,7 +965,7 @@ async def test_write_checks(dut):
         assert await tb.apb.write(part_addr(s, k, active=True), 0) == 1, f"active {s} writable"
 
     # timing registers of a running channel
-    c = m.NUM_PARTS - 1
+    c = m.NUM_CHANS - 1
     t0 = addr("CHAN_TIMING0", c)
     before = tb.cfg_timing(c)
     assert await tb.apb.write(t0, 0x0102_0304) == 1
@@ -856,11 +986,11 @@ async def test_global_cfg(dut):
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(51)
-    for c in range(m.NUM_PARTS):
+    for c in range(m.NUM_CHANS):
         assert tb.cfg_timing(c) == rules.timing_fields([hval(f"CHAN_TIMING{i}_RESET") for i in range(6)])
-    assert int(dut.cfg_dram_enable.value) == (1 << m.NUM_PARTS) - 1
+    assert int(dut.cfg_dram_enable.value) == (1 << m.NUM_CHANS) - 1
     sets = []
-    for c in range(m.NUM_PARTS):
+    for c in range(m.NUM_CHANS):
         await tb.apb.write_ok(addr("CHAN_CTRL", c), 0)
         words = []
         for i in range(6):
@@ -870,9 +1000,9 @@ async def test_global_cfg(dut):
         sets.append(words)
         if c % 2 == 0:
             await tb.apb.write_ok(addr("CHAN_CTRL", c), 1)
-    for c in range(m.NUM_PARTS):
+    for c in range(m.NUM_CHANS):
         assert tb.cfg_timing(c) == rules.timing_fields(sets[c]), f"channel {c} timing"
-    assert int(dut.cfg_dram_enable.value) == sum(1 << c for c in range(0, m.NUM_PARTS, 2))
+    assert int(dut.cfg_dram_enable.value) == sum(1 << c for c in range(0, m.NUM_CHANS, 2))
 
     assert int(dut.cfg_scrub_interval.value) == hval("SCRUB_INTERVAL_RESET")
     await tb.apb.write_ok(addr("SCRUB_INTERVAL"), 0xFF12_3456)
@@ -1000,6 +1130,7 @@ async def test_reset_mid_traffic(dut):
             cycle += 1
             tb.port_evt = [random_event(rng, 0.2) for _ in range(m.NUM_PORTS)]
             tb.part_evt = [random_event(rng, 0.2) for _ in range(m.NUM_PARTS)]
+            tb.chan_evt = [chan_event(rng, 0.2) for _ in range(m.NUM_CHANS)]
             tb.rd_bytes = [rng.choice([0, 32]) for _ in range(m.NUM_PORTS)]
             tb.wr_bytes = [rng.choice([0, 32]) for _ in range(m.NUM_PORTS)]
             tb.drive_inputs()
@@ -1060,7 +1191,7 @@ async def test_reset_mid_traffic(dut):
         assert tb.cfg_part(k, prev=True) == rules.part_fields(reset_words(), m.ROW_W)
     assert tb.cfg_class() == 0
     assert int(dut.cfg_frame_parity.value) == 0
-    assert int(dut.cfg_dram_enable.value) == (1 << m.NUM_PARTS) - 1
+    assert int(dut.cfg_dram_enable.value) == (1 << m.NUM_CHANS) - 1
 
 
 @cocotb.test()
