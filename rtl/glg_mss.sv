@@ -57,22 +57,22 @@ module glg_mss
     input logic [TIME_W-1:0] time_now,
 
     // dram channels, index c for channel c
-    output logic [NUM_PARTS-1:0] dram_row_valid,
-    output logic [NUM_PARTS-1:0][1:0] dram_row_cmd,
-    output logic [NUM_PARTS-1:0][DRAM_BANK_W-1:0] dram_row_bank,
-    output logic [NUM_PARTS-1:0][DRAM_ROW_W-1:0] dram_row_addr,
-    output logic [NUM_PARTS-1:0] dram_col_valid,
-    output logic [NUM_PARTS-1:0] dram_col_write,
-    output logic [NUM_PARTS-1:0] dram_col_ap,
-    output logic [NUM_PARTS-1:0][DRAM_BANK_W-1:0] dram_col_bank,
-    output logic [NUM_PARTS-1:0][DRAM_COL_W-1:0] dram_col_addr,
-    output logic [NUM_PARTS-1:0] dram_wvalid,
-    output logic [NUM_PARTS-1:0][DATA_W-1:0] dram_wdata,
-    output logic [NUM_PARTS-1:0][STRB_W-1:0] dram_wmask,
-    output logic [NUM_PARTS-1:0][HALVES-1:0] dram_wpoison,
-    input logic [NUM_PARTS-1:0] dram_rvalid,
-    input logic [NUM_PARTS-1:0][DATA_W-1:0] dram_rdata,
-    input logic [NUM_PARTS-1:0][HALVES-1:0] dram_rerr,
+    output logic [NUM_CHANS-1:0] dram_row_valid,
+    output logic [NUM_CHANS-1:0][1:0] dram_row_cmd,
+    output logic [NUM_CHANS-1:0][DRAM_BANK_W-1:0] dram_row_bank,
+    output logic [NUM_CHANS-1:0][DRAM_ROW_W-1:0] dram_row_addr,
+    output logic [NUM_CHANS-1:0] dram_col_valid,
+    output logic [NUM_CHANS-1:0] dram_col_write,
+    output logic [NUM_CHANS-1:0] dram_col_ap,
+    output logic [NUM_CHANS-1:0][DRAM_BANK_W-1:0] dram_col_bank,
+    output logic [NUM_CHANS-1:0][DRAM_COL_W-1:0] dram_col_addr,
+    output logic [NUM_CHANS-1:0] dram_wvalid,
+    output logic [NUM_CHANS-1:0][DATA_W-1:0] dram_wdata,
+    output logic [NUM_CHANS-1:0][STRB_W-1:0] dram_wmask,
+    output logic [NUM_CHANS-1:0][HALVES-1:0] dram_wpoison,
+    input logic [NUM_CHANS-1:0] dram_rvalid,
+    input logic [NUM_CHANS-1:0][DATA_W-1:0] dram_rdata,
+    input logic [NUM_CHANS-1:0][HALVES-1:0] dram_rerr,
 
     // interrupts and the lockstep alarm
     output logic irq_error,
@@ -110,11 +110,11 @@ module glg_mss
 
   // partition side links, flat for the crossbar
   glg_sreq_if xb_sp_lane[NUM_PARTS*QUADS] ();
-  glg_sreq_if xb_dram_lane[NUM_PARTS] ();
+  glg_sreq_if xb_dram_lane[NUM_CHANS] ();
   glg_rrsp_if xb_sp_rrsp[NUM_PARTS*QUADS] ();
   glg_wrsp_if xb_sp_wrsp[NUM_PARTS*QUADS] ();
-  glg_rrsp_if xb_dram_rrsp[NUM_PARTS] ();
-  glg_wrsp_if xb_dram_wrsp[NUM_PARTS] ();
+  glg_rrsp_if xb_dram_rrsp[NUM_CHANS] ();
+  glg_wrsp_if xb_dram_wrsp[NUM_CHANS] ();
   glg_rsv_lane_if xb_rsv_lane[NUM_PARTS*QUADS] ();
   glg_rsv_rsp_if xb_rsv_rsp[NUM_PARTS*QUADS] ();
 
@@ -132,6 +132,7 @@ module glg_mss
   logic [1:0] inflight;
   logic [1:0] inflight_any;
   event_t [NUM_PARTS-1:0] part_evt;
+  event_t [NUM_CHANS-1:0] chan_evt;
   event_t [NUM_PORTS-1:0] port_evt;
   logic [NUM_PORTS-1:0][BEAT_BYTES_W-1:0] rd_bytes;
   logic [NUM_PORTS-1:0][BEAT_BYTES_W-1:0] wr_bytes;
@@ -267,7 +268,10 @@ module glg_mss
     glg_wrsp_if sp_wrsp[QUADS] ();
     glg_rsv_lane_if rsv_lane[QUADS] ();
     glg_rsv_rsp_if rsv_rsp[QUADS] ();
-    glg_dram_if phy ();
+    glg_sreq_if dram_lane[SLICES] ();
+    glg_rrsp_if dram_rrsp[SLICES] ();
+    glg_wrsp_if dram_wrsp[SLICES] ();
+    glg_dram_if phy[SLICES] ();
 
     // crossbar links
     for (genvar q = 0; q < QUADS; q++) begin : g_quad
@@ -286,6 +290,39 @@ module glg_mss
       assign xb_rsv_rsp[k*QUADS+q].rsp = rsv_rsp[q].rsp;
     end
 
+    // channel c = k * SLICES + s is slice s of partition k
+    for (genvar s = 0; s < SLICES; s++) begin : g_slice
+      localparam int CHAN = k * SLICES + s;
+
+      assign dram_lane[s].valid = xb_dram_lane[CHAN].valid;
+      assign dram_lane[s].req = xb_dram_lane[CHAN].req;
+      assign xb_dram_lane[CHAN].ready = dram_lane[s].ready;
+      assign xb_dram_rrsp[CHAN].valid = dram_rrsp[s].valid;
+      assign xb_dram_rrsp[CHAN].rsp = dram_rrsp[s].rsp;
+      assign dram_rrsp[s].ready = xb_dram_rrsp[CHAN].ready;
+      assign xb_dram_wrsp[CHAN].valid = dram_wrsp[s].valid;
+      assign xb_dram_wrsp[CHAN].rsp = dram_wrsp[s].rsp;
+      assign dram_wrsp[s].ready = xb_dram_wrsp[CHAN].ready;
+
+      // dram channel pins
+      assign dram_row_valid[CHAN] = phy[s].row_valid;
+      assign dram_row_cmd[CHAN] = phy[s].row.cmd;
+      assign dram_row_bank[CHAN] = phy[s].row.bank;
+      assign dram_row_addr[CHAN] = phy[s].row.row;
+      assign dram_col_valid[CHAN] = phy[s].col_valid;
+      assign dram_col_write[CHAN] = phy[s].col.write;
+      assign dram_col_ap[CHAN] = phy[s].col.auto_pre;
+      assign dram_col_bank[CHAN] = phy[s].col.bank;
+      assign dram_col_addr[CHAN] = phy[s].col.col;
+      assign dram_wvalid[CHAN] = phy[s].wdata_valid;
+      assign dram_wdata[CHAN] = phy[s].wdata;
+      assign dram_wmask[CHAN] = phy[s].wmask;
+      assign dram_wpoison[CHAN] = phy[s].wpoison;
+      assign phy[s].rdata_valid = dram_rvalid[CHAN];
+      assign phy[s].rdata = dram_rdata[CHAN];
+      assign phy[s].rerr = dram_rerr[CHAN];
+    end
+
     glg_partition #(
         .PART(k)
     ) u_partition (
@@ -295,11 +332,11 @@ module glg_mss
         .chirp_start(chirp_q),
         .frame_start(frame_q),
         .sp_lane(sp_lane),
-        .dram_lane(xb_dram_lane[k]),
+        .dram_lane(dram_lane),
         .sp_rrsp(sp_rrsp),
         .sp_wrsp(sp_wrsp),
-        .dram_rrsp(xb_dram_rrsp[k]),
-        .dram_wrsp(xb_dram_wrsp[k]),
+        .dram_rrsp(dram_rrsp),
+        .dram_wrsp(dram_wrsp),
         .rsv_lane(rsv_lane),
         .rsv_rsp(rsv_rsp),
         .grant(part_grant[k]),
@@ -311,28 +348,11 @@ module glg_mss
         .handover_ways(part_handover_ways[k]),
         .phy(phy),
         .evt(part_evt[k]),
+        .chan_evt(chan_evt[k*SLICES+:SLICES]),
         .handover_busy(handover_busy[k]),
         .handover_done(handover_done[k]),
         .init_done(part_init_done[k])
     );
-
-    // dram channel pins
-    assign dram_row_valid[k] = phy.row_valid;
-    assign dram_row_cmd[k] = phy.row.cmd;
-    assign dram_row_bank[k] = phy.row.bank;
-    assign dram_row_addr[k] = phy.row.row;
-    assign dram_col_valid[k] = phy.col_valid;
-    assign dram_col_write[k] = phy.col.write;
-    assign dram_col_ap[k] = phy.col.auto_pre;
-    assign dram_col_bank[k] = phy.col.bank;
-    assign dram_col_addr[k] = phy.col.col;
-    assign dram_wvalid[k] = phy.wdata_valid;
-    assign dram_wdata[k] = phy.wdata;
-    assign dram_wmask[k] = phy.wmask;
-    assign dram_wpoison[k] = phy.wpoison;
-    assign phy.rdata_valid = dram_rvalid[k];
-    assign phy.rdata = dram_rdata[k];
-    assign phy.rerr = dram_rerr[k];
   end
 
   glg_regs u_regs (
@@ -357,6 +377,7 @@ module glg_mss
       .handover_done(handover_done),
       .port_evt(port_evt),
       .part_evt(part_evt),
+      .chan_evt(chan_evt),
       .rd_bytes(rd_bytes),
       .wr_bytes(wr_bytes),
       .irq_error(irq_error),
