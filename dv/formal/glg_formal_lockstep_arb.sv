@@ -1,9 +1,9 @@
 module glg_formal_lockstep_arb
   import glg_pkg::*;
 #(
-    localparam int RSP_DEPTH = 8,
+    localparam int RSP_DEPTH   = 8,
     localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1),
-    localparam int COMPARE_W = 14 + 2 * RSP_COUNT_W + 8 + ROW_W
+    localparam int COMPARE_W   = 17 + 2 * RSP_COUNT_W + 8 + ROW_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,10 +16,10 @@ module glg_formal_lockstep_arb
     input logic lane_internal,
     input bank_op_e lane_op,
     input logic [ROW_W-1:0] lane_row,
-    input logic cache_valid,
-    input logic cache_internal,
-    input bank_op_e cache_op,
-    input logic [ROW_W-1:0] cache_row,
+    input logic [SLICES-1:0] cache_valid,
+    input logic [SLICES-1:0] cache_internal,
+    input bank_op_e [SLICES-1:0] cache_op,
+    input logic [SLICES-1:0][ROW_W-1:0] cache_row,
     input logic [RSP_COUNT_W-1:0] rrsp_count,
     input logic [RSP_COUNT_W-1:0] wrsp_count,
     input logic bank_rd_push,
@@ -30,7 +30,7 @@ module glg_formal_lockstep_arb
 
     // an upset of the copy's delayed inputs, allowed only in the cover task
     input logic fault,
-    input logic [63:0] fault_mask
+    input logic [127:0] fault_mask
 );
 
   typedef struct packed {
@@ -41,10 +41,10 @@ module glg_formal_lockstep_arb
     logic lane_internal;
     bank_op_e lane_op;
     logic [ROW_W-1:0] lane_row;
-    logic cache_valid;
-    logic cache_internal;
-    bank_op_e cache_op;
-    logic [ROW_W-1:0] cache_row;
+    logic [SLICES-1:0] cache_valid;
+    logic [SLICES-1:0] cache_internal;
+    bank_op_e [SLICES-1:0] cache_op;
+    logic [SLICES-1:0][ROW_W-1:0] cache_row;
     logic [RSP_COUNT_W-1:0] rrsp_count;
     logic [RSP_COUNT_W-1:0] wrsp_count;
     logic bank_rd_push;
