@@ -195,8 +195,8 @@ module glg_axi_port_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_bursts <= '0;
-      rsv_w_owed <= '0;
-      be_w_owed <= '0;
+      rsv_w_owed  <= '0;
+      be_w_owed   <= '0;
     end else begin
       open_bursts <= open_bursts + OPEN_W'(ar_fire) + OPEN_W'(aw_fire) - OPEN_W'(r_fire && rlast)
           - OPEN_W'(b_fire);
@@ -317,6 +317,15 @@ module glg_axi_port_chk
   a_wr_req_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_req_valid |-> wr_req.kind inside {REQ_WRITE, REQ_ATOMIC});
+
+  // only a dram-space sector names a slice, and every sector an existing partition
+  a_rd_req_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_req_valid |-> (rd_req.dram || rd_req.slice == '0) && 32'(rd_req.part) < NUM_PARTS);
+  a_wr_req_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_req_valid |-> (wr_req.dram || wr_req.slice == '0) && 32'(wr_req.part) < NUM_PARTS);
+
   a_rrsp_known :
   assert property (@(posedge clk) disable iff (!rst_n)
     rrsp_valid |-> rd_tag_busy[rrsp_tag] && rrsp_port == PORT_W'(PORT) && rrsp_ready);
@@ -389,16 +398,22 @@ module glg_axi_port_chk
   // from the last response at the pins.
   a_class_old_handshake :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ar_fire || aw_fire) && want_rsv != mode_rsv |-> $past(want_rsv) == mode_rsv);
+    (ar_fire || aw_fire) && want_rsv != mode_rsv |-> $past(
+      want_rsv
+  ) == mode_rsv);
   a_class_switch_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    mode_rsv != $past(mode_rsv) |-> $past(open_bursts) == '0 && $past(old_idle));
+  assert property (@(posedge clk) disable iff (!rst_n) mode_rsv != $past(
+      mode_rsv
+  ) |-> $past(
+      open_bursts
+  ) == '0 && $past(
+      old_idle
+  ));
   a_class_drain_prompt :
   assert property (@(posedge clk) disable iff (!rst_n)
     want_rsv != mode_rsv && !accept && open_bursts == '0 |-> old_idle);
   a_class_one_engine :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    mode_rsv ? !be_resp_valid : !rsv_resp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) mode_rsv ? !be_resp_valid : !rsv_resp_valid);
 
   // w beats follow their aws, so each goes to the engine of its aw's class
   a_w_owner_single :

@@ -22,7 +22,7 @@ module glg_cube_map
   localparam int HI_W = ADDR_W - DRAM_TILE_LOG2;
   localparam int CHUNK_W = DRAM_LINEAR_LOG2 - DRAM_TILE_LOG2;
   localparam int TILE_OFS_W = DRAM_TILE_LOG2 - SECTOR_LOG2;
-  localparam int CHUNK_GROUPS = (CHUNK_W + PART_IDX_W - 1) / PART_IDX_W;
+  localparam int CHUNK_GROUPS = (CHUNK_W + CHAN_IDX_W - 1) / CHAN_IDX_W;
 
   // cube coordinates and products
   localparam int COORD_W = 9;
@@ -65,13 +65,13 @@ module glg_cube_map
     return {n_low[0], n_low[1]} ^ c_low ^ v_low;
   endfunction
 
-  function automatic logic [PART_IDX_W-1:0] channel_hash(logic [CHUNK_W-1:0] chunk_index);
-    logic [CHUNK_GROUPS*PART_IDX_W-1:0] padded;
-    logic [PART_IDX_W-1:0] folded;
-    padded = (CHUNK_GROUPS * PART_IDX_W)'(chunk_index);
+  function automatic logic [CHAN_IDX_W-1:0] channel_hash(logic [CHUNK_W-1:0] chunk_index);
+    logic [CHUNK_GROUPS*CHAN_IDX_W-1:0] padded;
+    logic [CHAN_IDX_W-1:0] folded;
+    padded = (CHUNK_GROUPS * CHAN_IDX_W)'(chunk_index);
     folded = '0;
     for (int g = 0; g < CHUNK_GROUPS; g++) begin
-      folded ^= padded[g*PART_IDX_W+:PART_IDX_W];
+      folded ^= padded[g*CHAN_IDX_W+:CHAN_IDX_W];
     end
     return folded;
   endfunction
@@ -377,6 +377,7 @@ module glg_cube_map
   logic [TILE_OFS_W-1:0] sector_ofs;
   logic [HI_W:0] dram_hi;
   logic [CHUNK_W-1:0] chunk;
+  logic [CHAN_IDX_W-1:0] channel;
   map_t out_next;
 
   assign dense = (DENSE_W'(s2_product) << s2.shift) | DENSE_W'(s2.low);
@@ -388,6 +389,7 @@ module glg_cube_map
   assign dram_hi = (s2.window == WIN_DRAM_CUBE) ? (HI_W + 1)'(s2.hi) + (HI_W + 1)'(tile_rows) :
       (HI_W + 1)'(s2.hi);
   assign chunk = dram_hi[CHUNK_W-1:0];
+  assign channel = channel_hash(chunk);
 
   always_comb begin
     out_next = '0;
@@ -409,8 +411,9 @@ module glg_cube_map
         out_next.comp   = s2.comp;
         out_next.half   = s2.comp && s2.ofs[0];
         out_next.elem8  = s2.elem8;
-        out_next.part   = PART_W'(channel_hash(chunk));
-        out_next.dsec   = {chunk[CHUNK_W-1:PART_IDX_W], sector_ofs};
+        out_next.part   = PART_W'(channel >> SLICE_W);
+        out_next.slice  = channel[SLICE_W-1:0];
+        out_next.dsec   = {chunk[CHUNK_W-1:CHAN_IDX_W], sector_ofs};
       end
     endcase
   end

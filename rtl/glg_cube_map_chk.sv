@@ -6,7 +6,9 @@ module glg_cube_map_chk
     input logic in_valid,
     input logic out_valid,
     input logic out_decerr,
-    input logic [PART_W-1:0] out_part
+    input logic out_dram,
+    input logic [PART_W-1:0] out_part,
+    input logic [SLICE_W-1:0] out_slice
 );
 
   localparam int AGE_W = $clog2(CUBE_MAP_LAT + 1);
@@ -35,6 +37,14 @@ module glg_cube_map_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_decerr |-> 32'(out_part) < NUM_PARTS);
 
+  a_slice_dram_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_decerr && !out_dram |-> out_slice == '0);
+
+  c_second_slice :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_decerr && out_dram && out_slice != '0);
+
 endmodule
 
 bind glg_cube_map glg_cube_map_chk u_cube_map_chk (
@@ -43,5 +53,7 @@ bind glg_cube_map glg_cube_map_chk u_cube_map_chk (
     .in_valid(in_valid),
     .out_valid(out_valid),
     .out_decerr(out.decerr),
-    .out_part(out.part)
+    .out_dram(out.dram),
+    .out_part(out.part),
+    .out_slice(out.slice)
 );

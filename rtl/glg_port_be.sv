@@ -109,6 +109,7 @@ module glg_port_be
     logic alloc;
     logic accel;
     logic [PART_W-1:0] part;
+    logic [SLICE_W-1:0] slice;
     logic [QUAD_W-1:0] quad;
     logic [ROW_W-1:0] row;
     logic [DSEC_W-1:0] dsec;
@@ -123,6 +124,7 @@ module glg_port_be
     logic alloc;
     logic accel;
     logic [PART_W-1:0] part;
+    logic [SLICE_W-1:0] slice;
     logic [QUAD_W-1:0] quad;
     logic [ROW_W-1:0] row;
     logic [DSEC_W-1:0] dsec;
@@ -385,9 +387,9 @@ module glg_port_be
   end
 
   // sector data: a pair's halves in their own places, or one half and zeros
-  assign pack_first = pack_half[pack_head];
+  assign pack_first  = pack_half[pack_head];
   assign pack_second = wr_out.pair ? pack_half[pack_head+1'b1] : '0;
-  assign pack_data = wr_out.half ? {pack_first, pack_second} : {pack_second, pack_first};
+  assign pack_data   = wr_out.half ? {pack_first, pack_second} : {pack_second, pack_first};
 
   // one sector stream per direction
   always_comb begin
@@ -396,6 +398,7 @@ module glg_port_be
     rd_in.alloc = rd_cand.alloc;
     rd_in.accel = rd_cand.accel;
     rd_in.part = rd_cand.part;
+    rd_in.slice = rd_cand.slice;
     rd_in.quad = rd_cand.quad;
     rd_in.row = rd_cand.row;
     rd_in.dsec = rd_cand.dsec;
@@ -407,6 +410,7 @@ module glg_port_be
     wr_in.alloc = wr_cand.alloc;
     wr_in.accel = wr_cand.accel;
     wr_in.part = wr_cand.part;
+    wr_in.slice = wr_cand.slice;
     wr_in.quad = wr_cand.quad;
     wr_in.row = wr_cand.row;
     wr_in.dsec = wr_cand.dsec;
@@ -455,6 +459,7 @@ module glg_port_be
     rd_req.alloc = rd_out.alloc;
     rd_req.accel = rd_out.accel;
     rd_req.part = rd_out.part;
+    rd_req.slice = rd_out.slice;
     rd_req.quad = rd_out.quad;
     rd_req.row = rd_out.row;
     rd_req.dsec = rd_out.dsec;
@@ -468,6 +473,7 @@ module glg_port_be
     wr_req.alloc = wr_out.alloc;
     wr_req.accel = wr_out.accel;
     wr_req.part = wr_out.part;
+    wr_req.slice = wr_out.slice;
     wr_req.quad = wr_out.quad;
     wr_req.row = wr_out.row;
     wr_req.dsec = wr_out.dsec;

@@ -219,8 +219,8 @@ module glg_port_rd
   // so that a burst boundary costs no cycle.
   assign head_comp = head_valid && head.map.comp && !head.map.decerr;
   assign head_waits = head_comp && !head.meta.last;
-  assign partner = head_comp && head.map.part == hold.map.part && head.map.dsec == hold.map.dsec
-      && head.map.half != hold.map.half;
+  assign partner = head_comp && head.map.part == hold.map.part && head.map.slice == hold.map.slice
+      && head.map.dsec == hold.map.dsec && head.map.half != hold.map.half;
   assign pair = hold_valid && !hold.meta.last && partner;
   assign issue = hold_valid ? hold : head;
   assign issue_ready = hold_valid ? hold.meta.last || head_valid :
@@ -264,6 +264,7 @@ module glg_port_rd
     cand.alloc = issue.meta.alloc;
     cand.accel = accel;
     cand.part = issue.map.part;
+    cand.slice = issue.map.slice;
     cand.quad = issue.map.quad;
     cand.row = issue.map.row;
     cand.dsec = issue.map.dsec;

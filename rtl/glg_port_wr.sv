@@ -120,6 +120,7 @@ module glg_port_wr
     logic epoch;
     logic [ADDR_W-1:0] addr;
     logic [PART_W-1:0] part;
+    logic [SLICE_W-1:0] slice;
     logic [DSEC_W-1:0] dsec;
   } pack_req_t;
 
@@ -336,7 +337,8 @@ module glg_port_wr
   // The open beat pairs with the next beat of its burst or goes alone, and either way it
   // needs a queue entry before the head can move.
   assign partner = open_valid && !open.meta.last && head_pack &&
-      head.map.part == open.map.part && head.map.dsec == open.map.dsec &&
+      head.map.part == open.map.part && head.map.slice == open.map.slice &&
+      head.map.dsec == open.map.dsec &&
       head.map.half != open.map.half;
   assign open_room = !open_valid || !queue_full;
   assign single_fire = open_valid && !queue_full && (open.meta.last || (head_present && !partner));
@@ -383,6 +385,7 @@ module glg_port_wr
     queue_in.epoch = open.meta.epoch;
     queue_in.addr  = open.meta.addr;
     queue_in.part  = open.map.part;
+    queue_in.slice = open.map.slice;
     queue_in.dsec  = open.map.dsec;
   end
 
@@ -438,6 +441,7 @@ module glg_port_wr
       cand.dram  = 1'b1;
       cand.alloc = queue_head.alloc;
       cand.part  = queue_head.part;
+      cand.slice = queue_head.slice;
       cand.dsec  = queue_head.dsec;
       cand.strb  = queue_head.pair ? '1 : queue_head.half ? HALF_HIGH : HALF_LOW;
     end else begin
@@ -447,6 +451,7 @@ module glg_port_wr
       cand.dram = head.map.dram;
       cand.alloc = head.meta.alloc;
       cand.part = head.map.part;
+      cand.slice = head.map.slice;
       cand.quad = head.map.quad;
       cand.row = head.map.row;
       cand.dsec = head.map.dsec;

@@ -108,8 +108,8 @@ module glg_rsv_rd_front
 
   // continuing ar: one sector per beat, starting at the sector after the last committed one
   assign ar_stream = arlen == '0 || (arburst == BURST_INCR && arsize >= SIZE_SECTOR);
-  assign ar_match = araddr[ADDR_W-1:SECTOR_LOG2] == chain_base;
-  assign ar_cont = chain_valid && ar_stream && ar_match;
+  assign ar_match  = araddr[ADDR_W-1:SECTOR_LOG2] == chain_base;
+  assign ar_cont   = chain_valid && ar_stream && ar_match;
 
   // The test is registered so that ARREADY sees no AR input, and a continuing AR is taken from its
   // second valid cycle. The AR is held stable until its handshake, and the chain base only moves at
@@ -353,10 +353,10 @@ module glg_rsv_rd_front
   assign busy = !boundary;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // dsec is only used by the best-effort engine, the tail count by the checker, and the burst
+  // dsec and the slice are only used by the best-effort engine, the tail count by the checker, and the burst
   // fields of a beat come from the handshake
   logic unused_map;
-  assign unused_map = map_out_valid ^ (|map_out.dsec) ^ map_out.comp ^ map_out.half ^
+  assign unused_map = map_out_valid ^ (|map_out.dsec) ^ (|map_out.slice) ^ map_out.comp ^ map_out.half ^
       map_out.elem8 ^ (|q_spec) ^ agu_beat.first ^
       agu_beat.atomic ^ (|agu_beat.id);
   /* verilator lint_on UNUSEDSIGNAL */

@@ -157,9 +157,9 @@ module glg_rsv_wr_front
   assign busy = !aw_empty || agu_busy || in_flight != '0 || q_count != '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // dsec is only used by the best-effort engine, and the count by the checker
+  // dsec and the slice are only used by the best-effort engine, and the count by the checker
   logic unused_map;
-  assign unused_map = map_out_valid ^ (|map_out.dsec) ^ map_out.comp ^ map_out.half ^
+  assign unused_map = map_out_valid ^ (|map_out.dsec) ^ (|map_out.slice) ^ map_out.comp ^ map_out.half ^
       map_out.elem8 ^ (|aw_count) ^ (|unused_spec_count);
   /* verilator lint_on UNUSEDSIGNAL */
 
