@@ -13,13 +13,14 @@ module glg_xbar
     glg_rsv_port_if.dst port_rsv_wr[NUM_PORTS],
     glg_rsv_rsp_if.src port_rsv_rsp[NUM_PORTS],
 
-    // partition side, quadrant q of partition k at index k * QUADS + q
+    // partition side, quadrant q of partition k at index k * QUADS + q, and slice s of
+    // partition k at channel k * SLICES + s
     glg_sreq_if.src sp_lane[NUM_PARTS*QUADS],
-    glg_sreq_if.src dram_lane[NUM_PARTS],
+    glg_sreq_if.src dram_lane[NUM_CHANS],
     glg_rrsp_if.dst sp_rrsp[NUM_PARTS*QUADS],
     glg_wrsp_if.dst sp_wrsp[NUM_PARTS*QUADS],
-    glg_rrsp_if.dst dram_rrsp[NUM_PARTS],
-    glg_wrsp_if.dst dram_wrsp[NUM_PARTS],
+    glg_rrsp_if.dst dram_rrsp[NUM_CHANS],
+    glg_wrsp_if.dst dram_wrsp[NUM_CHANS],
     glg_rsv_lane_if.src rsv_lane[NUM_PARTS*QUADS],
     glg_rsv_rsp_if.dst rsv_rsp[NUM_PARTS*QUADS],
 
@@ -34,9 +35,9 @@ module glg_xbar
     output logic [SAFE_XBAR_GROUPS-1:0] xbar_error
 );
 
-  // scratchpad lanes first, then one dram lane per partition
+  // scratchpad lanes first, then one dram lane per channel
   localparam int SP_LANES = NUM_PARTS * QUADS;
-  localparam int LANES = SP_LANES + NUM_PARTS;
+  localparam int LANES = SP_LANES + NUM_CHANS;
 
   // read stream of port p at 2p, write stream at 2p + 1
   localparam int STREAMS = 2 * NUM_PORTS;
@@ -134,17 +135,17 @@ module glg_xbar
     assign rsv_src[l] = rsv_rsp[l].rsp;
   end
 
-  for (genvar k = 0; k < NUM_PARTS; k++) begin : g_dram
-    assign dram_lane[k].valid = lane_valid[SP_LANES+k];
-    assign dram_lane[k].req = lane_req[SP_LANES+k];
-    assign lane_ready[SP_LANES+k] = dram_lane[k].ready;
+  for (genvar c = 0; c < NUM_CHANS; c++) begin : g_dram
+    assign dram_lane[c].valid = lane_valid[SP_LANES+c];
+    assign dram_lane[c].req = lane_req[SP_LANES+c];
+    assign lane_ready[SP_LANES+c] = dram_lane[c].ready;
 
-    assign src_rrsp_valid[SP_LANES+k] = dram_rrsp[k].valid;
-    assign src_rrsp[SP_LANES+k] = dram_rrsp[k].rsp;
-    assign dram_rrsp[k].ready = src_rrsp_ready[SP_LANES+k];
-    assign src_wrsp_valid[SP_LANES+k] = dram_wrsp[k].valid;
-    assign src_wrsp[SP_LANES+k] = dram_wrsp[k].rsp;
-    assign dram_wrsp[k].ready = src_wrsp_ready[SP_LANES+k];
+    assign src_rrsp_valid[SP_LANES+c] = dram_rrsp[c].valid;
+    assign src_rrsp[SP_LANES+c] = dram_rrsp[c].rsp;
+    assign dram_rrsp[c].ready = src_rrsp_ready[SP_LANES+c];
+    assign src_wrsp_valid[SP_LANES+c] = dram_wrsp[c].valid;
+    assign src_wrsp[SP_LANES+c] = dram_wrsp[c].rsp;
+    assign dram_wrsp[c].ready = src_wrsp_ready[SP_LANES+c];
   end
 
   for (genvar s = 0; s < LANES; s++) begin : g_src
@@ -157,7 +158,7 @@ module glg_xbar
   localparam int BODY_W = STRB_W + DATA_W;
   localparam int HEAD_W = $bits(sreq_t) - BODY_W;
 
-  // lane within the partition, the dram lane after the quadrants
+  // lane within the partition, the dram lanes of the slices after the quadrants
   localparam int PART_LANE_W = $clog2(PART_LANES);
 
   logic [NUM_PORTS-1:0][PART_W-1:0] rd_part;
@@ -174,10 +175,12 @@ module glg_xbar
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_split
     assign rd_part[p] = req[2*p].part;
-    assign rd_lane[p] = req[2*p].dram ? PART_LANE_W'(QUADS) : PART_LANE_W'(req[2*p].quad);
+    assign rd_lane[p] = req[2*p].dram ? PART_LANE_W'(QUADS + int'(req[2*p].slice)) :
+        PART_LANE_W'(req[2*p].quad);
     assign rd_head[p] = HEAD_W'(req[2*p] >> BODY_W);
     assign wr_part[p] = req[2*p+1].part;
-    assign wr_lane[p] = req[2*p+1].dram ? PART_LANE_W'(QUADS) : PART_LANE_W'(req[2*p+1].quad);
+    assign wr_lane[p] = req[2*p+1].dram ? PART_LANE_W'(QUADS + int'(req[2*p+1].slice)) :
+        PART_LANE_W'(req[2*p+1].quad);
     assign wr_head[p] = HEAD_W'(req[2*p+1] >> BODY_W);
     assign wr_body[p] = {req[2*p+1].strb, req[2*p+1].data};
   end
@@ -189,9 +192,11 @@ module glg_xbar
       assign part_ready[k][q] = lane_ready[k*QUADS+q];
     end
 
-    assign lane_valid[SP_LANES+k] = part_valid[k][QUADS];
-    assign lane_req[SP_LANES+k]   = {part_head[k][QUADS], part_body[k][QUADS]};
-    assign part_ready[k][QUADS]   = lane_ready[SP_LANES+k];
+    for (genvar s = 0; s < SLICES; s++) begin : g_slice
+      assign lane_valid[SP_LANES+k*SLICES+s] = part_valid[k][QUADS+s];
+      assign lane_req[SP_LANES+k*SLICES+s] = {part_head[k][QUADS+s], part_body[k][QUADS+s]};
+      assign part_ready[k][QUADS+s] = lane_ready[SP_LANES+k*SLICES+s];
+    end
   end
 
   // self-test, registered on entry

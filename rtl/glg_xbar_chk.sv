@@ -2,7 +2,7 @@ module glg_xbar_chk
   import glg_pkg::*;
 #(
     localparam int SP_LANES = NUM_PARTS * QUADS,
-    localparam int LANES = SP_LANES + NUM_PARTS,
+    localparam int LANES = SP_LANES + NUM_CHANS,
     localparam int STREAMS = 2 * NUM_PORTS
 ) (
     input logic clk,
@@ -147,6 +147,26 @@ module glg_xbar_chk
         lane_valid[l] && !lane_ready[l] |=> lane_valid[l] && $stable(
         lane_req[l]
     ));
+  end
+
+  // every request leaves on the lane of its quadrant, or of its channel in dram space
+  for (genvar l = 0; l < SP_LANES; l++) begin : g_sp_target
+    a_sp_lane_target :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_valid[l] |-> !lane_req[l].dram && lane_req[l].part == PART_W'(l / QUADS)
+        && lane_req[l].quad == QUAD_W'(l % QUADS));
+  end
+
+  for (genvar c = 0; c < NUM_CHANS; c++) begin : g_dram_target
+    a_dram_lane_target :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_valid[SP_LANES+c] |-> lane_req[SP_LANES+c].dram
+        && lane_req[SP_LANES+c].part == PART_W'(c / SLICES)
+        && lane_req[SP_LANES+c].slice == SLICE_W'(c % SLICES));
+
+    c_dram_lane_stalled :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        lane_valid[SP_LANES+c] && !lane_ready[SP_LANES+c]);
   end
 
   // response sources: popped only when valid, held until popped, addressed to a port

@@ -119,8 +119,9 @@ flop_budget glg_be_arb_quad input {owned lane_valid lane_req}
 # formed in the quadrant, so it keeps the 40% input delay.
 flop_budget glg_xbar_rsv input {rd_valid rd_part rd_quad rd_req wr_valid wr_part wr_quad wr_req ret_valid}
 
-# the read response network: the head register of each quadrant's response
-# queue. Its valid is formed from the queue state and keeps the 40% delay.
+# the read response network: the head register of the response queue of each
+# quadrant and of each slice's DRAM side. Its valid is formed from the queue
+# state and keeps the 40% delay.
 flop_budget glg_xbar_rsp_flat input {src_data src_port inject_index}
 
 # glg_dram_queue: the scheduler's input request, timing and release

@@ -34,21 +34,21 @@ module glg_xbar_flat
     output logic [LANES-1:0] sp_lane_valid,
     input logic [LANES-1:0] sp_lane_ready,
     output sreq_t [LANES-1:0] sp_lane_req,
-    output logic [NUM_PARTS-1:0] dram_lane_valid,
-    input logic [NUM_PARTS-1:0] dram_lane_ready,
-    output sreq_t [NUM_PARTS-1:0] dram_lane_req,
+    output logic [NUM_CHANS-1:0] dram_lane_valid,
+    input logic [NUM_CHANS-1:0] dram_lane_ready,
+    output sreq_t [NUM_CHANS-1:0] dram_lane_req,
     input logic [LANES-1:0] sp_rrsp_valid,
     output logic [LANES-1:0] sp_rrsp_ready,
     input rrsp_t [LANES-1:0] sp_rrsp,
     input logic [LANES-1:0] sp_wrsp_valid,
     output logic [LANES-1:0] sp_wrsp_ready,
     input wrsp_t [LANES-1:0] sp_wrsp,
-    input logic [NUM_PARTS-1:0] dram_rrsp_valid,
-    output logic [NUM_PARTS-1:0] dram_rrsp_ready,
-    input rrsp_t [NUM_PARTS-1:0] dram_rrsp,
-    input logic [NUM_PARTS-1:0] dram_wrsp_valid,
-    output logic [NUM_PARTS-1:0] dram_wrsp_ready,
-    input wrsp_t [NUM_PARTS-1:0] dram_wrsp,
+    input logic [NUM_CHANS-1:0] dram_rrsp_valid,
+    output logic [NUM_CHANS-1:0] dram_rrsp_ready,
+    input rrsp_t [NUM_CHANS-1:0] dram_rrsp,
+    input logic [NUM_CHANS-1:0] dram_wrsp_valid,
+    output logic [NUM_CHANS-1:0] dram_wrsp_ready,
+    input wrsp_t [NUM_CHANS-1:0] dram_wrsp,
     output logic [LANES-1:0] rsv_lane_valid,
     output rsv_req_t [LANES-1:0] rsv_lane_req,
     input logic [LANES-1:0] rsv_rsp_valid,
@@ -73,11 +73,11 @@ module glg_xbar_flat
   glg_rsv_port_if p_rsv_wr[NUM_PORTS] ();
   glg_rsv_rsp_if p_rsv_rsp[NUM_PORTS] ();
   glg_sreq_if s_lane[LANES] ();
-  glg_sreq_if d_lane[NUM_PARTS] ();
+  glg_sreq_if d_lane[NUM_CHANS] ();
   glg_rrsp_if s_rrsp[LANES] ();
   glg_wrsp_if s_wrsp[LANES] ();
-  glg_rrsp_if d_rrsp[NUM_PARTS] ();
-  glg_wrsp_if d_wrsp[NUM_PARTS] ();
+  glg_rrsp_if d_rrsp[NUM_CHANS] ();
+  glg_wrsp_if d_wrsp[NUM_CHANS] ();
   glg_rsv_lane_if r_lane[LANES] ();
   glg_rsv_rsp_if r_rsp[LANES] ();
 
@@ -122,16 +122,16 @@ module glg_xbar_flat
     assign r_rsp[l].rsp = rsv_rsp[l];
   end
 
-  for (genvar k = 0; k < NUM_PARTS; k++) begin : g_part
-    assign dram_lane_valid[k] = d_lane[k].valid;
-    assign dram_lane_req[k] = d_lane[k].req;
-    assign d_lane[k].ready = dram_lane_ready[k];
-    assign d_rrsp[k].valid = dram_rrsp_valid[k];
-    assign d_rrsp[k].rsp = dram_rrsp[k];
-    assign dram_rrsp_ready[k] = d_rrsp[k].ready;
-    assign d_wrsp[k].valid = dram_wrsp_valid[k];
-    assign d_wrsp[k].rsp = dram_wrsp[k];
-    assign dram_wrsp_ready[k] = d_wrsp[k].ready;
+  for (genvar c = 0; c < NUM_CHANS; c++) begin : g_chan
+    assign dram_lane_valid[c] = d_lane[c].valid;
+    assign dram_lane_req[c] = d_lane[c].req;
+    assign d_lane[c].ready = dram_lane_ready[c];
+    assign d_rrsp[c].valid = dram_rrsp_valid[c];
+    assign d_rrsp[c].rsp = dram_rrsp[c];
+    assign dram_rrsp_ready[c] = d_rrsp[c].ready;
+    assign d_wrsp[c].valid = dram_wrsp_valid[c];
+    assign d_wrsp[c].rsp = dram_wrsp[c];
+    assign dram_wrsp_ready[c] = d_wrsp[c].ready;
   end
 
   glg_xbar u_xbar (
