@@ -22,8 +22,17 @@ class Build:
         return 4 + (self.sets - 1).bit_length()
 
     @property
+    def chans(self):
+        # two DRAM channels, one per cache slice, in every partition
+        return 2 * self.parts
+
+    @property
+    def chan_log2(self):
+        return (self.chans - 1).bit_length()
+
+    @property
     def dram_linear_log2(self):
-        return self.dram_chan_log2 + self.part_log2
+        return self.dram_chan_log2 + self.chan_log2
 
 
 BUILDS = {

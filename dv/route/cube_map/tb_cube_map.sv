@@ -20,6 +20,7 @@ module tb_cube_map
     output logic out_half,
     output logic out_elem8,
     output logic [PART_W-1:0] out_part,
+    output logic [SLICE_W-1:0] out_slice,
     output logic [QUAD_W-1:0] out_quad,
     output logic [ROW_W-1:0] out_row,
     output logic [DSEC_W-1:0] out_dsec,
@@ -59,6 +60,7 @@ module tb_cube_map
   assign out_half = out.half;
   assign out_elem8 = out.elem8;
   assign out_part = out.part;
+  assign out_slice = out.slice;
   assign out_quad = out.quad;
   assign out_row = out.row;
   assign out_dsec = out.dsec;

@@ -1,5 +1,5 @@
 import random
-from collections import deque
+from collections import Counter, deque
 
 import cocotb
 from cocotb.triggers import FallingEdge
@@ -27,7 +27,7 @@ class Decoder:
     def linear(self, addr):
         b = self.b
         chunk = addr >> 11
-        c = b.part_log2
+        c = b.chan_log2
         channel = 0
         x = chunk
         while x:
@@ -224,6 +224,7 @@ class Bench:
         self.model = Decoder(self.b)
         self.pending = deque()
         self.checked = {"decerr": 0, "sram": 0, "dram": 0, "compressed": 0}
+        self.channels = Counter()
         self.errors = 0
         assert int(dut.num_parts.value) == self.b.parts
         assert int(dut.row_w.value) == self.b.row_w
@@ -251,10 +252,13 @@ class Bench:
         kind = want[0]
         self.checked[kind] += 1
         ok = got_decerr == (kind == "decerr")
+        # channel c is slice c % 2 of partition c // 2
+        got_channel = 2 * int(dut.out_part.value) + int(dut.out_slice.value)
         if ok and kind == "sram":
             ok = (
                 int(dut.out_dram.value) == 0
                 and int(dut.out_comp.value) == 0
+                and int(dut.out_slice.value) == 0
                 and int(dut.out_part.value) == want[1]
                 and int(dut.out_quad.value) == want[2]
                 and int(dut.out_row.value) == want[3]
@@ -262,7 +266,7 @@ class Bench:
         elif ok and kind == "dram":
             ok = (
                 int(dut.out_dram.value) == 1
-                and int(dut.out_part.value) == want[1]
+                and got_channel == want[1]
                 and int(dut.out_dsec.value) == want[2]
                 and int(dut.out_comp.value) == want[3]
             )
@@ -270,9 +274,11 @@ class Bench:
             if ok and want[3]:
                 ok = int(dut.out_half.value) == want[4] and int(dut.out_elem8.value) == want[5]
                 self.checked["compressed"] += 1
+            if ok:
+                self.channels[want[1]] += 1
         if not ok:
             self.errors += 1
-            got = (got_decerr, int(dut.out_dram.value), int(dut.out_part.value),
+            got = (got_decerr, int(dut.out_dram.value), got_channel,
                    int(dut.out_quad.value), int(dut.out_row.value), int(dut.out_dsec.value),
                    int(dut.out_comp.value), int(dut.out_half.value), int(dut.out_elem8.value))
             dut._log.error(f"addr {addr:#012x}: expected {want}, got {got}")
@@ -435,4 +441,99 @@ async def reset_mid_stream(dut):
     for _ in range(200):
         await bench.cycle(random_addr(rng, b, bench.active))
     await bench.drain()
+    assert bench.errors == 0
+
+
+def channel_by_parity(chunk, c):
+    """Channel bit j as the parity of chunk index bits j, j + c, j + 2c and so on."""
+    channel = 0
+    for j in range(c):
+        bits, parity = chunk >> j, 0
+        while bits:
+            parity ^= bits & 1
+            bits >>= c
+        channel |= parity << j
+    return channel
+
+
+def chunk_in_channel(rng, b, channel):
+    """A random chunk of the DRAM linear window whose fold is the given channel."""
+    chunk = rng.randrange(1 << (b.dram_linear_log2 - 11))
+    return chunk ^ (channel_by_parity(chunk, b.chan_log2) ^ channel)
+
+
+@cocotb.test()
+async def channel_fold_every_channel(dut):
+    """DRAM linear and DRAM cube sectors land in every channel, both slices of every partition."""
+    bench = await setup(dut, 15)
+    rng, b = bench.rng, bench.b
+    c = b.chan_log2
+    top = b.dram_linear_log2 - 11
+
+    # the two forms of the fold in this bench agree
+    for _ in range(2000):
+        chunk = rng.randrange(1 << top)
+        assert bench.model.linear(chunk << 11)[1] == channel_by_parity(chunk, c)
+
+    # linear: random chunks of each channel, the first and last chunks, and the
+    # chunks whose top group is partial
+    addrs = []
+    for channel in range(b.chans):
+        for _ in range(24):
+            addrs.append((chunk_in_channel(rng, b, channel) << 11) | (rng.randrange(64) << 5))
+    partial = top % c or c
+    edges = list(range(4 * b.chans)) + [(1 << top) - 1 - i for i in range(4 * b.chans)]
+    edges += [1 << (top - 1), ((1 << partial) - 1) << (top - partial)]
+    addrs += [(x << 11) | (rng.randrange(64) << 5) for x in edges]
+    rng.shuffle(addrs)
+    for addr in addrs:
+        await bench.cycle(addr)
+    await bench.drain()
+    linear = Counter(bench.channels)
+    dut._log.info(f"linear sectors per channel {sorted(linear.items())}")
+    assert sorted(linear) == list(range(b.chans)) and min(linear.values()) >= 24
+
+    # cube: tiles of 8 x 8 x 1 and 2 x 4 x 8, plain and compressed, in every order
+    for tile, compress in (((3, 3, 0), 0), ((1, 2, 3), 0), ((3, 3, 0), 1), ((1, 2, 3), 1)):
+        cube = {
+            "bins_log2": 7, "chirps_log2": 6, "chans": 8, "elem8": 0, "compress": compress,
+            "blk_r0": 0, "blk_v0": 0, "blk_rn_log2": 4, "blk_cn": 64, "blk_c0": 0, "blk_vn": 8,
+            "base_row": 0, "dram_base": rng.randrange(1 << (top - 4)),
+            "tile_r_log2": tile[0], "tile_c_log2": tile[1], "tile_v_log2": tile[2],
+        }
+        modes = [{"split": 16, "cube": cube} for _ in range(b.parts)]
+        bench.set_modes(modes, modes, 0)
+        k = rng.randrange(b.parts)
+        for order in range(3):
+            bench.channels.clear()
+            base = DRAM_CUBE_BASE + (4 * k + order) * CUBE_WINDOW
+            # 16 range sectors, 64 chirps and 8 channels, so 128 tiles of 64 sectors
+            for n in range(16 * 64 * 8):
+                await bench.cycle(base + 32 * n)
+            await bench.drain()
+            seen = dict(bench.channels)
+            assert sorted(seen) == list(range(b.chans)), f"tile {tile} order {order}: channels {seen}"
+    dut._log.info(f"checked {bench.checked}")
+    assert bench.errors == 0
+
+
+@cocotb.test()
+async def chunk_crossing(dut):
+    """Sectors across two 2 KiB boundaries: one slice, the other slice, then another partition."""
+    bench = await setup(dut, 16)
+    rng, b = bench.rng, bench.b
+    c = b.chan_log2
+    for _ in range(40):
+        # low group zero, so chunks x, x + 1 and x + 2 fold to f, f ^ 1 and f ^ 2
+        x = rng.randrange(1 << (b.dram_linear_log2 - 11 - c)) << c
+        start = (x << 11) + 2048 - 4 * 32
+        addrs = [start + 32 * i for i in range(4 + 64 + 4)]
+        channels = [bench.model.linear(a)[1] for a in addrs]
+        first, second, third = channels[0], channels[4], channels[-1]
+        assert first // 2 == second // 2 and first % 2 != second % 2
+        assert third // 2 != first // 2
+        for addr in addrs:
+            await bench.cycle(addr)
+    await bench.drain()
+    dut._log.info(f"checked {bench.checked}")
     assert bench.errors == 0
