@@ -32,21 +32,21 @@ module tb_xbar
     output logic [SP_LANES-1:0] sp_valid,
     input logic [SP_LANES-1:0] sp_ready,
     output sreq_t [SP_LANES-1:0] sp_req,
-    output logic [NUM_PARTS-1:0] dram_valid,
-    input logic [NUM_PARTS-1:0] dram_ready,
-    output sreq_t [NUM_PARTS-1:0] dram_req,
+    output logic [NUM_CHANS-1:0] dram_valid,
+    input logic [NUM_CHANS-1:0] dram_ready,
+    output sreq_t [NUM_CHANS-1:0] dram_req,
     input logic [SP_LANES-1:0] sp_rrsp_valid,
     output logic [SP_LANES-1:0] sp_rrsp_ready,
     input rrsp_t [SP_LANES-1:0] sp_rrsp,
     input logic [SP_LANES-1:0] sp_wrsp_valid,
     output logic [SP_LANES-1:0] sp_wrsp_ready,
     input wrsp_t [SP_LANES-1:0] sp_wrsp,
-    input logic [NUM_PARTS-1:0] dram_rrsp_valid,
-    output logic [NUM_PARTS-1:0] dram_rrsp_ready,
-    input rrsp_t [NUM_PARTS-1:0] dram_rrsp,
-    input logic [NUM_PARTS-1:0] dram_wrsp_valid,
-    output logic [NUM_PARTS-1:0] dram_wrsp_ready,
-    input wrsp_t [NUM_PARTS-1:0] dram_wrsp,
+    input logic [NUM_CHANS-1:0] dram_rrsp_valid,
+    output logic [NUM_CHANS-1:0] dram_rrsp_ready,
+    input rrsp_t [NUM_CHANS-1:0] dram_rrsp,
+    input logic [NUM_CHANS-1:0] dram_wrsp_valid,
+    output logic [NUM_CHANS-1:0] dram_wrsp_ready,
+    input wrsp_t [NUM_CHANS-1:0] dram_wrsp,
     output logic [SP_LANES-1:0] rsv_lane_valid,
     output rsv_req_t [SP_LANES-1:0] rsv_lane_req,
     input logic [SP_LANES-1:0] rsv_rsp_valid,
@@ -75,11 +75,11 @@ module tb_xbar
   glg_rsv_port_if port_rsv_wr_if[NUM_PORTS] ();
   glg_rsv_rsp_if port_rsv_rsp_if[NUM_PORTS] ();
   glg_sreq_if sp_lane_if[SP_LANES] ();
-  glg_sreq_if dram_lane_if[NUM_PARTS] ();
+  glg_sreq_if dram_lane_if[NUM_CHANS] ();
   glg_rrsp_if sp_rrsp_if[SP_LANES] ();
   glg_wrsp_if sp_wrsp_if[SP_LANES] ();
-  glg_rrsp_if dram_rrsp_if[NUM_PARTS] ();
-  glg_wrsp_if dram_wrsp_if[NUM_PARTS] ();
+  glg_rrsp_if dram_rrsp_if[NUM_CHANS] ();
+  glg_wrsp_if dram_wrsp_if[NUM_CHANS] ();
   glg_rsv_lane_if rsv_lane_if[SP_LANES] ();
   glg_rsv_rsp_if rsv_rsp_if[SP_LANES] ();
 
@@ -124,16 +124,16 @@ module tb_xbar
     assign rsv_rsp_if[l].rsp = rsv_rsp[l];
   end
 
-  for (genvar k = 0; k < NUM_PARTS; k++) begin : g_dram
-    assign dram_valid[k] = dram_lane_if[k].valid;
-    assign dram_req[k] = dram_lane_if[k].req;
-    assign dram_lane_if[k].ready = dram_ready[k];
-    assign dram_rrsp_if[k].valid = dram_rrsp_valid[k];
-    assign dram_rrsp_if[k].rsp = dram_rrsp[k];
-    assign dram_rrsp_ready[k] = dram_rrsp_if[k].ready;
-    assign dram_wrsp_if[k].valid = dram_wrsp_valid[k];
-    assign dram_wrsp_if[k].rsp = dram_wrsp[k];
-    assign dram_wrsp_ready[k] = dram_wrsp_if[k].ready;
+  for (genvar c = 0; c < NUM_CHANS; c++) begin : g_dram
+    assign dram_valid[c] = dram_lane_if[c].valid;
+    assign dram_req[c] = dram_lane_if[c].req;
+    assign dram_lane_if[c].ready = dram_ready[c];
+    assign dram_rrsp_if[c].valid = dram_rrsp_valid[c];
+    assign dram_rrsp_if[c].rsp = dram_rrsp[c];
+    assign dram_rrsp_ready[c] = dram_rrsp_if[c].ready;
+    assign dram_wrsp_if[c].valid = dram_wrsp_valid[c];
+    assign dram_wrsp_if[c].rsp = dram_wrsp[c];
+    assign dram_wrsp_ready[c] = dram_wrsp_if[c].ready;
   end
 
   glg_xbar u_dut (

@@ -1,3 +1,4 @@
+import os
 import random
 from collections import defaultdict, deque
 
@@ -7,6 +8,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from route_common import build, pack, pack_array, start
 
 QUADS = 4
+SLICES = 2
 ID_BITS = 32
 # request identity in the dsec and row fields, which reads carry as well
 REQ_ID_LSB = 256 + 32
@@ -21,6 +23,13 @@ XBAR_GROUPS = {"xreq": 4, "xrrsp": 5, "xwrsp": 6}
 # cycles from the test input, or from a wrong main pointer, to xbar_error
 TEST_TO_ERROR = 3
 MAIN_TO_ERROR = 4
+
+# compared vector widths of the crossbar groups, from the interface specification
+BUILD_NAME = os.environ.get("GLG_BUILD", "reduced")
+VECTOR_WIDTHS = {
+    "reduced": {"xreq": 192, "xrrsp": 96, "xwrsp": 96},
+    "full": {"xreq": 1152, "xrrsp": 576, "xwrsp": 576},
+}
 
 
 def field(value, lsb, width):
@@ -41,12 +50,13 @@ class Layout:
         # sreq_t, least significant field first
         lsb = 256 + 32 + dsec_w + b.row_w
         self.req_quad = lsb
-        self.req_part = lsb + 2
-        self.req_dram = lsb + 6
-        self.req_kind = lsb + 12
-        self.req_port = lsb + 20
-        self.req_internal = lsb + 24
-        self.req_w = lsb + 2 + 2 + 1 + 1 + 1 + 1 + 4 + 2 + 6 + 4 + 1 + 8
+        self.req_slice = lsb + 2
+        self.req_part = lsb + 3
+        self.req_dram = lsb + 7
+        self.req_kind = lsb + 13
+        self.req_port = lsb + 21
+        self.req_internal = lsb + 25
+        self.req_w = lsb + 2 + 1 + 2 + 1 + 1 + 1 + 1 + 4 + 2 + 6 + 4 + 1 + 8
         self.rrsp_port = 256 + 2 + 1 + 6
         self.rrsp_w = self.rrsp_port + 4
         self.wrsp_port = 64 + 1 + 6
@@ -73,15 +83,22 @@ class Bench:
         self.parts = self.b.parts
         # read stream of port p at 2p, write stream at 2p + 1
         self.streams = 2 * self.ports
+        # quadrant lanes first, then the DRAM-space lane of channel c, which is slice
+        # c % 2 of partition c // 2
         self.sp_lanes = self.parts * QUADS
-        self.lanes = self.sp_lanes + self.parts
+        self.chans = SLICES * self.parts
+        self.lanes = self.sp_lanes + self.chans
         self.next_id = 1
         self.cycle = 0
         self.clear()
         self.stats = defaultdict(int)
+        self.delivered = defaultdict(int)
+        # comparator flags expected by cycle during the self-test
+        self.probe_due = {}
         # traffic knobs
         self.req_rate = 0.7
         self.lane_ready_rate = 0.7
+        self.lane_rate = None
         self.rsp_rate = 0.5
         self.rsv_rate = 0.5
         self.target = None
@@ -112,7 +129,7 @@ class Bench:
         lay = self.lay
         part = field(req, lay.req_part, 2)
         if field(req, lay.req_dram, 1):
-            return self.sp_lanes + part
+            return self.sp_lanes + SLICES * part + field(req, lay.req_slice, 1)
         return part * QUADS + field(req, lay.req_quad, 2)
 
     def new_request(self, stream):
@@ -126,11 +143,14 @@ class Bench:
         else:
             lane = rng.randrange(self.lanes)
         if lane >= self.sp_lanes:
+            chan = lane - self.sp_lanes
             req = put(req, lay.req_dram, 1, 1)
-            req = put(req, lay.req_part, 2, lane - self.sp_lanes)
+            req = put(req, lay.req_part, 2, chan // SLICES)
+            req = put(req, lay.req_slice, 1, chan % SLICES)
         else:
             req = put(req, lay.req_dram, 1, 0)
             req = put(req, lay.req_part, 2, lane // QUADS)
+            req = put(req, lay.req_slice, 1, 0)
             req = put(req, lay.req_quad, 2, lane % QUADS)
         if stream % 2 == 0:
             # a port sends reads with zero strobes and data
@@ -159,11 +179,11 @@ class Bench:
             for p in range(self.ports):
                 if not (valid >> p) & 1:
                     continue
-                heads = [q for q in due[p] if q]
-                match = [q for q in heads if q[0] == data[p]]
+                match = [s for s, q in enumerate(due[p]) if q and q[0] == data[p]]
                 assert match, f"cycle {self.cycle}: port {p} {name} {data[p]} is no source's oldest for it"
-                match[0].popleft()
+                due[p][match[0]].popleft()
                 self.stats[name] += 1
+                self.delivered[(name, match[0], p)] += 1
         # reserved lanes: one register stage
         valid = int(dut.rsv_lane_valid.value)
         data = self.read("rsv_lane_req", self.sp_lanes, lay.rsv_req_w)
@@ -194,12 +214,13 @@ class Bench:
         dut = self.dut
         ready = 0
         for lane in range(self.lanes):
-            if self.rng.random() < self.lane_ready_rate:
+            rate = self.lane_ready_rate if self.lane_rate is None else self.lane_rate(lane)
+            if self.rng.random() < rate:
                 ready |= 1 << lane
         dut.sp_ready.value = ready & ((1 << self.sp_lanes) - 1)
         dut.dram_ready.value = ready >> self.sp_lanes
         valid = int(dut.sp_valid.value) | (int(dut.dram_valid.value) << self.sp_lanes)
-        data = self.read("sp_req", self.sp_lanes, self.lay.req_w) + self.read("dram_req", self.parts, self.lay.req_w)
+        data = self.read("sp_req", self.sp_lanes, self.lay.req_w) + self.read("dram_req", self.chans, self.lay.req_w)
         for lane in range(self.lanes):
             if (valid >> lane) & 1 and (ready >> lane) & 1:
                 req = data[lane]
@@ -245,6 +266,7 @@ class Bench:
             for s in range(n):
                 port = self.rsp_target(s) if self.rsp_target else None
                 if self.rsp_target and port is None:
+                    data.append(0)
                     continue
                 if not srcs[s] and self.issue and self.rng.random() < self.rsp_rate:
                     srcs[s].append(self.new_response(lsb, width, port))
@@ -321,7 +343,7 @@ class Bench:
     def group_width(self, group):
         """Compared bits of a crossbar group: grant and pointer of each round-robin arbiter."""
         if group == XBAR_GROUPS["xreq"]:
-            return self.parts * (QUADS + 1) * 2 * self.streams
+            return self.parts * (QUADS + SLICES) * 2 * self.streams
         return self.ports * 2 * self.lanes
 
     def check_error(self):
@@ -330,8 +352,34 @@ class Bench:
             want = self.error_due.pop(self.cycle, 0)
             assert got == want, f"cycle {self.cycle}: xbar_error {got:#x} expected {want:#x}"
 
+    def comparators(self, group):
+        """Lockstep wrappers of a group in comparator order."""
+        dut = self.dut.u_dut
+        if group == XBAR_GROUPS["xreq"]:
+            return [dut.u_req.g_part[k].u_part.g_lane[lane].u_lock
+                    for k in range(self.parts) for lane in range(QUADS + SLICES)]
+        network = dut.u_rrsp if group == XBAR_GROUPS["xrrsp"] else dut.u_wrsp
+        return [network.g_port[p].u_lock for p in range(self.ports)]
+
+    def check_probes(self):
+        """Flip and mismatch of every comparator of a group against the self-test index."""
+        due = self.probe_due.pop(self.cycle, None)
+        if due is None:
+            return
+        kind, group, index, width = due
+        for i, lock in enumerate(self.comparators(group)):
+            hit = index // width == i
+            if kind == "flip":
+                want = 1 << (index % width) if hit else 0
+                got = int(lock.u_cmp.flip.value)
+            else:
+                want = int(hit)
+                got = int(lock.mismatch.value)
+            assert got == want, f"cycle {self.cycle}: index {index} comparator {i} {kind} {got:#x} expected {want:#x}"
+
     async def step(self):
         self.check_error()
+        self.check_probes()
         self.check_outputs()
         self.take_lanes()
         self.drive_ports()
@@ -350,6 +398,7 @@ class Bench:
     async def drain(self, limit=2000):
         self.issue = False
         self.lane_ready_rate = 1.0
+        self.lane_rate = None
         for _ in range(limit):
             await self.step()
             if self.outstanding() == 0:
@@ -525,30 +574,39 @@ async def response_full_rate(dut):
 
 @cocotb.test()
 async def lockstep_self_test(dut):
-    """Each compared bit of every crossbar group, flipped once by the self-test under traffic, is reported by its own group alone."""
+    """Each compared bit of every crossbar group, flipped once by the self-test under traffic, is reported by its own comparator and group alone."""
     bench = await setup(dut, 37)
+    for name, group in XBAR_GROUPS.items():
+        assert bench.group_width(group) == VECTOR_WIDTHS[BUILD_NAME][name]
     # the comparators start three cycles after reset
     for _ in range(4):
         await bench.step()
     for group in XBAR_GROUPS.values():
         width = bench.group_width(group)
+        comparator = width // len(bench.comparators(group))
         # one index past the vector flips nothing
         for index in range(width + 1):
             dut.safety_test.value = pack(TEST_FIELDS, {"valid": 1, "mode": TEST_COMPARE, "group": group,
                                                        "part": index % bench.parts, "index": index})
             if index < width:
                 bench.error_due[bench.cycle + TEST_TO_ERROR] = 1 << (group - XBAR_GROUPS["xreq"])
+            bench.probe_due[bench.cycle + 1] = ("flip", group, index, comparator)
+            bench.probe_due[bench.cycle + 2] = ("mismatch", group, index, comparator)
             await bench.step()
             dut.safety_test.value = 0
             await bench.step()
     await bench.drain()
     assert not bench.error_due, f"errors never seen: {bench.error_due}"
+    assert not bench.probe_due, f"probes never made: {bench.probe_due}"
 
 
-async def upset_pointer(bench, arbiter, value, group_bit, delay):
-    """Deposit a wrong pointer mask for one cycle and expect its group from `delay` cycles later on."""
+async def upset_pointer(bench, arbiter, value, group_bit, delay, flip=0):
+    """Deposit a wrong pointer mask for one cycle, or flip the bits of `flip` in it, and expect
+    its group from `delay` cycles later on."""
     await bench.step()
     right = int(arbiter.mask.value)
+    if flip:
+        value = right ^ flip
     arbiter.mask.value = value if value != right else right ^ 1
     first = bench.cycle + delay
     bench.error_check = False
@@ -581,3 +639,91 @@ async def lockstep_upset(dut):
         for _ in range(300):
             await bench.step()
     await bench.drain()
+
+
+@cocotb.test()
+async def lockstep_upset_dram_bits(dut):
+    """An upset of each pointer bit of the second slice's lane arbiters and of every DRAM-side source
+    in the response arbiters, in the main arbiter and in its copy, is reported by its own group."""
+    bench = await setup(dut, 41)
+    for _ in range(50):
+        await bench.step()
+    cases = []
+    for k in range(bench.parts):
+        lock = dut.u_dut.u_req.g_part[k].u_part.g_lane[QUADS + 1].u_lock
+        for bit in range(bench.streams):
+            cases += [(lock.u_arb, 1, MAIN_TO_ERROR, bit), (lock.u_arb_copy, 1, MAIN_TO_ERROR - 2, bit)]
+    for network, group_bit in ((dut.u_dut.u_rrsp, 2), (dut.u_dut.u_wrsp, 4)):
+        for p in range(bench.ports):
+            lock = network.g_port[p].u_lock
+            for src in range(bench.sp_lanes, bench.lanes):
+                cases += [(lock.u_arb, group_bit, MAIN_TO_ERROR, src),
+                          (lock.u_arb_copy, group_bit, MAIN_TO_ERROR - 2, src)]
+    for arbiter, group_bit, delay, bit in cases:
+        await upset_pointer(bench, arbiter, 0, group_bit, delay, flip=1 << bit)
+        await reset_bench(bench)
+        bench.error_check = True
+        for _ in range(8):
+            await bench.step()
+    dut._log.info(f"{len(cases)} pointer upsets reported")
+    await bench.drain()
+
+
+@cocotb.test()
+async def slice_lane_backpressure(dut):
+    """Each slice's requests leave on the lane of their channel, and a stalled DRAM-space lane holds up
+    only the streams bound for it, the other slice of its partition included."""
+    bench = await setup(dut, 39)
+    bench.req_rate = 1.0
+    dram = [bench.sp_lanes + c for c in range(bench.chans)]
+    bench.target = lambda s: dram[s % bench.chans]
+    sharers = defaultdict(int)
+    for s in range(bench.streams):
+        sharers[s % bench.chans] += 1
+    cycles = 200
+    for stalled in range(bench.chans):
+        bench.lane_rate = lambda lane: 0.0 if lane == dram[stalled] else 1.0
+        before = dict(bench.accepted)
+        for _ in range(cycles):
+            await bench.step()
+            assert (int(dut.dram_valid.value) >> stalled) & 1 or bench.cycle < 8
+        moved = {s: bench.accepted[s] - before.get(s, 0) for s in range(bench.streams)}
+        held = [s for s in range(bench.streams) if s % bench.chans == stalled]
+        for s in range(bench.streams):
+            if s in held:
+                # two skid entries, and one request in the lane register for all of them
+                assert moved[s] <= 3, f"channel {stalled} stalled: stream {s} moved {moved[s]}"
+            else:
+                share = cycles // sharers[s % bench.chans]
+                assert moved[s] >= share - 4, f"channel {stalled} stalled: stream {s} moved {moved[s]}, share {share}"
+        assert sum(moved[s] for s in held) <= 2 * len(held) + 1
+        dut._log.info(f"channel {stalled} stalled: {moved}")
+        bench.lane_rate = None
+        bench.lane_ready_rate = 1.0
+        for _ in range(20):
+            await bench.step()
+    await bench.drain()
+    for c in range(bench.chans):
+        assert sum(len(q) for (s, lane), q in bench.expect_lane.items() if lane == dram[c]) == 0
+
+
+@cocotb.test()
+async def slice_responses_every_port(dut):
+    """Read and write responses of the DRAM side of both slices of every partition reach every port."""
+    bench = await setup(dut, 40)
+    bench.req_rate = 0.0
+    bench.rsv_rate = 0.0
+    bench.rsp_rate = 0.8
+    bench.rsp_target = lambda s: None if s < bench.sp_lanes else bench.rng.randrange(bench.ports)
+    cycles = 60 * bench.ports * bench.chans // 4
+    for _ in range(cycles):
+        await bench.step()
+    bench.rsp_target = None
+    await bench.drain()
+    for name in ("rrsp", "wrsp"):
+        for src in range(bench.sp_lanes, bench.lanes):
+            counts = [bench.delivered[(name, src, p)] for p in range(bench.ports)]
+            dut._log.info(f"{name} channel {src - bench.sp_lanes}: {counts}")
+            assert min(counts) > 0, f"{name} source {src} never reached some port: {counts}"
+        for src in range(bench.sp_lanes):
+            assert all(bench.delivered[(name, src, p)] == 0 for p in range(bench.ports))
