@@ -75,6 +75,7 @@ module tb_port
     output logic rd_req_alloc,
     output logic rd_req_accel,
     output logic [PART_W-1:0] rd_req_part,
+    output logic [SLICE_W-1:0] rd_req_slice,
     output logic [QUAD_W-1:0] rd_req_quad,
     output logic [ROW_W-1:0] rd_req_row,
     output logic [DSEC_W-1:0] rd_req_dsec,
@@ -93,6 +94,7 @@ module tb_port
     output logic wr_req_alloc,
     output logic wr_req_accel,
     output logic [PART_W-1:0] wr_req_part,
+    output logic [SLICE_W-1:0] wr_req_slice,
     output logic [QUAD_W-1:0] wr_req_quad,
     output logic [ROW_W-1:0] wr_req_row,
     output logic [DSEC_W-1:0] wr_req_dsec,
@@ -236,6 +238,7 @@ module tb_port
   assign rd_req_alloc = rd_req.req.alloc;
   assign rd_req_accel = rd_req.req.accel;
   assign rd_req_part = rd_req.req.part;
+  assign rd_req_slice = rd_req.req.slice;
   assign rd_req_quad = rd_req.req.quad;
   assign rd_req_row = rd_req.req.row;
   assign rd_req_dsec = rd_req.req.dsec;
@@ -254,6 +257,7 @@ module tb_port
   assign wr_req_alloc = wr_req.req.alloc;
   assign wr_req_accel = wr_req.req.accel;
   assign wr_req_part = wr_req.req.part;
+  assign wr_req_slice = wr_req.req.slice;
   assign wr_req_quad = wr_req.req.quad;
   assign wr_req_row = wr_req.req.row;
   assign wr_req_dsec = wr_req.req.dsec;

@@ -9,13 +9,18 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiBurstType, AxiBus, AxiMaster
 
 from glg_model import REDUCED, AddressMap, PartitionMode, amo_compute, amo_malformed, burst_beats
+from glg_model.addrmap import DECODE_ERROR, Target
 from glg_model.cache_data import strb_bits
 from glg_model.regs import beat_bytes
 
 # reduced build
 NUM_PARTS = 2
 SETS = 16
-DRAM_LINEAR_LOG2 = 27
+DRAM_CHAN_LOG2 = 26
+# two DRAM channels per partition, one per cache slice
+NUM_CHANS = 2 * NUM_PARTS
+CHAN_LOG2 = 2
+DRAM_LINEAR_LOG2 = DRAM_CHAN_LOG2 + CHAN_LOG2
 PORT = 1
 OUTSTANDING = 64
 
@@ -29,7 +34,27 @@ FIXED, INCR, WRAP = 0, 1, 2
 MASK256 = (1 << 256) - 1
 
 
-AMAP = AddressMap(REDUCED)
+class ChannelMap(AddressMap):
+    """The model's decode, with DRAM linear spread over every channel. A DRAM target names its
+    channel c, which is slice c % 2 of partition c // 2."""
+
+    def dram_linear(self, addr, window="dram"):
+        if addr >> DRAM_LINEAR_LOG2:
+            return DECODE_ERROR
+        chunk = addr >> 11
+        channel, rest = 0, chunk
+        while rest:
+            channel ^= rest & (NUM_CHANS - 1)
+            rest >>= CHAN_LOG2
+        dsec = ((chunk >> CHAN_LOG2) << 6) | ((addr >> 5) & 0x3F)
+        return Target(OKAY, dram=True, part=channel, dsec=dsec, window=window)
+
+
+def request_channel(part, slice_):
+    return 2 * part + slice_
+
+
+AMAP = ChannelMap(REDUCED)
 
 
 def decode(addr, split):
@@ -142,6 +167,8 @@ class PortBench:
         self.r_cycles = []
         self.b_cycles = []
         self.errors = []
+        # (stream, decoded sector) of every sector request, in issue order
+        self.loc_log = []
         self.cycle = 0
         self.max_rd_out = 0
         self.max_wr_out = 0
@@ -368,11 +395,12 @@ class PortBench:
         dram = field("dram")
         part = field("part")
         if loc[0] == 0:
-            got = (0, part, field("dsec")) if dram else None
+            got = (0, request_channel(part, field("slice")), field("dsec")) if dram else None
         else:
-            got = (1, part, field("row"), field("quad")) if not dram else None
+            got = (1, part, field("row"), field("quad")) if not dram and field("slice") == 0 else None
         if got != loc:
             self.fail(f"{what} 0x{beat.addr:x} decoded to {got}, expected {loc}")
+        self.loc_log.append((what, got))
 
     def schedule(self, rsp):
         delay = self.rng.randint(self.min_delay, self.max_delay)
@@ -620,6 +648,32 @@ async def test_decerr_in_burst(dut):
     await wait_all(events)
     await bench.drain()
     assert sum(1 for e in bench.evt_expect if e[0]) >= 30
+    bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_chunk_crossing_slices(dut):
+    """Transfers across two 2 KiB chunk boundaries under one ID: from one slice to the other slice of
+    a partition, then, past the 4 KiB boundary that splits the burst, into another partition."""
+    bench = await setup(dut, 12, max_delay=40)
+    bench.backpressure()
+    rng = bench.rng
+    for n in range(16):
+        # chunk x has a zero low group, so x, x + 1 and x + 2 fold to f, f ^ 1 and f ^ 2
+        chunk = rng.randrange(1 << (DRAM_LINEAR_LOG2 - 11 - CHAN_LOG2)) << CHAN_LOG2
+        first = AMAP.dram_linear(chunk << 11).part
+        want = [first, first ^ 1, first ^ 2]
+        assert want[0] // 2 == want[1] // 2 != want[2] // 2
+        start = (chunk << 11) + 2048 - rng.randrange(1, 8) * 32
+        beats = (chunk << 11) + 4096 - start + 32 * rng.randrange(1, 8)
+        bench.loc_log = []
+        await write(bench, start, beats // 32, awid=n % 4, cache=rng.randrange(16)).wait()
+        await read(bench, start, beats // 32, arid=n % 4, cache=rng.randrange(16)).wait()
+        for stream in ("write", "read"):
+            channels = [loc[1] for what, loc in bench.loc_log if what == stream]
+            order = [c for i, c in enumerate(channels) if i == 0 or c != channels[i - 1]]
+            assert order == want, f"{stream} sectors of 0x{start:x} went to channels {order}, expected {want}"
+    await bench.drain()
     bench.finish()
 
 

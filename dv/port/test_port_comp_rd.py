@@ -3,18 +3,17 @@ from collections import deque
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from glg_model import REDUCED, AddressMap, PartitionMode, bfp, burst_beats
+from glg_model import PartitionMode, bfp, burst_beats
 from glg_model.cube import CubeLayout
 from glg_model.regs import beat_bytes
-from test_port import (DECERR, FIXED, INCR, NUM_PARTS, OKAY, SLVERR, WRAP, PortBench, read,
-                       sp_addr, wait_all)
+from test_port import (AMAP, DECERR, FIXED, INCR, NUM_PARTS, OKAY, SLVERR, WRAP, PortBench, read,
+                       request_channel, sp_addr, wait_all)
 
 DRAM_CUBE_BASE = 0x30_0000_0000
 CUBE_WINDOW = 1 << 30
 ORDERS = {"range": 0, "chirp": 1, "channel": 2}
 SHAPES = {"8x8x1": (3, 3, 0), "1x8x8": (0, 3, 3), "2x4x8": (1, 2, 3), "4x4x4": (2, 2, 2)}
 
-AMAP = AddressMap(REDUCED)
 
 
 class Cube:
@@ -206,7 +205,8 @@ class CompBench(PortBench):
         dram = int(dut.rd_req_dram.value)
         part = int(dut.rd_req_part.value)
         if key[0] == 0:
-            got = (0, part, int(dut.rd_req_dsec.value)) if dram else None
+            channel = request_channel(part, int(dut.rd_req_slice.value))
+            got = (0, channel, int(dut.rd_req_dsec.value)) if dram else None
         else:
             got = (1, part, int(dut.rd_req_row.value), int(dut.rd_req_quad.value)) \
                 if not dram else None

@@ -9,7 +9,7 @@ from glg_model import AddressMap, CubeLayout, burst_beats
 from glg_model import bfp
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SCRATCH_BASE
 from test_port import (DECERR, FIXED, INCR, NUM_PARTS, OKAY, OUTSTANDING, PORT, REQ_WRITE, SLVERR,
-                       WRAP, AMAP, PortBench)
+                       WRAP, AMAP, PortBench, request_channel)
 
 FULL_STRB = (1 << 32) - 1
 HALF_STRB = (1 << 16) - 1
@@ -353,8 +353,9 @@ class CompWriteBench(PortBench):
             self.fail(f"{where}: kind {field('kind')} amo {field('amo')}")
         if field("port") != PORT or field("internal") or field("accel") != 0:
             self.fail(f"{where}: port fields wrong")
-        if not field("dram") or field("part") != req.part or field("dsec") != req.dsec:
-            self.fail(f"{where}: sector {field('dram')} {field('part')} 0x{field('dsec'):x}, "
+        channel = request_channel(field("part"), field("slice"))
+        if not field("dram") or channel != req.part or field("dsec") != req.dsec:
+            self.fail(f"{where}: sector {field('dram')} channel {channel} 0x{field('dsec'):x}, "
                       f"expected {req.part} 0x{req.dsec:x}")
         if field("strb") != req.strb:
             self.fail(f"{where}: strobes 0x{field('strb'):08x}, expected 0x{req.strb:08x}")
