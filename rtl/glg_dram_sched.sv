@@ -1,7 +1,7 @@
 module glg_dram_sched
   import glg_pkg::*;
 #(
-    parameter int PART = 0
+    parameter int CHAN = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,8 +44,8 @@ module glg_dram_sched
       wr_to_rd_l <= '0;
       settle <= '0;
     end else begin
-      enable <= cfg.dram_enable[PART];
-      timing <= cfg.dram_timing[PART];
+      enable <= cfg.dram_enable[CHAN];
+      timing <= cfg.dram_timing[CHAN];
       wr_to_pre <= 10'(timing.wl) + 10'(timing.t_wr) + 10'd1;
       wr_to_rd_s <= 10'(timing.wl) + 10'(timing.t_wtr_s) + 10'd1;
       wr_to_rd_l <= 10'(timing.wl) + 10'(timing.t_wtr_l) + 10'd1;

@@ -79,7 +79,7 @@ module glg_dram_tb
   assign rsp_data = dreq.rsp.data;
 
   glg_dram_sched #(
-      .PART(0)
+      .CHAN(0)
   ) u_sched (
       .clk  (clk),
       .rst_n(rst_n),

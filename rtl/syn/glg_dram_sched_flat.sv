@@ -67,7 +67,7 @@ module glg_dram_sched_flat
   assign phy.rerr = dram_rerr;
 
   glg_dram_sched #(
-      .PART(0)
+      .CHAN(0)
   ) u_dram_sched (
       .clk  (clk),
       .rst_n(rst_n),
