@@ -1,9 +1,9 @@
 package glg_cache_pkg;
   import glg_pkg::*;
 
-  // line address and its split
+  // channel line address, split into the set of its slice and the tag
   localparam int LINE_W = DSEC_W - 2;
-  localparam int LINE_TAG_W = LINE_W - SET_W;
+  localparam int LINE_TAG_W = LINE_W - SLICE_SET_W;
   localparam int SEC_W = $clog2(LINE_SECTORS);
 
   // miss status holding registers, fewer in the formal harness

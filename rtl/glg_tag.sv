@@ -11,7 +11,7 @@ module glg_tag
 
     // clean-and-invalidate steps, one line each
     input logic walk_valid,
-    input logic [SET_W-1:0] walk_set,
+    input logic [SLICE_SET_W-1:0] walk_set,
     input logic [WAY_W-1:0] walk_way,
     output logic walk_ready,
     output logic walk_busy,
@@ -40,7 +40,7 @@ module glg_tag
     output logic init_done
 );
 
-  localparam int INIT_W = SET_W + 1;
+  localparam int INIT_W = SLICE_SET_W + 1;
 
   // tag invalidation after reset, one set per cycle
   logic [INIT_W-1:0] init_count;
@@ -54,7 +54,7 @@ module glg_tag
     end
   end
 
-  assign init_done = init_count == INIT_W'(SETS);
+  assign init_done = init_count == INIT_W'(SLICE_SETS);
 
   always_comb begin
     init_word = '0;
@@ -100,7 +100,7 @@ module glg_tag
   logic r_walk;
   logic [WAY_W-1:0] r_walk_way;
   sreq_t r_req;
-  logic [SET_W-1:0] r_set_idx;
+  logic [SLICE_SET_W-1:0] r_set_idx;
 
   assign hold = c_valid && !c_advance;
   assign move = !hold;
@@ -140,20 +140,20 @@ module glg_tag
   end
 
   assign r_line = r_req.dsec[DSEC_W-1:SEC_W];
-  assign r_set_idx = r_line[SET_W-1:0];
+  assign r_set_idx = r_line[SLICE_SET_W-1:0];
 
   // tag memory: the read stage addresses it, the write stage writes it
   logic w_write;
-  logic [SET_W-1:0] w_set_idx;
+  logic [SLICE_SET_W-1:0] w_set_idx;
   set_t w_row;
   logic ram_wr_en;
-  logic [SET_W-1:0] ram_wr_addr;
+  logic [SLICE_SET_W-1:0] ram_wr_addr;
   set_t ram_wr_data;
   set_t ram_q;
 
   always_comb begin
     ram_wr_en   = 1'b1;
-    ram_wr_addr = init_count[SET_W-1:0];
+    ram_wr_addr = init_count[SLICE_SET_W-1:0];
     ram_wr_data = init_word;
     if (init_done) begin
       ram_wr_en   = w_write;
@@ -163,7 +163,7 @@ module glg_tag
   end
 
   glg_sram_1r1w #(
-      .DEPTH(SETS),
+      .DEPTH(SLICE_SETS),
       .WIDTH($bits(set_t))
   ) u_tags (
       .clk(clk),
@@ -181,9 +181,9 @@ module glg_tag
   logic sel_last;
   logic sel_write;
   set_t last_row;
-  logic [SET_W-1:0] c_set_idx;
+  logic [SLICE_SET_W-1:0] c_set_idx;
 
-  assign c_set_idx = c_line[SET_W-1:0];
+  assign c_set_idx = c_line[SLICE_SET_W-1:0];
 
   always_comb begin
     if (sel_write) begin
@@ -234,7 +234,7 @@ module glg_tag
   always_comb begin
     c_way = '0;
     for (int w = 0; w < WAYS; w++) begin
-      c_hit_way[w] = !c_walk && c_set.way[w].valid && c_set.way[w].tag == c_line[LINE_W-1:SET_W];
+      c_hit_way[w] = !c_walk && c_set.way[w].valid && c_set.way[w].tag == c_line[LINE_W-1:SLICE_SET_W];
       if (c_hit_way[w]) begin
         c_way = c_way | WAY_W'(w);
       end

@@ -11,7 +11,7 @@ module glg_tag_chk
     input logic c_write,
     input logic w_write,
     input logic walk_valid,
-    input logic [SET_W-1:0] walk_set,
+    input logic [SLICE_SET_W-1:0] walk_set,
     input logic [WAY_W-1:0] walk_way,
     input logic walk_ready,
     input logic init_done
