@@ -1,7 +1,9 @@
 module glg_mshr
   import glg_pkg::*;
   import glg_cache_pkg::*;
-(
+#(
+    parameter int SLICE = 0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -119,8 +121,9 @@ module glg_mshr
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      r_set_vec[e]  = valid_view[e] && line_view[e][SET_W-1:0] == r_line[SET_W-1:0];
-      r_line_vec[e] = r_set_vec[e] && line_view[e][LINE_W-1:SET_W] == r_line[LINE_W-1:SET_W];
+      r_set_vec[e] = valid_view[e] && line_view[e][SLICE_SET_W-1:0] == r_line[SLICE_SET_W-1:0];
+      r_line_vec[e] = r_set_vec[e]
+                   && line_view[e][LINE_W-1:SLICE_SET_W] == r_line[LINE_W-1:SLICE_SET_W];
     end
   end
 
@@ -129,7 +132,7 @@ module glg_mshr
       c_line_vec  <= r_line_vec;
       c_set_vec   <= r_set_vec;
       c_same_line <= r_line == c_line;
-      c_same_set  <= r_line[SET_W-1:0] == c_line[SET_W-1:0];
+      c_same_set  <= r_line[SLICE_SET_W-1:0] == c_line[SLICE_SET_W-1:0];
     end else begin
       c_line_vec  <= match_vec;
       c_set_vec   <= set_vec;
@@ -366,16 +369,17 @@ module glg_mshr
   assign drain_req.poison = exec_half_poison;
   assign drain_req.data = exec_src.data;
 
-  // fill write, keeping poison per granule
+  // fill write, keeping poison per granule, to the row of the slice's set in the partition
   logic [SET_W-1:0] s2_set;
 
-  assign s2_set = line[s2_entry][SET_W-1:0];
+  assign s2_set = {SLICE_W'(SLICE), line[s2_entry][SLICE_SET_W-1:0]};
 
   always_comb begin
     fill_out_req = '0;
     fill_out_req.internal = 1'b1;
     fill_out_req.kind = REQ_WRITE;
     fill_out_req.dram = 1'b1;
+    fill_out_req.slice = SLICE_W'(SLICE);
     fill_out_req.quad = s2_sector ^ s2_set[QUAD_W-1:0];
     fill_out_req.row = {way[s2_entry], s2_set};
     fill_out_req.dsec = {line[s2_entry], s2_sector};
