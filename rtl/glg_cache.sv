@@ -3,6 +3,7 @@ module glg_cache
   import glg_cache_pkg::*;
 #(
     parameter int PART = 0,
+    parameter int SLICE = 0,
     parameter int QUAD_DEPTH = 4
 ) (
     input logic clk,
@@ -10,7 +11,7 @@ module glg_cache
     glg_cfg_if.unit cfg,
     input logic frame_start,
 
-    // dram-space lane
+    // dram-space lane of the slice
     glg_sreq_if.dst lane,
 
     // hits, victim reads and fills toward the quadrant arbiter
@@ -30,21 +31,29 @@ module glg_cache
     // dram channel scheduler
     glg_dreq_if.client dram,
 
-    // hand-over of ways between cache and scratchpad
+    // hand-over of ways between cache and scratchpad, ended by both slices together
     output logic [WAYS-1:0] handover_ways,
     input logic drain_busy,
     output logic handover_busy,
     output logic handover_done,
+    output logic walk_idle,
+    input logic other_walk_idle,
+
+    // ratio controller of the partition
+    input  ratio_e ratio,
+    output logic   ratio_lookup,
+    output logic   ratio_miss,
 
     output event_t evt,
     output logic   init_done
 );
 
   localparam int RSP_DEPTH = DIRECT_SLOTS;
+  localparam int CHAN = PART * SLICES + SLICE;
 
   // tag pipeline
   logic walk_valid;
-  logic [SET_W-1:0] walk_set;
+  logic [SLICE_SET_W-1:0] walk_set;
   logic [WAY_W-1:0] walk_way;
   logic walk_ready;
   logic walk_in_tag;
@@ -92,7 +101,6 @@ module glg_cache
   );
 
   // mode and hand-over
-  ratio_e ratio;
   logic [WAYS-1:0] cpu_ways;
   logic [WAYS-1:0] acc_ways;
   logic wb_walk_busy;
@@ -114,6 +122,8 @@ module glg_cache
       .step_ready(walk_ready),
       .steps_in_pipe(walk_in_tag || (w_valid && w_walk)),
       .writebacks_busy(wb_walk_busy),
+      .idle(walk_idle),
+      .other_idle(other_walk_idle),
       .cpu_ways(cpu_ways),
       .acc_ways(acc_ways),
       .handover_ways(handover_ways),
@@ -171,7 +181,9 @@ module glg_cache
   assign target.strb = w_req.strb;
   assign target.data = w_req.data;
 
-  glg_mshr u_mshr (
+  glg_mshr #(
+      .SLICE(SLICE)
+  ) u_mshr (
       .clk(clk),
       .rst_n(rst_n),
       .r_line(r_line),
@@ -220,7 +232,7 @@ module glg_cache
   );
 
   // replacement
-  logic [SET_W-1:0] set_idx;
+  logic [SLICE_SET_W-1:0] set_idx;
   logic [QUAD_W-1:0] c_quad;
   logic [WAYS-1:0] class_ways;
   logic [WAYS-1:0] victim;
@@ -229,7 +241,7 @@ module glg_cache
   logic [WAYS-1:0] touch_way;
   repl_t next_repl;
 
-  assign set_idx = c_line[SET_W-1:0];
+  assign set_idx = c_line[SLICE_SET_W-1:0];
   assign c_quad = c_sector ^ set_idx[QUAD_W-1:0];
   assign class_ways = c_req.accel ? acc_ways : cpu_ways;
 
@@ -340,21 +352,9 @@ module glg_cache
       .advance(advance)
   );
 
-  // ratio controller: a lookup misses unless its sector is valid or already fetched
-  logic ratio_decided;
-
-  glg_cache_ratio u_ratio (
-      .clk(clk),
-      .rst_n(rst_n),
-      .enable(cfg.part[PART].ratio_en),
-      .thr_low(cfg.part[PART].thr_low),
-      .thr_high(cfg.part[PART].thr_high),
-      .interval(cfg.part[PART].interval),
-      .lookup(advance && act && c_req.accel),
-      .miss(!(act_hit || (act_join && !match_need_fetch && match_has_way))),
-      .ratio(ratio),
-      .decided(ratio_decided)
-  );
+  // ratio controller input: a lookup misses unless its sector is valid or already fetched
+  assign ratio_lookup = advance && act && c_req.accel;
+  assign ratio_miss = !(act_hit || (act_join && !match_need_fetch && match_has_way));
 
   // tag row for the write stage: valid bits at allocation, dirty bits at the lookup
   assign touch = act && (c_hit || act_line_miss);
@@ -370,7 +370,7 @@ module glg_cache
     end
     if (act_line_miss) begin
       c_new_set.way[victim_idx].valid = 1'b1;
-      c_new_set.way[victim_idx].tag = c_line[LINE_W-1:SET_W];
+      c_new_set.way[victim_idx].tag = c_line[LINE_W-1:SLICE_SET_W];
       c_new_set.way[victim_idx].sector_valid = '0;
       c_new_set.way[victim_idx].sector_dirty = '0;
     end
@@ -393,7 +393,7 @@ module glg_cache
   logic [LINE_SECTORS-1:0] w_evict_sector_dirty;
   logic [WAY_W-1:0] w_evict_idx;
   logic [QUAD_W-1:0] w_quad;
-  logic [SET_W-1:0] w_set;
+  logic [SLICE_SET_W-1:0] w_set;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -437,6 +437,7 @@ module glg_cache
   end
 
   glg_cache_quad #(
+      .SLICE(SLICE),
       .QUAD_DEPTH(QUAD_DEPTH)
   ) u_quad (
       .clk(clk),
@@ -519,7 +520,7 @@ module glg_cache
   end
 
   glg_cache_dram #(
-      .PART(PART)
+      .CHAN(CHAN)
   ) u_dram (
       .clk(clk),
       .rst_n(rst_n),

@@ -1,7 +1,9 @@
 module glg_cache_chk
   import glg_pkg::*;
   import glg_cache_pkg::*;
-(
+#(
+    parameter int SLICE = 0
+) (
     input logic clk,
     input logic rst_n,
     input logic frame_start,
@@ -48,7 +50,10 @@ module glg_cache_chk
     input logic [WAYS-1:0] class_ways,
     input logic line_miss,
     input logic evict_valid,
-    input logic ratio_decided,
+    input logic walk_idle,
+    input logic other_walk_idle,
+    input logic handover_done,
+    input sreq_t [QUADS-1:0] bank_out,
     input logic [WAYS-1:0] cpu_ways,
     input logic [WAYS-1:0] acc_ways,
     input logic [WAYS-1:0] walk_ways,
@@ -115,12 +120,16 @@ module glg_cache_chk
   frame_start_in_handover :
   cover property (frame_start && walk_busy);
 
+  // every bank access of a slice is to a row of its own sets
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
     quad_room :
     assert property (quad_push[q] |-> !quad_full[q]);
 
     quad_held :
     assert property (bank_valid[q] && !bank_ready[q] |=> bank_valid[q]);
+
+    row_in_slice :
+    assert property (bank_valid[q] |-> bank_out[q].row[SET_W-1-:SLICE_W] == SLICE_W'(SLICE));
   end
 
   writeback_room :
@@ -145,15 +154,22 @@ module glg_cache_chk
   valid_victim :
   cover property (line_miss && evict_valid);
 
-  ratio_decision :
-  cover property (ratio_decided);
-
   // a walked way leaves both classes in the next cycle
   walked_not_allocated :
   assert property (((cpu_ways | acc_ways) & $past(walk_ways)) == '0);
 
   walk_writeback :
   cover property (evict && walk_step);
+
+  // the hand-over ends only once the walks of both slices are done
+  handover_after_both_walks :
+  assert property (handover_done |-> $past(walk_idle && other_walk_idle));
+
+  walk_ends_first :
+  cover property (walk_busy && walk_idle && !other_walk_idle);
+
+  walk_ends_last :
+  cover property (walk_busy && !walk_idle && other_walk_idle);
 
   // the write-back buffer keeps victim data by the quadrant it came from
   logic wb_rd_astray;
@@ -179,7 +195,9 @@ module glg_cache_chk
 
 endmodule
 
-bind glg_cache glg_cache_chk u_chk (
+bind glg_cache glg_cache_chk #(
+    .SLICE(SLICE)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .frame_start(frame_start),
@@ -226,7 +244,10 @@ bind glg_cache glg_cache_chk u_chk (
     .class_ways(class_ways),
     .line_miss(do_line_miss),
     .evict_valid(evict_valid),
-    .ratio_decided(ratio_decided),
+    .walk_idle(walk_idle),
+    .other_walk_idle(other_walk_idle),
+    .handover_done(handover_done),
+    .bank_out(bank_out),
     .cpu_ways(cpu_ways),
     .acc_ways(acc_ways),
     .walk_ways(u_walk.walk_ways),

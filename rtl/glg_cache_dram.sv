@@ -2,9 +2,9 @@ module glg_cache_dram
   import glg_pkg::*;
   import glg_cache_pkg::*;
 #(
-    parameter int PART = 0,
+    parameter int CHAN = 0,
     parameter int DEPTH = 4,
-    localparam int CHAN_W = $clog2(NUM_PARTS),
+    localparam int CHAN_W = CHAN_IDX_W,
     localparam int CHUNK_W = DSEC_W - DRAM_COL_W + CHAN_W
 ) (
     input logic clk,
@@ -53,7 +53,7 @@ module glg_cache_dram
     logic [CHUNK_W-1:0] chunk;
     logic [ CHAN_W-1:0] fold;
     chunk = {sector[DSEC_W-1:DRAM_COL_W], CHAN_W'(0)};
-    fold  = CHAN_W'(PART);
+    fold  = CHAN_W'(CHAN);
     for (int b = CHAN_W; b < CHUNK_W; b++) begin
       fold[b%CHAN_W] ^= chunk[b];
     end

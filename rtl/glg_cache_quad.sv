@@ -2,6 +2,7 @@ module glg_cache_quad
   import glg_pkg::*;
   import glg_cache_pkg::*;
 #(
+    parameter int SLICE = 0,
     parameter int QUAD_DEPTH = 4,
     localparam int QUEUE_COUNT_W = $clog2(QUAD_DEPTH + 1)
 ) (
@@ -20,7 +21,7 @@ module glg_cache_quad
     input logic w_evict,
     input sreq_t w_req,
     input logic [QUAD_W-1:0] w_quad,
-    input logic [SET_W-1:0] w_set,
+    input logic [SLICE_SET_W-1:0] w_set,
     input logic [WAY_W-1:0] w_way,
     input logic [WB_W-1:0] w_wb_idx,
     input logic [WAY_W-1:0] w_evict_idx,
@@ -122,14 +123,15 @@ module glg_cache_quad
     hit_req.internal = 1'b0;
     hit_req.poison = '0;
     hit_req.quad = w_quad;
-    hit_req.row = {w_way, w_set};
+    hit_req.row = {w_way, SLICE_W'(SLICE), w_set};
     for (int q = 0; q < QUADS; q++) begin
       victim_req[q] = '0;
       victim_req[q].internal = 1'b1;
       victim_req[q].kind = REQ_READ;
       victim_req[q].dram = 1'b1;
+      victim_req[q].slice = SLICE_W'(SLICE);
       victim_req[q].quad = QUAD_W'(q);
-      victim_req[q].row = {w_evict_idx, w_set};
+      victim_req[q].row = {w_evict_idx, SLICE_W'(SLICE), w_set};
       victim_req[q].tag = TAG_W'({w_wb_idx, SEC_W'(q) ^ w_set[QUAD_W-1:0]});
       victim_req[q].dsec = {w_evict_tag, w_set, SEC_W'(q) ^ w_set[QUAD_W-1:0]};
       w_push[q] = (w_hit && w_quad == QUAD_W'(q))

@@ -17,11 +17,16 @@ module glg_cache_walk
 
     // walk steps into the tag pipeline
     output logic step_valid,
-    output logic [SET_W-1:0] step_set,
+    output logic [SLICE_SET_W-1:0] step_set,
     output logic [WAY_W-1:0] step_way,
     input logic step_ready,
     input logic steps_in_pipe,
     input logic writebacks_busy,
+
+    // the walks of both slices end together: this slice's steps and write-backs are done,
+    // and so are the other slice's
+    output logic idle,
+    input  logic other_idle,
 
     // allocation candidates of each class
     output logic [WAYS-1:0] cpu_ways,
@@ -107,7 +112,7 @@ module glg_cache_walk
   // begun in between would hold a split they have already applied.
   assign start = !busy && !frame_start && frame_delay == '0 && differ;
 
-  // step order: every walked way of set 0, then of set 1, and so on
+  // step order over the slice's own sets: every walked way of set 0, then of set 1
   logic issuing;
   logic [WAYS-1:0] remaining;
   logic [WAYS-1:0] step_onehot;
@@ -126,7 +131,8 @@ module glg_cache_walk
 
   assign step_valid = issuing;
   assign left_after = remaining & ~step_onehot;
-  assign finish = busy && !issuing && !steps_in_pipe && !writebacks_busy && !drain_busy;
+  assign idle = !issuing && !steps_in_pipe && !writebacks_busy;
+  assign finish = busy && idle && other_idle && !drain_busy;
 
   // The active set is reset at the same clock edge as this block, so its reset value
   // is only visible from the first cycle after reset. The mode is loaded then, and a
@@ -190,7 +196,7 @@ module glg_cache_walk
         end else begin
           remaining <= walk_ways;
           step_set  <= step_set + 1'b1;
-          if (step_set == SET_W'(SETS - 1)) begin
+          if (step_set == SLICE_SET_W'(SLICE_SETS - 1)) begin
             issuing <= 1'b0;
           end
         end
