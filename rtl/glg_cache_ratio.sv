@@ -10,37 +10,68 @@ module glg_cache_ratio
     input logic [7:0] thr_high,
     input logic [15:0] interval,
 
-    // accelerator-class lookups leaving the compare stage
-    input logic lookup,
-    input logic miss,
+    // accelerator-class lookups leaving the compare stages of the slices
+    input logic [SLICES-1:0] lookup,
+    input logic [SLICES-1:0] miss,
 
     output ratio_e ratio,
     output logic   decided
 );
 
   localparam int INTERVAL_W = 16;
-  localparam int PRODUCT_W = INTERVAL_W + 8;
+  localparam int SUM_W = INTERVAL_W + 1;
+  localparam int PRODUCT_W = SUM_W + 8;
+
+  // lookups and misses of the cycle, none, one or two
+  logic [1:0] lookup_count;
+  logic [1:0] miss_count;
+
+  assign lookup_count = 2'(lookup[0]) + 2'(lookup[1]);
+  assign miss_count   = 2'(lookup[0] && miss[0]) + 2'(lookup[1] && miss[1]);
 
   // interval counters
   logic [INTERVAL_W-1:0] lookups;
   logic [INTERVAL_W-1:0] misses;
-  logic [INTERVAL_W-1:0] lookups_next;
-  logic [INTERVAL_W-1:0] misses_next;
-  logic [INTERVAL_W-1:0] lookups_inc;
-  logic [INTERVAL_W-1:0] misses_inc;
-  logic at_interval;
+  logic [SUM_W-1:0] lookups_next;
+  logic [SUM_W-1:0] misses_next;
+  logic [SUM_W-1:0] lookups_one;
+  logic [SUM_W-1:0] lookups_two;
+  logic [SUM_W-1:0] misses_one;
+  logic [SUM_W-1:0] misses_two;
+  logic at_interval_one;
+  logic at_interval_two;
   logic last;
 
-  // The lookup and miss flags settle late in the compare stage, so the increments and
-  // the interval compare are taken from the counters alone and the flags only select.
-  assign lookups_inc = lookups + 1'b1;
-  assign misses_inc = misses + 1'b1;
+  // The lookup and miss flags settle late in the compare stages, so both sums and both
+  // interval compares are taken from the counters alone and the flags only select. The
+  // sums are a bit wider than the counters, because two lookups can pass the largest
+  // interval.
+  assign lookups_one = SUM_W'(lookups) + 1'b1;
+  assign lookups_two = SUM_W'(lookups) + SUM_W'(2);
+  assign misses_one = SUM_W'(misses) + 1'b1;
+  assign misses_two = SUM_W'(misses) + SUM_W'(2);
+
   // a frame start may lower the interval below the lookups already counted, so the
   // interval ends at or beyond its length rather than wrapping the counter
-  assign at_interval = interval != '0 && lookups_inc >= interval;
-  assign lookups_next = lookup ? lookups_inc : lookups;
-  assign misses_next = (lookup && miss) ? misses_inc : misses;
-  assign last = lookup && at_interval;
+  assign at_interval_one = interval != '0 && lookups_one >= SUM_W'(interval);
+  assign at_interval_two = interval != '0 && lookups_two >= SUM_W'(interval);
+
+  always_comb begin
+    case (lookup_count)
+      2'd0: lookups_next = SUM_W'(lookups);
+      2'd1: lookups_next = lookups_one;
+      default: lookups_next = lookups_two;
+    endcase
+    case (miss_count)
+      2'd0: misses_next = SUM_W'(misses);
+      2'd1: misses_next = misses_one;
+      default: misses_next = misses_two;
+    endcase
+  end
+
+  // both lookups of a cycle fall in the interval that the first of them is counted in
+  assign last = (lookup_count == 2'd1 && at_interval_one)
+             || (lookup_count == 2'd2 && at_interval_two);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !enable || interval == '0) begin
@@ -50,15 +81,15 @@ module glg_cache_ratio
       lookups <= '0;
       misses  <= '0;
     end else begin
-      lookups <= lookups_next;
-      misses  <= misses_next;
+      lookups <= lookups_next[INTERVAL_W-1:0];
+      misses  <= misses_next[INTERVAL_W-1:0];
     end
   end
 
   // misses x 256 against threshold x lookups, one multiply stage and one compare stage
   logic snap_valid;
-  logic [INTERVAL_W-1:0] snap_lookups;
-  logic [INTERVAL_W-1:0] snap_misses;
+  logic [SUM_W-1:0] snap_lookups;
+  logic [SUM_W-1:0] snap_misses;
   logic [7:0] snap_thr_low;
   logic [7:0] snap_thr_high;
   logic prod_valid;
