@@ -16,5 +16,7 @@ rtl/glg_rsv_rd_front_chk.sv
 rtl/glg_tag_chk.sv
 rtl/glg_mshr_chk.sv
 rtl/glg_cache_chk.sv
+rtl/glg_cache_ratio_chk.sv
+rtl/glg_partition_chk.sv
 rtl/glg_port_order_chk.sv
 rtl/glg_bfp_enc_chk.sv

@@ -10,12 +10,12 @@ module glg_partition
     input logic frame_start,
 
     // best-effort lanes and responses
-    glg_sreq_if.dst sp_lane  [QUADS],
-    glg_sreq_if.dst dram_lane,
-    glg_rrsp_if.src sp_rrsp  [QUADS],
-    glg_wrsp_if.src sp_wrsp  [QUADS],
-    glg_rrsp_if.src dram_rrsp,
-    glg_wrsp_if.src dram_wrsp,
+    glg_sreq_if.dst sp_lane  [ QUADS],
+    glg_sreq_if.dst dram_lane[SLICES],
+    glg_rrsp_if.src sp_rrsp  [ QUADS],
+    glg_wrsp_if.src sp_wrsp  [ QUADS],
+    glg_rrsp_if.src dram_rrsp[SLICES],
+    glg_wrsp_if.src dram_wrsp[SLICES],
 
     // reserved lanes and returns
     glg_rsv_lane_if.dst rsv_lane[QUADS],
@@ -30,14 +30,15 @@ module glg_partition
     input logic [1:0] inflight,
     output logic [WAYS-1:0] handover_ways,
 
-    // dram channel
-    glg_dram_if.ctrl phy,
+    // dram channels, one per slice
+    glg_dram_if.ctrl phy[SLICES],
 
-    // status
+    // status: events of the bank, and dram read errors of each slice's channel
     output event_t evt,
-    output logic   handover_busy,
-    output logic   handover_done,
-    output logic   init_done,
+    output event_t [SLICES-1:0] chan_evt,
+    output logic handover_busy,
+    output logic handover_done,
+    output logic init_done,
 
     // lockstep, table parity and ownership errors, and the self-test
     input safe_test_t test,
@@ -46,18 +47,16 @@ module glg_partition
 
   grant_t local_grant;
   logic owner_error;
-  event_t bank_evt;
-  event_t cache_evt;
   logic bank_init_done;
-  logic cache_init_done;
-  logic [QUADS-1:0] int_rd_valid;
+  logic [SLICES-1:0] cache_init_done;
+  logic [SLICES-1:0][QUADS-1:0] int_rd_valid;
   bank_rd_t [QUADS-1:0] int_rd;
-  logic [QUADS-1:0] int_ack_valid;
+  logic [SLICES-1:0][QUADS-1:0] int_ack_valid;
   bank_ack_t [QUADS-1:0] int_ack;
 
   glg_bank_if bank_bus ();
-  glg_dreq_if dreq ();
-  glg_sreq_if cache_req[QUADS] ();
+  glg_dreq_if dreq[SLICES] ();
+  glg_sreq_if cache_req[SLICES*QUADS] ();
   logic drain_busy;
 
   // lockstep and check errors, each from a register of its unit
@@ -122,58 +121,102 @@ module glg_partition
   glg_bank #(
       .PART(PART)
   ) u_bank (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .cfg  (cfg),
-      .bus  (bank_bus),
-      .evt  (bank_evt),
+      .cfg(cfg),
+      .bus(bank_bus),
+      .evt(evt),
       .local_grant(local_grant),
       .test(test),
       .owner_error(owner_error)
   );
 
-  glg_cache #(
-      .PART(PART)
-  ) u_cache (
+  // ratio controller over the accelerator lookups of both slices
+  glg_cache_pkg::ratio_e ratio;
+  logic [SLICES-1:0] ratio_lookup;
+  logic [SLICES-1:0] ratio_miss;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // watched by the checkers and the testbench only
+  logic ratio_decided;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  glg_cache_ratio u_ratio (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg(cfg),
-      .frame_start(frame_start),
-      .lane(dram_lane),
-      .bank_req(cache_req),
-      .int_rd_valid(int_rd_valid),
-      .int_rd(int_rd),
-      .int_ack_valid(int_ack_valid),
-      .int_ack(int_ack),
-      .rrsp(dram_rrsp),
-      .wrsp(dram_wrsp),
-      .dram(dreq),
-      .handover_ways(handover_ways),
-      .drain_busy(drain_busy),
-      .handover_busy(handover_busy),
-      .handover_done(handover_done),
-      .evt(cache_evt),
-      .init_done(cache_init_done)
+      .enable(cfg.part[PART].ratio_en),
+      .thr_low(cfg.part[PART].thr_low),
+      .thr_high(cfg.part[PART].thr_high),
+      .interval(cfg.part[PART].interval),
+      .lookup(ratio_lookup),
+      .miss(ratio_miss),
+      .ratio(ratio),
+      .decided(ratio_decided)
   );
 
-  glg_dram_sched #(
-      .PART(PART)
-  ) u_dram_sched (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .req  (dreq),
-      .phy  (phy)
-  );
+  // cache slices, each over a channel of its own
+  logic [SLICES-1:0][WAYS-1:0] slice_handover_ways;
+  logic [SLICES-1:0] slice_handover_busy;
+  logic [SLICES-1:0] slice_handover_done;
+  logic [SLICES-1:0] walk_idle;
 
-  // event merge, bank address first
-  always_comb begin
-    evt = bank_evt | cache_evt;
-    evt.addr = (bank_evt.ecc_single != '0 || bank_evt.ecc_double != '0) ? bank_evt.addr
-                                                                          : cache_evt.addr;
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    glg_sreq_if slice_req[QUADS] ();
+
+    // cache heads of the slice, in the arbiter's order of slice then quadrant
+    for (genvar q = 0; q < QUADS; q++) begin : g_quad
+      assign cache_req[s*QUADS+q].valid = slice_req[q].valid;
+      assign cache_req[s*QUADS+q].req = slice_req[q].req;
+      assign slice_req[q].ready = cache_req[s*QUADS+q].ready;
+    end
+
+    glg_cache #(
+        .PART (PART),
+        .SLICE(s)
+    ) u_cache (
+        .clk(clk),
+        .rst_n(rst_n),
+        .cfg(cfg),
+        .frame_start(frame_start),
+        .lane(dram_lane[s]),
+        .bank_req(slice_req),
+        .int_rd_valid(int_rd_valid[s]),
+        .int_rd(int_rd),
+        .int_ack_valid(int_ack_valid[s]),
+        .int_ack(int_ack),
+        .rrsp(dram_rrsp[s]),
+        .wrsp(dram_wrsp[s]),
+        .dram(dreq[s]),
+        .handover_ways(slice_handover_ways[s]),
+        .drain_busy(drain_busy),
+        .handover_busy(slice_handover_busy[s]),
+        .handover_done(slice_handover_done[s]),
+        .walk_idle(walk_idle[s]),
+        .other_walk_idle(walk_idle[SLICES-1-s]),
+        .ratio(ratio),
+        .ratio_lookup(ratio_lookup[s]),
+        .ratio_miss(ratio_miss[s]),
+        .evt(chan_evt[s]),
+        .init_done(cache_init_done[s])
+    );
+
+    glg_dram_sched #(
+        .CHAN(PART * SLICES + s)
+    ) u_dram_sched (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .cfg  (cfg),
+        .req  (dreq[s]),
+        .phy  (phy[s])
+    );
   end
 
-  assign init_done = bank_init_done && cache_init_done;
+  // The slices keep the same mode state and start and end every walk in the same cycle,
+  // so either one speaks for the partition.
+  assign handover_ways = slice_handover_ways[0];
+  assign handover_busy = slice_handover_busy[0];
+  assign handover_done = slice_handover_done[0];
+
+  assign init_done = bank_init_done && cache_init_done == '1;
 
   assign safety = {owner_error, parity_error, arb_error, sched_error};
   assign bank_init_done = bank_bus.init_done;
