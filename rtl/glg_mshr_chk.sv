@@ -1,7 +1,9 @@
 module glg_mshr_chk
   import glg_pkg::*;
   import glg_cache_pkg::*;
-(
+#(
+    parameter int SLICE = 0
+) (
     input logic clk,
     input logic rst_n,
     input logic [MSHRS-1:0] valid,
@@ -24,7 +26,9 @@ module glg_mshr_chk
     input logic [MSHR_W-1:0] pick_idx,
     input logic s2_fire,
     input logic s2_last,
-    input logic [MSHR_W-1:0] s2_entry
+    input logic [MSHR_W-1:0] s2_entry,
+    input logic fill_out_valid,
+    input logic [SET_W-1:0] fill_set
 );
 
   default clocking cb @(posedge clk);
@@ -82,6 +86,11 @@ module glg_mshr_chk
   free_busy_entry :
   assert property (s2_fire && s2_last |-> valid[s2_entry] && busy[s2_entry]);
 
+  // a fill writes the row of its line's set in the slice's half of the partition
+  fill_row_in_slice :
+  assert property (fill_out_valid |-> fill_set[SET_W-1-:SLICE_W] == SLICE_W'(SLICE)
+                   && fill_set[SLICE_SET_W-1:0] == line[s2_entry][SLICE_SET_W-1:0]);
+
   file_full :
   cover property (valid == '1);
 
@@ -90,7 +99,9 @@ module glg_mshr_chk
 
 endmodule
 
-bind glg_mshr glg_mshr_chk u_chk (
+bind glg_mshr glg_mshr_chk #(
+    .SLICE(SLICE)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .valid(valid),
@@ -113,5 +124,7 @@ bind glg_mshr glg_mshr_chk u_chk (
     .pick_idx(pick_idx),
     .s2_fire(s2_fire),
     .s2_last(s2_last),
-    .s2_entry(s2_entry)
+    .s2_entry(s2_entry),
+    .fill_out_valid(fill_out_valid),
+    .fill_set(fill_out_req.row[SET_W-1:0])
 );
