@@ -37,11 +37,18 @@ module glg_cache_flat
     input  logic  dram_rsp_valid,
     input  drsp_t dram_rsp,
 
-    // hand-over
+    // hand-over, and the walk of the partition's other slice
     output logic [WAYS-1:0] handover_ways,
     input logic drain_busy,
     output logic handover_busy,
     output logic handover_done,
+    output logic walk_idle,
+    input logic other_walk_idle,
+
+    // partition ratio controller
+    input glg_cache_pkg::ratio_e ratio,
+    output logic ratio_lookup,
+    output logic ratio_miss,
 
     output event_t evt,
     output logic   init_done
@@ -92,27 +99,33 @@ module glg_cache_flat
   assign dram.rsp = dram_rsp;
 
   glg_cache #(
-      .PART(0)
+      .PART (0),
+      .SLICE(0)
   ) u_cache (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg          (cfg),
-      .frame_start  (frame_start),
-      .lane         (lane),
-      .bank_req     (bank),
-      .int_rd_valid (int_rd_valid),
-      .int_rd       (int_rd),
-      .int_ack_valid(int_ack_valid),
-      .int_ack      (int_ack),
-      .rrsp         (rsp_rd),
-      .wrsp         (rsp_wr),
-      .dram         (dram),
-      .handover_ways(handover_ways),
-      .drain_busy   (drain_busy),
-      .handover_busy(handover_busy),
-      .handover_done(handover_done),
-      .evt          (evt),
-      .init_done    (init_done)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .frame_start    (frame_start),
+      .lane           (lane),
+      .bank_req       (bank),
+      .int_rd_valid   (int_rd_valid),
+      .int_rd         (int_rd),
+      .int_ack_valid  (int_ack_valid),
+      .int_ack        (int_ack),
+      .rrsp           (rsp_rd),
+      .wrsp           (rsp_wr),
+      .dram           (dram),
+      .handover_ways  (handover_ways),
+      .drain_busy     (drain_busy),
+      .handover_busy  (handover_busy),
+      .handover_done  (handover_done),
+      .walk_idle      (walk_idle),
+      .other_walk_idle(other_walk_idle),
+      .ratio          (ratio),
+      .ratio_lookup   (ratio_lookup),
+      .ratio_miss     (ratio_miss),
+      .evt            (evt),
+      .init_done      (init_done)
   );
 
 endmodule

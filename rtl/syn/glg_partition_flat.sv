@@ -10,32 +10,32 @@ module glg_partition_flat
     input slot_entry_t [NUM_PARTS-1:0][SLOT_ENTRIES-1:0] slots,
     input port_cfg_t [NUM_PORTS-1:0] port_cfg,
     input logic frame_parity,
-    input logic [NUM_PARTS-1:0] dram_enable,
-    input dram_timing_t [NUM_PARTS-1:0] dram_timing,
+    input logic [NUM_CHANS-1:0] dram_enable,
+    input dram_timing_t [NUM_CHANS-1:0] dram_timing,
     input logic [23:0] scrub_interval,
     input logic ecc_single_mask,
     input logic chirp_start,
     input logic frame_start,
 
     // best-effort lanes and responses
-    input logic [QUADS-1:0] sp_lane_valid,
-    output logic [QUADS-1:0] sp_lane_ready,
-    input sreq_t [QUADS-1:0] sp_lane_req,
-    input logic dram_lane_valid,
-    output logic dram_lane_ready,
-    input sreq_t dram_lane_req,
-    output logic [QUADS-1:0] sp_rrsp_valid,
-    input logic [QUADS-1:0] sp_rrsp_ready,
-    output rrsp_t [QUADS-1:0] sp_rrsp,
-    output logic [QUADS-1:0] sp_wrsp_valid,
-    input logic [QUADS-1:0] sp_wrsp_ready,
-    output wrsp_t [QUADS-1:0] sp_wrsp,
-    output logic dram_rrsp_valid,
-    input logic dram_rrsp_ready,
-    output rrsp_t dram_rrsp,
-    output logic dram_wrsp_valid,
-    input logic dram_wrsp_ready,
-    output wrsp_t dram_wrsp,
+    input  logic  [ QUADS-1:0] sp_lane_valid,
+    output logic  [ QUADS-1:0] sp_lane_ready,
+    input  sreq_t [ QUADS-1:0] sp_lane_req,
+    input  logic  [SLICES-1:0] dram_lane_valid,
+    output logic  [SLICES-1:0] dram_lane_ready,
+    input  sreq_t [SLICES-1:0] dram_lane_req,
+    output logic  [ QUADS-1:0] sp_rrsp_valid,
+    input  logic  [ QUADS-1:0] sp_rrsp_ready,
+    output rrsp_t [ QUADS-1:0] sp_rrsp,
+    output logic  [ QUADS-1:0] sp_wrsp_valid,
+    input  logic  [ QUADS-1:0] sp_wrsp_ready,
+    output wrsp_t [ QUADS-1:0] sp_wrsp,
+    output logic  [SLICES-1:0] dram_rrsp_valid,
+    input  logic  [SLICES-1:0] dram_rrsp_ready,
+    output rrsp_t [SLICES-1:0] dram_rrsp,
+    output logic  [SLICES-1:0] dram_wrsp_valid,
+    input  logic  [SLICES-1:0] dram_wrsp_ready,
+    output wrsp_t [SLICES-1:0] dram_wrsp,
 
     // reserved lanes and returns
     input logic [QUADS-1:0] rsv_lane_valid,
@@ -50,24 +50,25 @@ module glg_partition_flat
     input logic [1:0] inflight,
     output logic [WAYS-1:0] handover_ways,
 
-    // dram channel
-    output logic dram_row_valid,
-    output dram_row_t dram_row,
-    output logic dram_col_valid,
-    output dram_col_t dram_col,
-    output logic dram_wvalid,
-    output logic [DATA_W-1:0] dram_wdata,
-    output logic [STRB_W-1:0] dram_wmask,
-    output logic [HALVES-1:0] dram_wpoison,
-    input logic dram_rvalid,
-    input logic [DATA_W-1:0] dram_rdata,
-    input logic [HALVES-1:0] dram_rerr,
+    // dram channels, one per slice
+    output logic [SLICES-1:0] dram_row_valid,
+    output dram_row_t [SLICES-1:0] dram_row,
+    output logic [SLICES-1:0] dram_col_valid,
+    output dram_col_t [SLICES-1:0] dram_col,
+    output logic [SLICES-1:0] dram_wvalid,
+    output logic [SLICES-1:0][DATA_W-1:0] dram_wdata,
+    output logic [SLICES-1:0][STRB_W-1:0] dram_wmask,
+    output logic [SLICES-1:0][HALVES-1:0] dram_wpoison,
+    input logic [SLICES-1:0] dram_rvalid,
+    input logic [SLICES-1:0][DATA_W-1:0] dram_rdata,
+    input logic [SLICES-1:0][HALVES-1:0] dram_rerr,
 
     // status
     output event_t evt,
-    output logic   handover_busy,
-    output logic   handover_done,
-    output logic   init_done,
+    output event_t [SLICES-1:0] chan_evt,
+    output logic handover_busy,
+    output logic handover_done,
+    output logic init_done,
 
     // lockstep errors and self-test
     input safe_test_t test,
@@ -76,14 +77,14 @@ module glg_partition_flat
 
   glg_cfg_if cfg ();
   glg_sreq_if s_lane[QUADS] ();
-  glg_sreq_if d_lane ();
+  glg_sreq_if d_lane[SLICES] ();
   glg_rrsp_if s_rrsp[QUADS] ();
   glg_wrsp_if s_wrsp[QUADS] ();
-  glg_rrsp_if d_rrsp ();
-  glg_wrsp_if d_wrsp ();
+  glg_rrsp_if d_rrsp[SLICES] ();
+  glg_wrsp_if d_wrsp[SLICES] ();
   glg_rsv_lane_if r_lane[QUADS] ();
   glg_rsv_rsp_if r_rsp[QUADS] ();
-  glg_dram_if phy ();
+  glg_dram_if phy[SLICES] ();
 
   always_comb begin
     cfg.part = part_cfg;
@@ -113,27 +114,29 @@ module glg_partition_flat
     assign rsv_rsp[q] = r_rsp[q].rsp;
   end
 
-  assign d_lane.valid = dram_lane_valid;
-  assign d_lane.req = dram_lane_req;
-  assign dram_lane_ready = d_lane.ready;
-  assign dram_rrsp_valid = d_rrsp.valid;
-  assign dram_rrsp = d_rrsp.rsp;
-  assign d_rrsp.ready = dram_rrsp_ready;
-  assign dram_wrsp_valid = d_wrsp.valid;
-  assign dram_wrsp = d_wrsp.rsp;
-  assign d_wrsp.ready = dram_wrsp_ready;
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    assign d_lane[s].valid = dram_lane_valid[s];
+    assign d_lane[s].req = dram_lane_req[s];
+    assign dram_lane_ready[s] = d_lane[s].ready;
+    assign dram_rrsp_valid[s] = d_rrsp[s].valid;
+    assign dram_rrsp[s] = d_rrsp[s].rsp;
+    assign d_rrsp[s].ready = dram_rrsp_ready[s];
+    assign dram_wrsp_valid[s] = d_wrsp[s].valid;
+    assign dram_wrsp[s] = d_wrsp[s].rsp;
+    assign d_wrsp[s].ready = dram_wrsp_ready[s];
 
-  assign dram_row_valid = phy.row_valid;
-  assign dram_row = phy.row;
-  assign dram_col_valid = phy.col_valid;
-  assign dram_col = phy.col;
-  assign dram_wvalid = phy.wdata_valid;
-  assign dram_wdata = phy.wdata;
-  assign dram_wmask = phy.wmask;
-  assign dram_wpoison = phy.wpoison;
-  assign phy.rdata_valid = dram_rvalid;
-  assign phy.rdata = dram_rdata;
-  assign phy.rerr = dram_rerr;
+    assign dram_row_valid[s] = phy[s].row_valid;
+    assign dram_row[s] = phy[s].row;
+    assign dram_col_valid[s] = phy[s].col_valid;
+    assign dram_col[s] = phy[s].col;
+    assign dram_wvalid[s] = phy[s].wdata_valid;
+    assign dram_wdata[s] = phy[s].wdata;
+    assign dram_wmask[s] = phy[s].wmask;
+    assign dram_wpoison[s] = phy[s].wpoison;
+    assign phy[s].rdata_valid = dram_rvalid[s];
+    assign phy[s].rdata = dram_rdata[s];
+    assign phy[s].rerr = dram_rerr[s];
+  end
 
   glg_partition #(
       .PART(0)
@@ -158,6 +161,7 @@ module glg_partition_flat
       .handover_ways(handover_ways),
       .phy          (phy),
       .evt          (evt),
+      .chan_evt     (chan_evt),
       .handover_busy(handover_busy),
       .handover_done(handover_done),
       .init_done    (init_done),

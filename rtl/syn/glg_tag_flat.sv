@@ -10,7 +10,7 @@ module glg_tag_flat
     input  sreq_t lane_req,
 
     input logic walk_valid,
-    input logic [SET_W-1:0] walk_set,
+    input logic [SLICE_SET_W-1:0] walk_set,
     input logic [WAY_W-1:0] walk_way,
     output logic walk_ready,
     output logic walk_busy,
