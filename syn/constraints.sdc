@@ -103,6 +103,9 @@ flop_budget glg_mshr input {r_line c_valid c_walk c_line c_sector}
 flop_budget glg_mshr input {open join_entry fetch cmd_idx cmd_line cmd_sector open_way open_way_idx target}
 flop_budget glg_mshr input {fill_entry fill_sector}
 
+# glg_cache_flat: the ratio register of the partition's ratio controller
+flop_budget glg_cache_flat input {ratio*}
+
 # glg_regs_part: the frame-start input flop of glg_mss and the busy flag of
 # the partition's hand-over walk. The access ports are decoded from the apb
 # inputs and keep the 40% delay.
