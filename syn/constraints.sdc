@@ -103,6 +103,9 @@ flop_budget glg_mshr input {r_line c_valid c_walk c_line c_sector}
 flop_budget glg_mshr input {open join_entry fetch cmd_idx cmd_line cmd_sector open_way open_way_idx target}
 flop_budget glg_mshr input {fill_entry fill_sector}
 
+# glg_cache_flat: the ratio register of the partition's ratio controller
+flop_budget glg_cache_flat input {ratio*}
+
 # glg_regs_part: the frame-start input flop of glg_mss and the busy flag of
 # the partition's hand-over walk. The access ports are decoded from the apb
 # inputs and keep the 40% delay.
@@ -119,8 +122,9 @@ flop_budget glg_be_arb_quad input {owned lane_valid lane_req}
 # formed in the quadrant, so it keeps the 40% input delay.
 flop_budget glg_xbar_rsv input {rd_valid rd_part rd_quad rd_req wr_valid wr_part wr_quad wr_req ret_valid}
 
-# the read response network: the head register of each quadrant's response
-# queue. Its valid is formed from the queue state and keeps the 40% delay.
+# the read response network: the head register of the response queue of each
+# quadrant and of each slice's DRAM side. Its valid is formed from the queue
+# state and keeps the 40% delay.
 flop_budget glg_xbar_rsp_flat input {src_data src_port inject_index}
 
 # glg_dram_queue: the scheduler's input request, timing and release
