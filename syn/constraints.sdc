@@ -107,13 +107,14 @@ flop_budget glg_mshr input {fill_entry fill_sector}
 flop_budget glg_cache_flat input {ratio*}
 
 # glg_regs_part: the frame-start input flop of glg_mss and the busy flag of
-# the partition's hand-over walk. The access ports are decoded from the apb
-# inputs and keep the 40% delay.
+# the hand-over walk of slice 0, which the partition reports for both slices.
+# The access ports are decoded from the apb inputs and keep the 40% delay.
 flop_budget glg_regs_part input {frame_start handover_busy}
 
 # glg_be_arb_quad: the output registers of its bank quadrant, the init flag of
 # glg_bank, the slot scheduler's grant delay line and the lane registers of
-# the crossbar's partition stage
+# the crossbar's partition stage. The cache heads of both slices are read
+# from the queues of glg_cache and keep the 40% delay.
 flop_budget glg_be_arb_quad input {rd rd_valid ack ack_valid rmw_wr_ready scrub_row scrub_valid init_done}
 flop_budget glg_be_arb_quad input {owned lane_valid lane_req}
 
