@@ -92,8 +92,9 @@ module glg_bank
   end
 
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
-    assign quad_owner_test[q] = test_q.valid && test_q.mode == SAFE_TEST_OWNER
-        && test_q.part == PART_W'(PART) && test_q.quad == QUAD_W'(q);
+    assign quad_owner_test[q] = safe_test_hit(
+        test_q, SAFE_TEST_OWNER, SAFE_OWNER, PART_W'(PART)
+    ) && test_q.quad == QUAD_W'(q);
 
     glg_bank_quad #(
         .PART(PART),

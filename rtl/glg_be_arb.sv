@@ -55,8 +55,7 @@ module glg_be_arb
     end
   end
 
-  assign inject = test_q.valid && test_q.mode == SAFE_TEST_COMPARE && test_q.group == SAFE_ARB
-               && test_q.part == PART_W'(PART);
+  assign inject = safe_test_hit(test_q, SAFE_TEST_COMPARE, SAFE_ARB, PART_W'(PART));
 
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
     logic  lane_valid;

@@ -437,7 +437,6 @@ module glg_be_arb_quad
       .rmw_open_row(),
       .compare(copy_compare)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   glg_lockstep_cmp #(
       .WIDTH(COMPARE_W),
@@ -449,7 +448,9 @@ module glg_be_arb_quad
       .copy_value(copy_compare),
       .inject(inject),
       .inject_index(inject_index),
+      .enable(),
       .mismatch(mismatch)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -15,13 +15,14 @@ module glg_lockstep_cmp
     input logic inject,
     input logic [SAFE_INDEX_W-1:0] inject_index,
 
+    // rst_n high in this cycle and the LOCKSTEP_DELAY before it
+    output logic enable,
     output logic mismatch
 );
 
   // The copy and both pipes hold values from before reset until rst_n has been high
   // for LOCKSTEP_DELAY cycles, so compare only after that.
   logic [LOCKSTEP_DELAY-1:0] rst_history;
-  logic enable;
 
   always_ff @(posedge clk) begin
     rst_history <= {rst_history[LOCKSTEP_DELAY-2:0], rst_n};
@@ -35,7 +36,7 @@ module glg_lockstep_cmp
   logic in_range;
   logic [WIDTH-1:0] flip;
 
-  assign offset = {1'b0, inject_index} - (SAFE_INDEX_W + 1)'(BASE);
+  assign offset   = {1'b0, inject_index} - (SAFE_INDEX_W + 1)'(BASE);
   assign in_range = inject && !offset[SAFE_INDEX_W] && offset < (SAFE_INDEX_W + 1)'(WIDTH);
 
   always_comb begin

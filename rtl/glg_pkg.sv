@@ -274,6 +274,19 @@ package glg_pkg;
     logic [SAFE_INDEX_W-1:0] index;
   } safe_test_t;
 
+  // The group is matched only in COMPARE mode, and the partition only for partition groups.
+  // PARITY and OWNER requests are decoded with SAFE_PARITY and SAFE_OWNER.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic safe_test_hit(safe_test_t test, safe_test_e mode, safe_group_e group,
+                                         logic [PART_W-1:0] part);
+    logic group_hit;
+    logic part_hit;
+    group_hit = mode != SAFE_TEST_COMPARE || test.group == group;
+    part_hit  = group >= SAFE_XREQ || test.part == part;
+    return test.valid && test.mode == mode && group_hit && part_hit;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // source of a bank access: a port sector or an internal engine
   typedef struct packed {
     logic internal;

@@ -72,6 +72,7 @@ module glg_rr_arb_lockstep
       .out_value(main_late)
   );
 
+  /* verilator lint_off PINCONNECTEMPTY */
   glg_lockstep_cmp #(
       .WIDTH(CMP_W),
       .BASE (BASE)
@@ -82,7 +83,9 @@ module glg_rr_arb_lockstep
       .copy_value({copy_mask, copy_gnt}),
       .inject(inject),
       .inject_index(inject_index),
+      .enable(),
       .mismatch(mismatch)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -45,10 +45,8 @@ module glg_slot_sched
     end
   end
 
-  assign compare_inject = test_q.valid && test_q.mode == SAFE_TEST_COMPARE
-      && test_q.group == SAFE_SCHED && test_q.part == PART_W'(PART);
-  assign check_invert = test_q.valid && test_q.mode == SAFE_TEST_PARITY
-      && test_q.part == PART_W'(PART);
+  assign compare_inject = safe_test_hit(test_q, SAFE_TEST_COMPARE, SAFE_SCHED, PART_W'(PART));
+  assign check_invert   = safe_test_hit(test_q, SAFE_TEST_PARITY, SAFE_PARITY, PART_W'(PART));
 
   // main copy, the only one that reads the table at its index
   logic [SLOT_IDX_W-1:0] table_read_index;
@@ -144,6 +142,7 @@ module glg_slot_sched
   // comparison
   logic [STATE_W-1:0] main_state_late;
   logic mismatch;
+  logic compare_enable;
 
   glg_lockstep_pipe #(
       .WIDTH(STATE_W),
@@ -164,17 +163,16 @@ module glg_slot_sched
       .copy_value(copy_state),
       .inject(compare_inject),
       .inject_index(test_q.index),
+      .enable(compare_enable),
       .mismatch(mismatch)
   );
 
-  // The copy's check counts only when rst_n was high in its cycle and the two before, as for
-  // the comparator, because until then the copy's pipes can hold values from before the reset.
-  logic [LOCKSTEP_DELAY-1:0] rst_history;
+  // The copy's parity flag is registered, so it is taken under the comparator's enable of the
+  // cycle before, which keeps out values that the copy's pipes held from before the reset.
   logic copy_checked;
 
   always_ff @(posedge clk) begin
-    rst_history  <= {rst_history[LOCKSTEP_DELAY-2:0], rst_n};
-    copy_checked <= rst_n && (&rst_history);
+    copy_checked <= compare_enable;
   end
 
   // group outputs

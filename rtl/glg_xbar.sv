@@ -211,8 +211,9 @@ module glg_xbar
   end
 
   for (genvar g = 0; g < SAFE_XBAR_GROUPS; g++) begin : g_inject
-    assign inject[g] = test_q.valid && test_q.mode == SAFE_TEST_COMPARE
-        && test_q.group == safe_group_e'(int'(SAFE_XREQ) + g);
+    assign inject[g] = safe_test_hit(
+        test_q, SAFE_TEST_COMPARE, safe_group_e'(int'(SAFE_XREQ) + g), '0
+    );
   end
 
   always_ff @(posedge clk) begin

@@ -200,6 +200,7 @@ module glg_formal_lockstep_arb
       .copy_value(copy_compare),
       .inject(1'b0),
       .inject_index('0),
+      .enable(),
       .mismatch(mismatch)
   );
 

@@ -327,7 +327,7 @@ STATE_FLOPS = [f"{core}.{name}" for core in ("u_main", "u_copy") for name in (
     "slot_index", "slot_count", "phase", "grant", "grant_delay", "summary_load", "owns_any",
     "full_table", "parity_flag")] + [
     "u_copy_reset.stage", "u_copy_inputs.stage", "u_main_state.stage", "u_cmp.rst_history",
-    "u_cmp.mismatch", "test_q", "rst_history", "copy_checked", "sched_error", "parity_error"]
+    "u_cmp.mismatch", "test_q", "copy_checked", "sched_error", "parity_error"]
 
 
 def scramble(dut, rng):
