@@ -36,8 +36,8 @@ Properties
      - The comparator's mismatch flag, ``sched_error`` and ``parity_error`` never rise. The cover task frees the main copy's slot index and reaches both errors.
      - the no-error assertions of ``glg_slot_sched_chk``
    * - ``lockstep_arb``
-     - ``glg_be_arb_pick`` and its delayed copy, with the input, reset and output pipes and the comparator of one quadrant
-     - The comparator's mismatch flag never rises. The cover task allows an upset of the copy's delayed inputs and reaches a raised flag.
+     - ``glg_be_arb_quad`` of quadrant 0 with its lane queue, cache skid buffer and response queues: ``glg_be_arb_pick`` and its delayed copy, with the input, reset and output pipes and the comparator
+     - The comparator's mismatch flag never rises. The cover task frees the copy's delayed inputs and reaches a raised flag, and reaches a bank command in the cycle after a lane request found its queue full.
      - ``lockstep_match`` (``glg_be_arb_chk``), ``arb_error_low`` (``glg_be_arb_rsv_chk``)
 
 Results
@@ -78,9 +78,9 @@ Results
      - 12 s (``make formal-lockstep_sched-cover``)
    * - ``lockstep_arb``
      - smtbmc, yices
-     - proved by k-induction (passes at depth 4 of 8)
-     - 2 s (``make formal-lockstep_arb-prove``)
-     - 2 s (``make formal-lockstep_arb-cover``)
+     - proved by k-induction at depth 8 (passes at depth 4 of 8)
+     - 1 s (``make formal-lockstep_arb-prove``)
+     - 1 s (``make formal-lockstep_arb-cover``)
 
 The run times are those of one ``make formal`` on the shared eight-core host at a load of about 12. The ``rsv_book`` cover time is that of four runs of ``make formal-rsv_book-cover`` on the same host at a load of 18 to 20. Every cover statement was reached.
 
@@ -97,7 +97,7 @@ Each harness constrains its inputs only as the neighbouring unit guarantees.
 * ``rsv_book``: decoded partitions lie inside the build. Grants, table sizes, port ownership and the queue heads are free. The table period multiplier is cut to a free value, so the timeout is checked for every period.
 * ``port_order``: allocated IDs take one of four values. The table only compares IDs for equality, so four values give every pattern of equal and different IDs among its four entries.
 * ``lockstep_sched``: every table entry carries a correct check bit, frame starts are at least four cycles apart (the specification's input rule) and no self-test is requested. The table, its length and duration, the chirp and frame pulses and the reset are free. With frame starts two cycles apart the proof fails, and with three it still passes, so the input rule has one cycle of margin.
-* ``lockstep_arb``: none. Every input of the main copy and the reset are free after a reset in the first cycle, so the proof covers resets of any length in mid-operation. Without the read credit count in the compared vector the induction step fails, which shows that the vector holds the state the proof needs.
+* ``lockstep_arb``: reset in the first cycle, after which the reset is free, so the proof covers resets of any length in mid-operation. A lane request that is not taken stays valid and unchanged in the next cycle, as the crossbar's lane stage holds it (``lane_hold`` in ``glg_be_arb_chk``), and no self-test is requested. The cache requests, the grant, the hand-over ways, the scrub requests, every bank read and acknowledgement and both response readies are free. The queues ignore a push when full and a pop when empty, so free bank responses include every pattern the bank can produce. Without the read credit count in the compared vector the induction step fails, which shows that the vector holds the state the proof needs.
 * ``mshr``: the harness holds the compare and write stages of the tag pipeline. A lookup opens an entry only when nothing matches and an entry is free, and joins only a matched entry that is neither full nor being applied. Fills arrive only for sectors that an entry has fetched. Lines, stalls, walk steps and all downstream ready signals are free, and the target and fill memories read as free data.
 
 The reserved booking proof tracks one read and one write chosen by the solver, identified by a read-return slot and a write data byte that no other performed sector of the run uses, so it holds for every booking.

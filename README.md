@@ -118,7 +118,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | reads joining a miss around the retire of its fill | every cycle from the DRAM data to the miss's R beat | lookups from 17 cycles before to 28 cycles after the data, R beat 14 to 22 cycles after it, every beat and DRAM command as the model gives | ``make -C dv/top`` (join_at_retire) |
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical | identical on three seeds, at the DRAM pins and in the model | ``make -C dv/top`` (cpu_isolation), ``make -C dv/cache`` (test_cpu_isolation) |
 | line and branch coverage of the design files, every suite merged | 90% | 99.6% of lines (3,770 of 3,786), 99.2% of branches (1,553 of 1,565), every checker cover point hit; every new and changed file of the lockstep checks at 100% of lines and branches | ``make coverage`` |
-| formal proofs | | six proved by k-induction, among them the slot scheduler pair (depth 8) and a quadrant arbiter pair (passes at depth 4 of 8); the MSHR proof on a file of four entries | ``make formal`` |
+| formal proofs | | six proved by k-induction, among them the slot scheduler pair (depth 8) and ``glg_be_arb_quad`` of one quadrant with its queues (passes at depth 4 of 8); the MSHR proof on a file of four entries | ``make formal`` |
 | Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` 1,548,902 states in 107 to 119 s, ``tag_pipe`` 622,018 states in 152 to 185 s on a loaded host, no error; each of the six rejected rules of ``partition_msgs`` fails | ``make model``, ``make -f model/model.mk model-variants`` |
 | mutants | every one killed, at most two waived | 54 rows: 51 killed, 2 waived (m005, m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32). The eight lockstep rows (m052 to m059) were drawn and committed before their first run; m053 and m054 survived it, because the bank bench never drove the hand-over ways, and were killed by handover_refusals once the row's test list included it | ``make mutants`` |
 | layout of ``glg_slot_sched`` with its lockstep copy, comparator and check bits (4,484 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +729.3 ps and hold +46.0 ps (WC), setup +1,120.2 ps and hold +15.4 ps (BC), every one of 1,434 ports with separate minimum and maximum delays; 56 minutes in all, detailed routing 43 minutes and 4.9 GB | ``make pnr-slot_sched`` |
@@ -222,6 +222,5 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 | The OWNER self-test is checked from its report | The cycle of the next access of a quadrant is not visible at the block's ports, so the top-level self-test takes x from the report and checks every later cycle against the model. The unit and top-level ownership tests with forced grant bits check x exactly. |
 | A reserved R beat can be late after a forced grant window bit | In the top-level test that sets one bit of a port's booking window, the ownership error is reported at the specified cycle, and one R beat of the burst arrives 8 cycles late. The specification gives no latency under a faulty booking. |
 | Unit benches that drive the lockstep flags on purpose turn the no-error assertions off | ``dv/regs`` and ``dv/route/xbar`` run with ``+glg_faults``, because their tests drive or check the flags cycle by cycle. ``dv/bank`` runs its ordinary tests with ``+glg_free_grants``, which turns off only the ownership assertion, because its bench drives reserved accesses and grants independently. Every no-error assertion is on in the top-level suites, apart from the fault and self-test runs. |
-| The quadrant arbiter proof is made on a harness of its own | ``make formal-lockstep_arb-prove`` proves the pick module, its copy, the pipes and the comparator wired in the harness as ``glg_be_arb_quad`` wires them, not ``glg_be_arb_quad`` itself with its queues, so the quadrant's own wiring of the pair is checked only in simulation (the no-mismatch assertion in every test, and the unit fault tests of ``dv/bank``). The slot scheduler proof instantiates ``glg_slot_sched`` itself. |
-| Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and one quadrant arbiter pair at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
+| Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and ``glg_be_arb_quad`` of one quadrant, with its queues, at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
 | The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037), m038, the compressed rows (m043 to m051) and the lockstep rows (m052 to m059) were committed before their runs. The lockstep primitives (``glg_lockstep_pipe``, ``glg_lockstep_cmp``) fall under the draw script's exclusion of shared primitives, so no mutant is drawn in the comparator itself. |
