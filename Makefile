@@ -318,8 +318,9 @@ netlist-split-check:
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 # a unit with more pins than its cells' die can hold gets a lower utilization
-PNR_ARGS_xbar_rsv = CORE_UTILIZATION=10
 PNR_ARGS_xbar_req_part = CORE_UTILIZATION=25
+PNR_ARGS_xbar_rsv_req = CORE_UTILIZATION=25
+PNR_ARGS_xbar_rsv_ret = CORE_UTILIZATION=30
 
 pnr-%:
 	$(FLOW) GLG_BUILD=reduced $(call UNIT_ARGS,$*) $(PNR_ARGS_$*) WORK_HOME=$(SYN_WORK)/pnr
@@ -331,7 +332,7 @@ pnr-%:
 # an input must come from a flop Q and an output feed only flop D pins. The
 # parent is the nearest one in which that flop is visible.
 BUDGET_WORK = $(abspath $(BUILD))/budget
-BUDGET_UNITS ?= mshr xbar_req_part regs_part be_arb_quad xbar_rsv xbar_rsp dram_queue port_rsv port_wr port_rd
+BUDGET_UNITS ?= mshr xbar_req_part regs_part be_arb_quad xbar_rsv_req xbar_rsv_ret xbar_rsp dram_queue port_rsv port_wr port_rd
 budget_parent_mshr = glg_cache_flat
 budget_instances_mshr = u_cache.u_mshr
 budget_parent_xbar_req_part = glg_mss
@@ -340,8 +341,10 @@ budget_parent_regs_part = glg_mss
 budget_instances_regs_part = u_regs.g_part[0].u_part u_regs.g_part[1].u_part
 budget_parent_be_arb_quad = glg_mss
 budget_instances_be_arb_quad = $(foreach part,0 1,$(foreach quad,0 1 2 3,g_part[$(part)].u_partition.u_be_arb.g_quad[$(quad)].u_quad))
-budget_parent_xbar_rsv = glg_mss
-budget_instances_xbar_rsv = u_xbar.u_rsv
+budget_parent_xbar_rsv_req = glg_mss
+budget_instances_xbar_rsv_req = u_xbar.u_rsv.g_part[0].u_req u_xbar.u_rsv.g_part[1].u_req
+budget_parent_xbar_rsv_ret = glg_mss
+budget_instances_xbar_rsv_ret = u_xbar.u_rsv.u_ret
 # only the read network is laid out
 budget_parent_xbar_rsp = glg_mss
 budget_instances_xbar_rsp = u_xbar.u_rrsp

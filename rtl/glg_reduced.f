@@ -41,6 +41,8 @@ rtl/glg_port_be.sv
 rtl/glg_xbar_req_part.sv
 rtl/glg_xbar_req.sv
 rtl/glg_xbar_rsp.sv
+rtl/glg_xbar_rsv_req.sv
+rtl/glg_xbar_rsv_ret.sv
 rtl/glg_xbar_rsv.sv
 rtl/glg_xbar.sv
 rtl/glg_slot_core.sv

@@ -31,83 +31,52 @@ module glg_xbar_rsv
     output rsv_rsp_t [PORTS-1:0] port_rsp
 );
 
-  // request lanes, of which only the writes feed the data select because a read
-  // carries no granule mask or data
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    localparam logic [PART_W-1:0] LANE_PART = PART_W'(l / QUADS);
-    localparam logic [QUAD_W-1:0] LANE_QUAD = QUAD_W'(l % QUADS);
+  // A read passes only its head fields to the partition parts, because its granule mask and
+  // data are zero and would only add pins.
+  logic [PORTS-1:0] rd_write;
+  logic [PORTS-1:0][PORT_W-1:0] rd_port;
+  logic [PORTS-1:0][ROW_W-1:0] rd_row;
 
-    logic [PORTS-1:0] rd_hit;
-    logic [PORTS-1:0] wr_hit;
-    rsv_req_t merged;
-
-    always_comb begin
-      merged = '0;
-      for (int p = 0; p < PORTS; p++) begin
-        rd_hit[p] = rd_valid[p] && (rd_part[p] == LANE_PART) && (rd_quad[p] == LANE_QUAD);
-        wr_hit[p] = wr_valid[p] && (wr_part[p] == LANE_PART) && (wr_quad[p] == LANE_QUAD);
-        if (rd_hit[p]) begin
-          merged.write |= rd_req[p].write;
-          merged.port |= rd_req[p].port;
-          merged.row |= rd_req[p].row;
-        end
-        merged |= wr_hit[p] ? wr_req[p] : '0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        lane_valid[l] <= 1'b0;
-      end else begin
-        lane_valid[l] <= (rd_hit != '0) || (wr_hit != '0);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      lane_req[l] <= merged;
-    end
+  for (genvar p = 0; p < PORTS; p++) begin : g_rd
+    assign rd_write[p] = rd_req[p].write;
+    assign rd_port[p]  = rd_req[p].port;
+    assign rd_row[p]   = rd_req[p].row;
   end
 
-  // return pipe, first stage near the partitions
-  logic [LANES-1:0] ret_valid_q;
-  rsv_rsp_t [LANES-1:0] ret_rsp_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ret_valid_q <= '0;
-    end else begin
-      ret_valid_q <= ret_valid;
-    end
+  // request lanes, one part per partition
+  for (genvar k = 0; k < LANES / QUADS; k++) begin : g_part
+    glg_xbar_rsv_req #(
+        .PORTS(PORTS),
+        .PART (k)
+    ) u_req (
+        .clk(clk),
+        .rst_n(rst_n),
+        .rd_valid(rd_valid),
+        .rd_part(rd_part),
+        .rd_quad(rd_quad),
+        .rd_write(rd_write),
+        .rd_port(rd_port),
+        .rd_row(rd_row),
+        .wr_valid(wr_valid),
+        .wr_part(wr_part),
+        .wr_quad(wr_quad),
+        .wr_req(wr_req),
+        .lane_valid(lane_valid[k*QUADS+:QUADS]),
+        .lane_req(lane_req[k*QUADS+:QUADS])
+    );
   end
 
-  always_ff @(posedge clk) begin
-    ret_rsp_q <= ret_rsp;
-  end
-
-  // second stage, steered to the port named in the return
-  for (genvar p = 0; p < PORTS; p++) begin : g_port
-    logic [LANES-1:0] hit;
-    rsv_rsp_t merged;
-
-    always_comb begin
-      merged = '0;
-      for (int l = 0; l < LANES; l++) begin
-        hit[l] = ret_valid_q[l] && (ret_rsp_q[l].port == PORT_W'(p));
-        merged |= hit[l] ? ret_rsp_q[l] : '0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        port_valid[p] <= 1'b0;
-      end else begin
-        port_valid[p] <= hit != '0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      port_rsp[p] <= merged;
-    end
-  end
+  // return pipes
+  glg_xbar_rsv_ret #(
+      .PORTS(PORTS),
+      .LANES(LANES)
+  ) u_ret (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ret_valid(ret_valid),
+      .ret_rsp(ret_rsp),
+      .port_valid(port_valid),
+      .port_rsp(port_rsp)
+  );
 
 endmodule

@@ -114,10 +114,16 @@ flop_budget glg_regs_part input {frame_start handover_busy}
 flop_budget glg_be_arb_quad input {rd rd_valid ack ack_valid rmw_wr_ready scrub_row scrub_valid init_done}
 flop_budget glg_be_arb_quad input {owned lane_valid lane_req}
 
-# glg_xbar_rsv: the release registers of each port's reserved booking, and
-# the reserved read valid of each bank quadrant. Some bits of ret_rsp are
-# formed in the quadrant, so it keeps the 40% input delay.
-flop_budget glg_xbar_rsv input {rd_valid rd_part rd_quad rd_req wr_valid wr_part wr_quad wr_req ret_valid}
+# the reserved lanes of a partition: the release registers of each port's
+# reserved booking. A read's write bit and port number are constants of the
+# port, so they keep the 40% input delay.
+flop_budget glg_xbar_rsv_req input {rd_valid rd_part rd_quad rd_row}
+flop_budget glg_xbar_rsv_req input {wr_valid wr_part wr_quad wr_req}
+
+# the reserved return pipes: the reserved read valid of each bank quadrant.
+# Some bits of ret_rsp are formed in the quadrant, so it keeps the 40% input
+# delay.
+flop_budget glg_xbar_rsv_ret input {ret_valid}
 
 # the read response network: the head register of each quadrant's response
 # queue. Its valid is formed from the queue state and keeps the 40% delay.

@@ -22,6 +22,8 @@ VERILOG_SOURCES = \
 	$(RTL)/glg_xbar_req_part.sv \
 	$(RTL)/glg_xbar_req.sv \
 	$(RTL)/glg_xbar_rsp.sv \
+	$(RTL)/glg_xbar_rsv_req.sv \
+	$(RTL)/glg_xbar_rsv_ret.sv \
 	$(RTL)/glg_xbar_rsv.sv \
 	$(RTL)/glg_xbar.sv \
 	$(RTL)/glg_xbar_chk.sv \
