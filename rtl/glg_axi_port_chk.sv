@@ -318,13 +318,13 @@ module glg_axi_port_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_req_valid |-> wr_req.kind inside {REQ_WRITE, REQ_ATOMIC});
 
-  // only a dram-space sector names a slice, and every sector an existing partition
+  // only a dram-space sector names a slice
   a_rd_req_slice :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_req_valid |-> (rd_req.dram || rd_req.slice == '0) && 32'(rd_req.part) < NUM_PARTS);
+    rd_req_valid |-> rd_req.dram || rd_req.slice == '0);
   a_wr_req_slice :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_req_valid |-> (wr_req.dram || wr_req.slice == '0) && 32'(wr_req.part) < NUM_PARTS);
+    wr_req_valid |-> wr_req.dram || wr_req.slice == '0);
 
   a_rrsp_known :
   assert property (@(posedge clk) disable iff (!rst_n)

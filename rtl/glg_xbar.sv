@@ -160,6 +160,7 @@ module glg_xbar
 
   // lane within the partition, the dram lanes of the slices after the quadrants
   localparam int PART_LANE_W = $clog2(PART_LANES);
+  localparam logic [PART_LANE_W-1:0] DRAM_LANE = PART_LANE_W'(QUADS);
 
   logic [NUM_PORTS-1:0][PART_W-1:0] rd_part;
   logic [NUM_PORTS-1:0][PART_LANE_W-1:0] rd_lane;
@@ -175,11 +176,11 @@ module glg_xbar
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_split
     assign rd_part[p] = req[2*p].part;
-    assign rd_lane[p] = req[2*p].dram ? PART_LANE_W'(QUADS + int'(req[2*p].slice)) :
+    assign rd_lane[p] = req[2*p].dram ? DRAM_LANE + PART_LANE_W'(req[2*p].slice) :
         PART_LANE_W'(req[2*p].quad);
     assign rd_head[p] = HEAD_W'(req[2*p] >> BODY_W);
     assign wr_part[p] = req[2*p+1].part;
-    assign wr_lane[p] = req[2*p+1].dram ? PART_LANE_W'(QUADS + int'(req[2*p+1].slice)) :
+    assign wr_lane[p] = req[2*p+1].dram ? DRAM_LANE + PART_LANE_W'(req[2*p+1].slice) :
         PART_LANE_W'(req[2*p+1].quad);
     assign wr_head[p] = HEAD_W'(req[2*p+1] >> BODY_W);
     assign wr_body[p] = {req[2*p+1].strb, req[2*p+1].data};

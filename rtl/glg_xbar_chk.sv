@@ -151,18 +151,23 @@ module glg_xbar_chk
 
   // every request leaves on the lane of its quadrant, or of its channel in dram space
   for (genvar l = 0; l < SP_LANES; l++) begin : g_sp_target
+    localparam logic [PART_W-1:0] LANE_PART = PART_W'(l / QUADS);
+    localparam logic [QUAD_W-1:0] LANE_QUAD = QUAD_W'(l % QUADS);
+
     a_sp_lane_target :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lane_valid[l] |-> !lane_req[l].dram && lane_req[l].part == PART_W'(l / QUADS)
-        && lane_req[l].quad == QUAD_W'(l % QUADS));
+        lane_valid[l] |-> !lane_req[l].dram && lane_req[l].part == LANE_PART
+        && lane_req[l].quad == LANE_QUAD);
   end
 
   for (genvar c = 0; c < NUM_CHANS; c++) begin : g_dram_target
+    localparam logic [PART_W-1:0] CHAN_PART = PART_W'(c / SLICES);
+    localparam logic [SLICE_W-1:0] CHAN_SLICE = SLICE_W'(c % SLICES);
+
     a_dram_lane_target :
     assert property (@(posedge clk) disable iff (!rst_n)
         lane_valid[SP_LANES+c] |-> lane_req[SP_LANES+c].dram
-        && lane_req[SP_LANES+c].part == PART_W'(c / SLICES)
-        && lane_req[SP_LANES+c].slice == SLICE_W'(c % SLICES));
+        && lane_req[SP_LANES+c].part == CHAN_PART && lane_req[SP_LANES+c].slice == CHAN_SLICE);
 
     c_dram_lane_stalled :
     cover property (@(posedge clk) disable iff (!rst_n)
