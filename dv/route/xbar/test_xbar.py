@@ -95,6 +95,9 @@ class Bench:
         self.delivered = defaultdict(int)
         # comparator flags expected by cycle during the self-test
         self.probe_due = {}
+        # response arbiters whose grants are logged
+        self.watch = []
+        self.grant_log = []
         # traffic knobs
         self.req_rate = 0.7
         self.lane_ready_rate = 0.7
@@ -387,6 +390,10 @@ class Bench:
         self.drive_reserved()
         await ReadOnly()
         self.pop_sources()
+        for name, p, lock in self.watch:
+            grant = int(lock.gnt.value)
+            if grant:
+                self.grant_log.append((name, p, grant))
         await FallingEdge(self.dut.clk)
         self.cycle += 1
 
@@ -720,6 +727,24 @@ async def slice_responses_every_port(dut):
         await bench.step()
     bench.rsp_target = None
     await bench.drain()
+
+    # one channel and one port at a time: the port's arbiter grants exactly requester 4 x parts + c
+    bench.rsp_rate = 1.0
+    for chan in range(bench.chans):
+        src = bench.sp_lanes + chan
+        for p in range(bench.ports):
+            bench.issue = True
+            bench.rsp_target = lambda s, src=src, p=p: p if s == src else None
+            bench.watch = [(name, p, getattr(dut.u_dut, "u_" + name).g_port[p].u_lock) for name in ("rrsp", "wrsp")]
+            bench.grant_log = []
+            for _ in range(4):
+                await bench.step()
+            bench.rsp_target = None
+            await bench.drain()
+            grants = {(name, grant) for name, _, grant in bench.grant_log}
+            assert grants == {("rrsp", 1 << src), ("wrsp", 1 << src)}, f"channel {chan} to port {p}: grants {grants}"
+    bench.watch = []
+
     for name in ("rrsp", "wrsp"):
         for src in range(bench.sp_lanes, bench.lanes):
             counts = [bench.delivered[(name, src, p)] for p in range(bench.ports)]
