@@ -17,19 +17,19 @@ module tb_cache
     input logic [7:0] thr_high,
     input logic [15:0] interval,
 
-    // dram-space lane
-    input logic in_valid,
-    output logic in_ready,
-    input logic [PORT_W-1:0] in_port,
-    input logic [TAG_W-1:0] in_tag,
-    input logic [1:0] in_kind,
-    input logic [AWUSER_W-1:0] in_amo,
-    input logic in_dword,
-    input logic in_alloc,
-    input logic in_accel,
-    input logic [DSEC_W-1:0] in_dsec,
-    input logic [STRB_W-1:0] in_strb,
-    input logic [DATA_W-1:0] in_data,
+    // dram-space lanes, one per slice
+    input logic [SLICES-1:0] in_valid,
+    output logic [SLICES-1:0] in_ready,
+    input logic [SLICES-1:0][PORT_W-1:0] in_port,
+    input logic [SLICES-1:0][TAG_W-1:0] in_tag,
+    input logic [SLICES-1:0][1:0] in_kind,
+    input logic [SLICES-1:0][AWUSER_W-1:0] in_amo,
+    input logic [SLICES-1:0] in_dword,
+    input logic [SLICES-1:0] in_alloc,
+    input logic [SLICES-1:0] in_accel,
+    input logic [SLICES-1:0][DSEC_W-1:0] in_dsec,
+    input logic [SLICES-1:0][STRB_W-1:0] in_strb,
+    input logic [SLICES-1:0][DATA_W-1:0] in_data,
 
     // scratchpad lane, steered to the quadrant named
     input logic sp_valid,
@@ -42,29 +42,31 @@ module tb_cache
     input logic [STRB_W-1:0] sp_strb,
     input logic [DATA_W-1:0] sp_data,
 
-    // responses: the dram side, then the four quadrants
-    output logic  [QUADS:0] rrsp_valid,
-    input  logic  [QUADS:0] rrsp_ready,
-    output rrsp_t [QUADS:0] rrsp,
-    output logic  [QUADS:0] wrsp_valid,
-    input  logic  [QUADS:0] wrsp_ready,
-    output wrsp_t [QUADS:0] wrsp,
+    // responses: the dram side of each slice, then the four quadrants
+    output logic  [PART_RSP_SRCS-1:0] rrsp_valid,
+    input  logic  [PART_RSP_SRCS-1:0] rrsp_ready,
+    output rrsp_t [PART_RSP_SRCS-1:0] rrsp,
+    output logic  [PART_RSP_SRCS-1:0] wrsp_valid,
+    input  logic  [PART_RSP_SRCS-1:0] wrsp_ready,
+    output wrsp_t [PART_RSP_SRCS-1:0] wrsp,
 
     // monitors
-    output logic mon_dreq_fire,
-    output logic mon_dreq_write,
-    output logic [DSEC_W-1:0] mon_dreq_dsec,
-    output logic [HALVES-1:0] mon_dreq_poison,
+    output logic [SLICES-1:0] mon_dreq_fire,
+    output logic [SLICES-1:0] mon_dreq_write,
+    output logic [SLICES-1:0][DSEC_W-1:0] mon_dreq_dsec,
+    output logic [SLICES-1:0][HALVES-1:0] mon_dreq_poison,
     output logic [QUADS-1:0] mon_bank_fire,
     output sreq_t [QUADS-1:0] mon_bank_req,
     output event_t evt,
+    output event_t [SLICES-1:0] chan_evt,
     output logic [WAYS-1:0] handover_ways,
     output logic handover_busy,
     output logic handover_done,
     output logic cache_init_done,
     output logic bank_init_done,
 
-    // dram model backdoor and status
+    // dram model backdoor of the slice named, and status of both
+    input logic bd_slice,
     input logic [1:0] bd_op,
     input logic [DSEC_W-1:0] bd_dsec,
     input logic [DATA_W-1:0] bd_data,
@@ -79,28 +81,17 @@ module tb_cache
 );
 
   glg_cfg_if cfg ();
-  glg_sreq_if lane ();
+  glg_sreq_if lane[SLICES] ();
   glg_sreq_if sp_lane[QUADS] ();
-  glg_sreq_if cache_req[QUADS] ();
   glg_rsv_lane_if rsv_lane[QUADS] ();
   glg_rsv_rsp_if rsv_rsp[QUADS] ();
   glg_rrsp_if sp_rrsp[QUADS] ();
   glg_wrsp_if sp_wrsp[QUADS] ();
-  glg_rrsp_if dram_rrsp ();
-  glg_wrsp_if dram_wrsp ();
-  glg_bank_if bank_bus ();
-  glg_dreq_if dreq ();
-  glg_dram_if phy ();
+  glg_rrsp_if dram_rrsp[SLICES] ();
+  glg_wrsp_if dram_wrsp[SLICES] ();
+  glg_dram_if phy[SLICES] ();
 
-  logic [QUADS-1:0] int_rd_valid;
-  bank_rd_t [QUADS-1:0] int_rd;
-  logic [QUADS-1:0] int_ack_valid;
-  bank_ack_t [QUADS-1:0] int_ack;
-  event_t bank_evt;
-  event_t cache_evt;
-  logic [63:0] data_cycles;
-  logic [63:0] cycle_count;
-
+  // an empty slot table, each entry with its check bit, so that best effort has every cycle
   always_comb begin
     cfg.part = '0;
     cfg.part_prev = '0;
@@ -117,29 +108,44 @@ module tb_cache
     cfg.part[PART].thr_high = thr_high;
     cfg.part[PART].interval = interval;
     for (int p = 0; p < NUM_PARTS; p++) begin
-      cfg.dram_enable[p] = dram_enable;
-      cfg.dram_timing[p] = timing;
+      for (int e = 0; e < SLOT_ENTRIES; e++) begin
+        cfg.slots[p][e].check = slot_check('0, SLOT_IDX_W'(e));
+      end
+    end
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      cfg.dram_enable[c] = dram_enable;
+      cfg.dram_timing[c] = timing;
     end
   end
 
-  // lane request
-  always_comb begin
-    lane.req = '0;
-    lane.req.port = in_port;
-    lane.req.tag = in_tag;
-    lane.req.kind = req_kind_e'(in_kind);
-    lane.req.amo = amo_op_e'(in_amo);
-    lane.req.amo_dword = in_dword;
-    lane.req.dram = 1'b1;
-    lane.req.alloc = in_alloc;
-    lane.req.accel = in_accel;
-    lane.req.part = PART_W'(PART);
-    lane.req.dsec = in_dsec;
-    lane.req.strb = in_strb;
-    lane.req.data = in_data;
+  // lane requests
+  for (genvar s = 0; s < SLICES; s++) begin : g_lane
+    always_comb begin
+      lane[s].req = '0;
+      lane[s].req.port = in_port[s];
+      lane[s].req.tag = in_tag[s];
+      lane[s].req.kind = req_kind_e'(in_kind[s]);
+      lane[s].req.amo = amo_op_e'(in_amo[s]);
+      lane[s].req.amo_dword = in_dword[s];
+      lane[s].req.dram = 1'b1;
+      lane[s].req.alloc = in_alloc[s];
+      lane[s].req.accel = in_accel[s];
+      lane[s].req.part = PART_W'(PART);
+      lane[s].req.slice = SLICE_W'(s);
+      lane[s].req.dsec = in_dsec[s];
+      lane[s].req.strb = in_strb[s];
+      lane[s].req.data = in_data[s];
+    end
+    assign lane[s].valid = in_valid[s];
+    assign in_ready[s] = lane[s].ready;
+
+    assign rrsp_valid[s] = dram_rrsp[s].valid;
+    assign rrsp[s] = dram_rrsp[s].rsp;
+    assign dram_rrsp[s].ready = rrsp_ready[s];
+    assign wrsp_valid[s] = dram_wrsp[s].valid;
+    assign wrsp[s] = dram_wrsp[s].rsp;
+    assign dram_wrsp[s].ready = wrsp_ready[s];
   end
-  assign lane.valid = in_valid;
-  assign in_ready   = lane.ready;
 
   // scratchpad lanes; no reserved traffic
   logic [QUADS-1:0] sp_lane_ready;
@@ -162,132 +168,131 @@ module tb_cache
     assign sp_lane_ready[q] = sp_lane[q].ready;
     assign rsv_lane[q].valid = 1'b0;
     assign rsv_lane[q].req = '0;
-    assign rrsp_valid[q+1] = sp_rrsp[q].valid;
-    assign rrsp[q+1] = sp_rrsp[q].rsp;
-    assign sp_rrsp[q].ready = rrsp_ready[q+1];
-    assign wrsp_valid[q+1] = sp_wrsp[q].valid;
-    assign wrsp[q+1] = sp_wrsp[q].rsp;
-    assign sp_wrsp[q].ready = wrsp_ready[q+1];
-    assign mon_bank_fire[q] = cache_req[q].valid && cache_req[q].ready;
-    assign mon_bank_req[q] = cache_req[q].req;
+    assign rrsp_valid[SLICES+q] = sp_rrsp[q].valid;
+    assign rrsp[SLICES+q] = sp_rrsp[q].rsp;
+    assign sp_rrsp[q].ready = rrsp_ready[SLICES+q];
+    assign wrsp_valid[SLICES+q] = sp_wrsp[q].valid;
+    assign wrsp[SLICES+q] = sp_wrsp[q].rsp;
+    assign sp_wrsp[q].ready = wrsp_ready[SLICES+q];
   end
 
-  assign rrsp_valid[0] = dram_rrsp.valid;
-  assign rrsp[0] = dram_rrsp.rsp;
-  assign dram_rrsp.ready = rrsp_ready[0];
-  assign wrsp_valid[0] = dram_wrsp.valid;
-  assign wrsp[0] = dram_wrsp.rsp;
-  assign dram_wrsp.ready = wrsp_ready[0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  grant_t grant;
+  logic [NUM_PORTS-1:0] owns_any;
+  logic full_table;
+  logic [SAFE_PART_GROUPS-1:0] safety;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic arb_error;
-
-  glg_be_arb #(
+  glg_partition #(
       .PART(PART)
-  ) u_be_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .lane(sp_lane),
-      .cache_req(cache_req),
-      .rsv(rsv_lane),
-      .rsv_rsp(rsv_rsp),
-      .local_grant('0),
-      .bank(bank_bus),
-      .handover_ways(handover_ways),
-      .rrsp(sp_rrsp),
-      .wrsp(sp_wrsp),
-      .int_rd_valid(int_rd_valid),
-      .int_rd(int_rd),
-      .int_ack_valid(int_ack_valid),
-      .int_ack(int_ack),
-      .test('0),
-      .arb_error(arb_error)
-  );
-
-  glg_bank #(
-      .PART(PART)
-  ) u_bank (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .bus  (bank_bus),
-      .evt  (bank_evt)
-  );
-
-  glg_cache #(
-      .PART(PART)
-  ) u_cache (
+  ) u_partition (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
+      .chirp_start(1'b0),
       .frame_start(frame_start),
-      .lane(lane),
-      .bank_req(cache_req),
-      .int_rd_valid(int_rd_valid),
-      .int_rd(int_rd),
-      .int_ack_valid(int_ack_valid),
-      .int_ack(int_ack),
-      .rrsp(dram_rrsp),
-      .wrsp(dram_wrsp),
-      .dram(dreq),
+      .sp_lane(sp_lane),
+      .dram_lane(lane),
+      .sp_rrsp(sp_rrsp),
+      .sp_wrsp(sp_wrsp),
+      .dram_rrsp(dram_rrsp),
+      .dram_wrsp(dram_wrsp),
+      .rsv_lane(rsv_lane),
+      .rsv_rsp(rsv_rsp),
+      .grant(grant),
+      .owns_any(owns_any),
+      .full_table(full_table),
+      .inflight({2{drain_busy}}),
       .handover_ways(handover_ways),
-      .drain_busy(drain_busy),
+      .phy(phy),
+      .evt(evt),
+      .chan_evt(chan_evt),
       .handover_busy(handover_busy),
       .handover_done(handover_done),
-      .evt(cache_evt),
-      .init_done(cache_init_done)
+      .init_done(cache_init_done),
+      .test('0),
+      .safety(safety)
   );
 
-  assign bank_init_done = bank_bus.init_done;
-  assign evt = cache_evt;
+  assign bank_init_done = u_partition.bank_init_done;
 
-  glg_dram_sched #(
-      .PART(PART)
-  ) u_sched (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .req  (dreq),
-      .phy  (phy)
-  );
+  // cache heads as the quadrant arbiter takes them, both slices merged
+  logic  [SLICES-1:0][QUADS-1:0] head_fire;
+  sreq_t [SLICES-1:0][QUADS-1:0] head_req;
 
-  assign mon_dreq_fire   = dreq.req_valid && dreq.req_ready;
-  assign mon_dreq_write  = dreq.req.write;
-  assign mon_dreq_dsec   = dreq.req.dsec;
-  assign mon_dreq_poison = dreq.req.poison;
+  for (genvar s = 0; s < SLICES; s++) begin : g_head
+    for (genvar q = 0; q < QUADS; q++) begin : g_quad
+      assign head_fire[s][q] = u_partition.cache_req[s*QUADS+q].valid
+                            && u_partition.cache_req[s*QUADS+q].ready;
+      assign head_req[s][q] = u_partition.cache_req[s*QUADS+q].req;
+    end
+  end
 
-  glg_dram_model u_model (
-      .clk(clk),
-      .rst_n(rst_n),
-      .timing(timing),
-      .dram_row_valid(phy.row_valid),
-      .dram_row_cmd(phy.row.cmd),
-      .dram_row_bank(phy.row.bank),
-      .dram_row_addr(phy.row.row),
-      .dram_col_valid(phy.col_valid),
-      .dram_col_write(phy.col.write),
-      .dram_col_ap(phy.col.auto_pre),
-      .dram_col_bank(phy.col.bank),
-      .dram_col_addr(phy.col.col),
-      .dram_wvalid(phy.wdata_valid),
-      .dram_wdata(phy.wdata),
-      .dram_wmask(phy.wmask),
-      .dram_wpoison(phy.wpoison),
-      .dram_rvalid(phy.rdata_valid),
-      .dram_rdata(phy.rdata),
-      .dram_rerr(phy.rerr),
-      .bd_op(bd_op),
-      .bd_dsec(bd_dsec),
-      .bd_data(bd_data),
-      .bd_poison(bd_poison),
-      .bd_halves(bd_halves),
-      .bd_clear(bd_clear),
-      .bd_rdata(bd_rdata),
-      .bd_rpoison(bd_rpoison),
-      .bd_rerr(bd_rerr),
-      .violations(violations),
-      .first_violation(first_violation),
-      .data_cycles(data_cycles),
-      .cycle_count(cycle_count)
-  );
+  always_comb begin
+    for (int q = 0; q < QUADS; q++) begin
+      mon_bank_fire[q] = head_fire[0][q] || head_fire[1][q];
+      mon_bank_req[q]  = head_fire[1][q] ? head_req[1][q] : head_req[0][q];
+    end
+  end
+
+  // one dram device per channel
+  logic [SLICES-1:0][DATA_W-1:0] slice_bd_rdata;
+  logic [SLICES-1:0][HALVES-1:0] slice_bd_rpoison;
+  logic [SLICES-1:0][HALVES-1:0] slice_bd_rerr;
+  logic [SLICES-1:0][31:0] slice_violations;
+  logic [SLICES-1:0][7:0] slice_first_violation;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SLICES-1:0][63:0] data_cycles;
+  logic [SLICES-1:0][63:0] cycle_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_chan
+    assign mon_dreq_fire[s]   = u_partition.dreq[s].req_valid && u_partition.dreq[s].req_ready;
+    assign mon_dreq_write[s]  = u_partition.dreq[s].req.write;
+    assign mon_dreq_dsec[s]   = u_partition.dreq[s].req.dsec;
+    assign mon_dreq_poison[s] = u_partition.dreq[s].req.poison;
+
+    glg_dram_model u_model (
+        .clk(clk),
+        .rst_n(rst_n),
+        .timing(timing),
+        .dram_row_valid(phy[s].row_valid),
+        .dram_row_cmd(phy[s].row.cmd),
+        .dram_row_bank(phy[s].row.bank),
+        .dram_row_addr(phy[s].row.row),
+        .dram_col_valid(phy[s].col_valid),
+        .dram_col_write(phy[s].col.write),
+        .dram_col_ap(phy[s].col.auto_pre),
+        .dram_col_bank(phy[s].col.bank),
+        .dram_col_addr(phy[s].col.col),
+        .dram_wvalid(phy[s].wdata_valid),
+        .dram_wdata(phy[s].wdata),
+        .dram_wmask(phy[s].wmask),
+        .dram_wpoison(phy[s].wpoison),
+        .dram_rvalid(phy[s].rdata_valid),
+        .dram_rdata(phy[s].rdata),
+        .dram_rerr(phy[s].rerr),
+        .bd_op(bd_slice == 1'(s) ? bd_op : 2'd0),
+        .bd_dsec(bd_dsec),
+        .bd_data(bd_data),
+        .bd_poison(bd_poison),
+        .bd_halves(bd_halves),
+        .bd_clear(bd_clear),
+        .bd_rdata(slice_bd_rdata[s]),
+        .bd_rpoison(slice_bd_rpoison[s]),
+        .bd_rerr(slice_bd_rerr[s]),
+        .violations(slice_violations[s]),
+        .first_violation(slice_first_violation[s]),
+        .data_cycles(data_cycles[s]),
+        .cycle_count(cycle_count[s])
+    );
+  end
+
+  assign bd_rdata = slice_bd_rdata[bd_slice];
+  assign bd_rpoison = slice_bd_rpoison[bd_slice];
+  assign bd_rerr = slice_bd_rerr[bd_slice];
+  assign violations = slice_violations[0] + slice_violations[1];
+  assign first_violation = slice_violations[0] != '0 ? slice_first_violation[0]
+                                                     : slice_first_violation[1];
 
 endmodule

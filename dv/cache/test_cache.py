@@ -13,7 +13,11 @@ from glg_model import REDUCED  # noqa: E402
 from glg_model.cache import ATOMIC, READ, WAYS, WRITE, FrameSettings, ModeTimeline, RatioController  # noqa: E402
 from glg_model.cache_data import FULL_STRB, CachedPartition, Request  # noqa: E402
 
-SETS = REDUCED.sets
+# a partition's sets, and the sets of one slice, whose index is the partition's set less
+# its top bit (the slice)
+SLICES = 2
+ROW_SETS = REDUCED.sets
+SETS = ROW_SETS // SLICES
 
 PORTS = 4
 
@@ -25,8 +29,8 @@ HALVES = 2
 HALF_BITS = 128
 # rrsp_t: data, poison per half, err, tag and port
 RRSP_W = 256 + HALVES + 1 + 6 + 4
-# sreq_t bit of accel, above data, strb, dsec, row, quad and part
-ACCEL_BIT = 256 + 32 + DSEC_W + 8 + 2 + 2
+# sreq_t bit of accel, above data, strb, dsec, row, quad, slice and part
+ACCEL_BIT = 256 + 32 + DSEC_W + 8 + 2 + 1 + 2
 KIND_BIT = ACCEL_BIT + 8
 TAG_BIT = KIND_BIT + 2
 PORT_BIT = TAG_BIT + 6
@@ -35,6 +39,10 @@ SREQ_W = INTERNAL_BIT + 1 + GRANULES
 # dreq_t bit of dsec, above data, poison per half, mask and tag
 DREQ_DSEC_BIT = 256 + HALVES + 32 + 8
 WRSP_W = 75
+# way_tag_t in the tag memory: valid, tag, sector valid and dirty bits
+TAG_BITS = DSEC_W - 2 - (SETS - 1).bit_length()
+WAY_BITS = 1 + TAG_BITS + 8
+RSP_SRCS = SLICES + QUADS
 
 TIMING_FIELDS = [
     ("t_rcd", 8), ("t_rp", 8), ("t_ras", 8), ("t_rc", 8), ("t_rrd_s", 8), ("t_rrd_l", 8),
@@ -61,8 +69,35 @@ def field(word, lsb, width):
     return word >> lsb & ((1 << width) - 1)
 
 
+class LaneQueues:
+    """Requests waiting for the lane of their slice, in the order the test pushed them."""
+
+    def __init__(self):
+        self.lanes = [deque() for _ in range(SLICES)]
+        self.last = None
+
+    def append(self, req):
+        self.lanes[req.slice].append(req)
+        self.last = req
+
+    def clear(self):
+        for lane in self.lanes:
+            lane.clear()
+
+    def __len__(self):
+        return sum(len(lane) for lane in self.lanes)
+
+    def __getitem__(self, index):
+        assert index == -1
+        return self.last
+
+
 class Env:
-    def __init__(self, dut, seed, split=16, cpu_mask=0, acc_mask=0, ready_rate=0.7, ratio=None):
+    """Drives the lanes of a partition's two cache slices. Tests of one slice use slice
+    `slice` and its reference `model`; tests of both keep one reference per slice."""
+
+    def __init__(self, dut, seed, split=16, cpu_mask=0, acc_mask=0, ready_rate=0.7, ratio=None,
+                 slice=0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.split = split
@@ -71,24 +106,30 @@ class Env:
         self.ready_rate = ready_rate
         self.ratio = ratio
         self.ratio_seen = []
-        self.model = CachedPartition(SETS, split, cpu_mask, acc_mask, ratio)
+        self.slice = slice
+        self.models = [None] * SLICES
+        self.timelines = [None] * SLICES
+        self.writebacks_of = [[] for _ in range(SLICES)]
+        self.events_of = [[] for _ in range(SLICES)]
+        self.walk_steps_of = [[] for _ in range(SLICES)]
+        self.dram_errors_of = [0] * SLICES
+        for other in range(SLICES):
+            self.set_model(other, CachedPartition(SETS, split, cpu_mask, acc_mask,
+                                                  ratio if other == slice else None))
         self.frame_settings = None
-        self.writebacks = []
-        self.events = []
         self.bank_hits = 0
-        self.pending = deque()
+        self.pending = LaneQueues()
         self.free = {(d, p): deque(range(TAGS)) for d in "rw" for p in range(PORTS)}
         self.outstanding = {}
         self.errors = []
         self.accepted = []
         self.completed = 0
-        self.dram_writes = defaultdict(int)
+        self.dram_writes = [defaultdict(int) for _ in range(SLICES)]
         self.cycle = 0
         self.in_reset = True
         self.issue_rate = 1.0
         self.mshr_full_seen = False
         self.targets_full_seen = False
-        self.walk_steps = []
         self.sp_pending = deque()
         self.sp_mem = {}
         self.done_cycles = []
@@ -104,17 +145,74 @@ class Env:
         self.drain_cycles = 0
         self.sp_hold = False
         self.model_checks = True
-        self.dram_errors = 0
+        # response sources whose ready is held low, cycles in which each slice's walk last
+        # had work left, lookups of both slices in one cycle
+        self.hold_rsp = 0
+        # slices whose reference follows the lookups, walk steps and mode changes
+        self.checked = [True] * SLICES
+        self.walk_active = [None] * SLICES
+        self.walk_ends = []
+        self.paired_lookups = 0
+        # the partition's ratio controller against the reference counted per cycle: each
+        # closed interval as (cycle, lookups, misses, lookups in the closing cycle), and the
+        # controller's own snapshot of each as (cycle, lookups, misses)
+        self.shared_ratio = None
+        self.cycle_lookups = 0
+        self.ratio_closes = []
+        self.ratio_snaps = []
+        self.ratio_cycles = []
+
+    def reset_models(self):
+        """Fresh references of every slice in the current modes, as a reset leaves the cache."""
+        for other in range(SLICES):
+            self.set_model(other, CachedPartition(SETS, self.split, self.cpu_mask, self.acc_mask))
+            self.events_of[other] = []
+            self.writebacks_of[other] = []
+
+    def set_model(self, slice, model):
+        """A new reference starts with a new mode timeline, as after a reset."""
+        self.models[slice] = model
+        self.timelines[slice] = ModeTimeline(model.cache)
 
     @property
     def model(self):
-        return self._model
+        return self.models[self.slice]
 
     @model.setter
     def model(self, model):
-        """A new reference starts with a new mode timeline, as after a reset."""
-        self._model = model
-        self.timeline = ModeTimeline(model.cache)
+        self.set_model(self.slice, model)
+
+    @property
+    def timeline(self):
+        return self.timelines[self.slice]
+
+    # records of the slice under test
+    @property
+    def writebacks(self):
+        return self.writebacks_of[self.slice]
+
+    @writebacks.setter
+    def writebacks(self, value):
+        self.writebacks_of[self.slice] = value
+
+    @property
+    def events(self):
+        return self.events_of[self.slice]
+
+    @events.setter
+    def events(self, value):
+        self.events_of[self.slice] = value
+
+    @property
+    def walk_steps(self):
+        return self.walk_steps_of[self.slice]
+
+    @property
+    def dram_errors(self):
+        return self.dram_errors_of[self.slice]
+
+    def cache(self, slice=None):
+        return self.dut.u_partition.g_slice[self.slice if slice is None else slice].u_cache
 
     # setup
     async def start(self):
@@ -138,6 +236,7 @@ class Env:
             getattr(dut, name).value = 0
         dut.rrsp_ready.value = 0
         dut.wrsp_ready.value = 0
+        dut.bd_slice.value = self.slice
         dut.bd_op.value = 0
         dut.bd_dsec.value = 0
         dut.bd_data.value = 0
@@ -180,9 +279,7 @@ class Env:
         await ClockCycles(dut.clk, 8)
         dut.bd_clear.value = 0
         self.rng = random.Random(seed)
-        self.model = CachedPartition(SETS, self.split, self.cpu_mask, self.acc_mask)
-        self.events = []
-        self.writebacks = []
+        self.reset_models()
         self.completed = 0
         self.open.clear()
         dut.rst_n.value = 1
@@ -209,7 +306,8 @@ class Env:
         tags = self.free[("r" if kind == READ else "w", port)]
         return tags.popleft() if tags else None
 
-    def push(self, req):
+    def push(self, req, slice=None):
+        req.slice = self.slice if slice is None else slice
         self.bind(req)
         self.pending.append(req)
 
@@ -224,38 +322,45 @@ class Env:
         return sum(count for epoch, count in self.open.items() if epoch < self.epoch)
 
     async def _drive(self):
+        """One request at a time on each slice's lane, both lanes in the same cycles."""
         dut = self.dut
-        current = None
+        current = [None] * SLICES
+        fields = ("port", "tag", "kind", "amo", "dword", "alloc", "accel", "dsec", "strb", "data")
+        widths = (4, 6, 2, 4, 1, 1, 1, DSEC_W, 32, 256)
         while True:
             await RisingEdge(dut.clk)
             if self.in_reset:
-                current = None
+                current = [None] * SLICES
                 dut.in_valid.value = 0
                 continue
-            if current is None and self.pending and self.rng.random() < self.issue_rate:
-                req = self.pending[0]
-                tag = self.tag_for(req.kind, req.port)
-                if tag is not None:
-                    req.tag = tag
-                    current = self.pending.popleft()
-            if current is not None:
-                dut.in_valid.value = 1
-                dut.in_port.value = current.port
-                dut.in_tag.value = current.tag
-                dut.in_kind.value = current.kind
-                dut.in_amo.value = current.amo
-                dut.in_dword.value = int(current.dword)
-                dut.in_alloc.value = int(current.alloc)
-                dut.in_accel.value = int(current.accel)
-                dut.in_dsec.value = current.dsec
-                dut.in_strb.value = current.strb
-                dut.in_data.value = current.data
-            else:
-                dut.in_valid.value = 0
+            for lane, queue in enumerate(self.pending.lanes):
+                if current[lane] is None and queue and self.rng.random() < self.issue_rate:
+                    req = queue[0]
+                    tag = self.tag_for(req.kind, req.port)
+                    if tag is not None:
+                        req.tag = tag
+                        current[lane] = queue.popleft()
+            valid = 0
+            packed = dict.fromkeys(fields, 0)
+            for lane, req in enumerate(current):
+                if req is None:
+                    continue
+                valid |= 1 << lane
+                values = (req.port, req.tag, req.kind, req.amo, int(req.dword), int(req.alloc),
+                          int(req.accel), req.dsec, req.strb, req.data)
+                for name, width, value in zip(fields, widths, values):
+                    packed[name] |= value << (lane * width)
+            dut.in_valid.value = valid
+            for name in fields:
+                getattr(dut, "in_" + name).value = packed[name]
             await ReadOnly()
-            if current is not None and int(dut.rst_n.value) and int(dut.in_ready.value):
-                self.accept(current)
-                current = None
+            if not int(dut.rst_n.value):
+                continue
+            ready = int(dut.in_ready.value)
+            for lane, req in enumerate(current):
+                if req is not None and ready >> lane & 1:
+                    self.accept(req)
+                    current[lane] = None
 
     async def _drive_sp(self):
         dut = self.dut
@@ -291,7 +396,7 @@ class Env:
     def accept_sp(self, req):
         """Scratchpad rows of ways in hand-over are refused, the others hold what was written."""
         req.accepted_at = self.cycle
-        if self.sp_refused >> (req.row // SETS) & 1:
+        if self.sp_refused >> (req.row // ROW_SETS) & 1:
             req.expected = ("r", 0, False, True) if req.kind == READ else ("w", True, 0)
             self.sp_refusals += 1
         elif req.kind == READ:
@@ -303,7 +408,7 @@ class Env:
 
     def push_sp(self, kind, port, way, index, quad, data=0):
         req = Request(kind, port, 0, 0, FULL_STRB, data)
-        req.row = way * SETS + index
+        req.row = way * ROW_SETS + index
         req.quad = quad
         self.bind(req)
         self.sp_pending.append(req)
@@ -354,24 +459,30 @@ class Env:
         self.outstanding[req.key()] = req
         self.accepted.append(req)
 
-    def lookup(self):
-        """Feed the reference with the lookup or walk step leaving the compare stage."""
-        cache = self.dut.u_cache
+    def lookup(self, slice):
+        """Feed the slice's reference with the lookup or walk step leaving its compare stage."""
+        cache = self.cache(slice)
         if not int(cache.advance.value):
             return
+        model = self.models[slice]
         if int(cache.c_walk.value):
-            self.walk_steps.append((int(cache.c_line.value) % SETS, int(cache.c_walk_way.value)))
-            self.model.walk_step(*self.walk_steps[-1])
+            steps = self.walk_steps_of[slice]
+            steps.append((int(cache.c_line.value) % SETS, int(cache.c_walk_way.value)))
+            model.walk_step(*steps[-1])
             return
         word = int(cache.c_req.value)
         kind = field(word, KIND_BIT, 2)
         key = ("r" if kind == READ else "w", field(word, PORT_BIT, 4), field(word, TAG_BIT, 6))
         req = self.outstanding.get(key)
-        if req is None or req.expected is not None:
-            self.errors.append(f"cycle {self.cycle}: lookup of {key} not outstanding")
+        if req is None or req.expected is not None or req.slice != slice:
+            self.errors.append(f"cycle {self.cycle}: lookup of {key} in slice {slice} "
+                               f"not outstanding")
             return
-        ways = self.timeline.class_ways(req.accel, int(cache.class_ways.value), self.cycle)
-        req.expected = self.model.arrive(req, ways)
+        ways = self.timelines[slice].class_ways(req.accel, int(cache.class_ways.value), self.cycle)
+        if self.shared_ratio is not None and req.accel:
+            self.shared_ratio.add(not model.cache.resident(req.dsec))
+            self.cycle_lookups += 1
+        req.expected = model.arrive(req, ways)
 
     def check_response(self, key, got, halves=0):
         """Compare a response with the reference. The poison flags per half are kept on the
@@ -411,7 +522,7 @@ class Env:
             wvalid = int(dut.wrsp_valid.value)
             rword = int(dut.rrsp.value)
             wword = int(dut.wrsp.value)
-            for s in range(QUADS + 1):
+            for s in range(RSP_SRCS):
                 if rvalid >> s & 1 and rr >> s & 1:
                     rsp = field(rword, s * RRSP_W, RRSP_W)
                     port, tag = field(rsp, 265, 4), field(rsp, 259, 6)
@@ -424,48 +535,89 @@ class Env:
                     port, tag = field(rsp, 71, 4), field(rsp, 65, 6)
                     self.check_response(("w", port, tag),
                                         ("w", bool(field(rsp, 64, 1)), field(rsp, 0, 64)))
-            if int(dut.mon_dreq_fire.value) and int(dut.mon_dreq_write.value):
-                self.dram_writes[int(dut.mon_dreq_dsec.value)] += 1
+            fired = int(dut.mon_dreq_fire.value)
+            writing = int(dut.mon_dreq_write.value)
+            dsecs = int(dut.mon_dreq_dsec.value)
+            for slice in range(SLICES):
+                if fired >> slice & writing >> slice & 1:
+                    self.dram_writes[slice][field(dsecs, slice * DSEC_W, DSEC_W)] += 1
             fires = int(dut.mon_bank_fire.value)
             if fires:
                 words = int(dut.mon_bank_req.value)
                 for q in range(QUADS):
                     if fires >> q & 1 and not words >> (q * SREQ_W + INTERNAL_BIT) & 1:
                         self.bank_hits += 1
-            cache = dut.u_cache
-            if int(cache.u_wb.out_valid.value) and int(cache.u_wb.out_ready.value):
-                self.writebacks.append(int(cache.u_wb.out_req.value) >> DREQ_DSEC_BIT
-                                       & ((1 << DSEC_W) - 1))
-            if int(cache.u_dram.err_valid.value):
-                self.dram_errors += 1
-            if int(cache.do_line_miss.value):
-                line = int(cache.c_line.value)
-                victim = int(cache.evict_idx.value)
-                evicted = None
-                if int(cache.evict_valid.value):
-                    evicted = int(cache.evict_tag.value) * SETS + line % SETS
-                self.events.append((self.look_accel(), line, victim, evicted))
+            for slice in range(SLICES):
+                self.watch_slice(slice)
+            timelines = [t for t, checked in zip(self.timelines, self.checked) if checked]
             if int(dut.frame_start.value):
-                self.timeline.frame_start(self.cycle - 1, self.frame_settings)
+                for timeline in timelines:
+                    timeline.frame_start(self.cycle - 1, self.frame_settings)
+            cache = self.cache()
             if int(cache.c_valid.value) and int(cache.c_walk.value) and \
                     int(cache.evict_owned.value) and not int(cache.advance.value):
                 self.owned_waits += 1
             done = bool(int(dut.handover_done.value))
             if done:
                 self.done_cycles.append(self.cycle)
+                self.walk_ends.append(list(self.walk_active))
                 if self.bound():
                     self.errors.append(f"cycle {self.cycle}: hand-over ended with {self.bound()} "
                                        f"sectors bound before the frame start not done")
-            if int(cache.ratio_decided.value):
-                self.ratio_seen.append(int(cache.ratio.value))
-            self.lookup()
-            self.timeline.end_cycle(self.cycle, done=done, busy=int(dut.handover_busy.value))
+            ratio = dut.u_partition.u_ratio
+            if int(ratio.decided.value):
+                self.ratio_seen.append(int(ratio.ratio.value))
+                self.ratio_cycles.append(self.cycle)
+            if int(ratio.snap_valid.value):
+                self.ratio_snaps.append((self.cycle, int(ratio.snap_lookups.value),
+                                         int(ratio.snap_misses.value)))
+            for slice in range(SLICES):
+                if self.checked[slice]:
+                    self.lookup(slice)
+            self.close_ratio_cycle()
+            caches = [self.cache(slice) for slice in range(SLICES)]
+            advancing = [int(c.advance.value) and not int(c.c_walk.value) for c in caches]
+            self.paired_lookups += all(advancing)
+            for slice in range(SLICES):
+                if not int(self.cache(slice).walk_idle.value):
+                    self.walk_active[slice] = self.cycle
+            for timeline in timelines:
+                timeline.end_cycle(self.cycle, done=done, busy=int(dut.handover_busy.value))
             if int(dut.violations.value):
                 self.errors.append(f"dram model violation {int(dut.first_violation.value)}")
             self.observe()
             self.track_drain()
-            rr = sum(1 << s for s in range(QUADS + 1) if self.rng.random() < self.ready_rate)
-            ww = sum(1 << s for s in range(QUADS + 1) if self.rng.random() < self.ready_rate)
+            rr = sum(1 << s for s in range(RSP_SRCS) if self.rng.random() < self.ready_rate)
+            ww = sum(1 << s for s in range(RSP_SRCS) if self.rng.random() < self.ready_rate)
+            rr &= ~self.hold_rsp
+            ww &= ~self.hold_rsp
+
+    def close_ratio_cycle(self):
+        """End of a cycle for the reference ratio controller, which both slices count into."""
+        if self.shared_ratio is None:
+            return
+        ratio = self.shared_ratio
+        lookups, misses = ratio.lookups, ratio.misses
+        if ratio.close() is not None:
+            self.ratio_closes.append((self.cycle, lookups, misses, self.cycle_lookups))
+        self.cycle_lookups = 0
+
+    def watch_slice(self, slice):
+        """Write-backs, read errors and allocations of one slice."""
+        cache = self.cache(slice)
+        if int(cache.u_wb.out_valid.value) and int(cache.u_wb.out_ready.value):
+            self.writebacks_of[slice].append(int(cache.u_wb.out_req.value) >> DREQ_DSEC_BIT
+                                             & ((1 << DSEC_W) - 1))
+        if int(cache.u_dram.err_valid.value):
+            self.dram_errors_of[slice] += 1
+        if int(cache.do_line_miss.value):
+            line = int(cache.c_line.value)
+            victim = int(cache.evict_idx.value)
+            evicted = None
+            if int(cache.evict_valid.value):
+                evicted = int(cache.evict_tag.value) * SETS + line % SETS
+            accel = bool(int(cache.c_req.value) >> ACCEL_BIT & 1)
+            self.events_of[slice].append((accel, line, victim, evicted))
 
     def track_drain(self):
         """Drive the drain input as the partition computes it from the ports' counts: high
@@ -476,12 +628,9 @@ class Env:
         if self.frame_hold:
             self.frame_hold -= 1
 
-    def look_accel(self):
-        return bool(int(self.dut.u_cache.c_req.value) >> ACCEL_BIT & 1)
-
     def observe(self):
-        mshr = self.dut.u_cache.u_mshr
-        rrsp = self.dut.u_cache.u_rrsp
+        mshr = self.cache().u_mshr
+        rrsp = self.cache().u_rrsp
         self.rsp_peak = max(getattr(self, "rsp_peak", 0), int(rrsp.count.value))
         self.rsp_ram_reads = getattr(self, "rsp_ram_reads", 0) + \
             int(rrsp.g_ram.u_fifo.read_pending.value)
@@ -491,7 +640,7 @@ class Env:
             if used == 32:
                 self.mshr_full_seen = True
             if int(mshr.match.value) and int(mshr.match_full.value) and \
-                    int(self.dut.u_cache.c_valid.value):
+                    int(self.cache().c_valid.value):
                 self.targets_full_seen = True
         except ValueError:
             pass
@@ -499,35 +648,40 @@ class Env:
     async def drain(self, limit=40000):
         for _ in range(limit):
             await RisingEdge(self.dut.clk)
-            if not self.pending and not self.sp_pending and not self.outstanding:
+            if not len(self.pending) and not self.sp_pending and not self.outstanding:
                 await ClockCycles(self.dut.clk, 200)
                 return
         raise AssertionError(f"{len(self.outstanding)} requests never completed, e.g. "
                              f"{list(self.outstanding.values())[:4]}")
 
     # dram backdoor
-    async def backdoor_read(self, dsec):
+    async def backdoor_read(self, dsec, slice=None):
         dut = self.dut
         await RisingEdge(dut.clk)
+        dut.bd_slice.value = self.slice if slice is None else slice
         dut.bd_dsec.value = dsec
         await RisingEdge(dut.clk)
         await RisingEdge(dut.clk)
         await ReadOnly()
         return int(dut.bd_rdata.value), int(dut.bd_rpoison.value), int(dut.bd_rerr.value)
 
-    async def preload(self, dsec, data, poison=0):
+    async def preload(self, dsec, data, poison=0, slice=None):
         """Backdoor write of a dram sector, poison with bit h for half h."""
         dut = self.dut
+        slice = self.slice if slice is None else slice
         await RisingEdge(dut.clk)
+        dut.bd_slice.value = slice
         dut.bd_op.value = 1
         dut.bd_dsec.value = dsec
         dut.bd_data.value = data
         dut.bd_poison.value = poison
         await RisingEdge(dut.clk)
         dut.bd_op.value = 0
-        self.model.dram.data[dsec] = data
-        self.model.dram.poison[dsec] = bool(poison)
-        self.model.dram.error[dsec] = False
+        dut.bd_slice.value = self.slice
+        dram = self.models[slice].dram
+        dram.data[dsec] = data
+        dram.poison[dsec] = bool(poison)
+        dram.error[dsec] = False
 
     async def set_read_error(self, dsec, halves=(1 << HALVES) - 1):
         dut = self.dut
@@ -539,10 +693,11 @@ class Env:
         dut.bd_op.value = 0
         self.model.dram.error[dsec] = True
 
-    async def check_dram(self, dsecs):
-        dram = self.model.dram
+    async def check_dram(self, dsecs, slice=None):
+        slice = self.slice if slice is None else slice
+        dram = self.models[slice].dram
         for dsec in sorted(set(dsecs)):
-            data, poison, err = await self.backdoor_read(dsec)
+            data, poison, err = await self.backdoor_read(dsec, slice)
             want_bad = dram.bad(dsec)
             if poison or err:
                 if not want_bad:
@@ -564,20 +719,21 @@ class Env:
 
     async def check_tags(self):
         await ReadOnly()
-        mem = self.dut.u_cache.u_tag.u_tags.mem
+        mem = self.cache().u_tag.u_tags.mem
         for index in range(SETS):
             word = int(mem[index].value)
             want = self.model.sets[index]
             for w in range(WAYS):
-                way = field(word, 24 * w, 24)
-                got = (bool(way >> 23), field(way, 8, 15) * SETS + index, field(way, 4, 4),
-                       field(way, 0, 4))
+                way = field(word, WAY_BITS * w, WAY_BITS)
+                got = (bool(way >> (WAY_BITS - 1)), field(way, 8, TAG_BITS) * SETS + index,
+                       field(way, 4, 4), field(way, 0, 4))
                 exp = (want.valid[w], want.line[w], want.sector_valid[w], want.sector_dirty[w])
                 if got[0] != exp[0] or (exp[0] and got != exp):
                     self.errors.append(f"set {index} way {w}: tag {got}, expected {exp}")
-            ranks = [field(word, 384 + 15 + 4 * w, 4) for w in range(WAYS)]
-            if ranks != want.rank or field(word, 384, 15) != want.tree:
-                self.errors.append(f"set {index}: replacement {ranks} {field(word, 384, 15):#x}, "
+            repl = WAYS * WAY_BITS
+            ranks = [field(word, repl + 15 + 4 * w, 4) for w in range(WAYS)]
+            if ranks != want.rank or field(word, repl, 15) != want.tree:
+                self.errors.append(f"set {index}: replacement {ranks} {field(word, repl, 15):#x}, "
                                    f"expected {want.rank} {want.tree:#x}")
 
     def check_writebacks(self):
@@ -608,7 +764,9 @@ class Env:
                 self.errors.append(f"dram sector {dsec:#x} holds {data:#x} {poison} {err}")
 
     def finish(self):
-        self.errors += [f"model: {p}" for p in self.model.problems]
+        for slice, model in enumerate(self.models):
+            if self.checked[slice]:
+                self.errors += [f"model of slice {slice}: {p}" for p in model.problems]
         assert not self.errors, "\n".join(self.errors[:20])
 
 
@@ -1043,8 +1201,8 @@ async def test_writeback_half_poison(dut):
     way = env.model.sets[line % SETS].find(line)
     set_index = line % SETS
     quad = (dsec & 3) ^ (set_index & 3)
-    mem = dut.u_bank.g_quad[quad].u_quad.g_bank[2].u_sram.mem
-    row = way * SETS + set_index
+    mem = dut.u_partition.u_bank.g_quad[quad].u_quad.g_bank[2].u_sram.mem
+    row = way * ROW_SETS + env.slice * SETS + set_index
     mem[row].value = int(mem[row].value) ^ 0b101
     await ClockCycles(dut.clk, 2)
     granule4 = ((1 << 32) - 1) << 128
@@ -1252,9 +1410,7 @@ async def test_cached_reset(dut):
         env.push(rand_request(rng, dsecs, alloc_share=0.8))
     await ClockCycles(dut.clk, 400)
     await env.reset()
-    env.model = CachedPartition(SETS, env.split, env.cpu_mask, env.acc_mask)
-    env.events = []
-    env.writebacks = []
+    env.reset_models()
     await env.resync(dsecs)
     env.errors.clear()
     for _ in range(800):
@@ -1287,16 +1443,14 @@ async def test_single_cycle_reset(dut):
     dut.rst_n.value = 1
     await env.wait_init()
 
-    env.model = CachedPartition(SETS)
-    env.events = []
-    env.writebacks = []
+    env.reset_models()
     await env.resync(dsecs)
     env.errors.clear()
     for _ in range(400):
         env.push(rand_request(rng, dsecs, alloc_share=1.0))
     await env.drain()
     await ReadOnly()
-    cache = dut.u_cache
+    cache = env.cache()
     cpu_ways, acc_ways = int(cache.cpu_ways.value), int(cache.acc_ways.value)
     assert cpu_ways == 0 and acc_ways == 0, \
         f"cache ways after reset: cpu {cpu_ways:#06x} acc {acc_ways:#06x}"
@@ -1355,7 +1509,7 @@ async def test_response_backlog(dut):
 
 # hand-over of ways between cache and scratchpad
 
-def fill_dirty(env, rng, lines, share_accel=0.5):
+def fill_dirty(env, rng, lines, share_accel=0.5, slice=None):
     for line in lines:
         for s in range(4):
             if rng.random() < 0.6:
@@ -1364,7 +1518,7 @@ def fill_dirty(env, rng, lines, share_accel=0.5):
                                  line * 4 + s)
                 req.alloc = True
                 req.accel = accel
-                env.push(req)
+                env.push(req, slice)
 
 
 @cocotb.test()
@@ -1391,7 +1545,7 @@ async def test_handover_grow(dut):
     # scratchpad accesses to the leaving rows, and cache traffic during the walk
     for k in range(24):
         kind = READ if k % 3 else WRITE
-        env.push_sp(kind, k % 4, 4 + k % 4, rng.randrange(SETS), rng.randrange(4),
+        env.push_sp(kind, k % 4, 4 + k % 4, rng.randrange(ROW_SETS), rng.randrange(4),
                     rand_data(rng))
     for _ in range(60):
         env.push(rand_request(rng, sectors_of(lines + late), alloc_share=0.8,
@@ -1493,7 +1647,7 @@ async def test_handover_shrink(dut):
     fill_dirty(env, rng, lines)
     await env.drain()
     for k in range(40):
-        env.push_sp(WRITE, k % 4, 4 + k % 4, rng.randrange(SETS), rng.randrange(4),
+        env.push_sp(WRITE, k % 4, 4 + k % 4, rng.randrange(ROW_SETS), rng.randrange(4),
                     rand_data(rng))
     for _ in range(30):
         env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8))
@@ -1532,7 +1686,7 @@ async def test_handover_class_change_bound(dut):
     fill_dirty(env, rng, lines, share_accel=0.9)
     await env.drain()
     for k in range(40):
-        env.push_sp(WRITE, k % 4, k % 4, rng.randrange(SETS), rng.randrange(4), rand_data(rng))
+        env.push_sp(WRITE, k % 4, k % 4, rng.randrange(ROW_SETS), rng.randrange(4), rand_data(rng))
     for _ in range(30):
         env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8))
     await ClockCycles(dut.clk, 12)
@@ -1575,7 +1729,7 @@ async def test_handover_walk_takes_turns(dut):
         env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8))
     await ClockCycles(dut.clk, 20)
     assert not await env.frame_start(cpu_mask=0x0FF0, acc_mask=0xF000)
-    tag = dut.u_cache.u_tag
+    tag = env.cache().u_tag
     contested = 0
     skipped = 0
     last_lane = False
@@ -1603,6 +1757,9 @@ async def test_ratio_controller(dut):
     """Miss-rate decisions of the accelerator class against the reference, with their walks."""
     ratio = RatioController(thr_low=32, thr_high=96, interval=48)
     env = Env(dut, 2121, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK, ratio=ratio)
+    # the reference of the idle slice has no count of the other slice's lookups, so it cannot
+    # follow the decisions; the walks of both slices are checked in the tests below
+    env.checked[1] = False
     await env.start()
     rng = env.rng
     hot = set_lines(rng, range(SETS), 2)
@@ -1637,3 +1794,165 @@ async def test_ratio_controller(dut):
     assert {1, 2, 3} <= set(ratio.decisions), "not every ratio was reached"
     assert len(env.model.done) >= 2
     await cached_finish(env, sectors_of(hot + cold + cpu_lines))
+
+
+# both slices of the partition
+
+async def slices_finish(env, dsecs):
+    """Checks of cached_finish for each slice in turn."""
+    await env.drain()
+    for slice in range(SLICES):
+        env.slice = slice
+        await env.check_tags()
+        env.check_writebacks()
+        await env.check_cached_dram(dsecs)
+        await sweep_reads(env, dsecs)
+    env.slice = 0
+    env.finish()
+
+
+@cocotb.test()
+async def test_slices_random(dut):
+    """Both slices under random traffic at once, on the same channel-local sectors, each
+    against its own reference: the slices share the data array and every cache way."""
+    env = Env(dut, 2525, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, (0, 3, 6), 12)
+    dsecs = sectors_of(lines)
+    for slice in range(SLICES):
+        for dsec in dsecs:
+            if rng.random() < 0.3:
+                await env.preload(dsec, rand_data(rng), slice=slice)
+    for _ in range(2500):
+        for slice in range(SLICES):
+            env.push(rand_request(rng, dsecs, alloc_share=0.7, mix=(0.45, 0.4, 0.15)), slice)
+    await env.drain()
+    dut._log.info(f"{env.completed} requests, {env.paired_lookups} cycles with a lookup in "
+                  f"both slices, allocations {[len(e) for e in env.events_of]}")
+    assert env.paired_lookups > 500, f"{env.paired_lookups} cycles with two lookups"
+    assert all(len(events) > 50 for events in env.events_of)
+    await slices_finish(env, dsecs)
+
+
+async def walk_held(env, late, split=None, cpu_mask=None, acc_mask=None):
+    """Hold the walk of slice `late` behind direct reads whose responses its port does not
+    take, start a hand-over, and return once the other slice's walk has ended and the late
+    one has not. The reads come after the frame start, so only the walk holds the hand-over."""
+    dut = env.dut
+    rng = env.rng
+    env.hold_rsp = 1 << late
+    assert not await env.frame_start(split=split, cpu_mask=cpu_mask, acc_mask=acc_mask)
+    for dsec in hot_sectors(rng, 12, spread=1 << 12):
+        env.push(Request(READ, 2 + dsec % 2, 0, (1 << 18) + dsec, alloc=False), late)
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.handover_busy.value) and int(env.cache(1 - late).walk_idle.value) \
+                and not int(env.cache(late).walk_idle.value):
+            break
+    else:
+        raise AssertionError(f"the walk of slice {1 - late} never ended before that of {late}")
+    await ClockCycles(dut.clk, 200)
+    await ReadOnly()
+    assert int(dut.handover_busy.value), "the hand-over ended with one walk still held"
+    assert not int(env.cache(late).walk_idle.value), f"the walk of slice {late} was not held"
+
+
+@cocotb.test()
+async def test_handover_walks_end_apart(dut):
+    """A hand-over ends only when the walks of both slices are done. One slice's walk is held
+    behind reads that its port does not take while the other's ends; meanwhile the leaving
+    rows of both slices stay refused, and a frame start keeps its split for the next one."""
+    env = Env(dut, 2626, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    lines = set_lines(rng, range(SETS), 7)
+    for slice in range(SLICES):
+        fill_dirty(env, rng, lines, slice=slice)
+    await env.drain()
+
+    # split grows with slice 1 held: refusals in both halves of the leaving rows
+    await walk_held(env, late=1, split=10)
+    env.sp_refused = env.timeline.handover_ways
+    assert env.sp_refused == 0x03F0
+    for k in range(16):
+        env.push_sp(READ if k % 2 else WRITE, k % 4, 4 + k % 6, k, k % 4, rand_data(rng))
+    await ClockCycles(dut.clk, 60)
+    refused = env.sp_refusals
+    assert int(dut.handover_busy.value) and not env.done_cycles
+
+    # a frame start while one walk has ended keeps its split, and applies its masks later
+    assert await env.frame_start(split=12, cpu_mask=0x1C00, acc_mask=0xE000)
+    assert env.kept_split == 12
+    env.hold_rsp = 0
+    await env.wait_handover()
+    await env.drain()
+    env.sp_refused = 0
+    ends = env.walk_ends[0]
+    dut._log.info(f"walks last busy in cycles {ends}, hand-overs done in {env.done_cycles}, "
+                  f"{refused} refusals")
+    assert refused == 16, f"{refused} of 16 scratchpad accesses refused"
+    assert ends[1] > ends[0] + 200, "the walks did not end apart"
+    assert env.done_cycles[0] > ends[1], "the hand-over ended before the held walk"
+    for model in env.models:
+        assert model.mode.split == 10
+
+    # the kept split, now with slice 0 held, after a walk that changes class only
+    await walk_held(env, late=0, split=12)
+    env.hold_rsp = 0
+    await env.wait_handover()
+    await env.drain()
+    ends = env.walk_ends[-1]
+    assert ends[0] > ends[1] + 200 and env.done_cycles[-1] > ends[0]
+    for model in env.models:
+        assert model.mode.split == 12
+        assert model.deferred == 1
+    assert env.deferred_seen == 1
+    assert len(env.done_cycles) == 3, f"{len(env.done_cycles)} hand-overs, expected 3"
+    for slice in range(SLICES):
+        assert len(env.walk_steps_of[slice]) == SETS * (6 + 3 + 2), \
+            f"slice {slice}: {len(env.walk_steps_of[slice])} walk steps"
+    await slices_finish(env, sectors_of(lines))
+
+
+@cocotb.test()
+async def test_ratio_two_slices_boundary(dut):
+    """Accelerator lookups of both slices in the same cycles are counted by the partition's
+    one ratio controller, both in the interval that their cycle ends, against the reference
+    counted per cycle. Interval 7 is reached exactly and passed by one."""
+    if not hasattr(RatioController, "close"):
+        raise AssertionError("the reference ratio controller has no per-cycle count")
+    # The controller is enabled after reset without a frame start, so the cache keeps its
+    # masks, which are those of 1:1, and thresholds of 0 decide 1:1 every time: no walk.
+    reference = RatioController(thr_low=0, thr_high=0, interval=7)
+    env = Env(dut, 2828, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    env.shared_ratio = reference
+    await env.start()
+    dut.thr_low.value = reference.thr_low
+    dut.thr_high.value = reference.thr_high
+    dut.interval.value = reference.interval
+    dut.ratio_en.value = 1
+    await ClockCycles(dut.clk, 2)
+    rng = env.rng
+    lines = set_lines(rng, range(SETS), 3)
+    dsecs = sectors_of(lines)
+    for _ in range(700):
+        for slice in range(SLICES):
+            req = Request(READ, rng.randrange(2), 0, rng.choice(dsecs), alloc=rng.random() < 0.8,
+                          accel=True)
+            env.push(req, slice)
+    await env.drain()
+    closes = env.ratio_closes
+    snaps = env.ratio_snaps
+    dut._log.info(f"{len(closes)} intervals, {env.paired_lookups} paired lookups, "
+                  f"first {closes[:3]} against {snaps[:3]}")
+    assert [(c + 1, n, m) for c, n, m, _ in closes] == snaps, \
+        "interval ends differ from the reference"
+    assert env.ratio_cycles == [c + 3 for c, _, _, _ in closes]
+    assert env.ratio_seen == reference.decisions
+    assert any(n == 8 and k == 2 for _, n, _, k in closes), "no interval passed by a pair"
+    assert any(n == 7 and k == 2 for _, n, _, k in closes), "no pair reached the interval"
+    assert any(n == 7 and k == 1 for _, n, _, k in closes), "no single lookup ended one"
+    assert len({m for _, _, m, _ in closes}) > 2, "misses hardly varied"
+    await slices_finish(env, dsecs)
