@@ -129,7 +129,9 @@ module glg_cache_chk
     assert property (bank_valid[q] && !bank_ready[q] |=> bank_valid[q]);
 
     row_in_slice :
-    assert property (bank_valid[q] |-> bank_out[q].row[SET_W-1-:SLICE_W] == SLICE_W'(SLICE));
+    assert property (bank_valid[q] |-> bank_out[q].row[SET_W-1-:SLICE_W] == SLICE_W'($unsigned(
+        SLICE
+    )));
   end
 
   writeback_room :

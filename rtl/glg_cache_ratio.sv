@@ -47,9 +47,9 @@ module glg_cache_ratio
   // sums are a bit wider than the counters, because two lookups can pass the largest
   // interval.
   assign lookups_one = SUM_W'(lookups) + 1'b1;
-  assign lookups_two = SUM_W'(lookups) + SUM_W'(2);
+  assign lookups_two = SUM_W'(lookups) + SUM_W'(2'd2);
   assign misses_one = SUM_W'(misses) + 1'b1;
-  assign misses_two = SUM_W'(misses) + SUM_W'(2);
+  assign misses_two = SUM_W'(misses) + SUM_W'(2'd2);
 
   // a frame start may lower the interval below the lookups already counted, so the
   // interval ends at or beyond its length rather than wrapping the counter

@@ -88,8 +88,9 @@ module glg_mshr_chk
 
   // a fill writes the row of its line's set in the slice's half of the partition
   fill_row_in_slice :
-  assert property (fill_out_valid |-> fill_set[SET_W-1-:SLICE_W] == SLICE_W'(SLICE)
-                   && fill_set[SLICE_SET_W-1:0] == line[s2_entry][SLICE_SET_W-1:0]);
+  assert property (fill_out_valid |-> fill_set[SET_W-1-:SLICE_W] == SLICE_W'($unsigned(
+      SLICE
+  )) && fill_set[SLICE_SET_W-1:0] == line[s2_entry][SLICE_SET_W-1:0]);
 
   file_full :
   cover property (valid == '1);
