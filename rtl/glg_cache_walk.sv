@@ -23,8 +23,7 @@ module glg_cache_walk
     input logic steps_in_pipe,
     input logic writebacks_busy,
 
-    // the walks of both slices end together: this slice's steps and write-backs are done,
-    // and so are the other slice's
+    // steps and write-backs of this slice done, and of the other slice
     output logic idle,
     input  logic other_idle,
 

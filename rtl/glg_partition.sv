@@ -136,7 +136,7 @@ module glg_partition
   logic [SLICES-1:0] ratio_lookup;
   logic [SLICES-1:0] ratio_miss;
   /* verilator lint_off UNUSEDSIGNAL */
-  // watched by the checkers and the testbench only
+  // the decision pulse is watched inside the controller, by its checker
   logic ratio_decided;
   /* verilator lint_on UNUSEDSIGNAL */
 
