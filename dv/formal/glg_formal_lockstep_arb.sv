@@ -10,8 +10,8 @@ module glg_formal_lockstep_arb
     input logic [WAYS-1:0] handover_ways,
     input logic lane_valid,
     input sreq_t lane_req,
-    input logic cache_valid,
-    input sreq_t cache_req,
+    input logic [SLICES-1:0] cache_valid,
+    input sreq_t [SLICES-1:0] cache_req,
     input logic rmw_wr_ready,
     input logic scrub_valid,
     input logic [ROW_W-1:0] scrub_row,
@@ -27,7 +27,7 @@ module glg_formal_lockstep_arb
 
   // unit under proof
   logic lane_ready;
-  logic cache_ready;
+  logic [SLICES-1:0] cache_ready;
   logic cmd_valid;
   logic mismatch;
 
