@@ -513,10 +513,10 @@ Storage (queues, the data array, the tag array and the slot table) is not duplic
      - accesses of the four quadrants of partition k against the slot owners
    * - XREQ
      - 4
-     - request lane arbiters of the crossbar against their copies
+     - request lane arbiters of the crossbar (six lanes per partition) against their copies
    * - XRRSP
      - 5
-     - read response arbiters of the crossbar against their copies
+     - read response arbiters of the crossbar (one per port, over the quadrants and channels) against their copies
    * - XWRSP
      - 6
      - write response arbiters of the crossbar against their copies
@@ -572,22 +572,22 @@ XREQ, XRRSP and XWRSP. Each round-robin arbiter of the crossbar has one comparat
      - width, reduced build
      - width, full build
    * - XREQ
-     - lane l of partition k at comparator 5k + l (lanes 0 to 3 the scratchpad quadrants, lane 4 DRAM space)
+     - lane l of partition k at comparator 6k + l (lanes 0 to 3 the scratchpad quadrants, lane 4 the DRAM space of slice 0, lane 5 that of slice 1)
      - 2 x ``NUM_PORTS`` request streams (read stream of port p at 2p, write stream at 2p + 1)
-     - 160
-     - 960
+     - 192
+     - 1,152
    * - XRRSP
      - port p at comparator p
-     - 5 x ``NUM_PARTS`` response sources (quadrant q of partition k at 4k + q, then the DRAM side of partition k at 4 x ``NUM_PARTS`` + k)
-     - 80
-     - 480
+     - 6 x ``NUM_PARTS`` response sources (quadrant q of partition k at 4k + q, then the DRAM side of channel c at 4 x ``NUM_PARTS`` + c)
+     - 96
+     - 576
    * - XWRSP
      - as XRRSP, for write acknowledgements
      - as XRRSP
-     - 80
-     - 480
+     - 96
+     - 576
 
-ARB. Each quadrant arbiter has one comparator, and the ARB vector of a partition is the vectors of quadrants 0 to 3 in that order, so that bit b of quadrant q has index q x W + b. W is 44 in the full build and 38 in the reduced build (30 bits plus the row width of 14 or 8), which makes 176 and 152 bits a partition. The outputs in bits 1 to 9 are those of the cycle in which the arbiter picks the command for bank cycle now + 2.
+ARB. Each quadrant arbiter has one comparator, and the ARB vector of a partition is the vectors of quadrants 0 to 3 in that order, so that bit b of quadrant q has index q x W + b. W is 33 bits plus the row width (``ROW_W``), which is 47 in the full build and 41 in the reduced build, or 188 and 164 bits a partition. The outputs in bits 1 to 11 are those of the cycle in which the arbiter picks the command for bank cycle now + 2.
 
 .. list-table::
    :header-rows: 1
@@ -596,29 +596,35 @@ ARB. Each quadrant arbiter has one comparator, and the ARB vector of a partition
      - field
    * - 0
      - best-effort command valid to the quadrant
-   * - 1, 2, 3, 4
-     - pick of the RMW write, the scrub, the lane head and the cache head
-   * - 5, 6
-     - pop of the lane queue and of the cache queue
-   * - 7
+   * - 1, 2, 3
+     - pick of the RMW write, the scrub and the lane head
+   * - 4, 5
+     - pick of the cache head of slice 0 and of slice 1
+   * - 6
+     - pop of the lane queue
+   * - 7, 8
+     - pop of the cache queue of slice 0 and of slice 1
+   * - 9
      - lane head taken as refused (row in hand-over)
-   * - 8, 9
+   * - 10, 11
      - refusal pushed into the read and into the write response queue
-   * - 10
-     - RMW open
-   * - 11
-     - refusal waiting
    * - 12
-     - the waiting refusal is a read (0 while none waits)
+     - RMW open
    * - 13
-     - round-robin turn of the cache head
-   * - 17:14
+     - refusal waiting
+   * - 14
+     - the waiting refusal is a read (0 while none waits)
+   * - 15
+     - round-robin turn of the cache heads against the lane head
+   * - 16
+     - slice turn, the slice whose cache head goes first when both wait
+   * - 20:17
      - read responses in flight
-   * - 21:18
+   * - 24:21
      - write responses in flight
-   * - 29:22
+   * - 32:25
      - cycles the scrub has waited
-   * - W-1:30
+   * - W-1:33
      - row of the open RMW (0 while no RMW is open)
 
 Slot table check bit
