@@ -1,49 +1,68 @@
 Partition protocol models
 =========================
 
-The ordering and replay rules of a partition's cache side (tag lookup, MSHR entries and their targets, the write-back buffer, the DRAM read and write queues, atomics and the clean-and-invalidate walk) are checked with two Murphi models before their RTL is written. ``model/partition_msgs.m`` follows the messages between these units at the smallest size where requests collide. ``model/tag_pipe.m`` follows the tag pipeline cycle by cycle with all of its tables. Both are checked exhaustively with rumur (Debian package ``rumur``), and the rules below are the result. The RTL of ``glg_tag``, ``glg_mshr`` and the cache side of ``glg_aou``, and the tag-exact cache model of the testbench, follow them.
+The ordering and replay rules of a partition's cache side (tag lookup, MSHR entries and their targets, the write-back buffer, the DRAM read and write queues, atomics and the clean-and-invalidate walk) are checked with two Murphi models before their RTL is written. ``model/partition_msgs.m`` follows the messages between these units, for both cache slices of a partition and the hand-over that spans them, at the smallest size where requests collide. ``model/tag_pipe.m`` follows the tag pipeline of one slice cycle by cycle with all of its tables. Both are checked exhaustively with rumur (Debian package ``rumur``), and the rules below are the result. The RTL of ``glg_tag``, ``glg_mshr`` and the cache side of ``glg_aou``, and the tag-exact cache model of the testbench, follow them.
 
-``make -f model/model.mk model`` generates, compiles and runs both verifiers in ``build/model`` and fails if either finds an error, deadlock or liveness violation, or runs past five minutes. ``make -f model/model.mk model-variants`` turns on, one at a time, the alternative rules that the models rejected, and fails if any of them passes. The models run outside CI.
+``make -f model/model.mk model`` generates, compiles and runs the verifiers in ``build/model`` and fails if any finds an error, deadlock or liveness violation, or runs past five minutes. The message model is run twice from the same file: as two slices (``partition_msgs``) and as one slice at larger sizes (``partition_msgs_one``, whose constants the makefile sets). ``make -f model/model.mk model-variants`` turns on, one at a time, the alternative rules that the models rejected, and fails if any of them passes. The models run outside CI.
 
 Message model
 -------------
 
-The model holds one set of a partition with the following sizes.
+The model holds the two cache slices of a partition, each with one set, its own tags, miss entries, write-back buffer and DRAM channel, over ways and a quadrant that both share. The two-slice run checks the rules between the slices. The one-slice run has the sizes that reach the orders within a slice. Two slices at those sizes do not finish within five minutes, as the limits below show.
 
 .. list-table::
    :header-rows: 1
 
    * - item
-     - size in the model
-   * - lines mapping to the set
+     - ``partition_msgs``
+     - ``partition_msgs_one``
+   * - slices
+     - 2
+     - 1
+   * - lines mapping to the set of a slice
+     - 2
      - 3
-   * - ways
+   * - ways, shared by the slices
+     - 2
      - 2
    * - sectors per line (one quadrant each)
+     - 1
      - 2
    * - data of a sector
      - two 1-bit granules
-   * - MSHR entries, targets per entry
+     - two 1-bit granules
+   * - MSHR entries, targets per entry, per slice
+     - 1, 2
      - 2, 2
-   * - write-back entries
+   * - write-back entries per slice
      - 1
-   * - DRAM read queue, write queue
+     - 1
+   * - DRAM read queue, write queue, per slice
+     - 1, 1
      - 2, 2
-   * - quadrant queue depth
+   * - quadrant queue depth per slice
+     - 2
      - 2
    * - requests in one run
+     - 2
      - 3
+   * - mode changes in one run
+     - 2, of any owner
+     - 1, a way to the scratchpad
 
-A request is a read, a full-sector write, a write of one granule (a partial write) or an atomic add to the other granule, each allocating or non-allocating, to any sector of any line. It enters a single tag-pipeline register and is looked up there. A lookup that lacks a resource holds the register and every later request waits behind it. The write data is chosen at the lookup as the inverse of the current value of the granules written, so every lost or misplaced write changes a value that a later access sees. The DRAM channel may issue queued commands in any order, subject only to the rules for one sector given below, so every scheduler policy is covered. The write queue holds two entries, so two queued writes to one sector and their order are reached. At any point a clean-and-invalidate walk of either way may start.
+A request is a read, a full-sector write, a write of one granule (a partial write) or an atomic add to the other granule, each allocating or non-allocating, to any sector of any line. It enters the tag-pipeline register of its slice and is looked up there. A lookup that lacks a resource holds the register, and every later request of that slice waits behind it. The write data is chosen at the lookup as the inverse of the current value of the granules written, so every lost or misplaced write changes a value that a later access sees. Each slice's DRAM channel may issue its queued commands in any order, subject only to the rules for one sector given below, so every scheduler policy is covered. In the one-slice run the write queue holds two entries, so two queued writes to one sector and their order are reached.
+
+Each way has an owner: the scratchpad, the CPU class or the accelerator class. At any point a frame start may give one way a new owner, and a ratio decision may give one cache way the other class. The partition keeps the owners of the last hand-over, those that the running hand-over moves to and those that the cache wants. A hand-over begins when none runs and the wanted owners differ from those of the last one. One start reaches both slices, and each slice's walker takes the ways that leave a cache owner and steps through them in any order. A frame start during a hand-over records a change between the two classes for after its end and keeps back a move to or from the scratchpad, and a ratio decision waits for the end. The hand-over ends when both walkers are done, both write-back buffers are empty and no access of a walked way waits in a quadrant queue. The quadrant takes the heads of the two slices' queues in any order. Classes are not told apart at allocation, so a line miss may take any way that the last hand-over gave to the cache and the running one does not walk.
 
 The model checks these properties:
 
 * Data. Every read and every atomic returns the value that an oracle gives by applying all requests to the sector in lookup order. When all requests have completed, every sector valid in the cache holds the oracle value, every sector valid and clean also holds it in DRAM, and every other sector holds it in DRAM. Order within a sector needs no separate check, because every reordering of two conflicting accesses changes a value that is checked.
 * Ownership. At most one MSHR entry covers a line, a line is in at most one way, and an allocating entry always owns the way that holds its line.
 * Write-back. A dirty sector of an evicted line is written back exactly once, and the sectors owed are exactly those still held by the write-back buffer.
-* Walk. After the walk, the way holds no line and no MSHR entry owns it.
+* Scratchpad ways. A way that the last hand-over gave to the scratchpad holds no line, no MSHR entry and no queued access of either slice, and no queued access reaches its row.
+* Hand-over end. When a hand-over ends, no walked way holds a line or a miss entry in either slice, so a way's new owner starts with none of the old owner's lines.
 * Messages. A fill, a victim read or a DRAM response that its receiver does not expect in its current state is an error.
-* Deadlock. Every state that is not the final idle state has an enabled rule. Every rule but the one of the final state does a step of a finite amount of work, so the state graph has no cycle and deadlock freedom also means that every request completes.
+* Deadlock. Every state that is not the final idle state has an enabled rule. Every rule but the one of the final state does a step of a finite amount of work, and requests and mode changes are bounded, so the state graph has no cycle and deadlock freedom also means that every request and every hand-over completes.
 
 Rules settled
 ~~~~~~~~~~~~~
@@ -63,11 +82,24 @@ The following rules are normative.
 11. A queued DRAM write is never issued ahead of an older queued read of the same sector.
 12. Writes are never merged. A write to a sector that already has a queued write takes an entry of its own, and the writes to one sector issue in the order in which they were queued. A masked write therefore reaches the DRAM with its own mask and poison flag, which the poison rules of the DRAM channel section depend on.
 13. From its start, a clean-and-invalidate walk of a way stops allocation of new lines in the way. It waits until no MSHR entry owns the way, then evicts the line as in rule 5 and invalidates it. Until then, a miss to a missing sector of a line in the way that would take a new MSHR entry waits in the tag pipeline. Requests that hit, or that join an existing entry, proceed.
+14. A hand-over starts the walks of both slices with one start, in the same cycle and with the same walked ways. A walker takes a start only while it is idle, so no hand-over starts while either walk runs.
+15. A frame start during either walk keeps back its split, and a change of the class masks waits for the end of the hand-over. A ratio decision made during either walk waits for the end as well.
+16. Until the hand-over ends, neither slice allocates in a walked way, also after its own walk has ended.
+17. The hand-over ends, and the walked ways change owner, only when both walks are done, the write-backs of both slices have been accepted by their DRAM schedulers, and no hit, fill or victim read of a walked way of either slice waits in a quadrant queue.
+
+Decisions in the message model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules of the two-slice hand-over depend on how the walk is built, so the model fixes that structure. A partition has one hand-over controller and one walker per slice. The controller starts both walkers with one start that carries the walked ways, and a walker that is still busy ignores a start, as the walker of a single cache did. With that structure, a hand-over begun while one walk still runs leaves the busy slice walking the old ways only, which is how the rejected rules fail. The controller ends the hand-over, and the walked ways change owner in both slices at once.
+
+The owner of each way stands for the split and the class masks. A frame start changes one way at a time, to any owner, so owners that no contiguous split gives are also reached, which only adds cases. Scratchpad accesses and the drain of sectors bound before a frame start are not modelled. The invariant on scratchpad ways stands for them, because a scratchpad access can reach a row only after the hand-over that gives its way to the scratchpad has ended. The two slices' quadrant queues are taken in any order, which covers the alternation of the quadrant arbiter and every other order, since the slices never address one row.
+
+The end of the hand-over was first written as the end of both walks and of both slices' write-backs. The model then found a fill of a walked way still waiting in a quadrant queue when the hand-over ended: a read miss allocates, the fill buffer answers the read, the fill write waits behind busy bank cycles, a frame start moves the way to the scratchpad, and the walk step invalidates the clean line without a bank access. A scratchpad write to that row after the end could then be overwritten by the fill. The end therefore also waits until no hit, fill or victim read of a walked way is queued (rule 17). The same case exists with one slice, so the rule applies to every hand-over. The model also showed that a slice whose walk has ended must not allocate in the walked ways before the end (rule 16), because a line allocated there would still be in a way that the end gives away.
 
 What the message model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Runs with four requests did not finish within five minutes (more than 15 million states), so the model is limited to three requests. Sequences that need four or more requests to reach a state are not covered. A refetch of a line from the write-back buffer and a walk with misses in flight are still reached with three requests, because a walked way leaves a single way to allocate. The model also leaves out more than one set, more than one write-back entry (so the drain order of several entries for one line is not checked), reserved traffic and bank timing, the RMW busy window of a row (the quadrant queue executes one access at a time), poison and error responses, the AXI ports and their reorder buffers, and the class masks and ratio controller (every victim that rule 5 allows is explored, not only the replacement choice). Ports are not modelled separately: every interleaving of lookups is explored, which includes every arbitration order, and order within one port's stream is order at the lookup.
+The two-slice run is limited to two requests, one sector per line, one miss entry and one queue entry of each kind per slice. With three requests it did not finish within five minutes: 5.6 million states had been explored, and more than a million were still queued, when the run was stopped at 330 seconds. Two requests reach every counterexample of the rejected cross-slice rules, which need a line or a miss in flight in each slice, or two in one slice. Sequences that need three requests across the two slices, or two sectors of one line beside a second slice, are not covered. The one-slice run covers the orders within a slice with three requests, and a single move of a way to the scratchpad stands for its walk. Sequences that need four or more requests in one slice are not covered. Runs with four requests did not finish within five minutes (more than 15 million states). A refetch of a line from the write-back buffer and a walk with misses in flight are still reached with three requests, because a walked way leaves a single way to allocate. Neither run covers more than one set per slice, more than one write-back entry (so the drain order of several entries for one line is not checked), reserved traffic and bank timing, the RMW busy window of a row (a quadrant queue executes one access at a time), poison and error responses, the AXI ports and their reorder buffers, the drain of sectors bound before a frame start, the cycle timing of frame starts and ratio decisions, the ratio controller's counts, and the replacement choice (every victim that rule 5 allows is explored). Ports are not modelled separately: every interleaving of lookups is explored, which includes every arbitration order, and order within one port's stream is order at the lookup.
 
 Tag pipeline model
 ------------------
@@ -109,12 +141,12 @@ A three-stage pipeline is correct with the bypass of rule 2, and no shorter pipe
 What the pipeline model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The model has one set, so every bypass compare matches. It leaves out data, the quadrant queues and DRAM (all in the message model), non-allocating requests and atomics (handled like reads and writes at the lookup), class masks and the ratio controller (the replacement state is the LRU way of two), and the walk. Five lookups are the most that finish within five minutes.
+The model follows the pipeline of one slice, which shares no table with the other slice's. It has one set, so every bypass compare matches. It leaves out data, the quadrant queues and DRAM (all in the message model), non-allocating requests and atomics (handled like reads and writes at the lookup), class masks and the ratio controller (the replacement state is the LRU way of two), and the walk. Five lookups are the most that finish within five minutes.
 
 Results
 -------
 
-The figures below are from rumur 2025.02.02 with two threads, in two runs of ``make model`` on the shared eight-core host at a load of 11 to 14. Generating and compiling each verifier takes one to four minutes more, depending on the load.
+The figures below are from rumur 2025.02.02 with two threads on the shared eight-core host. The message model figures come from two runs of each size, one in ``make model`` at a load of 8 to 13 and one alone at a load of 15 to 18, and the ``tag_pipe`` figures from that ``make model`` run (earlier runs at a load of 11 to 14 took 152 to 185 s). Generating and compiling each verifier takes one to three minutes more, depending on the load, and the whole ``make model`` took 5 minutes 46 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -124,15 +156,20 @@ The figures below are from rumur 2025.02.02 with two threads, in two runs of ``m
      - rules fired
      - run time
      - result
-   * - ``partition_msgs``
-     - 1,548,902
-     - 6,161,542
-     - 107 to 119 s
+   * - ``partition_msgs`` (two slices)
+     - 604,661
+     - 2,367,579
+     - 15 to 20 s
+     - no error
+   * - ``partition_msgs_one`` (one slice)
+     - 2,479,383
+     - 10,061,342
+     - 94 to 111 s
      - no error
    * - ``tag_pipe``
      - 622,018
      - 3,767,160
-     - 152 to 185 s
+     - 97 s
      - no error
 
 Each rejected rule is kept in its model as a constant that is false by default. ``make -f model/model.mk model-variants`` sets each in turn and expects the error listed below.
@@ -145,29 +182,49 @@ Each rejected rule is kept in its model as a constant that is false by default. 
      - rejected rule
      - error found
    * - ``JOIN_EVERY_SECTOR``
-     - ``partition_msgs``
+     - ``partition_msgs_one``
      - every request to a line with an MSHR entry joins it
      - a target on the valid sector reads leftover fill-buffer data
    * - ``SPLIT_NOALLOC_ATOMIC``
-     - ``partition_msgs``
+     - ``partition_msgs_one``
      - a non-allocating atomic miss is a DRAM read, then a DRAM write
      - a later read of the sector returns the value before the atomic
    * - ``FETCH_SKIPS_WRITEBACK``
-     - ``partition_msgs``
+     - ``partition_msgs_one``
      - a fetch of a line in the write-back buffer reads DRAM
      - a read returns stale DRAM data
    * - ``WRITE_PASSES_READ``
-     - ``partition_msgs``
+     - ``partition_msgs_one``
      - no order between a queued read and a newer queued write of one sector
      - a read returns the newer write
    * - ``DRAIN_PASSES_WRITEBACK``
-     - ``partition_msgs``
+     - ``partition_msgs_one``
      - a non-allocating entry queues its writes at once
      - the older write-back overwrites the newer data in DRAM
    * - ``WRITES_PASS_WRITES``
-     - ``partition_msgs``
+     - ``partition_msgs_one``
      - queued writes to one sector issue in any order
      - a read is answered from the older of two full writes to its sector
+   * - ``END_ON_ONE_WALK``
+     - ``partition_msgs``
+     - the hand-over ends when the walk of one slice has ended
+     - a walked way of the other slice still holds a line when the ways change owner
+   * - ``SPLIT_DURING_ONE_WALK``
+     - ``partition_msgs``
+     - a frame start applies its split while only one walk still runs
+     - the slice still walking never walks the way that the new split takes, and that way still holds its line at the end
+   * - ``RATIO_DURING_ONE_WALK``
+     - ``partition_msgs``
+     - a ratio decision begins its walk while only one walk still runs
+     - the slice still walking never walks the way whose class changes, and that way still holds its line at the end
+   * - ``ALLOC_AFTER_OWN_WALK``
+     - ``partition_msgs``
+     - a slice allocates in the walked ways again once its own walk has ended
+     - a line allocated after the slice's walk step is still in the way when the way changes owner
+   * - ``END_WITH_QUEUED_FILL``
+     - ``partition_msgs``
+     - the hand-over ends when both walks and their write-backs are done, with accesses still queued
+     - a fill of a walked way is still queued at the quadrant when the way goes to the scratchpad
    * - ``NO_LAST_WRITE_BYPASS``
      - ``tag_pipe``
      - bypass from the write stage only
@@ -246,3 +303,29 @@ The tests follow the stimulus of the table with these differences:
 * The cycle in which a fill retires cannot be seen at the ports. ``join_at_retire`` therefore places seven reads one a cycle at a fixed distance after the miss and sweeps RL from 9 to 48 cycles, so that the reads are looked up in every cycle from the return of the miss's DRAM data to its R beat, between which the fill retires. The test fails if one of those cycles has no lookup. Lookup cycles are taken from the lookup monitor of the test plan.
 * In ``tag_bypass_back_to_back`` a second pair of reads queued later than back to back leaves at least two idle lookup cycles after the first pair. The round in which the read of B is looked up two cycles after the miss to B therefore fills the cycle between them with a miss to a line of another set. The write to the victim line goes to a clean sector, because a request to a sector whose write-back is not yet queued waits in the tag pipeline.
 * In ``noalloc_atomic_race`` the second atomic joins the miss entry of the first when it is looked up while that entry is in flight, and the DRAM then sees one read and one write for both (the test plan gives the rule of the DRAM check for such writes).
+
+The counterexamples of the two-slice run are directed tests in ``dv/top/test_channels.py``. Lines A0 and B0 are DRAM-space lines of slice 0 of one partition, and A1 and B1 lines of slice 1, all in sets that the walk passes late, so that the steps of interest come after most of the walk. The DRAM read data of a channel is delayed as above, on that channel only. The end of each slice's walk is its last walk step at the compare stage, taken from the lookup monitor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - expected
+     - rejected rule
+   * - ``handover_both_slices``
+     - Dirty lines A0 and A1 in CPU ways that a frame start moves to the scratchpad, and a miss to B1 in flight in such a way with its channel's read data delayed by 400 cycles. After the last walk step of slice 0, allocating misses of the CPU port to new lines of slice 0, and scratchpad writes and reads to the leaving rows of both slices' sets.
+     - HANDOVER_BUSY stays set, the leaving rows answer SLVERR and HANDOVER_STATUS.DONE stays clear until slice 1's walk has ended and its write-backs have been accepted. The misses of slice 0 allocate only in ways that the walk does not cover. Every dirty sector of both slices is written back once, and after the end the scratchpad rows read what the ports wrote there.
+     - ``END_ON_ONE_WALK``, ``ALLOC_AFTER_OWN_WALK``
+   * - ``frame_start_one_walk_done``
+     - As above, with a second frame start, armed with a larger split and a changed CPU mask, after the last walk step of slice 0 and before the end of the hand-over. Repeat with the frame start one cycle before and one cycle after the end.
+     - The frame start meets the hand-over, SPLIT_DEFERRED is set and the active SPLIT is unchanged. The mask change is walked in both slices, beginning in the same cycle after the end. No line of a walked way is left in either slice (cache model and lookup monitor), and the kept split is applied by the next frame start.
+     - ``SPLIT_DURING_ONE_WALK``
+   * - ``ratio_decision_one_walk_done``
+     - Ratio controller enabled with a short interval, and accelerator traffic to slice 0 timed so that an interval that changes the ratio ends after the last walk step of slice 0 and before the end of a split hand-over.
+     - The decision waits until HANDOVER_BUSY falls, and its class-change walk begins in both slices in the same cycle, the cycle the specification gives for a decision that meets a hand-over. The class ways of every lookup in both slices follow the mode timeline.
+     - ``RATIO_DURING_ONE_WALK``
+   * - ``handover_queued_fill``
+     - A slot table in which a port the build does not have owns every rotating slot of entry 0, with L = 2 and D = 200, so that no best-effort access reaches any quadrant for 200 of every 400 cycles. An allocating read miss to A0 whose data returns while the quadrants are held, so that its fill write waits in the cache queue. A frame start then moves A0's way to the scratchpad, and a scratchpad write to A0's row follows HANDOVER_BUSY falling.
+     - HANDOVER_BUSY stays set until the fill has been written to the array. The scratchpad write is performed after the fill, and a read of the row returns the scratchpad data.
+     - ``END_WITH_QUEUED_FILL``

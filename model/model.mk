@@ -1,25 +1,42 @@
 MODEL_DIR := model
 MODEL_BUILD := build/model
-MODELS := partition_msgs tag_pipe
+MODELS := partition_msgs partition_msgs_one tag_pipe
 
 RUMUR := rumur
 RUMUR_FLAGS := --deadlock-detection stuck --threads 2
 MODEL_CC := cc -O2 -mcx16
 MODEL_TIMEOUT := 300
 
+# the message model also runs as one slice at the sizes of a single cache, which
+# reach the orders within a slice that the two-slice sizes do not
+partition_msgs_one_SOURCE := partition_msgs
+partition_msgs_one_SIZES := NUM_SLICES:1 NUM_LINES:3 NUM_SECTORS:2 NUM_MSHR:2 \
+	NUM_READQ:2 NUM_WRITEQ:2 MAX_REQUESTS:3 MAX_CHANGES:1 CLASS_CHANGES:false
+model_source = $(MODEL_DIR)/$(or $($(1)_SOURCE),$(1)).m
+model_sizes = $(foreach size,$($(1)_SIZES),-e 's/^  $(word 1,$(subst :, ,$(size))) : [a-z0-9]*;/  $(word 1,$(subst :, ,$(size))) : $(word 2,$(subst :, ,$(size)));/')
+
 # rejected rules, each of which must fail its model
-partition_msgs_VARIANTS := JOIN_EVERY_SECTOR SPLIT_NOALLOC_ATOMIC FETCH_SKIPS_WRITEBACK \
+partition_msgs_VARIANTS := END_ON_ONE_WALK SPLIT_DURING_ONE_WALK RATIO_DURING_ONE_WALK \
+	ALLOC_AFTER_OWN_WALK END_WITH_QUEUED_FILL
+partition_msgs_one_VARIANTS := JOIN_EVERY_SECTOR SPLIT_NOALLOC_ATOMIC FETCH_SKIPS_WRITEBACK \
 	WRITE_PASSES_READ DRAIN_PASSES_WRITEBACK WRITES_PASS_WRITES
 tag_pipe_VARIANTS := NO_LAST_WRITE_BYPASS NO_WRITE_STAGE_BYPASS RETIRE_IGNORES_PIPE \
 	RETIRE_IN_PIPE
 
 .PHONY: model model-variants $(addprefix model-,$(MODELS))
-.SECONDARY: $(foreach m,$(MODELS),$(MODEL_BUILD)/$(m).c $(MODEL_BUILD)/$(m).bin)
+.SECONDARY: $(foreach m,$(MODELS),$(MODEL_BUILD)/$(m).m $(MODEL_BUILD)/$(m).c $(MODEL_BUILD)/$(m).bin)
 
 model: $(addprefix model-,$(MODELS))
 
-$(MODEL_BUILD)/%.c: $(MODEL_DIR)/%.m
+.SECONDEXPANSION:
+$(MODEL_BUILD)/%.m: $$(call model_source,$$*)
 	@mkdir -p $(MODEL_BUILD)
+	sed -e '' $(call model_sizes,$*) $< > $@
+	@for size in $($*_SIZES); do \
+	  grep -q "^  $${size%%:*} : $${size#*:};" $@ || { echo "$*: $${size%%:*} not set"; exit 1; }; \
+	done
+
+$(MODEL_BUILD)/%.c: $(MODEL_BUILD)/%.m
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
 
 $(MODEL_BUILD)/%.bin: $(MODEL_BUILD)/%.c
@@ -32,16 +49,17 @@ $(addprefix model-,$(MODELS)): model-%: $(MODEL_BUILD)/%.bin
 	@grep -E "No error found|states, " $(MODEL_BUILD)/$*.log
 
 # a variant that passes means the model can no longer see that fault
-model-variants:
+model-variants: $(foreach m,$(MODELS),$(MODEL_BUILD)/$(m).m)
 	@mkdir -p $(MODEL_BUILD)/variants
 	@set -e; for model in $(MODELS); do \
 	  case $$model in \
 	    partition_msgs) variants="$(partition_msgs_VARIANTS)" ;; \
+	    partition_msgs_one) variants="$(partition_msgs_one_VARIANTS)" ;; \
 	    tag_pipe) variants="$(tag_pipe_VARIANTS)" ;; \
 	  esac; \
 	  for v in $$variants; do \
 	    out=$(MODEL_BUILD)/variants/$$model-$$v; \
-	    sed "s/^  $$v : false;/  $$v : true;/" $(MODEL_DIR)/$$model.m > $$out.m; \
+	    sed "s/^  $$v : false;/  $$v : true;/" $(MODEL_BUILD)/$$model.m > $$out.m; \
 	    grep -q "^  $$v : true;" $$out.m; \
 	    $(RUMUR) $(RUMUR_FLAGS) --output $$out.c $$out.m; \
 	    $(MODEL_CC) -o $$out.bin $$out.c -lpthread; \
