@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows with C numbers come from a review of the plan for compressed DRAM cubes, held before their design work, and rows with L numbers from the review of the plan for the lockstepped slot scheduler and arbiters. Rows with W numbers were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows with C numbers come from a review of the plan for compressed DRAM cubes, held before their design work, rows with L numbers from the review of the plan for the lockstepped slot scheduler and arbiters, and rows with D numbers from the review of the plan for two DRAM channels per partition, held before its design work. Rows with W numbers were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -177,6 +177,31 @@ The architecture was reviewed before design work by reviewers who had only the r
      - minor
      - The check bit covers the entry's data and its entry number, and each copy checks the entry it reads against its own index. A fault that changes two select lines at once is not covered.
      - ``dv/route/slot_sched`` forced_select_line, corrupt_entry; ``dv/top`` the select line test of test_safety
+   * - D1
+     - At full size, four ports sweeping a DRAM cube in 8 x 8 x 1 tiles offer four sectors a cycle to eight channels, so no channel can be busier than 50%, and the plan measured the 85% tiled-stream target only on DRAM linear streams chosen to stay in one channel.
+     - serious
+     - The target stays measured per channel on the scheduler. At the top level, as many ports as channels (four reduced, eight at full size) sweep tiled cubes non-allocating, and each channel's utilization is measured against 85%. The same run shows whether the lanes, the response network and 64 outstanding sectors per port cover the DRAM latency.
+     - ``dv/top`` channel_sweep_utilization in both builds; ``dv/dram`` utilization tests
+   * - D2
+     - With fixed disjoint masks, CPU port 4 misses on line A in slice 0 and then on line B in slice 1. With accelerator ports loading slice 0's lane, B allocates before A, so the port's sequence of fills and evictions changes although the sequence of each slice does not.
+     - serious
+     - The isolation target is stated and checked in the port's own request order, each request with the fill and the eviction it caused.
+     - ``dv/top`` cpu_isolation_request_order
+   * - D3
+     - Channel 3 is disabled to load a timing set. A port streaming DRAM linear fills its 64 read slots with sectors of that channel and stops on every channel, and a split change whose walk finds a dirty sector of channel 3 never ends, so the leaving rows answer SLVERR and every later frame start defers the split. A partition's single channel behaved the same way before.
+     - serious
+     - None in hardware, because a disabled channel must hold its requests. The specification states that every request, write-back and walk step needing a disabled channel waits for it, and that software disables a channel only while nothing in its DRAM space is in use.
+     - ``dv/top`` channel_disabled
+   * - D4
+     - Allocating write streams, or read misses with dirty victims, cost two array accesses per DRAM sector, so two channels need all four array sectors a cycle, and with a reserved port owning one rotating slot they run at 75% of the two channels at most.
+     - minor
+     - The specification states the array bound.
+     - ``dv/top_rsv`` alloc_writes_beside_reserved, which reports the rate
+   * - D5
+     - Earlier sections of the plan still described one channel per partition, and the Murphi models were to cover one slice, although the hand-over and ratio rules now cross slices.
+     - minor
+     - The unit, configuration, address map, best-effort path and budget tables give two slices and eight channels. The message model covers two slices of one set each that share a quadrant and its ways, and stays within five minutes.
+     - ``make model``; ``make -f model/model.mk model-variants`` (five rejected cross-slice rules)
    * - W1
      - A non-allocating write to a line whose write-back entry has not yet queued the sector reaches DRAM first, and the older write-back then overwrites it.
      - serious
@@ -312,3 +337,13 @@ The architecture was reviewed before design work by reviewers who had only the r
      - moderate
      - No change to the specification. The read front sends the cube map every sector it can decode within its credit, and a sector offered in the cycle that discards the uncommitted ones is left out of the sectors that travel beside the map. The cube map keeps no state, so the extra decode has no effect, and no AR signal reaches an output of the reserved engine in the cycle it arrives.
      - ``dv/rsv`` (every test); ``dv/top_rsv`` (every test); synthesis of ``glg_port_rsv`` at the reduced size
+   * - W28
+     - With a walk in each slice, slice 0 finishes walking a way that leaves the cache while slice 1 still waits on a miss in flight. A CPU miss in slice 0 then allocates in the walked way, and when the hand-over ends the way goes to the scratchpad holding that line. The message model found this case.
+     - serious
+     - Until the hand-over ends, neither slice allocates in a walked way, also after its own walk has ended.
+     - ``dv/top`` handover_both_slices; the rejected rule ALLOC_AFTER_OWN_WALK of ``make -f model/model.mk model-variants``
+   * - W29
+     - A read miss allocates, its read is answered from the fill buffer, and the fill write waits in the quadrant's cache queue behind owned bank cycles. A frame start moves the way to the scratchpad, the walk step invalidates the clean line without a bank access, and the hand-over ends with the fill still queued, so the fill can overwrite a scratchpad write to that row. The end of a hand-over waited only for walk steps, write-backs and the drain of sectors bound before the frame start. The case exists with one slice too. The message model found it.
+     - serious
+     - The hand-over also waits until no hit, fill or victim read of a walked way is queued at a quadrant in either slice.
+     - ``dv/top`` handover_queued_fill; the rejected rule END_WITH_QUEUED_FILL of ``make -f model/model.mk model-variants``

@@ -1,12 +1,12 @@
 DRAM channel
 ------------
 
-Each partition drives one DRAM channel through its scheduler (glg_dram_sched). The scheduler holds a 32-entry read queue and a 32-entry write queue of 32-byte sectors, tracks 16 banks in four bank groups, and issues at most one row command and one column command per cycle. A column command moves one sector, so one column command per cycle is the full 12.8 GB/s of the channel.
+Each cache slice drives one DRAM channel through a scheduler of its own (glg_dram_sched, whose parameter CHAN is the channel number), so a partition drives two channels and the block ``NUM_CHANS``. Channel c is the channel of slice c[0] of partition c >> 1. The channels are independent. Each has its own queues, bank state, timing set, enable, refresh and error events, and nothing in one channel waits on another. Everything below holds for each channel. The scheduler holds a 32-entry read queue and a 32-entry write queue of 32-byte sectors, tracks 16 banks in four bank groups, and issues at most one row command and one column command per cycle. A column command moves one sector, so one column command per cycle is the full 12.8 GB/s of the channel.
 
 Requests
 ~~~~~~~~
 
-The partition hands the scheduler sector requests (``dreq_t``) with a valid and ready handshake. ``dsec`` is the channel-local sector address, ``mask`` has one bit per byte, and ``poison`` marks the write data of each 16-byte half as poisoned (bit h for half h, bytes 16h to 16h + 15). The scheduler accepts a request only while the channel is enabled, and never while it is in reset. A write is posted: it has no response and is complete for ordering once accepted. A read is answered by one response (``drsp_t``) carrying its ``tag``, the data and an error flag per half. Responses have no backpressure, because the requester holds a credit for every read it issues, and they return in any order.
+The cache slice hands its scheduler sector requests (``dreq_t``) with a valid and ready handshake. ``dsec`` is the channel-local sector address, ``mask`` has one bit per byte, and ``poison`` marks the write data of each 16-byte half as poisoned (bit h for half h, bytes 16h to 16h + 15). The scheduler accepts a request only while the channel is enabled, and never while it is in reset. A write is posted: it has no response and is complete for ordering once accepted. A read is answered by one response (``drsp_t``) carrying its ``tag``, the data and an error flag per half. Responses have no backpressure, because the requester holds a credit for every read it issues, and they return in any order.
 
 Requests to one sector take effect in acceptance order. A read returns the bytes of every write to that sector accepted before it and of none accepted after it. A read whose sector has queued writes is answered from the youngest of them, without a DRAM access, when that write covers all 32 bytes. Otherwise the queued writes to that sector are promoted and issue next, and the read waits until the last of them has issued. A write to a sector with a queued read waits until that read has issued. Requests to different sectors are performed in any order.
 
@@ -40,7 +40,7 @@ The 16 tile fields of one row fall into the 16 banks. The 16 tiles of any aligne
 Channel pins
 ~~~~~~~~~~~~
 
-All pins are driven from registers and sampled on the rising edge of ``clk``. A rising edge with ``rst_n`` low sets every output to zero, and the fields of a row command, a column command or a write data beat are zero in every cycle in which their valid is low. Latencies below count rising edges between the edge that samples a command and the edge that samples its data.
+Each channel has its own pins, element c of every ``dram_*`` array at the top level. All pins are driven from registers and sampled on the rising edge of ``clk``. A rising edge with ``rst_n`` low sets every output to zero, and the fields of a row command, a column command or a write data beat are zero in every cycle in which their valid is low. Latencies below count rising edges between the edge that samples a command and the edge that samples its data.
 
 .. list-table::
    :header-rows: 1
@@ -66,7 +66,7 @@ A row command and a column command can issue in the same cycle, always to differ
 Timing registers
 ~~~~~~~~~~~~~~~~
 
-Each channel has a timing set (``dram_timing_t``) and an enable bit. The set is written while the channel is disabled. While disabled, the scheduler accepts no request and issues no command. All values are in cycles of ``clk``. The rules below are exactly those the DRAM model checks, with "after X" meaning the number of cycles from the command X.
+Each channel has a timing set (``dram_timing_t``) and an enable bit. The set is written while the channel is disabled. While disabled, the scheduler accepts no request and issues no command, and the requests, write-backs and walk steps that need the channel wait, as the cache section gives under Disabled channel. Both channels of a partition usually hold the same timing set, but nothing requires it. All values are in cycles of ``clk``. The rules below are exactly those the DRAM model checks, with "after X" meaning the number of cycles from the command X.
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +128,7 @@ Refresh
 
 One REFpb falls due every ``t_refipb`` cycles, in bank order 0 to 15, so every bank is refreshed once per 16 x ``t_refipb`` cycles. A due refresh is issued at once when no queued request targets its bank. Otherwise it may wait until ``ref_postpone`` more refreshes have fallen due. It is then forced: new ACTs and column commands to that bank stop, the bank is precharged, and the REF issues as soon as its timing allows. The DRAM model requires each bank to be refreshed within (17 + ``ref_postpone``) x ``t_refipb`` cycles of its previous refresh.
 
-After reset, once the channel is enabled, the scheduler waits for the longer of ``t_ras`` and ``wl + 1 + t_wr`` cycles, precharges banks 0 to 15 in order, refreshes every bank once, and only then issues its first ACT. Refresh timing restarts at that point. Requests are accepted from the first enabled cycle and wait in the queues.
+After reset, once the channel is enabled, its scheduler waits for the longer of ``t_ras`` and ``wl + 1 + t_wr`` cycles, precharges banks 0 to 15 in order, refreshes every bank once, and only then issues its first ACT. Refresh timing restarts at that point. Requests are accepted from the first enabled cycle and wait in the queues. Every channel goes through this sequence on its own, so a channel that is still disabled does not hold back the others, and it starts the sequence when it is enabled.
 
 Timing sets
 ~~~~~~~~~~~
@@ -205,6 +205,8 @@ Sequential sectors within a row need no activate, and one column command per cyc
 Measured utilization
 ~~~~~~~~~~~~~~~~~~~~
 
+The utilization targets hold per channel. They are measured on the scheduler of one channel in the unit testbench, and at the top level on every channel at once. The top-level run (``channel_sweep_utilization``) has as many best-effort ports as channels (four in the reduced build, eight at full size), each sweeping a tiled DRAM cube non-allocating, so that every channel is offered about a sector a cycle. Each channel's data-bus utilization must reach the 85% target in both builds. The same run shows whether the lanes, the response network and the 64 outstanding sectors of each port cover the DRAM latency at full rate. Its figures are given in the README.
+
 The figures below are measured by the unit testbench (``make -C dv/dram``) on the reduced build, in the test named in each row, after a 2,000-cycle warm-up. Stream traffic comes from one requester per stream, served round-robin. Each stream may have at most its share of the 32-entry read queue outstanding (8 reads for four streams, 16 for two), counted until its data returns, so a stream that waits on a busy bank never holds back the others. This stands for the partition, where the requests to a channel come from many ports through the cache. The tiled streams read whole 2 KiB tiles in sector order from four random bases, at four placements of 8,000 cycles each. The channel-major sweep reads two cubes in 8 x 2 x 4 tiles for 20,000 cycles, with each cube's tiles consecutive in the channel. Random reads come from one requester that keeps the queue full, over 20,000 cycles.
 
 The cube sweeps place two cubes (64 range sectors, 128 chirps and 32 channels) at random DRAM bases and sweep each in one order with its own requester. Every sector is decoded as the DRAM cube window specifies, channel hash included, and those of channel 0 are sent. Each test runs ten placements of 8,000 cycles, and every placement must meet the target.
@@ -260,7 +262,7 @@ The cube sweeps depend on the placement of the two cubes. A sweep comes back to 
 DRAM model
 ~~~~~~~~~~
 
-The testbench DRAM model (glg_dram_model) connects to the pins of one channel and takes the same timing set as the scheduler. It keeps the contents of every written sector with a poison bit per half, returns read data exactly ``rl`` cycles after RD with each half's poison bit (or an injected error) as that half's ``dram_rerr`` bit, and takes write data exactly ``wl`` cycles after WR under the byte mask, updating the poison bits as the requests section gives. A sector never written reads as zero. A reset clears the bank state and the pending data transfers but keeps the contents. The first command to each bank after reset must be a PRE.
+The testbench DRAM model (glg_dram_model) connects to the pins of one channel and takes the same timing set as that channel's scheduler. The top-level testbench has one model per channel. It keeps the contents of every written sector with a poison bit per half, returns read data exactly ``rl`` cycles after RD with each half's poison bit (or an injected error) as that half's ``dram_rerr`` bit, and takes write data exactly ``wl`` cycles after WR under the byte mask, updating the poison bits as the requests section gives. A sector never written reads as zero. A reset clears the bank state and the pending data transfers but keeps the contents. The first command to each bank after reset must be a PRE.
 
 Every rule of the timing table, every command to a bank in the wrong state, every missed refresh deadline and every misplaced write data beat is counted in ``violations`` and reported with ``$error``. ``first_violation`` keeps the code of the first one. ``data_cycles`` counts cycles with data on the bus, and ``cycle_count`` counts clock cycles. A row command that does not match the row the scheduler meant cannot be seen at the pins, so the testbench catches it by comparing read data.
 

@@ -1,7 +1,7 @@
 Glenelg-MSS interface specification
 ===================================
 
-Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor. Twelve AXI4 subordinate ports reach four memory partitions. Each partition holds 2 MiB of SRAM, split at run time between radar-cube scratchpad and a 16-way sectored write-back cache over the partition's own DRAM channel. Reserved ports read and write the scratchpad at an exact latency, driven by a per-partition slot table that is re-anchored at every chirp start. This document specifies what is seen at the block's ports and registers. It is the reference for the RTL and for the transaction-level model of the testbench.
+Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor. Twelve AXI4 subordinate ports reach four memory partitions. Each partition holds 2 MiB of SRAM, split at run time between radar-cube scratchpad and a 16-way sectored write-back cache over the partition's two DRAM channels. The cache of a partition is two slices, each over one channel, and both slices share the partition's data array and cache ways. Reserved ports read and write the scratchpad at an exact latency, driven by a per-partition slot table that is re-anchored at every chirp start. This document specifies what is seen at the block's ports and registers. It is the reference for the RTL and for the transaction-level model of the testbench.
 
 Clocking, reset and builds
 --------------------------
@@ -19,12 +19,18 @@ Two builds are shipped. Their sizes come from the package ``glg_pkg`` and the de
    * - AXI ports (``NUM_PORTS``)
      - 12
      - 4
-   * - partitions and DRAM channels (``NUM_PARTS``)
+   * - partitions (``NUM_PARTS``)
      - 4
      - 2
+   * - DRAM channels, two per partition (``NUM_CHANS``)
+     - 8
+     - 4
    * - SRAM per partition
      - 2 MiB (16 ways x 1,024 sets x 128 B)
      - 32 KiB (16 ways x 16 sets x 128 B)
+   * - sets per cache slice (``SLICE_SETS``)
+     - 512
+     - 8
    * - rows per quadrant (``ROWS``)
      - 16,384
      - 256
@@ -32,17 +38,17 @@ Two builds are shipped. Their sizes come from the package ``glg_pkg`` and the de
      - 2 GiB
      - 64 MiB
    * - DRAM linear window
-     - 8 GiB
-     - 128 MiB
+     - 16 GiB
+     - 256 MiB
 
 After ``rst_n`` is released, each partition zero-fills its SRAM with whole-row writes (one row per quadrant per cycle, ``ROWS`` cycles) and invalidates every tag. No AXI port raises AWREADY, WREADY or ARREADY before every partition has finished, and no transfer is accepted while ``rst_n`` is low. The APB port is usable from the first cycle after reset. Initialization logs no error. The status register shows when initialization is done.
 
-A reset clears all control state: queues, reorder buffers, outstanding transactions, the active and shadow register sets (to their reset values), counters and error logs. SRAM contents after reset are zero. DRAM contents are kept by the DRAM device, and the DRAM scheduler precharges every bank and restarts refresh before its first activate. Transactions in flight at reset are lost, and the initiators must be reset with the block.
+A reset clears all control state: queues, reorder buffers, outstanding transactions, the active and shadow register sets (to their reset values), counters and error logs. SRAM contents after reset are zero. DRAM contents are kept by the DRAM devices. The reset reaches every channel in the same cycle, and the scheduler of each channel, once that channel is enabled, precharges every bank and restarts refresh before its first activate, independently of the other channels. Transactions in flight at reset are lost, and the initiators must be reset with the block.
 
 Ports
 -----
 
-Per-port AXI signals are packed arrays indexed by port number (``s_axi_awaddr[p]`` is port p's AWADDR). Per-channel DRAM signals are indexed by channel number.
+Per-port AXI signals are packed arrays indexed by port number (``s_axi_awaddr[p]`` is port p's AWADDR). Per-channel DRAM signals are packed arrays indexed by channel number c, from 0 to ``NUM_CHANS`` - 1 (``dram_col_valid[c]``). Channel c belongs to partition c >> 1 as its cache slice c[0].
 
 .. list-table::
    :header-rows: 1
@@ -132,7 +138,7 @@ Addresses are 40 bits. A sector is 32 bytes, and every AXI beat belongs to one s
      - target
    * - DRAM linear
      - 0x00_0000_0000
-     - 8 GiB (128 MiB reduced)
+     - 16 GiB (256 MiB reduced)
      - all channels, interleaved every 2 KiB
    * - scratchpad k
      - 0x10_0000_0000 + k x 0x20_0000
@@ -152,7 +158,11 @@ Window indices k at or above ``NUM_PARTS`` and order 3 are DECERR.
 DRAM linear
 ~~~~~~~~~~~
 
-Let x = addr[L-1:11] be the index of the 2 KiB chunk, with L = 33 (27 reduced) and c = log2(``NUM_PARTS``). The channel is the XOR of all c-bit groups of x, starting at bit 0 (the last group is zero-extended). The channel-local sector address is ``dsec = {x >> c, addr[10:5]}``. Each chunk therefore lies whole in one channel, and consecutive chunks rotate over the channels. The partition that owns a channel caches its addresses.
+Let x = addr[L-1:11] be the index of the 2 KiB chunk, with L = 34 (28 reduced) and n = log2(``NUM_CHANS``), which is 3 (2 reduced). The channel is the XOR of all n-bit groups of x, starting at bit 0 (the last group is zero-extended). The channel-local sector address is ``dsec = {x >> n, addr[10:5]}``, 26 bits (21 reduced). Each chunk therefore lies whole in one channel, and consecutive chunks rotate over all channels of the block.
+
+For example, in the full build the chunk at 0x00_0000_3800 has x = 7 and lies in channel 7, the chunk at 0x00_0000_4000 has x = 8, whose groups 0 and 1 fold to channel 1, and its first sector has dsec = 0x40.
+
+Channel c is cached by slice c[0] of partition c >> 1. A DRAM-space sector therefore goes to partition c >> 1 and to the DRAM-space lane of slice c[0] there (the ``slice`` field of the sector request, zero for scratchpad and SRAM cube sectors). A compressed pair is one DRAM sector, so it has one slice.
 
 Scratchpad
 ~~~~~~~~~~
@@ -310,7 +320,7 @@ Errors
      - none
      - deadline
 
-A port reports every DECERR and SLVERR it returns as an error event with the beat address, including a partial write or atomic refused because of poison.
+A port reports every DECERR and SLVERR it returns as an error event with the beat address, including a partial write or atomic refused because of poison. Each DRAM channel reports every read whose error flag is set on either half (a fetch or an uncached read) as an error event of that channel, with the DRAM linear address of the sector. The DRAM linear decode of that address gives the channel and its dsec. A partition reports its own events (ECC), and its two channels report theirs separately.
 
 SRAM data is protected per 32-bit granule by a (39,32) Hsiao SECDED code. Check bit cN is the XOR of the data bits in its row.
 
@@ -395,18 +405,20 @@ A best-effort access never touches a quadrant on a bank cycle that has an owner,
 Best-effort class
 -----------------
 
-Each partition has one lane per quadrant for scratchpad and SRAM cube sectors, and one for DRAM space. Best-effort requests are arbitrated round-robin at each lane among the request streams, two per port (reads, and writes with atomics). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later (G = 3 for partial writes and scrub, 4 for atomics), ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. An RMW whose read is on bank cycle r therefore writes no later than bank cycle r + G + n, where n is the longest run of consecutive bank cycles in which the active slot table gives its quadrant an owner, whatever the reserved ports write.
+Each partition has six lanes: one per quadrant for scratchpad and SRAM cube sectors (lanes 0 to 3), and one for the DRAM space of each cache slice (lane 4 for slice 0, lane 5 for slice 1). Best-effort requests are arbitrated round-robin at each lane among the request streams, two per port (reads, and writes with atomics). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later (G = 3 for partial writes and scrub, 4 for atomics), ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. An RMW whose read is on bank cycle r therefore writes no later than bank cycle r + G + n, where n is the longest run of consecutive bank cycles in which the active slot table gives its quadrant an owner, whatever the reserved ports write.
+
+On a bank cycle without an owner, each quadrant takes one best-effort access from its RMW write, its scrub, the head of its lane and the cache head of each slice (the slice's hits, fills, victim and walk reads, and atomics to that quadrant). When the cache heads of both slices wait, the quadrant alternates between them, so a waiting cache head of one slice is taken before a second access of the other slice's cache head. The two slices never address the same row, because their sets differ in the slice bit, so the order between them is free.
 
 An atomic whose write is on bank cycle w operates on its operand as it stands after bank cycle w - 2. A reserved write on bank cycle w - 1 to one of its operand granules is ordered after the atomic. The atomic returns the old value it operated on (and SLVERR if that operand was poisoned), its result is not written to a granule that this reserved write covers, and the granule keeps the reserved write's data. This is legal because the reserved write comes from another port. Atomics to one word keep their arrival order, because a quadrant holds one RMW at a time.
 
 Cache
 -----
 
-The ways of a partition at or above the split are cache ways. Lines are 128 bytes in four 32-byte sectors, with a valid and a dirty bit per sector. A DRAM-space sector with channel-local address dsec belongs to line dsec >> 2 and is sector dsec[1:0] of it. The set is the low bits of the line, and the line's sector i lives in row {way, set}, quadrant i XOR set[1:0]. Each port has a way class (CPU or accelerator), and a class allocates only in its own cache ways. True LRU ranks are updated only by CPU-class lookups and tree PLRU bits only by accelerator-class lookups. Each set keeps a rank per way and a 15-bit tree. The CPU-class victim is the way with the highest rank among the class's cache ways, whether or not it holds a valid line. A CPU-class lookup that finds its line, or allocates, sets that way's rank to 0 and adds one to every rank below the way's old rank. After reset the rank of way w is w. The tree is in heap order (node n has children 2n + 1 toward the lower ways and 2n + 2 toward the upper ways, and a bit of 1 points to the upper child). The accelerator-class victim is found by descending from the root, following each node's bit unless that side holds none of the class's cache ways. An accelerator-class lookup that finds its line, or allocates, sets every node on the path to that way to point away from it. Non-allocating lookups update the ranks and the tree like the others.
+The ways of a partition at or above the split are cache ways. Lines are 128 bytes in four 32-byte sectors, with a valid and a dirty bit per sector. A DRAM-space sector of channel c with channel-local address dsec belongs to line dsec >> 2 and is sector dsec[1:0] of it. It is cached in slice s = c[0] of partition c >> 1. The partition's sets are split between its two slices by the top bit of the set index: the set is {s, line[SLICE_SET_W-1:0]}, with ``SLICE_SET_W`` = 9 (3 reduced), and the tag is the rest of the line. The line's sector i lives in row {way, set}, quadrant i XOR set[1:0]. Each slice holds the tags of its own ``SLICE_SETS`` sets, both slices share every cache way of the partition, and every sector is cached in exactly one slice. Each port has a way class (CPU or accelerator), and a class allocates only in its own cache ways. True LRU ranks are updated only by CPU-class lookups and tree PLRU bits only by accelerator-class lookups. Each set keeps a rank per way and a 15-bit tree. The CPU-class victim is the way with the highest rank among the class's cache ways, whether or not it holds a valid line. A CPU-class lookup that finds its line, or allocates, sets that way's rank to 0 and adds one to every rank below the way's old rank. After reset the rank of way w is w. The tree is in heap order (node n has children 2n + 1 toward the lower ways and 2n + 2 toward the upper ways, and a bit of 1 points to the upper child). The accelerator-class victim is found by descending from the root, following each node's bit unless that side holds none of the class's cache ways. An accelerator-class lookup that finds its line, or allocates, sets every node on the path to that way to point away from it. Non-allocating lookups update the ranks and the tree like the others.
 
-The tag pipeline has three stages (read, compare and decide, write) and takes one lookup a cycle. A sector's valid bit is written when a miss allocates or joins for it, and the miss entry masks it until the entry is freed.
+Each slice has its own tag pipeline, miss entries (32, with eight targets each), write-back buffer, walk steps and DRAM scheduler. The tag pipeline has three stages (read, compare and decide, write) and takes one lookup a cycle, so a partition makes up to two lookups a cycle. A sector's valid bit is written when a miss allocates or joins for it, and the miss entry masks it until the entry is freed.
 
-Every DRAM-space request takes the partition's tag lookup, one a cycle, in arrival order. The outcome of each lookup follows these rules, which the protocol models settle (``doc/protocol.rst``).
+Every DRAM-space request takes the tag lookup of its slice, in arrival order at that slice. No request, fill, write-back or atomic involves both slices, so the rules below hold within each slice. The outcome of each lookup follows these rules, which the protocol models settle (``doc/protocol.rst``).
 
 * A request to a sector valid in the cache is a hit, even while a miss to another sector of its line is in flight.
 * A request to a missing sector of a line with a miss in flight joins that miss. It allocates nothing, evicts nothing, and the missing sector is fetched. Up to eight requests join one miss, and they take effect on the fill in arrival order.
@@ -417,7 +429,7 @@ Every DRAM-space request takes the partition's tag lookup, one a cycle, in arriv
 * A DRAM read error fills the granules of each half whose error flag is set with the poison code, so every later read of them returns poisoned until they are overwritten. The granules of a half without error fill with its data.
 * Each dirty sector is written back exactly once per eviction or walk, as a full-sector write. Accesses to one sector reach DRAM in lookup order, except that a read is served from a queued full-sector write.
 
-With fixed disjoint masks, a CPU port's sequence of fills and evictions therefore depends only on its own lookups.
+With fixed disjoint masks, the fills and evictions that a CPU port's requests cause in each slice depend only on its own lookups there. Accelerator traffic in one slice can change the order in which the two slices perform them, so the isolation target is stated in the port's own request order: taken in that order, each request of the CPU port with the fill and the eviction it caused is the same with and without accelerator traffic in the partition.
 
 When the requester's class has no cache way (the split is 16, or its mask holds no cache way), an allocating request is handled as non-allocating. After reset the LRU rank of each way equals its index, so fills take the highest free way first. A non-allocating read or write to a missing sector of a line with a miss in flight joins that miss only if it already fetches that sector, and otherwise goes straight to DRAM. An allocating request to a line with a non-allocating miss in flight waits until that miss is done, and so does a request to a sector whose write-back has not yet been accepted by the DRAM scheduler.
 
@@ -426,20 +438,30 @@ A DRAM-space write that uses no cache way is acknowledged when the DRAM schedule
 A non-allocating write with a partial byte mask that misses a poisoned DRAM sector (written with poison, or failing with a DRAM read error) gets OKAY, because it is acknowledged before the sector is read. Its bytes are merged into the sector, but each half that it covers only in part stays poisoned and keeps its read error. Every later read of the sector returns SLVERR with RUSER[0] set (of the block, for a compressed beat of that half), and an allocating read fills that half with the poison code, until a write covering all 16 bytes of the half clears it. This differs from the cache and scratchpad, where a partial write to a poisoned granule gets SLVERR and changes nothing.
 
 
+DRAM-space rate
+~~~~~~~~~~~~~~~
+
+A partition's DRAM-space path carries up to two sectors a cycle: one request a cycle on each DRAM-space lane, one lookup a cycle in each slice and one column command a cycle on each channel. Both slices share the data array's four sectors a cycle with scratchpad traffic, reserved traffic and scrub. A hit, a fill with a clean victim and a non-allocating access cost the array at most one access per sector. A read miss with a dirty victim costs two (the victim read and the fill write), and so does an allocating write miss, whose victims are dirty once the stream has filled the cache. Two channels streaming such misses therefore need all four array sectors of every bank cycle. In a partition where a reserved port owns one rotating slot, each quadrant has three free bank cycles in four, and such a stream runs at most at 75% of the two channels (1.5 sectors a cycle). This is a bound of the data array, not a target.
+
+Disabled channel
+~~~~~~~~~~~~~~~~
+
+A channel whose CTRL.ENABLE is clear accepts no request. Every request, write-back and walk step that needs it waits until it is enabled: misses, non-allocating accesses and fetches of its slice, write-backs of lines evicted or walked in its slice, and with them the hand-over of its partition. Hits in its slice, the other channel of the partition and every other channel are served as usual. A port whose outstanding sectors wait on a disabled channel stops once its 64 read or 64 write sectors are in flight, also for sectors of other channels. Software therefore disables a channel only while nothing in its DRAM space is in use: at initialization, or after a hand-over that moved every cache way of the partition to the scratchpad has ended, with no port accessing that channel's DRAM space until it is enabled again.
+
 Hand-over and ratio
 ~~~~~~~~~~~~~~~~~~~
 
-A way is walked when a frame start moves it out of the cache (the split grows) or changes its CPU or accelerator mask bit. The cache samples the new modes two cycles after the frame start pulse reaches it, which is cycle t + 3 for a pulse at the block's input in cycle t. Walk steps run one per set and walked way, sets ascending and then ways ascending, taking turns with lookups. A step writes back every dirty sector of its line, exactly once, and invalidates the line. A step waits while a miss entry still owns its way, and a sector miss to a line of a walked way still takes a miss entry. While the walk runs, each class allocates only in its old ways minus the walked ones.
+A way is walked when a frame start moves it out of the cache (the split grows) or changes its CPU or accelerator mask bit. The cache samples the new modes two cycles after the frame start pulse reaches it, which is cycle t + 3 for a pulse at the block's input in cycle t. A hand-over walks both slices at once. Both walks begin in the same cycle with the same walked ways, and each slice walks its own sets. In each slice, walk steps run one per set and walked way, sets ascending and then ways ascending, taking turns with that slice's lookups. A step writes back every dirty sector of its line, exactly once, and invalidates the line. A step waits while a miss entry of its slice still owns its way, and a sector miss to a line of a walked way still takes a miss entry. Until the hand-over ends, each class allocates in both slices only in its old ways minus the walked ones. This holds also in a slice whose own walk has ended, because the other slice may still hold lines in those ways.
 
-The hand-over ends when every step is done, every write-back of the walk has been accepted by the DRAM scheduler, and every sector of every burst whose address handshake came before the latest frame start is done. A best-effort sector is done when its read data has reached its port or its write has been acknowledged, or when the port has answered it without a partition (DECERR, or a malformed atomic). A reserved sector is done 16 cycles after it was booked or refused. Ways change owner or class only when the hand-over ends, so no sector decoded with the previous modes reaches a row after its way has changed owner, wherever it waited (in a port, the crossbar or a lane queue). The same holds for a walk started by a ratio decision. Because a burst must complete within one frame period, the wait adds at most one frame period to a hand-over.
+The hand-over ends when every step of both walks is done, every write-back of both walks has been accepted by the DRAM scheduler of its slice, no hit, fill or victim read of a walked way is still waiting in the cache queue of a quadrant, and every sector of every burst whose address handshake came before the latest frame start is done. The count of sectors in flight covers every lane of the partition, both DRAM-space lanes included. HANDOVER_BUSY, the DONE status and its interrupt, and the refusal of the leaving rows all follow this end, never the end of one slice's walk. A best-effort sector is done when its read data has reached its port or its write has been acknowledged, or when the port has answered it without a partition (DECERR, or a malformed atomic). A reserved sector is done 16 cycles after it was booked or refused. Ways change owner or class only when the hand-over ends, so no sector decoded with the previous modes reaches a row after its way has changed owner, wherever it waited (in a port, the crossbar or a lane queue). The same holds for a walk started by a ratio decision. Because a burst must complete within one frame period, the wait adds at most one frame period to a hand-over.
 
 A way is in hand-over while the split of the active modes gives it to the scratchpad and the cache still holds it. For a frame start pulse at the block's input in cycle t this starts in cycle t + 2, the first cycle with the new modes, and lasts until the hand-over that moves the way out of the cache ends. A scratchpad or SRAM cube sector to a row of a way in hand-over never touches the bank. A best-effort one gets SLVERR with zero data. A reserved one gets SLVERR at exactly its reserved latency, and so does a reserved sector booked in the cycle after the hand-over ends, because the ports see the hand-over state of every partition one cycle late.
 
-A frame start pulse at the block's input in cycle t meets a hand-over of partition k when HANDOVER_BUSY bit k is set in cycle t + 1. Such a frame start applies the new masks and ratio enable, and their walk follows at once when the running one ends. It does not apply a differing split. The split in force stays the one the running hand-over moves to, and the active SPLIT register keeps showing it. The new split is kept and applied by a later frame start, as the register section describes under shadow sets. The ports, the cache and the active SPLIT register therefore always use one split, and scratchpad and SRAM cube sectors beyond it are DECERR, also while a split waits. A hand-over whose HANDOVER_BUSY bit is first clear in cycle t + 2 or later is therefore met, and one whose bit is already clear in cycle t + 1 is not. No walk starts in cycles t + 1 to t + 3, so a walk that a ratio decision or the end of an earlier walk would begin there waits and takes the new modes with it.
+A frame start pulse at the block's input in cycle t meets a hand-over of partition k when HANDOVER_BUSY bit k is set in cycle t + 1. The bit stays set while either slice still walks, so a frame start that comes after one slice's walk has ended, and before the hand-over ends, meets it. Such a frame start applies the new masks and ratio enable, and their walk follows at once when the running one ends. It does not apply a differing split. The split in force stays the one the running hand-over moves to, and the active SPLIT register keeps showing it. The new split is kept and applied by a later frame start, as the register section describes under shadow sets. The ports, the cache and the active SPLIT register therefore always use one split, and scratchpad and SRAM cube sectors beyond it are DECERR, also while a split waits. A hand-over whose HANDOVER_BUSY bit is first clear in cycle t + 2 or later is therefore met, and one whose bit is already clear in cycle t + 1 is not. No walk starts in cycles t + 1 to t + 3, so a walk that a ratio decision or the end of an earlier walk would begin there waits and takes the new modes with it.
 
 A reset starts no hand-over. The cache takes the reset modes of the active set in the first cycle after ``rst_n`` is released, however long the reset lasted.
 
-When the ratio controller is enabled, it counts accelerator-class lookups, and misses among them (a lookup whose sector is neither valid nor being fetched into the line's way), over an interval of ``interval`` lookups. The interval ends at the first lookup that brings the count to ``interval`` or beyond, so an interval register lowered by a frame start below the lookups already counted ends the running interval at the next lookup. An interval of zero never ends and counts nothing, so an interval set by a later frame start begins with no lookups counted. It then compares misses x 256 with thr_low x lookups and thr_high x lookups. Below the low threshold the CPU to accelerator ratio is 1:7, between the thresholds 1:3, and at or above the high threshold 1:1. The CPU class gets half, a quarter or an eighth of the cache ways, rounded down but at least one while any cache way exists, taken as the lowest cache ways from the split up, and the accelerator class gets the rest. The decision takes effect three cycles after the interval's last lookup, the reset ratio is 1:1, and a decision during a walk waits for the walk to end. A change of ratio walks the ways that change class. Disabling the controller clears its counts but keeps its ratio, which applies again when the controller is enabled.
+One ratio controller per partition sets the class ways of both slices, which change in the same cycle. When it is enabled, it counts the accelerator-class lookups of both slices, and misses among them (a lookup whose sector is neither valid nor being fetched into the line's way), over an interval of ``interval`` lookups. Up to two lookups and two misses are counted in one cycle, and both lookups of a cycle always fall in the same interval. The interval ends in the cycle in which its count reaches ``interval`` or beyond. It can therefore end with ``interval`` + 1 lookups, all of which its decision uses, and an interval register lowered by a frame start below the lookups already counted ends the running interval in the next cycle with a lookup. An interval of zero never ends and counts nothing, so an interval set by a later frame start begins with no lookups counted. It then compares misses x 256 with thr_low x lookups and thr_high x lookups. Below the low threshold the CPU to accelerator ratio is 1:7, between the thresholds 1:3, and at or above the high threshold 1:1. The CPU class gets half, a quarter or an eighth of the cache ways, rounded down but at least one while any cache way exists, taken as the lowest cache ways from the split up, and the accelerator class gets the rest. The decision takes effect three cycles after the cycle of the interval's last lookups, the reset ratio is 1:1, and a decision during a hand-over waits until it ends, that is until both walks are done. A change of ratio walks the ways that change class. Disabling the controller clears its counts but keeps its ratio, which applies again when the controller is enabled.
 
 Each lookup is counted under the active WAY_RATIO and WAY_INTERVAL of the cycle in which it leaves the compare stage. For a frame start pulse at the block's input in cycle t, lookups up to cycle t + 1 are therefore counted with the old enable, thresholds and interval, and lookups from cycle t + 2 with the new ones. An interval is decided with the thresholds in force at its last lookup. Once made, a decision always takes effect three cycles later, and if the controller has been disabled in between it becomes the kept ratio. For a frame start that disables the controller, the outcome depends only on the cycle c in which the interval's last lookup leaves the compare stage.
 
@@ -458,9 +480,9 @@ Each lookup is counted under the active WAY_RATIO and WAY_INTERVAL of the cycle 
 Mode changes at the tag pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The class ways of every lookup are fixed by the cycle in which it leaves the compare stage. A lookup that leaves the compare stage in cycle x uses the class ways of cycle x - 1. When HANDOVER_BUSY bit k is clear in cycle x - 1, these are each class's cache ways in the modes that the last hand-over moved to (the reset modes before the first). When it is set, they are those ways less the ways that the running walk covers.
+Both slices use the same class ways in every cycle, and their tag pipelines have the same timing. The class ways of every lookup are fixed by the cycle in which it leaves the compare stage. A lookup that leaves the compare stage in cycle x uses the class ways of cycle x - 1. When HANDOVER_BUSY bit k is clear in cycle x - 1, these are each class's cache ways in the modes that the last hand-over moved to (the reset modes before the first). When it is set, they are those ways less the ways that the running walks cover, in both slices alike.
 
-A walk begins in a cycle s in which HANDOVER_BUSY bit k is clear, no frame start pulse came in cycles s - 3 to s - 1, and the modes that the cache wants differ from those of the last hand-over. The cache wants the split and masks it sampled at the latest frame start, or the masks of the current ratio when the controller was enabled at that sampling. The current ratio changes in the cycle in which a decision takes effect. HANDOVER_BUSY bit k is set from cycle s + 1 until the hand-over ends, and in cycle e, the first in which it is clear again, the modes wanted in cycle s become those of the last hand-over. Walk steps reach the compare stage from cycle s + 2, so every lookup that used the ways from before the walk acts ahead of them.
+A walk begins, in both slices together, in a cycle s in which HANDOVER_BUSY bit k is clear, no frame start pulse came in cycles s - 3 to s - 1, and the modes that the cache wants differ from those of the last hand-over. The cache wants the split and masks it sampled at the latest frame start, or the masks of the current ratio when the controller was enabled at that sampling. The current ratio changes in the cycle in which a decision takes effect. HANDOVER_BUSY bit k is set from cycle s + 1 until the hand-over ends, and in cycle e, the first in which it is clear again, the modes wanted in cycle s become those of the last hand-over. Walk steps reach the compare stage of each slice from cycle s + 2, so every lookup that used the ways from before the walk acts ahead of them.
 
 .. list-table::
    :header-rows: 1

@@ -55,7 +55,7 @@ Map
    * - 0x0200 + 0x20 x p
      - port p (p < ``NUM_PORTS``)
    * - 0x0400 + 0x20 x c
-     - DRAM channel c (c < ``NUM_PARTS``)
+     - DRAM channel c (c < ``NUM_CHANS``)
    * - 0x2000 + 0x800 x k
      - partition k shadow set (k < ``NUM_PARTS``)
    * - 0x2400 + 0x800 x k
@@ -245,7 +245,7 @@ Global registers
      - 0
      - MODE [1:0] (0 COMPARE, 1 PARITY, 2 OWNER), GROUP [6:4], PART [9:8], QUAD [13:12], INDEX [31:16]
 
-BUILD reads 0x0400_040C in the full build and 0x0010_0204 in the reduced build. STATUS follows its inputs: INIT_DONE is set once every partition has finished its zero-fill, FULL_TABLE bit k is set while the active slot table of partition k owns every slot of every entry, and HANDOVER_BUSY bit k is set while partition k runs a hand-over. HANDOVER_STATUS.DONE bit k is set when a hand-over of partition k ends, in the cycle after HANDOVER_BUSY bit k falls. HANDOVER_STATUS.SPLIT_DEFERRED bit k is set when a frame start meets a hand-over of partition k and keeps back a split that differs from the active one. With ``frame_start`` high at the block's input in cycle t, it is readable from cycle t + 2. ECC_CTRL.SINGLE_MASK keeps single-bit ECC events out of the error interrupt. They are still logged and counted. SCRUB_INTERVAL is the number of cycles between two scrub accesses of one quadrant, and zero stops scrub.
+BUILD reads 0x0400_040C in the full build and 0x0010_0204 in the reduced build. STATUS follows its inputs: INIT_DONE is set once every partition has finished its zero-fill, FULL_TABLE bit k is set while the active slot table of partition k owns every slot of every entry, and HANDOVER_BUSY bit k is set while partition k runs a hand-over, which lasts until the walks of both its slices and the rest of the hand-over are done. HANDOVER_STATUS.DONE bit k is set when a hand-over of partition k ends, in the cycle after HANDOVER_BUSY bit k falls. HANDOVER_STATUS.SPLIT_DEFERRED bit k is set when a frame start meets a hand-over of partition k and keeps back a split that differs from the active one. With ``frame_start`` high at the block's input in cycle t, it is readable from cycle t + 2. ECC_CTRL.SINGLE_MASK keeps single-bit ECC events out of the error interrupt. They are still logged and counted. SCRUB_INTERVAL is the number of cycles between two scrub accesses of one quadrant, and zero stops scrub.
 
 Port registers
 ~~~~~~~~~~~~~~
@@ -294,7 +294,7 @@ Offsets are from 0x0200 + 0x20 x p.
 DRAM channel registers
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Offsets are from 0x0400 + 0x20 x c. Every timing field counts cycles of the block clock.
+Offsets are from 0x0400 + 0x20 x c, for channel c from 0 to ``NUM_CHANS`` - 1 (7 in the full build, 3 in the reduced build). Channel c is the channel of slice c[0] of partition c >> 1. Every timing field counts cycles of the block clock.
 
 .. list-table::
    :header-rows: 1
@@ -340,7 +340,7 @@ Offsets are from 0x0400 + 0x20 x c. Every timing field counts cycles of the bloc
      - 0x0818_0061
      - T_REFIPB [15:0], WR_HIGH [21:16], WR_LOW [29:24]
 
-The reset values are timing set A of the DRAM section, and every channel is enabled at reset, so the block works out of reset without programming. A TIMING register can only be written while ENABLE is 0. CTRL is always writable, and the new values drive the channel from the second access cycle of the write.
+The reset values are timing set A of the DRAM section, and every channel is enabled at reset, so the block works out of reset without programming. Software clears ENABLE of a channel only while nothing in that channel's DRAM space is in use, as the cache section gives under Disabled channel. A TIMING register can only be written while ENABLE is 0. CTRL is always writable, and the new values drive the channel from the second access cycle of the write.
 
 Partition registers
 ~~~~~~~~~~~~~~~~~~~
@@ -471,9 +471,9 @@ A stream is over quota when its quota is not zero and its counter is above the q
 Errors
 ~~~~~~
 
-Every port and every partition reports at most one event per cycle, with the classes it holds and one address. A partition reports up to one ECC event per quadrant in a cycle, and gives ECC_SINGLE and ECC_DOUBLE as counts (0 to 4). ERR_STATUS sets the bit of every class reported, readable from the next cycle. Each ERR_COUNT register adds the number of events of its class reported in a cycle by all ports and partitions together, readable two cycles later.
+Every port, every partition and every DRAM channel reports at most one event per cycle, with the classes it holds and one address. A partition reports its ECC events, up to one per quadrant in a cycle, and gives ECC_SINGLE and ECC_DOUBLE as counts (0 to 4). A channel reports its DRAM read errors, at most one a cycle, with the DRAM linear address of the sector. ERR_STATUS sets the bit of every class reported, readable from the next cycle. Each ERR_COUNT register adds the number of events of its class reported in a cycle by all ports, partitions and channels together, readable two cycles later, so ERR_COUNT_DRAM_ERR adds up to ``NUM_CHANS`` in one cycle.
 
-The first error address is logged when an event arrives while every ERR_STATUS bit is clear, counting a clearing write in the same cycle as already done. ERR_ADDR holds the 40-bit address and SOURCE tells where it came from (port p as p, partition k as 16 + k). When several sources report in that cycle, the lowest port wins, and ports win over partitions. Within a partition, an ECC event wins over a DRAM read error, and among ECC events of one cycle the lowest-numbered quadrant wins. The log then holds until ERR_STATUS is all clear again.
+The first error address is logged when an event arrives while every ERR_STATUS bit is clear, counting a clearing write in the same cycle as already done. ERR_ADDR holds the 40-bit address and SOURCE tells where it came from: port p as p, partition k as 16 + k, and DRAM channel c as 24 + c. When several sources report in that cycle, ports win over partitions and partitions over channels, and within each kind the lowest number wins. Within a partition, the lowest-numbered quadrant with an ECC event of that cycle wins. The log then holds until ERR_STATUS is all clear again.
 
 Deadline events
 ~~~~~~~~~~~~~~~

@@ -16,7 +16,7 @@ The block is verified against one transaction-level reference model (``dv/model/
      - ``dv/top``, ``dv/top_rsv``
    * - ``cache``, ``cache_data``
      - per tag lookup: hit, sector miss or line miss, the victim way, the evicted dirty sectors and the fill, with true LRU for the CPU class, tree PLRU for the accelerator class, the ratio controller and the hand-over walks
-     - the order of lookups and walk steps at the partition's tag pipeline
+     - the order of lookups and walk steps at the tag pipeline of each slice
      - ``dv/cache``, ``dv/top``
    * - ``bank``, ``ecc``
      - scratchpad array contents, SECDED codewords, ECC events with their first address, poison and RMW rewrites
@@ -422,6 +422,71 @@ Status is that of the last run of the reduced build.
      - COMPARE of every bit index of the XRRSP vector (its four comparators) and of the first index beyond it, which reports nothing
      - passes
 
+Two-channel tests
+-----------------
+
+The tests below are in ``dv/top/test_channels.py`` and run on the reduced build unless stated. The reference model keeps the DRAM image, the tag-exact cache model, the lookup monitor and the DRAM write counts per slice, and the DRAM contents check runs per channel. A test that did not reach its case fails. The lockstep tests of ``test_safety`` and of ``dv/top_rsv`` cover the six lanes per partition, the response sources of every channel and the two cache heads of each quadrant arbiter, with the compared vectors of the Lockstep checks section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - feature or review finding
+     - checks
+     - status
+   * - ``chunk_crossing_burst``
+     - DRAM linear fold, a burst crossing channels
+     - INCR bursts under one ID that start in slice 0 of a partition, cross a 2 KiB chunk boundary into slice 1 and another into a chunk of the other partition, reads and writes, allocating and not, full and narrow beats; every beat and the per-ID order against the model, and the column commands on each channel decoded to the channel-local sectors of the fold
+     - not yet run
+   * - ``random_both_slices``
+     - two slices per partition, random
+     - every port at once on hot lines of both slices of every partition, with merged misses, evictions, atomics and compressed DRAM cubes whose tiles spread over every channel; the checks of the random tests, with the lookup monitor on both tag pipelines of every partition and every DRAM write counted per channel
+     - not yet run
+   * - ``handover_both_slices``
+     - hand-over over both slices, W28
+     - dirty lines and misses in flight in both slices when a frame start grows the split, as the protocol notes give; HANDOVER_BUSY, DONE and the refusal of the leaving rows until both walks end, no allocation in a walked way by the slice whose walk ended first, each dirty sector written back once
+     - not yet run
+   * - ``frame_start_one_walk_done``
+     - split deferral during either walk
+     - a frame start after one slice's walk has ended and before the other's, and one cycle before and after the end of the hand-over, as the protocol notes give; SPLIT_DEFERRED, the active SPLIT, and the walk of the new masks beginning in both slices in one cycle
+     - not yet run
+   * - ``ratio_decision_one_walk_done``
+     - ratio decision during either walk
+     - a ratio decision whose interval ends after one slice's walk has ended and before the hand-over ends, as the protocol notes give; the decision waits for the end, and the class ways of every lookup of both slices follow the mode timeline
+     - not yet run
+   * - ``handover_queued_fill``
+     - end of a hand-over with a queued fill, W29
+     - a fill of a walked way held in the quadrant's cache queue by a table that owns every slot of one entry, as the protocol notes give; HANDOVER_BUSY stays set until the fill is written, and the scratchpad write after the end survives
+     - not yet run
+   * - ``ratio_two_slices_boundary``
+     - ratio controller counting both slices
+     - accelerator lookups of both slices in the same cycles at an interval boundary, with the count one and two below the interval before such a cycle, so that intervals end with ``interval`` and ``interval`` + 1 lookups; every decision, its cycle and the class ways of both slices against the mode timeline
+     - not yet run
+   * - ``cpu_isolation_request_order``
+     - D2, fixed-mask isolation in request order
+     - with fixed masks, one CPU port's allocating requests to lines of both slices, once alone and once with accelerator ports loading slice 0's lane only; in the port's request order, each request with the fill and the eviction it caused is identical in both runs (from the lookup monitors and the DRAM pins)
+     - not yet run
+   * - ``atomic_miss_each_slice``
+     - atomic to a sector with a miss outstanding, in each slice
+     - in both slices of a partition at once, a read miss with its channel's read data delayed by 200 cycles, then every atomic opcode to its sector from another port; each atomic joins the miss and returns the value after the fill, one DRAM read per sector
+     - not yet run
+   * - ``dram_error_second_channel``
+     - error events of a channel
+     - a DRAM read error set through the backdoor of the model of channel 2k + 1, read by an allocating and by an uncached read; SLVERR with RUSER[0], ERR_STATUS.DRAM_ERR, ERR_ADDR the DRAM linear address of the sector and SOURCE 24 + c. Errors of two channels returned in one cycle add two to ERR_COUNT_DRAM_ERR and log the lower channel, and a port event in that cycle wins the log
+     - not yet run
+   * - ``channel_disabled``
+     - D3, disabled channel
+     - one channel of a partition disabled at split 16 and a timing set written to it, while traffic to the other channel of the partition and to every other channel runs and completes; requests to the disabled channel's DRAM space wait and complete once it is enabled again; a TIMING write to an enabled channel gets PSLVERR
+     - not yet run
+   * - ``reset_all_channels_busy``
+     - reset of every channel in mid-traffic
+     - a reset while reads and writes are queued on every channel; each DRAM model checks the first commands of its channel after the reset (precharges, refreshes, then ACTs), an access of every channel's DRAM space in the first cycle after the reset completes, and DRAM sectors that no access in flight touched keep their contents
+     - not yet run
+   * - ``channel_sweep_utilization``
+     - D1, DRAM utilization per channel at the top level
+     - as many ports as channels sweep tiled DRAM cubes non-allocating, so that every channel is offered about a sector a cycle; each channel's data-bus utilization must reach 85%, on the reduced build and (``make -C dv/top full``) the full build
+     - not yet run
+
 Reserved-class tests
 --------------------
 
@@ -471,8 +536,7 @@ Reserved-class tests
      - 200 continuing single-beat reads, each after a cycle with ARVALID low, on a port that owns its rotating slot on half the bank cycles of partition 0, each meeting a single-beat write to the quadrant of its sector whose W beat the driver holds back until the AR is taken. The AR is first valid one cycle before, in or one cycle after the sixth cycle from the AW handshake, and must be taken in the cycle the model gives. From that sixth cycle the beat would hold sector 0 in the AR's first valid cycle, in which no AR is taken, so the test also fails if the beat meets fewer than 50 ARs there or any AR is taken in its first valid cycle
    * - ``lockstep_grant_pipe_fault``, ``lockstep_grant_window_fault``
      - R23, ownership check
-     - one reserved port owning every seventh bank cycle of partition 0 reads a sweep. The grant pipe of the crossbar and the port's grant window are first matched against the model's slot owners to find the bank cycle each bit stands for. Then one bit is set for one cycle so that the port believes it owns a bank cycle that has no owner, on the quadrant its waiting sector needs. The port's model books that bank cycle too, and the OWNER report, status, record, time, ``irq_error`` and ``safety_alarm`` must follow the model with x that bank cycle, while every AR, R beat and datum stays exact
-     - the grant pipe case passes; the window case fails: its reports follow the model, but the port checker (``a_rd_granted``) flags the booking, since ``glg_faults`` does not turn it off, and one R beat comes 8 cycles late, which the test allows
+     - one reserved port owning every seventh bank cycle of partition 0 reads a sweep. The grant pipe of the crossbar and the port's grant window are first matched against the model's slot owners to find the bank cycle each bit stands for. Then one bit is set for one cycle so that the port believes it owns a bank cycle that has no owner, on the quadrant its waiting sector needs. The port's model books that bank cycle too, and the OWNER report, status, record, time, ``irq_error`` and ``safety_alarm`` must follow the model with x that bank cycle, while every AR, R beat and datum stays exact. The grant pipe case passes. The window case fails: its reports follow the model, but the port checker (``a_rd_granted``) flags the booking, since ``glg_faults`` does not turn it off, and one R beat comes 8 cycles late, which the test allows.
    * - ``mixed_ar_wait_bound``
      - reserved AR handshake cycle and its bound
      - 600 read bursts in two partitions, about half continuing the last (INCR of 1 to 8 full-width beats, or a single beat of any size) and the rest jumping, or starting at the next sector as a FIXED, WRAP or narrow INCR burst, with random idle gaps and frame and chirp starts among them; every AR taken in the cycle the model gives, a continuing AR at most one cycle after the first cycle its sector 0 could be booked (it is taken from the cycle after it is first valid) and any other at most five cycles after it, every beat exact; then 400 single-beat reads under RREADY held low in three windows, each AR held at 31 open bursts taken no earlier than its own rule and no later than the rule of an AR that does not continue, late cycles counted
@@ -515,9 +579,12 @@ Reserved-class tests
    * - ``atomic_progress_under_rewrites``
      - W9, atomics in arrival order
      - two best-effort ports run 48 atomics on one word while a reserved port rewrites its sector right before every free cycle of the quadrant; each atomic writes on the first free bank cycle four after its read, and its old value and the final sector match a replay in the specified order
+   * - ``alloc_writes_beside_reserved``
+     - D4, data-array bound on the DRAM-space rate
+     - allocating cube writes on both channels of a partition, with dirty victims once the cache has filled, beside a reserved port that owns one rotating slot there; every reserved response exact, and the DRAM-space rate of the partition reported against the bound of 1.5 sectors a cycle, which it must not exceed
    * - ``latency_under_full_load`` (full build)
-     - the exact-latency target
-     - 100,000 reserved sectors exact with eight best-effort ports loading scratchpad and cached DRAM space, refresh running
+     - the exact-latency target, with eight DRAM channels
+     - 100,000 reserved sectors exact with eight best-effort ports loading scratchpad and cached DRAM space on all eight channels, refresh running
 
 Review findings
 ---------------
@@ -594,6 +661,27 @@ Review findings
    * - R27 wrong table entry with good parity
      - ``lockstep_table_parity``
      - passes
+   * - D1 tiled-stream utilization at the top level
+     - ``channel_sweep_utilization`` (both builds)
+     - not yet run
+   * - D2 CPU isolation in the port's request order
+     - ``cpu_isolation_request_order``
+     - not yet run
+   * - D3 disabled channel
+     - ``channel_disabled``
+     - not yet run
+   * - D4 data-array bound on the DRAM-space rate
+     - ``alloc_writes_beside_reserved`` in ``dv/top_rsv``
+     - not yet run
+   * - D5 one-channel tables and models
+     - ``make model`` (the two-slice message model within five minutes), ``make -f model/model.mk model-variants``
+     - passes
+   * - W28 allocation in a walked way after one slice's walk
+     - ``handover_both_slices``
+     - not yet run
+   * - W29 fill still queued at the end of a hand-over
+     - ``handover_queued_fill``
+     - not yet run
 
 Requirements and corner cases
 -----------------------------
@@ -618,23 +706,25 @@ Requirements and corner cases
    * - modes applied only at a frame start, one burst one layout
      - ``frame_start_mid_burst``, ``split_grow_in_flight``, ``split_shrink_in_flight``, ``class_change_in_flight``, ``anchor_and_switch``; ``test_shadow_apply`` and ``test_frame_mid_update`` in ``dv/regs``
    * - cache-to-scratchpad switch with dirty lines and misses in flight
-     - ``split_grow_in_flight``
+     - ``split_grow_in_flight``, ``handover_both_slices``, ``handover_queued_fill``
    * - scratchpad-to-cache switch with scratchpad bursts in flight
      - ``split_shrink_in_flight``; ``test_handover_shrink`` in ``dv/cache``
    * - a frame start during a hand-over (new masks applied, a differing split deferred and flagged)
-     - ``random_modes_1`` to ``random_modes_3``, ``random_deferred_split_1`` to ``random_deferred_split_3``, ``frame_start_at_handover_end``; ``test_handover_frame_during_walk`` in ``dv/cache``, ``test_handover_status`` and ``test_split_held_in_handover`` in ``dv/regs``
+     - ``random_modes_1`` to ``random_modes_3``, ``random_deferred_split_1`` to ``random_deferred_split_3``, ``frame_start_at_handover_end``, ``frame_start_one_walk_done``; ``test_handover_frame_during_walk`` in ``dv/cache``, ``test_handover_status`` and ``test_split_held_in_handover`` in ``dv/regs``
    * - port class change with traffic in flight
      - ``class_change_in_flight``, ``class_change_reserved_reads``, ``class_change_waiting_requests``, ``class_change_write_straddle``, ``class_change_dropped``, ``class_change_restored_at_switch``; ``test_class_change`` in ``dv/port``
    * - atomic to a sector with a miss outstanding
-     - ``atomic_joins_miss``; ``test_cached_atomics`` in ``dv/cache``
+     - ``atomic_joins_miss``, ``atomic_miss_each_slice``; ``test_cached_atomics`` in ``dv/cache``
    * - chirp start arriving early, mid-slot
      - ``anchor_and_switch``; ``test_chirp_reanchor`` in ``dv/rsv``
    * - double-bit error on a reserved read
      - ``poisoned_reserved_read``
    * - burst crossing a partition boundary
-     - ``burst_crossing_partition``, ``cached_burst_crossing_channel``
+     - ``burst_crossing_partition``, ``cached_burst_crossing_channel``, ``chunk_crossing_burst``
    * - ratio controller through its three ratios
      - ``ratio_walks_three_ratios``; ``test_ratio_controller`` in ``dv/cache``
+   * - ratio controller counting the lookups of both slices, and a decision during either walk
+     - ``ratio_two_slices_boundary``, ``ratio_decision_one_walk_done``
    * - a ratio decision pending when a frame start disables the controller
      - ``ratio_decision_at_disable``; the timeline checks of ``make -C dv/model``
    * - a ratio interval lowered below the lookups already counted, and an interval of zero
@@ -644,7 +734,7 @@ Requirements and corner cases
    * - tree PLRU of the accelerator class
      - ``ratio_walks_three_ratios``, ``cpu_isolation`` (accelerator allocations checked per sector at the DRAM pins)
    * - fixed-mask isolation target
-     - ``cpu_isolation``, ``victim_in_flight``; ``test_cpu_isolation`` in ``dv/cache``
+     - ``cpu_isolation``, ``victim_in_flight``, ``cpu_isolation_request_order`` (both slices, in the port's request order); ``test_cpu_isolation`` in ``dv/cache``
    * - byte counters, quotas and the deadline interrupt
      - ``stream_bytes_quota``; ``test_quota`` and ``test_quota_chirp_boundary`` in ``dv/regs``
    * - chirp and frame time capture
@@ -652,13 +742,13 @@ Requirements and corner cases
    * - background scrub and the error interrupt
      - ``scrub_under_traffic``, ``be_rmw_under_tables``
    * - reset in mid-traffic and an access in the first cycle after it
-     - ``reset_mid_traffic`` (scratchpad), ``reset_with_dram_in_flight`` (cache and DRAM)
+     - ``reset_mid_traffic`` (scratchpad), ``reset_with_dram_in_flight`` (cache and DRAM), ``reset_all_channels_busy`` (every channel)
    * - address map, cube layout and XOR skew
      - ``decode_errors``, ``frame_start_mid_burst``, ``sweep_four_ports``; ``random_windows``, ``cube_sweeps`` and ``window_edges`` in ``dv/route/cube_map``
    * - DRAM timing, refresh and scheduling rules
      - the DRAM model's timing checks in every DRAM-space top-level test; ``test_refresh_saturated``, ``test_refresh_idle_on_time``, ``test_age_cap``, ``test_write_drain_under_reads`` and ``test_read_after_write`` in ``dv/dram``
    * - DRAM poison and read errors
-     - ``dram_read_error``, ``cache_poison_writeback``; ``test_poison`` in ``dv/dram``
+     - ``dram_read_error``, ``cache_poison_writeback``, ``dram_error_second_channel``; ``test_poison`` in ``dv/dram``
    * - MSHR merging, write-back buffer and lookup order
      - ``cache_fill_evict``, ``cache_non_allocating``, ``atomic_joins_miss``, ``target_list_full``, ``tag_bypass_back_to_back``, ``join_at_retire``, ``victim_in_flight``, ``refetch_from_writeback``, ``noalloc_write_to_writeback``; ``test_cached_merge_limits``, ``test_mshr_limits``, ``test_cached_ordering_cases``, ``test_cached_writeback_reuse`` and ``test_response_backlog`` in ``dv/cache``; single miss allocation proof in ``dv/formal``
    * - DRAM writes of non-allocating atomics and writes that join a non-allocating miss entry, counted exactly
@@ -676,7 +766,7 @@ Requirements and corner cases
    * - reserved AR handshake cycle, continuing or not, and the wait bound of a non-continuing AR
      - ``mixed_ar_wait_bound``, ``ar_held_by_first_w_beat`` (an AR met in its first valid cycle by the decoded first beat of a write), ``class_change_reserved_reads`` (the first AR after a port becomes reserved), ``class_change_dropped`` (the first AR after a dropped class change), and every AR of every other reserved-class test; ``test_jump_burst_waits``, ``test_ar_rule_random``, ``test_ar_rule_shared_quadrants`` (reads and writes in one quadrant) and ``test_ar_held_by_first_w_beat`` (an AR met in its first valid cycle by the decoded first beat of a write) in ``dv/rsv``
    * - DRAM utilization on tiled and random streams
-     - ``test_util_tiled_a``, ``test_util_tiled_b``, ``test_util_random_a`` and ``test_util_random_b`` in ``dv/dram`` (unit level only; no top-level test)
+     - ``test_util_tiled_a``, ``test_util_tiled_b``, ``test_util_random_a`` and ``test_util_random_b`` in ``dv/dram``; ``channel_sweep_utilization`` for tiled streams on every channel at the top level (random reads at unit level only)
    * - lockstepped slot scheduler and arbiters: no false alarm, every report at its cycle, self-test
      - ``lockstep_sched_faults``, ``lockstep_arb_faults``, ``lockstep_xbar_faults``, ``lockstep_table_parity``, ``lockstep_active_table_upset``, ``lockstep_frame_starts_four_apart``, ``lockstep_resets_mid_traffic``, ``lockstep_random_state_reset_1`` to ``_20``, ``lockstep_self_test``, ``lockstep_self_test_every_bit``; ``lockstep_grant_pipe_fault`` and ``lockstep_grant_window_fault`` in ``dv/top_rsv``; the no-alarm assertion of ``tb_glg`` in every other top-level test
 
@@ -696,5 +786,5 @@ These cases have unit tests only, or no test.
      - ``rsv_handover_refused`` in ``dv/top_rsv``
    * - sectors bound before a frame start that shrinks the split
      - ``handover_drain_seed1`` to ``handover_drain_seed3``, ``rsv_drain_across_shrink`` in ``dv/top_rsv``
-   * - a ratio decision arriving during a walk
-     - no test
+   * - a disabled DRAM channel holding a hand-over that needs it
+     - no test; ``channel_disabled`` disables a channel only with nothing of its DRAM space in use, as the specification requires of software

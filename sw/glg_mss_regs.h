@@ -5,15 +5,20 @@
 #ifdef GLG_REDUCED
 #define GLG_MSS_NUM_PORTS 4u
 #define GLG_MSS_NUM_PARTS 2u
+#define GLG_MSS_NUM_CHANS 4u
 #define GLG_MSS_SETS 16u
 #define GLG_MSS_ROW_BITS 8u
 #else
 #define GLG_MSS_NUM_PORTS 12u
 #define GLG_MSS_NUM_PARTS 4u
+#define GLG_MSS_NUM_CHANS 8u
 #define GLG_MSS_SETS 1024u
 #define GLG_MSS_ROW_BITS 14u
 #endif
 #define GLG_MSS_SLOT_ENTRIES 64u
+
+/* channel c is cache slice c % 2 of partition c / 2 */
+#define GLG_MSS_SLICES 2u
 
 #define GLG_MSS_PORT_BITS ((1u << GLG_MSS_NUM_PORTS) - 1u)
 #define GLG_MSS_PART_BITS ((1u << GLG_MSS_NUM_PARTS) - 1u)
@@ -185,6 +190,7 @@
 #define GLG_MSS_ERR_ADDR_HI_SOURCE_SHIFT 16u
 #define GLG_MSS_ERR_ADDR_HI_SOURCE_MASK 0x001f0000u
 #define GLG_MSS_ERR_SOURCE_PART_BASE 16u
+#define GLG_MSS_ERR_SOURCE_CHAN_BASE 24u
 
 #define GLG_MSS_ERR_COUNT_DECERR_OFFSET 0x0050u
 #define GLG_MSS_ERR_COUNT_DECERR_ACCESS GLG_MSS_ACCESS_WC
@@ -378,7 +384,7 @@
 #define GLG_MSS_PORT_LATE_COUNT_CYCLES_SHIFT 0u
 #define GLG_MSS_PORT_LATE_COUNT_CYCLES_MASK 0xffffffffu
 
-/* per-channel dram registers, at GLG_MSS_CHAN_BASE(c) + offset */
+/* per-channel dram registers, at GLG_MSS_CHAN_BASE(c) + offset, c < GLG_MSS_NUM_CHANS */
 #define GLG_MSS_CHAN_BASE(c) (0x0400u + (c) * 0x20u)
 
 #define GLG_MSS_CHAN_CTRL_OFFSET 0x00u
