@@ -43,14 +43,17 @@ The model holds the two cache slices of a partition, each with one set, its own 
    * - quadrant queue depth per slice
      - 2
      - 2
+   * - kinds of request
+     - reads and full writes
+     - all four
    * - requests in one run
-     - 2
+     - 3
      - 3
    * - mode changes in one run
      - 2, of any owner
      - 1, a way to the scratchpad
 
-A request is a read, a full-sector write, a write of one granule (a partial write) or an atomic add to the other granule, each allocating or non-allocating, to any sector of any line. It enters the tag-pipeline register of its slice and is looked up there. A lookup that lacks a resource holds the register, and every later request of that slice waits behind it. The write data is chosen at the lookup as the inverse of the current value of the granules written, so every lost or misplaced write changes a value that a later access sees. Each slice's DRAM channel may issue its queued commands in any order, subject only to the rules for one sector given below, so every scheduler policy is covered. In the one-slice run the write queue holds two entries, so two queued writes to one sector and their order are reached.
+A request is a read, a full-sector write, a write of one granule (a partial write) or an atomic add to the other granule, each allocating or non-allocating, to any sector of any line of either slice. The two-slice run leaves out partial writes and atomics, which act within one slice. It enters the tag-pipeline register of its slice and is looked up there. A lookup that lacks a resource holds the register, and every later request of that slice waits behind it. The write data is chosen at the lookup as the inverse of the current value of the granules written, so every lost or misplaced write changes a value that a later access sees. Each slice's DRAM channel may issue its queued commands in any order, subject only to the rules for one sector given below, so every scheduler policy is covered. In the one-slice run the write queue holds two entries, so two queued writes to one sector and their order are reached.
 
 Each way has an owner: the scratchpad, the CPU class or the accelerator class. At any point a frame start may give one way a new owner, and a ratio decision may give one cache way the other class. The partition keeps the owners of the last hand-over, those that the running hand-over moves to and those that the cache wants. A hand-over begins when none runs and the wanted owners differ from those of the last one. One start reaches both slices, and each slice's walker takes the ways that leave a cache owner and steps through them in any order. A frame start during a hand-over records a change between the two classes for after its end and keeps back a move to or from the scratchpad, and a ratio decision waits for the end. The hand-over ends when both walkers are done, both write-back buffers are empty and no access of a walked way waits in a quadrant queue. The quadrant takes the heads of the two slices' queues in any order. Classes are not told apart at allocation, so a line miss may take any way that the last hand-over gave to the cache and the running one does not walk.
 
@@ -94,12 +97,12 @@ The rules of the two-slice hand-over depend on how the walk is built, so the mod
 
 The owner of each way stands for the split and the class masks. A frame start changes one way at a time, to any owner, so owners that no contiguous split gives are also reached, which only adds cases. Scratchpad accesses and the drain of sectors bound before a frame start are not modelled. The invariant on scratchpad ways stands for them, because a scratchpad access can reach a row only after the hand-over that gives its way to the scratchpad has ended. The two slices' quadrant queues are taken in any order, which covers the alternation of the quadrant arbiter and every other order, since the slices never address one row.
 
-The end of the hand-over was first written as the end of both walks and of both slices' write-backs. The model then found a fill of a walked way still waiting in a quadrant queue when the hand-over ended: a read miss allocates, the fill buffer answers the read, the fill write waits behind busy bank cycles, a frame start moves the way to the scratchpad, and the walk step invalidates the clean line without a bank access. A scratchpad write to that row after the end could then be overwritten by the fill. The end therefore also waits until no hit, fill or victim read of a walked way is queued (rule 17). The same case exists with one slice, so the rule applies to every hand-over. The model also showed that a slice whose walk has ended must not allocate in the walked ways before the end (rule 16), because a line allocated there would still be in a way that the end gives away.
+The end of the hand-over was first written as the end of both walks and of both slices' write-backs. The model then found a fill of a walked way still waiting in a quadrant queue when the hand-over ended. In its counterexample a read miss allocates, the fill buffer answers the read, the fill write waits behind busy bank cycles, a frame start moves the way to the scratchpad, and the walk step invalidates the clean line without a bank access. A scratchpad write to that row after the end could then be overwritten by the fill. The end therefore also waits until no hit, fill or victim read of a walked way is queued (rule 17). The same case exists with one slice, so the rule applies to every hand-over. The model also showed that a slice whose walk has ended must not allocate in the walked ways before the end (rule 16), because a line allocated there would still be in a way that the end gives away.
 
 What the message model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two-slice run is limited to two requests, one sector per line, one miss entry and one queue entry of each kind per slice. With three requests it did not finish within five minutes: 5.6 million states had been explored, and more than a million were still queued, when the run was stopped at 330 seconds. Two requests reach every counterexample of the rejected cross-slice rules, which need a line or a miss in flight in each slice, or two in one slice. Sequences that need three requests across the two slices, or two sectors of one line beside a second slice, are not covered. The one-slice run covers the orders within a slice with three requests, and a single move of a way to the scratchpad stands for its walk. Sequences that need four or more requests in one slice are not covered. Runs with four requests did not finish within five minutes (more than 15 million states). A refetch of a line from the write-back buffer and a walk with misses in flight are still reached with three requests, because a walked way leaves a single way to allocate. Neither run covers more than one set per slice, more than one write-back entry (so the drain order of several entries for one line is not checked), reserved traffic and bank timing, the RMW busy window of a row (a quadrant queue executes one access at a time), poison and error responses, the AXI ports and their reorder buffers, the drain of sectors bound before a frame start, the cycle timing of frame starts and ratio decisions, the ratio controller's counts, and the replacement choice (every victim that rule 5 allows is explored). Ports are not modelled separately: every interleaving of lookups is explored, which includes every arbitration order, and order within one port's stream is order at the lookup.
+The two-slice run is limited to reads and full writes, three requests, one sector per line, one miss entry and one queue entry of each kind per slice. With partial writes and atomics as well it did not finish within five minutes. It had explored 5.6 million states, with more than a million still queued, when it was stopped at 330 seconds. Two requests already reach every counterexample of the rejected cross-slice rules, which need a line or a miss in flight in each slice, or two in one slice. Sequences that need four requests across the two slices, partial writes or atomics beside a second slice, or two sectors of one line beside a second slice are not covered. The one-slice run covers the orders within a slice with three requests, and a single move of a way to the scratchpad stands for its walk. Sequences that need four or more requests in one slice are not covered. Runs with four requests did not finish within five minutes (more than 15 million states). A refetch of a line from the write-back buffer and a walk with misses in flight are still reached with three requests, because a walked way leaves a single way to allocate. Neither run covers more than one set per slice, more than one write-back entry (so the drain order of several entries for one line is not checked), reserved traffic and bank timing, the RMW busy window of a row (a quadrant queue executes one access at a time), poison and error responses, the AXI ports and their reorder buffers, the drain of sectors bound before a frame start, the cycle timing of frame starts and ratio decisions, the ratio controller's counts, and the replacement choice (every victim that rule 5 allows is explored). Ports are not modelled separately: every interleaving of lookups is explored, which includes every arbitration order, and order within one port's stream is order at the lookup.
 
 Tag pipeline model
 ------------------
@@ -146,7 +149,7 @@ The model follows the pipeline of one slice, which shares no table with the othe
 Results
 -------
 
-The figures below are from rumur 2025.02.02 with two threads on the shared eight-core host. The message model figures come from two runs of each size, one in ``make model`` at a load of 8 to 13 and one alone at a load of 15 to 18, and the ``tag_pipe`` figures from that ``make model`` run (earlier runs at a load of 11 to 14 took 152 to 185 s). Generating and compiling each verifier takes one to three minutes more, depending on the load, and the whole ``make model`` took 5 minutes 46 seconds.
+The figures below are from rumur 2025.02.02 with two threads on the shared eight-core host. The message model figures come from two runs of each size at a load of 8 to 18, one of them in ``make model``, and the ``tag_pipe`` figures from one ``make model`` run at a load of 8 to 13 (earlier runs at a load of 11 to 14 took 152 to 185 s). Generating and compiling each verifier takes one to three minutes more, depending on the load.
 
 .. list-table::
    :header-rows: 1
@@ -157,9 +160,9 @@ The figures below are from rumur 2025.02.02 with two threads on the shared eight
      - run time
      - result
    * - ``partition_msgs`` (two slices)
-     - 604,661
-     - 2,367,579
-     - 15 to 20 s
+     - 2,644,473
+     - 13,190,844
+     - 99 to 114 s
      - no error
    * - ``partition_msgs_one`` (one slice)
      - 2,479,383

@@ -11,7 +11,7 @@ MODEL_TIMEOUT := 300
 # reach the orders within a slice that the two-slice sizes do not
 partition_msgs_one_SOURCE := partition_msgs
 partition_msgs_one_SIZES := NUM_SLICES:1 NUM_LINES:3 NUM_SECTORS:2 NUM_MSHR:2 \
-	NUM_READQ:2 NUM_WRITEQ:2 MAX_REQUESTS:3 MAX_CHANGES:1 CLASS_CHANGES:false
+	NUM_READQ:2 NUM_WRITEQ:2 MAX_REQUESTS:3 MAX_CHANGES:1 CLASS_CHANGES:false ALL_OPS:true
 model_source = $(MODEL_DIR)/$(or $($(1)_SOURCE),$(1)).m
 model_sizes = $(foreach size,$($(1)_SIZES),-e 's/^  $(word 1,$(subst :, ,$(size))) : [a-z0-9]*;/  $(word 1,$(subst :, ,$(size))) : $(word 2,$(subst :, ,$(size)));/')
 

@@ -8,10 +8,12 @@ const
   NUM_READQ : 1;
   NUM_WRITEQ : 1;
   QUEUE_DEPTH : 2;
-  MAX_REQUESTS : 2;
+  MAX_REQUESTS : 3;
   MAX_CHANGES : 2;
   -- false leaves only moves of a way to the scratchpad
   CLASS_CHANGES : true;
+  -- false leaves only reads and full writes
+  ALL_OPS : false;
 
   -- rejected rules, each of which must fail when set
   JOIN_EVERY_SECTOR : false;
@@ -807,7 +809,7 @@ end;
 
 ruleset s : slice_t; o : op_t; l : line_t; sec : sector_t; a : boolean; w : way_t do
   rule "issue"
-    !pipe_valid[s] & issued < MAX_REQUESTS
+    !pipe_valid[s] & issued < MAX_REQUESTS & (ALL_OPS | o = RD | o = WRF)
     & victim_choice(s, make_request(o, l, sec, a), w)
   ==>
   var r : request_t;
