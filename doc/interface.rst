@@ -414,7 +414,7 @@ An atomic whose write is on bank cycle w operates on its operand as it stands af
 Cache
 -----
 
-The ways of a partition at or above the split are cache ways. Lines are 128 bytes in four 32-byte sectors, with a valid and a dirty bit per sector. A DRAM-space sector of channel c with channel-local address dsec belongs to line dsec >> 2 and is sector dsec[1:0] of it. It is cached in slice s = c[0] of partition c >> 1. The partition's sets are split between its two slices by the top bit of the set index: the set is {s, line[SLICE_SET_W-1:0]}, with ``SLICE_SET_W`` = 9 (3 reduced), and the tag is the rest of the line. The line's sector i lives in row {way, set}, quadrant i XOR set[1:0]. Each slice holds the tags of its own ``SLICE_SETS`` sets, both slices share every cache way of the partition, and every sector is cached in exactly one slice. Each port has a way class (CPU or accelerator), and a class allocates only in its own cache ways. True LRU ranks are updated only by CPU-class lookups and tree PLRU bits only by accelerator-class lookups. Each set keeps a rank per way and a 15-bit tree. The CPU-class victim is the way with the highest rank among the class's cache ways, whether or not it holds a valid line. A CPU-class lookup that finds its line, or allocates, sets that way's rank to 0 and adds one to every rank below the way's old rank. After reset the rank of way w is w. The tree is in heap order (node n has children 2n + 1 toward the lower ways and 2n + 2 toward the upper ways, and a bit of 1 points to the upper child). The accelerator-class victim is found by descending from the root, following each node's bit unless that side holds none of the class's cache ways. An accelerator-class lookup that finds its line, or allocates, sets every node on the path to that way to point away from it. Non-allocating lookups update the ranks and the tree like the others.
+The ways of a partition at or above the split are cache ways. Lines are 128 bytes in four 32-byte sectors, with a valid and a dirty bit per sector. A DRAM-space sector of channel c with channel-local address dsec belongs to line dsec >> 2 and is sector dsec[1:0] of it. It is cached in slice s = c[0] of partition c >> 1. The top bit of the partition's set index is the slice, so the set is {s, line[SLICE_SET_W-1:0]}, with ``SLICE_SET_W`` = 9 (3 reduced), and the tag is the rest of the line. The line's sector i lives in row {way, set}, quadrant i XOR set[1:0]. Each slice holds the tags of its own ``SLICE_SETS`` sets, both slices share every cache way of the partition, and every sector is cached in exactly one slice. Each port has a way class (CPU or accelerator), and a class allocates only in its own cache ways. True LRU ranks are updated only by CPU-class lookups and tree PLRU bits only by accelerator-class lookups. Each set keeps a rank per way and a 15-bit tree. The CPU-class victim is the way with the highest rank among the class's cache ways, whether or not it holds a valid line. A CPU-class lookup that finds its line, or allocates, sets that way's rank to 0 and adds one to every rank below the way's old rank. After reset the rank of way w is w. The tree is in heap order (node n has children 2n + 1 toward the lower ways and 2n + 2 toward the upper ways, and a bit of 1 points to the upper child). The accelerator-class victim is found by descending from the root, following each node's bit unless that side holds none of the class's cache ways. An accelerator-class lookup that finds its line, or allocates, sets every node on the path to that way to point away from it. Non-allocating lookups update the ranks and the tree like the others.
 
 Each slice has its own tag pipeline, miss entries (32, with eight targets each), write-back buffer, walk steps and DRAM scheduler. The tag pipeline has three stages (read, compare and decide, write) and takes one lookup a cycle, so a partition makes up to two lookups a cycle. A sector's valid bit is written when a miss allocates or joins for it, and the miss entry masks it until the entry is freed.
 
