@@ -353,7 +353,7 @@ def test_top_model_allocates_for_accelerators():
     model.write(1, 0x0, 0xAB, 0xFFFFFFFF, alloc=True)
     assert model.lookups[-1].outcome == LINE_MISS and model.lookups[-1].way == 12
     written = model.frame_start(0, 16, 0, 0)
-    assert written == [0]
+    assert written == [(0, 0)]
     assert model.dram_writes[(0, 0)] == 1
 
 
@@ -364,18 +364,19 @@ def test_top_model_ratio_decision_walks():
     assert (model.modes[0].cpu_mask, model.modes[0].acc_mask) == (0x0F00, 0xF000)
     model.accel[1] = True
     model.accel[2] = False
-    # a CPU line in way 11 of partition 0, dirtied by the lookup that ends the interval
-    model.read(2, 0x1800, alloc=True)
+    # a CPU line in way 11 of partition 0, dirtied by the lookup that ends the interval; chunk 5
+    # folds to channel 0, so the line is line 16 of channel 0, in set 0 like line 0
+    model.read(2, 0x2800, alloc=True)
     for n in range(3):
         model.read(1, 0x0, alloc=True)
-    model.write(1, 0x1800, 0x5A, 0xFF, alloc=True)
+    model.write(1, 0x2800, 0x5A, 0xFF, alloc=True)
     # one miss in four is between the thresholds, so 1:3 moves ways 10 and 11
     assert model.ratios[0].ratio == 3
     assert (model.modes[0].cpu_mask, model.modes[0].acc_mask) == (0x0300, 0xFC00)
     # the walk writes the line back with the data of that last write
-    dsec = model.decode(1, 0x1800).dsec
-    assert model.dram_writes[(model.decode(1, 0x1800).part, dsec)] == 1
-    assert model.dram_sector(model.decode(1, 0x1800).part, dsec).data[0] == 0x5A
+    assert model.decode(1, 0x2800).chan == 0 and model.decode(1, 0x2800).dsec == 64
+    assert model.dram_writes[(0, 64)] == 1
+    assert model.dram_sector(0, 64).data[0] == 0x5A
 
 
 # ECC
@@ -590,12 +591,39 @@ def test_top_model_handover_refuses_leaving_rows():
 
 # address map
 
+def dram_decode(build, addr):
+    from glg_model import AddressMap, PartitionMode
+    target = AddressMap(build).decode(addr, [PartitionMode()] * build.parts)
+    return (target.chan, target.part, target.slice, target.dsec) if target.ok else None
+
+
 def test_dram_linear_interleave():
-    from glg_model import FULL, AddressMap, PartitionMode
-    reduced = AddressMap(REDUCED).decode(0x1800, [PartitionMode()] * 2)
-    assert (reduced.part, reduced.dsec) == (0, 64)
-    full = AddressMap(FULL).decode(0x1800, [PartitionMode()] * 4)
-    assert (full.part, full.dsec) == (3, 0)
+    from glg_model import FULL
+    # chunk 3 is one group in both builds: channel 3, slice 1 of partition 1
+    assert dram_decode(REDUCED, 0x1800) == (3, 1, 1, 0)
+    assert dram_decode(FULL, 0x1800) == (3, 1, 1, 0)
+    # chunk 0x5D, sector 63: 2-bit groups 01 11 01 1 fold to 2, 3-bit groups 101 011 1 to 7
+    assert dram_decode(REDUCED, 0x5D << 11 | 0x7E0) == (2, 1, 0, 23 << 6 | 63)
+    assert dram_decode(FULL, 0x5D << 11 | 0x7E0) == (7, 3, 1, 11 << 6 | 63)
+
+
+def test_dram_linear_window_ends():
+    from glg_model import FULL
+    # reduced: chunk 0x1FFFF, eight groups of 3 and a last group 1; the last sector of channel 1
+    assert dram_decode(REDUCED, (1 << 28) - 32) == (1, 0, 1, (1 << 21) - 1)
+    assert dram_decode(REDUCED, 1 << 28) is None
+    # full: chunk 2^23 - 1, seven groups of 7 and a last group of 3 zero-extended
+    assert dram_decode(FULL, (1 << 34) - 32) == (4, 2, 0, (1 << 26) - 1)
+    assert dram_decode(FULL, 1 << 34) is None
+
+
+def test_consecutive_chunks_rotate_over_every_channel():
+    from glg_model import FULL
+    for build in (REDUCED, FULL):
+        chans = build.parts * 2
+        for start in (0, chans * 5, chans * chans * 3):
+            seen = {dram_decode(build, (start + n) << 11)[0] for n in range(chans)}
+            assert seen == set(range(chans))
 
 
 def test_scratchpad_quadrant():
@@ -615,9 +643,10 @@ def test_reset_cube_in_sram_and_dram():
     sram = amap.decode(SRAM_CUBE_BASE + offset, modes)
     # n = (3 x 4 + 2) x 16 + 5 = 229, quadrant {r'[0], r'[1]} ^ c' ^ v' = 2 ^ 3 ^ 2
     assert (sram.part, sram.row, sram.quad) == (0, 57, 3)
-    # tile 4 of 8 x 8 x 1 tiles, offset 29, so linear 9120 lies in channel 1
+    # tile 4 of 8 x 8 x 1 tiles, offset 29, so linear 9120 is chunk 4, which folds to
+    # channel 1 (slice 1 of partition 0), channel-local sector 1 << 6 | 29
     dram = amap.decode(DRAM_CUBE_BASE + offset, modes)
-    assert (dram.part, dram.dsec) == (1, 157)
+    assert (dram.chan, dram.part, dram.slice, dram.dsec) == (1, 0, 1, 93)
     chirp_major = amap.decode(SRAM_CUBE_BASE + CUBE_WINDOW + ((3 | 5 << 6 | 2 << 10) << 5), modes)
     assert (chirp_major.row, chirp_major.quad) == (57, 3)
 
@@ -761,8 +790,8 @@ def test_compressed_address_of_every_tile_shape():
                 offset = plain.dram_linear(r, c, v) - plain.dram_base
                 want = amap.dram_linear(packed.dram_base + (offset >> 6 << 5))
                 got = amap.decode(cube_addr_of(packed, 2, r, c, v), modes)
-                assert (got.part, got.dsec, got.comp, got.half, got.elem8) == \
-                    (want.part, want.dsec, True, offset >> 5 & 1, elem == 8), (tiles, elem, r, c, v)
+                assert (got.chan, got.dsec, got.comp, got.half, got.elem8) == \
+                    (want.chan, want.dsec, True, offset >> 5 & 1, elem == 8), (tiles, elem, r, c, v)
                 assert amap.decode(cube_addr_of(plain, 2, r, c, v), [PartitionMode(cube=plain)] * 2).comp is False
 
 
@@ -905,7 +934,7 @@ def test_compressed_cube_reads_back_in_every_order():
         model.frame_start(1, 16, 0, 0)
         for key, data in list(written.items())[::7]:
             target = model.amap.decode(cube_addr(model, 0, *key), model.modes)
-            raw = bytes(model.dram_sector(target.part, target.dsec).data)
+            raw = bytes(model.dram_sector(target.chan, target.dsec).data)
             assert raw[16 * target.half:16 * target.half + 16] == bfp.encode(bfp.from_beat(data), elem8)
 
 
@@ -944,16 +973,16 @@ def test_poisoned_half_keeps_other_block_across_eviction():
     model = compressed_model(split=8)
     at, data = write_pair_and_single(model, alloc=True)
     target = model.amap.decode(at, model.modes)
-    assert model.caches[target.part].dirty(target.dsec)
+    assert model.caches[target.part].dirty(target.dsec, target.slice)
     # a double-bit error in granule 5 (half 1) of the cached sector
     model.poison_granules(target, 1 << 5)
     expect_blocks(model, at, data, 0b10, alloc=True)
     # an uncompressed read of the sector sees the poison of either half
     linear = model.amap.decode(linear_of(model, 0, 5, 1), model.modes)
-    assert (linear.part, linear.dsec) == (target.part, target.dsec)
+    assert (linear.chan, linear.dsec) == (target.chan, target.dsec)
     assert model.read(1, linear_of(model, 0, 5, 1)).resp == SLVERR
     model.frame_start(target.part, 16, 0, 0)
-    assert model.dram_sector(target.part, target.dsec).poison == 0b10
+    assert model.dram_sector(target.chan, target.dsec).poison == 0b10
     expect_blocks(model, at, data, 0b10, alloc=False)
     model.frame_start(target.part, 8, 0xFF00, 0)
     expect_blocks(model, at, data, 0b10, alloc=True)
@@ -969,8 +998,8 @@ def test_rewritten_half_clears_its_poison():
         at, data = write_pair_and_single(model, alloc=False)
         target = model.amap.decode(at, model.modes)
         # both halves poisoned in DRAM, then a read error on half 0 too
-        model.dram_backdoor(target.part, target.dsec, 1, data=0, poison=0b11)
-        model.dram_backdoor(target.part, target.dsec, 2, halves=0b01)
+        model.dram_backdoor(target.chan, target.dsec, 1, data=0, poison=0b11)
+        model.dram_backdoor(target.chan, target.dsec, 2, halves=0b01)
         expect_blocks(model, at, data, 0b11, alloc=False)
         # chirp-major writes of 8 x 8 x 1 tiles never pair, so each block is a 16-byte write
         fresh = random_block(rng, False)
@@ -981,7 +1010,7 @@ def test_rewritten_half_clears_its_poison():
         data[0] = fresh
         expect_blocks(model, at, data, 0b10, alloc=alloc)
         model.frame_start(target.part, 16, 0, 0)
-        d = model.dram_sector(target.part, target.dsec)
+        d = model.dram_sector(target.chan, target.dsec)
         assert (d.poison, d.error) == (0b10, 0)
         assert bytes(d.data[:16]) == bfp.encode(bfp.from_beat(fresh), False)
         expect_blocks(model, at, data, 0b10, alloc=False)
@@ -1027,13 +1056,13 @@ def test_uncached_read_with_one_half_in_error():
     model = compressed_model()
     at, data = write_pair_and_single(model, alloc=False)
     target = model.amap.decode(at, model.modes)
-    raw = int.from_bytes(model.dram_sector(target.part, target.dsec).data, "little")
-    model.dram_backdoor(target.part, target.dsec, 2, halves=0b01)
+    raw = int.from_bytes(model.dram_sector(target.chan, target.dsec).data, "little")
+    model.dram_backdoor(target.chan, target.dsec, 2, halves=0b01)
     # the uncompressed view returns SLVERR with half 0 zero and half 1 as held
     linear = model.read(1, linear_of(model, 0, 5, 1))
     assert (linear.resp, linear.poison, linear.data) == (SLVERR, True, raw >> 128 << 128)
     expect_blocks(model, at, data, 0b01, alloc=False)
-    model.dram_backdoor(target.part, target.dsec, 3, halves=0b01)
+    model.dram_backdoor(target.chan, target.dsec, 3, halves=0b01)
     expect_blocks(model, at, data, 0, alloc=False)
     assert model.read(1, linear_of(model, 0, 5, 1)).data == raw
 
@@ -1189,7 +1218,7 @@ def test_uncompressed_bursts_match_beat_calls():
             target = models[0].amap.decode(addr, models[0].modes)
             if target.dram:
                 for model in models:
-                    model.dram_backdoor(target.part, target.dsec, 2, halves=0b10)
+                    model.dram_backdoor(target.chan, target.dsec, 2, halves=0b10)
     assert [(lk.dsec, lk.outcome, lk.way) for lk in models[0].lookups] == \
         [(lk.dsec, lk.outcome, lk.way) for lk in models[1].lookups]
     assert models[0].dram_writes == models[1].dram_writes
@@ -1307,3 +1336,212 @@ def test_compare_test_reports():
     assert s.compare_test_report(s.XRRSP, 1, 3, 8) == 1 << 17
     assert s.compare_test_report(s.SCHED, 1, 8, 8) == 0
     assert s.compare_test_report(s.PARITY, 0, 0, 8) == 0
+
+
+# two cache slices per partition
+
+def sliced_cache(mode, ratio=None):
+    return PartitionCache(SETS, mode=mode, ratio=ratio, slices=2)
+
+
+def test_slice_is_the_top_bit_of_the_set():
+    cache = sliced_cache(Mode(8, 0x0F00, 0xF000))
+    # line 17 of each slice: set 1 in slice 0, set 8 + 1 in slice 1
+    cache.lookup(17 * 4 + 2, READ, True, False, slice=0)
+    assert cache.sets[1].valid[11] and not cache.sets[9].valid[11]
+    assert cache.resident(17 * 4 + 2, 0) and not cache.resident(17 * 4 + 2, 1)
+    cache.lookup(17 * 4 + 2, WRITE, True, False, slice=1)
+    assert cache.sets[9].valid[11] and cache.sets[9].line[11] == 17
+    assert cache.dirty(17 * 4 + 2, 1) and not cache.dirty(17 * 4 + 2, 0)
+    assert list(cache.dirty_sectors(0)) == [] and list(cache.dirty_sectors(1)) == [17 * 4 + 2]
+
+
+def test_slices_keep_their_own_replacement_state():
+    cache = sliced_cache(Mode(0, 0x00FF, 0xFF00))
+    # three CPU lines and two accelerator lines in set 0 of slice 0
+    cpu = [cache.lookup(line * 4, READ, True, False, slice=0).way for line in (0, 8, 16)]
+    acc = [cache.lookup(line * 4, READ, True, True, slice=0).way for line in (24, 32)]
+    assert (cpu, acc) == ([7, 6, 5], [8, 12])
+    # set 8 of slice 1 starts from the reset ranks and tree
+    assert cache.lookup(0, READ, True, False, slice=1).way == 7
+    assert cache.lookup(8 * 4, READ, True, True, slice=1).way == 8
+    assert cache.sets[8].rank[7] == 0 and cache.sets[0].rank[5] == 0
+
+
+def test_lookup_names_its_channel():
+    cache = PartitionCache(SETS, part=1, mode=Mode(8, 0x0F00, 0xF000), slices=2)
+    result = cache.lookup(0x40, READ, True, False, slice=1)
+    assert (result.part, result.slice, result.chan) == (1, 1, 3)
+
+
+def test_two_lookups_of_a_cycle_share_an_interval():
+    ratio = RatioController(thr_low=32, thr_high=96, interval=4)
+    # cycles of (miss, miss) and one alone: the count goes 2, 3, 5
+    for misses in ((False, False), (False,)):
+        for miss in misses:
+            ratio.add(miss)
+        assert ratio.close() is None
+    ratio.add(False)
+    ratio.add(True)
+    # 5 lookups with 1 miss: 256 against 160 and 480. Had the fifth gone to the next interval,
+    # 4 hits would have given 1:7.
+    assert ratio.close() == RATIO_1_3 and (ratio.lookups, ratio.misses) == (0, 0)
+    for n in range(3):
+        assert ratio.count(False) is None
+    assert ratio.count(False) == RATIO_1_7
+
+
+def test_interval_ends_only_in_a_cycle_with_a_lookup():
+    ratio = RatioController(thr_low=32, thr_high=96, interval=8)
+    for n in range(5):
+        ratio.add(False)
+    assert ratio.close() is None
+    ratio.interval = 3
+    assert ratio.close() is None and ratio.lookups == 5
+    ratio.add(True)
+    assert ratio.close() == RATIO_1_3
+
+
+def run_slice_cycles(timeline, first, last, lookups=None, done=(), steps=None):
+    """run_cycles() with up to one lookup per slice a cycle: lookups maps a cycle to a list of
+    (slice, dsec, accel), steps a cycle to a list of (set, way) walk steps."""
+    used = {}
+    for cycle in range(first, last + 1):
+        for slice, dsec, accel in (lookups or {}).get(cycle, ()):
+            used[cycle, slice] = timeline.class_ways(accel)
+            timeline.cache.lookup(dsec, READ, True, accel, used[cycle, slice], slice=slice)
+        for index, way in (steps or {}).get(cycle, ()):
+            timeline.walk_step(index, way)
+        timeline.end_cycle(cycle, done=cycle in done)
+    return used
+
+
+def test_ratio_decision_on_lookups_of_both_slices():
+    ratio = RatioController(thr_low=32, thr_high=96, interval=4)
+    cache = sliced_cache(Mode(8, 0, 0), ratio)
+    timeline = ModeTimeline(cache)
+    # CPU lines first, so the accelerator lookups of 0x40 hit in both slices
+    lookups = {190: [(0, 0x40, False), (1, 0x40, False)],
+               200: [(0, 0x40, True), (1, 0x40, True)],
+               201: [(0, 0x40, True)],
+               202: [(0, 0x40, True), (1, 0x80, True)]}
+    lookups.update({x: [(0, 0x100, False)] for x in range(203, 210)})
+    used = run_slice_cycles(timeline, 190, 209, lookups)
+    # the interval ends in cycle 202 on 5 lookups with 1 miss, and walks from three cycles later
+    assert ratio.decisions == [RATIO_1_3] and timeline.begun == [205]
+    assert used[206, 0] == 0x0F00 and used[207, 0] == 0x0300
+    assert cache.walk.walked == 0x0C00 and len(cache.walk.steps) == 2 * SETS
+
+
+def test_handover_ends_only_when_both_slices_are_walked():
+    cache = sliced_cache(Mode(8, 0x0F00, 0xF000))
+    timeline = ModeTimeline(cache)
+    run_slice_cycles(timeline, 90, 91, {90: [(0, 0x4, False), (1, 0x4, False)]})
+    cache.lookup(0x4, WRITE, True, False, 0x0F00, slice=0)
+    cache.lookup(0x4, WRITE, True, False, 0x0F00, slice=1)
+    timeline.frame_start(100, FrameSettings(12, 0x1000, 0xE000))
+    run_slice_cycles(timeline, 92, 105)
+    assert timeline.begun == [104] and cache.walk.walked == 0x1F00
+    # slice 0 walks its eight sets, slice 1 none, and the design ends the hand-over
+    slice0 = [(index, way) for index, way in cache.walk.steps if index < SETS // 2]
+    assert len(slice0) == 40 and cache.walk_step(1, 11) == [0x4]
+    for index, way in slice0:
+        if (index, way) != (1, 11):
+            cache.walk_step(index, way)
+    timeline.end_cycle(106, done=True)
+    assert ("walk steps missing", 40) in cache.problems
+    assert ("line left in a way that leaves the cache", 9, 11) in cache.problems
+
+
+def test_walk_writes_back_each_slice_to_its_own_channel():
+    model = GlgModel(REDUCED)
+    model.frame_start(0, 8, 0x0F00, 0xF000)
+    # chunks 0 and 1 fold to channels 0 and 1: sector 0 of each, one set apart in the partition
+    assert (model.decode(0, 0x000).chan, model.decode(0, 0x800).chan) == (0, 1)
+    assert model.write(0, 0x000, 0x11, 0xFF, alloc=True) == 0
+    assert model.write(0, 0x800, 0x22, 0xFF, alloc=True) == 0
+    assert (model.lookups[0].chan, model.lookups[1].chan) == (0, 1)
+    assert model.caches[0].sets[0].valid[11] and model.caches[0].sets[8].valid[11]
+    # chunk 2 is channel 2, slice 0 of partition 1, and a non-allocating write goes straight out
+    model.write(0, 0x1000, 0x33, 0xFF)
+    assert model.dram_writes == {(2, 0): 1}
+    written = model.frame_start(0, 16, 0, 0)
+    assert sorted(written) == [(0, 0), (1, 0)]
+    assert (model.slice_writes(0, 0), model.slice_writes(0, 1), model.slice_writes(1, 0)) == (1, 1, 1)
+    assert (model.dram_sector(0, 0).data[0], model.dram_sector(1, 0).data[0]) == (0x11, 0x22)
+    # the allocating write fetched the sector once, and the read after the walk fetches it again
+    assert model.read(0, 0x800).data & 0xFF == 0x22 and model.dram_fetches[(1, 0)] == 2
+
+
+def test_frame_start_during_one_slices_walk_defers_the_split():
+    cache = sliced_cache(Mode(8, 0x0F00, 0xF000))
+    timeline = ModeTimeline(cache)
+    timeline.frame_start(100, FrameSettings(12, 0x1000, 0xE000))
+    run_slice_cycles(timeline, 100, 105)
+    for index, way in list(cache.walk.steps):
+        if index < SETS // 2:
+            cache.walk_step(index, way)
+    timeline.frame_start(110, FrameSettings(14, 0x4000, 0x8000))
+    run_slice_cycles(timeline, 106, 115)
+    assert cache.deferred == 1 and timeline.kept == 14
+    steps = {116: [(index, way) for index, way in cache.walk.steps if index >= SETS // 2]}
+    run_slice_cycles(timeline, 116, 118, steps=steps, done={117})
+    # the masks of the second frame start take a walk of their own once the first has ended
+    assert cache.problems == [] and cache.mode == Mode(12, 0x1000, 0xE000)
+    assert timeline.begun == [104, 117] and cache.walk.new == Mode(12, 0x4000, 0x8000)
+
+
+def test_ratio_decision_waits_for_both_walks():
+    ratio = RatioController(thr_low=32, thr_high=96, interval=4)
+    cache = sliced_cache(Mode(8, 0, 0), ratio)
+    timeline = ModeTimeline(cache)
+    timeline.frame_start(100, FrameSettings(10, 0, 0, KEEP))
+    run_slice_cycles(timeline, 100, 105)
+    # ways 8 and 9 leave, and way 12 joins the CPU class (1:1 of six ways is 10 to 12)
+    assert timeline.begun == [104] and cache.walk.walked == 0x1300
+    steps = {106: [(index, way) for index, way in cache.walk.steps if index < SETS // 2]}
+    # slice 0 has walked, slice 1 not: four lookups with one miss decide 1:3 in cycle 113
+    lookups = {x: [(0, 0x40, True)] for x in range(110, 114)}
+    run_slice_cycles(timeline, 106, 130, lookups, steps=steps)
+    assert ratio.decisions == [RATIO_1_3] and timeline.begun == [104]
+    assert cache.walk.new == Mode(10, *ratio_masks(10, RATIO_1_1))
+    steps = {131: [(index, way) for index, way in cache.walk.steps if index >= SETS // 2]}
+    run_slice_cycles(timeline, 131, 140, steps=steps, done={132})
+    assert timeline.begun == [104, 132]
+    assert cache.walk.new == Mode(10, *ratio_masks(10, RATIO_1_3))
+
+
+def test_error_log_channel_sources():
+    from glg_model.regs import CHAN_SOURCE, DL_CLASSES, ERR_CLASSES, ErrorLog
+
+    def event(addr=0, **bits):
+        e = {c: 0 for c in ERR_CLASSES + DL_CLASSES}
+        e.update(bits)
+        e["addr"] = addr
+        return e
+    quiet = [event(), event()]
+    log = ErrorLog(2)
+    # channels 3 and 1 in one cycle: channel 1 is logged, and both are counted
+    log.step(quiet, quiet, chan_events=[event(), event(0x100, dram_err=1), event(), event(0x300, dram_err=1)])
+    assert (log.log_source, log.log_addr, log.status) == (CHAN_SOURCE + 1, 0x100, 0b10000)
+    log.step(quiet, quiet, clear=0b10000, chan_events=[event(0x40, dram_err=1), event(), event(), event()])
+    assert log.count[4] == 2 and (log.log_source, log.log_addr) == (24, 0x40)
+    # a partition wins over a channel of a lower number, and a port over both
+    log.step(quiet, [event(), event(0x200, ecc_double=1)], clear=0b10000,
+             chan_events=[event(0x80, dram_err=1), event(), event(), event()])
+    assert (log.log_source, log.log_addr) == (17, 0x200)
+    log.step([event(), event(0x20, slverr=1)], quiet, clear=0b11000,
+             chan_events=[event(0x80, dram_err=1), event(), event(), event()])
+    assert (log.log_source, log.log_addr) == (1, 0x20)
+    log.step(quiet, quiet)
+    assert log.count[4] == 5
+
+
+def test_channel_register_blocks():
+    from glg_model import FULL
+    from glg_model.regs import CHAN_RESET_WORDS, chan_reg, timing_fields
+    # eight channels fill 0x0400 to 0x04FF, after the twelve port blocks and before partition 0
+    assert [chan_reg(c) for c in (0, 3, 7)] == [0x400, 0x460, 0x4E0]
+    assert chan_reg(FULL.parts * 2 - 1, 0x1C) < 0x2000 and chan_reg(0) >= 0x200 + 0x20 * FULL.ports
+    timing = timing_fields(CHAN_RESET_WORDS[1:])
+    assert (timing["t_rcd"], timing["t_rc"], timing["rl"], timing["wl"], timing["t_refipb"]) == (8, 25, 9, 5, 97)

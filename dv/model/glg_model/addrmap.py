@@ -7,6 +7,7 @@ from .params import (
     SCRATCH_BASE,
     SCRATCH_WINDOW,
     SECTOR_LOG2,
+    SLICES,
     SRAM_CUBE_BASE,
 )
 
@@ -25,11 +26,13 @@ class PartitionMode:
 
 @dataclass(frozen=True)
 class Target:
-    """Decoded sector: an SRAM row and quadrant, or a DRAM channel sector."""
+    """Decoded sector: an SRAM row and quadrant, or a DRAM channel sector. A DRAM sector
+    belongs to channel chan, which is slice chan % SLICES of partition chan // SLICES."""
 
     resp: int
     dram: bool = False
     part: int = 0
+    chan: int = 0
     row: int = 0
     quad: int = 0
     dsec: int = 0
@@ -39,9 +42,13 @@ class Target:
     elem8: bool = False
 
     @property
+    def slice(self):
+        return self.chan % SLICES if self.dram else 0
+
+    @property
     def key(self):
         if self.dram:
-            return ("dram", self.part, self.dsec)
+            return ("dram", self.chan, self.dsec)
         return ("sram", self.part, self.row, self.quad)
 
     @property
@@ -63,7 +70,7 @@ class AddressMap:
         b = self.build
         if addr >> b.dram_linear_log2:
             return DECODE_ERROR
-        c = b.part_log2
+        c = b.chan_log2
         chunk = addr >> 11
         chan = 0
         if c:
@@ -72,7 +79,7 @@ class AddressMap:
                 chan ^= x & ((1 << c) - 1)
                 x >>= c
         dsec = ((chunk >> c) << 6) | ((addr >> SECTOR_LOG2) & 0x3F)
-        return Target(OKAY, dram=True, part=chan, dsec=dsec, window=window)
+        return Target(OKAY, dram=True, part=chan // SLICES, chan=chan, dsec=dsec, window=window)
 
     def decode(self, addr, modes):
         """modes: one PartitionMode per partition, those active at the handshake."""

@@ -115,10 +115,13 @@ class Mode:
 
 
 class RatioController:
-    """Interval miss-rate controller of the accelerator class.
+    """Interval miss-rate controller of the accelerator class of a partition.
 
-    count() takes every accelerator-class lookup and returns True when it ends
-    an interval. share_log2 is the CPU share (1 for 1:1, 2 for 1:3, 3 for 1:7).
+    count() takes an accelerator-class lookup alone in its cycle and returns the
+    decision when it ends an interval. A partition's two slices can each look up
+    once a cycle, so a timed bench calls add() for every lookup of a cycle and
+    close() at its end: both lookups fall in the interval that the cycle ends.
+    share_log2 is the CPU share (1 for 1:1, 2 for 1:3, 3 for 1:7).
     """
 
     def __init__(self, thr_low=32, thr_high=96, interval=1024):
@@ -128,6 +131,7 @@ class RatioController:
         self.share_log2 = RATIO_1_1
         self.lookups = 0
         self.misses = 0
+        self.counted = False
         self.decisions = []
 
     @property
@@ -148,12 +152,23 @@ class RatioController:
 
     def count(self, miss):
         """Counts one lookup; returns the decision when it ends an interval, else None."""
+        self.add(miss)
+        return self.close()
+
+    def add(self, miss):
+        """Counts one lookup of the current cycle."""
+        self.counted = True
+        self.lookups += 1
+        self.misses += int(miss)
+
+    def close(self):
+        """End of a cycle. An interval ends only in a cycle with a lookup, once the count has
+        reached the interval or gone beyond it."""
+        counted, self.counted = self.counted, False
         if self.interval == 0:
             self.lookups = self.misses = 0
             return None
-        self.lookups += 1
-        self.misses += int(miss)
-        if self.lookups < self.interval:
+        if not counted or self.lookups < self.interval:
             return None
         share = self.decide(self.lookups, self.misses)
         self.decisions.append(share)
@@ -206,6 +221,8 @@ class Lookup:
     writebacks: list = field(default_factory=list)
     fetch: bool = False
     dram_write: bool = False
+    slice: int = 0
+    chan: int = 0
 
     @property
     def hit(self):
@@ -217,13 +234,21 @@ class Lookup:
 
 
 class PartitionCache:
-    """Tag-exact model of the cache of one partition.
+    """Tag-exact model of the cache of one partition, over its slices.
 
-    The model needs the order of lookups at the partition's tag pipeline: a
+    Slice s holds the sets whose index has s as its top bit, so a line of
+    slice s lives in set {s, line low bits}. The slices share the ways, the
+    mode, the walk and the ratio controller. LRU ranks and PLRU trees are kept
+    per set, so the two slices never touch each other's replacement state.
+    With slices=1 the model is that of one cache over all its sets.
+
+    The model needs the order of lookups at each slice's tag pipeline: a
     bench calls lookup() once per DRAM-space request in the order the requests
-    leave the compare stage (a monitor of the lookup stream, or requests
+    leave the compare stage (a monitor of the lookup streams, or requests
     issued one at a time so that issue order is lookup order), and
-    walk_step() for every walk step in that same stream. Lookups that wait
+    walk_step() for every walk step in that same stream. Lookups of different
+    slices touch disjoint sets, so only their order against mode changes and
+    ratio intervals matters. Lookups that wait
     (victim way still owned, allocation behind a non-allocating miss or a
     queued write-back) are counted when they finally pass, so merging,
     joining and the write-back buffer need no state here: a sector's valid
@@ -234,9 +259,11 @@ class PartitionCache:
     walk_all() to perform the walk in its step order at the frame start.
     """
 
-    def __init__(self, sets, part=0, mode=None, ratio=None):
+    def __init__(self, sets, part=0, mode=None, ratio=None, slices=1):
         self.nsets = sets
         self.part = part
+        self.slices = slices
+        self.slice_sets = sets // slices
         self.sets = [TagSet() for _ in range(sets)]
         self.ratio = ratio
         self.kept_share = RATIO_1_1
@@ -329,8 +356,15 @@ class PartitionCache:
             self.walk = None
             self._maybe_start()
 
+    def set_index(self, line, slice=0):
+        return slice * self.slice_sets + line % self.slice_sets
+
+    def slice_of_set(self, index):
+        return index // self.slice_sets
+
     def walk_step(self, index, way):
-        """One walk step; returns the dirty sectors it writes back."""
+        """One walk step on the partition's set index; returns the dirty sectors it writes back,
+        all of the slice that holds the set."""
         walk = self.walk
         if walk is None or (index, way) not in walk.remaining:
             self.problems.append(("bad walk step", index, way))
@@ -363,35 +397,43 @@ class PartitionCache:
 
     def walk_all(self):
         """Run every pending walk to its end; returns the sectors written back."""
+        return [dsec for _, dsec in self.walk_all_slices()]
+
+    def walk_all_slices(self):
+        """walk_all() with each sector written back as (slice, sector)."""
         written = []
         while self.walk is not None:
             for index, way in list(self.walk.steps):
                 if (index, way) in self.walk.remaining:
-                    written += self.walk_step(index, way)
+                    slice = self.slice_of_set(index)
+                    written += [(slice, dsec) for dsec in self.walk_step(index, way)]
             self.handover_done()
         return written
 
     # lookups
-    def lookup(self, dsec, kind, alloc, accel, class_ways=None):
-        """One tag lookup. class_ways, when a timed bench gives it, replaces
-        the ways of the current walk state (see ModeTimeline)."""
+    def lookup(self, dsec, kind, alloc, accel, class_ways=None, slice=0):
+        """One tag lookup in a slice. class_ways, when a timed bench gives it,
+        replaces the ways of the current walk state (see ModeTimeline), and a
+        timed bench ends each cycle's ratio count in ModeTimeline.end_cycle()."""
         line, sector = dsec // LINE_SECTORS, dsec % LINE_SECTORS
-        tags = self.sets[line % self.nsets]
+        tags = self.sets[self.set_index(line, slice)]
         if class_ways is None:
             class_ways = self.class_ways(accel)
         can_alloc = alloc and class_ways != 0
         wants = can_alloc or kind == ATOMIC
-        result = Lookup(self.part, dsec, kind, alloc, accel)
+        result = Lookup(self.part, dsec, kind, alloc, accel, slice=slice,
+                        chan=self.part * self.slices + slice)
         way = tags.find(line)
 
         if self.ratio is not None and accel:
             present = way is not None and tags.sector_valid[way] >> sector & 1
-            share = self.ratio.count(not present)
-            if share is not None and self.timed:
-                self.decided.append(share)
-            elif share is not None:
-                self.land(share)
-                self._maybe_start()
+            if self.timed:
+                self.ratio.add(not present)
+            else:
+                share = self.ratio.count(not present)
+                if share is not None:
+                    self.land(share)
+                    self._maybe_start()
 
         # line present
         if way is not None:
@@ -434,22 +476,33 @@ class PartitionCache:
         result.dram_write = kind in (WRITE, ATOMIC)
         return result
 
+    def close_cycle(self):
+        """End of a timed cycle: the ratio decision of an interval that the cycle's lookups end."""
+        if self.ratio is None:
+            return
+        share = self.ratio.close()
+        if share is not None:
+            self.decided.append(share)
+
     # views
-    def locate(self, dsec):
+    def locate(self, dsec, slice=0):
         line = dsec // LINE_SECTORS
-        tags = self.sets[line % self.nsets]
+        tags = self.sets[self.set_index(line, slice)]
         return tags, tags.find(line)
 
-    def resident(self, dsec):
-        tags, way = self.locate(dsec)
+    def resident(self, dsec, slice=0):
+        tags, way = self.locate(dsec, slice)
         return way is not None and bool(tags.sector_valid[way] >> (dsec % LINE_SECTORS) & 1)
 
-    def dirty(self, dsec):
-        tags, way = self.locate(dsec)
+    def dirty(self, dsec, slice=0):
+        tags, way = self.locate(dsec, slice)
         return way is not None and bool(tags.sector_dirty[way] >> (dsec % LINE_SECTORS) & 1)
 
-    def dirty_sectors(self):
-        for tags in self.sets:
+    def dirty_sectors(self, slice=None):
+        """Dirty sectors of one slice, or of every slice when slice is None."""
+        for index, tags in enumerate(self.sets):
+            if slice is not None and self.slice_of_set(index) != slice:
+                continue
             for way in range(WAYS):
                 if tags.valid[way]:
                     yield from tags.dirty_sectors(way)
@@ -535,6 +588,7 @@ class ModeTimeline:
     def end_cycle(self, cycle, done=False, busy=None):
         cache = self.cache
         self.frames = [frame for frame in self.frames if frame[0] + self.SAMPLE_LAG >= cycle]
+        cache.close_cycle()
         for share in cache.decided:
             self.landing.append((cycle + self.RATIO_LAG, share))
         cache.decided = []

@@ -7,7 +7,7 @@ from . import bfp
 from .atomics import amo_compute, amo_malformed
 from .cache import ATOMIC, LINE_MISS, READ, SECTOR_MISS, WRITE, Mode, PartitionCache, cache_ways
 from .cube import DEFAULT_SKEW
-from .params import SECTOR_BYTES, SECTOR_LOG2
+from .params import SECTOR_BYTES, SECTOR_LOG2, SLICES
 from .regs import beat_bytes, strobe_bytes
 
 GRANULES = SECTOR_BYTES // 4
@@ -144,8 +144,10 @@ class GlgModel:
     SRAM is held per partition by row and quadrant, DRAM space per channel by
     sector, each sector with a poison bit per 32-bit granule. For DRAM space
     the model keeps the value a read returns, the tags of every partition's
-    cache and the contents the DRAM device should hold, with poison and read
-    error per 16-byte half.
+    two cache slices and the contents each channel's DRAM device should hold,
+    with poison and read error per 16-byte half. Channel c is slice c % 2 of
+    partition c // 2, and the DRAM image, fetches and writes are keyed by
+    (channel, sector).
 
     read, write and atomic take one beat each and never pair. read_burst and
     write_burst take a whole burst and group its beats into the sector requests
@@ -155,8 +157,8 @@ class GlgModel:
 
     Each access is taken as one tag lookup at the moment it is called, so the
     cache prediction is exact while a test issues DRAM-space accesses to one
-    partition one at a time. A test that overlaps them feeds the partition's
-    PartitionCache (caches[k]) from a monitor of the lookup stream instead.
+    slice one at a time. A test that overlaps them feeds the partition's
+    PartitionCache (caches[k]) from a monitor of the lookup streams instead.
     Mode changes go through frame_start(), which performs the hand-over walk
     at once, so no access may be in flight across it.
     """
@@ -204,7 +206,7 @@ class GlgModel:
 
     def _new_caches(self):
         self._effective = [self._mode_key(part) for part in range(self.build.parts)]
-        return [PartitionCache(self.build.sets, part, self._cache_mode(part))
+        return [PartitionCache(self.build.sets, part, self._cache_mode(part), slices=SLICES)
                 for part in range(self.build.parts)]
 
     def _cache_mode(self, part):
@@ -223,11 +225,11 @@ class GlgModel:
     def apply_mode(self, part, mode, ratio=None):
         """Frame start of a partition: the new mode, and (enable, thr_low,
         thr_high, interval) when the ratio registers are armed too. The ways
-        that leave the cache or change class are walked at once, and modes[part]
-        then holds the masks in effect. prev_modes[part] keeps the mode it
-        replaces, for bursts whose address handshake came before the frame
-        start (pass modes=prev_modes to read, write or atomic). Returns the
-        sectors written back."""
+        that leave the cache or change class are walked at once in both slices,
+        and modes[part] then holds the masks in effect. prev_modes[part] keeps
+        the mode it replaces, for bursts whose address handshake came before the
+        frame start (pass modes=prev_modes to read, write or atomic). Returns the
+        sectors written back as (channel, sector)."""
         cache = self.caches[part]
         self.prev_modes[part] = self.modes[part]
         if ratio is not None:
@@ -256,9 +258,9 @@ class GlgModel:
 
     def _finish_walk(self, part):
         cache = self.caches[part]
-        written = cache.walk_all()
-        for dsec in written:
-            self._write_back(part, dsec)
+        written = [(part * SLICES + slice, dsec) for slice, dsec in cache.walk_all_slices()]
+        for chan, dsec in written:
+            self._write_back(chan, dsec)
         effective = cache.mode
         self.modes[part] = replace(self.modes[part], cpu_mask=effective.cpu_mask,
                                    acc_mask=effective.acc_mask)
@@ -285,31 +287,36 @@ class GlgModel:
             s.poison |= 1 << granule
 
     # dram device contents and cache lookups
-    def dram_sector(self, part, dsec):
-        d = self.dram.get((part, dsec))
+    def dram_sector(self, chan, dsec):
+        d = self.dram.get((chan, dsec))
         if d is None:
             d = DramSector()
-            self.dram[(part, dsec)] = d
+            self.dram[(chan, dsec)] = d
         return d
 
     def _fetch(self, target):
         """The sector as the DRAM returns it; a read error or a poisoned write reads as poison."""
-        d = self.dram_sector(target.part, target.dsec)
-        self.dram_fetches[(target.part, target.dsec)] += 1
+        d = self.dram_sector(target.chan, target.dsec)
+        self.dram_fetches[(target.chan, target.dsec)] += 1
         return self._fetch_quiet(d)
 
-    def _write_back(self, part, dsec):
-        s = self.sector(("dram", part, dsec))
-        d = self.dram_sector(part, dsec)
+    def _write_back(self, chan, dsec):
+        s = self.sector(("dram", chan, dsec))
+        d = self.dram_sector(chan, dsec)
         d.write(s.data, FULL_STRB, poisoned_halves(s.poison))
         d.known = s.known
-        self.dram_writes[(part, dsec)] += 1
+        self.dram_writes[(chan, dsec)] += 1
 
-    def dram_backdoor(self, part, dsec, op, data=0, poison=0, halves=0b11):
+    def slice_writes(self, part, slice):
+        """DRAM writes of one slice so far, the writes of its own channel."""
+        chan = part * SLICES + slice
+        return sum(count for (c, _), count in self.dram_writes.items() if c == chan)
+
+    def dram_backdoor(self, chan, dsec, op, data=0, poison=0, halves=0b11):
         """DRAM model backdoor: 1 writes the sector with a poison flag per half (bit h for
         half h) and clears its read errors, 2 sets a read error on each half selected by
         halves, 3 clears them."""
-        d = self.dram_sector(part, dsec)
+        d = self.dram_sector(chan, dsec)
         if op == 1:
             d.data[:] = data.to_bytes(SECTOR_BYTES, "little")
             d.poison = half_flags(poison)
@@ -319,8 +326,8 @@ class GlgModel:
             d.error |= half_flags(halves)
         elif op == 3:
             d.error &= ~half_flags(halves)
-        if op in (1, 2, 3) and not self.caches[part].resident(dsec):
-            self.mem[("dram", part, dsec)] = self._fetch_quiet(d)
+        if op in (1, 2, 3) and not self.caches[chan // SLICES].resident(dsec, chan % SLICES):
+            self.mem[("dram", chan, dsec)] = self._fetch_quiet(d)
 
     def _fetch_quiet(self, d):
         """The sector a fill or an uncached read gets: the granules of each half with a read
@@ -342,9 +349,9 @@ class GlgModel:
             split, cpu_mask, acc_mask = self._effective[part]
             self.modes[part] = replace(mode, split=split, cpu_mask=cpu_mask, acc_mask=acc_mask)
             self.apply_mode(part, mode)
-        result = self.caches[part].lookup(target.dsec, kind, alloc, self.accel[port])
+        result = self.caches[part].lookup(target.dsec, kind, alloc, self.accel[port], slice=target.slice)
         for dsec in result.writebacks:
-            self._write_back(part, dsec)
+            self._write_back(target.chan, dsec)
         self.lookups.append(result)
         return result
 
@@ -443,9 +450,9 @@ class GlgModel:
             if result.dram_write:
                 # acknowledged when the DRAM scheduler takes it, so a masked write over
                 # poison gets OKAY and leaves the half it covers in part poisoned
-                d = self.dram_sector(target.part, target.dsec)
+                d = self.dram_sector(target.chan, target.dsec)
                 d.write(raw, strb)
-                self.dram_writes[(target.part, target.dsec)] += 1
+                self.dram_writes[(target.chan, target.dsec)] += 1
                 self.mem[target.key] = self._fetch_quiet(d)
                 return OKAY
         s = self.sector(target.key)
@@ -486,7 +493,7 @@ class GlgModel:
         self._ecc_access(target, True)
         resp, old = self._atomic_apply(target, op, size, addr, data)
         if result is not None and result.dram_write:
-            self._write_back(target.part, target.dsec)
+            self._write_back(target.chan, target.dsec)
         return resp, old
 
     def _atomic_apply(self, target, op, size, addr, data):

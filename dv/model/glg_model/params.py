@@ -6,6 +6,7 @@ QUADS = 4
 WAYS = 16
 LINE_SECTORS = 4
 ADDR_W = 40
+SLICES = 2
 
 SCRATCH_BASE = 0x10_0000_0000
 SRAM_CUBE_BASE = 0x20_0000_0000
@@ -51,8 +52,20 @@ class Build:
         return (self.parts - 1).bit_length()
 
     @property
+    def chans(self):
+        return self.parts * SLICES
+
+    @property
+    def chan_log2(self):
+        return (self.chans - 1).bit_length()
+
+    @property
+    def slice_sets(self):
+        return self.sets // SLICES
+
+    @property
     def dram_linear_log2(self):
-        return self.dram_chan_log2 + self.part_log2
+        return self.dram_chan_log2 + self.chan_log2
 
     @property
     def dsec_bits(self):

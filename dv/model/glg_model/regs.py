@@ -3,7 +3,19 @@ ERR_CLASSES = ("decerr", "slverr", "ecc_single", "ecc_double", "dram_err")
 DL_CLASSES = ("rsv_conflict", "rsv_late", "rsv_nogrant")
 DL_QUOTA_BIT = 3
 PART_SOURCE = 16
+CHAN_SOURCE = 24
+
+# dram channel blocks, timing set a at reset
+CHAN_BASE = 0x0400
+CHAN_STRIDE = 0x20
+CHAN_RESET_WORDS = (0x0000_0001, 0x1911_0808, 0x0108_0202, 0x0706_0202, 0x0509_030E, 0xA008_0038,
+                    0x0818_0061)
 RD, WR = 0, 1
+
+
+def chan_reg(chan, offset=0):
+    """APB address of a register of DRAM channel chan."""
+    return CHAN_BASE + CHAN_STRIDE * chan + offset
 
 
 def sat_add(count, increment):
@@ -178,8 +190,10 @@ class ErrorLog:
 
     step() takes each source's event as a dict with a count per class of
     ERR_CLASSES (a partition can report up to one ECC event per quadrant), a
-    bit per class of DL_CLASSES and the address, ports first (source p) and
-    then partitions (source 16 + k). Counters lag one cycle behind status.
+    bit per class of DL_CLASSES and the address: ports first (source p), then
+    partitions (source 16 + k), then DRAM channels with their read errors
+    (source 24 + c). The first source reporting in a cycle is the one logged.
+    Counters lag one cycle behind status.
     """
 
     def __init__(self, ports):
@@ -193,9 +207,10 @@ class ErrorLog:
         self.conflict = [0] * ports
         self.late = [0] * ports
 
-    def step(self, port_events, part_events, clear=0):
+    def step(self, port_events, part_events, clear=0, chan_events=()):
         sources = list(enumerate(port_events))
         sources += [(PART_SOURCE + k, e) for k, e in enumerate(part_events)]
+        sources += [(CHAN_SOURCE + c, e) for c, e in enumerate(chan_events)]
         new = 0
         increments = [0] * len(ERR_CLASSES)
         first = None
