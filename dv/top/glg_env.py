@@ -18,7 +18,8 @@ from glg_model import FULL, REDUCED, GlgModel, burst_beats, merge_bresp  # noqa:
 from glg_model.addrmap import DECERR, OKAY, SLVERR  # noqa: E402
 from glg_model.cache import ATOMIC, KEEP, READ, UNCACHED, FrameSettings, ModeTimeline, PartitionCache  # noqa: E402
 from glg_model.dram import dram_sector  # noqa: E402
-from glg_model.params import LINE_SECTORS  # noqa: E402
+from glg_model.params import LINE_SECTORS, SLICES  # noqa: E402
+from glg_model.regs import CHAN_RESET_WORDS, chan_reg  # noqa: E402
 
 CLOCK_NS = 10
 RESP_NAMES = {OKAY: "OKAY", 1: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
@@ -45,8 +46,8 @@ def derived_rng(seed, *names):
 
 
 def dram_line_addr(build, chan, line, sector=0):
-    """DRAM linear address of a sector of a cache line of one channel."""
-    c = build.part_log2
+    """DRAM linear address of a sector of a cache line of one channel (channel-local line)."""
+    c = build.chan_log2
     x = line >> 4 << c
     fold, y = 0, x
     while y:
@@ -292,13 +293,14 @@ class AxiPort:
 
 
 class DramMonitor:
-    """Column commands seen at the DRAM pins of every channel, as channel-local sectors."""
+    """Column commands seen at the DRAM pins of every channel, as channel-local sectors keyed by
+    (channel, sector)."""
 
     def __init__(self, env):
         self.env = env
         b = env.build
         self.row_bits = b.dsec_bits - 10
-        self.open_row = [[None] * 16 for _ in range(b.parts)]
+        self.open_row = [[None] * 16 for _ in range(b.chans)]
         self.reads = Counter()
         self.writes = Counter()
         self.log = []
@@ -309,12 +311,21 @@ class DramMonitor:
         self.reads.clear()
         self.writes.clear()
 
+    def channel_counts(self, counts=None):
+        """Column commands of each channel in a Counter keyed by (channel, sector), the writes
+        by default."""
+        counts = self.writes if counts is None else counts
+        per = [0] * self.env.build.chans
+        for (chan, _), n in counts.items():
+            per[chan] += n
+        return per
+
     def reset(self):
         self.open_row = [[None] * 16 for _ in self.open_row]
 
     async def _run(self):
         dut = self.env.dut
-        parts = self.env.build.parts
+        chans = self.env.build.chans
         row_mask = (1 << self.row_bits) - 1
         while True:
             await RisingEdge(dut.clk)
@@ -331,7 +342,7 @@ class DramMonitor:
                 write = int(dut.dram_col_write.value)
                 col_bank = int(dut.dram_col_bank.value)
                 col = int(dut.dram_col_addr.value)
-            for c in range(parts):
+            for c in range(chans):
                 if row_valid >> c & 1 and (cmd >> (2 * c) & 3) == 0:
                     self.open_row[c][bank >> (4 * c) & 15] = row >> (self.row_bits * c) & row_mask
                 if col_valid >> c & 1:
@@ -347,7 +358,7 @@ class DramMonitor:
 
 
 class MissEntries:
-    """Non-allocating miss entries of one partition, opened and joined by the lookups as they leave
+    """Non-allocating miss entries of one cache slice, opened and joined by the lookups as they leave
     the compare stage, and freed when the MSHR retires them.
 
     A non-allocating atomic that misses opens an entry, which fetches its sector and writes each
@@ -414,17 +425,23 @@ def sector_count_errors(predicted_reads, seen_reads, predicted_writes, seen_writ
 
 
 class LookupMonitor:
-    """Lookups and walk steps as they leave the compare stage of each partition's tag pipeline,
-    fed in that order to a tag model, and the DRAM reads and writes it predicts against the
-    column commands at the pins.
+    """Lookups and walk steps as they leave the compare stage of the tag pipeline of every cache
+    slice, fed in that order to the tag model of its partition, and the DRAM reads and writes it
+    predicts against the column commands at the pins of each channel.
 
-    Requests are taken at the lane into the cache and walk steps at the walk port of the tag
-    pipeline, and each is matched with its exit from the compare stage, where it acts. The class
-    ways a lookup allocates in are read from the walk unit and must be exactly those the model's
-    mode timeline gives for that cycle. HANDOVER_BUSY is checked against the timeline in every
-    cycle, and only the end of each hand-over is taken from the design. Likewise the retire of each
-    non-allocating miss entry is taken from the MSHR (see MissEntries), and every entry it opens
-    without a way must be one that the model opened.
+    Slice s of partition k is channel c = 2k + s. Its requests are taken at the crossbar's DRAM
+    lane c into the cache and its walk steps at the walk port of its tag pipeline, and each is
+    matched with its exit from the compare stage, where it acts. Both slices of a partition can
+    look up in one cycle, and both lookups use the class ways of that cycle and count in the same
+    ratio interval. The class ways a lookup allocates in are read from its slice's walk unit and
+    must be exactly those the model's mode timeline gives for that cycle. HANDOVER_BUSY of the
+    partition is checked against the timeline in every cycle, and only the end of each hand-over
+    (both slices walked) is taken from the design. Likewise the retire of each non-allocating miss
+    entry is taken from the slice's MSHR (see MissEntries), and every entry it opens without a way
+    must be one that the model opened.
+
+    Sector counts (reads, writes, absorbed) are keyed by (channel, sector), and trace holds
+    (cycle, channel, sector, outcome) of every lookup.
     """
 
     QUIET = 300
@@ -445,23 +462,24 @@ class LookupMonitor:
         self.joined = 0
         # writes that lookups joined to a non-allocating miss entry did not make, since the start
         self.absorbed = Counter()
-        # (cycle, partition, sector, outcome) of every lookup as it leaves the compare stage
+        # (cycle, channel, sector, outcome) of every lookup as it leaves the compare stage
         self.trace = []
         self.reset_state()
-        # the simulator shows no signal of an interface port, so each cache's lane port is
-        # watched through the interface instance bound to it
+        # the simulator shows no signal of an interface port, so each slice's lane port is
+        # watched through the crossbar's interface instance bound to it, index c for channel c
         mss = env.dut.u_mss
-        self.lanes = [mss.xb_dram_lane[k] for k in range(b.parts)]
-        caches = [mss.g_part[k].u_partition.u_cache for k in range(b.parts)]
+        self.lanes = [mss.xb_dram_lane[c] for c in range(b.chans)]
+        partitions = [mss.g_part[k].u_partition for k in range(b.parts)]
+        caches = [partitions[c // SLICES].g_slice[c % SLICES].u_cache for c in range(b.chans)]
         self.cache_units = caches
         self.tags = [cache.u_tag for cache in caches]
         self.mshrs = [cache.u_mshr for cache in caches]
         self.walk_units = [cache.u_walk for cache in caches]
-        self.handover = [cache.handover_busy for cache in caches]
-        self.done = [cache.handover_done for cache in caches]
+        self.handover = [partition.handover_busy for partition in partitions]
+        self.done = [partition.handover_done for partition in partitions]
         row_w = 4 + (b.sets - 1).bit_length()
-        low = [("data", 256), ("strb", 32), ("dsec", b.dsec_bits), ("row", row_w), ("quad", 2), ("part", 2),
-               ("accel", 1), ("alloc", 1), ("dram", 1), ("amo_dword", 1), ("amo", 4), ("kind", 2)]
+        low = [("data", 256), ("strb", 32), ("dsec", b.dsec_bits), ("row", row_w), ("quad", 2), ("slice", 1),
+               ("part", 2), ("accel", 1), ("alloc", 1), ("dram", 1), ("amo_dword", 1), ("amo", 4), ("kind", 2)]
         self.fields = []
         shift = 0
         for name, width in low:
@@ -471,19 +489,19 @@ class LookupMonitor:
 
     def reset_state(self):
         """Tag models and mode timelines as a reset leaves them; predictions not yet checked are dropped."""
-        parts = self.build.parts
+        parts, chans = self.build.parts, self.build.chans
         if self.env.dram_monitor is not None and hasattr(self, "caches"):
             self.dropped += self.pending()
         if hasattr(self, "timelines"):
             self.walks += sum(len(timeline.begun) for timeline in self.timelines)
-        self.caches = [PartitionCache(self.build.sets, part) for part in range(parts)]
+        self.caches = [PartitionCache(self.build.sets, part, slices=SLICES) for part in range(parts)]
         self.timelines = [ModeTimeline(cache) for cache in self.caches]
         self.armed = {}
-        self.arrivals = [deque() for _ in range(parts)]
-        self.entered = [deque() for _ in range(parts)]
+        self.arrivals = [deque() for _ in range(chans)]
+        self.entered = [deque() for _ in range(chans)]
         self.reads.clear()
         self.writes.clear()
-        self.entries = [MissEntries() for _ in range(parts)]
+        self.entries = [MissEntries() for _ in range(chans)]
         if self.env.dram_monitor is not None:
             self.seen_reads = Counter(self.env.dram_monitor.reads)
             self.seen_writes = Counter(self.env.dram_monitor.writes)
@@ -499,63 +517,68 @@ class LookupMonitor:
     def error(self, text):
         self.env.errors.append("cycle %d: %s" % (self.env.cycle, text))
 
-    def predict_writes(self, part, dsecs):
+    def predict_writes(self, chan, dsecs):
         for dsec in dsecs:
-            self.writes[(part, dsec)] += 1
+            self.writes[(chan, dsec)] += 1
 
-    # lookups and walk steps
-    def walk_step(self, part, index, way):
+    # lookups and walk steps, index c for channel c, the slice c % 2 of partition c // 2
+    def walk_step(self, chan, index, way):
+        """A walk step of a slice on its own set index."""
         self.steps += 1
-        self.predict_writes(part, self.caches[part].walk_step(index, way))
+        part, slice = divmod(chan, SLICES)
+        self.predict_writes(chan, self.caches[part].walk_step(slice * self.build.slice_sets + index, way))
 
-    def lookup(self, part, req, cycle, class_ways):
+    def lookup(self, chan, req, cycle, class_ways):
+        part, slice = divmod(chan, SLICES)
         cache = self.caches[part]
         dsec = req["dsec"]
         accel = bool(req["accel"])
         expected = self.timelines[part].class_ways(accel)
         if class_ways != expected:
-            self.error("partition %d lookup of sector 0x%x allocates in %s ways 0x%04x, the model gives 0x%04x"
-                       % (part, dsec, "accelerator" if accel else "cpu", class_ways, expected))
-        result = cache.lookup(dsec, req["kind"], bool(req["alloc"]), accel, expected)
+            self.error("channel %d lookup of sector 0x%x allocates in %s ways 0x%04x, the model gives 0x%04x"
+                       % (chan, dsec, "accelerator" if accel else "cpu", class_ways, expected))
+        if req["part"] != part or req["slice"] != slice:
+            self.error("channel %d looks up sector 0x%x of partition %d slice %d" % (chan, dsec, req["part"], req["slice"]))
+        result = cache.lookup(dsec, req["kind"], bool(req["alloc"]), accel, expected, slice=slice)
         self.lookups += 1
-        self.trace.append((cycle, part, dsec, result.outcome))
-        joined = self.entries[part].lookup(result)
+        self.trace.append((cycle, chan, dsec, result.outcome))
+        joined = self.entries[chan].lookup(result)
         if joined is None:
-            self.error("partition %d lookup of sector 0x%x (%s) passed the non-allocating miss entry of its line"
-                       % (part, dsec, result.outcome))
+            self.error("channel %d lookup of sector 0x%x (%s) passed the non-allocating miss entry of its line"
+                       % (chan, dsec, result.outcome))
         elif joined:
             self.joined += 1
             if result.kind != READ:
-                self.absorbed[(part, dsec)] += 1
+                self.absorbed[(chan, dsec)] += 1
         if result.fetch:
-            self.reads[(part, dsec)] += 1
+            self.reads[(chan, dsec)] += 1
         if result.dram_write:
-            self.writes[(part, dsec)] += 1
-        self.predict_writes(part, result.writebacks)
+            self.writes[(chan, dsec)] += 1
+        self.predict_writes(chan, result.writebacks)
 
-    def leave_compare(self, part, cycle):
-        tag = self.tags[part]
+    def leave_compare(self, chan, cycle):
+        tag = self.tags[chan]
         if int(tag.c_walk.value):
-            if not self.entered[part]:
-                self.error("partition %d: a walk step leaves the compare stage without having entered" % part)
+            if not self.entered[chan]:
+                self.error("channel %d: a walk step leaves the compare stage without having entered" % chan)
                 return
-            index, way = self.entered[part].popleft()
-            shown = int(tag.c_line.value) % self.build.sets, int(tag.c_walk_way.value)
+            index, way = self.entered[chan].popleft()
+            shown = int(tag.c_line.value) % self.build.slice_sets, int(tag.c_walk_way.value)
             if shown != (index, way):
-                self.error("partition %d: walk step of set %d way %d entered, set %d way %d acts"
-                           % ((part, index, way) + shown))
-            self.walk_step(part, index, way)
+                self.error("channel %d: walk step of set %d way %d entered, set %d way %d acts"
+                           % ((chan, index, way) + shown))
+            self.walk_step(chan, index, way)
             return
-        if not self.arrivals[part]:
-            self.error("partition %d: a lookup leaves the compare stage without a request" % part)
+        if not self.arrivals[chan]:
+            self.error("channel %d: a lookup leaves the compare stage without a request" % chan)
             return
-        req = self.arrivals[part].popleft()
+        req = self.arrivals[chan].popleft()
         shown = self.unpack(int(tag.c_req.value))
         if any(shown[name] != req[name] for name in ("dsec", "kind", "alloc", "accel")):
-            self.error("partition %d: request %s entered, %s looked up" % (part, req, shown))
-        walk = self.walk_units[part]
+            self.error("channel %d: request %s entered, %s looked up" % (chan, req, shown))
+        walk = self.walk_units[chan]
         ways = int((walk.acc_ways if req["accel"] else walk.cpu_ways).value)
-        self.lookup(part, req, cycle, ways)
+        self.lookup(chan, req, cycle, ways)
 
     async def _run(self):
         dut = self.env.dut
@@ -575,30 +598,35 @@ class LookupMonitor:
                     timeline.frame_start(cycle, self.armed.get(part))
                 self.armed = {}
             for part in range(self.build.parts):
-                tag = self.tags[part]
-                if int(tag.c_valid.value) and int(tag.c_advance.value):
-                    self.leave_compare(part, cycle)
+                chans = range(part * SLICES, (part + 1) * SLICES)
+                for chan in chans:
+                    tag = self.tags[chan]
+                    if int(tag.c_valid.value) and int(tag.c_advance.value):
+                        self.leave_compare(chan, cycle)
                 timeline = self.timelines[part]
                 timeline.end_cycle(cycle, done=bool(int(self.done[part].value)),
                                    busy=int(self.handover[part].value))
                 for problem in self.caches[part].problems:
                     self.error("partition %d tag model: %s" % (part, problem))
                 self.caches[part].problems.clear()
-                if int(tag.walk_valid.value) and int(tag.walk_ready.value):
-                    self.entered[part].append((int(tag.walk_set.value), int(tag.walk_way.value)))
-                lane = self.lanes[part]
-                if int(lane.valid.value) and int(lane.ready.value):
-                    self.arrivals[part].append(self.unpack(int(lane.req.value)))
-                self.follow_entries(part)
+                for chan in chans:
+                    tag = self.tags[chan]
+                    if int(tag.walk_valid.value) and int(tag.walk_ready.value):
+                        index = int(tag.walk_set.value) % self.build.slice_sets
+                        self.entered[chan].append((index, int(tag.walk_way.value)))
+                    lane = self.lanes[chan]
+                    if int(lane.valid.value) and int(lane.ready.value):
+                        self.arrivals[chan].append(self.unpack(int(lane.req.value)))
+                    self.follow_entries(chan)
 
-    def follow_entries(self, part):
-        unit, mshr = self.cache_units[part], self.mshrs[part]
-        entries = self.entries[part]
+    def follow_entries(self, chan):
+        unit, mshr = self.cache_units[chan], self.mshrs[chan]
+        entries = self.entries[chan]
         if int(unit.w_open.value) and not int(unit.w_open_way.value):
             index, line = int(unit.w_entry.value), int(unit.w_line.value)
             if not entries.opened(index, line):
-                self.error("partition %d: the MSHR opens entry %d for line 0x%x without a way, the model opens %s"
-                           % (part, index, line, [hex(x) for x in entries.opening] or "none"))
+                self.error("channel %d: the MSHR opens entry %d for line 0x%x without a way, the model opens %s"
+                           % (chan, index, line, [hex(x) for x in entries.opening] or "none"))
         if int(mshr.s2_fire.value) and int(mshr.s2_last.value):
             entries.retire(int(mshr.s2_entry.value))
 
@@ -842,6 +870,23 @@ class GlgEnv:
         if self.lookup_monitor is not None:
             self.lookup_monitor.arm(part, split, cpu_mask, acc_mask)
 
+    # dram channel registers, index c for channel c (slice c % 2 of partition c // 2)
+    async def set_channel_enable(self, chan, enable):
+        """CTRL.ENABLE of a channel. A disabled channel holds every request that needs it."""
+        await self.apb.write_ok(chan_reg(chan), int(bool(enable)))
+
+    async def read_channel_block(self, chan):
+        """CTRL and TIMING0 to TIMING5 of a channel."""
+        return [await self.apb.read_ok(chan_reg(chan, 4 * n)) for n in range(len(CHAN_RESET_WORDS))]
+
+    async def write_channel_timing(self, chan, words):
+        """TIMING0 to TIMING5 of a channel, written with the channel disabled and enabled again. The
+        channel's DRAM model in the testbench must be given the same set."""
+        await self.set_channel_enable(chan, False)
+        for n, word in enumerate(words):
+            await self.apb.write_ok(chan_reg(chan, 4 + 4 * n), word)
+        await self.set_channel_enable(chan, True)
+
     # dram device backdoor, one channel at a time
     def _bd_set(self, name, chan, value, width):
         sig = getattr(self.dut, name)
@@ -896,7 +941,7 @@ class GlgEnv:
 
     async def check_dram_model(self):
         await ReadOnly()
-        violations = [int(self.dut.dram_violations.value) >> (32 * c) & 0xFFFFFFFF for c in range(self.build.parts)]
+        violations = [int(self.dut.dram_violations.value) >> (32 * c) & 0xFFFFFFFF for c in range(self.build.chans)]
         await Timer(1, unit="ns")
         if any(violations):
             raise TestFailure("DRAM model timing violations per channel: %s" % violations)

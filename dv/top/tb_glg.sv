@@ -111,17 +111,17 @@ module tb_glg
     output logic safety_alarm,
 
     // dram device model backdoor and status, index c for channel c
-    input logic [NUM_PARTS-1:0][1:0] dram_bd_op,
-    input logic [NUM_PARTS-1:0][DSEC_W-1:0] dram_bd_dsec,
-    input logic [NUM_PARTS-1:0][DATA_W-1:0] dram_bd_data,
-    input logic [NUM_PARTS-1:0][HALVES-1:0] dram_bd_poison,
-    input logic [NUM_PARTS-1:0][HALVES-1:0] dram_bd_halves,
-    input logic [NUM_PARTS-1:0] dram_bd_clear,
-    output logic [NUM_PARTS-1:0][DATA_W-1:0] dram_bd_rdata,
-    output logic [NUM_PARTS-1:0][HALVES-1:0] dram_bd_rpoison,
-    output logic [NUM_PARTS-1:0][HALVES-1:0] dram_bd_rerr,
-    output logic [NUM_PARTS-1:0][31:0] dram_violations,
-    output logic [NUM_PARTS-1:0][63:0] dram_data_cycles,
+    input logic [NUM_CHANS-1:0][1:0] dram_bd_op,
+    input logic [NUM_CHANS-1:0][DSEC_W-1:0] dram_bd_dsec,
+    input logic [NUM_CHANS-1:0][DATA_W-1:0] dram_bd_data,
+    input logic [NUM_CHANS-1:0][HALVES-1:0] dram_bd_poison,
+    input logic [NUM_CHANS-1:0][HALVES-1:0] dram_bd_halves,
+    input logic [NUM_CHANS-1:0] dram_bd_clear,
+    output logic [NUM_CHANS-1:0][DATA_W-1:0] dram_bd_rdata,
+    output logic [NUM_CHANS-1:0][HALVES-1:0] dram_bd_rpoison,
+    output logic [NUM_CHANS-1:0][HALVES-1:0] dram_bd_rerr,
+    output logic [NUM_CHANS-1:0][31:0] dram_violations,
+    output logic [NUM_CHANS-1:0][63:0] dram_data_cycles,
     output logic [63:0] cycle_count
 );
 
@@ -176,22 +176,22 @@ module tb_glg
 `endif
 
   // dram pins
-  logic [NUM_PARTS-1:0] dram_row_valid;
-  logic [NUM_PARTS-1:0][1:0] dram_row_cmd;
-  logic [NUM_PARTS-1:0][DRAM_BANK_W-1:0] dram_row_bank;
-  logic [NUM_PARTS-1:0][DRAM_ROW_W-1:0] dram_row_addr;
-  logic [NUM_PARTS-1:0] dram_col_valid;
-  logic [NUM_PARTS-1:0] dram_col_write;
-  logic [NUM_PARTS-1:0] dram_col_ap;
-  logic [NUM_PARTS-1:0][DRAM_BANK_W-1:0] dram_col_bank;
-  logic [NUM_PARTS-1:0][DRAM_COL_W-1:0] dram_col_addr;
-  logic [NUM_PARTS-1:0] dram_wvalid;
-  logic [NUM_PARTS-1:0][DATA_W-1:0] dram_wdata;
-  logic [NUM_PARTS-1:0][STRB_W-1:0] dram_wmask;
-  logic [NUM_PARTS-1:0][HALVES-1:0] dram_wpoison;
-  logic [NUM_PARTS-1:0] dram_rvalid;
-  logic [NUM_PARTS-1:0][DATA_W-1:0] dram_rdata;
-  logic [NUM_PARTS-1:0][HALVES-1:0] dram_rerr;
+  logic [NUM_CHANS-1:0] dram_row_valid;
+  logic [NUM_CHANS-1:0][1:0] dram_row_cmd;
+  logic [NUM_CHANS-1:0][DRAM_BANK_W-1:0] dram_row_bank;
+  logic [NUM_CHANS-1:0][DRAM_ROW_W-1:0] dram_row_addr;
+  logic [NUM_CHANS-1:0] dram_col_valid;
+  logic [NUM_CHANS-1:0] dram_col_write;
+  logic [NUM_CHANS-1:0] dram_col_ap;
+  logic [NUM_CHANS-1:0][DRAM_BANK_W-1:0] dram_col_bank;
+  logic [NUM_CHANS-1:0][DRAM_COL_W-1:0] dram_col_addr;
+  logic [NUM_CHANS-1:0] dram_wvalid;
+  logic [NUM_CHANS-1:0][DATA_W-1:0] dram_wdata;
+  logic [NUM_CHANS-1:0][STRB_W-1:0] dram_wmask;
+  logic [NUM_CHANS-1:0][HALVES-1:0] dram_wpoison;
+  logic [NUM_CHANS-1:0] dram_rvalid;
+  logic [NUM_CHANS-1:0][DATA_W-1:0] dram_rdata;
+  logic [NUM_CHANS-1:0][HALVES-1:0] dram_rerr;
 
   glg_mss u_mss (
       .clk(clk),
@@ -298,10 +298,10 @@ module tb_glg
 
   // timing set a, the reset value of the channel timing registers; a test that
   // reprograms a channel must write the same values here
-  dram_timing_t dram_timing[NUM_PARTS];
+  dram_timing_t dram_timing[NUM_CHANS];
 
   initial begin
-    for (int c = 0; c < NUM_PARTS; c++) begin
+    for (int c = 0; c < NUM_CHANS; c++) begin
       dram_timing[c] = '{
           t_rcd: 8'd8,
           t_rp: 8'd8,
@@ -340,7 +340,7 @@ module tb_glg
   assign dram_data_cycles = '0;
   assign cycle_count = '0;
 `else
-  for (genvar c = 0; c < NUM_PARTS; c++) begin : g_dram
+  for (genvar c = 0; c < NUM_CHANS; c++) begin : g_dram
     logic [63:0] channel_cycles;
     logic [7:0] first_violation;
 

@@ -41,12 +41,13 @@ ARB_COPY_STATE = [("rd_inflight", lambda value: value + 1, ())]
 
 def compared_widths(build):
     """Widths of the compared vectors (interface specification, Compared vectors). A crossbar
-    arbiter compares its grant and its mask, 2N bits for N requesters."""
-    lanes, sources, streams = 5 * build.parts, 5 * build.parts, 2 * build.ports
+    arbiter compares its grant and its mask, 2N bits for N requesters. A partition has six request
+    lanes and six response sources (four quadrants and two DRAM channels)."""
+    lanes, sources, streams = 6 * build.parts, 6 * build.parts, 2 * build.ports
     row_w = (build.rows - 1).bit_length()
     return {
         safety.SCHED: build.ports + 258,
-        safety.ARB: 4 * (30 + row_w),
+        safety.ARB: 4 * (33 + row_w),
         safety.XREQ: lanes * 2 * streams,
         safety.XRRSP: build.ports * 2 * sources,
         safety.XWRSP: build.ports * 2 * sources,

@@ -405,11 +405,11 @@ class RsvEnv:
     def dram_data_cycles(self):
         """Cycles with data on the DRAM bus, per channel, as the DRAM models count them."""
         value = int(self.dut.dram_data_cycles.value)
-        return [value >> (64 * c) & (1 << 64) - 1 for c in range(self.build.parts)]
+        return [value >> (64 * c) & (1 << 64) - 1 for c in range(self.build.chans)]
 
     async def check_dram(self):
         value = int(self.dut.dram_violations.value)
-        violations = [value >> (32 * c) & 0xFFFFFFFF for c in range(self.build.parts)]
+        violations = [value >> (32 * c) & 0xFFFFFFFF for c in range(self.build.chans)]
         if any(violations):
             self.errors.append("DRAM model timing violations per channel: %s" % violations)
 
