@@ -57,6 +57,25 @@ def dram_line_addr(build, chan, line, sector=0):
     return x << 11 | (line & 15) << 7 | sector << 5
 
 
+def part_line_split(build, line):
+    """(slice, channel-local line) of a partition line. Partition lines number the lines of a
+    partition's cache as one cache over all its sets, so that line n is in set n % sets, which is
+    set n % SLICE_SETS of slice (n % sets) // SLICE_SETS."""
+    index = line % build.sets
+    return index // build.slice_sets, line // build.sets * build.slice_sets + index % build.slice_sets
+
+
+def part_line(build, slice, local):
+    """Partition line of a channel-local line of a slice."""
+    return local // build.slice_sets * build.sets + slice * build.slice_sets + local % build.slice_sets
+
+
+def part_line_addr(build, part, line, sector=0, byte=0):
+    """DRAM linear address of a byte of a partition line (see part_line_split)."""
+    slice, local = part_line_split(build, line)
+    return dram_line_addr(build, part * SLICES + slice, local, sector) + byte
+
+
 def lane_mask(lanes):
     mask = 0
     for j in range(32):
