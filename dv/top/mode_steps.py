@@ -1,8 +1,8 @@
 from dataclasses import replace
 
-from glg_env import TestFailure
+from glg_env import TestFailure, part_line_addr
 from glg_model import PartitionMode
-from test_top import NO_ALLOC, dram_addr, started
+from test_top import NO_ALLOC, started
 
 # register map
 STATUS = 0x008
@@ -139,11 +139,18 @@ def zero_data(txn):
     return all(data == 0 for data, _, _ in txn.beats)
 
 
-async def dram_load(env, port, chan, lines, count, rng):
-    """Non-allocating reads to lines never cached, to keep a channel's read queue busy."""
+async def dram_load(env, port, part, lines, count, rng):
+    """Non-allocating reads to partition lines never cached, count of them to each channel of the
+    partition, to keep both read queues busy. Every other read goes to the line of the same tag
+    and slice-local set in the other slice."""
+    b = env.build
     txns = []
-    for k in range(count):
+    for k in range(2 * count):
         line = rng.choice(lines)
-        txns.append(env.ports[port].read(dram_addr(env.build, chan, line, rng.randrange(4)), cache=NO_ALLOC, txid=k % 4))
+        index = line % b.sets
+        if k % 2:
+            line += (index + b.slice_sets) % b.sets - index
+        addr = part_line_addr(b, part, line, rng.randrange(4))
+        txns.append(env.ports[port].read(addr, cache=NO_ALLOC, txid=k % 4))
     return txns
 

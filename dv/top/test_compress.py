@@ -321,10 +321,10 @@ async def poison_case(env, modes, mode, cube, place, cache, injection):
                                           cache=NO_ALLOC))
     await env.clocks(400)
     if injection == "read error":
-        await env.dram_backdoor(target.part, target.dsec, 2, halves=1 << half)
+        await env.dram_backdoor(target.chan, target.dsec, 2, halves=1 << half)
     else:
-        data, _, _ = await env.dram_peek(target.part, target.dsec)
-        await env.dram_backdoor(target.part, target.dsec, 1, data=data, poison=1 << half)
+        data, _, _ = await env.dram_peek(target.chan, target.dsec)
+        await env.dram_backdoor(target.chan, target.dsec, 1, data=data, poison=1 << half)
 
     async def read_both(what):
         txns = [env.ports[1].read(cube_addr(0, order, cube, *p), cache=cache)
@@ -346,7 +346,7 @@ async def poison_case(env, modes, mode, cube, place, cache, injection):
     await evict_all(env, modes, mode)
     await read_both("%s after eviction" % injection)
     await env.clocks(400)
-    _, poison, error = await env.dram_peek(target.part, target.dsec)
+    _, poison, error = await env.dram_peek(target.chan, target.dsec)
     if not (poison | error) >> half & 1 or (poison | error) >> (half ^ 1) & 1:
         raise TestFailure("DRAM sector 0x%x poison %d error %d after the write-back of half %d poisoned"
                           % (target.dsec, poison, error, half))
@@ -364,7 +364,7 @@ async def poison_case(env, modes, mode, cube, place, cache, injection):
     for txn in clean:
         if txn.beats[0][1] != OKAY or txn.beats[0][2]:
             raise TestFailure("block read at 0x%x after its rewrite answered %s" % (txn.addr, txn.beats[0][1:]))
-    _, poison, error = await env.dram_peek(target.part, target.dsec)
+    _, poison, error = await env.dram_peek(target.chan, target.dsec)
     if poison or error:
         raise TestFailure("DRAM sector 0x%x poison %d error %d after both halves were rewritten"
                           % (target.dsec, poison, error))

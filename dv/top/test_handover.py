@@ -44,8 +44,7 @@ def write_held(env, port, addr, beats, late):
     port.aw.send_nowait(aw)
 
     def release():
-        walk = env.dut.u_mss.g_part[PART].u_partition.u_cache.u_walk
-        if not int(walk.busy.value):
+        if not int(env.dut.u_mss.g_part[PART].u_partition.handover_busy.value):
             late.append("hand-over of partition %d ended before the data of a burst bound before it" % PART)
         for k, data in enumerate(beats):
             w = port.w._transaction_obj()

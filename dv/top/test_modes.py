@@ -4,7 +4,7 @@ from dataclasses import replace
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from glg_env import TestFailure
+from glg_env import TestFailure, part_line, part_line_addr
 from glg_model import CubeLayout, Mode, PartitionMode, RatioController, ratio_masks
 from glg_model.cache import RATIO_1_3, RATIO_1_7
 from glg_model.addrmap import OKAY
@@ -39,13 +39,18 @@ def row_sector(row, quad=0):
 
 
 def lines_in_ways(model, part, ways):
-    cache = model.caches[part]
-    return {tags.line[w] for tags in cache.sets for w in ways if tags.valid[w]}
+    """Partition lines held in the ways given, over both slices."""
+    cache, build = model.caches[part], model.build
+    return {part_line(build, cache.slice_of_set(index), tags.line[w])
+            for index, tags in enumerate(cache.sets) for w in ways if tags.valid[w]}
 
 
 def resident_in_ways(model, part, set_index, ways):
-    tags = model.caches[part].sets[set_index]
-    return [(tags.line[w], tags.sector_valid[w]) for w in ways if tags.valid[w]]
+    """(partition line, sector valid bits) in the ways given of a partition set."""
+    cache, build = model.caches[part], model.build
+    tags = cache.sets[set_index]
+    slice = cache.slice_of_set(set_index)
+    return [(part_line(build, slice, tags.line[w]), tags.sector_valid[w]) for w in ways if tags.valid[w]]
 
 
 def peek(model, addr):
@@ -54,7 +59,7 @@ def peek(model, addr):
     s = model.mem.get(target.key)
     if s is not None:
         return s.value()
-    d = model.dram.get((target.part, target.dsec))
+    d = model.dram.get((target.chan, target.dsec))
     return 0 if d is None else int.from_bytes(d.data, "little")
 
 
@@ -112,7 +117,7 @@ async def cpu_fill(env, port, part, base, sets, lines_per_set):
     """Allocating accesses, one at a time, so the model sees them in lookup order."""
     for s in sets:
         for j in range(lines_per_set):
-            addr = dram_addr(env.build, part, base + 16 * j + s, env.rng.randrange(4))
+            addr = part_line_addr(env.build, part, base + 16 * j + s, env.rng.randrange(4))
             await env.wait_txn(access(env, port, addr, write=env.rng.random() < 0.7))
 
 
@@ -134,13 +139,13 @@ async def split_grow_in_flight(dut):
         # misses in flight behind a busy read queue, some of them in the leaving ways
         load_lines = [base + 16 * (300 + j) + sets[7] for j in range(64)]
         await dram_load(env, 3, 0, load_lines, 16, rng)
-        misses = [env.ports[1].read(dram_addr(b, 0, base + 16 * (50 + j) + z_read, j), cache=ALLOC, txid=j) for j in range(4)]
-        misses += [env.ports[1].write(dram_addr(b, 0, base + 16 * (60 + j) + z_write, j), [lane_image(rng)], cache=ALLOC)
+        misses = [env.ports[1].read(part_line_addr(b, 0, base + 16 * (50 + j) + z_read, j), cache=ALLOC, txid=j) for j in range(4)]
+        misses += [env.ports[1].write(part_line_addr(b, 0, base + 16 * (60 + j) + z_write, j), [lane_image(rng)], cache=ALLOC)
                    for j in range(3)]
         for s in filled[:2]:
             for line, valid in resident_in_ways(model, 0, s, range(8, 12)):
                 sector = (valid & -valid).bit_length() - 1
-                env.ports[2].read(dram_addr(b, 0, line, sector), cache=ALLOC, txid=s % 4)
+                env.ports[2].read(part_line_addr(b, 0, line, sector), cache=ALLOC, txid=s % 4)
         await env.requests_accepted(env.ports[1:])
         await env.clocks(30)
         if all(t.done.is_set() for t in misses):
@@ -167,7 +172,7 @@ async def split_grow_in_flight(dut):
             else:
                 resident = [line for line, _ in resident_in_ways(model, 0, s, (10, 11)) if line not in walked]
                 line = rng.choice(resident) if resident else base + 16 * (100 + k) + s
-            await env.wait_txn(access(env, 0, dram_addr(b, 0, line, rng.randrange(4))))
+            await env.wait_txn(access(env, 0, part_line_addr(b, 0, line, rng.randrange(4))))
         for probe in probes:
             await env.wait_txn(probe)
             if not zero_data(probe):
@@ -181,7 +186,7 @@ async def split_grow_in_flight(dut):
             await env.wait_txn(env.ports[2].read(scratch(0, n)))
         for line in sorted(walked)[:8]:
             for sector in range(4):
-                env.ports[0].read(dram_addr(b, 0, line, sector), cache=ALLOC)
+                env.ports[0].read(part_line_addr(b, 0, line, sector), cache=ALLOC)
             await env.drain()
 
     await each_seed(dut, body, lookups=True)
@@ -218,8 +223,8 @@ async def split_shrink_in_flight(dut):
             resident = resident_in_ways(model, 0, s, (12, 13))
             line, valid = rng.choice(resident)
             sector = (valid & -valid).bit_length() - 1
-            await env.wait_txn(access(env, 0, dram_addr(b, 0, line, sector)))
-            await env.wait_txn(access(env, 0, dram_addr(b, 0, base + 16 * (40 + k) + s, 1), cache=NO_ALLOC))
+            await env.wait_txn(access(env, 0, part_line_addr(b, 0, line, sector)))
+            await env.wait_txn(access(env, 0, part_line_addr(b, 0, base + 16 * (40 + k) + s, 1), cache=NO_ALLOC))
         await env.wait_txn(gone)
         await handover_done(env, 0)
 
@@ -229,13 +234,13 @@ async def split_shrink_in_flight(dut):
             for j in range(4):
                 line = base + 16 * (70 + j) + s
                 for sector in range(4):
-                    await env.wait_txn(env.ports[0].write(dram_addr(b, 0, line, sector), [lane_image(rng)], cache=ALLOC))
+                    await env.wait_txn(env.ports[0].write(part_line_addr(b, 0, line, sector), [lane_image(rng)], cache=ALLOC))
                 fresh.append(line)
         joined = lines_in_ways(model, 0, range(8, 12))
         if not joined & set(fresh):
             raise TestFailure("model placed no fill in the joining ways")
         for line in fresh:
-            env.ports[0].read(dram_addr(b, 0, line, 0), length=3, cache=ALLOC)
+            env.ports[0].read(part_line_addr(b, 0, line, 0), length=3, cache=ALLOC)
         await env.drain()
 
     await each_seed(dut, body, lookups=True)
@@ -343,8 +348,8 @@ async def class_change_in_flight(dut):
                 port.write(scratch(0, area + rng.randrange(116)), [lane_image(rng) for _ in range(4)], length=3, txid=k % 2)
                 port.read(scratch(0, area + 128 + rng.randrange(120)), length=rng.randrange(8), txid=2 + k % 2)
             port.write(scratch(0, area + 121, 4), [lane_image(rng)], size=1, txid=0)
-            port.read(dram_addr(b, 0, 900 + index), length=1, txid=2, cache=NO_ALLOC)
-            port.write(dram_addr(b, 1, 901 + index), [lane_image(rng)], cache=NO_ALLOC, txid=1)
+            port.read(part_line_addr(b, 0, 900 + index), length=1, txid=2, cache=NO_ALLOC)
+            port.write(part_line_addr(b, 1, 901 + index), [lane_image(rng)], cache=NO_ALLOC, txid=1)
             port.write(scratch(0, area + 122, 8), [5 << 64], size=3, user=1, txid=0)
 
         # best-effort bursts in flight when the port becomes reserved
@@ -473,9 +478,9 @@ async def atomic_joins_miss(dut):
             sector = rng.randrange(4)
             await dram_load(env, 3, 0, [base + 16 * (400 + j) + k for j in range(64)], 16, rng)
             if first == "rd":
-                miss = env.ports[0].read(dram_addr(b, 0, line, sector), cache=ALLOC, txid=k)
+                miss = env.ports[0].read(part_line_addr(b, 0, line, sector), cache=ALLOC, txid=k)
             else:
-                miss = env.ports[0].write(dram_addr(b, 0, line, sector, 4), [lane_image(rng)], size=2, cache=ALLOC, txid=k)
+                miss = env.ports[0].write(part_line_addr(b, 0, line, sector, 4), [lane_image(rng)], size=2, cache=ALLOC, txid=k)
             await env.requests_accepted(env.ports[:1])
             await env.clocks(20)
             if miss.done.is_set():
@@ -484,11 +489,11 @@ async def atomic_joins_miss(dut):
             for j in range(3):
                 op = rng.randrange(1, 8)
                 image = rng.getrandbits(256)
-                env.ports[1].write(dram_addr(b, 0, line, sector, 8 * j), [image], size=size, user=op, cache=ALLOC, txid=j)
-                env.ports[2].write(dram_addr(b, 0, line, sector ^ 1, 8 * j), [image], size=size, user=op, cache=ALLOC, txid=j)
+                env.ports[1].write(part_line_addr(b, 0, line, sector, 8 * j), [image], size=size, user=op, cache=ALLOC, txid=j)
+                env.ports[2].write(part_line_addr(b, 0, line, sector ^ 1, 8 * j), [image], size=size, user=op, cache=ALLOC, txid=j)
             await env.drain()
-            await env.wait_txn(env.ports[1].read(dram_addr(b, 0, line, sector), cache=ALLOC))
-            await env.wait_txn(env.ports[1].read(dram_addr(b, 0, line, sector ^ 1), cache=NO_ALLOC))
+            await env.wait_txn(env.ports[1].read(part_line_addr(b, 0, line, sector), cache=ALLOC))
+            await env.wait_txn(env.ports[1].read(part_line_addr(b, 0, line, sector ^ 1), cache=NO_ALLOC))
 
     await each_seed(dut, body, lookups=True)
 
@@ -507,7 +512,7 @@ async def atomics_one_dram_word(dut):
         for k, cache in enumerate((ALLOC, NO_ALLOC, ALLOC, NO_ALLOC)):
             size = 3 - k // 2
             nbytes = 1 << size
-            chan = k % b.parts
+            chan = k % b.chans
             addr = dram_addr(b, chan, base + 16 * k + rng.randrange(16), rng.randrange(4), nbytes * rng.randrange(32 // nbytes))
             offset = addr % 32
             initial = peek(model, addr) >> (8 * offset) & ((1 << 8 * nbytes) - 1)
@@ -537,7 +542,7 @@ async def atomics_one_dram_word(dut):
             target = model.decode(0, addr)
             model.write(0, addr, value << (8 * offset), ((1 << nbytes) - 1) << offset, alloc=cache == ALLOC)
             if cache != ALLOC:
-                model.dram_writes[(target.part, target.dsec)] -= 1
+                model.dram_writes[(target.chan, target.dsec)] -= 1
 
     await each_seed(dut, body, lookups=True)
 
@@ -566,13 +571,14 @@ async def ratio_walks_three_ratios(dut):
             hot = []
             for k in range(interval):
                 if k < misses:
-                    addr = dram_addr(b, 0, lines[k], 0)
+                    addr = part_line_addr(b, 0, lines[k], 0)
                     hot.append(addr)
                 else:
                     addr = rng.choice(hot) if hot else None
                     if addr is None:
                         raise TestFailure("no line to hit")
-                    if not model.caches[0].resident(model.decode(2, addr).dsec):
+                    target = model.decode(2, addr)
+                    if not model.caches[0].resident(target.dsec, target.slice):
                         addr = hot[-1]
                 await env.wait_txn(access(env, 2, addr))
             ratios.append(model.ratios[0].ratio)
@@ -591,7 +597,7 @@ async def ratio_walks_three_ratios(dut):
         if ratios != [7, 3, 1]:
             raise TestFailure("stimulus gave the model ratios %s, not 1:7, 1:3, 1:1" % ratios)
         for line in sorted(lines_in_ways(model, 0, range(8, 16)))[:12]:
-            env.ports[0 if rng.random() < 0.5 else 2].read(dram_addr(b, 0, line, 0), length=3, cache=NO_ALLOC)
+            env.ports[0 if rng.random() < 0.5 else 2].read(part_line_addr(b, 0, line, 0), length=3, cache=NO_ALLOC)
             await env.drain()
 
     await each_seed(dut, body, lookups=True)
@@ -613,14 +619,15 @@ async def check_way_registers(env, split, cpu, acc, ratio_word, interval):
 
 
 def check_class_ways(env, what):
-    """Class ways of partition 0 at the walk unit against the lookup monitor's model."""
+    """Class ways of partition 0 at the walk unit of each slice against the lookup monitor's model."""
     env.check()
     expected = env.lookup_monitor.caches[0].mode
-    walk = env.dut.u_mss.g_part[0].u_partition.u_cache.u_walk
-    seen = int(walk.cpu_ways.value), int(walk.acc_ways.value)
-    if seen != (expected.ways(False), expected.ways(True)):
-        raise TestFailure("%s: class ways 0x%04x and 0x%04x, the model has 0x%04x and 0x%04x"
-                          % ((what,) + seen + (expected.ways(False), expected.ways(True))))
+    for slice in range(2):
+        walk = env.dut.u_mss.g_part[0].u_partition.g_slice[slice].u_cache.u_walk
+        seen = int(walk.cpu_ways.value), int(walk.acc_ways.value)
+        if seen != (expected.ways(False), expected.ways(True)):
+            raise TestFailure("%s: class ways 0x%04x and 0x%04x in slice %d, the model has 0x%04x and 0x%04x"
+                              % ((what,) + seen + (slice, expected.ways(False), expected.ways(True))))
 
 
 @cocotb.test()
@@ -632,7 +639,7 @@ async def ratio_decision_at_disable(dut):
     modes = Modes(env)
     cpu, acc = 0x0F00, 0xF000
     interval = 8
-    cache = dut.u_mss.g_part[0].u_partition.u_cache
+    slices = [dut.u_mss.g_part[0].u_partition.g_slice[slice].u_cache for slice in range(2)]
     compares = []
     handshakes = []
 
@@ -640,10 +647,11 @@ async def ratio_decision_at_disable(dut):
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
-            tag = cache.u_tag
-            if int(tag.c_valid.value) and int(tag.c_advance.value) and not int(tag.c_walk.value):
-                if monitor.unpack(int(tag.c_req.value))["accel"]:
-                    compares.append(env.cycle)
+            for cache in slices:
+                tag = cache.u_tag
+                if int(tag.c_valid.value) and int(tag.c_advance.value) and not int(tag.c_walk.value):
+                    if monitor.unpack(int(tag.c_req.value))["accel"]:
+                        compares.append(env.cycle)
             if int(dut.s2_axi_arvalid.value) and int(dut.s2_axi_arready.value):
                 handshakes.append(env.cycle)
 
@@ -669,13 +677,13 @@ async def ratio_decision_at_disable(dut):
 
         # dirty cpu lines, then the controller enabled with a fresh interval
         for j in range(4):
-            await env.wait_txn(access(env, 0, dram_addr(b, 0, base + 16 * j + j, j % 4), write=True))
+            await env.wait_txn(access(env, 0, part_line_addr(b, 0, base + 16 * j + j, j % 4), write=True))
         await modes.part(0, cache_mode(8, cpu, acc), ratio=(True, low, high, interval))
         await modes.frame()
         await handover_idle(env)
 
         # two line misses and hits up to the interval's last lookup
-        lines = [dram_addr(b, 0, base + 100 + 17 * j, 0) for j in range(2)]
+        lines = [part_line_addr(b, 0, base + 100 + 17 * j, 0) for j in range(2)]
         for k in range(interval - 1):
             write = k < 2 or k % 2 == 1
             mark = len(handshakes)
@@ -729,7 +737,7 @@ async def ratio_decision_at_disable(dut):
             raise TestFailure("the model's modes %s are not those of ratio 1:%d" % (monitor.caches[0].mode, (1 << kept) - 1))
         for j in range(6):
             port = 2 if j % 2 else 0
-            await env.wait_txn(access(env, port, dram_addr(b, 0, base + 200 + 16 * j + 3 * j, 1), write=j < 4))
+            await env.wait_txn(access(env, port, part_line_addr(b, 0, base + 200 + 16 * j + 3 * j, 1), write=j < 4))
         await modes.part(0, cache_mode(8, cpu, acc), ratio=(False, low, high, interval))
         await modes.frame()
         await handover_idle(env)
@@ -804,7 +812,7 @@ class RatioIntervals:
         env, rng = self.env, self.env.rng
         for s in self.sets(6):
             for j in range(per_set):
-                addr = dram_addr(env.build, 0, self.fresh(s), rng.randrange(4))
+                addr = part_line_addr(env.build, 0, self.fresh(s), rng.randrange(4))
                 await env.wait_txn(env.ports[0].write(addr, [lane_image(rng)], cache=ALLOC))
 
     async def count(self, lookups, misses, sets):
@@ -813,7 +821,7 @@ class RatioIntervals:
         mark = len(self.busy)
         hot = None
         for k in range(misses):
-            hot = dram_addr(env.build, 0, self.fresh(sets[k % len(sets)]), 0)
+            hot = part_line_addr(env.build, 0, self.fresh(sets[k % len(sets)]), 0)
             await env.wait_txn(env.ports[2].write(hot, [lane_image(env.rng)], cache=ALLOC))
         done = misses
         while done < lookups:
@@ -852,7 +860,7 @@ class RatioIntervals:
                               % (timed.ratio.decisions[decisions:], counted + 1, (1 << target) - 1))
 
         # the walk begins three cycles after the lookup leaves the compare stage
-        cycle = [c for c, part, _, _ in self.monitor.trace if part == 0][-1]
+        cycle = [c for c, chan, _, _ in self.monitor.trace if chan // 2 == 0][-1]
         busy = self.busy[mark:]
         if not busy or busy[0] != cycle + 4:
             raise TestFailure("lookup %d left the compare stage in cycle %d, HANDOVER_BUSY from cycle %s, %d expected"

@@ -57,7 +57,7 @@ def channel_reg(chan, offset):
 async def set_read_latency(env, rl):
     """Delays the DRAM read data of every channel by setting RL in the scheduler and in the DRAM
     model. T_RTW moves with it to keep read and write data apart. No read may be in flight."""
-    for chan in range(env.build.parts):
+    for chan in range(env.build.chans):
         handle = env.dut.dram_timing[chan]
         timing = unpack_timing(int(handle.value))
         words = [await env.apb.read_ok(channel_reg(chan, 4 + 4 * k)) for k in range(6)]
@@ -90,7 +90,7 @@ async def protocol_env(dut, seed, cpu=CPU_WAYS, acc=ACC_WAYS, accel_ports=0):
 
 
 def line_of(index, tag):
-    """Line number of channel 0 in set index; lines of one set differ in tag."""
+    """Line number of channel 0 in set index (modulo the slice's sets); lines of one set differ in tag."""
     return 16 * tag + index
 
 
@@ -113,12 +113,12 @@ def commands(env, kind, sector, since=0):
 
 
 async def looked_up(env, sector, since, count=1, limit=4000):
-    """Waits until sector of partition 0 has been looked up count times in the trace from since on,
+    """Waits until sector of channel 0 has been looked up count times in the trace from since on,
     and returns the cycle of the last of them."""
     trace = env.lookup_monitor.trace
     start = env.cycle
     while True:
-        cycles = [cycle for cycle, part, d, _ in trace[since:] if part == 0 and d == sector]
+        cycles = [cycle for cycle, chan, d, _ in trace[since:] if chan == 0 and d == sector]
         if len(cycles) >= count:
             return cycles[count - 1]
         if env.cycle - start > limit:
@@ -250,7 +250,7 @@ async def noalloc_atomic_race(dut):
             # the model applied port 0 first, so both its copies take the order seen
             sector = model.sector(target.key)
             sector.data[8 : 8 + nbytes] = final.to_bytes(nbytes, "little")
-            model.dram_sector(target.part, target.dsec).data[:] = sector.data
+            model.dram_sector(target.chan, target.dsec).data[:] = sector.data
 
             # an allocated line would keep the result in the cache
             for _ in range(2000):
@@ -417,8 +417,8 @@ async def tag_bypass_back_to_back(dut):
             else:
                 await issue_pair(env, p0, first, second, delay)
             await env.drain()
-            cycles = [cycle for cycle, part, sector, _ in env.lookup_monitor.trace[mark:]
-                      if part == 0 and sector in (dsec(a, 0), dsec(b, 0))]
+            cycles = [cycle for cycle, chan, sector, _ in env.lookup_monitor.trace[mark:]
+                      if chan == 0 and sector in (dsec(a, 0), dsec(b, 0))]
             if len(cycles) != 4:
                 raise TestFailure("%d lookups of lines 0x%x and 0x%x, 4 issued" % (len(cycles), a, b))
             spacings.add(tuple(later - earlier for earlier, later in zip(cycles, cycles[1:])))
@@ -432,8 +432,8 @@ async def tag_bypass_back_to_back(dut):
         p0.write(addr(env, x, 0), [lane_image(rng)], cache=ALLOC)
         p0.write(addr(env, v, 1), [lane_image(rng)], cache=ALLOC)
         await env.drain()
-        cycles = [cycle for cycle, part, sector, _ in env.lookup_monitor.trace[mark:]
-                  if part == 0 and sector in (dsec(x, 0), dsec(v, 1))]
+        cycles = [cycle for cycle, chan, sector, _ in env.lookup_monitor.trace[mark:]
+                  if chan == 0 and sector in (dsec(x, 0), dsec(v, 1))]
         victim_gaps.append(cycles[-1] - cycles[0])
         for tag in (4, 5):
             await env.wait_txn(p0.read(addr(env, line_of(index + 1, tag), 0), cache=ALLOC))
@@ -475,7 +475,7 @@ async def join_at_retire(dut):
         if len(reads) != 1:
             raise TestFailure("sector 0x%x read %d times from DRAM for one miss" % (dsec(a, 0), len(reads)))
         data = reads[0] + rl
-        lookups = [cycle for cycle, part, sector, _ in monitor.trace[mark:] if part == 0 and sector == dsec(a, 0)]
+        lookups = [cycle for cycle, chan, sector, _ in monitor.trace[mark:] if chan == 0 and sector == dsec(a, 0)]
         if len(lookups) != stream + 1:
             raise TestFailure("%d lookups of sector 0x%x, %d issued" % (len(lookups), dsec(a, 0), stream + 1))
         return [cycle - data for cycle in lookups[1:]], answered - data

@@ -240,9 +240,10 @@ class Traffic:
         hot_sets = rng.sample(range(b.sets), 2)
         self.hot_rows = [[b.sets * w + rng.choice(hot_sets) for w in range(WAYS)] for _ in range(b.parts)]
 
-        # hot dram lines: ten lines in each of three sets, more than any class holds
-        line_sets = rng.sample(range(b.sets), 3)
-        self.hot_lines = [b.sets * (16 + j) + s for j in range(10) for s in line_sets]
+        # hot dram lines of every channel: ten lines in each of three sets of its slice, more than
+        # any class holds
+        line_sets = rng.sample(range(b.slice_sets), 3)
+        self.hot_lines = [b.slice_sets * (16 + j) + s for j in range(10) for s in line_sets]
 
         # compress maps a partition to the element size of its compressed cube
         compress = compress or {}
@@ -268,9 +269,9 @@ class Traffic:
             rows = [(row, n) for row in self.hot_rows[part][:4] for n in range(4 * row, 4 * row + 4)]
             scratch = [SCRATCH_BASE + part * SCRATCH_WINDOW + 32 * n for row, n in rows
                        if amo_sector(("sram", part, row, (n ^ row) & 3))]
-            dram = [dram_addr(b, part, line, s) for line in self.hot_lines[:6] for s in range(4)
-                    if self.board.amo(("dram", part, 4 * line + s))]
-            self.amo_hot += scratch[:2] + dram[:2]
+            dram = [[dram_addr(b, chan, line, s) for line in self.hot_lines[:6] for s in range(4)
+                     if self.board.amo(("dram", chan, 4 * line + s))] for chan in (2 * part, 2 * part + 1)]
+            self.amo_hot += scratch[:2] + dram[0][:1] + dram[1][:1]
         self.bad = [
             1 << b.dram_linear_log2,
             SCRATCH_BASE - 32,
@@ -313,7 +314,8 @@ class Traffic:
     # addresses
     def hot_address(self, rng, window=None):
         b = self.build
-        part = rng.randrange(b.parts)
+        chan = rng.randrange(b.chans)
+        part = chan // 2
         window = window or rng.choices(("scratch", "sram_cube", "dram", "dram_cube", "bad"), (25, 20, 30, 15, 10))[0]
         if window == "scratch":
             rows = self.focus_rows[part] if rng.random() < 0.7 else self.hot_rows[part]
@@ -339,7 +341,7 @@ class Traffic:
                 k = rng.choice(compressed)
                 return self.cubes[k].dram_linear(*rng.choice(self.dram_coords[k]))
             line = rng.choice(self.focus_lines if rng.random() < 0.7 else self.hot_lines)
-            return dram_addr(b, part, line, rng.randrange(4))
+            return dram_addr(b, chan, line, rng.randrange(4))
         return rng.choice(self.bad)
 
     def burst(self, rng, addr):
@@ -622,8 +624,8 @@ class Traffic:
     def canonical(self, key):
         b = self.build
         if key[0] == "dram":
-            _, part, dsec = key
-            return dram_addr(b, part, dsec >> 2, dsec & 3)
+            _, chan, dsec = key
+            return dram_addr(b, chan, dsec >> 2, dsec & 3)
         _, part, row, quad = key
         if row >= self.modes[part].split * b.sets:
             return None

@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from glg_env import TestFailure
+from glg_env import TestFailure, part_line, part_line_addr, part_line_split
 from glg_model.model import burst_beats, read_bytes, write_bytes
 from glg_model.params import SCRATCH_BASE, SCRATCH_WINDOW
 from mode_steps import ECC_CTRL, ERR_IRQ_EN, ERR_STATUS, SCRUB_INTERVAL, SEEDS, Modes, cache_mode, dram_load, restart
@@ -37,10 +37,17 @@ def cpu_lines(env, base, sets):
 
 
 async def isolation_run(env, base, accel_traffic, seed, acc_mask=0xF000):
-    """One CPU port's accesses, one at a time; returns the fills and write-backs of its lines at the DRAM pins.
+    """One CPU port's accesses, one at a time, to lines of partition 0 in a set of each slice.
 
-    With disjoint masks these must equal the model's prediction. With shared ways the model cannot
-    know the order of CPU and accelerator lookups, so only the responses are checked.
+    Returns the port's sequence in its own request order: for each request its kind, line and
+    sector, the sector fetched for it and the line it evicted with the sectors written back, the
+    fills and write-backs as seen at the DRAM pins. The fills of a channel come in the order of its
+    requests, so the k-th CPU fill on a channel belongs to the k-th request the model has fetch
+    on it. Every evicted line is never used again, so a write-back names the line, and the model
+    names the request whose lookup evicted it. With disjoint masks the sequence must equal the
+    model's prediction. With shared ways the model cannot know the order of CPU and accelerator
+    lookups, so only the responses are checked, and the second value returned, the CPU fills of
+    each channel in order and every write-back, comes from the pins alone.
     """
     b, model = env.build, env.model
     disjoint = not acc_mask & 0x0F00
@@ -50,11 +57,11 @@ async def isolation_run(env, base, accel_traffic, seed, acc_mask=0xF000):
     await modes.port_classes(accel=0b1100)
     await modes.frame()
     rng = random.Random(seed)
-    sets = (3, 9)
+    sets = (3, b.slice_sets + 9 % b.slice_sets)
     live = cpu_lines(env, base, sets)
     fresh = [base + 16 * (20 + j) for j in range(400)]
     mine = set()
-    predicted_reads, predicted_writes = [], []
+    requests = []
     log_start = len(env.dram_monitor.log)
     done = []
 
@@ -65,12 +72,12 @@ async def isolation_run(env, base, accel_traffic, seed, acc_mask=0xF000):
         read_count = write_count = 0
         while not done:
             if env.ports[2].outstanding < 6:
-                env.ports[2].read(dram_addr(b, 0, reads.choice(acc_lines), reads.randrange(4)), cache=ALLOC,
+                env.ports[2].read(part_line_addr(b, 0, reads.choice(acc_lines), reads.randrange(4)), cache=ALLOC,
                                   txid=read_count % 4)
                 read_count += 1
             if env.ports[3].outstanding < 4:
-                env.ports[3].write(dram_addr(b, 0, writes.choice(other), writes.randrange(4)), [lane_image(writes)],
-                                   cache=NO_ALLOC, txid=write_count % 4)
+                env.ports[3].write(part_line_addr(b, 0, writes.choice(other), writes.randrange(4)),
+                                   [lane_image(writes)], cache=NO_ALLOC, txid=write_count % 4)
                 write_count += 1
             await env.clocks(pacing.randrange(1, 4))
 
@@ -79,20 +86,19 @@ async def isolation_run(env, base, accel_traffic, seed, acc_mask=0xF000):
     for _ in range(160):
         s = rng.choice(sets)
         line = rng.choice(live[s])
-        addr = dram_addr(b, 0, line, rng.randrange(4))
-        mine.add(line)
+        sector = rng.randrange(4)
+        mine.add(part_line_split(b, line))
         port = env.ports[0]
-        if rng.random() < 0.5:
-            txn = port.write(addr, [rng.getrandbits(256)], cache=ALLOC)
+        write = rng.random() < 0.5
+        if write:
+            txn = port.write(part_line_addr(b, 0, line, sector), [rng.getrandbits(256)], cache=ALLOC)
         else:
-            txn = port.read(addr, cache=ALLOC)
+            txn = port.read(part_line_addr(b, 0, line, sector), cache=ALLOC)
         lookup = model.lookups[-1]
-        if lookup.fetch:
-            predicted_reads.append(lookup.dsec)
-        predicted_writes.extend(lookup.writebacks)
+        victim = None if lookup.evicted_line is None else part_line(b, lookup.slice, lookup.evicted_line)
+        requests.append((lookup, "WR" if write else "RD", line, sector, victim))
         # an evicted line is never used again, so no fill can be answered from a queued write-back
-        if lookup.evicted_line is not None:
-            victim = lookup.evicted_line
+        if victim is not None:
             for lines in live.values():
                 if victim in lines:
                     lines.remove(victim)
@@ -104,24 +110,56 @@ async def isolation_run(env, base, accel_traffic, seed, acc_mask=0xF000):
     else:
         await env.drain()
         await env.clocks(1000)
-    seen = [(cmd, dsec) for _, chan, cmd, dsec in env.dram_monitor.log[log_start:] if chan == 0 and dsec >> 2 in mine]
-    seen_reads = [dsec for cmd, dsec in seen if cmd == "RD"]
-    seen_writes = sorted(dsec for cmd, dsec in seen if cmd == "WR")
-    if disjoint and (seen_reads != predicted_reads or seen_writes != sorted(predicted_writes)):
-        raise TestFailure("CPU port at the DRAM pins differs from the model:\nfills seen %s\nfills predicted %s\n"
-                          "write-backs seen %s\nwrite-backs predicted %s"
-                          % ([hex(d) for d in seen_reads], [hex(d) for d in predicted_reads],
-                             [hex(d) for d in seen_writes], [hex(d) for d in sorted(predicted_writes)]))
-    return relative(seen_reads, base), relative(seen_writes, base)
 
-
-def relative(dsecs, base):
-    return [((d >> 2) - base, d & 3) for d in dsecs]
+    # fills matched to requests per channel in request order, write-backs by the line they name
+    seen = [(chan, cmd, dsec) for _, chan, cmd, dsec in env.dram_monitor.log[log_start:] if (chan, dsec >> 2) in mine]
+    write_backs = sorted((part_line(b, chan, dsec >> 2) - base, dsec & 3) for chan, cmd, dsec in seen if cmd == "WR")
+    fills = {}
+    for chan, cmd, dsec in seen:
+        if cmd == "RD":
+            fills.setdefault(chan, []).append(dsec)
+    pins = ({chan: [(part_line(b, chan, d >> 2) - base, d & 3) for d in dsecs] for chan, dsecs in fills.items()},
+            write_backs)
+    evicted_by = {victim: k for k, (_, _, _, _, victim) in enumerate(requests) if victim is not None}
+    written = {}
+    errors = []
+    for chan, cmd, dsec in seen:
+        if cmd != "WR":
+            continue
+        line = part_line(b, chan, dsec >> 2)
+        if line not in evicted_by:
+            errors.append("write-back of sector %d of line 0x%x, which no request evicted" % (dsec & 3, line - base))
+            continue
+        written.setdefault(evicted_by[line], []).append(dsec & 3)
+    sequence, predicted = [], []
+    for k, (lookup, kind, line, sector, victim) in enumerate(requests):
+        fill = None
+        if lookup.fetch and fills.get(lookup.chan):
+            fill = fills[lookup.chan].pop(0) & 3
+        elif lookup.fetch:
+            errors.append("request %d (%s line 0x%x sector %d) has no fill at the pins" % (k, kind, line - base, sector))
+        victim_rel = None if victim is None else victim - base
+        sequence.append((kind, line - base, sector, fill, victim_rel, sorted(written.get(k, []))))
+        predicted.append((kind, line - base, sector, lookup.dsec & 3 if lookup.fetch else None, victim_rel,
+                          sorted(d & 3 for d in lookup.writebacks)))
+    for chan, left in fills.items():
+        if left:
+            errors.append("channel %d fetched CPU sectors no request asked for: %s" % (chan, [hex(d) for d in left]))
+    if disjoint:
+        errors += ["request %d: seen %s, predicted %s" % (k, got, want)
+                   for k, (got, want) in enumerate(zip(sequence, predicted)) if got != want]
+        if errors:
+            raise TestFailure("CPU port at the DRAM pins differs from the model in its request order:\n%s"
+                              % "\n".join(errors[:20]))
+    if not {lookup.slice for lookup, _, _, _, _ in requests} == {0, 1}:
+        raise TestFailure("the CPU sequence did not use both slices")
+    return sequence, pins
 
 
 @cocotb.test()
 async def cpu_isolation(dut):
-    """fixed disjoint masks: one CPU port's fills and evictions are the same with and without accelerator traffic"""
+    """fixed disjoint masks: one CPU port's sequence over both slices, each request with the fill and eviction it
+    caused, is the same with and without accelerator traffic"""
     env = None
     for index, seed in enumerate(SEEDS):
         runs = []
@@ -131,18 +169,19 @@ async def cpu_isolation(dut):
             else:
                 await restart(env, seed)
             base = 0x4000 * (2 * index + accel_traffic + 1)
-            runs.append(await isolation_run(env, base, accel_traffic, 1000 + seed))
+            runs.append((await isolation_run(env, base, accel_traffic, 1000 + seed))[0])
         if runs[0] != runs[1]:
-            raise TestFailure("seed %d: CPU fills or write-backs change with accelerator traffic:\nalone %s\nshared %s"
-                              % (seed, runs[0], runs[1]))
-        if not runs[0][1]:
+            first = next(k for k, (alone, shared) in enumerate(zip(*runs)) if alone != shared)
+            raise TestFailure("seed %d: the CPU sequence changes with accelerator traffic from request %d:\nalone %s\n"
+                              "shared %s" % (seed, first, runs[0][first:first + 4], runs[1][first:first + 4]))
+        if not any(written for *_, written in runs[0]):
             raise TestFailure("seed %d: the CPU sequence evicted no dirty line" % seed)
 
     # control: with ways shared between the classes the same comparison must see a difference
     await restart(env, SEEDS[0])
-    shared = await isolation_run(env, 0x4000 * 8, True, 1000 + SEEDS[0], acc_mask=0xFF00)
+    _, shared = await isolation_run(env, 0x4000 * 8, True, 1000 + SEEDS[0], acc_mask=0xFF00)
     await restart(env, SEEDS[0])
-    alone = await isolation_run(env, 0x4000 * 9, False, 1000 + SEEDS[0], acc_mask=0xFF00)
+    _, alone = await isolation_run(env, 0x4000 * 9, False, 1000 + SEEDS[0], acc_mask=0xFF00)
     if shared == alone:
         raise TestFailure("with shared ways the accelerator traffic left the CPU sequence unchanged")
 
@@ -364,16 +403,18 @@ async def reset_with_dram_in_flight(dut):
         await modes.frame()
         base = 0x8000 * (index + 1)
         for j in range(12):
-            await env.wait_txn(env.ports[0].write(dram_addr(b, j % 2, base + j, j % 4), [lane_image(rng)], cache=ALLOC))
+            await env.wait_txn(env.ports[0].write(dram_addr(b, j % b.chans, base + j, j % 4), [lane_image(rng)],
+                                                  cache=ALLOC))
         await dram_load(env, 3, 0, [base + 16 * (100 + j) for j in range(32)], 12, rng)
         for k in range(24):
             p = k % 3
             line = base + 16 * (20 + k) + rng.randrange(16)
             cache = rng.choice((ALLOC, ALLOC, NO_ALLOC))
             if rng.random() < 0.5:
-                env.ports[p].write(dram_addr(b, k % 2, line, rng.randrange(4)), [lane_image(rng)], cache=cache, txid=k % 4)
+                env.ports[p].write(dram_addr(b, k % b.chans, line, rng.randrange(4)), [lane_image(rng)], cache=cache,
+                                   txid=k % 4)
             else:
-                env.ports[p].read(dram_addr(b, k % 2, line, rng.randrange(4)), cache=cache, txid=k % 4)
+                env.ports[p].read(dram_addr(b, k % b.chans, line, rng.randrange(4)), cache=cache, txid=k % 4)
         env.ports[2].write(scratch(1, 8), [lane_image(rng) for _ in range(8)], length=7)
         log_before = len(env.dram_monitor.log)
         await env.clocks(rng.randrange(30, 90))

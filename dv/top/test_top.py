@@ -7,6 +7,7 @@ from glg_env import GlgEnv, TestFailure, sector_count_errors
 from glg_model import FIXED, INCR, WRAP, amo_compute
 from glg_model.addrmap import DECERR, OKAY, SLVERR
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SCRATCH_BASE, SCRATCH_WINDOW, SRAM_CUBE_BASE
+from glg_model.regs import CHAN_RESET_WORDS, chan_reg
 
 # register offsets
 REG_ID = 0x000
@@ -152,6 +153,8 @@ async def register_reset_values(dut):
         expect.update({base: 0x10, base + 4: 0x467, base + 8: 0x400, base + 0xC: 0x40, base + 0x10: 0x0033_0004,
                        base + PART_SLOT_CTRL: 0x3F, base + 0x24: 0xFF00_00FF, base + 0x28: 0x0060_2000,
                        base + 0x2C: 0x400, base + 0x400: 0x10, base + 0x400 + PART_SLOT_CTRL: 0x3F})
+    for chan in range(b.chans):
+        expect.update({chan_reg(chan, 4 * n): word for n, word in enumerate(CHAN_RESET_WORDS)})
     errors = []
     for addr, value in expect.items():
         data, err = await env.apb.read(addr)
@@ -161,9 +164,10 @@ async def register_reset_values(dut):
     for addr in (REG_ID, REG_BUILD, PART_BASE + 0x400):
         if not await env.apb.write(addr, 0x5A5A5A5A):
             errors.append("write to read-only 0x%04x not rejected" % addr)
-    data, err = await env.apb.read(0x1000)
-    if not err or data:
-        errors.append("unmapped 0x1000 read 0x%x err %d" % (data, err))
+    for addr in (0x1000, chan_reg(b.chans)):
+        data, err = await env.apb.read(addr)
+        if not err or data:
+            errors.append("unmapped 0x%04x read 0x%x err %d" % (addr, data, err))
     # rw with strobes, odd split rejected
     await env.apb.write_ok(REG_SCRUB_INTERVAL, 0x00AB_CDEF, strb=0x3)
     data = await env.apb.read_ok(REG_SCRUB_INTERVAL)
@@ -346,7 +350,11 @@ async def burst_crossing_partition(dut):
     """an INCR burst crossing a 2 KiB DRAM chunk, so a channel and partition boundary"""
     env = await started(dut, 91)
     port = env.ports[0]
-    addr = 0x800 - 64
+    # chunks 1 and 2 are channels 1 and 2, slice 1 of partition 0 and slice 0 of partition 1
+    addr = 0x1000 - 64
+    first, second = env.model.decode(0, addr), env.model.decode(0, addr + 64)
+    if (first.chan, first.part, second.chan, second.part) != (1, 0, 2, 1):
+        raise TestFailure("burst at 0x%x crosses from %s to %s" % (addr, first, second))
     port.write(addr, [lane_image(env.rng) for _ in range(4)], length=3)
     await env.drain()
     port.read(addr, length=3)
@@ -461,7 +469,7 @@ NO_ALLOC = 0b0011
 
 def dram_addr(build, chan, line, sector=0, byte=0):
     """DRAM linear address of a sector of a cache line of one channel."""
-    c = build.part_log2
+    c = build.chan_log2
     x = line >> 4 << c
     fold, y = 0, x
     while y:
@@ -488,7 +496,7 @@ def check_dram_traffic(env):
             env.dut._log.info("dram cycle %d channel %d %s sector 0x%x", cycle, chan, cmd, dsec)
         for lk in model.lookups:
             env.dut._log.info("lookup channel %d sector 0x%x %s alloc %d: %s way %s evicts %s writes back %s",
-                              lk.part, lk.dsec, lk.kind, lk.alloc, lk.outcome, lk.way,
+                              lk.chan, lk.dsec, lk.kind, lk.alloc, lk.outcome, lk.way,
                               None if lk.evicted_line is None else hex(lk.evicted_line), [hex(d) for d in lk.writebacks])
         raise TestFailure("DRAM traffic differs from the cache model:\n" + "\n".join(errors[:20]))
 
@@ -510,10 +518,10 @@ async def cached(dut, seed):
         masks = await env.apb.read_ok(0x2400 + 0x800 * part + 0x24)
         if split != 8 or masks != 0xF000_0F00:
             raise TestFailure("active SPLIT %d and WAY_MASK 0x%x of partition %d after frame start" % (split, masks, part))
-    for chan in range(b.parts):
+    for chan in range(b.chans):
         for line in (5, 21, 0x155):
             target = env.model.decode(0, dram_addr(b, chan, line, 3))
-            if (target.part, target.dsec) != (chan, 4 * line + 3):
+            if (target.chan, target.dsec) != (chan, 4 * line + 3):
                 raise TestFailure("dram_addr(%d, 0x%x) decodes to %s" % (chan, line, target))
     return env
 
@@ -657,7 +665,7 @@ async def cached_burst_crossing_channel(dut):
     env = await cached(dut, 141)
     port, rng = env.ports[0], env.rng
     crossing = 0x800 * 7 - 64
-    if env.model.decode(0, crossing).part == env.model.decode(0, crossing + 64).part:
+    if env.model.decode(0, crossing).chan == env.model.decode(0, crossing + 64).chan:
         raise TestFailure("burst at 0x%x does not cross a channel" % crossing)
     await env.wait_txn(port.write(crossing, [lane_image(rng) for _ in range(4)], length=3, cache=ALLOC))
     await env.wait_txn(port.read(crossing, length=3, cache=ALLOC))
@@ -676,8 +684,8 @@ async def dram_read_error(dut):
     bad_uncached = seq.addr(0x78, 2)
     for a in (bad, bad_uncached):
         target = env.model.decode(0, a)
-        await env.dram_backdoor(target.part, target.dsec, 2)
-        if not (await env.dram_peek(target.part, target.dsec))[2]:
+        await env.dram_backdoor(target.chan, target.dsec, 2)
+        if not (await env.dram_peek(target.chan, target.dsec))[2]:
             raise TestFailure("DRAM model backdoor did not set the read error of sector 0x%x" % target.dsec)
     await seq.rd(bad)
     await seq.rd(bad)
@@ -706,7 +714,7 @@ async def cache_poison_writeback(dut):
     if fill.outcome != "line_miss":
         raise TestFailure("model did not allocate the first write: %s" % fill.outcome)
     target = env.model.decode(0, a)
-    set_index = lines[0] % env.build.sets
+    set_index = env.model.caches[target.part].set_index(lines[0], target.slice)
     row = fill.way * env.build.sets + set_index
     quad = 1 ^ (set_index & 3)
     mem = find_sram(dut, 0, quad, 1)
@@ -732,9 +740,9 @@ async def dram_poison_partial_write(dut):
     poisoned = seq.addr(0x79, 1)
     failing = seq.addr(0x7A, 2)
     target = env.model.decode(0, poisoned)
-    await env.dram_backdoor(target.part, target.dsec, 1, data=lane_image(rng), poison=3)
+    await env.dram_backdoor(target.chan, target.dsec, 1, data=lane_image(rng), poison=3)
     target = env.model.decode(0, failing)
-    await env.dram_backdoor(target.part, target.dsec, 2)
+    await env.dram_backdoor(target.chan, target.dsec, 2)
     reads = []
     for a in (poisoned, failing):
         for strb in (0x00FF_F000, 0x0000_000F):

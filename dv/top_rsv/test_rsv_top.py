@@ -3,7 +3,7 @@ from collections import deque
 import cocotb
 from cocotb.triggers import ReadOnly
 
-from glg_env import TestFailure, dram_line_addr
+from glg_env import TestFailure, dram_line_addr, part_line_addr, part_line_split
 from glg_model.addrmap import SLVERR
 from glg_model import SlotTable
 from rsv_env import (
@@ -928,15 +928,16 @@ async def rsv_handover_refused(dut):
     await measure_leads(env, 0, 0)
     cpu = env.be[2]
 
-    # a dirty line in way 11 of every set, one write at a time so that the model's tags are exact
+    # a dirty line in way 11 of every set of both slices, one write at a time so that the model's
+    # tags are exact
     lines = list(range(b.sets))
     for line in lines:
-        txn = cpu.write(dram_line_addr(b, 0, line), [rand_data(env.rng) for _ in range(4)], length=3,
+        txn = cpu.write(part_line_addr(b, 0, line), [rand_data(env.rng) for _ in range(4)], length=3,
                         cache=0b1111)
         await txn.done.wait()
     await env.drain()
 
-    # way 11 leaves the cache; its last set is the last one the walk cleans
+    # way 11 leaves the cache; its last set is the last one the walk of slice 1 cleans
     await env.program_part(0, mode=new)
     await env.frame()
     env.model.begin_handover(0, old, new)
@@ -944,16 +945,16 @@ async def rsv_handover_refused(dut):
     d = env.drivers[0]
     r = d.read(env.scratch(0, 4 * row), length=1)
     w = d.write(env.scratch(0, 4 * row + 2), [rand_data(env.rng) for _ in range(2)])
-    walk = env.dut.u_mss.g_part[0].u_partition.u_cache.u_walk
+    walk = env.dut.u_mss.g_part[0].u_partition.g_slice[1].u_cache.u_walk
     await env.clocks(40)
     busy, step_set = int(walk.busy.value), int(walk.step_set.value)
     env.dut._log.info("walk busy %d at set %d when the reserved sectors were done", busy, step_set)
     await env.drain()
     if any(p.resp != SLVERR for p in r.beats + w.beats):
         env.errors.append("the model does not refuse the row in hand-over")
-    if not busy or step_set >= b.sets - 1:
-        env.errors.append("walk at set %d (busy %d) when the reserved sectors were due, before set %d was wanted"
-                          % (step_set, busy, b.sets - 1))
+    if not busy or step_set >= b.slice_sets - 1:
+        env.errors.append("walk of slice 1 at set %d (busy %d) when the reserved sectors were due, before set %d "
+                          "was wanted" % (step_set, busy, b.slice_sets - 1))
 
     # the hand-over ends, and the cleaned line holds its cached data in DRAM
     for _ in range(200):
@@ -964,11 +965,11 @@ async def rsv_handover_refused(dut):
         env.errors.append("hand-over of partition 0 never ended")
     env.model.end_handover(0)
     await env.clocks(200)
-    dsec_line = b.sets - 1
+    slice, dsec_line = part_line_split(b, b.sets - 1)
     for sector in range(4):
         dsec = 4 * dsec_line + sector
-        want = env.model.dram_sector(0, dsec)
-        data, poison = await dram_peek(env, 0, dsec)
+        want = env.model.dram_sector(slice, dsec)
+        data, poison = await dram_peek(env, slice, dsec)
         if poison or data != int.from_bytes(want.data, "little"):
             env.errors.append("DRAM sector 0x%x holds 0x%064x poison %d, expected the cached 0x%064x"
                               % (dsec, data, poison, int.from_bytes(want.data, "little")))
@@ -1008,12 +1009,12 @@ async def rsv_drain_across_shrink(dut):
     await env.clocks(8)
 
     # fills in sets 0 and 1 while the data is held back, and after the hand-over
-    walk = env.dut.u_mss.g_part[0].u_partition.u_cache.u_walk
+    handover_busy = env.dut.u_mss.g_part[0].u_partition.handover_busy
     busy_at_data = []
 
     async def watch():
         await env.until(at + 3 + hold)
-        busy_at_data.append(int(walk.busy.value))
+        busy_at_data.append(int(handover_busy.value))
 
     cocotb.start_soon(watch())
     fills = []
