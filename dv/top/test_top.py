@@ -7,7 +7,7 @@ from glg_env import GlgEnv, TestFailure, sector_count_errors
 from glg_model import FIXED, INCR, WRAP, amo_compute
 from glg_model.addrmap import DECERR, OKAY, SLVERR
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SCRATCH_BASE, SCRATCH_WINDOW, SRAM_CUBE_BASE
-from glg_model.regs import CHAN_RESET_WORDS, chan_reg
+from glg_model.regs import CHAN_RESET_WORDS, CHAN_SOURCE, chan_reg
 
 # register offsets
 REG_ID = 0x000
@@ -699,6 +699,11 @@ async def dram_read_error(dut):
     status = await env.apb.read_ok(REG_ERR_STATUS)
     if count < 3 or not status >> 4 & 1:
         raise TestFailure("ERR_COUNT_DRAM_ERR %d, ERR_STATUS 0x%x after three reads of DRAM errors" % (count, status))
+    # the first error logged is the fill of the bad sector, an event of its channel
+    source = await env.apb.read_ok(REG_ERR_ADDR_HI) >> 16 & 0x1F
+    if source != CHAN_SOURCE + env.model.decode(0, bad).chan:
+        raise TestFailure("ERR_ADDR_HI.SOURCE %d after a DRAM read error on channel %d"
+                          % (source, env.model.decode(0, bad).chan))
     await finish_dram(env)
 
 
