@@ -79,10 +79,11 @@ def scratch_region(env, part, first, count):
 def dram_region(env, first, count):
     """Sectors of count 2 KiB chunks of DRAM linear space, all in the same few cache sets.
 
-    Chunk j x parts x sets / 16 holds lines of sets 0 to 15 in whichever channel
-    it lands, so the regions of every port overflow the ways of those sets and
-    keep misses, fills and write-backs going. The channel hash spreads the
-    chunks over the channels.
+    Chunk j x parts x sets / 16 holds lines of sets 0 to 15 of the slice of
+    whichever channel it lands in (every set of the slice in the reduced build),
+    so the regions of every port overflow the ways of those sets and keep
+    misses, fills and write-backs going. The channel hash spreads the chunks
+    over the channels.
     """
     stride = env.build.parts * env.build.sets // 16
     addrs = []
