@@ -213,13 +213,14 @@ async def lockstep_arb_faults(dut):
 
 @cocotb.test()
 async def lockstep_xbar_faults(dut):
-    """a flipped round-robin mask bit in a request lane arbiter and a read and a write response
-    arbiter of the crossbar, main copy and copy"""
+    """a flipped round-robin mask bit in a request lane arbiter, the DRAM-space lane arbiter of a
+    second slice and a read and a write response arbiter of the crossbar, main copy and copy"""
     env, watch = await started(dut, 903)
     await prepare(env)
     xbar = dut.u_mss.u_xbar
     arbiters = (
         ("request lane arbiter", xbar.u_req.g_part[1].u_part.g_lane[1].u_lock, safety.XREQ),
+        ("DRAM-space lane arbiter of slice 1", xbar.u_req.g_part[1].u_part.g_lane[5].u_lock, safety.XREQ),
         ("read response arbiter", xbar.u_rrsp.g_port[2].u_lock, safety.XRRSP),
         ("write response arbiter", xbar.u_wrsp.g_port[3].u_lock, safety.XWRSP),
     )
