@@ -1376,7 +1376,7 @@ def test_lookup_names_its_channel():
 
 def test_two_lookups_of_a_cycle_share_an_interval():
     ratio = RatioController(thr_low=32, thr_high=96, interval=4)
-    # cycles of (miss, miss) and one alone: the count goes 2, 3, 5
+    # a cycle of two hits and one of a single hit, then two lookups: the count goes 2, 3, 5
     for misses in ((False, False), (False,)):
         for miss in misses:
             ratio.add(miss)
