@@ -699,11 +699,14 @@ async def dram_read_error(dut):
     status = await env.apb.read_ok(REG_ERR_STATUS)
     if count < 3 or not status >> 4 & 1:
         raise TestFailure("ERR_COUNT_DRAM_ERR %d, ERR_STATUS 0x%x after three reads of DRAM errors" % (count, status))
-    # the first error logged is the fill of the bad sector, an event of its channel
-    source = await env.apb.read_ok(REG_ERR_ADDR_HI) >> 16 & 0x1F
-    if source != CHAN_SOURCE + env.model.decode(0, bad).chan:
-        raise TestFailure("ERR_ADDR_HI.SOURCE %d after a DRAM read error on channel %d"
-                          % (source, env.model.decode(0, bad).chan))
+    # the first error logged is the fill of the bad sector, an event of its channel with the
+    # sector's DRAM linear address
+    high = await env.apb.read_ok(REG_ERR_ADDR_HI)
+    logged = await env.apb.read_ok(REG_ERR_ADDR_LO) | (high & 0xFF) << 32
+    chan = env.model.decode(0, bad).chan
+    if (logged, high >> 16 & 0x1F) != (bad & ~31, CHAN_SOURCE + chan):
+        raise TestFailure("ERR_ADDR 0x%x from source %d after a DRAM read error at 0x%x on channel %d"
+                          % (logged, high >> 16 & 0x1F, bad, chan))
     await finish_dram(env)
 
 
