@@ -41,12 +41,13 @@ ARB_COPY_STATE = [("rd_inflight", lambda value: value + 1, ())]
 
 def compared_widths(build):
     """Widths of the compared vectors (interface specification, Compared vectors). A crossbar
-    arbiter compares its grant and its mask, 2N bits for N requesters."""
-    lanes, sources, streams = 5 * build.parts, 5 * build.parts, 2 * build.ports
+    arbiter compares its grant and its mask, 2N bits for N requesters. A partition has six request
+    lanes and six response sources (four quadrants and two DRAM channels)."""
+    lanes, sources, streams = 6 * build.parts, 6 * build.parts, 2 * build.ports
     row_w = (build.rows - 1).bit_length()
     return {
         safety.SCHED: build.ports + 258,
-        safety.ARB: 4 * (30 + row_w),
+        safety.ARB: 4 * (33 + row_w),
         safety.XREQ: lanes * 2 * streams,
         safety.XRRSP: build.ports * 2 * sources,
         safety.XWRSP: build.ports * 2 * sources,
@@ -212,13 +213,14 @@ async def lockstep_arb_faults(dut):
 
 @cocotb.test()
 async def lockstep_xbar_faults(dut):
-    """a flipped round-robin mask bit in a request lane arbiter and a read and a write response
-    arbiter of the crossbar, main copy and copy"""
+    """a flipped round-robin mask bit in a request lane arbiter, the DRAM-space lane arbiter of a
+    second slice and a read and a write response arbiter of the crossbar, main copy and copy"""
     env, watch = await started(dut, 903)
     await prepare(env)
     xbar = dut.u_mss.u_xbar
     arbiters = (
         ("request lane arbiter", xbar.u_req.g_part[1].u_part.g_lane[1].u_lock, safety.XREQ),
+        ("DRAM-space lane arbiter of slice 1", xbar.u_req.g_part[1].u_part.g_lane[5].u_lock, safety.XREQ),
         ("read response arbiter", xbar.u_rrsp.g_port[2].u_lock, safety.XRRSP),
         ("write response arbiter", xbar.u_wrsp.g_port[3].u_lock, safety.XWRSP),
     )
