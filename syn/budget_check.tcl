@@ -10,6 +10,12 @@ yosys read_slang -f rtl/glg_reduced.f {*}$::env(BUDGET_FILES) {*}$tops --keep-hi
 yosys proc
 yosys opt_clean
 yosys select -assert-min 1 "${unit}\$*"
+
+# The lockstep copies are kept instances in the RTL, and the flop that faces a
+# port can sit inside one of them. Only the unit stays kept, so that the check
+# follows every net through such a boundary to its flop or logic.
+yosys setattr -unset keep_hierarchy */a:keep_hierarchy
+yosys setattr -mod -unset keep_hierarchy A:keep_hierarchy
 yosys setattr -mod -set keep_hierarchy 1 "${unit}\$*"
 if { $wrapper ne "" } {
   yosys design -save elaborated
