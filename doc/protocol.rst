@@ -149,7 +149,7 @@ The model follows the pipeline of one slice, which shares no table with the othe
 Results
 -------
 
-The figures below are from rumur 2025.02.02 with two threads on the shared eight-core host. The message model figures come from two runs of each size at a load of 8 to 18, one of them in ``make model``, and the ``tag_pipe`` figures from one ``make model`` run at a load of 8 to 13 (earlier runs at a load of 11 to 14 took 152 to 185 s). Generating and compiling each verifier takes one to three minutes more, depending on the load.
+The figures below are from rumur 2025.02.02 with two threads on the shared eight-core host. The figures come from two or three runs of each model at a load of 8 to 18, two of them in ``make model`` (earlier runs of ``tag_pipe`` at a load of 11 to 14 took 152 to 185 s). Generating and compiling each verifier takes one to three minutes more, depending on the load, and the last ``make model`` took 7 minutes 22 seconds in all.
 
 .. list-table::
    :header-rows: 1
@@ -162,17 +162,17 @@ The figures below are from rumur 2025.02.02 with two threads on the shared eight
    * - ``partition_msgs`` (two slices)
      - 2,644,473
      - 13,190,844
-     - 99 to 114 s
+     - 81 to 114 s
      - no error
    * - ``partition_msgs_one`` (one slice)
      - 2,479,383
      - 10,061,342
-     - 94 to 111 s
+     - 94 to 119 s
      - no error
    * - ``tag_pipe``
      - 622,018
      - 3,767,160
-     - 97 s
+     - 97 to 122 s
      - no error
 
 Each rejected rule is kept in its model as a constant that is false by default. ``make -f model/model.mk model-variants`` sets each in turn and expects the error listed below.
