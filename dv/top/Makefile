@@ -7,7 +7,7 @@ export BUILD_KIND
 SIM_BUILD ?= $(ROOT)/build/verif2/top_$(BUILD_KIND)
 COCOTB_TOPLEVEL = tb_glg
 TOPLEVEL = tb_glg
-COCOTB_TEST_MODULES ?= test_top,test_modes,test_system,test_random,test_handover,test_protocol,test_compress,test_safety
+COCOTB_TEST_MODULES ?= test_top,test_modes,test_system,test_random,test_handover,test_protocol,test_compress,test_safety,test_channels
 MODULE = $(COCOTB_TEST_MODULES)
 
 # RTL_ROOT may point to a copy of the tree holding rtl/
@@ -40,7 +40,10 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   lockstep_sched_faults lockstep_arb_faults lockstep_xbar_faults lockstep_active_table_upset lockstep_table_parity \
   lockstep_frame_starts_four_apart lockstep_resets_mid_traffic lockstep_random_state_reset_1 \
   lockstep_random_state_reset_2 lockstep_random_state_reset_3 lockstep_random_state_reset_20 \
-  lockstep_self_test lockstep_self_test_every_bit
+  lockstep_self_test lockstep_self_test_every_bit \
+  chunk_crossing_burst random_both_slices handover_both_slices frame_start_one_walk_done ratio_two_slices_boundary \
+  cpu_isolation_request_order atomic_miss_each_slice dram_error_second_channel channel_disabled \
+  reset_all_channels_busy channel_sweep_utilization
 
 # Fault and self-test runs turn off the checkers that hold every lockstep error low, and the
 # random-state runs start every flop at a random value.

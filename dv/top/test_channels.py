@@ -1,0 +1,960 @@
+import random
+from collections import Counter, deque
+from dataclasses import replace
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from chan_stim import (ALLOC, ERR_ADDR_HI, ERR_ADDR_LO, ERR_COUNT_DRAM_ERR, ERR_DRAM, ERR_IRQ_EN, ERR_STATUS,
+                       HANDOVER_IRQ_EN, NO_ALLOC, PinWatch, cache_modes, chan_addr, chunk_chan, flush_caches,
+                       handover_idle, per_chan, slice_unit)
+from glg_env import ReadTxn, TestFailure, WriteTxn
+from glg_model import CubeLayout
+from glg_model.addrmap import SLVERR
+from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SCRATCH_BASE, SLICES
+from glg_model.regs import CHAN_SOURCE
+from mode_steps import HANDOVER_STATUS, SCRUB_INTERVAL, SPLIT, WAY_MASK, Modes, cache_mode, handover_done, part_reg, restart
+from test_random import ModeControl, Traffic, chirps, finish
+from test_top import finish_dram, lane_image, scratch, started
+
+FIXED = 0
+CPU, ACC = 0x0F00, 0xF000
+ACTIVE = 0x400
+
+
+def row_sector(build, way, set_index, quad=0):
+    """Scratchpad sector of row {way, set} in a quadrant."""
+    row = way * build.sets + set_index
+    return 4 * row + (quad ^ (row & 3))
+
+
+async def cached(dut, seed, backpressure=True, **kwargs):
+    env = await started(dut, seed, backpressure=backpressure)
+    env.monitor_lookups()
+    modes = await cache_modes(env, **kwargs)
+    await handover_idle(env)
+    return env, modes
+
+
+def dram_reads(env, port, chan, lines, count, rng, txid=0):
+    """Non-allocating reads of lines never cached, to keep a channel's read queue busy."""
+    p = env.ports[port]
+    return [p.read(chan_addr(env.build, chan, rng.choice(lines), rng.randrange(4)), cache=NO_ALLOC, txid=txid + k % 4)
+            for k in range(count)]
+
+
+async def fill_dirty(env, port, chan, base, sets, lines_per_set):
+    """Allocating writes one at a time, so the model sees them in lookup order."""
+    for s in sets:
+        for j in range(lines_per_set):
+            addr = chan_addr(env.build, chan, base + env.build.slice_sets * j + s, env.rng.randrange(4))
+            await env.wait_txn(env.ports[port].write(addr, [lane_image(env.rng)], cache=ALLOC))
+
+
+async def room(env, port, limit, stall=4000):
+    """Wait until a port has fewer than limit transactions outstanding."""
+    progress, since = env.progress, env.cycle
+    while port.outstanding >= limit:
+        await RisingEdge(env.dut.clk)
+        if env.progress != progress:
+            progress, since = env.progress, env.cycle
+        elif env.cycle - since > stall:
+            raise TestFailure("port %d: nothing completed for %d cycles with %d outstanding"
+                              % (port.index, stall, port.outstanding))
+
+
+async def finish_flushed(env):
+    await flush_caches(env)
+    await finish_dram(env)
+
+
+# chunk crossing
+
+def crossing_chunks(build, count=64):
+    """Chunks x whose successor is the other slice of the same partition and whose second
+    successor lies in another partition."""
+    found = []
+    for x in range(count):
+        first, second, third = (chunk_chan(build, x + j) for j in range(3))
+        if first // SLICES == second // SLICES and first != second and third // SLICES != first // SLICES:
+            found.append(x)
+    return found
+
+
+@cocotb.test()
+async def chunk_crossing_burst(dut):
+    """bursts of one ID over a 2 KiB chunk boundary from one slice to the other and on into the other partition, reads and writes, allocating and not"""
+    env, _ = await cached(dut, 201)
+    b, rng, model, port = env.build, env.rng, env.model, env.ports[0]
+    chunks = crossing_chunks(b)
+    picks = [x for x in chunks if chunk_chan(b, x) % SLICES == 0][:1] + [x for x in chunks if chunk_chan(b, x) % SLICES][:1]
+    if len(picks) != 2:
+        raise TestFailure("no crossing from each slice among chunks %s" % chunks)
+    bad = 1 << b.dram_linear_log2
+    txid = 6
+    beats_checked = 0
+
+    for x in picks + [rng.choice(chunks) for _ in range(2)]:
+        lead, tail = rng.randrange(1, 9), rng.randrange(1, 9)
+        start = (x + 1) * 2048 - 32 * lead
+        count = lead + 64 + tail
+        chans = [model.decode(0, start + 32 * k).chan for k in range(count)]
+        want = [chunk_chan(b, x)] * lead + [chunk_chan(b, x + 1)] * 64 + [chunk_chan(b, x + 2)] * tail
+        if chans != want:
+            raise TestFailure("burst at 0x%x decodes to channels %s, the stimulus wants %s" % (start, chans, want))
+
+        # writes of one id, each followed by a DECERR write, so that a B out of order shows
+        skip = rng.randrange(1, 4)
+        port.write(start, [lane_image(rng) for _ in range(count)], cache=ALLOC, txid=txid)
+        port.write(bad, [lane_image(rng)], txid=txid)
+        port.write(start + 32 * skip, [lane_image(rng) for _ in range(count - skip - 1)], cache=NO_ALLOC, txid=txid)
+        port.write(bad, [lane_image(rng)], txid=txid)
+        narrow = (x + 1) * 2048 - 48
+        port.write(narrow, [lane_image(rng) for _ in range(132)], size=4, cache=rng.choice((ALLOC, NO_ALLOC)), txid=txid)
+        await env.drain()
+
+        # reads of the same id, with a DECERR read between them
+        reads = [port.read(start, length=count - 1, cache=ALLOC, txid=txid),
+                 port.read(bad, txid=txid),
+                 port.read(start + 32, length=count - 3, cache=NO_ALLOC, txid=txid),
+                 port.read(start - 64, length=count + 3, cache=ALLOC, txid=txid),
+                 port.read(narrow, length=131, size=4, cache=NO_ALLOC, txid=txid)]
+        await env.drain()
+        beats_checked += sum(len(t.beats) for t in reads)
+        env.dut._log.info("chunk 0x%x: channels %d, %d and %d, %d beats before the first boundary and %d after the second",
+                          x, want[0], want[lead], want[-1], lead, tail)
+
+    reads, writes = per_chan(env)
+    env.dut._log.info("chunk_crossing_burst: %d read beats checked, DRAM reads per channel %s, writes %s",
+                      beats_checked, reads, writes)
+    await finish_flushed(env)
+
+
+# random traffic over both slices
+
+class SliceTraffic(Traffic):
+    """The random traffic of the top-level suite with its DRAM linear lines spread over every
+    channel, so that both slices of every partition take lookups, fills and write-backs."""
+
+    def __init__(self, env, rng, compress=None, raw=False):
+        super().__init__(env, rng, compress, raw)
+        b = self.build
+        self.amo_hot = [addr for addr in self.amo_hot if addr >= SCRATCH_BASE]
+        for chan in range(b.chans):
+            self.amo_hot += [chan_addr(b, chan, line, s) for line in self.hot_lines[:6] for s in range(4)
+                             if self.board.amo(("dram", chan, 4 * line + s))][:2]
+        covered = set()
+        for part, cube in enumerate(self.cubes):
+            if cube.compress:
+                covered |= {env.model.decode(0, cube.dram_linear(*coords)).chan for coords in self.dram_coords[part]}
+        self.block_chans = sorted(covered)
+
+    def hot_address(self, rng, window=None):
+        window = window or rng.choices(("scratch", "sram_cube", "dram", "dram_cube", "bad"), (15, 10, 45, 25, 5))[0]
+        if window != "dram":
+            return super().hot_address(rng, window)
+        compressed = [k for k, cube in enumerate(self.cubes) if cube.compress]
+        if self.raw and compressed and rng.random() < 0.3:
+            k = rng.choice(compressed)
+            return self.cubes[k].dram_linear(*rng.choice(self.dram_coords[k]))
+        line = rng.choice(self.focus_lines if rng.random() < 0.7 else self.hot_lines)
+        return chan_addr(self.build, rng.randrange(self.build.chans), line, rng.randrange(4))
+
+    def canonical(self, key):
+        if key[0] == "dram":
+            _, chan, dsec = key
+            return chan_addr(self.build, chan, dsec >> 2, dsec & 3)
+        return super().canonical(key)
+
+
+@cocotb.test()
+async def random_both_slices(dut):
+    """random traffic with both slices of every partition busy, both DRAM cubes compressed and read raw through DRAM linear, DRAM contents and write counts of every channel checked"""
+    env = await started(dut, 211, backpressure=False)
+    rng = env.rng
+    for port in env.ports:
+        port.set_backpressure(rng.choice((0.0, 0.1, 0.3)), rng.choice((0.0, 0.2, 0.5)))
+    env.monitor_lookups()
+    watch = PinWatch(env)
+    traffic = SliceTraffic(env, rng, compress={0: 4, 1: 8}, raw=True)
+    traffic.refocus()
+    control = ModeControl(env, traffic)
+    await env.apb.write_ok(SCRUB_INTERVAL, rng.choice((8, 24, 64)))
+    await control.change({part: (8, CPU, ACC, None) for part in range(env.build.parts)}, classes=0b1100, cubes=True)
+    if traffic.block_chans != list(range(env.build.chans)):
+        raise TestFailure("compressed blocks of the stimulus reach channels %s only" % traffic.block_chans)
+
+    stop = [False]
+    cocotb.start_soon(chirps(env, env.stream_rng("chirps"), stop))
+    for _ in range(8):
+        await traffic.run(100)
+        await traffic.settle()
+    stop[0] = True
+    await finish(env, traffic, control)
+
+    b = env.build
+    reads, writes = per_chan(env)
+    lookups = Counter(chan for _, chan, _, _ in env.lookup_monitor.trace)
+    env.dut._log.info("random_both_slices: lookups per channel %s, DRAM reads %s, writes %s, cycles with both "
+                      "channels of a partition commanding %s", [lookups[c] for c in range(b.chans)], reads, writes,
+                      watch.both_busy)
+    idle = [c for c in range(b.chans) if not (lookups[c] and reads[c] and writes[c])]
+    if idle:
+        raise TestFailure("channels %s lack lookups, DRAM reads or DRAM writes" % idle)
+    if not all(watch.both_busy):
+        raise TestFailure("a partition never had both channels busy in one cycle: %s" % watch.both_busy)
+
+
+# hand-over across both slices
+
+async def dirty_and_missing(env, base, heavy):
+    """Partition 0 at split 8 with dirty lines in the CPU ways of both slices and allocating misses
+    of both slices in flight behind busy read queues. Slice `heavy` has a dirty line in every set
+    and a much deeper queue, so its walk ends well after the other's. Returns the misses."""
+    b, rng = env.build, env.rng
+    light = 1 - heavy
+    await fill_dirty(env, 0, light, base, (1, 6), 4)
+    await fill_dirty(env, 0, heavy, base, range(b.slice_sets), 4)
+
+    quiet = [base + 1024 + b.slice_sets * j + 3 for j in range(64)]
+    dram_reads(env, 3, heavy, quiet, 32, rng)
+    dram_reads(env, 2, light, quiet, 6, rng)
+    misses = []
+    for k, (chan, count) in enumerate(((light, 2), (heavy, 8))):
+        for j in range(count):
+            line = base + 256 + b.slice_sets * (4 * k + j % 4) + (j + 2) % b.slice_sets
+            addr = chan_addr(b, chan, line, rng.randrange(4))
+            if j % 2:
+                misses.append(env.ports[1].write(addr, [lane_image(rng)], cache=ALLOC, txid=j % 4))
+            else:
+                misses.append(env.ports[1].read(addr, cache=ALLOC, txid=j % 4))
+    await env.requests_accepted(env.ports[1:])
+    await env.clocks(30)
+    waiting = {env.model.decode(0, t.addr).chan for t in misses if not t.done.is_set()}
+    if waiting != {0, 1}:
+        raise TestFailure("misses still in flight in channels %s only before the frame start" % sorted(waiting))
+    return misses
+
+
+async def handovers_over(env):
+    """HANDOVER_BUSY clear at two reads 64 cycles apart, so that a walk that follows another
+    after its one clear cycle is not missed."""
+    await handover_idle(env)
+    await env.clocks(64)
+    await handover_idle(env)
+
+
+def written_since(model, before):
+    return Counter({key: n for key, n in (model.dram_writes - before).items() if n})
+
+
+def pin_writes(env, start, chans):
+    return Counter((chan, dsec) for cycle, chan, cmd, dsec in env.dram_monitor.log
+                   if cycle >= start and cmd == "WR" and chan in chans)
+
+
+@cocotb.test()
+async def handover_both_slices(dut):
+    """a split change with dirty lines and misses in flight in both slices: each dirty sector written back once on its channel, leaving rows refused, HANDOVER_BUSY and the interrupt only after both walks"""
+    env, modes = await cached(dut, 221)
+    b, rng, model = env.build, env.rng, env.model
+    watch = PinWatch(env)
+    await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
+    await env.apb.write_ok(HANDOVER_IRQ_EN, 1)
+
+    misses = await dirty_and_missing(env, 2048, heavy=1)
+    before = Counter(model.dram_writes)
+    log_start = len(env.dram_monitor.log)
+    await modes.part(0, cache_mode(10, CPU, ACC))
+    frame_cycle = await modes.frame()
+    walked = written_since(model, before)
+    if {chan for chan, _ in walked} != {0, 1}:
+        raise TestFailure("the model walks dirty sectors of channels %s only" % sorted({c for c, _ in walked}))
+
+    # leaving rows refused until both walks have ended
+    probes = [env.ports[2].read(scratch(0, row_sector(b, way, rng.randrange(b.sets)))) for way in (8, 9)]
+    late_probe = None
+    while True:
+        ends, ran = watch.walk_ends(0, frame_cycle)
+        if ends[0] is not None and ends[1] is not None:
+            break
+        if late_probe is None and any(e is not None for e in ends):
+            late_probe = env.ports[2].read(scratch(0, row_sector(b, 8 + rng.randrange(2), rng.randrange(b.sets))))
+            late_probe.expected = [(beat, None) for beat, _ in late_probe.expected]
+            late_probe.issue_cycle = env.cycle
+        if env.cycle - frame_cycle > 40000:
+            raise TestFailure("walks of partition 0 not both done 40,000 cycles after the frame start: ends %s" % ends)
+        await RisingEdge(dut.clk)
+    for txn in misses + probes:
+        await env.wait_txn(txn)
+    await handover_done(env, 0)
+    await env.clocks(4)
+    end = watch.handover_end(0, frame_cycle)
+    irq = watch.first_irq(frame_cycle)
+    status = await env.apb.read_ok(HANDOVER_STATUS)
+    env.dut._log.info("handover_both_slices: frame start in cycle %d, walk of slice 0 ends in cycle %d, slice 1 in "
+                      "cycle %d, HANDOVER_BUSY clear from cycle %s, irq_error from cycle %s, %d dirty sectors walked "
+                      "(%s per channel)", frame_cycle, ends[0], ends[1], end, irq, len(walked),
+                      [sum(n for (c, _), n in walked.items() if c == chan) for chan in range(SLICES)])
+
+    errors = []
+    if not all(ran):
+        errors.append("a slice never walked: %s" % ran)
+    if end is None or end < max(ends):
+        errors.append("HANDOVER_BUSY clear from cycle %s, before both walks ended (%s)" % (end, ends))
+    if irq is None or end is None or irq < end:
+        errors.append("irq_error from cycle %s, HANDOVER_BUSY clear from cycle %s" % (irq, end))
+    if not status & 1:
+        errors.append("HANDOVER_STATUS 0x%x without DONE of partition 0" % status)
+    if late_probe is not None:
+        await env.wait_txn(late_probe)
+        resp = late_probe.beats[0][1]
+        if resp != SLVERR and end is not None and end > late_probe.issue_cycle + 20:
+            errors.append("a leaving row answered %d in cycle %d while a walk still ran until cycle %d"
+                          % (resp, late_probe.issue_cycle, end))
+    for txn in probes:
+        if any(data for data, _, _ in txn.beats):
+            errors.append("refused scratchpad read at 0x%x returned data" % txn.addr)
+
+    # every walked dirty sector written exactly once at its channel's pins
+    await env.clocks(1000)
+    seen = pin_writes(env, frame_cycle, (0, 1))
+    wrong = [(key, seen[key]) for key in walked if seen[key] != 1]
+    if wrong:
+        errors.append("walked sectors written %s times at the pins" % ["ch%d 0x%x: %d" % (c, d, n) for (c, d), n in wrong[:8]])
+    if errors:
+        raise TestFailure("\n".join(errors))
+    await finish_flushed(env)
+
+
+@cocotb.test()
+async def frame_start_one_walk_done(dut):
+    """a frame start when one slice's walk has ended and the other's has not: the split kept back with SPLIT_DEFERRED, the masks applied, and the kept split applied by the next frame start"""
+    env, modes = await cached(dut, 231)
+    b, model = env.build, env.model
+    watch = PinWatch(env)
+    await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
+
+    misses = await dirty_and_missing(env, 4096, heavy=0)
+    await modes.part(0, cache_mode(10, CPU, ACC))
+    frame_cycle = await modes.frame()
+
+    # armed during the walk: split 12, and way 12 moved to the cpu class
+    cpu, acc = CPU | 0x1000, ACC & ~0x1000
+    await modes.part(0, cache_mode(12, cpu, acc))
+    modes.parts = {}
+    while True:
+        ends, _ = watch.walk_ends(0, frame_cycle)
+        if ends[1] is not None and ends[0] is None:
+            break
+        if ends[0] is not None or env.cycle - frame_cycle > 40000:
+            raise TestFailure("slice 0 walked until cycle %s and slice 1 until %s, the stimulus wants slice 1 first"
+                              % (ends[0], ends[1]))
+        await RisingEdge(dut.clk)
+    pin, _ = await env.pulse("frame_start")
+    await env.clocks(2)
+    met = watch.period(watch.handover_edges[0], pin + 1)[0] == pin + 1
+    model.apply_mode(0, replace(model.modes[0], split=10, cpu_mask=cpu, acc_mask=acc))
+    for txn in misses:
+        await env.wait_txn(txn)
+    await handovers_over(env)
+    model.end_handover(0)
+    ends, _ = watch.walk_ends(0, frame_cycle)
+    end = watch.handover_end(0, frame_cycle)
+    status = await env.apb.read_ok(HANDOVER_STATUS)
+    await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
+    split = await env.apb.read_ok(part_reg(0, SPLIT) + ACTIVE)
+    masks = await env.apb.read_ok(part_reg(0, WAY_MASK) + ACTIVE)
+    env.dut._log.info("frame_start_one_walk_done: walks from cycle %d, slice 1 done in cycle %d, second frame start in "
+                      "cycle %d, slice 0 done in cycle %s, HANDOVER_BUSY first clear in cycle %s; HANDOVER_STATUS 0x%x, "
+                      "active SPLIT %d, WAY_MASK 0x%08x", frame_cycle, ends[1], pin, ends[0], end, status, split, masks)
+    errors = []
+    if not met:
+        errors.append("HANDOVER_BUSY clear in the cycle after the second frame start (cycle %d)" % pin)
+    if end is None or ends[0] is None or end < ends[0]:
+        errors.append("HANDOVER_BUSY first clear in cycle %s, slice 0 walked until cycle %s" % (end, ends[0]))
+    if not status >> 8 & 1:
+        errors.append("SPLIT_DEFERRED clear after a frame start during the walk of slice 0 (HANDOVER_STATUS 0x%x)" % status)
+    if split != 10:
+        errors.append("active SPLIT %d after the frame start during the walk, 10 expected" % split)
+    if masks != cpu | acc << 16:
+        errors.append("active WAY_MASK 0x%08x after the frame start during the walk, 0x%08x expected" % (masks, cpu | acc << 16))
+    if errors:
+        raise TestFailure("\n".join(errors))
+
+    # the kept split goes in at the next frame start, armed or not
+    old = model.modes[0]
+    second = await env.pulse("frame_start")
+    model.begin_handover(0, old, replace(old, split=12))
+    await handover_done(env, 0)
+    await handovers_over(env)
+    status = await env.apb.read_ok(HANDOVER_STATUS)
+    split = await env.apb.read_ok(part_reg(0, SPLIT) + ACTIVE)
+    env.dut._log.info("frame_start_one_walk_done: frame start in cycle %d applies split %d, HANDOVER_STATUS 0x%x",
+                      second[0], split, status)
+    if split != 12 or status >> 8 & 1:
+        raise TestFailure("active SPLIT %d and HANDOVER_STATUS 0x%x after the next frame start, split 12 without "
+                          "SPLIT_DEFERRED expected" % (split, status))
+    await finish_flushed(env)
+
+
+# ratio controller over both slices
+
+class AccelCount:
+    """Accelerator lookups of partition 0 leaving the compare stage of each slice, and the interval
+    ends that the specification's count gives: both lookups of a cycle fall in the interval that
+    the cycle ends. The checks themselves are the lookup monitor's."""
+
+    def __init__(self, env, interval):
+        self.env = env
+        self.interval = interval
+        self.tags = [slice_unit(env, 0, s).u_tag for s in range(SLICES)]
+        self.count = 0
+        self.lookups = [0] * SLICES
+        self.pairs = 0
+        self.ends = 0
+        self.pair_ends = 0
+        self.straddles = 0
+        self.running = True
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        monitor = self.env.lookup_monitor
+        while self.running:
+            await RisingEdge(self.env.dut.clk)
+            await ReadOnly()
+            seen = 0
+            for s, tag in enumerate(self.tags):
+                if int(tag.c_valid.value) and int(tag.c_advance.value) and not int(tag.c_walk.value):
+                    if monitor.unpack(int(tag.c_req.value))["accel"]:
+                        seen += 1
+                        self.lookups[s] += 1
+            if not seen:
+                continue
+            self.pairs += seen == 2
+            before = self.count
+            self.count += seen
+            if self.count >= self.interval:
+                self.ends += 1
+                if seen == 2:
+                    self.pair_ends += 1
+                    # the first lookup of the pair alone reaches the interval
+                    self.straddles += before + 1 == self.interval
+                self.count = 0
+
+
+async def accel_stream(env, port, chan, base, count, miss_rate, rng):
+    """Allocating writes to fresh lines (misses) and FIXED read bursts hitting the last one."""
+    p = env.ports[port]
+    hot = None
+    for k in range(count):
+        if hot is None or rng.random() < miss_rate:
+            hot = chan_addr(env.build, chan, base + k, rng.randrange(4))
+            p.write(hot, [lane_image(rng)], cache=ALLOC, txid=k % 4)
+        else:
+            p.read(hot, length=rng.randrange(3, 12), burst=FIXED, cache=ALLOC, txid=k % 4)
+        await room(env, p, 4)
+
+
+@cocotb.test()
+async def ratio_two_slices_boundary(dut):
+    """ratio decisions of intervals ended by lookups of both slices in one cycle, with every lookup's class ways checked against the model"""
+    env = await started(dut, 241, backpressure=False)
+    monitor = env.monitor_lookups()
+    b = env.build
+    interval = 21
+    modes = Modes(env)
+    await modes.part(0, cache_mode(8, CPU, ACC), ratio=(True, 32, 96, interval))
+    await modes.port_classes(accel=0b1100)
+    await modes.frame()
+    await handover_idle(env)
+    for chan in range(SLICES):
+        await fill_dirty(env, 0, chan, 512, range(b.slice_sets), 2)
+
+    counter = AccelCount(env, interval)
+    timeline = monitor.timelines[0]
+    walks_before = len(timeline.begun)
+    for phase, miss_rate in enumerate((0.6, 0.05, 0.3, 0.02, 0.8, 0.15, 0.45, 0.01)):
+        streams = [cocotb.start_soon(accel_stream(env, 2 + s, s, 4096 + 512 * phase, 48, miss_rate,
+                                                  env.stream_rng("accelerator", phase, s))) for s in range(SLICES)]
+        for stream in streams:
+            await stream
+        await env.drain()
+        await monitor.check()
+        env.check()
+    counter.running = False
+    decisions = monitor.caches[0].ratio.decisions
+    walks = len(timeline.begun) - walks_before
+    env.dut._log.info("ratio_two_slices_boundary: %d accelerator lookups (%d slice 0, %d slice 1), %d cycles with both, "
+                      "%d intervals of %d ended, %d of them in a cycle with both slices, %d where the first of the two "
+                      "alone reached the interval; %d decisions (%s), %d walks", sum(counter.lookups), *counter.lookups,
+                      counter.pairs, counter.ends, interval, counter.pair_ends, counter.straddles, len(decisions),
+                      "".join("1:%d " % ((1 << d) - 1) for d in decisions).strip(), walks)
+    if not counter.straddles or not walks:
+        raise TestFailure("the stimulus ended no interval with a pair straddling its boundary, or made no walk")
+
+    # the untimed model counts at issue, so DRAM traffic is checked by the lookup monitor alone
+    await flush_caches(env)
+    await env.drain()
+    await env.clocks(1000)
+    await env.check_dram_contents()
+    await env.check_dram_model()
+    await env.check_lookups()
+
+
+# cpu isolation in request order
+
+def record_lookups(env, keep):
+    """Results of the lookup monitor's tag model, in the order the lookups act, for those kept."""
+    seen = []
+    for cache in env.lookup_monitor.caches:
+        lookup = cache.lookup
+
+        def recorded(*args, lookup=lookup, **kwargs):
+            result = lookup(*args, **kwargs)
+            if keep(result):
+                seen.append((env.cycle, result))
+            return result
+
+        cache.lookup = recorded
+    return seen
+
+
+def effect(result, base):
+    """A lookup's outcome with lines taken relative to the run's base line."""
+    def rel(dsec):
+        return (dsec >> 2) - base, dsec & 3
+
+    evicted = None if result.evicted_line is None else result.evicted_line - base
+    return (result.chan, rel(result.dsec), result.kind, result.outcome, result.way, evicted,
+            tuple(rel(d) for d in result.writebacks), result.fetch)
+
+
+async def isolation_run(env, base, loaded, seed):
+    """CPU port 0 with up to four requests in flight to both slices of partition 0; returns its
+    sequence in request order, each request with what the design's lookup did, and the number of
+    requests performed before an earlier one of the other slice."""
+    b, model = env.build, env.model
+    modes = Modes(env)
+    await modes.part(0, cache_mode(8, CPU, ACC))
+    await modes.port_classes(accel=0b1100)
+    await modes.frame()
+    await handover_idle(env)
+    rng = random.Random(seed)
+    sets = (2, 5)
+    live = {(chan, s): [base + b.slice_sets * j + s for j in range(5)] for chan in range(SLICES) for s in sets}
+    fresh = iter(range(base + b.slice_sets * 20, base + b.slice_sets * 400, b.slice_sets))
+    mine = set()
+    performed = record_lookups(env, lambda r: (r.chan, r.dsec >> 2) in mine)
+    predicted, requests = [], []
+    done = []
+
+    async def accelerators():
+        acc_lines = [base + b.slice_sets * (600 + j) + s for j in range(12) for s in sets]
+        other = [base + b.slice_sets * (700 + j) + s for j in range(40) for s in sets]
+        reads, writes = env.stream_rng("accelerators", "reads"), env.stream_rng("accelerators", "writes")
+        k = 0
+        while not done:
+            if env.ports[2].outstanding < 12:
+                env.ports[2].read(chan_addr(b, 0, reads.choice(acc_lines), reads.randrange(4)), length=7, burst=FIXED,
+                                  cache=ALLOC, txid=k % 4)
+            if env.ports[3].outstanding < 12:
+                env.ports[3].write(chan_addr(b, 0, writes.choice(other), writes.randrange(4)), [lane_image(writes)],
+                                   cache=NO_ALLOC, txid=k % 4)
+            k += 1
+            await RisingEdge(env.dut.clk)
+
+    if loaded:
+        cocotb.start_soon(accelerators())
+    port = env.ports[0]
+    txns = []
+    for i in range(160):
+        chan, s = rng.randrange(SLICES), rng.choice(sets)
+        line = rng.choice(live[(chan, s)])
+        addr = chan_addr(b, chan, line, rng.randrange(4))
+        mine.add((chan, line))
+        if rng.random() < 0.5:
+            txns.append(port.write(addr, [rng.getrandbits(256)], cache=ALLOC, txid=i % 4))
+        else:
+            txns.append(port.read(addr, cache=ALLOC, txid=i % 4))
+        lookup = model.lookups[-1]
+        predicted.append(effect(lookup, base))
+        requests.append((chan, lookup.dsec))
+        # an evicted line is never used again, so no fill is answered from a queued write-back
+        if lookup.evicted_line is not None:
+            victims = live[(chan, s)]
+            victims.remove(lookup.evicted_line)
+            victims.append(next(fresh) + s)
+        await room(env, port, 4)
+    for txn in txns:
+        await env.wait_txn(txn)
+    done.append(True)
+    await env.drain()
+
+    queues = {chan: deque(item for item in performed if item[1].chan == chan) for chan in range(SLICES)}
+    sequence, cycles = [], []
+    for i, (chan, dsec) in enumerate(requests):
+        if not queues[chan]:
+            raise TestFailure("request %d (channel %d sector 0x%x) never left the compare stage" % (i, chan, dsec))
+        cycle, result = queues[chan].popleft()
+        if result.dsec != dsec:
+            raise TestFailure("request %d of channel %d is sector 0x%x, its slice looked up 0x%x next"
+                              % (i, chan, dsec, result.dsec))
+        sequence.append(effect(result, base))
+        cycles.append(cycle)
+    overtaken = sum(1 for i in range(len(requests) - 1)
+                    if requests[i][0] != requests[i + 1][0] and cycles[i + 1] < cycles[i])
+    if sequence != predicted:
+        first = next(i for i, (x, y) in enumerate(zip(sequence, predicted)) if x != y)
+        raise TestFailure("request %d of the CPU port: the design's lookup did %s, the model predicts %s"
+                          % (first, sequence[first], predicted[first]))
+    await finish_dram(env)
+    return sequence, overtaken
+
+
+@cocotb.test()
+async def cpu_isolation_request_order(dut):
+    """fixed masks: a CPU port's requests to both slices, each with the fill and eviction it caused, in its own request order, identical with and without accelerator traffic loading one slice"""
+    env = None
+    runs = []
+    for loaded in (False, True):
+        if env is None:
+            env = await started(dut, 251)
+            env.monitor_lookups()
+        else:
+            await restart(env, 251)
+        base = 0x800 * (loaded + 1)
+        runs.append(await isolation_run(env, base, loaded, 2510))
+    (alone, _), (shared, overtaken) = runs
+    fills = sum(1 for item in alone if item[7])
+    evictions = sum(1 for item in alone if item[5] is not None)
+    written = sum(len(item[6]) for item in alone)
+    env.dut._log.info("cpu_isolation_request_order: %d requests, %d fills, %d evictions writing back %d sectors; "
+                      "with accelerator traffic in slice 0, %d requests performed before the one ahead of them in "
+                      "the other slice", len(alone), fills, evictions, written, overtaken)
+    if alone != shared:
+        first = next(i for i, (x, y) in enumerate(zip(alone, shared)) if x != y)
+        raise TestFailure("request %d of the CPU port: %s alone, %s with accelerator traffic"
+                          % (first, alone[first], shared[first]))
+    if not written or not overtaken:
+        raise TestFailure("the stimulus wrote back no dirty line, or the accelerator traffic reordered nothing")
+
+
+# atomics against misses of both slices
+
+@cocotb.test()
+async def atomic_miss_each_slice(dut):
+    """atomics to a sector, and to its neighbour, while a line miss to it is outstanding in each slice of a partition at once"""
+    env, _ = await cached(dut, 261)
+    b, rng = env.build, env.rng
+    for k, first in enumerate(("rd", "wr", "wr", "rd")):
+        base = 4096 + 512 * k
+        chans = [SLICES * (k % b.parts) + s for s in range(SLICES)]
+        quiet = [base + 256 + b.slice_sets * j + 7 for j in range(64)]
+        for chan in chans:
+            dram_reads(env, 3, chan, quiet, 12, rng)
+
+        # a read miss in one slice and a partial write miss in the other, both from port 0
+        targets, misses = [], []
+        for s, chan in enumerate(chans):
+            line = base + b.slice_sets * (s + 1) + rng.randrange(b.slice_sets - 1)
+            sector = rng.randrange(4)
+            if (first == "rd") == (s == 0):
+                misses.append(env.ports[0].read(chan_addr(b, chan, line, sector), cache=ALLOC, txid=s))
+            else:
+                misses.append(env.ports[0].write(chan_addr(b, chan, line, sector, 4), [lane_image(rng)], size=2,
+                                                 cache=ALLOC, txid=s))
+            targets.append((chan, line, sector))
+        await env.requests_accepted([env.ports[0], env.ports[3]])
+        await env.clocks(20)
+        if any(t.done.is_set() for t in misses):
+            raise TestFailure("a line miss finished before the atomics were sent")
+
+        # each sector takes the atomics of one port, so the old values follow issue order
+        size = 2 + k % 2
+        for j in range(3):
+            for s, (chan, line, sector) in enumerate(targets):
+                for port, target in ((1 + s, sector), (2 - s, sector ^ 1)):
+                    env.ports[port].write(chan_addr(b, chan, line, target, 8 * j), [rng.getrandbits(256)], size=size,
+                                          user=rng.randrange(1, 8), cache=ALLOC, txid=j)
+        await env.drain()
+        for chan, line, sector in targets:
+            await env.wait_txn(env.ports[1].read(chan_addr(b, chan, line, sector), cache=ALLOC))
+            await env.wait_txn(env.ports[2].read(chan_addr(b, chan, line, sector ^ 1), cache=NO_ALLOC))
+    env.dut._log.info("atomic_miss_each_slice: 4 rounds, 24 atomics a round behind a line miss in each slice, "
+                      "%d lookups joined a non-allocating miss entry", env.lookup_monitor.joined)
+    await finish_flushed(env)
+
+
+# dram read errors by channel
+
+@cocotb.test()
+async def dram_error_second_channel(dut):
+    """DRAM read errors on the second channel of each partition, then the first: SLVERR with poison, ERR_ADDR_HI.SOURCE 24 + c, ERR_COUNT_DRAM_ERR and the interrupt"""
+    env, _ = await cached(dut, 271)
+    b, rng, model = env.build, env.rng, env.model
+    await env.apb.write_ok(ERR_IRQ_EN, ERR_DRAM)
+    order = [c for c in range(b.chans) if c % SLICES] + [c for c in range(b.chans) if not c % SLICES]
+    errors = []
+    figures = []
+    for n, chan in enumerate(order):
+        await env.apb.write_ok(ERR_STATUS, 0xFF)
+        await env.apb.write_ok(ERR_COUNT_DRAM_ERR, 0)
+        await env.clocks(2)
+        if int(dut.irq_error.value):
+            errors.append("channel %d: irq_error high with ERR_STATUS clear" % chan)
+        base = 64 * (n + 1)
+        cached_addr = chan_addr(b, chan, base + 1, 1)
+        uncached_addr = chan_addr(b, chan, base + 2, 2)
+        keys = []
+        for addr in (cached_addr, uncached_addr):
+            target = model.decode(0, addr)
+            keys.append((target.chan, target.dsec))
+            await env.dram_backdoor(target.chan, target.dsec, 2, halves=rng.choice((1, 2, 3)))
+        fetched = sum(model.dram_fetches[key] for key in keys)
+
+        first = await env.wait_txn(env.ports[0].read(cached_addr, cache=ALLOC))
+        await env.clocks(4)
+        status = await env.apb.read_ok(ERR_STATUS)
+        high = await env.apb.read_ok(ERR_ADDR_HI)
+        low = await env.apb.read_ok(ERR_ADDR_LO)
+        irq = int(dut.irq_error.value)
+        await env.wait_txn(env.ports[0].read(cached_addr, cache=ALLOC))
+        await env.wait_txn(env.ports[1].read(uncached_addr, cache=NO_ALLOC))
+        await env.wait_txn(env.ports[1].read(uncached_addr, length=1, cache=NO_ALLOC))
+        await env.wait_txn(env.ports[0].write(cached_addr, [lane_image(rng)], cache=ALLOC))
+        await env.wait_txn(env.ports[0].read(cached_addr, cache=ALLOC))
+        await env.clocks(4)
+        count = await env.apb.read_ok(ERR_COUNT_DRAM_ERR)
+        want = sum(model.dram_fetches[key] for key in keys) - fetched
+        source = high >> 16 & 0x1F
+        logged = (high & 0xFF) << 32 | low
+        figures.append("channel %d: source %d, address 0x%x, count %d" % (chan, source, logged, count))
+        if not first.expected[0][1].poison or first.beats[0][1] != SLVERR:
+            errors.append("channel %d: the first read of the failing sector was not answered SLVERR with poison" % chan)
+        if not status & ERR_DRAM or source != CHAN_SOURCE + chan or not irq:
+            errors.append("channel %d: ERR_STATUS 0x%x, SOURCE %d, irq_error %d; DRAM_ERR, SOURCE %d and the "
+                          "interrupt expected" % (chan, status, source, irq, CHAN_SOURCE + chan))
+        if logged >> 5 != cached_addr >> 5:
+            errors.append("channel %d: ERR_ADDR 0x%x, the failing sector is at 0x%x" % (chan, logged, cached_addr))
+        if count != want:
+            errors.append("channel %d: ERR_COUNT_DRAM_ERR %d after %d DRAM reads of failing sectors" % (chan, count, want))
+    env.dut._log.info("dram_error_second_channel: %s", "; ".join(figures))
+    if errors:
+        raise TestFailure("\n".join(errors))
+    await finish_flushed(env)
+
+
+# a disabled channel
+
+@cocotb.test()
+async def channel_disabled(dut):
+    """channel 1 disabled while channel 0 runs: the traffic of channel 0 flows, reads waiting on channel 1 complete once it is enabled"""
+    env, _ = await cached(dut, 281)
+    b, rng = env.build, env.rng
+    watch = PinWatch(env)
+    await env.set_channel_enable(1, False)
+    await env.clocks(4)
+    commands = watch.col[1]
+    disabled_at = env.cycle
+
+    waiting = []
+    for k in range(12):
+        addr = chan_addr(b, 1, 64 + b.slice_sets * k + k % b.slice_sets, rng.randrange(4))
+        cache = ALLOC if k % 3 else NO_ALLOC
+        if k % 2:
+            waiting.append(env.ports[1].write(addr, [lane_image(rng)], cache=cache, txid=k % 4))
+        else:
+            waiting.append(env.ports[1].read(addr, cache=cache, txid=k % 4))
+
+    # The channel stops refreshing while it is disabled, and the DRAM model flags a bank that misses
+    # its refresh window, so the channel stays off for well under one window.
+    flowed = 0
+    while env.cycle - disabled_at < 600:
+        txns = []
+        for j in range(4):
+            chan = rng.choice((0, 0, 2, 3))
+            addr = chan_addr(b, chan, 64 + b.slice_sets * rng.randrange(16) + rng.randrange(b.slice_sets), rng.randrange(4))
+            cache = rng.choice((ALLOC, NO_ALLOC))
+            port = env.ports[rng.choice((0, 2))]
+            if rng.random() < 0.5:
+                txns.append(port.write(addr, [lane_image(rng)], cache=cache, txid=j))
+            else:
+                txns.append(port.read(addr, cache=cache, txid=j))
+        for txn in txns:
+            await env.wait_txn(txn)
+        flowed += len(txns)
+    held = [t for t in waiting if isinstance(t, ReadTxn) and t.done.is_set()]
+    issued = watch.col[1] - commands
+    finished = sum(t.done.is_set() for t in waiting)
+    await env.set_channel_enable(1, True)
+    enabled_at = env.cycle
+    for txn in waiting:
+        await env.wait_txn(txn)
+    env.dut._log.info("channel_disabled: %d transactions of channels 0, 2 and 3 completed in %d cycles with channel 1 "
+                      "disabled, %d of 12 channel 1 transactions complete then (none of its reads may be), %d column "
+                      "commands on channel 1; all 12 done %d cycles after it was enabled", flowed,
+                      enabled_at - disabled_at, finished, issued, env.cycle - enabled_at)
+    if held or issued or flowed < 8:
+        raise TestFailure("with channel 1 disabled: %d of its reads completed, %d column commands issued on it, %d other "
+                          "transactions completed" % (len(held), issued, flowed))
+    await finish_flushed(env)
+
+
+# reset with every channel busy
+
+@cocotb.test()
+async def reset_all_channels_busy(dut):
+    """reset in mid-traffic with every channel busy, then an access to every channel presented in the first cycle after reset, the DRAM models checking the first commands of every channel"""
+    env = await started(dut, 291)
+    b, rng = env.build, env.rng
+    watch = PinWatch(env)
+    handshakes = []
+
+    async def first_handshake():
+        dut_ = env.dut
+        while True:
+            await RisingEdge(dut_.clk)
+            await ReadOnly()
+            for p in range(b.ports):
+                for name in ("aw", "ar", "w"):
+                    if int(getattr(dut_, "s%d_axi_%svalid" % (p, name)).value) and int(
+                            getattr(dut_, "s%d_axi_%sready" % (p, name)).value):
+                        handshakes.append(env.cycle)
+
+    cocotb.start_soon(first_handshake())
+    for round_index in range(2):
+        await cache_modes(env)
+        await handover_idle(env)
+        base = 2048 * (round_index + 1)
+        for chan in range(b.chans):
+            await fill_dirty(env, 0, chan, base, (chan % b.slice_sets,), 2)
+        quiet = [base + 512 + b.slice_sets * j for j in range(32)]
+        for chan in range(b.chans):
+            dram_reads(env, 3, chan, quiet, 8, rng)
+            for j in range(3):
+                addr = chan_addr(b, chan, base + 64 + b.slice_sets * j + rng.randrange(b.slice_sets), rng.randrange(4))
+                cache = rng.choice((ALLOC, ALLOC, NO_ALLOC))
+                port = env.ports[1 + j % 2]
+                if j % 2:
+                    port.write(addr, [lane_image(rng)], cache=cache, txid=j)
+                else:
+                    port.read(addr, cache=cache, txid=j)
+        await env.clocks(rng.randrange(30, 60))
+        recent = [c for c in range(b.chans) if watch.last_col[c] is not None and env.cycle - watch.last_col[c] < 32]
+        if len(recent) != b.chans or not any(p.outstanding for p in env.ports):
+            raise TestFailure("at reset only channels %s had a column command in the last 32 cycles" % recent)
+        env.assert_reset()
+        await env.clocks(rng.randrange(1, 6))
+        env.release_reset()
+        released = env.cycle
+
+        # presented in the first cycle after reset; the whole partition is scratchpad again
+        first = []
+        for chan in range(b.chans):
+            addr = chan_addr(b, chan, base + 1024 + chan, chan % 4)
+            port = env.ports[chan % b.ports]
+            if chan % 2:
+                first.append(port.write(addr, [lane_image(rng)], cache=rng.choice((ALLOC, NO_ALLOC))))
+            else:
+                first.append(port.read(addr, cache=rng.choice((ALLOC, NO_ALLOC))))
+        first.append(env.ports[b.ports - 1].write(scratch(1, 40), [lane_image(rng)]))
+        for txn in first:
+            await env.wait_txn(txn, stall_limit=4 * b.rows + 4000)
+        accepted = min(cycle for cycle in handshakes if cycle > released)
+        for txn in first:
+            if isinstance(txn, WriteTxn):
+                await env.wait_txn(env.ports[0].read(txn.addr, cache=NO_ALLOC))
+        await env.drain()
+        status = await env.apb.read_ok(ERR_STATUS)
+        env.dut._log.info("reset_all_channels_busy: round %d, rst_n high from cycle %d, first handshake in cycle %d, "
+                          "column commands per channel so far %s", round_index, released, accepted, watch.col)
+        if status:
+            raise TestFailure("ERR_STATUS 0x%x after reset" % status)
+        await env.clocks(1000)
+        await env.check_dram_contents()
+        await env.check_dram_model()
+
+
+# channel utilization of tiled cube sweeps
+
+def sweep_cube(part):
+    """One chirp of 64 range sectors a tile, so each tile is one 2 KiB chunk and consecutive chirps
+    rotate over the channels."""
+    return CubeLayout(bins=512, chirps=64, chans=1, elem=4, r0=0, rn=16, c0=0, cn=4, v0=0, vn=1, base_row=0,
+                      dram_base=0x100000 * (part + 1), tile_r_log2=6, tile_c_log2=0, tile_v_log2=0)
+
+
+async def sweep_window(env, watch, txns, beats):
+    """Data cycles of every channel and completed beats of every port, from the cycle every
+    channel has moved data plus 200 to the cycle the first port has two bursts left."""
+    started_at = None
+    while True:
+        await RisingEdge(env.dut.clk)
+        if started_at is None and all(watch.data):
+            started_at = env.cycle + 200
+        if started_at is not None and env.cycle == started_at:
+            start_data = watch.snapshot()
+            start_done = [sum(t.done.is_set() for t in mine) for mine in txns]
+        if started_at is not None and env.cycle > started_at:
+            if any(sum(not t.done.is_set() for t in mine) <= 2 for mine in txns):
+                break
+    cycles = env.cycle - started_at
+    data = [(b - a) / cycles for a, b in zip(start_data, watch.snapshot())]
+    done = [(sum(t.done.is_set() for t in mine) - first) * beats / cycles for mine, first in zip(txns, start_done)]
+    return cycles, data, done
+
+
+@cocotb.test()
+async def channel_sweep_utilization(dut):
+    """one port a channel sweeps the tiles of two DRAM cubes that lie in its channel, non-allocating, writes then reads; data-bus utilization of every channel against the 85% target"""
+    env = await started(dut, 301, backpressure=False)
+    b, rng, model = env.build, env.rng, env.model
+    watch = PinWatch(env)
+    modes = Modes(env)
+    for part in range(b.parts):
+        cube = sweep_cube(part)
+        await env.apb.write_ok(part_reg(part, 0x018), cube.dram_base & 0xFFFF_F800)
+        await env.apb.write_ok(part_reg(part, 0x01C), cube.dram_base >> 32)
+        await modes.part(part, cache_mode(8, CPU, ACC, base=replace(model.modes[part], cube=cube)))
+    await modes.frame()
+    await handover_idle(env)
+
+    # port p takes every tile of channel p, so each channel is offered a sector a cycle
+    tiles = [[] for _ in range(b.chans)]
+    for part in range(b.parts):
+        cube = sweep_cube(part)
+        for c in range(cube.chirps):
+            addr = DRAM_CUBE_BASE + 4 * part * CUBE_WINDOW + cube.encode(0, 0, c, 0)
+            chan = chunk_chan(b, cube.dram_base // 2048 + c)
+            ends = {model.decode(0, addr + 32 * k).chan for k in (0, 63)}
+            if ends != {chan}:
+                raise TestFailure("tile of chirp %d in cube %d decodes to channels %s, not %d" % (c, part, ends, chan))
+            tiles[chan].append(addr)
+    if b.ports < b.chans:
+        raise TestFailure("%d ports for %d channels" % (b.ports, b.chans))
+
+    figures, errors = [], []
+    for phase in ("write", "read"):
+        txns = []
+        for chan, addrs in enumerate(tiles):
+            port = env.ports[chan]
+            if phase == "write":
+                txns.append([port.write(a, [lane_image(rng) for _ in range(64)], cache=NO_ALLOC, txid=n % 4)
+                             for n, a in enumerate(addrs)])
+            else:
+                txns.append([port.read(a, length=63, cache=NO_ALLOC, txid=n % 4) for n, a in enumerate(addrs)])
+        cycles, data, rates = await sweep_window(env, watch, txns, 64)
+        await env.drain()
+        figures.append("%s sweep over %d cycles: data-bus utilization %s, port rates %s sectors a cycle"
+                       % (phase, cycles, ", ".join("channel %d %.1f%%" % (c, 100 * u) for c, u in enumerate(data)),
+                          ", ".join("%.3f" % r for r in rates)))
+        low = [c for c, u in enumerate(data) if u < 0.85]
+        if low:
+            errors.append("%s sweep: channels %s below the 85%% target" % (phase, low))
+    for line in figures:
+        env.dut._log.info("channel_sweep_utilization: %s", line)
+    await env.check_dram_contents()
+    await env.check_dram_model()
+    if errors:
+        raise TestFailure("\n".join(errors + figures))
