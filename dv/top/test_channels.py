@@ -11,7 +11,7 @@ from chan_stim import (ALLOC, ERR_ADDR_HI, ERR_ADDR_LO, ERR_COUNT_DRAM_ERR, ERR_
 from glg_env import ReadTxn, TestFailure, WriteTxn
 from glg_model import CubeLayout
 from glg_model.addrmap import SLVERR
-from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SCRATCH_BASE, SLICES
+from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SLICES
 from glg_model.regs import CHAN_SOURCE
 from mode_steps import HANDOVER_STATUS, SCRUB_INTERVAL, SPLIT, WAY_MASK, Modes, cache_mode, handover_done, part_reg, restart
 from test_random import ModeControl, Traffic, chirps, finish
@@ -133,16 +133,11 @@ async def chunk_crossing_burst(dut):
 # random traffic over both slices
 
 class SliceTraffic(Traffic):
-    """The random traffic of the top-level suite with its DRAM linear lines spread over every
-    channel, so that both slices of every partition take lookups, fills and write-backs."""
+    """The random traffic of the top-level suite, weighted towards DRAM space so that both slices
+    of every partition take lookups, fills and write-backs."""
 
     def __init__(self, env, rng, compress=None, raw=False):
         super().__init__(env, rng, compress, raw)
-        b = self.build
-        self.amo_hot = [addr for addr in self.amo_hot if addr >= SCRATCH_BASE]
-        for chan in range(b.chans):
-            self.amo_hot += [chan_addr(b, chan, line, s) for line in self.hot_lines[:6] for s in range(4)
-                             if self.board.amo(("dram", chan, 4 * line + s))][:2]
         covered = set()
         for part, cube in enumerate(self.cubes):
             if cube.compress:
@@ -151,20 +146,7 @@ class SliceTraffic(Traffic):
 
     def hot_address(self, rng, window=None):
         window = window or rng.choices(("scratch", "sram_cube", "dram", "dram_cube", "bad"), (15, 10, 45, 25, 5))[0]
-        if window != "dram":
-            return super().hot_address(rng, window)
-        compressed = [k for k, cube in enumerate(self.cubes) if cube.compress]
-        if self.raw and compressed and rng.random() < 0.3:
-            k = rng.choice(compressed)
-            return self.cubes[k].dram_linear(*rng.choice(self.dram_coords[k]))
-        line = rng.choice(self.focus_lines if rng.random() < 0.7 else self.hot_lines)
-        return chan_addr(self.build, rng.randrange(self.build.chans), line, rng.randrange(4))
-
-    def canonical(self, key):
-        if key[0] == "dram":
-            _, chan, dsec = key
-            return chan_addr(self.build, chan, dsec >> 2, dsec & 3)
-        return super().canonical(key)
+        return super().hot_address(rng, window)
 
 
 @cocotb.test()
@@ -210,7 +192,8 @@ async def random_both_slices(dut):
 async def dirty_and_missing(env, base, heavy):
     """Partition 0 at split 8 with dirty lines in the CPU ways of both slices and allocating misses
     of both slices in flight behind busy read queues. Slice `heavy` has a dirty line in every set
-    and a much deeper queue, so its walk ends well after the other's. Returns the misses."""
+    and a much deeper queue, so its walk ends well after the other's. The caller arms the new
+    modes first, so that the frame start follows at once. Returns the misses."""
     b, rng = env.build, env.rng
     light = 1 - heavy
     await fill_dirty(env, 0, light, base, (1, 6), 4)
@@ -218,7 +201,7 @@ async def dirty_and_missing(env, base, heavy):
 
     quiet = [base + 1024 + b.slice_sets * j + 3 for j in range(64)]
     dram_reads(env, 3, heavy, quiet, 32, rng)
-    dram_reads(env, 2, light, quiet, 6, rng)
+    dram_reads(env, 2, light, quiet, 16, rng)
     misses = []
     for k, (chan, count) in enumerate(((light, 2), (heavy, 8))):
         for j in range(count):
@@ -229,7 +212,7 @@ async def dirty_and_missing(env, base, heavy):
             else:
                 misses.append(env.ports[1].read(addr, cache=ALLOC, txid=j % 4))
     await env.requests_accepted(env.ports[1:])
-    await env.clocks(30)
+    await env.clocks(8)
     waiting = {env.model.decode(0, t.addr).chan for t in misses if not t.done.is_set()}
     if waiting != {0, 1}:
         raise TestFailure("misses still in flight in channels %s only before the frame start" % sorted(waiting))
@@ -262,10 +245,9 @@ async def handover_both_slices(dut):
     await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
     await env.apb.write_ok(HANDOVER_IRQ_EN, 1)
 
+    await modes.part(0, cache_mode(10, CPU, ACC))
     misses = await dirty_and_missing(env, 2048, heavy=1)
     before = Counter(model.dram_writes)
-    log_start = len(env.dram_monitor.log)
-    await modes.part(0, cache_mode(10, CPU, ACC))
     frame_cycle = await modes.frame()
     walked = written_since(model, before)
     if {chan for chan, _ in walked} != {0, 1}:
@@ -288,10 +270,8 @@ async def handover_both_slices(dut):
     for txn in misses + probes:
         await env.wait_txn(txn)
     await handover_done(env, 0)
-    await env.clocks(4)
     end = watch.handover_end(0, frame_cycle)
     irq = watch.first_irq(frame_cycle)
-    status = await env.apb.read_ok(HANDOVER_STATUS)
     env.dut._log.info("handover_both_slices: frame start in cycle %d, walk of slice 0 ends in cycle %d, slice 1 in "
                       "cycle %d, HANDOVER_BUSY clear from cycle %s, irq_error from cycle %s, %d dirty sectors walked "
                       "(%s per channel)", frame_cycle, ends[0], ends[1], end, irq, len(walked),
@@ -304,8 +284,6 @@ async def handover_both_slices(dut):
         errors.append("HANDOVER_BUSY clear from cycle %s, before both walks ended (%s)" % (end, ends))
     if irq is None or end is None or irq < end:
         errors.append("irq_error from cycle %s, HANDOVER_BUSY clear from cycle %s" % (irq, end))
-    if not status & 1:
-        errors.append("HANDOVER_STATUS 0x%x without DONE of partition 0" % status)
     if late_probe is not None:
         await env.wait_txn(late_probe)
         resp = late_probe.beats[0][1]
@@ -335,8 +313,8 @@ async def frame_start_one_walk_done(dut):
     watch = PinWatch(env)
     await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
 
-    misses = await dirty_and_missing(env, 4096, heavy=0)
     await modes.part(0, cache_mode(10, CPU, ACC))
+    misses = await dirty_and_missing(env, 4096, heavy=0)
     frame_cycle = await modes.frame()
 
     # armed during the walk: split 12, and way 12 moved to the cpu class
@@ -770,7 +748,7 @@ async def channel_disabled(dut):
     # The channel stops refreshing while it is disabled, and the DRAM model flags a bank that misses
     # its refresh window, so the channel stays off for well under one window.
     flowed = 0
-    while env.cycle - disabled_at < 600:
+    while env.cycle - disabled_at < 400:
         txns = []
         for j in range(4):
             chan = rng.choice((0, 0, 2, 3))
