@@ -13,7 +13,8 @@ from glg_model import CubeLayout
 from glg_model.addrmap import SLVERR
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SLICES
 from glg_model.regs import CHAN_SOURCE
-from mode_steps import HANDOVER_STATUS, SCRUB_INTERVAL, SPLIT, WAY_MASK, Modes, cache_mode, handover_done, part_reg, restart
+from mode_steps import (HANDOVER_STATUS, SCRUB_INTERVAL, SPLIT, WAY_MASK, Modes, cache_mode, handover_done, part_reg,
+                        restart)
 from test_random import ModeControl, Traffic, chirps, finish
 from test_top import finish_dram, lane_image, scratch, started
 
@@ -87,7 +88,7 @@ async def chunk_crossing_burst(dut):
     env, _ = await cached(dut, 201)
     b, rng, model, port = env.build, env.rng, env.model, env.ports[0]
     chunks = crossing_chunks(b)
-    picks = [x for x in chunks if chunk_chan(b, x) % SLICES == 0][:1] + [x for x in chunks if chunk_chan(b, x) % SLICES][:1]
+    picks = [[x for x in chunks if chunk_chan(b, x) % SLICES == s][0] for s in range(SLICES)]
     if len(picks) != 2:
         raise TestFailure("no crossing from each slice among chunks %s" % chunks)
     bad = 1 << b.dram_linear_log2
@@ -110,7 +111,8 @@ async def chunk_crossing_burst(dut):
         port.write(start + 32 * skip, [lane_image(rng) for _ in range(count - skip - 1)], cache=NO_ALLOC, txid=txid)
         port.write(bad, [lane_image(rng)], txid=txid)
         narrow = (x + 1) * 2048 - 48
-        port.write(narrow, [lane_image(rng) for _ in range(132)], size=4, cache=rng.choice((ALLOC, NO_ALLOC)), txid=txid)
+        port.write(narrow, [lane_image(rng) for _ in range(132)], size=4, cache=rng.choice((ALLOC, NO_ALLOC)),
+                   txid=txid)
         await env.drain()
 
         # reads of the same id, with a DECERR read between them
@@ -121,12 +123,12 @@ async def chunk_crossing_burst(dut):
                  port.read(narrow, length=131, size=4, cache=NO_ALLOC, txid=txid)]
         await env.drain()
         beats_checked += sum(len(t.beats) for t in reads)
-        env.dut._log.info("chunk 0x%x: channels %d, %d and %d, %d beats before the first boundary and %d after the second",
-                          x, want[0], want[lead], want[-1], lead, tail)
+        env.dut._log.info("chunk 0x%x: channels %d, %d and %d, %d beats before the first boundary and %d after "
+                          "the second", x, want[0], want[lead], want[-1], lead, tail)
 
     reads, writes = per_chan(env)
-    env.dut._log.info("chunk_crossing_burst: %d read beats checked, DRAM reads per channel %s, writes %s",
-                      beats_checked, reads, writes)
+    env.dut._log.info("make -C dv/top, chunk_crossing_burst: %d read beats checked, DRAM reads per channel %s, "
+                      "writes %s", beats_checked, reads, writes)
     await finish_flushed(env)
 
 
@@ -177,9 +179,9 @@ async def random_both_slices(dut):
     b = env.build
     reads, writes = per_chan(env)
     lookups = Counter(chan for _, chan, _, _ in env.lookup_monitor.trace)
-    env.dut._log.info("random_both_slices: lookups per channel %s, DRAM reads %s, writes %s, cycles with both "
-                      "channels of a partition commanding %s", [lookups[c] for c in range(b.chans)], reads, writes,
-                      watch.both_busy)
+    env.dut._log.info("make -C dv/top, random_both_slices: lookups per channel %s, DRAM reads %s, writes %s, "
+                      "cycles with both channels of a partition commanding %s",
+                      [lookups[c] for c in range(b.chans)], reads, writes, watch.both_busy)
     idle = [c for c in range(b.chans) if not (lookups[c] and reads[c] and writes[c])]
     if idle:
         raise TestFailure("channels %s lack lookups, DRAM reads or DRAM writes" % idle)
@@ -272,9 +274,9 @@ async def handover_both_slices(dut):
     await handover_done(env, 0)
     end = watch.handover_end(0, frame_cycle)
     irq = watch.first_irq(frame_cycle)
-    env.dut._log.info("handover_both_slices: frame start in cycle %d, walk of slice 0 ends in cycle %d, slice 1 in "
-                      "cycle %d, HANDOVER_BUSY clear from cycle %s, irq_error from cycle %s, %d dirty sectors walked "
-                      "(%s per channel)", frame_cycle, ends[0], ends[1], end, irq, len(walked),
+    env.dut._log.info("make -C dv/top, handover_both_slices: frame start in cycle %d, walk of slice 0 ends in "
+                      "cycle %d, slice 1 in cycle %d, HANDOVER_BUSY clear from cycle %s, irq_error from cycle %s, "
+                      "%d dirty sectors walked (%s per channel)", frame_cycle, ends[0], ends[1], end, irq, len(walked),
                       [sum(n for (c, _), n in walked.items() if c == chan) for chan in range(SLICES)])
 
     errors = []
@@ -299,7 +301,8 @@ async def handover_both_slices(dut):
     seen = pin_writes(env, frame_cycle, (0, 1))
     wrong = [(key, seen[key]) for key in walked if seen[key] != 1]
     if wrong:
-        errors.append("walked sectors written %s times at the pins" % ["ch%d 0x%x: %d" % (c, d, n) for (c, d), n in wrong[:8]])
+        shown = ["channel %d sector 0x%x %d times" % (c, d, n) for (c, d), n in wrong[:8]]
+        errors.append("walked sectors not written once at the pins: %s" % shown)
     if errors:
         raise TestFailure("\n".join(errors))
     await finish_flushed(env)
@@ -343,20 +346,23 @@ async def frame_start_one_walk_done(dut):
     await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
     split = await env.apb.read_ok(part_reg(0, SPLIT) + ACTIVE)
     masks = await env.apb.read_ok(part_reg(0, WAY_MASK) + ACTIVE)
-    env.dut._log.info("frame_start_one_walk_done: walks from cycle %d, slice 1 done in cycle %d, second frame start in "
-                      "cycle %d, slice 0 done in cycle %s, HANDOVER_BUSY first clear in cycle %s; HANDOVER_STATUS 0x%x, "
-                      "active SPLIT %d, WAY_MASK 0x%08x", frame_cycle, ends[1], pin, ends[0], end, status, split, masks)
+    env.dut._log.info("make -C dv/top, frame_start_one_walk_done: walks from cycle %d, slice 1 done in cycle %d, "
+                      "second frame start in cycle %d, slice 0 done in cycle %s, HANDOVER_BUSY first clear in cycle "
+                      "%s; HANDOVER_STATUS 0x%x, active SPLIT %d, WAY_MASK 0x%08x",
+                      frame_cycle, ends[1], pin, ends[0], end, status, split, masks)
     errors = []
     if not met:
         errors.append("HANDOVER_BUSY clear in the cycle after the second frame start (cycle %d)" % pin)
     if end is None or ends[0] is None or end < ends[0]:
         errors.append("HANDOVER_BUSY first clear in cycle %s, slice 0 walked until cycle %s" % (end, ends[0]))
     if not status >> 8 & 1:
-        errors.append("SPLIT_DEFERRED clear after a frame start during the walk of slice 0 (HANDOVER_STATUS 0x%x)" % status)
+        errors.append("SPLIT_DEFERRED clear after a frame start during the walk of slice 0 (HANDOVER_STATUS 0x%x)"
+                      % status)
     if split != 10:
         errors.append("active SPLIT %d after the frame start during the walk, 10 expected" % split)
     if masks != cpu | acc << 16:
-        errors.append("active WAY_MASK 0x%08x after the frame start during the walk, 0x%08x expected" % (masks, cpu | acc << 16))
+        errors.append("active WAY_MASK 0x%08x after the frame start during the walk, 0x%08x expected"
+                      % (masks, cpu | acc << 16))
     if errors:
         raise TestFailure("\n".join(errors))
 
@@ -368,8 +374,8 @@ async def frame_start_one_walk_done(dut):
     await handovers_over(env)
     status = await env.apb.read_ok(HANDOVER_STATUS)
     split = await env.apb.read_ok(part_reg(0, SPLIT) + ACTIVE)
-    env.dut._log.info("frame_start_one_walk_done: frame start in cycle %d applies split %d, HANDOVER_STATUS 0x%x",
-                      second[0], split, status)
+    env.dut._log.info("make -C dv/top, frame_start_one_walk_done: frame start in cycle %d applies split %d, "
+                      "HANDOVER_STATUS 0x%x", second[0], split, status)
     if split != 12 or status >> 8 & 1:
         raise TestFailure("active SPLIT %d and HANDOVER_STATUS 0x%x after the next frame start, split 12 without "
                           "SPLIT_DEFERRED expected" % (split, status))
@@ -463,11 +469,11 @@ async def ratio_two_slices_boundary(dut):
     counter.running = False
     decisions = monitor.caches[0].ratio.decisions
     walks = len(timeline.begun) - walks_before
-    env.dut._log.info("ratio_two_slices_boundary: %d accelerator lookups (%d slice 0, %d slice 1), %d cycles with both, "
-                      "%d intervals of %d ended, %d of them in a cycle with both slices, %d where the first of the two "
-                      "alone reached the interval; %d decisions (%s), %d walks", sum(counter.lookups), *counter.lookups,
-                      counter.pairs, counter.ends, interval, counter.pair_ends, counter.straddles, len(decisions),
-                      "".join("1:%d " % ((1 << d) - 1) for d in decisions).strip(), walks)
+    env.dut._log.info("make -C dv/top, ratio_two_slices_boundary: %d accelerator lookups (%d slice 0, %d slice 1), "
+                      "%d cycles with both, %d intervals of %d ended, %d of them in a cycle with both slices, %d where "
+                      "the first of the two alone reached the interval; %d decisions (%s), %d walks",
+                      sum(counter.lookups), *counter.lookups, counter.pairs, counter.ends, interval, counter.pair_ends,
+                      counter.straddles, len(decisions), " ".join("1:%d" % ((1 << d) - 1) for d in decisions), walks)
     if not counter.straddles or not walks:
         raise TestFailure("the stimulus ended no interval with a pair straddling its boundary, or made no walk")
 
@@ -607,9 +613,9 @@ async def cpu_isolation_request_order(dut):
     fills = sum(1 for item in alone if item[7])
     evictions = sum(1 for item in alone if item[5] is not None)
     written = sum(len(item[6]) for item in alone)
-    env.dut._log.info("cpu_isolation_request_order: %d requests, %d fills, %d evictions writing back %d sectors; "
-                      "with accelerator traffic in slice 0, %d requests performed before the one ahead of them in "
-                      "the other slice", len(alone), fills, evictions, written, overtaken)
+    env.dut._log.info("make -C dv/top, cpu_isolation_request_order: %d requests, %d fills, %d evictions writing "
+                      "back %d sectors; with accelerator traffic in slice 0, %d requests performed before the one "
+                      "ahead of them in the other slice", len(alone), fills, evictions, written, overtaken)
     if alone != shared:
         first = next(i for i, (x, y) in enumerate(zip(alone, shared)) if x != y)
         raise TestFailure("request %d of the CPU port: %s alone, %s with accelerator traffic"
@@ -659,8 +665,8 @@ async def atomic_miss_each_slice(dut):
         for chan, line, sector in targets:
             await env.wait_txn(env.ports[1].read(chan_addr(b, chan, line, sector), cache=ALLOC))
             await env.wait_txn(env.ports[2].read(chan_addr(b, chan, line, sector ^ 1), cache=NO_ALLOC))
-    env.dut._log.info("atomic_miss_each_slice: 4 rounds, 24 atomics a round behind a line miss in each slice, "
-                      "%d lookups joined a non-allocating miss entry", env.lookup_monitor.joined)
+    env.dut._log.info("make -C dv/top, atomic_miss_each_slice: 4 rounds, 24 atomics a round behind a line miss in "
+                      "each slice, %d lookups joined a non-allocating miss entry", env.lookup_monitor.joined)
     await finish_flushed(env)
 
 
@@ -716,8 +722,9 @@ async def dram_error_second_channel(dut):
         if logged >> 5 != cached_addr >> 5:
             errors.append("channel %d: ERR_ADDR 0x%x, the failing sector is at 0x%x" % (chan, logged, cached_addr))
         if count != want:
-            errors.append("channel %d: ERR_COUNT_DRAM_ERR %d after %d DRAM reads of failing sectors" % (chan, count, want))
-    env.dut._log.info("dram_error_second_channel: %s", "; ".join(figures))
+            errors.append("channel %d: ERR_COUNT_DRAM_ERR %d after %d DRAM reads of failing sectors"
+                          % (chan, count, want))
+    env.dut._log.info("make -C dv/top, dram_error_second_channel: %s", "; ".join(figures))
     if errors:
         raise TestFailure("\n".join(errors))
     await finish_flushed(env)
@@ -752,7 +759,8 @@ async def channel_disabled(dut):
         txns = []
         for j in range(4):
             chan = rng.choice((0, 0, 2, 3))
-            addr = chan_addr(b, chan, 64 + b.slice_sets * rng.randrange(16) + rng.randrange(b.slice_sets), rng.randrange(4))
+            line = 64 + b.slice_sets * rng.randrange(16) + rng.randrange(b.slice_sets)
+            addr = chan_addr(b, chan, line, rng.randrange(4))
             cache = rng.choice((ALLOC, NO_ALLOC))
             port = env.ports[rng.choice((0, 2))]
             if rng.random() < 0.5:
@@ -769,13 +777,13 @@ async def channel_disabled(dut):
     enabled_at = env.cycle
     for txn in waiting:
         await env.wait_txn(txn)
-    env.dut._log.info("channel_disabled: %d transactions of channels 0, 2 and 3 completed in %d cycles with channel 1 "
-                      "disabled, %d of 12 channel 1 transactions complete then (none of its reads may be), %d column "
-                      "commands on channel 1; all 12 done %d cycles after it was enabled", flowed,
-                      enabled_at - disabled_at, finished, issued, env.cycle - enabled_at)
+    env.dut._log.info("make -C dv/top, channel_disabled: %d transactions of channels 0, 2 and 3 completed in %d "
+                      "cycles with channel 1 disabled, %d of 12 channel 1 transactions complete then (none of its "
+                      "reads may be), %d column commands on channel 1; all 12 done %d cycles after it was enabled",
+                      flowed, enabled_at - disabled_at, finished, issued, env.cycle - enabled_at)
     if held or issued or flowed < 8:
-        raise TestFailure("with channel 1 disabled: %d of its reads completed, %d column commands issued on it, %d other "
-                          "transactions completed" % (len(held), issued, flowed))
+        raise TestFailure("with channel 1 disabled: %d of its reads completed, %d column commands issued on it, "
+                          "%d other transactions completed" % (len(held), issued, flowed))
     await finish_flushed(env)
 
 
@@ -845,8 +853,9 @@ async def reset_all_channels_busy(dut):
                 await env.wait_txn(env.ports[0].read(txn.addr, cache=NO_ALLOC))
         await env.drain()
         status = await env.apb.read_ok(ERR_STATUS)
-        env.dut._log.info("reset_all_channels_busy: round %d, rst_n high from cycle %d, first handshake in cycle %d, "
-                          "column commands per channel so far %s", round_index, released, accepted, watch.col)
+        env.dut._log.info("make -C dv/top, reset_all_channels_busy: round %d, rst_n high from cycle %d, first "
+                          "handshake in cycle %d, column commands per channel so far %s",
+                          round_index, released, accepted, watch.col)
         if status:
             raise TestFailure("ERR_STATUS 0x%x after reset" % status)
         await env.clocks(1000)
@@ -931,7 +940,7 @@ async def channel_sweep_utilization(dut):
         if low:
             errors.append("%s sweep: channels %s below the 85%% target" % (phase, low))
     for line in figures:
-        env.dut._log.info("channel_sweep_utilization: %s", line)
+        env.dut._log.info("make -C dv/top, channel_sweep_utilization: %s", line)
     await env.check_dram_contents()
     await env.check_dram_model()
     if errors:

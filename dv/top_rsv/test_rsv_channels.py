@@ -103,15 +103,15 @@ async def alloc_writes_beside_reserved(dut):
     written = [r for r in model.lookups[lookups:] if r.chan // SLICES == PART]
     victims = sum(1 for r in written if r.outcome == LINE_MISS and r.writebacks)
     summary = latency_summary(env, RESERVED)
-    env.dut._log.info("alloc_writes_beside_reserved: %d allocating write sectors into partition %d, %d cycles measured: "
-                      "%.3f sectors a cycle, %.1f%% of its two channels (array bound 75%%), DRAM data-bus use %s; "
-                      "%d lookups with dirty victims in the model; reserved reads %d (latency %d to %d), writes %d "
-                      "(latency %d to %d)", total, PART, cycles, rate, 50 * rate,
+    env.dut._log.info("make -C dv/top_rsv, alloc_writes_beside_reserved: %d allocating write sectors into "
+                      "partition %d, %d cycles measured: %.3f sectors a cycle, %.1f%% of its two channels (array "
+                      "bound 75%%), DRAM data-bus use %s; %d lookups with dirty victims in the model; reserved reads "
+                      "%d (latency %d to %d), writes %d (latency %d to %d)", total, PART, cycles, rate, 50 * rate,
                       ", ".join("channel %d %.1f%%" % (SLICES * PART + s, 100 * u) for s, u in enumerate(bus)),
                       victims, *summary)
     if summary[1:3] != (16, 16) or summary[4:6] != (12, 12):
         env.errors.append("reserved latency not exact: %s" % (summary,))
-    # a port holds 64 write sectors that it may have taken before the window and answered inside it
+    # a port can take up to 64 W beats ahead of the array, so the window allows that many per writer
     if rate > ARRAY_BOUND + 64 * len(WRITERS) / cycles:
         env.errors.append("%.3f sectors a cycle, above the array bound of %.1f" % (rate, ARRAY_BOUND))
     if not victims:
