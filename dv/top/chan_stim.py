@@ -42,14 +42,14 @@ def slice_unit(env, part, slice_index):
 
 
 class PinWatch:
-    """Edges of the walk of every slice, of HANDOVER_BUSY and of the error interrupt, and the
-    column commands and data cycles of every channel, sampled every cycle."""
+    """Walk steps of every slice as they leave its compare stage, edges of HANDOVER_BUSY and of the
+    error interrupt, and the column commands and data cycles of every channel, sampled every cycle."""
 
     def __init__(self, env):
         self.env = env
         b = env.build
-        self.walks = [slice_unit(env, k, s).u_walk for k in range(b.parts) for s in range(SLICES)]
-        self.walk_edges = [[] for _ in range(b.chans)]
+        self.tags = [slice_unit(env, k, s).u_tag for k in range(b.parts) for s in range(SLICES)]
+        self.steps = [[] for _ in range(b.chans)]
         self.handover_edges = [[] for _ in range(b.parts)]
         self.irq_edges = []
         self.levels = None
@@ -78,10 +78,12 @@ class PinWatch:
             for k in range(b.parts):
                 if col >> (SLICES * k) & 3 == 3:
                     self.both_busy[k] += 1
+            for c, tag in enumerate(self.tags):
+                if int(tag.c_valid.value) and int(tag.c_advance.value) and int(tag.c_walk.value):
+                    self.steps[c].append(cycle)
             handover = int(dut.u_mss.handover_busy.value)
-            levels = [int(w.busy.value) for w in self.walks] + [handover >> k & 1 for k in range(b.parts)]
-            levels.append(int(dut.irq_error.value))
-            edges = self.walk_edges + self.handover_edges + [self.irq_edges]
+            levels = [handover >> k & 1 for k in range(b.parts)] + [int(dut.irq_error.value)]
+            edges = self.handover_edges + [self.irq_edges]
             for n, level in enumerate(levels):
                 if self.levels is None or level != self.levels[n]:
                     edges[n].append((cycle, level))
@@ -109,11 +111,15 @@ class PinWatch:
                 return rise, cycle
         return rise, None
 
-    def walk_ends(self, part, start):
-        """End of the first walk of each slice of a partition from start on (the first idle cycle
-        after it), None while it runs or when it never ran, and whether each ever ran."""
-        periods = [self.period(self.walk_edges[SLICES * part + s], start) for s in range(SLICES)]
-        return [fall for _, fall in periods], [rise is not None for rise, _ in periods]
+    def walk_ends(self, part, start, steps):
+        """For each slice of a partition, the cycle after its walk step number `steps` from start on
+        left the compare stage (None before), and the steps taken so far."""
+        ends, taken = [], []
+        for s in range(SLICES):
+            mine = [cycle for cycle in self.steps[SLICES * part + s] if cycle > start]
+            ends.append(mine[steps - 1] + 1 if len(mine) >= steps else None)
+            taken.append(len(mine))
+        return ends, taken
 
     def handover_end(self, part, start):
         return self.period(self.handover_edges[part], start)[1]
