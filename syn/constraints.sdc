@@ -103,24 +103,44 @@ flop_budget glg_mshr input {r_line c_valid c_walk c_line c_sector}
 flop_budget glg_mshr input {open join_entry fetch cmd_idx cmd_line cmd_sector open_way open_way_idx target}
 flop_budget glg_mshr input {fill_entry fill_sector}
 
+# glg_cache_flat: the ratio register of the partition's ratio controller
+flop_budget glg_cache_flat input {ratio*}
+
+# The ratio controller of the partition takes the lookup and miss flags of both
+# slices late in their compare stages. They only count the lookups and select
+# among sums taken from its counters, a few gates before its registers, so
+# these two outputs keep 10% of the period for that logic.
+if { [current_design] eq "glg_cache_flat" } {
+  set_output_delay -max [expr {$clk_period * 0.10}] {*}$io_clock \
+    [get_ports {ratio_lookup ratio_miss}]
+}
+
 # glg_regs_part: the frame-start input flop of glg_mss and the busy flag of
-# the partition's hand-over walk. The access ports are decoded from the apb
-# inputs and keep the 40% delay.
+# the hand-over walk of slice 0, which the partition reports for both slices.
+# The access ports are decoded from the apb inputs and keep the 40% delay.
 flop_budget glg_regs_part input {frame_start handover_busy}
 
 # glg_be_arb_quad: the output registers of its bank quadrant, the init flag of
 # glg_bank, the slot scheduler's grant delay line and the lane registers of
-# the crossbar's partition stage
+# the crossbar's partition stage. The cache heads of both slices are read
+# from the queues of glg_cache and keep the 40% delay.
 flop_budget glg_be_arb_quad input {rd rd_valid ack ack_valid rmw_wr_ready scrub_row scrub_valid init_done}
 flop_budget glg_be_arb_quad input {owned lane_valid lane_req}
 
-# glg_xbar_rsv: the release registers of each port's reserved booking, and
-# the reserved read valid of each bank quadrant. Some bits of ret_rsp are
-# formed in the quadrant, so it keeps the 40% input delay.
-flop_budget glg_xbar_rsv input {rd_valid rd_part rd_quad rd_req wr_valid wr_part wr_quad wr_req ret_valid}
+# the reserved lanes of a partition: the release registers of each port's
+# reserved booking. A read's write bit and port number are constants of the
+# port, so they keep the 40% input delay.
+flop_budget glg_xbar_rsv_req input {rd_valid rd_part rd_quad rd_row}
+flop_budget glg_xbar_rsv_req input {wr_valid wr_part wr_quad wr_req}
 
-# the read response network: the head register of each quadrant's response
-# queue. Its valid is formed from the queue state and keeps the 40% delay.
+# the reserved return pipes: the reserved read valid of each bank quadrant.
+# Some bits of ret_rsp are formed in the quadrant, so it keeps the 40% input
+# delay.
+flop_budget glg_xbar_rsv_ret input {ret_valid}
+
+# the read response network: the head register of the response queue of each
+# quadrant and of each slice's DRAM side. Its valid is formed from the queue
+# state and keeps the 40% delay.
 flop_budget glg_xbar_rsp_flat input {src_data src_port inject_index}
 
 # glg_dram_queue: the scheduler's input request, timing and release
