@@ -6,7 +6,6 @@ from glg_model import CubeLayout, PartitionMode
 from glg_model.cache import LINE_MISS
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SLICES
 from rsv_env import RsvEnv
-from rsv_load import latency_summary, reserved_stream
 from rsv_stim import one_slot_table, rand_data
 from test_rsv_top import check_quiet, clear_counters, report_bubbles, setup
 
@@ -16,6 +15,20 @@ ALLOCATE = 0b1111
 PART = 0
 # two array accesses per sector and one rotating slot reserved leave three of four array sectors a cycle
 ARRAY_BOUND = 1.5
+
+
+async def reserved_reads(env, port, part, span, stop, rng):
+    """Read bursts of 8 to 64 sectors through the first span sectors of a partition, kept queued
+    ahead until stop is set. One rotating slot carries one sector a cycle, reads and writes
+    together, so the port only reads."""
+    timing, driver = env.timing[port], env.drivers[port]
+    at = 0
+    while not stop:
+        if len(timing.ar_queue) < 4:
+            beats = min(rng.randint(8, 64), span - at)
+            driver.read(env.scratch(part, at), length=beats - 1)
+            at = (at + beats) % span
+        await RisingEdge(env.dut.clk)
 
 
 def tile_cube():
@@ -72,7 +85,7 @@ async def alloc_writes_beside_reserved(dut):
     passes = 2
     total = passes * 64 * len(tiles)
 
-    # reserved traffic on its own rows, and its latencies measured over the writes only
+    # reserved reads of rows written before, with latencies measured over the allocating writes only
     for n in range(0, 128, 64):
         env.drivers[0].write(env.scratch(PART, n), [rand_data(env.rng) for _ in range(64)])
     await env.drain()
@@ -80,7 +93,8 @@ async def alloc_writes_beside_reserved(dut):
     for t in env.timing.values():
         t.read_latencies.clear()
         t.write_latencies.clear()
-    reserved = cocotb.start_soon(reserved_stream(env, 0, PART, 0, 64, 64, 2500, env.stream_rng("reserved", 0)))
+    stop = []
+    reserved = cocotb.start_soon(reserved_reads(env, 0, PART, 128, stop, env.stream_rng("reserved", 0)))
 
     lookups = len(model.lookups)
     beats = WriteBeats(env, WRITERS)
@@ -91,9 +105,10 @@ async def alloc_writes_beside_reserved(dut):
     # the cache of the partition holds 512 sectors, so the window starts once it has been filled twice
     start = await beats.until(1024)
     end = await beats.until(total - 512)
-    await env.drain(limit=60000)
     beats.running = False
+    stop.append(True)
     await reserved
+    await env.drain(limit=60000)
     while not all(t.idle() for t in env.timing.values()):
         await env.clocks(1)
 
@@ -102,15 +117,17 @@ async def alloc_writes_beside_reserved(dut):
     bus = [(e - s) / cycles for s, e in zip(start[2], end[2])][SLICES * PART:SLICES * (PART + 1)]
     written = [r for r in model.lookups[lookups:] if r.chan // SLICES == PART]
     victims = sum(1 for r in written if r.outcome == LINE_MISS and r.writebacks)
-    summary = latency_summary(env, RESERVED)
+    latencies = env.timing[0].read_latencies
+    if not latencies:
+        raise TestFailure("no reserved read measured")
     env.dut._log.info("make -C dv/top_rsv, alloc_writes_beside_reserved: %d allocating write sectors into "
                       "partition %d, %d cycles measured: %.3f sectors a cycle, %.1f%% of its two channels (array "
                       "bound 75%%), DRAM data-bus use %s; %d lookups with dirty victims in the model; reserved reads "
-                      "%d (latency %d to %d), writes %d (latency %d to %d)", total, PART, cycles, rate, 50 * rate,
+                      "%d (latency %d to %d)", total, PART, cycles, rate, 50 * rate,
                       ", ".join("channel %d %.1f%%" % (SLICES * PART + s, 100 * u) for s, u in enumerate(bus)),
-                      victims, *summary)
-    if summary[1:3] != (16, 16) or summary[4:6] != (12, 12):
-        env.errors.append("reserved latency not exact: %s" % (summary,))
+                      victims, len(latencies), min(latencies), max(latencies))
+    if {min(latencies), max(latencies)} != {16}:
+        env.errors.append("reserved read latency %d to %d, exactly 16 expected" % (min(latencies), max(latencies)))
     # a port can take up to 64 W beats ahead of the array, so the window allows that many per writer
     if rate > ARRAY_BOUND + 64 * len(WRITERS) / cycles:
         env.errors.append("%.3f sectors a cycle, above the array bound of %.1f" % (rate, ARRAY_BOUND))
