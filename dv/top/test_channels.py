@@ -14,8 +14,8 @@ from glg_model.addrmap import SLVERR
 from glg_model.dram import dram_pins
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SLICES
 from glg_model.regs import CHAN_SOURCE
-from mode_steps import (ARM, HANDOVER_STATUS, SCRUB_INTERVAL, SPLIT, WAY_MASK, Modes, cache_mode, handover_done, part_reg,
-                        restart)
+from mode_steps import (ARM, HANDOVER_STATUS, SCRUB_INTERVAL, SPLIT, WAY_MASK, Modes, cache_mode, handover_done,
+                        part_reg, restart)
 from test_random import ModeControl, Traffic, chirps, finish
 from test_top import finish_dram, lane_image, scratch, started
 
@@ -487,7 +487,7 @@ async def accel_stream(env, port, chan, base, count, miss_rate, rng):
 @cocotb.test()
 async def ratio_two_slices_boundary(dut):
     """ratio decisions of intervals ended by lookups of both slices in one cycle, with every lookup's class ways checked against the model"""
-    env = await started(dut, 241, backpressure=False)
+    env = await started(dut, 241)
     monitor = env.monitor_lookups()
     b = env.build
     interval = 21
@@ -512,12 +512,13 @@ async def ratio_two_slices_boundary(dut):
         env.check()
     counter.running = False
     decisions = monitor.caches[0].ratio.decisions
+    shares = ", ".join("1:%d %d times" % ((1 << d) - 1, n) for d, n in sorted(Counter(decisions).items()))
     walks = len(timeline.begun) - walks_before
     env.dut._log.info("make -C dv/top, ratio_two_slices_boundary: %d accelerator lookups (%d slice 0, %d slice 1), "
                       "%d cycles with both, %d intervals of %d ended, %d of them in a cycle with both slices, %d where "
-                      "the first of the two alone reached the interval; %d decisions (%s), %d walks",
+                      "the first of the two alone reached the interval; decisions %s, %d walks",
                       sum(counter.lookups), *counter.lookups, counter.pairs, counter.ends, interval, counter.pair_ends,
-                      counter.straddles, len(decisions), " ".join("1:%d" % ((1 << d) - 1) for d in decisions), walks)
+                      counter.straddles, shares, walks)
     if not counter.straddles or not walks:
         raise TestFailure("the stimulus ended no interval with a pair straddling its boundary, or made no walk")
 
