@@ -804,8 +804,8 @@ async def channel_disabled(dut):
         else:
             waiting.append(env.ports[1].read(addr, cache=cache, txid=k % 4))
 
-    # The channel stops refreshing while it is disabled, and the DRAM model flags a bank that misses
-    # its refresh window, so the channel stays off for well under one window.
+    # the channel stops refreshing while it is disabled, and the DRAM model flags a bank that misses
+    # its refresh window, so the channel stays off for well under one window
     flowed = 0
     while env.cycle - disabled_at < 400:
         # four reads or four writes, since AXI orders no read against a write and the model takes
@@ -977,8 +977,8 @@ async def channel_sweep_utilization(dut):
     if b.ports < b.chans:
         raise TestFailure("%d ports for %d channels" % (b.ports, b.chans))
 
-    # A tile is one row of one bank, and sectors of one bank group are t_ccd_l = 2 cycles apart, so a
-    # channel reaches full rate only with two streams. Each port therefore sweeps two consecutive
+    # a tile is one row of one bank, and column commands to one bank group are t_ccd_l = 2 cycles
+    # apart, so a channel reaches full rate only with two streams. Each port sweeps two consecutive
     # tiles of its channel at once, which the bank hash puts in different bank groups, in
     # alternating bursts of eight sectors.
     order = []
