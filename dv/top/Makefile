@@ -62,7 +62,7 @@ include $(ROOT)/dv/common/suite.mk
 
 # short full-size run
 full:
-	$(MAKE) BUILD_KIND=full SIM_BUILD=$(ROOT)/build/verif2/top_full TESTS=smoke_scratchpad suite
+	$(MAKE) BUILD_KIND=full SIM_BUILD=$(ROOT)/build/verif2/top_full TESTS="smoke_scratchpad channel_sweep_utilization" suite
 
 export PYTHONPATH := $(ROOT)/dv/top:$(ROOT)/dv/model:$(PYTHONPATH)
 

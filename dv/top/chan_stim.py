@@ -154,6 +154,7 @@ async def flush_caches(env):
     modes = Modes(env)
     for part in range(env.build.parts):
         await modes.part(part, cache_mode(16, 0, 0))
+    await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
     await modes.frame()
     for part in range(env.build.parts):
         await handover_done(env, part, limit=40000)

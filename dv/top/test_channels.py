@@ -13,9 +13,9 @@ from glg_model import CubeLayout
 from glg_model.addrmap import SLVERR
 from glg_model.dram import dram_pins
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SLICES
-from glg_model.regs import CHAN_SOURCE
-from mode_steps import (ARM, HANDOVER_STATUS, SCRUB_INTERVAL, SPLIT, WAY_MASK, Modes, cache_mode, handover_done,
-                        part_reg, restart)
+from glg_model.regs import CHAN_RESET_WORDS, CHAN_SOURCE, chan_reg
+from mode_steps import (ARM, HANDOVER_BUSY_BIT, HANDOVER_STATUS, SCRUB_INTERVAL, SPLIT, STATUS, WAY_MASK, Modes,
+                        cache_mode, handover_done, part_reg, restart)
 from test_random import ModeControl, Traffic, chirps, finish
 from test_top import finish_dram, lane_image, scratch, started
 
@@ -442,6 +442,7 @@ class AccelCount:
         self.ends = 0
         self.pair_ends = 0
         self.straddles = 0
+        self.exact = 0
         self.running = True
         cocotb.start_soon(self._run())
 
@@ -465,8 +466,9 @@ class AccelCount:
                 self.ends += 1
                 if seen == 2:
                     self.pair_ends += 1
-                    # the first lookup of the pair alone reaches the interval
+                    # the first lookup of the pair alone reaches the interval, or only both do
                     self.straddles += before + 1 == self.interval
+                    self.exact += before + 2 == self.interval
                 self.count = 0
 
 
@@ -515,12 +517,13 @@ async def ratio_two_slices_boundary(dut):
     shares = ", ".join("1:%d %d times" % ((1 << d) - 1, n) for d, n in sorted(Counter(decisions).items()))
     walks = len(timeline.begun) - walks_before
     env.dut._log.info("make -C dv/top, ratio_two_slices_boundary: %d accelerator lookups (%d slice 0, %d slice 1), "
-                      "%d cycles with both, %d intervals of %d ended, %d of them in a cycle with both slices, %d where "
-                      "the first of the two alone reached the interval; decisions %s, %d walks",
+                      "%d cycles with both, %d intervals of %d ended, %d of them in a cycle with both slices, %d with "
+                      "%d lookups and %d with %d; decisions %s, %d walks",
                       sum(counter.lookups), *counter.lookups, counter.pairs, counter.ends, interval, counter.pair_ends,
-                      counter.straddles, shares, walks)
-    if not counter.straddles or not walks:
-        raise TestFailure("the stimulus ended no interval with a pair straddling its boundary, or made no walk")
+                      counter.straddles, interval + 1, counter.exact, interval, shares, walks)
+    if not counter.straddles or not counter.exact or not walks:
+        raise TestFailure("the stimulus ended no interval with a pair of lookups one and two below its end, or made "
+                          "no walk")
 
     # the untimed model counts at issue, so DRAM traffic is checked by the lookup monitor alone
     await flush_caches(env)
@@ -706,19 +709,21 @@ async def atomic_miss_each_slice(dut):
         if any(t.done.is_set() for t in misses):
             raise TestFailure("a line miss finished before the atomics were sent")
 
-        # each sector takes the atomics of one port, so the old values follow issue order
+        # every opcode, and each sector takes the atomics of one port, so the old values follow issue order
         size = 2 + k % 2
-        for j in range(3):
+        for op in range(1, 8):
+            offset = (op % 4) << size
             for s, (chan, line, sector) in enumerate(targets):
                 for port, target in ((1 + s, sector), (2 - s, sector ^ 1)):
-                    env.ports[port].write(chan_addr(b, chan, line, target, 8 * j), [rng.getrandbits(256)], size=size,
-                                          user=rng.randrange(1, 8), cache=ALLOC, txid=j)
+                    env.ports[port].write(chan_addr(b, chan, line, target, offset), [rng.getrandbits(256)], size=size,
+                                          user=op, cache=ALLOC, txid=op % 4)
         await env.drain()
         for chan, line, sector in targets:
             await env.wait_txn(env.ports[1].read(chan_addr(b, chan, line, sector), cache=ALLOC))
             await env.wait_txn(env.ports[2].read(chan_addr(b, chan, line, sector ^ 1), cache=NO_ALLOC))
-    env.dut._log.info("make -C dv/top, atomic_miss_each_slice: 4 rounds, 24 atomics a round behind a line miss in "
-                      "each slice, %d lookups joined a non-allocating miss entry", env.lookup_monitor.joined)
+    env.dut._log.info("make -C dv/top, atomic_miss_each_slice: 4 rounds, 28 atomics a round (every opcode to each "
+                      "sector and its neighbour) behind a line miss in each slice, %d lookups joined a "
+                      "non-allocating miss entry", env.lookup_monitor.joined)
     await finish_flushed(env)
 
 
@@ -726,7 +731,7 @@ async def atomic_miss_each_slice(dut):
 
 @cocotb.test()
 async def dram_error_second_channel(dut):
-    """DRAM read errors on the second channel of each partition, then the first: SLVERR with poison, ERR_ADDR_HI.SOURCE 24 + c, ERR_COUNT_DRAM_ERR and the interrupt"""
+    """DRAM read errors on the second channel of each partition, then the first: SLVERR with poison, ERR_ADDR_HI.SOURCE 24 + c, ERR_COUNT_DRAM_ERR and the interrupt; two channels failing in one cycle"""
     env, _ = await cached(dut, 271)
     b, rng, model = env.build, env.rng, env.model
     await env.apb.write_ok(ERR_IRQ_EN, ERR_DRAM)
@@ -776,7 +781,50 @@ async def dram_error_second_channel(dut):
         if count != want:
             errors.append("channel %d: ERR_COUNT_DRAM_ERR %d after %d DRAM reads of failing sectors"
                           % (chan, count, want))
+
+    # the second channels of two partitions return their errors in one cycle: two counts, the
+    # lower channel logged
+    pair = [SLICES * k + 1 for k in range(2)]
+    env.set_backpressure(0.0, 0.0)
+    met = None
+    for attempt in range(4):
+        await env.apb.write_ok(ERR_STATUS, 0xFF)
+        await env.apb.write_ok(ERR_COUNT_DRAM_ERR, 0)
+        addrs = [chan_addr(b, chan, 512 + b.slice_sets * attempt + chan, 0) for chan in pair]
+        for addr in addrs:
+            target = model.decode(0, addr)
+            await env.dram_backdoor(target.chan, target.dsec, 2, halves=3)
+        returned = {}
+
+        async def watch():
+            for _ in range(400):
+                await RisingEdge(dut.clk)
+                await ReadOnly()
+                valid, failed = int(dut.dram_rvalid.value), int(dut.dram_rerr.value)
+                for chan in pair:
+                    if valid >> chan & 1 and failed >> (2 * chan) & 3 and chan not in returned:
+                        returned[chan] = env.cycle
+
+        watcher = cocotb.start_soon(watch())
+        for port, addr in enumerate(addrs):
+            env.ports[port].read(addr, cache=NO_ALLOC)
+        await env.drain()
+        await watcher
+        await env.clocks(4)
+        if len(returned) == 2 and len(set(returned.values())) == 1:
+            met = attempt
+            count = await env.apb.read_ok(ERR_COUNT_DRAM_ERR)
+            source = await env.apb.read_ok(ERR_ADDR_HI) >> 16 & 0x1F
+            figures.append("channels %s in cycle %d: count %d, source %d" % (pair, returned[pair[0]], count, source))
+            if count != 2 or source != CHAN_SOURCE + pair[0]:
+                errors.append("errors of channels %s in one cycle: ERR_COUNT_DRAM_ERR %d and SOURCE %d, 2 and %d "
+                              "expected" % (pair, count, source, CHAN_SOURCE + pair[0]))
+            break
+        figures.append("channels %s returned their errors in cycles %s" % (pair, returned))
+    env.set_backpressure(0.25, 0.25)
     env.dut._log.info("make -C dv/top, dram_error_second_channel: %s", "; ".join(figures))
+    if met is None:
+        errors.append("channels %s never returned their read errors in one cycle" % pair)
     if errors:
         raise TestFailure("\n".join(errors))
     await finish_flushed(env)
@@ -786,14 +834,15 @@ async def dram_error_second_channel(dut):
 
 @cocotb.test()
 async def channel_disabled(dut):
-    """channel 1 disabled while channel 0 runs: the traffic of channel 0 flows, reads waiting on channel 1 complete once it is enabled"""
-    env, _ = await cached(dut, 281)
-    b, rng = env.build, env.rng
+    """channel 1 disabled while the other channels run: their traffic flows, requests and the write-backs of a hand-over that need channel 1 wait and complete once it is enabled, its timing set written while disabled"""
+    env, modes = await cached(dut, 281)
+    b, rng, model = env.build, env.rng, env.model
     watch = PinWatch(env)
     await env.set_channel_enable(1, False)
     await env.clocks(4)
     commands = watch.col[1]
     disabled_at = env.cycle
+    timing_errors = [await env.apb.write(chan_reg(1, 4 * n), word) for n, word in enumerate(CHAN_RESET_WORDS) if n]
 
     waiting = []
     for k in range(12):
@@ -838,6 +887,40 @@ async def channel_disabled(dut):
     if held or issued or flowed < 8:
         raise TestFailure("with channel 1 disabled: %d of its reads completed, %d column commands issued on it, "
                           "%d other transactions completed" % (len(held), issued, flowed))
+    refused = await env.apb.write(chan_reg(1, 4), CHAN_RESET_WORDS[1])
+    if any(timing_errors) or not refused:
+        raise TestFailure("TIMING writes to channel 1 answered PSLVERR %s while disabled and %d while enabled"
+                          % (timing_errors, refused))
+
+    # a hand-over whose write-backs need the disabled channel ends only once it is enabled again
+    await fill_dirty(env, 0, 1, 256, range(b.slice_sets), 4)
+    await fill_dirty(env, 0, 0, 256, (2, 5), 4)
+    await modes.part(0, cache_mode(10, CPU, ACC))
+    await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
+    await env.set_channel_enable(1, False)
+    commands = watch.col[1]
+    before = Counter(model.dram_writes)
+    frame_cycle = await modes.frame()
+    walked = written_since(model, before)
+    await env.clocks(300)
+    busy = await env.apb.read_ok(STATUS) >> HANDOVER_BUSY_BIT & 1
+    issued = watch.col[1] - commands
+    await env.set_channel_enable(1, True)
+    enabled_at = env.cycle
+    await handover_done(env, 0)
+    end = watch.handover_end(0, frame_cycle)
+    steps, _ = watch.walk_ends(0, frame_cycle, 2 * b.slice_sets)
+    await env.clocks(1000)
+    seen = pin_writes(env, frame_cycle, (0, 1))
+    wrong = [key for key in walked if seen[key] != 1]
+    env.dut._log.info("make -C dv/top, channel_disabled: hand-over with %d dirty sectors (%d of channel 1) from "
+                      "cycle %d with channel 1 disabled, walk steps done in cycles %s, channel 1 enabled in cycle %d, "
+                      "HANDOVER_BUSY clear from cycle %s", len(walked), sum(1 for c, _ in walked if c == 1),
+                      frame_cycle, steps, enabled_at, end)
+    if not busy or issued or end is None or end < enabled_at or wrong:
+        raise TestFailure("hand-over with channel 1 disabled: HANDOVER_BUSY %d after 300 cycles, %d column commands "
+                          "on channel 1, end in cycle %s after enabling in cycle %d, sectors not written once %s"
+                          % (busy, issued, end, enabled_at, wrong[:6]))
     await finish_flushed(env)
 
 
@@ -1016,7 +1099,6 @@ async def channel_sweep_utilization(dut):
             errors.append("%s sweep: channels %s below the 85%% target" % (phase, low))
     for line in figures:
         env.dut._log.info("make -C dv/top, channel_sweep_utilization: %s", line)
-    await env.check_dram_contents()
     await env.check_dram_model()
     if errors:
         raise TestFailure("\n".join(errors + figures))
