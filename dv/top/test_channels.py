@@ -292,9 +292,12 @@ async def handover_both_slices(dut):
     if {chan for chan, _ in walked} != {0, 1}:
         raise TestFailure("the model walks dirty sectors of channels %s only" % sorted({c for c, _ in walked}))
 
-    # leaving rows refused until both walks have ended
+    # leaving rows refused until both walks have ended, and no allocation in a walked way by the
+    # slice whose walk ended first
     probes = [env.ports[2].read(scratch(0, row_sector(b, way, rng.randrange(b.sets)))) for way in (8, 9)]
     late_probe = None
+    fresh = list(range(4096, 4096 + 4 * b.slice_sets, b.slice_sets + 1))
+    allocated = record_lookups(env, lambda r: r.chan in (0, 1) and r.dsec >> 2 in fresh)
     steps = 2 * b.slice_sets
     while True:
         ends, taken = watch.walk_ends(0, frame_cycle, steps)
@@ -304,6 +307,9 @@ async def handover_both_slices(dut):
             late_probe = env.ports[2].read(scratch(0, row_sector(b, 8 + rng.randrange(2), rng.randrange(b.sets))))
             late_probe.expected = [(beat, None) for beat, _ in late_probe.expected]
             late_probe.issue_cycle = env.cycle
+            first = ends.index(next(e for e in ends if e is not None))
+            for line in fresh:
+                env.ports[0].write(chan_addr(b, first, line, rng.randrange(4)), [lane_image(rng)], cache=ALLOC)
         if env.cycle - frame_cycle > 40000:
             raise TestFailure("walks of partition 0 not both done 40,000 cycles after the frame start: ends %s" % ends)
         await RisingEdge(dut.clk)
@@ -334,6 +340,9 @@ async def handover_both_slices(dut):
     for txn in probes:
         if any(data for data, _, _ in txn.beats):
             errors.append("refused scratchpad read at 0x%x returned data" % txn.addr)
+    if len(allocated) != len(fresh) or any(r.way in (8, 9) for _, r in allocated):
+        shown = [(hex(r.dsec), r.outcome, r.way) for _, r in allocated]
+        errors.append("allocations after the first walk ended: %s" % shown)
 
     # every walked dirty sector written exactly once at its channel's pins
     await env.clocks(1000)
@@ -409,6 +418,11 @@ async def frame_start_one_walk_done(dut):
     if errors:
         raise TestFailure("\n".join(errors))
 
+    # the walk of the new masks begins in both slices in one cycle
+    second_walk = [[cycle for cycle in watch.steps[s] if cycle > frame_cycle][steps:steps + 1] for s in range(SLICES)]
+    if not second_walk[0] or second_walk[0] != second_walk[1]:
+        raise TestFailure("first steps of the walk of the new masks in cycles %s" % second_walk)
+
     # the kept split goes in at the next frame start, armed or not
     old = model.modes[0]
     second = await env.pulse("frame_start")
@@ -422,7 +436,66 @@ async def frame_start_one_walk_done(dut):
     if split != 12 or status >> 8 & 1:
         raise TestFailure("active SPLIT %d and HANDOVER_STATUS 0x%x after the next frame start, split 12 without "
                           "SPLIT_DEFERRED expected" % (split, status))
+    await frame_start_at_end(env, modes, watch)
     await finish_flushed(env)
+
+
+async def frame_start_at_end(env, modes, watch):
+    """Frame starts whose next cycle is one cycle before and after the end of a hand-over of both
+    slices. A walk of empty ways ends in the same cycle after the same frame start, so it is
+    measured once and the second pulse placed by its length."""
+    model = env.model
+
+    async def settle(split):
+        await modes.part(0, cache_mode(split, CPU, ACC))
+        await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
+        await modes.frame()
+        await handovers_over(env)
+        model.end_handover(0)
+
+    await settle(8)
+    await modes.part(0, cache_mode(10, CPU, ACC))
+    start = await modes.frame()
+    await handovers_over(env)
+    model.end_handover(0)
+    length = watch.handover_end(0, start) - start
+    await settle(8)
+    for offset in (-1, 1):
+        await modes.part(0, cache_mode(10, CPU, ACC))
+        await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
+        start = await modes.frame()
+        await env.apb.write_ok(part_reg(0, SPLIT), 12)
+        await env.apb.write_ok(ARM, 1)
+        env.lookup_monitor.arm(0, 12, CPU, ACC)
+        target = start + length - 1 + offset
+        if env.cycle >= target - 1:
+            raise TestFailure("walk of %d cycles too short to arm the second frame start" % length)
+        while env.cycle < target - 1:
+            await RisingEdge(env.dut.clk)
+        pin, _ = await env.pulse("frame_start")
+        await env.clocks(2)
+        met = watch.period(watch.handover_edges[0], pin + 1)[0] == pin + 1
+        old = model.modes[0]
+        if not met:
+            model.begin_handover(0, old, replace(old, split=12))
+        await handovers_over(env)
+        model.end_handover(0)
+        status = await env.apb.read_ok(HANDOVER_STATUS)
+        split = await env.apb.read_ok(part_reg(0, SPLIT) + ACTIVE)
+        env.dut._log.info("make -C dv/top, frame_start_one_walk_done: walk of %d cycles, second frame start with its "
+                          "next cycle %d from the end: HANDOVER_STATUS 0x%x, active SPLIT %d", length, offset, status,
+                          split)
+        if met != (offset < 0) or status >> 8 & 1 != met or split != (10 if met else 12):
+            raise TestFailure("second frame start %d cycles from the end of the walk: HANDOVER_BUSY %d in its next "
+                              "cycle, HANDOVER_STATUS 0x%x, active SPLIT %d" % (offset, met, status, split))
+        if met:
+            await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
+            await env.pulse("frame_start")
+            old = model.modes[0]
+            model.begin_handover(0, old, replace(old, split=12))
+            await handovers_over(env)
+            model.end_handover(0)
+        await settle(8)
 
 
 # ratio controller over both slices
@@ -928,7 +1001,7 @@ async def channel_disabled(dut):
 
 @cocotb.test()
 async def reset_all_channels_busy(dut):
-    """reset in mid-traffic with every channel busy, then an access to every channel presented in the first cycle after reset, the DRAM models checking the first commands of every channel"""
+    """reset in mid-traffic with every channel busy, then an access to every channel presented in the first cycle after reset, the DRAM models checking the first commands of every channel, and DRAM sectors untouched by the traffic kept"""
     env = await started(dut, 291)
     b, rng = env.build, env.rng
     watch = PinWatch(env)
@@ -950,6 +1023,21 @@ async def reset_all_channels_busy(dut):
         await cache_modes(env)
         await handover_idle(env)
         base = 2048 * (round_index + 1)
+
+        # sectors in the DRAM of every channel that nothing in flight at the reset touches
+        kept = []
+        for chan in range(b.chans):
+            for j in range(4):
+                addr = chan_addr(b, chan, base + 768 + b.slice_sets * j + 1, j)
+                await env.wait_txn(env.ports[0].write(addr, [lane_image(rng)], cache=NO_ALLOC))
+                target = env.model.decode(0, addr)
+                kept.append((target.chan, target.dsec))
+        start = env.cycle
+        while any(not env.dram_monitor.writes[key] for key in kept):
+            if env.cycle - start > 4000:
+                raise TestFailure("non-allocating writes not at the DRAM pins after 4,000 cycles")
+            await env.clocks(8)
+
         for chan in range(b.chans):
             await fill_dirty(env, 0, chan, base, (chan % b.slice_sets,), 2)
         quiet = [base + 512 + b.slice_sets * j for j in range(32)]
@@ -971,6 +1059,9 @@ async def reset_all_channels_busy(dut):
         await env.clocks(rng.randrange(1, 6))
         env.release_reset()
         released = env.cycle
+        for key in kept:
+            env.model.dram[key].known = True
+            env.model.mem[("dram",) + key].known = True
 
         # presented in the first cycle after reset; the whole partition is scratchpad again
         first = []
@@ -988,6 +1079,8 @@ async def reset_all_channels_busy(dut):
         for txn in first:
             if isinstance(txn, WriteTxn):
                 await env.wait_txn(env.ports[0].read(txn.addr, cache=NO_ALLOC))
+        for chan, dsec in kept:
+            env.ports[1].read(chan_addr(b, chan, dsec >> 2, dsec & 3), cache=NO_ALLOC)
         await env.drain()
         status = await env.apb.read_ok(ERR_STATUS)
         env.dut._log.info("make -C dv/top, reset_all_channels_busy: round %d, rst_n high from cycle %d, first "
