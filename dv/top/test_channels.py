@@ -233,7 +233,7 @@ async def behind_bank(env, port, chan, count, bank, misses, miss_port=1):
     return txns
 
 
-async def dirty_and_missing(env, base, heavy):
+async def dirty_and_missing(env, base, heavy, load_ports=(2, 3)):
     """Partition 0 at split 8 with dirty lines in the CPU ways of both slices and allocating misses
     of both slices in flight, each held behind reads of other rows of its DRAM bank. Slice `heavy`
     has a dirty line in every set and a much longer wait, so its walk ends well after the other's.
@@ -244,7 +244,7 @@ async def dirty_and_missing(env, base, heavy):
     await fill_dirty(env, 0, heavy, base, range(b.slice_sets), 4, whole=True)
 
     misses = []
-    for chan, port, queued, count in ((light, 2, 3, 2), (heavy, 3, 12, 8)):
+    for chan, port, queued, count in ((light, load_ports[0], 3, 2), (heavy, load_ports[1], 12, 8)):
         lines = bank_lines(range(200, 200 + count), 5, 0)
         # the misses take sets 0 to 7 of the slice in line bits [2:0]
         wanted = [(chan_addr(b, chan, line + j % b.slice_sets, rng.randrange(4)), j % 2)
@@ -516,6 +516,7 @@ class AccelCount:
         self.pair_ends = 0
         self.straddles = 0
         self.exact = 0
+        self.cycles = []
         self.running = True
         cocotb.start_soon(self._run())
 
@@ -530,6 +531,7 @@ class AccelCount:
                     if monitor.unpack(int(tag.c_req.value))["accel"]:
                         seen += 1
                         self.lookups[s] += 1
+                        self.cycles.append(self.env.cycle)
             if not seen:
                 continue
             self.pairs += seen == 2
@@ -597,6 +599,59 @@ async def ratio_two_slices_boundary(dut):
     if not counter.straddles or not counter.exact or not walks:
         raise TestFailure("the stimulus ended no interval with a pair of lookups one and two below its end, or made "
                           "no walk")
+
+    # the untimed model counts at issue, so DRAM traffic is checked by the lookup monitor alone
+    await flush_caches(env)
+    await env.drain()
+    await env.clocks(1000)
+    await env.check_dram_contents()
+    await env.check_dram_model()
+    await env.check_lookups()
+
+
+@cocotb.test()
+async def ratio_decision_one_walk_done(dut):
+    """a ratio decision whose interval ends after one slice's walk has ended and before the hand-over ends: the decision waits for the end, and the class ways of every lookup of both slices follow the mode timeline"""
+    interval = 12
+    env, modes = await cached(dut, 321, ratio=(True, 32, 96, interval), accel=1 << 2)
+    b, rng = env.build, env.rng
+    watch = PinWatch(env)
+    counter = AccelCount(env, interval)
+    await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
+
+    await modes.part(0, cache_mode(10, CPU, ACC))
+    misses = await dirty_and_missing(env, 4096, heavy=0, load_ports=(3, 3))
+    frame_cycle = await modes.frame()
+    steps = 2 * b.slice_sets
+    while True:
+        ends, _ = watch.walk_ends(0, frame_cycle, steps)
+        if ends[1] is not None and ends[0] is None:
+            break
+        if ends[0] is not None or env.cycle - frame_cycle > 40000:
+            raise TestFailure("slice 0 walked until cycle %s and slice 1 until %s, the stimulus wants slice 1 first"
+                              % (ends[0], ends[1]))
+        await RisingEdge(dut.clk)
+
+    # one interval of accelerator lookups in slice 1: a line miss, then hits and joins
+    lookups = len(counter.cycles)
+    burst = env.ports[2].read(chan_addr(b, 1, 6000, 1), length=interval - 1, burst=FIXED, cache=ALLOC)
+    for txn in misses + [burst]:
+        await env.wait_txn(txn)
+    await handovers_over(env)
+    env.model.end_handover(0)
+    counted = counter.cycles[lookups:]
+    end = watch.handover_end(0, frame_cycle)
+    ends, _ = watch.walk_ends(0, frame_cycle, steps)
+    later = watch.period(watch.handover_edges[0], end)[0] if end is not None else None
+    decisions = env.lookup_monitor.caches[0].ratio.decisions
+    env.dut._log.info("make -C dv/top, ratio_decision_one_walk_done: walks from cycle %d, slice 1 done in cycle %d, "
+                      "slice 0 in cycle %s, the interval's %d lookups in cycles %s to %s, hand-over ends in cycle %s, "
+                      "the decision's walk from cycle %s; decisions %s", frame_cycle, ends[1], ends[0], interval,
+                      counted[0] if counted else None, counted[-1] if counted else None, end, later, decisions)
+    if len(counted) != interval or counted[0] < ends[1] or end is None or counted[-1] >= end:
+        raise TestFailure("the interval did not end between the end of one slice's walk and the end of the hand-over")
+    if later is None or not decisions:
+        raise TestFailure("no walk followed the decision after the hand-over ended")
 
     # the untimed model counts at issue, so DRAM traffic is checked by the lookup monitor alone
     await flush_caches(env)
