@@ -41,7 +41,8 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   lockstep_frame_starts_four_apart lockstep_resets_mid_traffic lockstep_random_state_reset_1 \
   lockstep_random_state_reset_2 lockstep_random_state_reset_3 lockstep_random_state_reset_20 \
   lockstep_self_test lockstep_self_test_every_bit \
-  chunk_crossing_burst random_both_slices handover_both_slices frame_start_one_walk_done ratio_decision_one_walk_done \
+  chunk_crossing_burst random_both_slices handover_both_slices handover_queued_fill frame_start_one_walk_done \
+  ratio_decision_one_walk_done \
   ratio_two_slices_boundary cpu_isolation_request_order atomic_miss_each_slice dram_error_second_channel \
   channel_disabled reset_all_channels_busy channel_sweep_utilization
 

@@ -310,6 +310,8 @@ async def handover_both_slices(dut):
             first = ends.index(next(e for e in ends if e is not None))
             for line in fresh:
                 env.ports[0].write(chan_addr(b, first, line, rng.randrange(4)), [lane_image(rng)], cache=ALLOC)
+            for set_index in (3, b.slice_sets + 3):
+                env.ports[2].write(scratch(0, row_sector(b, 9, set_index, 2)), [lane_image(rng)])
         if env.cycle - frame_cycle > 40000:
             raise TestFailure("walks of partition 0 not both done 40,000 cycles after the frame start: ends %s" % ends)
         await RisingEdge(dut.clk)
@@ -318,6 +320,13 @@ async def handover_both_slices(dut):
     await handover_done(env, 0)
     end = watch.handover_end(0, frame_cycle)
     irq = watch.first_irq(frame_cycle)
+
+    # the leaving rows of both slices' sets hold what the ports write there after the end
+    for way in (8, 9):
+        for set_index in (2, b.slice_sets + 2):
+            n = row_sector(b, way, set_index, 1)
+            await env.wait_txn(env.ports[2].write(scratch(0, n), [lane_image(rng)]))
+            await env.wait_txn(env.ports[3].read(scratch(0, n)))
     env.dut._log.info("make -C dv/top, handover_both_slices: frame start in cycle %d, walk of slice 0 ends in "
                       "cycle %d, slice 1 in cycle %d, HANDOVER_BUSY clear from cycle %s, irq_error from cycle %s, "
                       "%d dirty sectors walked (%s per channel)", frame_cycle, ends[0], ends[1], end, irq, len(walked),
@@ -496,6 +505,72 @@ async def frame_start_at_end(env, modes, watch):
             await handovers_over(env)
             model.end_handover(0)
         await settle(8)
+
+
+# expected to fail: the hand-over ends while the fill still waits in its quadrant's cache queue, and
+# the fill then overwrites the scratchpad write to its row
+@cocotb.test(expect_fail=True)
+async def handover_queued_fill(dut):
+    """a fill of a walked way held in its quadrant's cache queue by owned bank cycles at a frame start: HANDOVER_BUSY until the fill is written, and a scratchpad write to its row after the end survives"""
+    env = await started(dut, 331)
+    env.monitor_lookups()
+    b, rng, model = env.build, env.rng, env.model
+    watch = PinWatch(env)
+
+    # entry 0 gives every rotating slot to a port the build does not have, so no best-effort access
+    # reaches a quadrant for 200 of every 400 cycles from 16 cycles after each chirp or frame start
+    held = sum((0x80 | 0xF) << (8 * v) for v in range(4))
+    modes = Modes(env)
+    await modes.part(0, cache_mode(8, CPU, ACC), table=(2, 200, [held, 0]))
+    await modes.frame()
+    await handover_idle(env)
+    line, sector = 5 * b.slice_sets + 6, 1
+    addr = chan_addr(b, 0, line, sector)
+    filled = lane_image(rng)
+    await env.wait_txn(env.ports[0].write(addr, [filled], cache=NO_ALLOC))
+    await env.clocks(200)
+
+    # a read miss whose data returns while the quadrants are held, then a split that takes its way
+    chirp, _ = await env.pulse("chirp_start")
+    await env.clocks(20)
+    miss = env.ports[0].read(addr, cache=ALLOC)
+    way = model.lookups[-1].way
+    split = way // 2 * 2 + 2
+    await env.apb.write_ok(part_reg(0, SPLIT), split)
+    await env.apb.write_ok(ARM, 1)
+    env.lookup_monitor.arm(0, split, CPU, ACC)
+    await env.wait_txn(miss)
+    answered = env.cycle
+    if answered > chirp + 150:
+        raise TestFailure("the read miss was answered in cycle %d, too late in the held window from cycle %d"
+                          % (answered, chirp + 16))
+    await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
+    frame, _ = await env.pulse("frame_start")
+    old = model.modes[0]
+    model.begin_handover(0, old, replace(old, split=split))
+    end = None
+    while end is None:
+        if env.cycle - frame > 4000:
+            raise TestFailure("hand-over not over 4,000 cycles after the frame start")
+        await RisingEdge(dut.clk)
+        end = watch.handover_end(0, frame)
+    model.end_handover(0)
+
+    # a scratchpad write to the fill's row at once, then its read
+    n = row_sector(b, way, line % b.slice_sets, sector ^ (line % b.slice_sets & 3))
+    await env.wait_txn(env.ports[1].write(scratch(0, n), [lane_image(rng)]))
+    written = env.cycle
+    probe = await env.wait_txn(env.ports[1].read(scratch(0, n)))
+    env.dut._log.info("make -C dv/top, handover_queued_fill: read miss answered in cycle %d with the quadrants held "
+                      "from cycle %d, frame start in cycle %d moving way %d, HANDOVER_BUSY clear from cycle %d, "
+                      "scratchpad write to the row answered in cycle %d", answered, chirp + 16, frame, way, end, written)
+    if end < frame + 200:
+        env.errors.append("the hand-over ended in cycle %d, before the held bank cycles from cycle %d let the fill be "
+                          "written" % (end, frame + 16))
+    if probe.beats and probe.beats[0][0] == filled:
+        env.errors.append("the scratchpad row holds the fill's data of DRAM sector 0x%x" % addr)
+    env.check()
+    await finish_flushed(env)
 
 
 # ratio controller over both slices
