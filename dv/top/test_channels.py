@@ -727,6 +727,9 @@ async def ratio_decision_one_walk_done(dut):
         raise TestFailure("the interval did not end between the end of one slice's walk and the end of the hand-over")
     if later is None or not decisions:
         raise TestFailure("no walk followed the decision after the hand-over ended")
+    starts = [[cycle for cycle in watch.steps[s] if cycle > later][:1] for s in range(SLICES)]
+    if not starts[0] or starts[0] != starts[1]:
+        raise TestFailure("first steps of the decision's walk in cycles %s" % starts)
 
     # the untimed model counts at issue, so DRAM traffic is checked by the lookup monitor alone
     await flush_caches(env)
