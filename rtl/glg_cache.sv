@@ -103,6 +103,8 @@ module glg_cache
   // mode and hand-over
   logic [WAYS-1:0] cpu_ways;
   logic [WAYS-1:0] acc_ways;
+  logic [WAYS-1:0] walk_ways;
+  logic walk_queued;
   logic wb_walk_busy;
   logic w_valid;
   logic w_walk;
@@ -122,10 +124,12 @@ module glg_cache
       .step_ready(walk_ready),
       .steps_in_pipe(walk_in_tag || (w_valid && w_walk)),
       .writebacks_busy(wb_walk_busy),
+      .accesses_queued(walk_queued),
       .idle(walk_idle),
       .other_idle(other_walk_idle),
       .cpu_ways(cpu_ways),
       .acc_ways(acc_ways),
+      .walk_ways(walk_ways),
       .handover_ways(handover_ways),
       .drain_busy(drain_busy),
       .busy(handover_busy),
@@ -462,7 +466,9 @@ module glg_cache
       .fill_ready(fill_out_ready),
       .out_valid(bank_valid),
       .out_req(bank_out),
-      .out_ready(bank_ready)
+      .out_ready(bank_ready),
+      .walk_ways(walk_ways),
+      .walk_queued(walk_queued)
   );
 
   for (genvar q = 0; q < QUADS; q++) begin : g_bank

@@ -2,7 +2,8 @@ module glg_cache_chk
   import glg_pkg::*;
   import glg_cache_pkg::*;
 #(
-    parameter int SLICE = 0
+    parameter int SLICE = 0,
+    parameter int QUAD_DEPTH = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -54,6 +55,9 @@ module glg_cache_chk
     input logic other_walk_idle,
     input logic handover_done,
     input sreq_t [QUADS-1:0] bank_out,
+    input logic [QUADS-1:0][$clog2(QUAD_DEPTH+1)-1:0] quad_count,
+    input logic [WAYS-1:0][$clog2(QUADS*QUAD_DEPTH+1)-1:0] way_queued,
+    input logic queue_holds_end,
     input logic [WAYS-1:0] cpu_ways,
     input logic [WAYS-1:0] acc_ways,
     input logic [WAYS-1:0] walk_ways,
@@ -167,6 +171,27 @@ module glg_cache_chk
   handover_after_both_walks :
   assert property (handover_done |-> $past(walk_idle && other_walk_idle));
 
+  // the accesses counted per way are exactly those in the quadrant queues
+  logic [$clog2(QUADS*QUAD_DEPTH+1)-1:0] queued_by_quad;
+  logic [$clog2(QUADS*QUAD_DEPTH+1)-1:0] queued_by_way;
+
+  always_comb begin
+    queued_by_quad = '0;
+    queued_by_way  = '0;
+    for (int q = 0; q < QUADS; q++) begin
+      queued_by_quad += $bits(queued_by_quad)'(quad_count[q]);
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      queued_by_way += way_queued[w];
+    end
+  end
+
+  queued_ways_counted :
+  assert property (queued_by_way == queued_by_quad);
+
+  walk_waits_on_queue :
+  cover property (queue_holds_end);
+
   walk_ends_first :
   cover property (walk_busy && walk_idle && !other_walk_idle);
 
@@ -198,7 +223,8 @@ module glg_cache_chk
 endmodule
 
 bind glg_cache glg_cache_chk #(
-    .SLICE(SLICE)
+    .SLICE(SLICE),
+    .QUAD_DEPTH(QUAD_DEPTH)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -250,8 +276,11 @@ bind glg_cache glg_cache_chk #(
     .other_walk_idle(other_walk_idle),
     .handover_done(handover_done),
     .bank_out(bank_out),
+    .quad_count(u_quad.count),
+    .way_queued(u_quad.way_queued),
+    .queue_holds_end(handover_busy && walk_queued && !u_walk.issuing && !walk_in_tag && !wb_walk_busy),
     .cpu_ways(cpu_ways),
     .acc_ways(acc_ways),
-    .walk_ways(u_walk.walk_ways),
+    .walk_ways(walk_ways),
     .advance(advance)
 );

@@ -36,7 +36,11 @@ module glg_cache_quad
     // toward the quadrant arbiter
     output logic  [QUADS-1:0] out_valid,
     output sreq_t [QUADS-1:0] out_req,
-    input  logic  [QUADS-1:0] out_ready
+    input  logic  [QUADS-1:0] out_ready,
+
+    // an access to a way of the running walk still waits in a queue
+    input  logic [WAYS-1:0] walk_ways,
+    output logic            walk_queued
 );
 
   // The quadrant takes the row, response address, opcode, strobes and data only, so the
@@ -163,5 +167,39 @@ module glg_cache_quad
     assign out_valid[q] = !empty[q];
     assign out_req[q]   = from_bank(queue_head[q]);
   end
+
+  // Accesses queued to each way. A hand-over must not end while a hit, fill or victim read
+  // of a walked way waits here, because after the end its row may belong to the scratchpad.
+  localparam int WAY_COUNT_W = $clog2(QUADS * QUAD_DEPTH + 1);
+  localparam int STEP_W = $clog2(QUADS + 1);
+
+  logic [WAYS-1:0][WAY_COUNT_W-1:0] way_queued;
+  logic [WAYS-1:0][STEP_W-1:0] way_pushed;
+  logic [WAYS-1:0][STEP_W-1:0] way_popped;
+  logic [WAYS-1:0] way_waiting;
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      way_pushed[w] = '0;
+      way_popped[w] = '0;
+      for (int q = 0; q < QUADS; q++) begin
+        way_pushed[w] += STEP_W'(push[q] && push_data[q].row[ROW_W-1-:WAY_W] == WAY_W'(w));
+        way_popped[w] += STEP_W'(out_ready[q] && queue_head[q].row[ROW_W-1-:WAY_W] == WAY_W'(w));
+      end
+      way_waiting[w] = way_queued[w] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      way_queued <= '0;
+    end else begin
+      for (int w = 0; w < WAYS; w++) begin
+        way_queued[w] <= way_queued[w] + WAY_COUNT_W'(way_pushed[w]) - WAY_COUNT_W'(way_popped[w]);
+      end
+    end
+  end
+
+  assign walk_queued = (way_waiting & walk_ways) != '0;
 
 endmodule

@@ -22,14 +22,18 @@ module glg_cache_walk
     input logic step_ready,
     input logic steps_in_pipe,
     input logic writebacks_busy,
+    input logic accesses_queued,
 
-    // steps and write-backs of this slice done, and of the other slice
+    // walk of this slice done, with its write-backs and queued accesses, and the other slice's
     output logic idle,
     input  logic other_idle,
 
     // allocation candidates of each class
     output logic [WAYS-1:0] cpu_ways,
     output logic [WAYS-1:0] acc_ways,
+
+    // ways of the running walk
+    output logic [WAYS-1:0] walk_ways,
 
     // scratchpad side: ways still held by the cache that the active split gives to the
     // scratchpad, and sectors bound before the latest frame start still in flight
@@ -89,7 +93,6 @@ module glg_cache_walk
   logic [WAYS-1:0] eff_cache;
   logic [WAYS-1:0] req_cache;
   logic [WAYS-1:0] cfg_cache;
-  logic [WAYS-1:0] walk_ways;
   logic [WAYS-1:0] leaving;
   logic differ;
   logic start;
@@ -130,7 +133,7 @@ module glg_cache_walk
 
   assign step_valid = issuing;
   assign left_after = remaining & ~step_onehot;
-  assign idle = !issuing && !steps_in_pipe && !writebacks_busy;
+  assign idle = !issuing && !steps_in_pipe && !writebacks_busy && !accesses_queued;
   assign finish = busy && idle && other_idle && !drain_busy;
 
   // The active set is reset at the same clock edge as this block, so its reset value
