@@ -1956,3 +1956,61 @@ async def test_ratio_two_slices_boundary(dut):
     assert any(n == 7 and k == 1 for _, n, _, k in closes), "no single lookup ended one"
     assert len({m for _, _, m, _ in closes}) > 2, "misses hardly varied"
     await slices_finish(env, dsecs)
+
+
+@cocotb.test()
+async def test_handover_queued_hits(dut):
+    """A hand-over does not end while hits to a walked way wait in a cache queue of a
+    quadrant: read hits held behind the quadrant's full response path keep it busy after the
+    walks have passed every line, and the leaving rows stay refused until they are done."""
+    env = Env(dut, 2929, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
+    await env.start()
+    rng = env.rng
+    index = SETS - 1
+    lines = set_lines(rng, (index,), 6)
+    for line in lines:
+        for sector in range(4):
+            env.push(Request(READ, 2, 0, line * 4 + sector, alloc=True))
+    for k in range(12):
+        env.push_sp(WRITE, k % 2, k % 4, k, 0, rand_data(rng))
+    await env.drain()
+
+    # Every cache way leaves, so the walk reaches the last set late. Scratchpad reads issued
+    # after the frame start take the response credits of quadrant 0, whose port holds its
+    # responses, and hits to lines of the last set then wait in the cache queue.
+    quad = 0
+    sector = quad ^ (index & 3)
+    env.hold_rsp = 1 << (SLICES + quad)
+    assert not await env.frame_start(split=16)
+    for k in range(12):
+        env.push_sp(READ, k % 2, k % 4, k, quad)
+    await ClockCycles(dut.clk, 24)
+    for k in range(3):
+        env.push(Request(READ, 2 + k % 2, 0, lines[k] * 4 + sector, alloc=True))
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+        if len(env.walk_steps) == SETS * 12 and not len(env.pending):
+            break
+    else:
+        raise AssertionError(f"the walk stopped after {len(env.walk_steps)} steps")
+    env.sp_refused = env.timeline.handover_ways
+    env.push_sp(WRITE, 3, 4, index, quad + 1, rand_data(rng))
+    await ClockCycles(dut.clk, 300)
+    await ReadOnly()
+    waiting = bool(int(dut.handover_busy.value))
+    queued = int(env.cache().u_quad.count.value) & 0x7
+    await RisingEdge(dut.clk)
+    env.hold_rsp = 0
+    await env.wait_handover()
+    await env.drain()
+    env.sp_refused = 0
+    dut._log.info(f"{queued} hits queued at quadrant {quad} 300 cycles after the last walk step, "
+                  f"hand-over done in {env.done_cycles}")
+    assert queued > 0, "no hit waited in the cache queue"
+    assert waiting, "the hand-over ended with hits of a walked way queued"
+    assert env.sp_refusals == 1
+    for k in range(4):
+        env.push_sp(WRITE, k, 4 + k % 2, index, quad, rand_data(rng))
+        env.push_sp(READ, k, 4 + k % 2, index, quad)
+    await env.drain()
+    await cached_finish(env, sectors_of(lines))
