@@ -139,11 +139,14 @@ def zero_data(txn):
     return all(data == 0 for data, _, _ in txn.beats)
 
 
-async def dram_load(env, port, part, lines, count, rng):
+async def dram_load(env, ports, part, lines, count, rng):
     """Non-allocating reads to partition lines never cached, count of them to each channel of the
     partition, to keep both read queues busy. Every other read goes to the line of the same tag
-    and slice-local set in the other slice."""
+    and slice-local set in the other slice. ports is a port, or one port per slice: one port
+    issues a sector a cycle, which two channels drain as fast as it comes, so a queue that must
+    build up needs a port of its own."""
     b = env.build
+    ports = ports if isinstance(ports, tuple) else (ports, ports)
     txns = []
     for k in range(2 * count):
         line = rng.choice(lines)
@@ -151,6 +154,7 @@ async def dram_load(env, port, part, lines, count, rng):
         if k % 2:
             line += (index + b.slice_sets) % b.sets - index
         addr = part_line_addr(b, part, line, rng.randrange(4))
+        port = ports[line % b.sets // b.slice_sets]
         txns.append(env.ports[port].read(addr, cache=NO_ALLOC, txid=k % 4))
     return txns
 

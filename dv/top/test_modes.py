@@ -138,7 +138,7 @@ async def split_grow_in_flight(dut):
 
         # misses in flight behind a busy read queue, some of them in the leaving ways
         load_lines = [base + 16 * (300 + j) + sets[7] for j in range(64)]
-        await dram_load(env, 3, 0, load_lines, 16, rng)
+        await dram_load(env, (3, 0), 0, load_lines, 16, rng)
         misses = [env.ports[1].read(part_line_addr(b, 0, base + 16 * (50 + j) + z_read, j), cache=ALLOC, txid=j) for j in range(4)]
         misses += [env.ports[1].write(part_line_addr(b, 0, base + 16 * (60 + j) + z_write, j), [lane_image(rng)], cache=ALLOC)
                    for j in range(3)]
