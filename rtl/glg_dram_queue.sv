@@ -46,7 +46,6 @@ module glg_dram_queue
     input logic [3:0] group_col_ok,
     input logic [DRAM_BANKS-1:0] bank_act_ok,
     input logic [DRAM_BANKS-1:0] bank_pre_ok,
-    input logic [DRAM_BANKS-1:0] pre_force,
 
     // picks
     output logic col_valid,
@@ -66,10 +65,7 @@ module glg_dram_queue
     output logic [DRAM_BANKS-1:0] bank_demand,
     output logic any_ready,
     output logic any_promoted,
-    output logic [IDX_W:0] queued_count,
-    output logic aged_valid,
-    output logic aged_conflict,
-    output logic [DRAM_BANK_W-1:0] aged_bank
+    output logic [IDX_W:0] queued_count
 );
 
   typedef logic [ENTRIES-1:0] vec_t;
@@ -264,9 +260,10 @@ module glg_dram_queue
 
   vec_t pre_pick;
   vec_t aged_pick;
+  logic [DRAM_BANKS-1:0] pre_force;
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      col_cand[i] = live[i] && hit[i] && open[bank[i]] && bank_col_ok[bank[i]]
+      col_cand[i] = live[i] && hit[i] && open[bank[i]] && bank_col_ok[bank[i]] && !pre_force[bank[i]]
           && group_col_ok[bank[i][3:2]];
       act_cand[i] = live[i] && bank_act_ok[bank[i]];
       pre_cand[i] = live[i] && !hit[i] && open[bank[i]] && bank_pre_ok[bank[i]]
@@ -327,13 +324,10 @@ module glg_dram_queue
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aged_valid <= 1'b0;
-      aged_conflict <= 1'b0;
-      aged_bank <= '0;
+      pre_force <= '0;
     end else begin
-      aged_valid <= |aged_pick;
-      aged_conflict <= open[aged_bank_next] && !aged_hit_next && !bank_aged_hit[aged_bank_next];
-      aged_bank <= aged_bank_next;
+      pre_force <= (|aged_pick && open[aged_bank_next] && !aged_hit_next && !bank_aged_hit[aged_bank_next]) ?
+          DRAM_BANKS'(1) << aged_bank_next : '0;
     end
   end
 

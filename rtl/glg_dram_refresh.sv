@@ -21,7 +21,12 @@ module glg_dram_refresh
     // the next bank in rotation
     output logic [DRAM_BANK_W-1:0] ref_bank,
     output logic ref_due,
-    output logic ref_force
+    output logic ref_force,
+
+    // the same in the next cycle, after the refresh of this one
+    output logic running_next,
+    output logic [DRAM_BANK_W-1:0] ref_bank_next,
+    output logic ref_force_next
 );
 
   typedef enum logic [1:0] {
@@ -34,9 +39,13 @@ module glg_dram_refresh
   localparam int OWED_W = 5;
 
   init_state_e state;
+  init_state_e state_next;
   logic [9:0] settle_count;
+  logic [9:0] settle_next;
   logic [15:0] interval_count;
+  logic [15:0] interval_next;
   logic [OWED_W-1:0] owed;
+  logic [OWED_W-1:0] owed_next;
   logic tick;
 
   assign init_pre = state == INIT_PRECHARGE;
@@ -45,62 +54,80 @@ module glg_dram_refresh
 
   // start-up: wait out any command from before reset, close every bank,
   // then refresh every bank once
+  always_comb begin
+    state_next   = state;
+    settle_next  = settle_count;
+    running_next = running;
+    unique case (state)
+      INIT_IDLE: begin
+        if (enable && !running) begin
+          state_next  = INIT_SETTLE;
+          settle_next = settle;
+        end
+      end
+      INIT_SETTLE: begin
+        if (settle_count == '0) state_next = INIT_PRECHARGE;
+        else settle_next = settle_count - 1'b1;
+      end
+      INIT_PRECHARGE: begin
+        if (enable && ref_bank == 4'(DRAM_BANKS - 1)) state_next = INIT_REFRESH;
+      end
+      INIT_REFRESH: begin
+        if (owed == OWED_W'(1) && ref_issue) begin
+          state_next   = INIT_IDLE;
+          running_next = 1'b1;
+        end
+      end
+      default: state_next = INIT_IDLE;
+    endcase
+  end
+
+  // rotation: one refresh owed every interval
+  always_comb begin
+    ref_bank_next = ref_bank;
+    owed_next = owed;
+    if (state == INIT_PRECHARGE) begin
+      if (enable) ref_bank_next = ref_bank + 1'b1;
+      if (enable && ref_bank == 4'(DRAM_BANKS - 1)) owed_next = OWED_W'(DRAM_BANKS);
+    end else begin
+      if (ref_issue) ref_bank_next = ref_bank + 1'b1;
+      if (tick && !ref_issue && owed != '1) owed_next = owed + 1'b1;
+      else if (!tick && ref_issue) owed_next = owed - 1'b1;
+    end
+
+    if (!running || interval_count == '0) begin
+      interval_next = (timing.t_refipb == '0) ? '0 : timing.t_refipb - 1'b1;
+    end else begin
+      interval_next = interval_count - 1'b1;
+    end
+  end
+
+  // The forced state is registered like the rest, so that the scheduler can register its
+  // bank masks from the value of the next cycle. A change of the postpone limit therefore
+  // counts from the next cycle, and the limit changes only while the channel is disabled.
+  assign ref_force_next = state_next == INIT_REFRESH
+      || (running_next && owed_next > OWED_W'(timing.ref_postpone));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= INIT_IDLE;
       settle_count <= '0;
       running <= 1'b0;
-    end else begin
-      unique case (state)
-        INIT_IDLE: begin
-          if (enable && !running) begin
-            state <= INIT_SETTLE;
-            settle_count <= settle;
-          end
-        end
-        INIT_SETTLE: begin
-          if (settle_count == '0) state <= INIT_PRECHARGE;
-          else settle_count <= settle_count - 1'b1;
-        end
-        INIT_PRECHARGE: begin
-          if (enable && ref_bank == 4'(DRAM_BANKS - 1)) state <= INIT_REFRESH;
-        end
-        INIT_REFRESH: begin
-          if (owed == OWED_W'(1) && ref_issue) begin
-            state   <= INIT_IDLE;
-            running <= 1'b1;
-          end
-        end
-        default: state <= INIT_IDLE;
-      endcase
-    end
-  end
-
-  // rotation: one refresh owed every interval
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
       interval_count <= '0;
       owed <= '0;
       ref_bank <= '0;
+      ref_force <= 1'b0;
     end else begin
-      if (state == INIT_PRECHARGE) begin
-        if (enable) ref_bank <= ref_bank + 1'b1;
-        if (enable && ref_bank == 4'(DRAM_BANKS - 1)) owed <= OWED_W'(DRAM_BANKS);
-      end else begin
-        if (ref_issue) ref_bank <= ref_bank + 1'b1;
-        if (tick && !ref_issue && owed != '1) owed <= owed + 1'b1;
-        else if (!tick && ref_issue) owed <= owed - 1'b1;
-      end
-
-      if (!running || interval_count == '0) begin
-        interval_count <= (timing.t_refipb == '0) ? '0 : timing.t_refipb - 1'b1;
-      end else begin
-        interval_count <= interval_count - 1'b1;
-      end
+      state <= state_next;
+      settle_count <= settle_next;
+      running <= running_next;
+      interval_count <= interval_next;
+      owed <= owed_next;
+      ref_bank <= ref_bank_next;
+      ref_force <= ref_force_next;
     end
   end
 
-  assign ref_due   = owed != '0 && (running || state == INIT_REFRESH);
-  assign ref_force = state == INIT_REFRESH || (running && owed > OWED_W'(timing.ref_postpone));
+  assign ref_due = owed != '0 && (running || state == INIT_REFRESH);
 
 endmodule

@@ -25,6 +25,7 @@ module glg_dram_response
     input logic rd_issue,
     input logic [DRAM_TAG_W-1:0] rd_tag,
     output logic tag_full,
+    output logic tag_full_next,
     input logic rdata_valid,
     input logic [DATA_W-1:0] rdata,
     input logic [HALVES-1:0] rerr,
@@ -35,6 +36,7 @@ module glg_dram_response
 
   localparam int FWD_W = DRAM_TAG_W + HALVES + DATA_W;
   localparam int TAG_DEPTH = 32;
+  localparam int TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
 
   logic fwd_pend;
   logic [DRAM_TAG_W-1:0] fwd_pend_tag;
@@ -50,7 +52,7 @@ module glg_dram_response
   logic tag_empty;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DRAM_TAG_W-1:0] tag_head;
-  logic [$clog2(TAG_DEPTH+1)-1:0] tag_count_unused;
+  logic [TAG_COUNT_W-1:0] tag_count;
 
   // second copy of the write data, so a forward never waits on the write path
   glg_sram_1r1w #(
@@ -109,8 +111,12 @@ module glg_dram_response
       .pop(rdata_valid),
       .pop_data(tag_head),
       .empty(tag_empty),
-      .count(tag_count_unused)
+      .count(tag_count)
   );
+
+  // the tag buffer stays or becomes full unless read data pops it
+  assign tag_full_next = !rdata_valid
+      && (tag_full || (rd_issue && tag_count == TAG_COUNT_W'(TAG_DEPTH - 1)));
 
   // dram data first, forwarded data in the gaps
   assign fwd_pop = !rdata_valid && !fwd_empty;

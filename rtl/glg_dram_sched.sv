@@ -64,6 +64,15 @@ module glg_dram_sched
   logic [3:0] ccd_ok;
   logic [3:0] rd_ok;
   logic wr_ok;
+  bank_vec_t open_next;
+  bank_vec_t act_ok_next;
+  bank_vec_t pre_ok_next;
+  bank_vec_t rcd_ok_next;
+  logic [3:0] rrd_ok_next;
+  logic faw_ok_next;
+  logic [3:0] ccd_ok_next;
+  logic [3:0] rd_ok_next;
+  logic wr_ok_next;
 
   logic row_issue;
   dram_row_t row_cmd;
@@ -90,7 +99,16 @@ module glg_dram_sched
       .faw_ok(faw_ok),
       .ccd_ok(ccd_ok),
       .rd_ok(rd_ok),
-      .wr_ok(wr_ok)
+      .wr_ok(wr_ok),
+      .open_next(open_next),
+      .act_ok_next(act_ok_next),
+      .pre_ok_next(pre_ok_next),
+      .rcd_ok_next(rcd_ok_next),
+      .rrd_ok_next(rrd_ok_next),
+      .faw_ok_next(faw_ok_next),
+      .ccd_ok_next(ccd_ok_next),
+      .rd_ok_next(rd_ok_next),
+      .wr_ok_next(wr_ok_next)
   );
 
   // refresh rotation and start-up
@@ -101,6 +119,9 @@ module glg_dram_sched
   logic ref_due;
   logic ref_force;
   logic ref_issue;
+  logic running_next;
+  logic [DRAM_BANK_W-1:0] ref_bank_next;
+  logic ref_force_next;
 
   glg_dram_refresh u_refresh (
       .clk(clk),
@@ -114,7 +135,10 @@ module glg_dram_sched
       .running(running),
       .ref_bank(ref_bank),
       .ref_due(ref_due),
-      .ref_force(ref_force)
+      .ref_force(ref_force),
+      .running_next(running_next),
+      .ref_bank_next(ref_bank_next),
+      .ref_force_next(ref_force_next)
   );
 
   // input register
@@ -149,9 +173,6 @@ module glg_dram_sched
   bank_vec_t rq_demand;
   logic rq_any_ready;
   logic [IDX_W:0] rq_queued_count_unused;
-  logic rq_aged_valid;
-  logic rq_aged_conflict;
-  logic [DRAM_BANK_W-1:0] rq_aged_bank;
 
   logic [IDX_W-1:0] wq_free_idx;
   logic [IDX_W:0] wq_used;
@@ -184,14 +205,12 @@ module glg_dram_sched
   logic wq_any_ready;
   logic wq_any_promoted;
   logic [IDX_W:0] wq_queued_count;
-  logic wq_aged_valid;
-  logic wq_aged_conflict;
-  logic [DRAM_BANK_W-1:0] wq_aged_bank;
 
   // forwarded reads and read tags in flight
   logic fwd_hit;
   logic [$clog2(FWD_DEPTH+1)-1:0] fwd_count;
   logic tag_full;
+  logic tag_full_next;
 
   // accept while both queues and the forward buffer have room for
   // everything already in the input register
@@ -241,31 +260,39 @@ module glg_dram_sched
 
   assign write_mode = (drain && wq_any_ready) || wq_any_promoted || (!rq_any_ready && wq_any_ready);
 
-  // Bank masks. The picks of each queue are used only in that queue's mode,
-  // so its aged hold and forced precharge do not wait for the mode choice.
-  bank_vec_t ref_hold;
+  // Bank masks, registered from the bank, refresh and tag state of the next cycle, so that
+  // the queues see flops. Each is exactly the mask of the current state, and each queue
+  // holds the columns of its own forced precharge.
   bank_vec_t recent_act;
-  bank_vec_t group_act_ok;
-  bank_vec_t rq_col_ok;
-  bank_vec_t wq_col_ok;
+  bank_vec_t recent_act_next;
+  bank_vec_t ref_hold_next;
+  bank_vec_t group_act_ok_next;
+  bank_vec_t bank_col_ok;
   bank_vec_t bank_act_ok;
   bank_vec_t bank_pre_ok;
-  bank_vec_t rq_pre_force;
-  bank_vec_t wq_pre_force;
   logic [3:0] rd_group_ok;
   logic [3:0] wr_group_ok;
 
   always_comb begin
-    ref_hold = ref_force ? bank_vec_t'(1) << ref_bank : '0;
-    rq_pre_force = (rq_aged_valid && rq_aged_conflict) ? bank_vec_t'(1) << rq_aged_bank : '0;
-    wq_pre_force = (wq_aged_valid && wq_aged_conflict) ? bank_vec_t'(1) << wq_aged_bank : '0;
-    for (int b = 0; b < DRAM_BANKS; b++) group_act_ok[b] = rrd_ok[b/4] && faw_ok;
-    rq_col_ok   = rcd_ok & ~ref_hold & ~rq_pre_force;
-    wq_col_ok   = rcd_ok & ~ref_hold & ~wq_pre_force;
-    bank_act_ok = act_ok & group_act_ok & ~ref_hold & {DRAM_BANKS{running}};
-    bank_pre_ok = pre_ok & open & ~recent_act & ~ref_hold;
-    rd_group_ok = ccd_ok & rd_ok & {4{!tag_full}};
-    wr_group_ok = ccd_ok & {4{wr_ok}};
+    recent_act_next = (row_issue && row_cmd.cmd == ROW_ACT) ? bank_vec_t'(1) << row_cmd.bank : '0;
+    ref_hold_next   = ref_force_next ? bank_vec_t'(1) << ref_bank_next : '0;
+    for (int b = 0; b < DRAM_BANKS; b++) group_act_ok_next[b] = rrd_ok_next[b/4] && faw_ok_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_col_ok <= '1;
+      bank_act_ok <= '0;
+      bank_pre_ok <= '0;
+      rd_group_ok <= '1;
+      wr_group_ok <= '1;
+    end else begin
+      bank_col_ok <= rcd_ok_next & ~ref_hold_next;
+      bank_act_ok <= act_ok_next & group_act_ok_next & ~ref_hold_next & {DRAM_BANKS{running_next}};
+      bank_pre_ok <= pre_ok_next & open_next & ~recent_act_next & ~ref_hold_next;
+      rd_group_ok <= ccd_ok_next & rd_ok_next & {4{!tag_full_next}};
+      wr_group_ok <= ccd_ok_next & {4{wr_ok_next}};
+    end
   end
 
   glg_dram_queue #(
@@ -298,11 +325,10 @@ module glg_dram_sched
       .release_idx(rq_release_idx),
       .open(open),
       .open_row(open_row),
-      .bank_col_ok(rq_col_ok),
+      .bank_col_ok(bank_col_ok),
       .group_col_ok(rd_group_ok),
       .bank_act_ok(bank_act_ok),
       .bank_pre_ok(bank_pre_ok),
-      .pre_force(rq_pre_force),
       .col_valid(rq_col_valid),
       .col_idx(rq_col_idx),
       .col_bank(rq_col_bank),
@@ -318,10 +344,7 @@ module glg_dram_sched
       .bank_demand(rq_demand),
       .any_ready(rq_any_ready),
       .any_promoted(rq_any_promoted_unused),
-      .queued_count(rq_queued_count_unused),
-      .aged_valid(rq_aged_valid),
-      .aged_conflict(rq_aged_conflict),
-      .aged_bank(rq_aged_bank)
+      .queued_count(rq_queued_count_unused)
   );
 
   glg_dram_queue #(
@@ -354,11 +377,10 @@ module glg_dram_sched
       .release_idx(wq_release_idx),
       .open(open),
       .open_row(open_row),
-      .bank_col_ok(wq_col_ok),
+      .bank_col_ok(bank_col_ok),
       .group_col_ok(wr_group_ok),
       .bank_act_ok(bank_act_ok),
       .bank_pre_ok(bank_pre_ok),
-      .pre_force(wq_pre_force),
       .col_valid(wq_col_valid),
       .col_idx(wq_col_idx),
       .col_bank(wq_col_bank),
@@ -374,10 +396,7 @@ module glg_dram_sched
       .bank_demand(wq_demand),
       .any_ready(wq_any_ready),
       .any_promoted(wq_any_promoted),
-      .queued_count(wq_queued_count),
-      .aged_valid(wq_aged_valid),
-      .aged_conflict(wq_aged_conflict),
-      .aged_bank(wq_aged_bank)
+      .queued_count(wq_queued_count)
   );
 
   // requests too recent to have a hit bit yet
@@ -492,7 +511,7 @@ module glg_dram_sched
       recent_act <= '0;
       rq_release <= 1'b0;
     end else begin
-      recent_act <= (row_issue && row_cmd.cmd == ROW_ACT) ? bank_vec_t'(1) << row_cmd.bank : '0;
+      recent_act <= recent_act_next;
       rq_release <= rq_issue;
     end
   end
@@ -552,6 +571,7 @@ module glg_dram_sched
       .rd_issue(rq_issue),
       .rd_tag(rq_col_tag),
       .tag_full(tag_full),
+      .tag_full_next(tag_full_next),
       .rdata_valid(phy.rdata_valid),
       .rdata(phy.rdata),
       .rerr(phy.rerr),

@@ -17,6 +17,20 @@ module glg_dram_sched_chk
     input logic [DRAM_BANKS-1:0] act_ok,
     input logic [DRAM_BANKS-1:0] pre_ok,
     input logic [DRAM_BANKS-1:0] rcd_ok,
+    input logic [3:0] rrd_ok,
+    input logic faw_ok,
+    input logic [3:0] ccd_ok,
+    input logic [3:0] rd_ok,
+    input logic wr_ok,
+    input logic [DRAM_BANKS-1:0] recent_act,
+    input logic ref_force,
+    input logic [DRAM_BANK_W-1:0] ref_bank,
+    input logic tag_full,
+    input logic [DRAM_BANKS-1:0] bank_col_ok,
+    input logic [DRAM_BANKS-1:0] bank_act_ok,
+    input logic [DRAM_BANKS-1:0] bank_pre_ok,
+    input logic [3:0] rd_group_ok,
+    input logic [3:0] wr_group_ok,
     input logic init_pre,
     input logic rq_alloc,
     input logic wq_alloc,
@@ -61,6 +75,25 @@ module glg_dram_sched_chk
   a_no_col_before_run :
   assert property (!running |-> !col_issue);
 
+  // the registered bank masks equal the masks of the current state
+  logic [DRAM_BANKS-1:0] ref_hold;
+  logic [DRAM_BANKS-1:0] group_act_ok;
+  always_comb begin
+    ref_hold = ref_force ? DRAM_BANKS'(1) << ref_bank : '0;
+    for (int b = 0; b < DRAM_BANKS; b++) group_act_ok[b] = rrd_ok[b/4] && faw_ok;
+  end
+
+  a_col_mask :
+  assert property (bank_col_ok == (rcd_ok & ~ref_hold));
+  a_act_mask :
+  assert property (bank_act_ok == (act_ok & group_act_ok & ~ref_hold & {DRAM_BANKS{running}}));
+  a_pre_mask :
+  assert property (bank_pre_ok == (pre_ok & open & ~recent_act & ~ref_hold));
+  a_read_group_mask :
+  assert property (rd_group_ok == (ccd_ok & rd_ok & {4{!tag_full}}));
+  a_write_group_mask :
+  assert property (wr_group_ok == (ccd_ok & {4{wr_ok}}));
+
   // buffers
   a_read_room :
   assert property (rq_alloc |-> rq_used < 6'd32);
@@ -93,6 +126,20 @@ bind glg_dram_sched glg_dram_sched_chk u_chk (
     .act_ok(act_ok),
     .pre_ok(pre_ok),
     .rcd_ok(rcd_ok),
+    .rrd_ok(rrd_ok),
+    .faw_ok(faw_ok),
+    .ccd_ok(ccd_ok),
+    .rd_ok(rd_ok),
+    .wr_ok(wr_ok),
+    .recent_act(recent_act),
+    .ref_force(ref_force),
+    .ref_bank(ref_bank),
+    .tag_full(tag_full),
+    .bank_col_ok(bank_col_ok),
+    .bank_act_ok(bank_act_ok),
+    .bank_pre_ok(bank_pre_ok),
+    .rd_group_ok(rd_group_ok),
+    .wr_group_ok(wr_group_ok),
     .init_pre(init_pre),
     .rq_alloc(rq_alloc),
     .wq_alloc(wq_alloc),

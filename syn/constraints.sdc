@@ -123,11 +123,12 @@ flop_budget glg_xbar_rsv input {rd_valid rd_part rd_quad rd_req wr_valid wr_part
 # queue. Its valid is formed from the queue state and keeps the 40% delay.
 flop_budget glg_xbar_rsp_flat input {src_data src_port inject_index}
 
-# glg_dram_queue: the scheduler's input request, timing and release
-# registers, and the open row state of glg_dram_bank. One layout stands for
-# both queues, and release_idx is left out because the write queue gets it
-# from logic in glg_dram_write_data.
+# glg_dram_queue: the scheduler's input request, timing, release and bank
+# mask registers, and the open row state of glg_dram_bank. One layout stands
+# for both queues, and release_idx is left out because the write queue gets
+# it from logic in glg_dram_write_data.
 flop_budget glg_dram_queue input {age_cap alloc_dsec alloc_tag cam_dsec open open_row release_en}
+flop_budget glg_dram_queue input {bank_col_ok group_col_ok bank_act_ok bank_pre_ok}
 
 # port halves: the class and frame parity registers of glg_regs, the output
 # registers of the address decode (glg_cube_map), and for the read half the
