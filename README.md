@@ -164,9 +164,9 @@ Against release 1.1, the lockstep checks add per partition 11,746 cells and 919 
 
 The timing step reads only the slow-corner libraries and runs on one thread. In the last run the crossbar's timing step took under 10 minutes.
 
-The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue's aged hold and forced precharge are formed before the read or write mode is chosen, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. Its worst path inside the unit runs within ``u_bank`` from ``pre_count`` to ``pre_count`` (+376.2 ps).
+The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue forms its forced precharge in a register of its own, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. The bank and group masks that the queues read (tRCD, tRC, tRP, tRFCpb, tRAS, tWR, tRTP, tRRD, tFAW, tCCD, tWTR and tRTW, the open and just-activated banks, the forced refresh and the read tag buffer) are registered from the timer, refresh and tag state of the next cycle, after the commands of the current one. Each register therefore holds exactly the mask of the current state, which the bound checker asserts in every cycle, and the queues take them from flops. Its worst path inside the unit runs within ``u_bank`` from ``pre_count`` to ``pre_count`` (+376.2 ps).
 
-Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. Every listed port passes it: ``glg_mshr`` (16 ports, checked in ``glg_cache``), ``glg_dram_queue`` (7, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv`` (9), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5) and ``glg_port_rd`` (6). The check was run on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes.
+Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. Every listed port passes it: ``glg_mshr`` (16 ports, checked in ``glg_cache``), ``glg_dram_queue`` (11, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv`` (9), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5) and ``glg_port_rd`` (6). The check was run on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes.
 
 Timed alone after the flow's synthesis step at the reduced size (the first step of ``make pnr-<unit>``, with ``syn/timing.tcl``), at WC before placement:
 
@@ -178,7 +178,7 @@ Timed alone after the flow's synthesis step at the reduced size (the first step 
 | ``glg_be_arb_quad`` | 18,239 | +398.1 ps | ``cache_valid`` to ``cache_ready`` |
 | ``glg_xbar_rsv`` | 17,590 | +1,342.4 ps | flop to ``lane_req`` |
 | ``glg_xbar_rsp`` (read network) | 17,733 | +271.0 ps | ``src_valid`` to ``src_ready`` |
-| ``glg_dram_queue`` | 44,561 | -497.1 ps | ``bank_col_ok`` to ``col_tag`` (45 endpoints) |
+| ``glg_dram_queue`` | 44,815 | +271.9 ps | ``group_col_ok`` to ``col_tag``, with the bank masks from flops (-497.1 ps on ``bank_col_ok`` to ``col_tag`` while the masks were formed by logic) |
 | ``glg_port_rsv`` | 30,003 | +177.6 ps | ``enable`` to ``rd_sector_take``; ``arready`` +361.2 ps, and no AR input reaches an output |
 | ``glg_port_wr`` | 22,926 | +64.3 ps | ``w_valid`` to ``evt_decerr``; ``w_full_sector`` to ``w_ready`` +203.0 ps |
 
@@ -206,7 +206,7 @@ Neither simulator holds this netlist in one process on the shared host. Icarus n
 | issue | reason |
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. The reserved engine's ARREADY now comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +217.8 ps in ``make synth-unit-axi_port``). |
-| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_slot_sched`` and ``glg_be_arb_quad`` with their lockstep copies and ``glg_port_rsv`` with ARREADY from flops, and all three pass (see the results). The first layout of ``glg_xbar_req_part`` with its lockstep arbiters stopped at pin placement, because its 3,468 pins need a die perimeter of 333 µm where the default utilization gives 274 µm. ``make pnr-xbar_req_part`` now lays it out at a core utilization of 25%, and that run had not finished. The layout of ``glg_xbar_rsv`` (17,590 cells at a core utilization of 10%, so that its 7,626 pins fit the die) reached +499.1 ps at WC after global routing and was stopped in its first detailed routing iteration at 7,929 violations and 17.4 GB, to free memory for the other layouts, after a layout of ``glg_port_rd`` beside it had been killed for lack of memory in detailed routing (+54.9 ps at WC after global routing, 8,841 violations in its first iteration). ``glg_mshr``, ``glg_regs_part``, ``glg_xbar_rsp``, ``glg_bank_quad`` (changed by the ownership check) and ``glg_port_wr`` were not laid out for lack of time; their timing before placement is in the Synthesis section. ``glg_dram_queue`` (44,561 cells) is too large alone, has no smaller unit of its own, and misses its port budget by 497.1 ps before placement on ``bank_col_ok`` to ``col_tag``, because the bank timing checks are formed by logic in ``glg_dram_sched``. ``glg_regs_part`` missed its first layout, of release 1.0's RTL, by 324.8 ps at WC after clock-tree synthesis; with its frame-start and hand-over inputs at the flop budget it meets the clock before placement (+215.1 ps). The layouts of ``glg_bank_quad``, ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units, and ``glg_bank_quad`` was not run again under the check of separate minimum and maximum delays on every port. |
+| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_slot_sched`` and ``glg_be_arb_quad`` with their lockstep copies and ``glg_port_rsv`` with ARREADY from flops, and all three pass (see the results). The first layout of ``glg_xbar_req_part`` with its lockstep arbiters stopped at pin placement, because its 3,468 pins need a die perimeter of 333 µm where the default utilization gives 274 µm. ``make pnr-xbar_req_part`` now lays it out at a core utilization of 25%, and that run had not finished. The layout of ``glg_xbar_rsv`` (17,590 cells at a core utilization of 10%, so that its 7,626 pins fit the die) reached +499.1 ps at WC after global routing and was stopped in its first detailed routing iteration at 7,929 violations and 17.4 GB, to free memory for the other layouts, after a layout of ``glg_port_rd`` beside it had been killed for lack of memory in detailed routing (+54.9 ps at WC after global routing, 8,841 violations in its first iteration). ``glg_mshr``, ``glg_regs_part``, ``glg_xbar_rsp``, ``glg_bank_quad`` (changed by the ownership check) and ``glg_port_wr`` were not laid out for lack of time; their timing before placement is in the Synthesis section. ``glg_dram_queue`` (44,815 cells) is too large alone and has no smaller unit of its own. With the bank masks now registered in ``glg_dram_sched`` it meets its port budget before placement (+271.9 ps), and it has not been laid out. ``glg_regs_part`` missed its first layout, of release 1.0's RTL, by 324.8 ps at WC after clock-tree synthesis; with its frame-start and hand-over inputs at the flop budget it meets the clock before placement (+215.1 ps). The layouts of ``glg_bank_quad``, ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units, and ``glg_bank_quad`` was not run again under the check of separate minimum and maximum delays on every port. |
 | The port halves with the BFP codec are not laid out | The strobes are now reduced to a full-sector flag as each beat enters the W buffer of ``glg_port_be``, so WSTRB no longer reaches the write engine's ``w_ready`` (+203.0 ps before placement at the reduced size, 22,926 cells), and the unit's worst path is now ``w_valid`` to ``evt_decerr`` (+64.3 ps). The first layout lost 131 ps on ``w_ready`` between synthesis and global routing, so these paths may still fail after layout, which was not run again. ``glg_port_rd`` with its decoder was laid out to global routing (+54.9 ps at WC), and its detailed routing was killed for lack of memory beside another layout. The two layouts of the port halves in the results table are of release 1.0. |
 | The gate-level reset check fails on ``safety_alarm`` | In partition 0's slot scheduler, ABC maps the reset and enable of the main copy's ``slot_index[0]`` so that its D input reads ``q & (~q | ~load)``, which is 0 for either value of q but x from an x start, so the flop never leaves x in the simulation. The x passes through the entry check to ``parity_error``, ``SAFETY_STATUS`` and ``safety_alarm``. The same RTL leaves reset known in partition 1, in ``make rtl-reset`` and in every RTL test from a random state. A run from random initial flop values, or an RTL form that the mapping cannot fold this way, was not tried. The gate-level checks ran on the netlist of the RTL as the lockstep checks were merged, before the crossbar's skid buffers and the reserved engine's earlier cube map request, and its ``tb_glg`` does not connect the alarm, so ``make netlist-test`` does not see it. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
