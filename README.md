@@ -146,10 +146,10 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | ``glg_regs`` | 113,959 | 14,989 | 17,267 | +566.4 ps | 7 min | ``make synth-unit-regs`` |
 | ``glg_be_arb`` | 83,000 | 16,284 | 15,257 | +250.5 ps | 2 min | ``make synth-unit-be_arb`` |
 | ``glg_bank`` | 77,948 | 869,032 | 7,379 | +782.9 ps | 5 min | ``make synth-unit-bank`` |
-| ``glg_dram_sched`` | 128,152 | 18,323 | 9,023 | +215.8 ps | 12 min | ``make synth-unit-dram_sched`` |
+| ``glg_dram_sched`` | 129,307 | 18,474 | 9,102 | +241.5 ps | 13 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 20,759 | 2,407 | 1,188 | +908.2 ps | 4 min | ``make synth-unit-slot_sched`` |
 
-``glg_cache`` and ``glg_dram_sched`` were not synthesized again for this release. Their RTL changed only in a name (the unused pointer output of the MSHR's round-robin arbiter). ``glg_axi_port`` was run on the RTL with the registered reserved AR test and the full-sector flag of the W buffer,. The reserved engine's ``arready`` now comes from flops (+217.8 ps at WC, 8 gates from a flop of the read front), and the port's worst path runs within the reserved engine to a booking register (+105.4 ps).
+``glg_cache`` was not synthesized again for this release. Its RTL changed only in a name (the unused pointer output of the MSHR's round-robin arbiter). ``glg_dram_sched`` was run on the RTL with the registered bank masks, and its worst path runs from a read queue entry to ``req_ready`` (+241.5 ps). ``glg_axi_port`` was run on the RTL with the registered reserved AR test and the full-sector flag of the W buffer,. The reserved engine's ``arready`` now comes from flops (+217.8 ps at WC, 8 gates from a flop of the read front), and the port's worst path runs within the reserved engine to a booking register (+105.4 ps).
 
 Both copies of every lockstepped block are kept as instances of their own through hierarchical synthesis, by a ``keep_hierarchy`` attribute on each instance, and each copy maps to the same cells and flops as its main:
 
@@ -164,7 +164,7 @@ Against release 1.1, the lockstep checks add per partition 11,746 cells and 919 
 
 The timing step reads only the slow-corner libraries and runs on one thread. In the last run the crossbar's timing step took under 10 minutes.
 
-The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue forms its forced precharge in a register of its own, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. The bank and group masks that the queues read (tRCD, tRC, tRP, tRFCpb, tRAS, tWR, tRTP, tRRD, tFAW, tCCD, tWTR and tRTW, the open and just-activated banks, the forced refresh and the read tag buffer) are registered from the timer, refresh and tag state of the next cycle, after the commands of the current one. Each register therefore holds exactly the mask of the current state, which the bound checker asserts in every cycle, and the queues take them from flops. Its worst path inside the unit runs within ``u_bank`` from ``pre_count`` to ``pre_count`` (+376.2 ps).
+The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue forms its forced precharge in a register of its own, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. The bank and group masks that the queues read (tRCD, tRC, tRP, tRFCpb, tRAS, tWR, tRTP, tRRD, tFAW, tCCD, tWTR and tRTW, the open and just-activated banks, the forced refresh and the read tag buffer) are registered from the timer, refresh and tag state of the next cycle, after the commands of the current one. Each register therefore holds exactly the mask of the current state, which the bound checker asserts in every cycle, and the queues take them from flops. Its worst path inside the unit runs from the open bank flags of ``u_bank`` to the precharge mask (+484.9 ps).
 
 Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. Every listed port passes it: ``glg_mshr`` (16 ports, checked in ``glg_cache``), ``glg_dram_queue`` (11, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv`` (9), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5) and ``glg_port_rd`` (6). The check was run on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes.
 
