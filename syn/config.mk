@@ -24,6 +24,9 @@ export SYNTH_HDL_FRONTEND = slang
 # spends most of the synthesis time in its SAT search
 export SYNTH_ARGS = -noabc -noshare
 
+# synchronous resets as gates at the flop inputs, out of reach of ABC (see the script)
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/reset_gate.tcl
+
 # arrays up to 16 Kib may be built from flops, and larger RAMs must go
 # through the SRAM wrappers, which instantiate macros
 export SYNTH_MEMORY_MAX_BITS = 16384
