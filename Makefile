@@ -212,7 +212,7 @@ GATE_MACROS = $(wildcard $(CURDIR)/syn/models/*.v)
 NETLIST_TESTS ?= smoke_scratchpad reset_mid_traffic
 GATE_TOP_ARGS = COVERAGE=0 SIM_BUILD=$(GATE_BUILD)/top \
   VERILOG_SOURCES="$(CURDIR)/rtl/glg_pkg.sv $(GATE_UNITS)/root.v $(CURDIR)/dv/common/glg_dram_model.sv \
-  $(CURDIR)/dv/top/tb_glg.sv" EXTRA_ARGS="+define+GLG_REDUCED -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1"
+  $(CURDIR)/dv/top/tb_glg.sv" EXTRA_ARGS="+define+GLG_REDUCED --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1"
 COSIM_RUN = python3 dv/gate/cosim.py run --dir $(GATE_UNITS) --timeout $(GATE_TIMEOUT) --
 GATE_FAULT = $(GATE_BUILD)/fault
 
@@ -331,7 +331,7 @@ pnr-%:
 # an input must come from a flop Q and an output feed only flop D pins. The
 # parent is the nearest one in which that flop is visible.
 BUDGET_WORK = $(abspath $(BUILD))/budget
-BUDGET_UNITS ?= mshr xbar_req_part regs_part be_arb_quad xbar_rsv xbar_rsp dram_queue port_rsv port_wr port_rd
+BUDGET_UNITS ?= mshr xbar_req_part regs_part be_arb_quad xbar_rsv xbar_rsp dram_queue port_rsv port_wr port_rd axi_port
 budget_parent_mshr = glg_cache_flat
 budget_instances_mshr = u_cache.u_mshr
 budget_parent_xbar_req_part = glg_mss
@@ -353,6 +353,8 @@ budget_parent_port_wr = glg_mss
 budget_instances_port_wr = $(foreach port,0 1 2 3,g_port[$(port)].u_port.u_be.u_wr)
 budget_parent_port_rd = glg_mss
 budget_instances_port_rd = $(foreach port,0 1 2 3,g_port[$(port)].u_port.u_be.u_rd)
+budget_parent_axi_port = glg_mss
+budget_instances_axi_port = $(foreach port,0 1 2 3,g_port[$(port)].u_port)
 budget_wrapper = $(if $(wildcard rtl/syn/glg_$(1)_flat.sv),glg_$(1)_flat)
 
 .PHONY: budget-check

@@ -71,6 +71,10 @@ proc flop_budget { units direction patterns } {
 flop_budget * input {part_cfg* part_prev* slots* port_cfg* frame_parity dram_enable* dram_timing*
   scrub_interval* ecc_single_mask grant* owns_any* part_grant* part_owns* local_grant* rsp rsp_valid}
 
+# the port's responses come straight from the output flops of the response
+# crossbar, as they do for its read and write halves
+flop_budget glg_axi_port_flat input {rrsp rrsp_valid wrsp wrsp_valid}
+
 # glg_mss registers the hand-over ways on their way to the ports. The quadrant
 # arbiter gets them through the cache's split decode and keeps the 40% input
 # delay.
