@@ -136,20 +136,31 @@ Each figure names the make target (and test) that measured it. Targets are the r
 
 ## Synthesis
 
-`make synth` maps and times every unit alone at full size (the full build, 1,024 sets a partition) on ASAP7 at the slow corner (WC), with the block's constraints and the 2,500 ps clock, before placement. A unit with interface ports is synthesized through its wrapper in `rtl/syn`, which brings the interface signals out to ports. Every run uses the flow's hierarchical synthesis: modules above the platform's minimum size are kept and mapped one at a time, because technology mapping of a flat port or partition did not finish. RAMs above 2 Kib go to the fakeram and fakeregfile macros. `glg_mss` and `glg_partition` add only wiring and the timing-engine input flops, so they are not synthesized as a whole. `make synth-unit-<unit>` runs one unit, and `make synth` runs them in turn (at most two at once with `make -j 2 synth`) and ends with one summary table and the failing paths of every unit, grouped by start and end point. It exits with an error when a unit has negative slack. The area includes the RAM macros, which make up most of that of ``glg_bank``. The run times are wall-clock times on a shared eight-core host and include the timing step. Every unit whose RTL changed in this release was synthesized again on it (see below for the two that were not).
+`make synth` maps and times every unit alone at full size (the full build, 1,024 sets a partition) on ASAP7 at the slow corner (WC), with the block's constraints and the 2,500 ps clock, before placement. A unit with interface ports is synthesized through its wrapper in `rtl/syn`, which brings the interface signals out to ports. Every run uses the flow's hierarchical synthesis: modules above the platform's minimum size are kept and mapped one at a time, because technology mapping of a flat port or partition did not finish. RAMs above 2 Kib go to the fakeram and fakeregfile macros. `glg_mss` and `glg_partition` add only wiring and the timing-engine input flops, so they are not synthesized as a whole. `make synth-unit-<unit>` runs one unit, and `make synth` runs them in turn (at most two at once with `make -j 2 synth`) and ends with one summary table and the failing paths of every unit, grouped by start and end point. It exits with an error when a unit has negative slack. The area includes the RAM macros, which make up most of that of ``glg_bank``. The run times are wall-clock times on a shared eight-core host and include the timing step. Every unit whose RTL changed in this release was synthesized again on it.
 
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
-| ``glg_axi_port`` | 132,379 | 21,094 | 19,648 | +105.4 ps | 11 min | ``make synth-unit-axi_port`` |
+| ``glg_axi_port`` | 133,725 | 21,183 | 19,611 | +247.6 ps | 5 min | ``make synth-unit-axi_port`` |
 | ``glg_xbar`` | 366,580 | 53,686 | 49,293 | +284.4 ps | 26 min | ``make synth-unit-xbar`` |
-| ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 138,257 | 42,214 | 20,493 | +87.1 ps | 8 min | ``make synth-unit-cache`` |
+| ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 136,863 | 42,001 | 20,490 | +132.8 ps | 3 min | ``make synth-unit-cache`` |
 | ``glg_regs`` | 113,959 | 14,989 | 17,267 | +566.4 ps | 7 min | ``make synth-unit-regs`` |
 | ``glg_be_arb`` | 83,000 | 16,284 | 15,257 | +250.5 ps | 2 min | ``make synth-unit-be_arb`` |
 | ``glg_bank`` | 77,948 | 869,032 | 7,379 | +782.9 ps | 5 min | ``make synth-unit-bank`` |
 | ``glg_dram_sched`` | 129,307 | 18,474 | 9,102 | +241.5 ps | 13 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 20,759 | 2,407 | 1,188 | +908.2 ps | 4 min | ``make synth-unit-slot_sched`` |
 
-``glg_cache`` was not synthesized again for this release. Its RTL changed only in a name (the unused pointer output of the MSHR's round-robin arbiter). ``glg_dram_sched`` was run on the RTL with the registered bank masks, and its worst path runs from a read queue entry to ``req_ready`` (+241.5 ps). ``glg_axi_port`` was run on the RTL with the registered reserved AR test and the full-sector flag of the W buffer,. The reserved engine's ``arready`` now comes from flops (+217.8 ps at WC, 8 gates from a flop of the read front), and the port's worst path runs within the reserved engine to a booking register (+105.4 ps).
+``glg_axi_port`` and ``glg_cache`` were synthesized again with the reset cells described below, and ``glg_dram_sched`` with the registered bank masks but before the reset cells. The other rows are of runs before the reset cells. The port's worst path runs from the read front of the reserved engine to ``wready`` (+247.6 ps), and the reserved engine's ``arready`` comes from flops (+264.8 ps). The DRAM scheduler's worst path runs from a read queue entry to ``req_ready`` (+241.5 ps).
+
+Every flop whose synchronous reset comes from ``rst_n``, alone or combined with other conditions, keeps that reset as a standard cell at its D input, after its hold and next-state logic: an AND2 for a reset to 0 and an OR2 for a reset to 1. `syn/reset_gate.tcl` puts these cells in during the flow's canonicalize step (``SYNTH_CANONICALIZE_TCL`` in `syn/config.mk`), before ABC maps the logic, so `make synth`, `make pnr` and `make netlist` all build them. ABC cannot merge a mapped cell into the logic in front of it. Without the cells it had folded the reset of one slot index flop into its hold path as q & (~q | ~load), which is 0 for either value of q but stays x in a simulation that starts from x. Each reset flop gains one cell on its D path, and the reduced ``glg_mss`` has 30,368 such flops of 207,523. Timed at the reduced size after the flow's synthesis step, with `syn/timing.tcl`:
+
+| unit | reset cells | cells | flops | worst slack | worst slack into a flop |
+|---|---|---|---|---|---|
+| ``glg_port_wr`` | without | 22,926 | 3,645 | +64.3 ps | +708.3 ps |
+| ``glg_port_wr`` | with | 22,700 | 3,637 | +57.9 ps | +729.1 ps |
+| ``glg_dram_queue`` | without | 44,815 | 2,736 | +271.9 ps | +1,046.0 ps |
+| ``glg_dram_queue`` | with | 44,550 | 2,736 | +234.1 ps | +1,020.5 ps |
+
+The worst paths of both units run from an input to an output through no reset flop, so their changes come from ABC's mapping of the changed netlist. At full size the cell in front of the in-flight counter of ``glg_axi_port`` put the path from the write response to that counter at -11.6 ps. The port's response inputs now get the flop budget, because they come straight from the output flops of the response crossbar, and the counter's worst path has +526.5 ps.
 
 Both copies of every lockstepped block are kept as instances of their own through hierarchical synthesis, by a ``keep_hierarchy`` attribute on each instance, and each copy maps to the same cells and flops as its main:
 
@@ -166,7 +177,7 @@ The timing step reads only the slow-corner libraries and runs on one thread. In 
 
 The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue forms its forced precharge in a register of its own, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. The bank and group masks that the queues read (tRCD, tRC, tRP, tRFCpb, tRAS, tWR, tRTP, tRRD, tFAW, tCCD, tWTR and tRTW, the open and just-activated banks, the forced refresh and the read tag buffer) are registered from the timer, refresh and tag state of the next cycle, after the commands of the current one. Each register therefore holds exactly the mask of the current state, which the bound checker asserts in every cycle, and the queues take them from flops. Its worst path inside the unit runs from the open bank flags of ``u_bank`` to the precharge mask (+484.9 ps).
 
-Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. Every listed port passes it: ``glg_mshr`` (16 ports, checked in ``glg_cache``), ``glg_dram_queue`` (11, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv`` (9), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5) and ``glg_port_rd`` (6). The check was run on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes.
+Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. Every listed port passes it: ``glg_mshr`` (16 ports, checked in ``glg_cache``), ``glg_dram_queue`` (11, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_axi_port`` (11), ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv`` (9), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5) and ``glg_port_rd`` (6). The check was run on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes.
 
 Timed alone after the flow's synthesis step at the reduced size (the first step of ``make pnr-<unit>``, with ``syn/timing.tcl``), at WC before placement:
 
@@ -178,7 +189,7 @@ Timed alone after the flow's synthesis step at the reduced size (the first step 
 | ``glg_be_arb_quad`` | 18,239 | +398.1 ps | ``cache_valid`` to ``cache_ready`` |
 | ``glg_xbar_rsv`` | 17,590 | +1,342.4 ps | flop to ``lane_req`` |
 | ``glg_xbar_rsp`` (read network) | 17,733 | +271.0 ps | ``src_valid`` to ``src_ready`` |
-| ``glg_dram_queue`` | 44,815 | +271.9 ps | ``group_col_ok`` to ``col_tag``, with the bank masks from flops (-497.1 ps on ``bank_col_ok`` to ``col_tag`` while the masks were formed by logic) |
+| ``glg_dram_queue`` | 44,550 | +234.1 ps | ``open`` to ``col_tag``, with the bank masks from flops and the reset cells (-497.1 ps on ``bank_col_ok`` to ``col_tag`` while the masks were formed by logic) |
 | ``glg_port_rsv`` | 30,003 | +177.6 ps | ``enable`` to ``rd_sector_take``; ``arready`` +361.2 ps, and no AR input reaches an output |
 | ``glg_port_wr`` | 22,926 | +64.3 ps | ``w_valid`` to ``evt_decerr``; ``w_full_sector`` to ``w_ready`` +203.0 ps |
 
@@ -190,26 +201,27 @@ The following was not measured in this release:
 
 ## Gate-level checks
 
-`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from the RTL with compressed DRAM cubes, poison per half and the lockstep checks (as merged, before the crossbar's skid buffers and the reserved engine's earlier cube map request), it has 1,591,779 cells and 207,504 flops besides 342 RAM macros, and took 41.1 minutes and 3.15 GB. ``glg_mss`` keeps 25 units below it: the four ports, the registers, the four networks of the crossbar, and in each partition the banks, the cache, the DRAM scheduler, the slot scheduler and the four quadrant arbiters. ``glg_partition`` and ``glg_be_arb`` are no longer kept, because the gates of the lockstep copies, kept as instances of their own, no longer count towards the size at which the flow keeps a module.
+`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from this release's RTL with the registered DRAM bank masks and the reset cells (see Synthesis), it has 1,593,431 cells and 207,523 flops besides 342 RAM macros, and took 32.6 minutes and 3.38 GB. ``glg_mss`` keeps 25 units below it: the four ports, the registers, the four networks of the crossbar, and in each partition the banks, the cache, the DRAM scheduler, the slot scheduler and the four quadrant arbiters. ``glg_partition`` and ``glg_be_arb`` are no longer kept, because the gates of the lockstep copies, kept as instances of their own, no longer count towards the size at which the flow keeps a module.
 
 Neither simulator holds this netlist in one process on the shared host. Icarus needs about 5 KB of memory a cell to compile it, and Verilator about 7 KB a cell followed by many minutes of C++ compilation per 100,000 cells. The checks therefore simulate it in parts. `syn/gate_netlist.py` puts each standard cell's liberty function in its place: a combinational cell becomes one continuous assignment, and a flop becomes a `reg` with an `always` block and no initial value, so that every flop starts at x. `dv/gate/cosim.py` then makes each of the 25 units an Icarus simulation of its own. The top module stays with the testbench, and a stub stands in for each unit. The stub sends its unit the unit's inputs whenever they change, and every rising clock edge, through a pair of named pipes, and drives the outputs that the unit returns. Values cross as 0, 1, x and z. The reset check runs the testbench and top module in Icarus, and the top-level test runs them in Verilator.
 
 | target | what it checks | result | run time | peak memory |
 |---|---|---|---|---|
-| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output, ``safety_alarm`` and every bit of the DRAM interface outputs (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | fails: ``safety_alarm`` x from the third cycle after reset on, every other checked output known (see the known issues) | 4.0 minutes from the netlist, of which 2.7 compile the 25 units two at a time (largest 0.80 GB) and 0.5 simulate | 3.40 GB, every unit and the root together |
-| ``make netlist-test`` | ``smoke_scratchpad`` and ``reset_mid_traffic`` of ``dv/top``, the responses compared with the reference model | both pass (840 and 1,084 cycles) | 0.8 and 1.1 minutes with the units built, 4.4 minutes in all with the testbench built again | 3.43 GB |
-| ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle and known after it; run as ``make -o netlist-reset netlist-reset-fault``, because its prerequisite fails | 0.5 minutes with the units built | 3.41 GB |
-| ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its four kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (680,400 bits), and with Verilator in place of Icarus as the root, equal wherever the single process is known (555,818 bits). Measured on release 1.0's port netlist and not run again | 4.3 minutes | 0.6 GB |
+| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output, ``safety_alarm`` and every bit of the DRAM interface outputs (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | passes: every checked output, ``safety_alarm`` included, known from the last reset cycle through 200 cycles | 5.8 minutes from the netlist, of which 4.3 compile the 25 units two at a time (largest 0.81 GB) and 1.0 simulate | 3.46 GB, every unit and the root together |
+| ``make netlist-test`` | ``smoke_scratchpad`` and ``reset_mid_traffic`` of ``dv/top``, the responses compared with the reference model | both pass (840 and 1,084 cycles), with the bench's no-alarm assertion compiled in | 2.7 and 3.2 minutes with the units built, 9.4 minutes in all with the testbench built again | 3.48 GB |
+| ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle | 1.6 minutes with the units built, the reset check included | 3.46 GB |
+| ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its eight kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (686,000 bits, 128,934 of them x or z), and with Verilator in place of Icarus as the root, equal wherever the single process is known (557,066 bits) | 2.0 minutes | 0.74 GB |
+
+The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size, through the flow's synthesis step with the settings of `make netlist` and run from x in Icarus. Its outputs and all of its 1,156 flops were known after reset with and without the cells (551 of the flops get a cell), so the x of partition 0's slot index does not show in the unit alone.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. The reserved engine's ARREADY now comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +217.8 ps in ``make synth-unit-axi_port``). |
-| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_slot_sched`` and ``glg_be_arb_quad`` with their lockstep copies and ``glg_port_rsv`` with ARREADY from flops, and all three pass (see the results). The first layout of ``glg_xbar_req_part`` with its lockstep arbiters stopped at pin placement, because its 3,468 pins need a die perimeter of 333 µm where the default utilization gives 274 µm. ``make pnr-xbar_req_part`` now lays it out at a core utilization of 25%, and that run had not finished. The layout of ``glg_xbar_rsv`` (17,590 cells at a core utilization of 10%, so that its 7,626 pins fit the die) reached +499.1 ps at WC after global routing and was stopped in its first detailed routing iteration at 7,929 violations and 17.4 GB, to free memory for the other layouts, after a layout of ``glg_port_rd`` beside it had been killed for lack of memory in detailed routing (+54.9 ps at WC after global routing, 8,841 violations in its first iteration). ``glg_mshr``, ``glg_regs_part``, ``glg_xbar_rsp``, ``glg_bank_quad`` (changed by the ownership check) and ``glg_port_wr`` were not laid out for lack of time; their timing before placement is in the Synthesis section. ``glg_dram_queue`` (44,815 cells) is too large alone and has no smaller unit of its own. With the bank masks now registered in ``glg_dram_sched`` it meets its port budget before placement (+271.9 ps), and it has not been laid out. ``glg_regs_part`` missed its first layout, of release 1.0's RTL, by 324.8 ps at WC after clock-tree synthesis; with its frame-start and hand-over inputs at the flop budget it meets the clock before placement (+215.1 ps). The layouts of ``glg_bank_quad``, ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units, and ``glg_bank_quad`` was not run again under the check of separate minimum and maximum delays on every port. |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. Only ``glg_axi_port`` and ``glg_cache`` were run again with the reset cells at the flop inputs, which add one cell to every path into a reset flop, and ``glg_xbar``, ``glg_regs``, ``glg_be_arb``, ``glg_bank``, ``glg_slot_sched`` and ``glg_dram_sched`` were not. The reserved engine's ARREADY now comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +217.8 ps in ``make synth-unit-axi_port``). |
+| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_slot_sched`` and ``glg_be_arb_quad`` with their lockstep copies and ``glg_port_rsv`` with ARREADY from flops, and all three pass (see the results). The first layout of ``glg_xbar_req_part`` with its lockstep arbiters stopped at pin placement, because its 3,468 pins need a die perimeter of 333 µm where the default utilization gives 274 µm. ``make pnr-xbar_req_part`` now lays it out at a core utilization of 25%, and that run had not finished. The layout of ``glg_xbar_rsv`` (17,590 cells at a core utilization of 10%, so that its 7,626 pins fit the die) reached +499.1 ps at WC after global routing and was stopped in its first detailed routing iteration at 7,929 violations and 17.4 GB, to free memory for the other layouts, after a layout of ``glg_port_rd`` beside it had been killed for lack of memory in detailed routing (+54.9 ps at WC after global routing, 8,841 violations in its first iteration). ``glg_mshr``, ``glg_regs_part``, ``glg_xbar_rsp``, ``glg_bank_quad`` (changed by the ownership check) and ``glg_port_wr`` were not laid out for lack of time; their timing before placement is in the Synthesis section. ``glg_dram_queue`` (44,550 cells) is too large alone and has no smaller unit of its own. With the bank masks now registered in ``glg_dram_sched`` it meets its port budget before placement (+234.1 ps), and it has not been laid out. ``glg_regs_part`` missed its first layout, of release 1.0's RTL, by 324.8 ps at WC after clock-tree synthesis; with its frame-start and hand-over inputs at the flop budget it meets the clock before placement (+215.1 ps). The layouts of ``glg_bank_quad``, ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units, and ``glg_bank_quad`` was not run again under the check of separate minimum and maximum delays on every port. |
 | The port halves with the BFP codec are not laid out | The strobes are now reduced to a full-sector flag as each beat enters the W buffer of ``glg_port_be``, so WSTRB no longer reaches the write engine's ``w_ready`` (+203.0 ps before placement at the reduced size, 22,926 cells), and the unit's worst path is now ``w_valid`` to ``evt_decerr`` (+64.3 ps). The first layout lost 131 ps on ``w_ready`` between synthesis and global routing, so these paths may still fail after layout, which was not run again. ``glg_port_rd`` with its decoder was laid out to global routing (+54.9 ps at WC), and its detailed routing was killed for lack of memory beside another layout. The two layouts of the port halves in the results table are of release 1.0. |
-| The gate-level reset check fails on ``safety_alarm`` | In partition 0's slot scheduler, ABC maps the reset and enable of the main copy's ``slot_index[0]`` so that its D input reads ``q & (~q | ~load)``, which is 0 for either value of q but x from an x start, so the flop never leaves x in the simulation. The x passes through the entry check to ``parity_error``, ``SAFETY_STATUS`` and ``safety_alarm``. The same RTL leaves reset known in partition 1, in ``make rtl-reset`` and in every RTL test from a random state. A run from random initial flop values, or an RTL form that the mapping cannot fold this way, was not tried. The gate-level checks ran on the netlist of the RTL as the lockstep checks were merged, before the crossbar's skid buffers and the reserved engine's earlier cube map request, and its ``tb_glg`` does not connect the alarm, so ``make netlist-test`` does not see it. |
-| The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. |
+| The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
 | Reserved read ARs that do not continue the previous burst wait up to five cycles, and back-to-back single-beat reserved reads run at one every two cycles | The address of a jump is only seen at its AR, and its first sector takes five cycles to decode, so a sweep that jumps after bursts of fewer than six beats leaves gaps (0.768 to 0.818 sectors a cycle with random jumps among bursts of 1 to 8 beats, ``make -C dv/rsv`` test_jump_burst_waits). The test of whether an AR continues the previous burst is registered, so that ARREADY comes from flops, and a continuing AR is accepted from the cycle after it is first valid. Continuing bursts of two or more beats still run at one sector a cycle, but back-to-back single-beat reads run at one every two cycles (0.505, ``make -C dv/rsv`` test_continuing_burst_rates), below the port's budget of one sector a cycle each way. Single-beat writes keep one beat a cycle. |
