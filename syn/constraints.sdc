@@ -71,6 +71,10 @@ proc flop_budget { units direction patterns } {
 flop_budget * input {part_cfg* part_prev* slots* port_cfg* frame_parity dram_enable* dram_timing*
   scrub_interval* ecc_single_mask grant* owns_any* part_grant* part_owns* local_grant* rsp rsp_valid}
 
+# the port's responses come straight from the output flops of the response
+# crossbar, as they do for its read and write halves
+flop_budget glg_axi_port_flat input {rrsp rrsp_valid wrsp wrsp_valid}
+
 # glg_mss registers the hand-over ways on their way to the ports. The quadrant
 # arbiter gets them through the cache's split decode and keeps the 40% input
 # delay.
@@ -129,11 +133,12 @@ flop_budget glg_xbar_rsv_ret input {ret_valid}
 # queue. Its valid is formed from the queue state and keeps the 40% delay.
 flop_budget glg_xbar_rsp_flat input {src_data src_port inject_index}
 
-# glg_dram_queue: the scheduler's input request, timing and release
-# registers, and the open row state of glg_dram_bank. One layout stands for
-# both queues, and release_idx is left out because the write queue gets it
-# from logic in glg_dram_write_data.
+# glg_dram_queue: the scheduler's input request, timing, release and bank
+# mask registers, and the open row state of glg_dram_bank. One layout stands
+# for both queues, and release_idx is left out because the write queue gets
+# it from logic in glg_dram_write_data.
 flop_budget glg_dram_queue input {age_cap alloc_dsec alloc_tag cam_dsec open open_row release_en}
+flop_budget glg_dram_queue input {bank_col_ok group_col_ok bank_act_ok bank_pre_ok}
 
 # port halves: the class and frame parity registers of glg_regs, the output
 # registers of the address decode (glg_cube_map), and for the read half the
