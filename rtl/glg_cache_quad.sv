@@ -177,14 +177,20 @@ module glg_cache_quad
   logic [WAYS-1:0][STEP_W-1:0] way_pushed;
   logic [WAYS-1:0][STEP_W-1:0] way_popped;
   logic [WAYS-1:0] way_waiting;
+  logic [QUADS-1:0][WAY_W-1:0] push_way;
+  logic [QUADS-1:0][WAY_W-1:0] head_way;
 
   always_comb begin
+    for (int q = 0; q < QUADS; q++) begin
+      push_way[q] = push_data[q].row[ROW_W-1-:WAY_W];
+      head_way[q] = queue_head[q].row[ROW_W-1-:WAY_W];
+    end
     for (int w = 0; w < WAYS; w++) begin
       way_pushed[w] = '0;
       way_popped[w] = '0;
       for (int q = 0; q < QUADS; q++) begin
-        way_pushed[w] += STEP_W'(push[q] && push_data[q].row[ROW_W-1-:WAY_W] == WAY_W'(w));
-        way_popped[w] += STEP_W'(out_ready[q] && queue_head[q].row[ROW_W-1-:WAY_W] == WAY_W'(w));
+        way_pushed[w] += STEP_W'(push[q] && push_way[q] == WAY_W'($unsigned(w)));
+        way_popped[w] += STEP_W'(out_ready[q] && head_way[q] == WAY_W'($unsigned(w)));
       end
       way_waiting[w] = way_queued[w] != '0;
     end
