@@ -484,9 +484,14 @@ async def join_at_retire(dut):
         env.set_backpressure(*levels)
         await set_read_latency(env, SET_A_RL)
 
-        # place the stream so that it meets the DRAM data halfway through the sweep
-        calibration, _ = await miss_and_stream(line_of(index, 50), 40, SET_A_RL)
-        offset = 40 + 22 - calibration[0]
+        # place the stream so that it meets the DRAM data halfway through the sweep. A refresh can
+        # delay the data of a calibration miss and so place the stream late, so the run whose data
+        # came soonest after the stream of three is taken.
+        first = []
+        for tag in (50, 51, 52):
+            calibration, _ = await miss_and_stream(line_of(index, tag), 40, SET_A_RL)
+            first.append(calibration[0])
+        offset = 40 + 22 - max(first)
         covered, answers = set(), []
         for delay in range(40):
             await env.clocks(20)
