@@ -235,6 +235,9 @@ async def compressed_raw_linear(dut):
             await env.wait_txn(env.ports[0].write(addr, [sector], cache=ALLOC if n & 1 else NO_ALLOC))
             txn = env.ports[1].read(cube_addr(0, rng.randrange(3), cube, *place), cache=NO_ALLOC if n & 1 else ALLOC)
             checks.append((txn, raw, field))
+            # The next write rewrites this sector from another port, where the order is free, so
+            # the read must be answered first.
+            await env.wait_txn(txn)
         await env.drain()
         for txn, raw, field in checks:
             got = unpack(txn.beats[0][0], elem)
