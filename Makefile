@@ -141,13 +141,14 @@ PNR_UNITS ?= slot_sched bank_quad cache_walk regs_err regs_stream port_wr regs_d
 # The twelve ports alone come to well over a million cells, too many for flat
 # synthesis on one host, so make synth maps and times each unit at full size
 # from the same config and constraints: the port, the crossbar, the registers,
-# and the units of a partition (the cache with its tag and miss handling, the
-# quadrant arbiter, the banks with the atomics, the DRAM scheduler and the slot
-# table). glg_mss and glg_partition add only wiring and the timing-engine
-# input flops. Every run keeps the modules above the platform's minimum size
-# and maps them one at a time (SYNTH_HIERARCHICAL), because technology mapping
-# of a flat port or partition did not finish in 98 minutes.
-SYNTH_UNITS ?= axi_port xbar cache regs be_arb bank dram_sched slot_sched
+# and the units of a partition (one cache slice with its tag and miss handling,
+# the ratio controller of both slices, the quadrant arbiter, the banks with the
+# atomics, the DRAM scheduler of one slice and the slot table). Apart from the
+# ratio controller, glg_mss and glg_partition add only wiring and the
+# timing-engine input flops. Every run keeps the modules above the platform's
+# minimum size and maps them one at a time (SYNTH_HIERARCHICAL), because
+# technology mapping of a flat port or partition did not finish in 98 minutes.
+SYNTH_UNITS ?= axi_port xbar cache cache_ratio regs be_arb bank dram_sched slot_sched
 SYNTH_DETAIL_UNITS ?= axi_port xbar cache slot_sched
 SYNTH_HIER_ARGS = SYNTH_HIERARCHICAL=1
 UNIT_WORK = $(SYN_WORK)/units
