@@ -120,7 +120,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | line and branch coverage of the design files, every suite merged | 90% | 99.6% of lines (3,770 of 3,786), 99.2% of branches (1,553 of 1,565), every checker cover point hit; every new and changed file of the lockstep checks at 100% of lines and branches | ``make coverage`` |
 | formal proofs | | six proved by k-induction, among them the slot scheduler pair (depth 8) and ``glg_be_arb_quad`` of one quadrant with its queues (passes at depth 4 of 8); the MSHR proof on a file of four entries | ``make formal`` |
 | Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` 1,548,902 states in 107 to 119 s, ``tag_pipe`` 622,018 states in 152 to 185 s on a loaded host, no error; each of the six rejected rules of ``partition_msgs`` fails | ``make model``, ``make -f model/model.mk model-variants`` |
-| mutants | every one killed, at most two waived | 54 rows: 51 killed, 2 waived (m005, m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32). The eight lockstep rows (m052 to m059) were drawn and committed before their first run; m053 and m054 survived it, because the bank bench never drove the hand-over ways, and were killed by handover_refusals once the row's test list included it | ``make mutants`` |
+| mutants | every one killed, at most two waived | 62 rows, every one run on this release's RTL: 60 killed, 1 waived (m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32, proved again on this release's package). The eight rows of the two channels (m060 to m067) were drawn on the files that the feature changed and committed before their first run, and all were killed. m064 survived that run, because test_port sends no compressed beat, and was killed by test_comp_incr_every_length once the row's test list included the compressed write tests. m005 is now killed by the bank bench, so its waiver was dropped. The rows of the DRAM scheduler and the cache walk (m007 to m011, m032, m033, m061) were run again after the registered bank masks and the walk's fix for queued accesses were merged | ``python3 dv/mutants/run.py --ids`` with the rows named |
 | layout of ``glg_slot_sched`` with its lockstep copy, comparator and check bits (4,484 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +729.3 ps and hold +46.0 ps (WC), setup +1,120.2 ps and hold +15.4 ps (BC), every one of 1,434 ports with separate minimum and maximum delays; 56 minutes in all, detailed routing 43 minutes and 4.9 GB | ``make pnr-slot_sched`` |
 | layout of ``glg_port_rsv``, the reserved engine with ARREADY from flops (30,003 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +49.9 ps and hold +49.8 ps (WC), setup +253.0 ps and hold +5.5 ps (BC), every one of 2,219 ports with separate minimum and maximum delays; +37.3 ps after clock-tree synthesis and +25.5 ps after global routing at WC; 77 minutes in all, detailed routing 53 minutes and 10.9 GB | ``make pnr-port_rsv`` |
 | layout of ``glg_be_arb_quad`` with the lockstep copy of its decision logic (18,445 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +245.5 ps and hold +43.0 ps (WC), setup +342.8 ps and hold +15.7 ps (BC), every one of 2,116 ports with separate minimum and maximum delays; 45 minutes in all, detailed routing 31 minutes and 7.5 GB | ``make pnr-be_arb_quad`` |
@@ -136,20 +136,31 @@ Each figure names the make target (and test) that measured it. Targets are the r
 
 ## Synthesis
 
-`make synth` maps and times every unit alone at full size (the full build, 1,024 sets a partition) on ASAP7 at the slow corner (WC), with the block's constraints and the 2,500 ps clock, before placement. A unit with interface ports is synthesized through its wrapper in `rtl/syn`, which brings the interface signals out to ports. Every run uses the flow's hierarchical synthesis: modules above the platform's minimum size are kept and mapped one at a time, because technology mapping of a flat port or partition did not finish. RAMs above 2 Kib go to the fakeram and fakeregfile macros. `glg_mss` and `glg_partition` add only wiring and the timing-engine input flops, so they are not synthesized as a whole. `make synth-unit-<unit>` runs one unit, and `make synth` runs them in turn (at most two at once with `make -j 2 synth`) and ends with one summary table and the failing paths of every unit, grouped by start and end point. It exits with an error when a unit has negative slack. The area includes the RAM macros, which make up most of that of ``glg_bank``. The run times are wall-clock times on a shared eight-core host and include the timing step. Every unit whose RTL changed in this release was synthesized again on it.
+`make synth` maps and times every unit alone at full size (the full build, two cache slices of 512 sets a partition) on ASAP7 at the slow corner (WC), with the block's constraints and the 2,500 ps clock, before placement. A unit with interface ports is synthesized through its wrapper in `rtl/syn`, which brings the interface signals out to ports. Every run uses the flow's hierarchical synthesis: modules above the platform's minimum size are kept and mapped one at a time, because technology mapping of a flat port or partition did not finish. RAMs above 2 Kib go to the fakeram and fakeregfile macros. Apart from the ratio controller (``glg_cache_ratio``), which is synthesized alone, `glg_mss` and `glg_partition` add only wiring and the timing-engine input flops, so they are not synthesized as a whole. `make synth-unit-<unit>` runs one unit, and `make synth` runs them in turn (at most two at once with `make -j 2 synth`) and ends with one summary table and the failing paths of every unit, grouped by start and end point. It exits with an error when a unit has negative slack. The area includes the RAM macros, which make up most of that of ``glg_bank``. The run times are wall-clock times on a shared eight-core host and include the timing step. Every unit whose RTL changed in this release was synthesized again on it.
 
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
-| ``glg_axi_port`` | 133,725 | 21,183 | 19,611 | +247.6 ps | 5 min | ``make synth-unit-axi_port`` |
-| ``glg_xbar`` | 366,580 | 53,686 | 49,293 | +284.4 ps | 26 min | ``make synth-unit-xbar`` |
-| ``glg_cache`` with ``glg_tag`` and ``glg_mshr`` | 136,863 | 42,001 | 20,490 | +132.8 ps | 3 min | ``make synth-unit-cache`` |
-| ``glg_regs`` | 113,959 | 14,989 | 17,267 | +566.4 ps | 7 min | ``make synth-unit-regs`` |
-| ``glg_be_arb`` | 83,000 | 16,284 | 15,257 | +250.5 ps | 2 min | ``make synth-unit-be_arb`` |
+| ``glg_axi_port`` | 133,044 | 21,146 | 19,635 | +232.4 ps | 4 min | ``make synth-unit-axi_port`` |
+| ``glg_xbar`` | 418,594 | 60,466 | 53,793 | +322.2 ps | 12 min | ``make synth-unit-xbar`` |
+| ``glg_cache``, one slice, with ``glg_tag`` and ``glg_mshr`` | 133,221 | 35,016 | 20,455 | +52.9 ps | 4 min | ``make synth-unit-cache`` |
+| ``glg_cache_ratio``, one a partition | 2,497 | 310 | 154 | +495.3 ps | under 1 min | ``make synth-unit-cache_ratio`` |
+| ``glg_regs`` | 119,807 | 15,844 | 17,994 | +403.4 ps | 3 min | ``make synth-unit-regs`` |
+| ``glg_be_arb`` | 97,088 | 18,464 | 18,045 | +371.2 ps | 2 min | ``make synth-unit-be_arb`` |
 | ``glg_bank`` | 77,948 | 869,032 | 7,379 | +782.9 ps | 5 min | ``make synth-unit-bank`` |
-| ``glg_dram_sched`` | 129,307 | 18,474 | 9,102 | +241.5 ps | 13 min | ``make synth-unit-dram_sched`` |
+| ``glg_dram_sched``, one a slice | 130,694 | 18,598 | 9,097 | +266.0 ps | 7 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 20,759 | 2,407 | 1,188 | +908.2 ps | 4 min | ``make synth-unit-slot_sched`` |
 
-``glg_axi_port`` and ``glg_cache`` were synthesized again with the reset cells described below, and ``glg_dram_sched`` with the registered bank masks but before the reset cells. The other rows are of runs before the reset cells. The port's worst path runs from the read front of the reserved engine to ``wready`` (+247.6 ps), and the reserved engine's ``arready`` comes from flops (+264.8 ps). The DRAM scheduler's worst path runs from a read queue entry to ``req_ready`` (+241.5 ps).
+Every unit but ``glg_bank`` and ``glg_slot_sched`` was synthesized on this release's RTL with the reset cells described below and with the registered DRAM bank masks, one run at a time with ``FLOW_CORES=2``. The RTL of ``glg_bank`` and ``glg_slot_sched`` is that of release 1.2, and their rows are of runs before the reset cells. The worst path of each unit run again:
+
+| unit | worst path at WC |
+|---|---|
+| ``glg_axi_port`` | read pointer of the reserved write front's queue to ``arready``, 29 cells (+232.4 ps) |
+| ``glg_xbar`` | ``dram_rrsp_valid`` to ``dram_rrsp_ready`` of the read response network, 4 cells (+322.2 ps) |
+| ``glg_cache`` | write select of the tag pipeline through the victim choice, the dirty check of the evicted sector and the write-back room to the pipeline's advance and the read enable of the tag RAM, 47 cells (+52.9 ps). Before the walk's fix for queued accesses and without the reset cells, the slice had +164.9 ps from the same start point. |
+| ``glg_cache_ratio`` | ``interval`` to the miss counter, 24 cells (+495.3 ps) |
+| ``glg_regs`` | a partition event input to the error count increment of ``glg_regs_err``, 20 cells (+403.4 ps) |
+| ``glg_be_arb`` | ``bank_ack`` to ``int_ack_valid``, 2 cells (+371.2 ps) |
+| ``glg_dram_sched`` | valid flags of the write queue to ``req_ready``, 25 cells (+266.0 ps) |
 
 Every flop whose synchronous reset comes from ``rst_n``, alone or combined with other conditions, keeps that reset as a standard cell at its D input, after its hold and next-state logic: an AND2 for a reset to 0 and an OR2 for a reset to 1. `syn/reset_gate.tcl` puts these cells in during the flow's canonicalize step (``SYNTH_CANONICALIZE_TCL`` in `syn/config.mk`), before ABC maps the logic, so `make synth`, `make pnr` and `make netlist` all build them. ABC cannot merge a mapped cell into the logic in front of it. Without the cells it had folded the reset of one slot index flop into its hold path as q & (~q | ~load), which is 0 for either value of q but stays x in a simulation that starts from x. Each reset flop gains one cell on its D path, and the reduced ``glg_mss`` has 30,368 such flops of 207,523. Timed at the reduced size after the flow's synthesis step, with `syn/timing.tcl`:
 
@@ -162,22 +173,33 @@ Every flop whose synchronous reset comes from ``rst_n``, alone or combined with 
 
 The worst paths of both units run from an input to an output through no reset flop, so their changes come from ABC's mapping of the changed netlist. At full size the cell in front of the in-flight counter of ``glg_axi_port`` put the path from the write response to that counter at -11.6 ps. The port's response inputs now get the flop budget, because they come straight from the output flops of the response crossbar, and the counter's worst path has +526.5 ps.
 
-Both copies of every lockstepped block are kept as instances of their own through hierarchical synthesis, by a ``keep_hierarchy`` attribute on each instance, and each copy maps to the same cells and flops as its main:
+Both copies of every lockstepped block are kept as instances of their own through hierarchical synthesis, by a ``keep_hierarchy`` attribute on each instance, and each copy maps to the same flops as its main and, but for the copy of one response arbiter of the write network (310 cells against 329), to the same cells. The slot scheduler's row is of release 1.2, and the other rows are of this release's runs:
 
 | block, full build | main | copy | comparator | pipes and group logic |
 |---|---|---|---|---|
 | slot scheduler (``u_main``, ``u_copy`` of ``glg_slot_core``), one partition | 8,028 cells, 271 flops | 8,022 cells, 271 flops | 1,270 cells, 3 flops | 3,438 cells, 643 flops |
-| quadrant arbiter (``u_pick``, ``u_pick_copy`` of ``glg_be_arb_pick``), one quadrant | 399 cells, 35 flops | 399 cells, 35 flops | 261 to 322 cells, 3 flops | 250 flops |
-| request lane arbiter of the crossbar (``glg_rr_arb``, 24 requesters), one of 20 | 283 cells, 24 flops | 283 cells, 24 flops | 256 to 324 cells, 3 flops | 148 flops |
-| response arbiter of the crossbar (``glg_rr_arb``, 20 sources), one of 12 per network | 240 cells, 20 flops | 221 to 240 cells, 20 flops | 230 to 275 cells, 3 flops | 124 flops |
+| quadrant arbiter (``u_pick``, ``u_pick_copy`` of ``glg_be_arb_pick``), one quadrant | 393 cells, 36 flops | 393 cells, 36 flops | 282 to 352 cells, 3 flops | 292 flops |
+| request lane arbiter of the crossbar (``glg_rr_arb``, 24 requesters), one of 24 | 329 cells, 24 flops | 329 cells, 24 flops | 264 to 343 cells, 3 flops | 148 flops |
+| response arbiter of the crossbar (``glg_rr_arb``, 24 sources), one of 12 per network | 304 to 329 cells, 24 flops | 304 to 329 cells, 24 flops | 264 to 315 cells, 3 flops | 148 flops |
 
-Against release 1.1, the lockstep checks add per partition 11,746 cells and 919 flops in the slot scheduler, 3,973 cells and 1,177 flops in the quadrant arbiters, and 1,129 cells and 44 flops in the bank for the ownership check, about 16,800 cells and 2,140 flops in all, and 128 flops of check bits in ``glg_regs``. The crossbar gains 28,672 cells and 7,077 flops, of which the request head registers are a few hundred flops and the rest are the copies, pipes and comparators of its 44 arbiters. ``glg_regs`` gains 3,634 cells and 698 flops (the SAFETY registers and 512 check bits), and its worst path, from ``pwrite`` to the slot table write enable of ``glg_regs_part``, moved from +740.6 ps to +566.4 ps.
+The growth that the two channels bring was measured before the reset cells and the registered bank masks were merged, with the flow of the release 1.2 runs, so that it compares like with like. These runs were made on the RTL of the two channels as first integrated:
 
-The timing step reads only the slow-corner libraries and runs on one thread. In the last run the crossbar's timing step took under 10 minutes.
+| unit | release 1.2 | two channels, before the reset cells |
+|---|---|---|
+| ``glg_cache`` | 138,257 cells and 20,493 flops for 1,024 sets, the ratio controller included (+87.1 ps) | 132,365 cells and 20,379 flops for one slice of 512 sets (+164.9 ps) |
+| ``glg_cache_ratio`` | 2,092 cells and 149 flops, one lookup a cycle (+486.0 ps) | 2,316 cells and 154 flops, two lookups a cycle (+644.0 ps) |
+| ``glg_be_arb`` | 83,000 cells, 15,257 flops (+250.5 ps) | 97,078 cells, 18,065 flops (+261.7 ps) |
+| ``glg_regs`` | 113,959 cells, 17,267 flops (+566.4 ps) | 118,597 cells, 17,985 flops (+636.2 ps) |
+| ``glg_axi_port`` | 132,379 cells, 19,648 flops (+105.4 ps) | 132,603 cells, 19,672 flops (+169.2 ps) |
+| ``glg_xbar`` | 366,580 cells, 49,293 flops (+284.4 ps) | 410,731 cells, 53,793 flops (+284.4 ps) |
 
-The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue forms its forced precharge in a register of its own, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. The bank and group masks that the queues read (tRCD, tRC, tRP, tRFCpb, tRAS, tWR, tRTP, tRRD, tFAW, tCCD, tWTR and tRTW, the open and just-activated banks, the forced refresh and the read tag buffer) are registered from the timer, refresh and tag state of the next cycle, after the commands of the current one. Each register therefore holds exactly the mask of the current state, which the bound checker asserts in every cycle, and the queues take them from flops. Its worst path inside the unit runs from the open bank flags of ``u_bank`` to the precharge mask (+484.9 ps).
+The release 1.2 ratio controller was synthesized alone for this comparison from the RTL of release 1.2, with the same flow. Per partition the two channels add about 271,000 cells and 32,250 flops. Splitting the cache into two slices of half the sets, each with its own tag pipeline, MSHR file and write-back buffer, adds 128,565 cells and 20,414 flops (two slices of 132,365 cells and 20,379 flops against the release 1.2 cache less its ratio controller). The second DRAM scheduler adds 128,152 cells and 9,023 flops, the release 1.2 figure, since the feature changed its RTL only in the channel parameter. The ratio controller's second lookup and miss inputs add 224 cells and 5 flops. The quadrant arbiters add 14,078 cells and 2,808 flops, of which 2,632 flops are the cache-head skid registers of the second slice (658 in each quadrant), 168 the wider lockstep pipes and 8 the pick modules. The crossbar gains 44,151 cells and 4,500 flops, of which 796 flops are the four added lane arbiters with their copies, pipes and comparators and 768 the response arbiters, now over 24 sources. ``glg_regs`` gains 4,638 cells and 718 flops for the four added DRAM channel register blocks and the channel error sources, and each port 224 cells and 24 flops.
 
-Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. Every listed port passes it: ``glg_mshr`` (16 ports, checked in ``glg_cache``), ``glg_dram_queue`` (11, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_axi_port`` (11), ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv_req`` (8), ``glg_xbar_rsv_ret`` (1), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5) and ``glg_port_rd`` (6). The check was run on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes. It was run again for ``glg_xbar_rsv_req``, ``glg_xbar_rsv_ret`` and ``glg_port_rsv`` when ``glg_xbar_rsv`` was split.
+The timing step reads only the slow-corner libraries and runs on one thread. In the last run the crossbar's timing step took 2 minutes.
+
+The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue forms its forced precharge in a register of its own, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. The bank and group masks that the queues read (tRCD, tRC, tRP, tRFCpb, tRAS, tWR, tRTP, tRRD, tFAW, tCCD, tWTR and tRTW, the open and just-activated banks, the forced refresh and the read tag buffer) are registered from the timer, refresh and tag state of the next cycle, after the commands of the current one. Each register therefore holds exactly the mask of the current state, which the bound checker asserts in every cycle, and the queues take them from flops. Its worst path inside the unit runs from the request input to the activate mask register (+437.7 ps).
+
+Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. The ``keep_hierarchy`` attributes of the lockstep copies are cleared before the parent is flattened, so that a port is followed into a kept instance to the flop or logic that drives it. Without this, ``owned`` of every ``glg_be_arb_quad`` failed the check, because it comes from the last register of the grant delay line inside the slot scheduler's ``u_main``, and the check stopped at that instance's boundary. A copy of the design with a gate between that register and ``local_grant`` fails on ``owned`` in all eight quadrants, as it must. Every listed port passes the check on this release's RTL: ``glg_mshr`` (16 ports, checked in ``glg_cache`` of one slice), ``glg_dram_queue`` (11, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_axi_port`` (11), ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv_req`` (8), ``glg_xbar_rsv_ret`` (1), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5) and ``glg_port_rd`` (6). The check runs on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes. The last `make budget-check` of all twelve units took 15 minutes, one unit at a time.
 
 Timed alone after the flow's synthesis step at the reduced size (the first step of ``make pnr-<unit>``, with ``syn/timing.tcl``), at WC before placement:
 
@@ -198,7 +220,7 @@ The following was not measured in this release:
 
 | item | reason |
 |---|---|
-| ``glg_mss`` and ``glg_partition`` as a whole | Not synthesized. Their own logic is wiring and input flops, and paths between units are covered only by the port delays of the constraints. |
+| ``glg_mss`` and ``glg_partition`` as a whole | Not synthesized. Their own logic is wiring and input flops, besides the ratio controller of each partition, which is synthesized alone. Paths between units are covered only by the port delays of the constraints. |
 
 ## Gate-level checks
 
@@ -219,7 +241,7 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. Only ``glg_axi_port`` and ``glg_cache`` were run again with the reset cells at the flop inputs, which add one cell to every path into a reset flop, and ``glg_xbar``, ``glg_regs``, ``glg_be_arb``, ``glg_bank``, ``glg_slot_sched`` and ``glg_dram_sched`` were not. The reserved engine's ARREADY now comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +217.8 ps in ``make synth-unit-axi_port``). |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. Every unit but ``glg_bank`` and ``glg_slot_sched``, whose RTL did not change, was run again with the reset cells at the flop inputs, which add one cell to every path into a reset flop. The thinnest margin is that of the cache slice (+52.9 ps). The reserved engine's ARREADY comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +232.4 ps in ``make synth-unit-axi_port``). |
 | Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_slot_sched`` and ``glg_be_arb_quad`` with their lockstep copies and ``glg_port_rsv`` with ARREADY from flops, and all three pass (see the results). The first layout of ``glg_xbar_req_part`` with its lockstep arbiters stopped at pin placement, because its 3,468 pins need a die perimeter of 333 µm where the default utilization gives 274 µm. ``make pnr-xbar_req_part`` now lays it out at a core utilization of 25%, and that run had not finished. The layout of the whole ``glg_xbar_rsv`` (17,590 cells and 7,626 pins, at a core utilization of 10% so that its pins fit the die) reached +499.1 ps at WC after global routing and was stopped in its first detailed routing iteration at 7,929 violations and 17.4 GB, after a layout of ``glg_port_rd`` beside it had been killed for lack of memory in detailed routing (+54.9 ps at WC after global routing, 8,841 violations in its first iteration). ``glg_xbar_rsv`` is now split into the reserved lanes of each partition (``glg_xbar_rsv_req``, 4,078 cells and 2,314 pins) and the return pipes of every port (``glg_xbar_rsv_ret``, 9,355 cells and 3,146 pins), laid out by ``make pnr-xbar_rsv_req`` at a core utilization of 25% and ``make pnr-xbar_rsv_ret`` at 30%, where their pins need die perimeters of about 222 µm and 302 µm at the pin pitch of the failed ``glg_xbar_req_part`` placement and get 237 µm and 331 µm. The return pipes stay one part, because a split by group of ports would repeat the first return stage of every lane in each part. Neither layout has been run yet. ``glg_mshr``, ``glg_regs_part``, ``glg_xbar_rsp``, ``glg_bank_quad`` (changed by the ownership check) and ``glg_port_wr`` were not laid out for lack of time; their timing before placement is in the Synthesis section. ``glg_dram_queue`` (44,550 cells) is too large alone and has no smaller unit of its own. With the bank masks now registered in ``glg_dram_sched`` it meets its port budget before placement (+234.1 ps), and it has not been laid out. ``glg_regs_part`` missed its first layout, of release 1.0's RTL, by 324.8 ps at WC after clock-tree synthesis; with its frame-start and hand-over inputs at the flop budget it meets the clock before placement (+215.1 ps). The layouts of ``glg_bank_quad``, ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units, and ``glg_bank_quad`` was not run again under the check of separate minimum and maximum delays on every port. |
 | The port halves with the BFP codec are not laid out | The strobes are now reduced to a full-sector flag as each beat enters the W buffer of ``glg_port_be``, so WSTRB no longer reaches the write engine's ``w_ready`` (+203.0 ps before placement at the reduced size, 22,926 cells), and the unit's worst path is now ``w_valid`` to ``evt_decerr`` (+64.3 ps). The first layout lost 131 ps on ``w_ready`` between synthesis and global routing, so these paths may still fail after layout, which was not run again. ``glg_port_rd`` with its decoder was laid out to global routing (+54.9 ps at WC), and its detailed routing was killed for lack of memory beside another layout. The two layouts of the port halves in the results table are of release 1.0. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
@@ -236,4 +258,4 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | A reserved R beat can be late after a forced grant window bit | In the top-level test that sets one bit of a port's booking window, the ownership error is reported at the specified cycle, and one R beat of the burst arrives 8 cycles late. The specification gives no latency under a faulty booking. |
 | Unit benches that drive the lockstep flags on purpose turn the no-error assertions off | ``dv/regs`` and ``dv/route/xbar`` run with ``+glg_faults``, because their tests drive or check the flags cycle by cycle. ``dv/bank`` runs its ordinary tests with ``+glg_free_grants``, which turns off only the ownership assertion, because its bench drives reserved accesses and grants independently. Every no-error assertion is on in the top-level suites, apart from the fault and self-test runs. |
 | Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and ``glg_be_arb_quad`` of one quadrant, with its queues, at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
-| The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037), m038, the compressed rows (m043 to m051) and the lockstep rows (m052 to m059) were committed before their runs. The lockstep primitives (``glg_lockstep_pipe``, ``glg_lockstep_cmp``) fall under the draw script's exclusion of shared primitives, so no mutant is drawn in the comparator itself. |
+| The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037), m038, the compressed rows (m043 to m051), the lockstep rows (m052 to m059) and the rows of the two channels (m060 to m067) were committed before their runs. The lockstep primitives (``glg_lockstep_pipe``, ``glg_lockstep_cmp``) fall under the draw script's exclusion of shared primitives, so no mutant is drawn in the comparator itself. The draw script leaves out ``glg_mss`` and ``glg_partition`` as top wiring, so no row was drawn in them, although the two channels changed both. |
