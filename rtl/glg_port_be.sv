@@ -423,6 +423,7 @@ module glg_port_be
   assign unused_rd_cand = rd_cand;
   assign unused_wr_cand = wr_cand;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   glg_port_skid #(
       .WIDTH($bits(rd_sector_t))
   ) u_rd_skid (
@@ -433,7 +434,9 @@ module glg_port_be
       .in_data(rd_in),
       .out_valid(rd_req_valid),
       .out_ready(rd_req_ready),
-      .out_data(rd_out)
+      .out_data(rd_out),
+      .held_valid(),
+      .held_data()
   );
 
   glg_port_skid #(
@@ -446,8 +449,11 @@ module glg_port_be
       .in_data(wr_in),
       .out_valid(wr_req_valid),
       .out_ready(wr_req_ready),
-      .out_data(wr_out)
+      .out_data(wr_out),
+      .held_valid(),
+      .held_data()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
     rd_req = '0;

@@ -11,7 +11,11 @@ module glg_port_skid #(
 
     output logic out_valid,
     input logic out_ready,
-    output logic [WIDTH-1:0] out_data
+    output logic [WIDTH-1:0] out_data,
+
+    // the entry held behind the output register
+    output logic held_valid,
+    output logic [WIDTH-1:0] held_data
 );
 
   logic skid_valid;
@@ -44,6 +48,9 @@ module glg_port_skid #(
       skid_data <= in_data;
     end
   end
+
+  assign held_valid = skid_valid;
+  assign held_data  = skid_data;
 
   // The top RESET_BITS of the output register are reset, for a field that must read zero
   // while the register is empty, also right after a reset of one cycle.

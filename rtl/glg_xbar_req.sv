@@ -55,6 +55,7 @@ module glg_xbar_req
     return valid ? PARTS'(1) << part : '0;
   endfunction
 
+  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar p = 0; p < PORTS; p++) begin : g_in
     glg_port_skid #(
         .WIDTH(PARTS + LANE_W + HEAD_W),
@@ -67,7 +68,9 @@ module glg_xbar_req
         .in_data({part_onehot(rd_valid[p], rd_part[p]), rd_lane[p], rd_head[p]}),
         .out_valid(head_valid[2*p]),
         .out_ready(head_pop[2*p]),
-        .out_data({head_part_valid[2*p], head_lane[2*p], head_head[2*p]})
+        .out_data({head_part_valid[2*p], head_lane[2*p], head_head[2*p]}),
+        .held_valid(),
+        .held_data()
     );
 
     glg_port_skid #(
@@ -81,9 +84,12 @@ module glg_xbar_req
         .in_data({part_onehot(wr_valid[p], wr_part[p]), wr_lane[p], wr_head[p], wr_body[p]}),
         .out_valid(head_valid[2*p+1]),
         .out_ready(head_pop[2*p+1]),
-        .out_data({head_part_valid[2*p+1], head_lane[2*p+1], head_head[2*p+1], head_body[p]})
+        .out_data({head_part_valid[2*p+1], head_lane[2*p+1], head_head[2*p+1], head_body[p]}),
+        .held_valid(),
+        .held_data()
     );
   end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // one request network per partition, and a stream head bound for one partition is
   // popped by one network at most
@@ -98,8 +104,8 @@ module glg_xbar_req
     end
 
     glg_xbar_req_part #(
-        .PORTS (PORTS),
-        .LANES (PART_LANES),
+        .PORTS(PORTS),
+        .LANES(PART_LANES),
         .HEAD_W(HEAD_W),
         .BODY_W(BODY_W),
         .CMP_BASE(2 * STREAMS * PART_LANES * k)
