@@ -453,7 +453,7 @@ Hand-over and ratio
 
 A way is walked when a frame start moves it out of the cache (the split grows) or changes its CPU or accelerator mask bit. The cache samples the new modes two cycles after the frame start pulse reaches it, which is cycle t + 3 for a pulse at the block's input in cycle t. A hand-over walks both slices at once. Both walks begin in the same cycle with the same walked ways, and each slice walks its own sets. In each slice, walk steps run one per set and walked way, sets ascending and then ways ascending, taking turns with that slice's lookups. A step writes back every dirty sector of its line, exactly once, and invalidates the line. A step waits while a miss entry of its slice still owns its way, and a sector miss to a line of a walked way still takes a miss entry. Until the hand-over ends, each class allocates in both slices only in its old ways minus the walked ones. This holds also in a slice whose own walk has ended, because the other slice may still hold lines in those ways.
 
-The hand-over ends when every step of both walks is done, every write-back of both walks has been accepted by the DRAM scheduler of its slice, no hit, fill or victim read of a walked way is still waiting in the cache queue of a quadrant, and every sector of every burst whose address handshake came before the latest frame start is done. The count of sectors in flight covers every lane of the partition, both DRAM-space lanes included. HANDOVER_BUSY, the DONE status and its interrupt, and the refusal of the leaving rows all follow this end, never the end of one slice's walk. A best-effort sector is done when its read data has reached its port or its write has been acknowledged, or when the port has answered it without a partition (DECERR, or a malformed atomic). A reserved sector is done 16 cycles after it was booked or refused. Ways change owner or class only when the hand-over ends, so no sector decoded with the previous modes reaches a row after its way has changed owner, wherever it waited (in a port, the crossbar or a lane queue). The same holds for a walk started by a ratio decision. Because a burst must complete within one frame period, the wait adds at most one frame period to a hand-over.
+The hand-over ends when every step of both walks is done, every write-back of both walks has been accepted by the DRAM scheduler of its slice, no hit, fill or victim read of a walked way is still waiting for its bank cycle (in the cache queue of a quadrant or in the input register of the quadrant arbiter), and every sector of every burst whose address handshake came before the latest frame start is done. The count of sectors in flight covers every lane of the partition, both DRAM-space lanes included. HANDOVER_BUSY, the DONE status and its interrupt, and the refusal of the leaving rows all follow this end, never the end of one slice's walk. A best-effort sector is done when its read data has reached its port or its write has been acknowledged, or when the port has answered it without a partition (DECERR, or a malformed atomic). A reserved sector is done 16 cycles after it was booked or refused. Ways change owner or class only when the hand-over ends, so no sector decoded with the previous modes reaches a row after its way has changed owner, wherever it waited (in a port, the crossbar or a lane queue). The same holds for a walk started by a ratio decision. Because a burst must complete within one frame period, the wait adds at most one frame period to a hand-over.
 
 A way is in hand-over while the split of the active modes gives it to the scratchpad and the cache still holds it. For a frame start pulse at the block's input in cycle t this starts in cycle t + 2, the first cycle with the new modes, and lasts until the hand-over that moves the way out of the cache ends. A scratchpad or SRAM cube sector to a row of a way in hand-over never touches the bank. A best-effort one gets SLVERR with zero data. A reserved one gets SLVERR at exactly its reserved latency, and so does a reserved sector booked in the cycle after the hand-over ends, because the ports see the hand-over state of every partition one cycle late.
 

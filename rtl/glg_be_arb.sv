@@ -10,6 +10,9 @@ module glg_be_arb
     glg_sreq_if.dst lane[QUADS],
     glg_sreq_if.dst cache_req[SLICES*QUADS],
 
+    // ways of each slice's accesses waiting in a quadrant for a bank cycle
+    output logic [SLICES-1:0][WAYS-1:0] held_ways,
+
     // reserved lanes
     glg_rsv_lane_if.dst rsv[QUADS],
     glg_rsv_rsp_if.src rsv_rsp[QUADS],
@@ -46,6 +49,7 @@ module glg_be_arb
   /* verilator lint_on UNUSEDSIGNAL */
   logic inject;
   logic [QUADS-1:0] mismatch;
+  logic [QUADS-1:0][SLICES-1:0][WAYS-1:0] quad_held_ways;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -112,6 +116,7 @@ module glg_be_arb
         .cache_valid(cache_valid),
         .cache_req(cache_sreq),
         .cache_ready(cache_ready),
+        .held_ways(quad_held_ways[q]),
         .cmd_valid(bank.cmd_valid[q]),
         .cmd(bank.cmd[q]),
         .rmw_wr_ready(bank.rmw_wr_ready[q]),
@@ -135,6 +140,13 @@ module glg_be_arb
         .inject_index(test_q.index),
         .mismatch(mismatch[q])
     );
+  end
+
+  always_comb begin
+    held_ways = '0;
+    for (int q = 0; q < QUADS; q++) begin
+      held_ways |= quad_held_ways[q];
+    end
   end
 
   always_ff @(posedge clk) begin

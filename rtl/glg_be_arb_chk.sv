@@ -11,6 +11,11 @@ module glg_be_arb_chk
     input logic lane_valid,
     input logic lane_ready,
     input sreq_t lane_req,
+    input logic [SLICES-1:0] cache_ready,
+    input logic [SLICES-1:0][WAY_W-1:0] cache_way,
+    input logic [SLICES-1:0] cache_pop,
+    input logic [SLICES-1:0][WAY_W-1:0] head_way,
+    input logic [SLICES-1:0][WAYS-1:0] held_ways,
     input logic [SLICES+2:0] picks,
     input logic [SLICES-1:0] int_rd_valid,
     input logic [SLICES-1:0] int_ack_valid,
@@ -112,6 +117,19 @@ module glg_be_arb_chk
   for (genvar s = 0; s < SLICES; s++) begin : g_slice
     cache_pick_seen :
     cover property (picks[3+s]);
+
+    // a cache access is reported from the cycle after it is taken until it is picked
+    taken_access_held :
+    assert property (cache_ready[s] |=> held_ways[s][$past(cache_way[s])]);
+
+    picked_access_held :
+    assert property (cache_pop[s] |-> held_ways[s][head_way[s]]);
+
+    held_ways_bound :
+    assert property ($countones(held_ways[s]) <= 2);
+
+    both_entries_held :
+    cover property (held_ways[s] != '0 && !$onehot(held_ways[s]));
   end
 
 endmodule
@@ -126,6 +144,11 @@ bind glg_be_arb_quad glg_be_arb_chk #(
     .lane_valid(lane_valid),
     .lane_ready(lane_ready),
     .lane_req(lane_req),
+    .cache_ready(cache_ready),
+    .cache_way({cache_req[1].row[ROW_W-1-:WAY_W], cache_req[0].row[ROW_W-1-:WAY_W]}),
+    .cache_pop(cache_pop),
+    .head_way({cache_cmd[1].row[ROW_W-1-:WAY_W], cache_cmd[0].row[ROW_W-1-:WAY_W]}),
+    .held_ways(held_ways),
     .picks({u_pick.pick_cache, u_pick.pick_lane, u_pick.pick_scrub, u_pick.pick_rmw_write}),
     .int_rd_valid(int_rd_valid),
     .int_ack_valid(int_ack_valid),

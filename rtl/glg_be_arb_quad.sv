@@ -25,6 +25,9 @@ module glg_be_arb_quad
     input sreq_t [SLICES-1:0] cache_req,
     output logic [SLICES-1:0] cache_ready,
 
+    // ways of the cache accesses waiting in the skids for a bank cycle
+    output logic [SLICES-1:0][WAYS-1:0] held_ways,
+
     // data array
     output logic cmd_valid,
     output bank_cmd_t cmd,
@@ -124,8 +127,10 @@ module glg_be_arb_quad
   logic [SLICES-1:0] cache_skid_ready;
   logic [SLICES-1:0] cache_head_valid;
   logic [SLICES-1:0] cache_pop;
+  logic [SLICES-1:0] cache_held_valid;
   bank_cmd_t [SLICES-1:0] cache_in;
   bank_cmd_t [SLICES-1:0] cache_cmd;
+  bank_cmd_t [SLICES-1:0] cache_held;
 
   for (genvar s = 0; s < SLICES; s++) begin : g_slice
     // an internal access carries its slice in the port field, which comes back with
@@ -147,8 +152,23 @@ module glg_be_arb_quad
         .in_data(cache_in[s]),
         .out_valid(cache_head_valid[s]),
         .out_ready(cache_pop[s]),
-        .out_data(cache_cmd[s])
+        .out_data(cache_cmd[s]),
+        .held_valid(cache_held_valid[s]),
+        .held_data(cache_held[s])
     );
+
+    // The ways are decoded from the skid flops. An access shows here from the cycle in
+    // which the slice's queue stops counting it until the cycle after its pick, so a
+    // hand-over cannot end between the two.
+    always_comb begin
+      held_ways[s] = '0;
+      if (cache_head_valid[s]) begin
+        held_ways[s][cache_cmd[s].row[ROW_W-1-:WAY_W]] = 1'b1;
+      end
+      if (cache_held_valid[s]) begin
+        held_ways[s][cache_held[s].row[ROW_W-1-:WAY_W]] = 1'b1;
+      end
+    end
 
     assign cache_ready[s] = cache_valid[s] && cache_skid_ready[s];
     assign int_rd_valid[s] = rd_valid && rd.src.internal && rd.src.port[SLICE_W-1:0] == SLICE_W'(s);

@@ -24,6 +24,9 @@ module glg_cache
     input bank_ack_t [QUADS-1:0] int_ack,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // ways of the slice's accesses held in the quadrant arbiters
+    input logic [WAYS-1:0] held_ways,
+
     // responses served from the dram side
     glg_rrsp_if.src rrsp,
     glg_wrsp_if.src wrsp,
@@ -468,6 +471,7 @@ module glg_cache
       .out_req(bank_out),
       .out_ready(bank_ready),
       .walk_ways(walk_ways),
+      .held_ways(held_ways),
       .walk_queued(walk_queued)
   );
 

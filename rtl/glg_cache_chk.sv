@@ -58,6 +58,7 @@ module glg_cache_chk
     input logic [QUADS-1:0][$clog2(QUAD_DEPTH+1)-1:0] quad_count,
     input logic [WAYS-1:0][$clog2(QUADS*QUAD_DEPTH+1)-1:0] way_queued,
     input logic queue_holds_end,
+    input logic [WAYS-1:0] held_ways,
     input logic [WAYS-1:0] cpu_ways,
     input logic [WAYS-1:0] acc_ways,
     input logic [WAYS-1:0] walk_ways,
@@ -192,6 +193,21 @@ module glg_cache_chk
   walk_waits_on_queue :
   cover property (queue_holds_end);
 
+  // no access of a walked way waits in a quadrant queue or an arbiter skid at the end
+  logic [WAYS-1:0] queued_ways;
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      queued_ways[w] = way_queued[w] != '0;
+    end
+  end
+
+  walk_ends_without_access :
+  assert property (handover_done |-> $past((walk_ways & (queued_ways | held_ways)) == '0));
+
+  walk_waits_on_skid :
+  cover property (walk_busy && (walk_ways & held_ways) != '0 && (walk_ways & queued_ways) == '0);
+
   walk_ends_first :
   cover property (walk_busy && walk_idle && !other_walk_idle);
 
@@ -278,6 +294,7 @@ bind glg_cache glg_cache_chk #(
     .bank_out(bank_out),
     .quad_count(u_quad.count),
     .way_queued(u_quad.way_queued),
+    .held_ways(held_ways),
     .queue_holds_end(handover_busy && walk_queued && !u_walk.issuing && !walk_in_tag && !wb_walk_busy),
     .cpu_ways(cpu_ways),
     .acc_ways(acc_ways),

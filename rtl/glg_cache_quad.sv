@@ -38,8 +38,9 @@ module glg_cache_quad
     output sreq_t [QUADS-1:0] out_req,
     input  logic  [QUADS-1:0] out_ready,
 
-    // an access to a way of the running walk still waits in a queue
+    // an access to a way of the running walk still waits in a queue or an arbiter skid
     input  logic [WAYS-1:0] walk_ways,
+    input  logic [WAYS-1:0] held_ways,
     output logic            walk_queued
 );
 
@@ -206,6 +207,6 @@ module glg_cache_quad
     end
   end
 
-  assign walk_queued = (way_waiting & walk_ways) != '0;
+  assign walk_queued = ((way_waiting | held_ways) & walk_ways) != '0;
 
 endmodule

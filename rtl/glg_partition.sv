@@ -57,6 +57,7 @@ module glg_partition
   glg_bank_if bank_bus ();
   glg_dreq_if dreq[SLICES] ();
   glg_sreq_if cache_req[SLICES*QUADS] ();
+  logic [SLICES-1:0][WAYS-1:0] held_ways;
   logic drain_busy;
 
   // lockstep and check errors, each from a register of its unit
@@ -88,6 +89,7 @@ module glg_partition
       .rst_n(rst_n),
       .lane(sp_lane),
       .cache_req(cache_req),
+      .held_ways(held_ways),
       .rsv(rsv_lane),
       .rsv_rsp(rsv_rsp),
       .local_grant(local_grant),
@@ -183,6 +185,7 @@ module glg_partition
         .int_rd(int_rd),
         .int_ack_valid(int_ack_valid[s]),
         .int_ack(int_ack),
+        .held_ways(held_ways[s]),
         .rrsp(dram_rrsp[s]),
         .wrsp(dram_wrsp[s]),
         .dram(dreq[s]),

@@ -102,6 +102,7 @@ module tb_bank
       .rst_n(rst_n),
       .lane(lane),
       .cache_req(cache),
+      .held_ways(),
       .rsv(rsv),
       .rsv_rsp(rsv_ret),
       .local_grant(local_grant),

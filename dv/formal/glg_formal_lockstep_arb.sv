@@ -45,6 +45,7 @@ module glg_formal_lockstep_arb
       .cache_valid(cache_valid),
       .cache_req(cache_req),
       .cache_ready(cache_ready),
+      .held_ways(),
       .cmd_valid(cmd_valid),
       .cmd(),
       .rmw_wr_ready(rmw_wr_ready),

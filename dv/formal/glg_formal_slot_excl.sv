@@ -122,6 +122,7 @@ module glg_formal_slot_excl
       .rst_n(rst_n),
       .lane(lane),
       .cache_req(cache),
+      .held_ways(),
       .rsv(rsv),
       .rsv_rsp(rsv_rsp),
       .local_grant(local_grant),

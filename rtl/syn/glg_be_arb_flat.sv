@@ -13,6 +13,7 @@ module glg_be_arb_flat
     input logic [SLICES*QUADS-1:0] cache_valid,
     output logic [SLICES*QUADS-1:0] cache_ready,
     input sreq_t [SLICES*QUADS-1:0] cache_req,
+    output logic [SLICES-1:0][WAYS-1:0] held_ways,
 
     // reserved lanes
     input logic [QUADS-1:0] rsv_valid,
@@ -114,6 +115,7 @@ module glg_be_arb_flat
       .rst_n        (rst_n),
       .lane         (lane),
       .cache_req    (cache),
+      .held_ways    (held_ways),
       .rsv          (rsv),
       .rsv_rsp      (rsv_out),
       .local_grant  (local_grant),

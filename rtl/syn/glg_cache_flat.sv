@@ -21,6 +21,7 @@ module glg_cache_flat
     input bank_rd_t [QUADS-1:0] int_rd,
     input logic [QUADS-1:0] int_ack_valid,
     input bank_ack_t [QUADS-1:0] int_ack,
+    input logic [WAYS-1:0] held_ways,
 
     // responses
     output logic  rrsp_valid,
@@ -112,6 +113,7 @@ module glg_cache_flat
       .int_rd         (int_rd),
       .int_ack_valid  (int_ack_valid),
       .int_ack        (int_ack),
+      .held_ways      (held_ways),
       .rrsp           (rsp_rd),
       .wrsp           (rsp_wr),
       .dram           (dram),
