@@ -457,7 +457,7 @@ The tests below are in ``dv/top/test_channels.py`` and run on the reduced build 
    * - ``handover_queued_fill``
      - end of a hand-over with a queued fill, W29
      - a fill of a walked way held in the quadrant's cache queue by a table that owns every slot of one entry, as the protocol notes give; HANDOVER_BUSY stays set until the fill is written, and the scratchpad write after the end survives
-     - not yet run
+     - passes
    * - ``ratio_two_slices_boundary``
      - ratio controller counting both slices
      - accelerator lookups of both slices in the same cycles at an interval boundary, with the count one and two below the interval before such a cycle, so that intervals end with ``interval`` and ``interval`` + 1 lookups; every decision, its cycle and the class ways of both slices against the mode timeline
@@ -681,7 +681,7 @@ Review findings
      - not yet run
    * - W29 fill still queued at the end of a hand-over
      - ``handover_queued_fill``
-     - not yet run
+     - passes
 
 Requirements and corner cases
 -----------------------------

@@ -507,9 +507,7 @@ async def frame_start_at_end(env, modes, watch):
         await settle(8)
 
 
-# expected to fail: the hand-over ends while the fill still waits in its quadrant's cache queue, and
-# the fill then overwrites the scratchpad write to its row
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def handover_queued_fill(dut):
     """a fill of a walked way held in its quadrant's cache queue by owned bank cycles at a frame start: HANDOVER_BUSY until the fill is written, and a scratchpad write to its row after the end survives"""
     env = await started(dut, 331)
