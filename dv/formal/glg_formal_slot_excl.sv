@@ -13,8 +13,8 @@ module glg_formal_slot_excl
     // best-effort and reserved traffic
     input logic [QUADS-1:0] lane_valid,
     input sreq_t [QUADS-1:0] lane_req,
-    input logic [QUADS-1:0] cache_valid,
-    input sreq_t [QUADS-1:0] cache_req,
+    input logic [SLICES*QUADS-1:0] cache_valid,
+    input sreq_t [SLICES*QUADS-1:0] cache_req,
     input logic [QUADS-1:0] rsv_valid,
     input rsv_req_t [QUADS-1:0] rsv_req,
     input logic [QUADS-1:0] rrsp_ready,
@@ -42,7 +42,7 @@ module glg_formal_slot_excl
   glg_cfg_if cfg ();
   glg_bank_if bank ();
   glg_sreq_if lane[QUADS] ();
-  glg_sreq_if cache[QUADS] ();
+  glg_sreq_if cache[SLICES*QUADS] ();
   glg_rsv_lane_if rsv[QUADS] ();
   glg_rsv_rsp_if rsv_rsp[QUADS] ();
   glg_rrsp_if rrsp[QUADS] ();
@@ -63,11 +63,14 @@ module glg_formal_slot_excl
   assign cfg.scrub_interval = '0;
   assign cfg.ecc_single_mask = 1'b0;
 
+  for (genvar i = 0; i < SLICES * QUADS; i++) begin : g_cache
+    assign cache[i].valid = cache_valid[i];
+    assign cache[i].req   = cache_req[i];
+  end
+
   for (genvar q = 0; q < QUADS; q++) begin : g_quad
     assign lane[q].valid = lane_valid[q];
     assign lane[q].req = lane_req[q];
-    assign cache[q].valid = cache_valid[q];
-    assign cache[q].req = cache_req[q];
     assign rsv[q].valid = rsv_valid[q];
     assign rsv[q].req = rsv_req[q];
     assign rrsp[q].ready = rrsp_ready[q];
@@ -94,9 +97,9 @@ module glg_formal_slot_excl
   logic full_table;
   logic sched_error;
   logic parity_error;
-  logic [QUADS-1:0] int_rd_valid;
+  logic [SLICES-1:0][QUADS-1:0] int_rd_valid;
   bank_rd_t [QUADS-1:0] int_rd;
-  logic [QUADS-1:0] int_ack_valid;
+  logic [SLICES-1:0][QUADS-1:0] int_ack_valid;
   bank_ack_t [QUADS-1:0] int_ack;
   logic arb_error;
 
