@@ -479,6 +479,10 @@ class Traffic:
             targets = self.stable(port, addr, length, size, burst)
             if targets is None:
                 continue
+            # a burst whose first beat is outside a compressed cube may run into it, and its beats
+            # there would need the strobes and records of block_write
+            if kind == "write" and any(target.ok and target.comp for _, target in targets):
+                continue
             if kind == "read":
                 self.new_read(port, addr, length, size, burst, cache, txid, targets)
                 return True
