@@ -48,7 +48,10 @@ module glg_cache
     output logic   init_done
 );
 
-  localparam int RSP_DEPTH = DIRECT_SLOTS;
+  localparam int RRSP_DEPTH = DIRECT_SLOTS;
+
+  // direct writes are answered as the scheduler takes them, and hold their credits briefly
+  localparam int WRSP_DEPTH = 16;
   localparam int CHAN = PART * SLICES + SLICE;
 
   // tag pipeline
@@ -559,7 +562,7 @@ module glg_cache
   // response queues toward the ports
   glg_cache_rspq #(
       .WIDTH  ($bits(rrsp_t)),
-      .DEPTH  (RSP_DEPTH),
+      .DEPTH  (RRSP_DEPTH),
       .USE_RAM(1'b1)
   ) u_rrsp (
       .clk(clk),
@@ -578,7 +581,7 @@ module glg_cache
 
   glg_cache_rspq #(
       .WIDTH($bits(wrsp_t)),
-      .DEPTH(RSP_DEPTH),
+      .DEPTH(WRSP_DEPTH),
       .ENGINE_FIRST(1'b1)
   ) u_wrsp (
       .clk(clk),

@@ -74,14 +74,11 @@ module glg_cache_dram
     end
   end
 
-  always_comb begin
-    slot_avail = 1'b0;
-    for (int s = 0; s < DIRECT_SLOTS; s++) begin
-      if (!slot_busy[s] && !(push && push_direct_read && slot_pick == SLOT_W'(s))) begin
-        slot_avail = 1'b1;
-      end
-    end
-  end
+  // busy slot count for the compare stage
+  logic [SLOT_W:0] slots_used;
+
+  assign slot_avail = slots_used + (SLOT_W + 1)'(push && push_direct_read)
+      < (SLOT_W + 1)'(DIRECT_SLOTS);
 
   // request queue
   cache_dreq_t queue_in;
@@ -208,8 +205,10 @@ module glg_cache_dram
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_busy <= '0;
+      slot_busy  <= '0;
+      slots_used <= '0;
     end else begin
+      slots_used <= slots_used + (SLOT_W + 1)'(push && push_direct_read) - (SLOT_W + 1)'(rd_push);
       for (int s = 0; s < DIRECT_SLOTS; s++) begin
         if (push && push_direct_read && slot_pick == SLOT_W'(s)) begin
           slot_busy[s] <= 1'b1;

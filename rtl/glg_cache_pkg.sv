@@ -17,8 +17,9 @@ package glg_cache_pkg;
   localparam int TARGET_W = $clog2(TARGETS);
   localparam int COUNT_W = TARGET_W + 1;
 
-  // direct dram reads in flight, each holding a read response credit
-  localparam int DIRECT_SLOTS = 16;
+  // Direct dram reads in flight, each holding a read response credit. The slots must cover
+  // a loaded channel round trip at one read a cycle, or a non-allocating sweep stalls on them.
+  localparam int DIRECT_SLOTS = 64;
   localparam int SLOT_W = $clog2(DIRECT_SLOTS);
 
   // dram tag: top bit set for a fill, then entry and sector

@@ -1836,15 +1836,17 @@ async def test_slices_random(dut):
 
 
 async def walk_held(env, late, split=None, cpu_mask=None, acc_mask=None):
-    """Hold the walk of slice `late` behind direct reads whose responses its port does not
+    """Hold the walk of slice `late` behind direct writes whose responses its port does not
     take, start a hand-over, and return once the other slice's walk has ended and the late
-    one has not. The reads come after the frame start, so only the walk holds the hand-over."""
+    one has not. The writes come after the frame start, so only the walk holds the hand-over.
+    Writes are used because their response queue is much shallower than the 64 read slots."""
     dut = env.dut
     rng = env.rng
     env.hold_rsp = 1 << late
     assert not await env.frame_start(split=split, cpu_mask=cpu_mask, acc_mask=acc_mask)
     for dsec in hot_sectors(rng, 12, spread=1 << 12):
-        env.push(Request(READ, 2 + dsec % 2, 0, (1 << 18) + dsec, alloc=False), late)
+        env.push(Request(WRITE, 2 + dsec % 2, 0, (1 << 18) + dsec, FULL_STRB, rand_data(rng),
+                         alloc=False), late)
     for _ in range(2000):
         await RisingEdge(dut.clk)
         await ReadOnly()
@@ -1862,8 +1864,9 @@ async def walk_held(env, late, split=None, cpu_mask=None, acc_mask=None):
 @cocotb.test()
 async def test_handover_walks_end_apart(dut):
     """A hand-over ends only when the walks of both slices are done. One slice's walk is held
-    behind reads that its port does not take while the other's ends; meanwhile the leaving
-    rows of both slices stay refused, and a frame start keeps its split for the next one."""
+    behind writes whose responses its port does not take while the other's ends; meanwhile
+    the leaving rows of both slices stay refused, and a frame start keeps its split for the
+    next one."""
     env = Env(dut, 2626, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
     await env.start()
     rng = env.rng
