@@ -272,8 +272,11 @@ module glg_mshr
   sec_mask_t seq_out;
   logic seq_first;
   logic seq_alloc;
+  logic seq_pair;
   logic step_target;
+  logic step_out;
   logic [SEC_W-1:0] step_sector;
+  sec_mask_t step_rest;
   logic step_last;
   logic s1_fire;
 
@@ -286,20 +289,18 @@ module glg_mshr
     end
   end
 
-  // an entry ends with its last fill or drain write, because the tags already hold its valid bits
+  // An entry ends with its last fill or drain write, because the tags already hold its valid
+  // bits. Each target step of a fill whose targets are all reads also writes out one sector,
+  // as reads leave the line unchanged, and an allocating read sweep runs at a sector a cycle.
   assign step_target = seq_idx < seq_count;
-
-  always_comb begin
-    if (step_target) begin
-      step_last = seq_idx == seq_count - 1'b1 && seq_out == '0;
-    end else begin
-      step_last = (seq_out & (seq_out - 1'b1)) == '0;
-    end
-  end
+  assign step_out = seq_out != '0 && (!step_target || seq_pair);
+  assign step_rest = step_out ? seq_out & (seq_out - 1'b1) : seq_out;
+  assign step_last = (!step_target || seq_idx == seq_count - 1'b1) && step_rest == '0;
 
   // execute stage
   logic s2_valid;
   logic s2_target;
+  logic s2_out;
   logic s2_alloc;
   logic s2_first;
   logic s2_last;
@@ -312,6 +313,7 @@ module glg_mshr
   logic [SEC_W-1:0] exec_sector;
   fill_sector_t exec_src;
   fill_sector_t exec_new;
+  fill_sector_t out_src;
   logic exec_err;
   logic [BUSER_W-1:0] exec_old;
 
@@ -328,6 +330,7 @@ module glg_mshr
   assign line_src = s2_first ? fill_rd : work;
   assign exec_sector = s2_target ? target_rd.sector : s2_sector;
   assign exec_src = line_src[exec_sector];
+  assign out_src = line_src[s2_sector];
 
   glg_mshr_apply u_apply (
       .target(target_rd),
@@ -348,7 +351,8 @@ module glg_mshr
 
   assign exec_half_poison = poisoned_halves(exec_src.poison);
 
-  assign rd_push = s2_valid && s2_target && target_rd.kind == REQ_READ && rd_ok;
+  assign rd_push = s2_valid && s2_target && target_rd.kind == REQ_READ && rd_ok
+      && (!s2_out || fill_out_ready);
   assign rd_rsp.port = target_rd.port;
   assign rd_rsp.tag = target_rd.tag;
   assign rd_rsp.err = 1'b0;
@@ -361,7 +365,7 @@ module glg_mshr
   assign wr_rsp.err = exec_err;
   assign wr_rsp.old = exec_old;
 
-  assign drain_valid = s2_valid && !s2_target && !s2_alloc;
+  assign drain_valid = s2_valid && s2_out && !s2_alloc;
   assign drain_req.write = 1'b1;
   assign drain_req.dsec = {line[s2_entry], s2_sector};
   assign drain_req.tag = '0;
@@ -383,15 +387,16 @@ module glg_mshr
     fill_out_req.quad = s2_sector ^ s2_set[QUAD_W-1:0];
     fill_out_req.row = {way[s2_entry], s2_set};
     fill_out_req.dsec = {line[s2_entry], s2_sector};
-    fill_out_req.poison = exec_src.poison;
+    fill_out_req.poison = out_src.poison;
     fill_out_req.strb = '1;
-    fill_out_req.data = exec_src.data;
+    fill_out_req.data = out_src.data;
   end
 
-  assign fill_out_valid = s2_valid && !s2_target && s2_alloc;
+  // a paired step pushes its response and its fill write in the same cycle or neither
+  assign fill_out_valid = s2_valid && s2_out && s2_alloc && (!s2_target || rd_ok);
 
-  assign s2_fire = rd_push || wr_push || (drain_valid && drain_ready)
-                || (fill_out_valid && fill_out_ready);
+  assign s2_fire = s2_target ? rd_push || wr_push
+                             : (drain_valid && drain_ready) || (fill_out_valid && fill_out_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -419,16 +424,17 @@ module glg_mshr
       seq_out   <= has_way[pick_idx] ? have[pick_idx] : dirty[pick_idx];
       seq_first <= 1'b1;
       seq_alloc <= has_way[pick_idx];
+      seq_pair  <= has_way[pick_idx] && dirty[pick_idx] == '0;
     end else if (s1_fire) begin
       seq_first <= 1'b0;
       if (step_target) begin
         seq_idx <= seq_idx + 1'b1;
-      end else begin
-        seq_out[step_sector] <= 1'b0;
       end
+      seq_out <= step_rest;
     end
     if (s1_fire) begin
       s2_target <= step_target;
+      s2_out    <= step_out;
       s2_alloc  <= seq_alloc;
       s2_first  <= seq_first;
       s2_last   <= step_last;
