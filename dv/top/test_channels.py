@@ -1255,9 +1255,7 @@ async def sweep_window(env, watch, txns, beats):
     return cycles, data, done
 
 
-# expected to fail: the non-allocating read sweep reaches about half of each channel's data bus,
-# while the write sweep meets the target, and two ports on one channel do no better
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def channel_sweep_utilization(dut):
     """one port a channel sweeps the tiles of two DRAM cubes that lie in its channel, two tiles at once, non-allocating, writes then reads; data-bus utilization of every channel against the 85% target"""
     env = await started(dut, 301, backpressure=False)
