@@ -44,7 +44,7 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   chunk_crossing_burst random_both_slices handover_both_slices handover_queued_fill frame_start_one_walk_done \
   ratio_decision_one_walk_done \
   ratio_two_slices_boundary cpu_isolation_request_order atomic_miss_each_slice dram_error_second_channel \
-  channel_disabled reset_all_channels_busy channel_sweep_utilization
+  channel_disabled reset_all_channels_busy channel_sweep_utilization channel_sweep_allocating
 
 # Fault and self-test runs turn off the checkers that hold every lockstep error low, and the
 # random-state runs start every flop at a random value.

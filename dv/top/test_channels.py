@@ -1255,9 +1255,10 @@ async def sweep_window(env, watch, txns, beats):
     return cycles, data, done
 
 
-@cocotb.test()
-async def channel_sweep_utilization(dut):
-    """one port a channel sweeps the tiles of two DRAM cubes that lie in its channel, two tiles at once, non-allocating, writes then reads; data-bus utilization of every channel against the 85% target"""
+async def channel_sweep(dut, name, read_cache):
+    """One port a channel writes the tiles of two DRAM cubes that lie in its channel, non-allocating,
+    then reads them with read_cache, two tiles at once; data-bus utilization of every channel against
+    the 85% target in both sweeps."""
     env = await started(dut, 301, backpressure=False)
     b, rng, model = env.build, env.rng, env.model
     watch = PinWatch(env)
@@ -1312,7 +1313,7 @@ async def channel_sweep_utilization(dut):
                 txns.append([port.write(a, [lane_image(rng) for _ in range(8)], cache=NO_ALLOC, txid=n % 4)
                              for n, a in enumerate(addrs)])
             else:
-                txns.append([port.read(a, length=7, cache=NO_ALLOC, txid=n % 4) for n, a in enumerate(addrs)])
+                txns.append([port.read(a, length=7, cache=read_cache, txid=n % 4) for n, a in enumerate(addrs)])
         cycles, data, rates = await sweep_window(env, watch, txns, 8)
         await env.drain()
         figures.append("%s sweep over %d cycles: data-bus utilization %s, port rates %s sectors a cycle"
@@ -1322,7 +1323,19 @@ async def channel_sweep_utilization(dut):
         if low:
             errors.append("%s sweep: channels %s below the 85%% target" % (phase, low))
     for line in figures:
-        env.dut._log.info("make -C dv/top, channel_sweep_utilization: %s", line)
+        env.dut._log.info("make -C dv/top, %s: %s", name, line)
     await env.check_dram_model()
     if errors:
         raise TestFailure("\n".join(errors + figures))
+
+
+@cocotb.test()
+async def channel_sweep_utilization(dut):
+    """one port a channel sweeps the tiles of two DRAM cubes that lie in its channel, two tiles at once, non-allocating, writes then reads; data-bus utilization of every channel against the 85% target"""
+    await channel_sweep(dut, "channel_sweep_utilization", NO_ALLOC)
+
+
+@cocotb.test()
+async def channel_sweep_allocating(dut):
+    """the sweep of channel_sweep_utilization with allocating reads, each line a miss with a clean victim"""
+    await channel_sweep(dut, "channel_sweep_allocating", ALLOC)

@@ -109,6 +109,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | DRAM cube sweeps at ten placements each, channel-major 8 x 2 x 4 | 85% | 86.3 to 96.9% (A), 79.7 to 90.8% (B), below target in B | ``make -C dv/dram`` (test_util_sweep_channel_824_b expected to fail) |
 | DRAM bus utilization, random sector reads | 50% | 47.2% (A), 30.8% (B), below target | ``make -C dv/dram`` (test_util_random_a, _b) |
 | DRAM data-bus utilization of every channel, one port a channel sweeping tiled DRAM cubes, non-allocating, no backpressure | 85% | reads 98.9% and writes 97.0% on each of the four channels (port rates 0.993 and 0.980 sectors a cycle), and 99.8% and 97.6% on each of the eight channels at full size | ``make -C dv/top`` (channel_sweep_utilization), ``make -C dv/top full`` |
+| DRAM data-bus utilization of every channel, the same sweep with allocating reads, each line a miss with a clean victim | 85% | reads 98.9% on each of the four channels (port rate 0.993 sectors a cycle) | ``make -C dv/top`` (channel_sweep_allocating) |
 | DRAM-space sector counts checked against the tag model fed from the tag pipelines, and the class ways of every lookup against the model's mode timeline | every one, DRAM writes exact | 100% in every test with the lookup monitor: 3,778 to 4,144 a run in ``random_mixed``, 4,380 to 4,560 in ``random_modes``, 5,773 to 8,166 in ``random_deferred_split``, 456 a seed in ``handover_drain``, 132 in ``ratio_decision_at_disable``; class ways equal to the model on every lookup and HANDOVER_BUSY in every cycle; every DRAM write exact, the joins to non-allocating miss entries (0 to 30 lookups a run) predicted from the MSHR's open and retire | ``make -C dv/top`` (random_mixed_*, random_modes_*, random_deferred_split_*, handover_drain_seed*, the cache tests of test_top, the walk, atomic and ratio tests of test_modes, ratio_decision_at_disable, the tests of test_protocol) |
 | racing writes to compressed blocks in the random top-level tests | each read beat the decode of one candidate block | 552 to 1,805 compressed read beats a run checked (62 to 212 racing writes), 272 to 3,336 raw halves checked whole through DRAM linear, 26 to 156 pairs, 70 to 248 refused beats and atomics | ``make -C dv/top`` (random_mixed_2, _3, random_modes_1, _2, random_deferred_split_2, _3) |
 | lockstep errors reported at the cycles of the specification | every report, status bit, record, time, interrupt and alarm as the model gives | 15 one-cycle faults in the slot scheduler, a quadrant arbiter and three crossbar arbiters (main copy and copy), 6 select-line faults, 2 active-table upsets and a grant-pipe fault, each at the model's cycle; every response of the traffic arrives, and with a fault in a copy every R and B handshake is the fault-free run's, cycle for cycle | ``make -C dv/top`` (test_safety), ``make -C dv/top_rsv`` (lockstep tests) |
