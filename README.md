@@ -1,12 +1,13 @@
 # Glenelg-MSS
 
-Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, written in SystemVerilog. Twelve 256-bit AXI4 ports reach four partitions of 2 MiB SRAM. Each partition is split at run time between radar-cube scratchpad and a 16-way sectored write-back cache over its own DRAM channel. Reserved ports read and write the scratchpad at an exact latency, set by a per-partition slot table that is re-anchored at every chirp start. A DRAM cube can be stored compressed 2:1 in block floating point, so that sweeps of a cube spilled to DRAM move half the DRAM bytes. The slot schedulers and the arbiters run in delayed lockstep with copies of themselves, and each quadrant checks its accesses against the slot owners, so that a random fault in the logic behind the reservation guarantee raises a safety alarm. The interface is specified in `doc/interface.rst`. This is release 1.2, which adds the lockstepped slot scheduler and arbiters to release 1.1 (compressed DRAM cubes) and registers the reserved port's ARREADY.
+Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, written in SystemVerilog. Twelve 256-bit AXI4 ports reach four partitions of 2 MiB SRAM. Each partition is split at run time between radar-cube scratchpad and a 16-way sectored write-back cache, built as two slices over two DRAM channels of its own, eight channels in all. Reserved ports read and write the scratchpad at an exact latency, set by a per-partition slot table that is re-anchored at every chirp start. A DRAM cube can be stored compressed 2:1 in block floating point, so that sweeps of a cube spilled to DRAM move half the DRAM bytes. The slot schedulers and the arbiters run in delayed lockstep with copies of themselves, and each quadrant checks its accesses against the slot owners, so that a random fault in the logic behind the reservation guarantee raises a safety alarm. The interface is specified in `doc/interface.rst`. This is release 1.3, which adds the second DRAM channel of every partition to release 1.2 (lockstepped slot scheduler and arbiters) and release 1.1 (compressed DRAM cubes).
 
 ```
  AXI4 x12 --> glg_axi_port x12 (burst split, glg_cube_map decode, BFP codec, reserved booking, reorder buffer)
                  | read and write sector streams                 ^ sector responses
                  v                                               |
-              glg_xbar: best-effort lanes (round-robin), reserved lanes (fixed delay),
+              glg_xbar: best-effort lanes (round-robin; four quadrant lanes and two
+                        DRAM-space lanes a partition), reserved lanes (fixed delay),
                         response network, fixed-depth reserved return pipes,
                         every round-robin arbiter with a lockstep copy
                  |                                               ^
@@ -14,12 +15,15 @@ Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, writt
    | glg_slot_sched: rotating quadrant slots, grant broadcast, free mask,    |
    |   lockstep copy, table check bits                                       |
    | glg_be_arb: lane queues, RMW write slots, busy rows, response credits,  |
-   |   lockstep copy of each quadrant's decision logic                       |
+   |   the cache heads of both slices in turn, lockstep copy of each         |
+   |   quadrant's decision logic                                             |
    | glg_bank: 4 quadrants x 4 banks x 78 bit, SECDED, RMW, scrub, zero-fill,|
    |   ownership check of every access                                       |
    | glg_aou: atomic ALU lanes in the RMW merge step                         |
-   | glg_cache: glg_tag, glg_mshr, write-back buffer                         |
-   | glg_dram_sched --> DRAM command and data interface (one channel)        |
+   | glg_cache x2 slices, each over half the sets: glg_tag, glg_mshr,        |
+   |   write-back buffer, walk steps                                         |
+   | glg_cache_ratio: one ratio controller over both slices' lookups         |
+   | glg_dram_sched x2 --> DRAM command and data interface (two channels)    |
    +-------------------------------------------------------------------------+
  APB4 --> glg_regs (shadow and active sets, time capture, quotas, error log, interrupts,
                    lockstep status, self-test, safety_alarm)
@@ -57,14 +61,15 @@ The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1
 | area | what the RTL does |
 |---|---|
 | ports | AXI4 INCR, WRAP and FIXED bursts, narrow and unaligned; one read and one write sector a cycle, also with back-to-back single-beat bursts; 64 read and 64 write sectors in flight; 64-slot reorder buffer; per-ID order with other IDs passing; DECERR decode errors in order |
-| address map | DRAM linear with a 2 KiB channel hash, scratchpad by split, SRAM cube windows in three orders with the swapped-range XOR skew and a resident block per axis, DRAM cube windows in 2 KiB tiles of a programmable shape, stored plain or compressed; each burst bound to the modes of its address handshake |
+| address map | DRAM linear of 16 GiB (256 MiB reduced) with a 2 KiB channel hash over eight channels, scratchpad by split, SRAM cube windows in three orders with the swapped-range XOR skew and a resident block per axis, DRAM cube windows in 2 KiB tiles of a programmable shape, stored plain or compressed; each burst bound to the modes of its address handshake |
 | reserved class | first R beat exactly 16 cycles after AR, B exactly 12 cycles after the last W; booking on the port's own rotating-slot grants in a 9-cycle window; ARREADY from flops, with the test of whether an AR continues the previous burst registered in its first valid cycle; the sectors after each read burst decoded ahead, so continuing bursts of two or more beats follow without a gap and back-to-back single-beat reads run at one every two cycles; conflicts, late and no-grant cycles counted; errors, rows in hand-over included, answered at the exact latency; port class changes at frame start with every request answered at the latency of the class it was accepted in |
 | slot scheduler | 64-entry tables of four rotating quadrant slots, length and duration, re-anchored 16 cycles after each chirp or frame start, tables switched at the same point, full-table flag; a check bit over each entry's data and number, checked on every read and at every table apply |
 | lockstep checks | a copy of every slot scheduler, of the decision logic of every quadrant arbiter and of every round-robin arbiter of the crossbar, two cycles behind on the same inputs, with a comparator over the outputs and every decision-state flop; an ownership check of every bank access against the slot owner; status per partition and group and per crossbar group, first-error record with its 64-bit time, interrupt and the `safety_alarm` output, four cycles after the error; self-test of every compared bit, the check bits and the ownership check from a register; no change to any latency |
 | data array | four quadrants of four 64-bit banks, (39,32) Hsiao SECDED per granule, read-merge-write with busy rows and absorption of reserved writes, poison kept through RMW, scrub and DRAM per 16-byte half (a DRAM write covering a whole half sets that half's poison, one covering part of it keeps it), every ECC event counted, background scrub, zero-fill after reset |
 | compressed DRAM cubes | a cube sector's 16 16-bit or 8 32-bit components in one 16-byte half of a DRAM sector with a shared exponent, rounded half up and saturated; a two-stage encoder and a one-stage decoder in each port; two beats of a burst on the two halves of one DRAM sector sent as one sector request, reads and writes, so paired sweeps take one tag lookup and at most one DRAM access per two cube sectors; narrow and partial writes and atomics refused; each block poisoned only by its own half; one beat a cycle each way |
 | atomics | add, signed and unsigned min and max, swap, compare-and-swap at 32 and 64 bits, in scratchpad and DRAM space, in arrival order, old value on BUSER, written within a stated bound whatever reserved ports write |
-| cache | 16 ways of 128-byte lines in 32-byte sectors, three-stage tag pipeline at one lookup a cycle, true LRU for CPU ports and tree PLRU for accelerators within class masks, 32 miss entries of eight targets, write-back buffer, non-allocating accesses, clean-and-invalidate walk at split and class changes that ends only when every sector bound to the previous modes is done, miss-rate ratio controller |
+| DRAM channels | two per partition, channel c in partition c >> 1 as cache slice c[0]; each slice has its own DRAM-space lane, tag pipeline over half the partition's sets, 32 miss entries, 64 direct reads in flight, write-back buffer and DRAM scheduler, and shares the data array and every cache way; the quadrant arbiters take the two slices' cache heads in turn; one ratio controller counts both slices' lookups; a hand-over walks both slices and ends when both walks and every queued access of a walked way are done; DRAM registers, enables and read error events per channel |
+| cache | 16 ways of 128-byte lines in 32-byte sectors, three-stage tag pipeline at one lookup a cycle per slice, true LRU for CPU ports and tree PLRU for accelerators within class masks, 32 miss entries of eight targets, write-back buffer, non-allocating accesses, clean-and-invalidate walk at split and class changes that ends only when every sector bound to the previous modes is done, miss-rate ratio controller |
 | DRAM scheduler | 32-entry read and write queues, 16 banks in four groups, row-hit first with an age cap, auto-precharge when no queued request hits the row, watermark write drain, read-after-write forwarding, per-bank refresh with postponement, every timing parameter a register; command and write data pins reset and zero while their valid is low |
 | registers | APB4 shadow and active sets armed per partition, chirp and frame time capture, per-stream byte quotas, error log with first address, hand-over status, SAFETY status, enables, first-error record and self-test, interrupts; C header in `sw/` |
 
