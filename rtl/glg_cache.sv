@@ -24,6 +24,9 @@ module glg_cache
     input bank_ack_t [QUADS-1:0] int_ack,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // ways of the slice's accesses held in the quadrant arbiters
+    input logic [WAYS-1:0] held_ways,
+
     // responses served from the dram side
     glg_rrsp_if.src rrsp,
     glg_wrsp_if.src wrsp,
@@ -48,7 +51,10 @@ module glg_cache
     output logic   init_done
 );
 
-  localparam int RSP_DEPTH = DIRECT_SLOTS;
+  localparam int RRSP_DEPTH = DIRECT_SLOTS;
+
+  // direct writes are answered as the scheduler takes them, and hold their credits briefly
+  localparam int WRSP_DEPTH = 16;
   localparam int CHAN = PART * SLICES + SLICE;
 
   // tag pipeline
@@ -468,6 +474,7 @@ module glg_cache
       .out_req(bank_out),
       .out_ready(bank_ready),
       .walk_ways(walk_ways),
+      .held_ways(held_ways),
       .walk_queued(walk_queued)
   );
 
@@ -559,7 +566,7 @@ module glg_cache
   // response queues toward the ports
   glg_cache_rspq #(
       .WIDTH  ($bits(rrsp_t)),
-      .DEPTH  (RSP_DEPTH),
+      .DEPTH  (RRSP_DEPTH),
       .USE_RAM(1'b1)
   ) u_rrsp (
       .clk(clk),
@@ -578,7 +585,7 @@ module glg_cache
 
   glg_cache_rspq #(
       .WIDTH($bits(wrsp_t)),
-      .DEPTH(RSP_DEPTH),
+      .DEPTH(WRSP_DEPTH),
       .ENGINE_FIRST(1'b1)
   ) u_wrsp (
       .clk(clk),
