@@ -127,7 +127,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | line and branch coverage of the design files, every suite merged | 90% | 99.6% of lines (3,770 of 3,786), 99.2% of branches (1,553 of 1,565), every checker cover point hit; every new and changed file of the lockstep checks at 100% of lines and branches | ``make coverage`` |
 | formal proofs | | six proved by k-induction, among them the slot scheduler pair (depth 8) and ``glg_be_arb_quad`` of one quadrant with its queues (passes at depth 4 of 8); the MSHR proof on a file of four entries | ``make formal`` |
 | Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` 1,548,902 states in 107 to 119 s, ``tag_pipe`` 622,018 states in 152 to 185 s on a loaded host, no error; each of the six rejected rules of ``partition_msgs`` fails | ``make model``, ``make -f model/model.mk model-variants`` |
-| mutants | every one killed, at most two waived | 62 rows, every one run on this release's RTL: 60 killed, 1 waived (m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32, proved again on this release's package). The eight rows of the two channels (m060 to m067) were drawn on the files that the feature changed and committed before their first run, and all were killed. m064 survived that run, because test_port sends no compressed beat, and was killed by test_comp_incr_every_length once the row's test list included the compressed write tests. m005 is now killed by the bank bench, so its waiver was dropped. The rows of the DRAM scheduler and the cache walk (m007 to m011, m032, m033, m061) were run again after the registered bank masks and the walk's fix for queued accesses were merged | ``python3 dv/mutants/run.py --ids`` with the rows named |
+| mutants | every one killed, at most two waived | 62 rows, every one run on this release's RTL: 60 killed, 1 waived (m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32, proved again on this release's package). The eight rows of the two channels (m060 to m067) were drawn on the files that the feature changed and committed before their first run, and all were killed. m064 survived that run, because test_port sends no compressed beat, and was killed by test_comp_incr_every_length once the row's test list included the compressed write tests. m005 is now killed by the bank bench, so its waiver was dropped. The rows of the DRAM scheduler and the cache walk (m007 to m011, m032, m033, m061) were run again after the registered bank masks and the walk's fix for queued accesses were merged, and m005, m034, m062 and m063 after the later changes to the quadrant arbiter and the MSHR, and all were killed | ``python3 dv/mutants/run.py --ids`` with the rows named |
 | layout of ``glg_slot_sched`` with its lockstep copy, comparator and check bits (4,484 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +729.3 ps and hold +46.0 ps (WC), setup +1,120.2 ps and hold +15.4 ps (BC), every one of 1,434 ports with separate minimum and maximum delays; 56 minutes in all, detailed routing 43 minutes and 4.9 GB | ``make pnr-slot_sched`` |
 | layout of ``glg_port_rsv``, the reserved engine with ARREADY from flops (30,003 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +49.9 ps and hold +49.8 ps (WC), setup +253.0 ps and hold +5.5 ps (BC), every one of 2,219 ports with separate minimum and maximum delays; +37.3 ps after clock-tree synthesis and +25.5 ps after global routing at WC; 77 minutes in all, detailed routing 53 minutes and 10.9 GB | ``make pnr-port_rsv`` |
 | layout of ``glg_be_arb_quad`` with the lockstep copy of its decision logic (18,445 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +245.5 ps and hold +43.0 ps (WC), setup +342.8 ps and hold +15.7 ps (BC), every one of 2,116 ports with separate minimum and maximum delays; 45 minutes in all, detailed routing 31 minutes and 7.5 GB | ``make pnr-be_arb_quad`` |
@@ -149,10 +149,10 @@ Each figure names the make target (and test) that measured it. Targets are the r
 |---|---|---|---|---|---|---|
 | ``glg_axi_port`` | 133,044 | 21,146 | 19,635 | +232.4 ps | 4 min | ``make synth-unit-axi_port`` |
 | ``glg_xbar`` | 418,594 | 60,466 | 53,793 | +322.2 ps | 12 min | ``make synth-unit-xbar`` |
-| ``glg_cache``, one slice, with ``glg_tag`` and ``glg_mshr`` | 133,221 | 35,016 | 20,455 | +52.9 ps | 4 min | ``make synth-unit-cache`` |
+| ``glg_cache``, one slice, with ``glg_tag`` and ``glg_mshr`` | 133,225 | 35,071 | 19,910 | +8.5 ps | 4 min | ``make synth-unit-cache`` |
 | ``glg_cache_ratio``, one a partition | 2,497 | 310 | 154 | +495.3 ps | under 1 min | ``make synth-unit-cache_ratio`` |
 | ``glg_regs`` | 119,807 | 15,844 | 17,994 | +403.4 ps | 3 min | ``make synth-unit-regs`` |
-| ``glg_be_arb`` | 97,088 | 18,464 | 18,045 | +371.2 ps | 2 min | ``make synth-unit-be_arb`` |
+| ``glg_be_arb`` | 97,693 | 18,507 | 18,045 | +371.2 ps | 2 min | ``make synth-unit-be_arb`` |
 | ``glg_bank`` | 77,948 | 869,032 | 7,379 | +782.9 ps | 5 min | ``make synth-unit-bank`` |
 | ``glg_dram_sched``, one a slice | 130,694 | 18,598 | 9,097 | +266.0 ps | 7 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 20,759 | 2,407 | 1,188 | +908.2 ps | 4 min | ``make synth-unit-slot_sched`` |
@@ -163,7 +163,7 @@ Every unit but ``glg_bank`` and ``glg_slot_sched`` was synthesized on this relea
 |---|---|
 | ``glg_axi_port`` | read pointer of the reserved write front's queue to ``arready``, 29 cells (+232.4 ps) |
 | ``glg_xbar`` | ``dram_rrsp_valid`` to ``dram_rrsp_ready`` of the read response network, 4 cells (+322.2 ps) |
-| ``glg_cache`` | write select of the tag pipeline through the victim choice, the dirty check of the evicted sector and the write-back room to the pipeline's advance and the read enable of the tag RAM, 47 cells (+52.9 ps). Before the walk's fix for queued accesses and without the reset cells, the slice had +164.9 ps from the same start point. |
+| ``glg_cache`` | write select of the tag pipeline through the victim choice, the dirty check of the evicted sector and the write-back room to the pipeline's advance and the read enable of the tag RAM, 49 cells (+8.5 ps). Its last net, from the pipeline's ``move`` to the read enables of the tag RAM macros, takes 301 ps. The slice had +164.9 ps from the same start point in its first run, before the reset cells, the walk's fix for queued accesses and the direct DRAM read slots, and +52.9 ps with the first two. |
 | ``glg_cache_ratio`` | ``interval`` to the miss counter, 24 cells (+495.3 ps) |
 | ``glg_regs`` | a partition event input to the error count increment of ``glg_regs_err``, 20 cells (+403.4 ps) |
 | ``glg_be_arb`` | ``bank_ack`` to ``int_ack_valid``, 2 cells (+371.2 ps) |
@@ -185,7 +185,7 @@ Both copies of every lockstepped block are kept as instances of their own throug
 | block, full build | main | copy | comparator | pipes and group logic |
 |---|---|---|---|---|
 | slot scheduler (``u_main``, ``u_copy`` of ``glg_slot_core``), one partition | 8,028 cells, 271 flops | 8,022 cells, 271 flops | 1,270 cells, 3 flops | 3,438 cells, 643 flops |
-| quadrant arbiter (``u_pick``, ``u_pick_copy`` of ``glg_be_arb_pick``), one quadrant | 393 cells, 36 flops | 393 cells, 36 flops | 282 to 352 cells, 3 flops | 292 flops |
+| quadrant arbiter (``u_pick``, ``u_pick_copy`` of ``glg_be_arb_pick``), one quadrant | 416 cells, 36 flops | 416 cells, 36 flops | 269 to 335 cells, 3 flops | 292 flops |
 | request lane arbiter of the crossbar (``glg_rr_arb``, 24 requesters), one of 24 | 329 cells, 24 flops | 329 cells, 24 flops | 264 to 343 cells, 3 flops | 148 flops |
 | response arbiter of the crossbar (``glg_rr_arb``, 24 sources), one of 12 per network | 304 to 329 cells, 24 flops | 304 to 329 cells, 24 flops | 264 to 315 cells, 3 flops | 148 flops |
 
@@ -206,7 +206,7 @@ The timing step reads only the slow-corner libraries and runs on one thread. In 
 
 The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue forms its forced precharge in a register of its own, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. The bank and group masks that the queues read (tRCD, tRC, tRP, tRFCpb, tRAS, tWR, tRTP, tRRD, tFAW, tCCD, tWTR and tRTW, the open and just-activated banks, the forced refresh and the read tag buffer) are registered from the timer, refresh and tag state of the next cycle, after the commands of the current one. Each register therefore holds exactly the mask of the current state, which the bound checker asserts in every cycle, and the queues take them from flops. Its worst path inside the unit runs from the request input to the activate mask register (+437.7 ps).
 
-Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. The ``keep_hierarchy`` attributes of the lockstep copies are cleared before the parent is flattened, so that a port is followed into a kept instance to the flop or logic that drives it. Without this, ``owned`` of every ``glg_be_arb_quad`` failed the check, because it comes from the last register of the grant delay line inside the slot scheduler's ``u_main``, and the check stopped at that instance's boundary. A copy of the design with a gate between that register and ``local_grant`` fails on ``owned`` in all eight quadrants, as it must. Every listed port passes the check on this release's RTL: ``glg_mshr`` (16 ports, checked in ``glg_cache`` of one slice), ``glg_dram_queue`` (11, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_axi_port`` (11), ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv_req`` (8), ``glg_xbar_rsv_ret`` (1), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5) and ``glg_port_rd`` (6). The check runs on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes. The last `make budget-check` of all twelve units took 15 minutes, one unit at a time.
+Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. The ``keep_hierarchy`` attributes of the lockstep copies are cleared before the parent is flattened, so that a port is followed into a kept instance to the flop or logic that drives it. Without this, ``owned`` of every ``glg_be_arb_quad`` failed the check, because it comes from the last register of the grant delay line inside the slot scheduler's ``u_main``, and the check stopped at that instance's boundary. A copy of the design with a gate between that register and ``local_grant`` fails on ``owned`` in all eight quadrants, as it must. Every listed port passes the check on this release's RTL: ``glg_mshr`` (16 ports, checked in ``glg_cache`` of one slice), ``glg_dram_queue`` (11, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_axi_port`` (11), ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv_req`` (8), ``glg_xbar_rsv_ret`` (1), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5) and ``glg_port_rd`` (6). The check runs on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes. The last `make budget-check` of all twelve units took 15 minutes, one unit at a time. After the later changes to the cache, the quadrant arbiter, the port and the crossbar's request buffers, ``glg_mshr``, ``glg_be_arb_quad``, ``glg_axi_port``, ``glg_xbar_req_part``, ``glg_port_wr`` and ``glg_port_rd`` were checked again, and every listed port passes.
 
 Timed alone after the flow's synthesis step at the reduced size (the first step of ``make pnr-<unit>``, with ``syn/timing.tcl``), at WC before placement:
 
@@ -248,7 +248,7 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. Every unit but ``glg_bank`` and ``glg_slot_sched``, whose RTL did not change, was run again with the reset cells at the flop inputs, which add one cell to every path into a reset flop. The thinnest margin is that of the cache slice (+52.9 ps). The reserved engine's ARREADY comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +232.4 ps in ``make synth-unit-axi_port``). |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. Every unit but ``glg_bank`` and ``glg_slot_sched``, whose RTL did not change, was run again with the reset cells at the flop inputs, which add one cell to every path into a reset flop. The thinnest margin is that of the cache slice (+8.5 ps), on a path of 49 cells from the tag pipeline's write select to the read enable of the tag RAM. The reserved engine's ARREADY comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +232.4 ps in ``make synth-unit-axi_port``). |
 | Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_slot_sched`` and ``glg_be_arb_quad`` with their lockstep copies and ``glg_port_rsv`` with ARREADY from flops, and all three pass (see the results). The first layout of ``glg_xbar_req_part`` with its lockstep arbiters stopped at pin placement, because its 3,468 pins need a die perimeter of 333 µm where the default utilization gives 274 µm. ``make pnr-xbar_req_part`` now lays it out at a core utilization of 25%, and that run had not finished. The layout of the whole ``glg_xbar_rsv`` (17,590 cells and 7,626 pins, at a core utilization of 10% so that its pins fit the die) reached +499.1 ps at WC after global routing and was stopped in its first detailed routing iteration at 7,929 violations and 17.4 GB, after a layout of ``glg_port_rd`` beside it had been killed for lack of memory in detailed routing (+54.9 ps at WC after global routing, 8,841 violations in its first iteration). ``glg_xbar_rsv`` is now split into the reserved lanes of each partition (``glg_xbar_rsv_req``, 4,078 cells and 2,314 pins) and the return pipes of every port (``glg_xbar_rsv_ret``, 9,355 cells and 3,146 pins), laid out by ``make pnr-xbar_rsv_req`` at a core utilization of 25% and ``make pnr-xbar_rsv_ret`` at 30%, where their pins need die perimeters of about 222 µm and 302 µm at the pin pitch of the failed ``glg_xbar_req_part`` placement and get 237 µm and 331 µm. The return pipes stay one part, because a split by group of ports would repeat the first return stage of every lane in each part. Neither layout has been run yet. ``glg_mshr``, ``glg_regs_part``, ``glg_xbar_rsp``, ``glg_bank_quad`` (changed by the ownership check) and ``glg_port_wr`` were not laid out for lack of time; their timing before placement is in the Synthesis section. ``glg_dram_queue`` (44,550 cells) is too large alone and has no smaller unit of its own. With the bank masks now registered in ``glg_dram_sched`` it meets its port budget before placement (+234.1 ps), and it has not been laid out. ``glg_regs_part`` missed its first layout, of release 1.0's RTL, by 324.8 ps at WC after clock-tree synthesis; with its frame-start and hand-over inputs at the flop budget it meets the clock before placement (+215.1 ps). The layouts of ``glg_bank_quad``, ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units, and ``glg_bank_quad`` was not run again under the check of separate minimum and maximum delays on every port. |
 | The port halves with the BFP codec are not laid out | The strobes are now reduced to a full-sector flag as each beat enters the W buffer of ``glg_port_be``, so WSTRB no longer reaches the write engine's ``w_ready`` (+203.0 ps before placement at the reduced size, 22,926 cells), and the unit's worst path is now ``w_valid`` to ``evt_decerr`` (+64.3 ps). The first layout lost 131 ps on ``w_ready`` between synthesis and global routing, so these paths may still fail after layout, which was not run again. ``glg_port_rd`` with its decoder was laid out to global routing (+54.9 ps at WC), and its detailed routing was killed for lack of memory beside another layout. The two layouts of the port halves in the results table are of release 1.0. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
