@@ -319,6 +319,8 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 # a unit with more pins than its cells' die can hold gets a lower utilization
 PNR_ARGS_xbar_req_part = CORE_UTILIZATION=25
+# the read response FIFO's macro inputs lost 15 ps of hold margin in routing at BC
+PNR_ARGS_be_arb_quad = HOLD_SLACK_MARGIN=40
 PNR_ARGS_xbar_rsv_req = CORE_UTILIZATION=25
 PNR_ARGS_xbar_rsv_ret = CORE_UTILIZATION=30
 
