@@ -92,7 +92,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | writes with 4 of 8 W beats after a class change, reserved and best-effort | reserved B exactly 12 cycles after the last W, best-effort write answered as best effort | both as specified, and the waiting read taken 5 cycles after the new class begins | ``make -C dv/top_rsv`` (class_change_write_straddle) |
 | class changes dropped by a second frame start before the drain ends, and completed ones followed by a change of their own | every handshake in the class and cycle the specification gives | reserved reads exactly 16 over 904 beats and writes exactly 12 over 42 writes, every handshake's class and cycle as specified, also with the second frame start in the cycle of the last old-class response | ``make -C dv/top_rsv`` (class_change_dropped, class_change_restored_at_switch) |
 | worst booking lag over every layout, block extent and order (window 9) | below 9 | 8 | ``python3 dv/analysis/booking_lag.py`` |
-| exact latency under load, full build | 100,000 requests, no variation | 100,000 sectors (50,000 reads, 50,000 writes) all exact, 0 conflicts, with eight best-effort ports loading scratchpad and cached DRAM space and refresh running. Measured on release 1.1's RTL and not run again on this release's | ``make -C dv/top_rsv full`` |
+| exact latency under load, full build | 100,000 requests, no variation | release 1.2's RTL (four channels): 100,000 sectors (50,000 reads, and 50,000 writes in 1,419 bursts) all exact, 0 conflicts, in 12,902 cycles beside 66,210 best-effort requests of eight ports loading scratchpad and cached DRAM space, with refresh running and DRAM data on every channel (1,864 to 2,029 cycles each); 35 minutes with the build. The run on this release's eight channels is given below | ``make -C dv/top_rsv full`` |
 | one reserved port, back-to-back single-beat reads and writes of consecutive sectors, two rotating slots | 1 sector a cycle each way | writes 255 W handshakes in 255 cycles; reads 128 AR handshakes in the same 255 cycles, one every two cycles as the specification now gives, below the budget (see the known issues); every latency exact | ``make -C dv/top_rsv`` (single_beat_rates) |
 | one reserved port, read sweeps in continuing bursts of 2 to 8 beats, of 256 beats and of single beats, scratchpad and the three order windows, one rotating slot | 1 sector a cycle | 1.000 sectors a cycle in each of 28 runs of 2 to 8 beats; 256, 3, 256, 1, 7 beats 267 in 268 cycles; single beats 47 sectors in 93 cycles (0.505), the specification's one every two cycles; every AR in the cycle the specification gives, every R beat exact | ``make -C dv/rsv`` (test_continuing_burst_rates) |
 | one reserved port, read bursts of 1 to 8 beats that jump to random sectors (half of them followed by up to three continuing bursts), scratchpad and the three order windows | a jump accepted at most 5 cycles after its first bookable cycle (specification) | jumps 0 to 5 cycles after it (mean 1.77 to 2.17), continuing bursts 0 or 1 (1 only behind a single-beat burst), 0.768 to 0.818 sectors a cycle | ``make -C dv/rsv`` (test_jump_burst_waits) |
@@ -123,10 +123,21 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | lockstep self-test from the register | every group and bit index reported, nothing beyond the vector | COMPARE of all five groups in both partitions with the alarm enable on and off, PARITY, OWNER, and XRRSP indices 0 to 80 | ``make -C dv/top`` (test_safety) |
 | SAFETY registers | as specified | status, enables, first-error record with the lowest-bit and same-cycle clear rules, time of cycle x + 1, interrupt and alarm cycles, test register fields | ``make -C dv/regs`` |
 | reads joining a miss around the retire of its fill | every cycle from the DRAM data to the miss's R beat | lookups from 17 cycles before to 28 cycles after the data, R beat 14 to 22 cycles after it, every beat and DRAM command as the model gives | ``make -C dv/top`` (join_at_retire) |
-| CPU fills and evictions with and without accelerator traffic, fixed masks | identical | identical on three seeds, at the DRAM pins and in the model | ``make -C dv/top`` (cpu_isolation), ``make -C dv/cache`` (test_cpu_isolation) |
+| a burst across 2 KiB chunks from one slice to the other and into another partition, one ID | every beat and the R and B order as the model gives | 4 chunk crossings (channels 0 to 1 to 2, and 1 to 0 to 3), 1,449 read beats, order kept under one ID with DECERR bursts between | ``make -C dv/top`` (chunk_crossing_burst) |
+| random traffic with both slices of every partition busy, compressed cubes included | every beat, DRAM contents and write counts per channel as the model gives | lookups per channel 2,718, 3,169, 4,838 and 4,114, DRAM writes 353, 603, 881 and 815, both channels of a partition busy together in 177 and 442 cycles | ``make -C dv/top`` (random_both_slices) |
+| hand-over with dirty lines and misses in flight in both slices | every dirty sector written back once; HANDOVER_BUSY until both walks end | walks end at cycles 2,735 and 2,815, HANDOVER_BUSY clear at 3,321 and the interrupt at 3,323, 68 dirty sectors each written once (4 on channel 0, 64 on channel 1) | ``make -C dv/top`` (handover_both_slices) |
+| a fill of a walked way held at its quadrant by owned bank cycles at a frame start | the hand-over ends after the fill is written, and a later scratchpad write to the row survives | fill answered in cycle 650, frame start in 655, HANDOVER_BUSY clear at 871 once the fill left the arbiter's skid, the scratchpad write of cycle 894 read back intact | ``make -C dv/top`` (handover_queued_fill) |
+| frame start or ratio decision when one slice's walk has ended and the other's has not | split deferred and SPLIT_DEFERRED set, masks applied, the decision's walk after both end | frame start one cycle after slice 1's walk ended and 77 cycles before slice 0's: split deferred, new mask walk in both slices in one cycle, split applied at the next frame start, and the cycles either side of the end as specified; a decision between the two ends walks from cycle 3,272 in both slices | ``make -C dv/top`` (frame_start_one_walk_done, ratio_decision_one_walk_done) |
+| ratio decisions with lookups of both slices in one cycle at an interval boundary | class ways of every lookup as the model gives | 207 intervals of 21 lookups, 58 ending with both slices looking up in one cycle (37 of them with 22 lookups), 29 walks, class ways equal to the model on all 4,393 lookups | ``make -C dv/top`` (ratio_two_slices_boundary), ``make -C dv/cache`` (test_ratio_two_slices_boundary) |
+| atomics to sectors with a miss outstanding in each slice | in arrival order, old values as the model gives | every opcode on each sector and its neighbour while both slices had a miss outstanding | ``make -C dv/top`` (atomic_miss_each_slice) |
+| DRAM read error on the second channel of a partition | SLVERR with poison, SOURCE 24 + c, the DRAM linear address, counted | sources 25, 27, 24 and 26 with each sector's DRAM linear address, 3 each; channels 1 and 3 failing in one cycle count 2 and log source 25 | ``make -C dv/top`` (dram_error_second_channel) |
+| one channel disabled while the other runs | traffic to the enabled channel flows; traffic and the hand-over waiting on the disabled one complete after it is enabled | 32 transactions on other channels done in 442 cycles with channel 1 off and no command on it; all 12 of its transactions done 51 cycles after it was enabled; a hand-over held until the enable | ``make -C dv/top`` (channel_disabled) |
+| reset in mid-traffic with every channel busy | every channel's first commands legal, the first access after reset served | all four channels active at reset, first handshake 258 cycles after reset, every DRAM timing check clean, DRAM sectors not written kept | ``make -C dv/top`` (reset_all_channels_busy) |
+| allocating cube writes beside a reserved port owning one rotating slot | at most 75% of the two channels (the specification's array bound) | 0.677 write sectors a cycle (33.8% of the two channels), DRAM buses 67.7% and 67.5%, 4,957 reserved reads all at exactly 16 cycles | ``make -C dv/top_rsv`` (alloc_writes_beside_reserved) |
+| CPU fills and evictions with and without accelerator traffic, fixed masks | identical, in the port's own request order | identical on three seeds, each request with the fill and eviction it caused, at the DRAM pins and in the model; with a CPU port missing in both slices and accelerator traffic loading one slice only, 160 requests, 93 fills and 21 evictions (30 sectors) identical, 17 requests overtaken by a later one of the other slice | ``make -C dv/top`` (cpu_isolation, cpu_isolation_request_order), ``make -C dv/cache`` (test_cpu_isolation) |
 | line and branch coverage of the design files, every suite merged | 90% | 99.6% of lines (3,770 of 3,786), 99.2% of branches (1,553 of 1,565), every checker cover point hit; every new and changed file of the lockstep checks at 100% of lines and branches | ``make coverage`` |
 | formal proofs | | six proved by k-induction, among them the slot scheduler pair (depth 8) and ``glg_be_arb_quad`` of one quadrant with its queues (passes at depth 4 of 8); the MSHR proof on a file of four entries | ``make formal`` |
-| Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` 1,548,902 states in 107 to 119 s, ``tag_pipe`` 622,018 states in 152 to 185 s on a loaded host, no error; each of the six rejected rules of ``partition_msgs`` fails | ``make model``, ``make -f model/model.mk model-variants`` |
+| Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` with two slices sharing a quadrant (reads and full writes, three requests) 2,644,473 states in 81 to 114 s, the same file with one slice at the earlier sizes 2,479,383 states in 94 to 119 s, ``tag_pipe`` 622,018 states in 97 to 122 s on a loaded host, no error; each of the 15 rejected rules fails, among them the five cross-slice rules (a hand-over ended on one walk, a split or a ratio decision taken during one walk, allocation after a slice's own walk, an end with a fill still queued) | ``make model``, ``make -f model/model.mk model-variants`` |
 | mutants | every one killed, at most two waived | 62 rows, every one run on this release's RTL: 60 killed, 1 waived (m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32, proved again on this release's package). The eight rows of the two channels (m060 to m067) were drawn on the files that the feature changed and committed before their first run, and all were killed. m064 survived that run, because test_port sends no compressed beat, and was killed by test_comp_incr_every_length once the row's test list included the compressed write tests. m005 is now killed by the bank bench, so its waiver was dropped. The rows of the DRAM scheduler and the cache walk (m007 to m011, m032, m033, m061) were run again after the registered bank masks and the walk's fix for queued accesses were merged | ``python3 dv/mutants/run.py --ids`` with the rows named |
 | layout of ``glg_slot_sched`` with its lockstep copy, comparator and check bits (4,484 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +729.3 ps and hold +46.0 ps (WC), setup +1,120.2 ps and hold +15.4 ps (BC), every one of 1,434 ports with separate minimum and maximum delays; 56 minutes in all, detailed routing 43 minutes and 4.9 GB | ``make pnr-slot_sched`` |
 | layout of ``glg_port_rsv``, the reserved engine with ARREADY from flops (30,003 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +49.9 ps and hold +49.8 ps (WC), setup +253.0 ps and hold +5.5 ps (BC), every one of 2,219 ports with separate minimum and maximum delays; +37.3 ps after clock-tree synthesis and +25.5 ps after global routing at WC; 77 minutes in all, detailed routing 53 minutes and 10.9 GB | ``make pnr-port_rsv`` |
@@ -135,7 +146,8 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_cache_walk`` (1,571 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +236.9 ps and hold +83.4 ps (WC), setup +352.2 ps and hold +36.2 ps (BC) | ``make pnr-cache_walk`` |
 | layout of ``glg_regs_err`` (2,294 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +40.8 ps and hold +95.0 ps (WC), setup +255.5 ps and hold +42.0 ps (BC) | ``make pnr-regs_err`` |
 | layout of ``glg_regs_stream`` (1,499 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +48.0 ps and hold +103.8 ps (WC), setup +264.2 ps and hold +45.1 ps (BC) | ``make pnr-regs_stream`` |
-| layout of ``glg_port_wr`` (20,246 cells) of release 1.0, before compressed cubes, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +92.1 ps and hold +90.0 ps (WC), setup +288.8 ps and hold +13.6 ps (BC), every one of 732 ports with separate minimum and maximum delays; detailed routing took 63 minutes and 9.3 GB | ``make pnr-port_wr`` |
+| layout of ``glg_port_wr`` (22,926 cells) of release 1.2, with the full-sector flag of the W buffer, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +65.8 ps and hold +83.3 ps (WC), setup +274.8 ps and hold +19.2 ps (BC), every one of 752 ports with separate minimum and maximum delays; 52 minutes in all, detailed routing 40 minutes and 8.4 GB. Made before the reset cells and before this release added the slice to the pairing compare | ``make pnr-port_wr`` |
+| layout of ``glg_regs_part`` (21,239 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +110.3 ps and hold +98.3 ps (WC), setup +281.4 ps and hold +42.8 ps (BC), every one of 1,824 ports with separate minimum and maximum delays; 48 minutes in all, detailed routing 39 minutes and 7.5 GB. Its RTL is unchanged in this release; made before the reset cells | ``make pnr-regs_part`` |
 | layout of ``glg_regs_dram`` (1,212 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +70.4 ps and hold +99.9 ps (WC), setup +271.7 ps and hold +43.7 ps (BC), every one of 254 ports with separate minimum and maximum delays; 11.5 minutes and 1.38 GB | ``make pnr-regs_dram`` |
 | layout of ``glg_port_rd`` (24,619 cells) of release 1.0, before compressed cubes, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +197.1 ps and hold +83.3 ps (WC), setup +327.4 ps and hold +17.8 ps (BC), every one of 1,084 ports with separate minimum and maximum delays; 180 minutes in all, detailed routing 136 minutes and 8.64 GB | ``make pnr-port_rd`` |
 | layout of ``glg_tag`` through its flat wrapper (12,660 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +111.7 ps and hold +82.1 ps (WC), setup +279.6 ps and hold +11.8 ps (BC), every one of 1,697 ports with separate minimum and maximum delays; 118 minutes in all, detailed routing 70 minutes and 5.54 GB | ``make pnr-tag`` |
