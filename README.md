@@ -225,12 +225,12 @@ Timed alone after the flow's synthesis step at the reduced size (the first step 
 | sub-unit | cells | worst slack | worst path |
 |---|---|---|---|
 | ``glg_mshr`` | 28,190 | +200.5 ps | ``cmd_idx`` to ``free_idx`` +238.1 ps (-570.9 ps with the 40% budget) |
-| ``glg_xbar_req_part`` | 11,472 | -68.6 ps | ``head_lane`` to ``head_pop``, before its heads came from registers; not timed again alone |
+| ``glg_xbar_req_part`` | 14,766 | +214.8 ps | ``out_ready`` to ``head_pop``, six lanes a partition and 3,834 pins (11,472 cells and -68.6 ps on ``head_lane`` to ``head_pop`` in release 1.1, before its heads came from registers) |
 | ``glg_regs_part`` | 20,503 | +215.1 ps | ``apply`` to ``split_deferred`` |
-| ``glg_be_arb_quad`` | 18,239 | +398.1 ps | ``cache_valid`` to ``cache_ready`` |
+| ``glg_be_arb_quad`` | 22,503 | +253.6 ps | ``cache_valid`` to ``cache_ready`` of a slice, with the cache heads of both slices and 2,474 pins (18,239 cells and +398.1 ps in release 1.2) |
 | ``glg_xbar_rsv_req`` (partition 0) | 4,078 | +1,308.6 ps | ``rd_port`` to ``lane_req`` (a constant of each port in ``glg_mss``); flop to ``lane_req`` +1,342.4 ps |
 | ``glg_xbar_rsv_ret`` | 9,355 | +1,342.4 ps | flop to ``port_rsp``; ``ret_rsp`` to the first return stage +1,429.6 ps |
-| ``glg_xbar_rsp`` (read network) | 17,733 | +271.0 ps | ``src_valid`` to ``src_ready`` |
+| ``glg_xbar_rsp`` (read network) | 22,974 | +271.0 ps | ``src_valid`` to ``src_ready``, with 24 sources and 4,400 pins (17,733 cells in release 1.2) |
 | ``glg_dram_queue`` | 44,550 | +234.1 ps | ``open`` to ``col_tag``, with the bank masks from flops and the reset cells (-497.1 ps on ``bank_col_ok`` to ``col_tag`` while the masks were formed by logic) |
 | ``glg_port_rsv`` | 30,003 | +177.6 ps | ``enable`` to ``rd_sector_take``; ``arready`` +361.2 ps, and no AR input reaches an output |
 | ``glg_port_wr`` | 22,926 | +64.3 ps | ``w_valid`` to ``evt_decerr``; ``w_full_sector`` to ``w_ready`` +203.0 ps |
