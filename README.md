@@ -42,7 +42,7 @@ Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, writt
 
 ## Running
 
-The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1.0, cocotbext-axi 0.1.28 and pytest. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and SymbiYosys on the path. It runs lint, test, elab, coverage, formal and mutants as parallel jobs: each testbench is built once with coverage counters, and one run of its suite gives both the verdicts and the coverage data. The two top-level suites share one build. The last run from a clean clone with an empty HOME took 21.1 minutes on an eight-core host beside two layouts and a unit synthesis, with every target passing.
+The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1.0, cocotbext-axi 0.1.28 and pytest. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and SymbiYosys on the path. It runs lint, test, elab, coverage, formal and mutants as parallel jobs: each testbench is built once with coverage counters, and one run of its suite gives both the verdicts and the coverage data. The two top-level suites share one build. The last run from a clean clone with an empty HOME took 24 minutes on an eight-core host beside a layout and a full-size simulation, with every target passing.
 
 | target | what it does |
 |---|---|
@@ -92,7 +92,8 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | writes with 4 of 8 W beats after a class change, reserved and best-effort | reserved B exactly 12 cycles after the last W, best-effort write answered as best effort | both as specified, and the waiting read taken 5 cycles after the new class begins | ``make -C dv/top_rsv`` (class_change_write_straddle) |
 | class changes dropped by a second frame start before the drain ends, and completed ones followed by a change of their own | every handshake in the class and cycle the specification gives | reserved reads exactly 16 over 904 beats and writes exactly 12 over 42 writes, every handshake's class and cycle as specified, also with the second frame start in the cycle of the last old-class response | ``make -C dv/top_rsv`` (class_change_dropped, class_change_restored_at_switch) |
 | worst booking lag over every layout, block extent and order (window 9) | below 9 | 8 | ``python3 dv/analysis/booking_lag.py`` |
-| exact latency under load, full build | 100,000 requests, no variation | release 1.2's RTL (four channels): 100,000 sectors (50,000 reads, and 50,000 writes in 1,419 bursts) all exact, 0 conflicts, in 12,902 cycles beside 66,210 best-effort requests of eight ports loading scratchpad and cached DRAM space, with refresh running and DRAM data on every channel (1,864 to 2,029 cycles each); 35 minutes with the build. The run on this release's eight channels is given below | ``make -C dv/top_rsv full`` |
+| exact latency under load, full build | 100,000 requests, no variation | release 1.2's RTL (four channels): 100,000 sectors (50,000 reads, and 50,000 writes in 1,419 bursts) all exact, 0 conflicts, in 12,902 cycles beside 66,210 best-effort requests of eight ports loading scratchpad and cached DRAM space, with refresh running and DRAM data on every channel (1,864 to 2,029 cycles each); 35 minutes with the build | ``make -C dv/top_rsv full`` |
+| exact latency under load, full build with eight DRAM channels | 100,000 requests, no variation | 100,000 sectors (50,000 reads, and 50,000 writes in 1,419 bursts) all exact, 0 conflicts, in 12,648 cycles beside 59,962 best-effort requests of eight ports, with misses refilling on all eight channels (1,919 to 2,088 DRAM data cycles each, 14,737 lookups and 10,981 misses in the model) and refresh running; 26 minutes with the build, 1.2 GB | ``make -C dv/top_rsv full`` |
 | one reserved port, back-to-back single-beat reads and writes of consecutive sectors, two rotating slots | 1 sector a cycle each way | writes 255 W handshakes in 255 cycles; reads 128 AR handshakes in the same 255 cycles, one every two cycles as the specification now gives, below the budget (see the known issues); every latency exact | ``make -C dv/top_rsv`` (single_beat_rates) |
 | one reserved port, read sweeps in continuing bursts of 2 to 8 beats, of 256 beats and of single beats, scratchpad and the three order windows, one rotating slot | 1 sector a cycle | 1.000 sectors a cycle in each of 28 runs of 2 to 8 beats; 256, 3, 256, 1, 7 beats 267 in 268 cycles; single beats 47 sectors in 93 cycles (0.505), the specification's one every two cycles; every AR in the cycle the specification gives, every R beat exact | ``make -C dv/rsv`` (test_continuing_burst_rates) |
 | one reserved port, read bursts of 1 to 8 beats that jump to random sectors (half of them followed by up to three continuing bursts), scratchpad and the three order windows | a jump accepted at most 5 cycles after its first bookable cycle (specification) | jumps 0 to 5 cycles after it (mean 1.77 to 2.17), continuing bursts 0 or 1 (1 only behind a single-beat burst), 0.768 to 0.818 sectors a cycle | ``make -C dv/rsv`` (test_jump_burst_waits) |
@@ -135,13 +136,15 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | reset in mid-traffic with every channel busy | every channel's first commands legal, the first access after reset served | all four channels active at reset, first handshake 258 cycles after reset, every DRAM timing check clean, DRAM sectors not written kept | ``make -C dv/top`` (reset_all_channels_busy) |
 | allocating cube writes beside a reserved port owning one rotating slot | at most 75% of the two channels (the specification's array bound) | 0.677 write sectors a cycle (33.8% of the two channels), DRAM buses 67.7% and 67.5%, 4,957 reserved reads all at exactly 16 cycles | ``make -C dv/top_rsv`` (alloc_writes_beside_reserved) |
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical, in the port's own request order | identical on three seeds, each request with the fill and eviction it caused, at the DRAM pins and in the model; with a CPU port missing in both slices and accelerator traffic loading one slice only, 160 requests, 93 fills and 21 evictions (30 sectors) identical, 17 requests overtaken by a later one of the other slice | ``make -C dv/top`` (cpu_isolation, cpu_isolation_request_order), ``make -C dv/cache`` (test_cpu_isolation) |
-| line and branch coverage of the design files, every suite merged | 90% | 99.6% of lines (3,770 of 3,786), 99.2% of branches (1,553 of 1,565), every checker cover point hit; every new and changed file of the lockstep checks at 100% of lines and branches | ``make coverage`` |
-| formal proofs | | six proved by k-induction, among them the slot scheduler pair (depth 8) and ``glg_be_arb_quad`` of one quadrant with its queues (passes at depth 4 of 8); the MSHR proof on a file of four entries | ``make formal`` |
+| line and branch coverage of the design files, every suite merged | 90% | 99.8% of lines (3,868 of 3,876), 99.6% of branches (1,569 of 1,575), every checker cover point hit; every file that the two channels or the sign-off changed at 100% of lines and branches but ``glg_dram_bank`` (126 of 129 lines, 42 of 45 branches, the same statements as before the registered masks) and ``glg_regs_err`` (one branch, the saturation of an error counter) | ``make coverage`` |
+| formal proofs | | six proved by k-induction, among them the slot scheduler pair (depth 8), ``glg_be_arb_quad`` of one quadrant with its queues and both cache heads (passes at depth 4 of 8) and single MSHR allocation per sector in each of two slices of four entries (depth 10); every cover task reaches its points | ``make formal`` |
 | Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` with two slices sharing a quadrant (reads and full writes, three requests) 2,644,473 states in 81 to 114 s, the same file with one slice at the earlier sizes 2,479,383 states in 94 to 119 s, ``tag_pipe`` 622,018 states in 97 to 122 s on a loaded host, no error; each of the 15 rejected rules fails, among them the five cross-slice rules (a hand-over ended on one walk, a split or a ratio decision taken during one walk, allocation after a slice's own walk, an end with a fill still queued) | ``make model``, ``make -f model/model.mk model-variants`` |
 | mutants | every one killed, at most two waived | 62 rows, every one run on this release's RTL: 60 killed, 1 waived (m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32, proved again on this release's package). The eight rows of the two channels (m060 to m067) were drawn on the files that the feature changed and committed before their first run, and all were killed. m064 survived that run, because test_port sends no compressed beat, and was killed by test_comp_incr_every_length once the row's test list included the compressed write tests. m005 is now killed by the bank bench, so its waiver was dropped. The rows of the DRAM scheduler and the cache walk (m007 to m011, m032, m033, m061) were run again after the registered bank masks and the walk's fix for queued accesses were merged, and m005, m034, m062 and m063 after the later changes to the quadrant arbiter and the MSHR, and all were killed | ``python3 dv/mutants/run.py --ids`` with the rows named |
 | layout of ``glg_slot_sched`` with its lockstep copy, comparator and check bits (4,484 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +729.3 ps and hold +46.0 ps (WC), setup +1,120.2 ps and hold +15.4 ps (BC), every one of 1,434 ports with separate minimum and maximum delays; 56 minutes in all, detailed routing 43 minutes and 4.9 GB | ``make pnr-slot_sched`` |
 | layout of ``glg_port_rsv``, the reserved engine with ARREADY from flops (30,003 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +49.9 ps and hold +49.8 ps (WC), setup +253.0 ps and hold +5.5 ps (BC), every one of 2,219 ports with separate minimum and maximum delays; +37.3 ps after clock-tree synthesis and +25.5 ps after global routing at WC; 77 minutes in all, detailed routing 53 minutes and 10.9 GB | ``make pnr-port_rsv`` |
-| layout of ``glg_be_arb_quad`` with the lockstep copy of its decision logic (18,445 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +245.5 ps and hold +43.0 ps (WC), setup +342.8 ps and hold +15.7 ps (BC), every one of 2,116 ports with separate minimum and maximum delays; 45 minutes in all, detailed routing 31 minutes and 7.5 GB | ``make pnr-be_arb_quad`` |
+| layout of ``glg_be_arb_quad`` of release 1.2 with the lockstep copy of its decision logic (18,445 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +245.5 ps and hold +43.0 ps (WC), setup +342.8 ps and hold +15.7 ps (BC), every one of 2,116 ports with separate minimum and maximum delays; 45 minutes in all, detailed routing 31 minutes and 7.5 GB | ``make pnr-be_arb_quad`` |
+| layout of ``glg_xbar_req_part`` with six lanes a partition and their lockstep arbiters (15,058 cells, 3,833 pins, core utilization 25%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +24.8 ps and hold +47.2 ps (WC), setup +242.1 ps and hold +14.5 ps (BC), every one of 3,833 ports with separate minimum and maximum delays; 39 minutes in all, detailed routing 31 minutes and 8.9 GB | ``make pnr-xbar_req_part`` |
+| layout of ``glg_be_arb_quad`` with the cache heads of both slices (22,616 cells, 2,473 pins), this release's RTL before the skid's held-ways output, with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +226.8 ps and hold +51.1 ps (WC), setup +343.6 ps (BC), and hold -5.3 ps at BC from the pick's refusal flag to the input of a read response FIFO macro; a second run with a hold margin of 40 ps is in the known issues | ``make pnr-be_arb_quad`` |
 | layout of ``glg_bank_quad`` of release 1.1, before the ownership check, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +612.2 ps and hold +47.7 ps (WC), setup +1,032.2 ps and hold +0.2 ps (BC) | ``make pnr-bank_quad`` |
 | layout of ``glg_cache_walk`` (1,571 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +236.9 ps and hold +83.4 ps (WC), setup +352.2 ps and hold +36.2 ps (BC) | ``make pnr-cache_walk`` |
 | layout of ``glg_regs_err`` (2,294 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +40.8 ps and hold +95.0 ps (WC), setup +255.5 ps and hold +42.0 ps (BC) | ``make pnr-regs_err`` |
@@ -243,7 +246,7 @@ The following was not measured in this release:
 
 ## Gate-level checks
 
-`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from this release's RTL with the registered DRAM bank masks and the reset cells (see Synthesis), it has 1,593,431 cells and 207,523 flops besides 342 RAM macros, and took 32.6 minutes and 3.38 GB. ``glg_mss`` keeps 25 units below it: the four ports, the registers, the four networks of the crossbar, and in each partition the banks, the cache, the DRAM scheduler, the slot scheduler and the four quadrant arbiters. ``glg_partition`` and ``glg_be_arb`` are no longer kept, because the gates of the lockstep copies, kept as instances of their own, no longer count towards the size at which the flow keeps a module.
+`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from release 1.2's RTL with the registered DRAM bank masks and the reset cells (see Synthesis), before the two DRAM channels of this release, it has 1,593,431 cells and 207,523 flops besides 342 RAM macros, and took 32.6 minutes and 3.38 GB. ``glg_mss`` keeps 25 units below it: the four ports, the registers, the four networks of the crossbar, and in each partition the banks, the cache, the DRAM scheduler, the slot scheduler and the four quadrant arbiters. ``glg_partition`` and ``glg_be_arb`` are no longer kept, because the gates of the lockstep copies, kept as instances of their own, no longer count towards the size at which the flow keeps a module.
 
 Neither simulator holds this netlist in one process on the shared host. Icarus needs about 5 KB of memory a cell to compile it, and Verilator about 7 KB a cell followed by many minutes of C++ compilation per 100,000 cells. The checks therefore simulate it in parts. `syn/gate_netlist.py` puts each standard cell's liberty function in its place: a combinational cell becomes one continuous assignment, and a flop becomes a `reg` with an `always` block and no initial value, so that every flop starts at x. `dv/gate/cosim.py` then makes each of the 25 units an Icarus simulation of its own. The top module stays with the testbench, and a stub stands in for each unit. The stub sends its unit the unit's inputs whenever they change, and every rising clock edge, through a pair of named pipes, and drives the outputs that the unit returns. Values cross as 0, 1, x and z. The reset check runs the testbench and top module in Icarus, and the top-level test runs them in Verilator.
 
@@ -261,8 +264,8 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | issue | reason |
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. Every unit but ``glg_bank`` and ``glg_slot_sched``, whose RTL did not change, was run again with the reset cells at the flop inputs, which add one cell to every path into a reset flop. The thinnest margin is that of the cache slice (+8.5 ps), on a path of 49 cells from the tag pipeline's write select to the read enable of the tag RAM. The reserved engine's ARREADY comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +232.4 ps in ``make synth-unit-axi_port``). |
-| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_slot_sched`` and ``glg_be_arb_quad`` with their lockstep copies and ``glg_port_rsv`` with ARREADY from flops, and all three pass (see the results). The first layout of ``glg_xbar_req_part`` with its lockstep arbiters stopped at pin placement, because its 3,468 pins need a die perimeter of 333 µm where the default utilization gives 274 µm. ``make pnr-xbar_req_part`` now lays it out at a core utilization of 25%, and that run had not finished. The layout of the whole ``glg_xbar_rsv`` (17,590 cells and 7,626 pins, at a core utilization of 10% so that its pins fit the die) reached +499.1 ps at WC after global routing and was stopped in its first detailed routing iteration at 7,929 violations and 17.4 GB, after a layout of ``glg_port_rd`` beside it had been killed for lack of memory in detailed routing (+54.9 ps at WC after global routing, 8,841 violations in its first iteration). ``glg_xbar_rsv`` is now split into the reserved lanes of each partition (``glg_xbar_rsv_req``, 4,078 cells and 2,314 pins) and the return pipes of every port (``glg_xbar_rsv_ret``, 9,355 cells and 3,146 pins), laid out by ``make pnr-xbar_rsv_req`` at a core utilization of 25% and ``make pnr-xbar_rsv_ret`` at 30%, where their pins need die perimeters of about 222 µm and 302 µm at the pin pitch of the failed ``glg_xbar_req_part`` placement and get 237 µm and 331 µm. The return pipes stay one part, because a split by group of ports would repeat the first return stage of every lane in each part. Neither layout has been run yet. ``glg_mshr``, ``glg_regs_part``, ``glg_xbar_rsp``, ``glg_bank_quad`` (changed by the ownership check) and ``glg_port_wr`` were not laid out for lack of time; their timing before placement is in the Synthesis section. ``glg_dram_queue`` (44,550 cells) is too large alone and has no smaller unit of its own. With the bank masks now registered in ``glg_dram_sched`` it meets its port budget before placement (+234.1 ps), and it has not been laid out. ``glg_regs_part`` missed its first layout, of release 1.0's RTL, by 324.8 ps at WC after clock-tree synthesis; with its frame-start and hand-over inputs at the flop budget it meets the clock before placement (+215.1 ps). The layouts of ``glg_bank_quad``, ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units, and ``glg_bank_quad`` was not run again under the check of separate minimum and maximum delays on every port. |
-| The port halves with the BFP codec are not laid out | The strobes are now reduced to a full-sector flag as each beat enters the W buffer of ``glg_port_be``, so WSTRB no longer reaches the write engine's ``w_ready`` (+203.0 ps before placement at the reduced size, 22,926 cells), and the unit's worst path is now ``w_valid`` to ``evt_decerr`` (+64.3 ps). The first layout lost 131 ps on ``w_ready`` between synthesis and global routing, so these paths may still fail after layout, which was not run again. ``glg_port_rd`` with its decoder was laid out to global routing (+54.9 ps at WC), and its detailed routing was killed for lack of memory beside another layout. The two layouts of the port halves in the results table are of release 1.0. |
+| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_xbar_req_part`` with its six lanes a partition, which passes at a core utilization of 25%, and ``glg_regs_part`` and ``glg_port_wr``, which pass on RTL made before the reset cells (``glg_port_wr`` also before this release added the slice to its pairing compare). ``glg_be_arb_quad`` with the cache heads of both slices failed its first layout by 5.3 ps of hold at BC, on the path from the pick's refusal flag to a read response FIFO macro, because routing used up the flow's 10 ps hold margin. ``make pnr-be_arb_quad`` now runs with a 40 ps hold margin on this release's final RTL, which also carries the skid's held-ways output; that second run had not finished when this README was written. Not laid out for lack of time, with their timing before placement in the Synthesis section: the two parts of the split reserved crossbar (``glg_xbar_rsv_req``, 4,078 cells and 2,314 pins at 25%, and ``glg_xbar_rsv_ret``, 9,355 cells and 3,146 pins at 30%, which replace the whole ``glg_xbar_rsv`` of 7,626 pins that no die held), the read network of ``glg_xbar_rsp`` with its 24 sources, ``glg_bank_quad`` with the ownership check, ``glg_mshr``, ``glg_tag`` and ``glg_cache_walk`` as the slices changed them, ``glg_regs_err`` with the channel events, ``glg_port_rd``, and ``glg_dram_queue`` (44,550 cells, too large for one layout beside the others, which now meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``). The layouts of ``glg_bank_quad``, ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units and before the reset cells. |
+| The read half of the port with the BFP codec is not laid out | ``glg_port_wr`` with the full-sector flag of its W buffer passes its layout (+65.8 ps at WC), made before the reset cells and before the slice compare of this release. ``glg_port_rd`` with its decoder was laid out only to global routing in release 1.2 (+54.9 ps at WC), and its layout was not run again. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
@@ -276,5 +279,9 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | The OWNER self-test is checked from its report | The cycle of the next access of a quadrant is not visible at the block's ports, so the top-level self-test takes x from the report and checks every later cycle against the model. The unit and top-level ownership tests with forced grant bits check x exactly. |
 | A reserved R beat can be late after a forced grant window bit | In the top-level test that sets one bit of a port's booking window, the ownership error is reported at the specified cycle, and one R beat of the burst arrives 8 cycles late. The specification gives no latency under a faulty booking. |
 | Unit benches that drive the lockstep flags on purpose turn the no-error assertions off | ``dv/regs`` and ``dv/route/xbar`` run with ``+glg_faults``, because their tests drive or check the flags cycle by cycle. ``dv/bank`` runs its ordinary tests with ``+glg_free_grants``, which turns off only the ownership assertion, because its bench drives reserved accesses and grants independently. Every no-error assertion is on in the top-level suites, apart from the fault and self-test runs. |
-| Proof depth | The Murphi message model covers runs of three requests. The MSHR proof is made on four entries (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and ``glg_be_arb_quad`` of one quadrant, with its queues, at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
+| Proof depth | The Murphi message model covers runs of three requests with one slice, and with two slices sharing a quadrant only reads and full writes (with partial writes and atomics it had not finished after 330 s), as ``doc/protocol.rst`` states. The MSHR proof is made on two slices of four entries each (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and ``glg_be_arb_quad`` of one quadrant, with its queues, at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
+| The gate-level checks are of release 1.2's RTL | ``make netlist`` and the four checks after it ran on release 1.2's RTL with the registered DRAM bank masks and the reset cells, before the two DRAM channels were merged, and were not run again on this release's RTL. |
+| The two-channel logic of the cache was written beside its protocol model | The cross-slice hand-over and ratio rules of the RTL were written while the extended Murphi model was being built, and checked against its rules once it ran. The model then found the hand-over ending with an access of a walked way still queued (in one slice as well as two), which the RTL now prevents, and the test ``handover_queued_fill`` covers. |
+| The cache slice meets the clock by a few picoseconds at full size | ``make synth-unit-cache`` gives +8.5 ps at WC before placement on the path from the tag pipeline's write select through the victim choice to the tag RAM read enables, whose last net takes 301 ps. The slice had +164.9 ps before the reset cells, the walk's fix for queued accesses and the 64 direct read slots. It has not been laid out. |
+| Some event orders of the error log are not tested at the top level | ``dram_error_second_channel`` checks channel events against each other, but a port event and a channel event in one cycle, where the port wins the log, could not be lined up at the block's ports. ``dv/regs`` checks that order at the unit. |
 | The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037), m038, the compressed rows (m043 to m051), the lockstep rows (m052 to m059) and the rows of the two channels (m060 to m067) were committed before their runs. The lockstep primitives (``glg_lockstep_pipe``, ``glg_lockstep_cmp``) fall under the draw script's exclusion of shared primitives, so no mutant is drawn in the comparator itself. The draw script leaves out ``glg_mss`` and ``glg_partition`` as top wiring, so no row was drawn in them, although the two channels changed both. |
