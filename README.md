@@ -172,7 +172,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | ``glg_dram_sched``, one a slice | 130,694 | 18,598 | 9,097 | +266.0 ps | 7 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 20,759 | 2,407 | 1,188 | +908.2 ps | 4 min | ``make synth-unit-slot_sched`` |
 
-Every unit but ``glg_bank`` and ``glg_slot_sched`` was synthesized on this release's RTL with the reset cells described below and with the registered DRAM bank masks, one run at a time with ``FLOW_CORES=2``. The RTL of ``glg_bank`` and ``glg_slot_sched`` is that of release 1.2, and their rows are of runs before the reset cells. The worst path of each unit run again:
+Every unit but ``glg_bank`` and ``glg_slot_sched`` was synthesized on this release's RTL with the reset cells described below and with the registered DRAM bank masks, one run at a time with ``FLOW_CORES=2``. The RTL of ``glg_bank`` and ``glg_slot_sched`` changed only in the decode of the self-test request, and their rows are of release 1.2's runs, before the reset cells. The worst path of each unit run again:
 
 | unit | worst path at WC |
 |---|---|
@@ -263,7 +263,7 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. Every unit but ``glg_bank`` and ``glg_slot_sched``, whose RTL did not change, was run again with the reset cells at the flop inputs, which add one cell to every path into a reset flop. The thinnest margin is that of the cache slice (+8.5 ps), on a path of 49 cells from the tag pipeline's write select to the read enable of the tag RAM. The reserved engine's ARREADY comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +232.4 ps in ``make synth-unit-axi_port``). |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. Every unit but ``glg_bank`` and ``glg_slot_sched``, whose RTL changed only in the decode of the self-test request, was run again with the reset cells at the flop inputs, which add one cell to every path into a reset flop. The thinnest margin is that of the cache slice (+8.5 ps), on a path of 49 cells from the tag pipeline's write select to the read enable of the tag RAM. The reserved engine's ARREADY comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +232.4 ps in ``make synth-unit-axi_port``). |
 | Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_xbar_req_part`` with its six lanes a partition, which passes at a core utilization of 25%, and ``glg_regs_part`` and ``glg_port_wr``, which pass on RTL made before the reset cells (``glg_port_wr`` also before this release added the slice to its pairing compare). ``glg_be_arb_quad`` with the cache heads of both slices failed its first layout by 5.3 ps of hold at BC, on the path from the pick's refusal flag to a read response FIFO macro, because routing used up the flow's 10 ps hold margin. ``make pnr-be_arb_quad`` now runs with a 40 ps hold margin on this release's final RTL, which also carries the skid's held-ways output; that second run had not finished when this README was written. Not laid out for lack of time, with their timing before placement in the Synthesis section: the two parts of the split reserved crossbar (``glg_xbar_rsv_req``, 4,078 cells and 2,314 pins at 25%, and ``glg_xbar_rsv_ret``, 9,355 cells and 3,146 pins at 30%, which replace the whole ``glg_xbar_rsv`` of 7,626 pins that no die held), the read network of ``glg_xbar_rsp`` with its 24 sources, ``glg_bank_quad`` with the ownership check, ``glg_mshr``, ``glg_tag`` and ``glg_cache_walk`` as the slices changed them, ``glg_regs_err`` with the channel events, ``glg_port_rd``, and ``glg_dram_queue`` (44,550 cells, too large for one layout beside the others, which now meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``). The layouts of ``glg_bank_quad``, ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units and before the reset cells. |
 | The read half of the port with the BFP codec is not laid out | ``glg_port_wr`` with the full-sector flag of its W buffer passes its layout (+65.8 ps at WC), made before the reset cells and before the slice compare of this release. ``glg_port_rd`` with its decoder was laid out only to global routing in release 1.2 (+54.9 ps at WC), and its layout was not run again. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
@@ -282,6 +282,5 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | Proof depth | The Murphi message model covers runs of three requests with one slice, and with two slices sharing a quadrant only reads and full writes (with partial writes and atomics it had not finished after 330 s), as ``doc/protocol.rst`` states. The MSHR proof is made on two slices of four entries each (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and ``glg_be_arb_quad`` of one quadrant, with its queues, at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
 | The gate-level checks are of release 1.2's RTL | ``make netlist`` and the four checks after it ran on release 1.2's RTL with the registered DRAM bank masks and the reset cells, before the two DRAM channels were merged, and were not run again on this release's RTL. |
 | The two-channel logic of the cache was written beside its protocol model | The cross-slice hand-over and ratio rules of the RTL were written while the extended Murphi model was being built, and checked against its rules once it ran. The model then found the hand-over ending with an access of a walked way still queued (in one slice as well as two), which the RTL now prevents, and the test ``handover_queued_fill`` covers. |
-| The cache slice meets the clock by a few picoseconds at full size | ``make synth-unit-cache`` gives +8.5 ps at WC before placement on the path from the tag pipeline's write select through the victim choice to the tag RAM read enables, whose last net takes 301 ps. The slice had +164.9 ps before the reset cells, the walk's fix for queued accesses and the 64 direct read slots. It has not been laid out. |
 | Some event orders of the error log are not tested at the top level | ``dram_error_second_channel`` checks channel events against each other, but a port event and a channel event in one cycle, where the port wins the log, could not be lined up at the block's ports. ``dv/regs`` checks that order at the unit. |
 | The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037), m038, the compressed rows (m043 to m051), the lockstep rows (m052 to m059) and the rows of the two channels (m060 to m067) were committed before their runs. The lockstep primitives (``glg_lockstep_pipe``, ``glg_lockstep_cmp``) fall under the draw script's exclusion of shared primitives, so no mutant is drawn in the comparator itself. The draw script leaves out ``glg_mss`` and ``glg_partition`` as top wiring, so no row was drawn in them, although the two channels changed both. |
