@@ -437,23 +437,23 @@ The tests below are in ``dv/top/test_channels.py`` and run on the reduced build 
    * - ``chunk_crossing_burst``
      - DRAM linear fold, a burst crossing channels
      - INCR bursts under one ID that start in slice 0 of a partition, cross a 2 KiB chunk boundary into slice 1 and another into a chunk of the other partition, reads and writes, allocating and not, full and narrow beats; every beat and the per-ID order against the model, and the column commands on each channel decoded to the channel-local sectors of the fold
-     - not yet run
+     - passes
    * - ``random_both_slices``
      - two slices per partition, random
      - every port at once on hot lines of both slices of every partition, with merged misses, evictions, atomics and compressed DRAM cubes whose tiles spread over every channel; the checks of the random tests, with the lookup monitor on both tag pipelines of every partition and every DRAM write counted per channel
-     - not yet run
+     - passes
    * - ``handover_both_slices``
      - hand-over over both slices, W28
      - dirty lines and misses in flight in both slices when a frame start grows the split, as the protocol notes give; HANDOVER_BUSY, DONE and the refusal of the leaving rows until both walks end, no allocation in a walked way by the slice whose walk ended first, each dirty sector written back once
-     - not yet run
+     - passes
    * - ``frame_start_one_walk_done``
      - split deferral during either walk
      - a frame start after one slice's walk has ended and before the other's, and one cycle before and after the end of the hand-over, as the protocol notes give; SPLIT_DEFERRED, the active SPLIT, and the walk of the new masks beginning in both slices in one cycle
-     - not yet run
+     - passes
    * - ``ratio_decision_one_walk_done``
      - ratio decision during either walk
      - a ratio decision whose interval ends after one slice's walk has ended and before the hand-over ends, as the protocol notes give; the decision waits for the end, and the class ways of every lookup of both slices follow the mode timeline
-     - not yet run
+     - passes
    * - ``handover_queued_fill``
      - end of a hand-over with a queued fill, W29
      - a fill of a walked way held in the quadrant's cache queue by a table that owns every slot of one entry, as the protocol notes give; HANDOVER_BUSY stays set until the fill is written, and the scratchpad write after the end survives
@@ -461,31 +461,31 @@ The tests below are in ``dv/top/test_channels.py`` and run on the reduced build 
    * - ``ratio_two_slices_boundary``
      - ratio controller counting both slices
      - accelerator lookups of both slices in the same cycles at an interval boundary, with the count one and two below the interval before such a cycle, so that intervals end with ``interval`` and ``interval`` + 1 lookups; every decision, its cycle and the class ways of both slices against the mode timeline
-     - not yet run
+     - passes
    * - ``cpu_isolation_request_order``
      - D2, fixed-mask isolation in request order
      - with fixed masks, one CPU port's allocating requests to lines of both slices, once alone and once with accelerator ports loading slice 0's lane only; in the port's request order, each request with the fill and the eviction it caused is identical in both runs (from the lookup monitors and the DRAM pins)
-     - not yet run
+     - passes
    * - ``atomic_miss_each_slice``
      - atomic to a sector with a miss outstanding, in each slice
-     - in both slices of a partition at once, a read miss with its channel's read data delayed by 200 cycles, then every atomic opcode to its sector from another port; each atomic joins the miss and returns the value after the fill, one DRAM read per sector
-     - not yet run
+     - in both slices of a partition at once, a read miss held in flight by queued reads to other rows of its DRAM bank, then every atomic opcode to its sector from another port; each atomic joins the miss and returns the value after the fill, one DRAM read per sector
+     - passes
    * - ``dram_error_second_channel``
      - error events of a channel
-     - a DRAM read error set through the backdoor of the model of channel 2k + 1, read by an allocating and by an uncached read; SLVERR with RUSER[0], ERR_STATUS.DRAM_ERR, ERR_ADDR the DRAM linear address of the sector and SOURCE 24 + c. Errors of two channels returned in one cycle add two to ERR_COUNT_DRAM_ERR and log the lower channel, and a port event in that cycle wins the log
-     - not yet run
+     - a DRAM read error set through the backdoor of the model of channel 2k + 1, read by an allocating and by an uncached read; SLVERR with RUSER[0], ERR_STATUS.DRAM_ERR, ERR_ADDR the DRAM linear address of the sector and SOURCE 24 + c. Errors of two channels returned in one cycle add two to ERR_COUNT_DRAM_ERR and log the lower channel
+     - passes; a port event in the same cycle as a channel event, which wins the log, could not be lined up at the block's ports and is checked in ``dv/regs``
    * - ``channel_disabled``
      - D3, disabled channel
-     - one channel of a partition disabled at split 16 and a timing set written to it, while traffic to the other channel of the partition and to every other channel runs and completes; requests to the disabled channel's DRAM space wait and complete once it is enabled again; a TIMING write to an enabled channel gets PSLVERR
-     - not yet run
+     - one channel of a partition disabled after start-up at split 8 and a timing set written to it, while traffic to the other channel of the partition and to every other channel runs and completes; requests to the disabled channel's DRAM space, and a hand-over that needs it, wait and complete once it is enabled again; a TIMING write to an enabled channel gets PSLVERR
+     - passes
    * - ``reset_all_channels_busy``
      - reset of every channel in mid-traffic
      - a reset while reads and writes are queued on every channel; each DRAM model checks the first commands of its channel after the reset (precharges, refreshes, then ACTs), an access of every channel's DRAM space in the first cycle after the reset completes, and DRAM sectors that no access in flight touched keep their contents
-     - not yet run
+     - passes
    * - ``channel_sweep_utilization``
      - D1, DRAM utilization per channel at the top level
      - as many ports as channels sweep tiled DRAM cubes non-allocating, so that every channel is offered about a sector a cycle; each channel's data-bus utilization must reach 85%, on the reduced build and (``make -C dv/top full``) the full build
-     - not yet run
+     - passes
 
 Reserved-class tests
 --------------------
@@ -663,22 +663,22 @@ Review findings
      - passes
    * - D1 tiled-stream utilization at the top level
      - ``channel_sweep_utilization`` (both builds)
-     - not yet run
+     - passes
    * - D2 CPU isolation in the port's request order
      - ``cpu_isolation_request_order``
-     - not yet run
+     - passes
    * - D3 disabled channel
      - ``channel_disabled``
-     - not yet run
+     - passes
    * - D4 data-array bound on the DRAM-space rate
      - ``alloc_writes_beside_reserved`` in ``dv/top_rsv``
-     - not yet run
+     - passes
    * - D5 one-channel tables and models
      - ``make model`` (the two-slice message model within five minutes), ``make -f model/model.mk model-variants``
      - passes
    * - W28 allocation in a walked way after one slice's walk
      - ``handover_both_slices``
-     - not yet run
+     - passes
    * - W29 fill still queued at the end of a hand-over
      - ``handover_queued_fill``
      - passes
