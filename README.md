@@ -147,6 +147,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_be_arb_quad`` with the cache heads of both slices and the skid's held-ways output (22,823 cells), this release's RTL with the reset cells and a hold margin of 40 ps, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +238.3 ps and hold +84.8 ps (WC), setup +343.1 ps and hold +37.8 ps (BC), every one of 2,505 ports with separate minimum and maximum delays; 35 minutes in all, detailed routing 25 minutes and 9.1 GB. Its first run, with the flow's 10 ps hold margin on the RTL before the held-ways output, failed hold at BC by 5.3 ps from the pick's refusal flag to a read response FIFO macro | ``make pnr-be_arb_quad`` |
 | layout of ``glg_bank_quad`` with the ownership check (9,983 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +615.4 ps and hold +52.6 ps (WC), setup +1,072.7 ps and hold +11.4 ps (BC), every one of 2,135 ports with separate minimum and maximum delays; 21 minutes in all beside another layout, detailed routing 15 minutes and 7.0 GB | ``make pnr-bank_quad`` |
 | layout of ``glg_xbar_rsv_req``, the reserved lanes of one partition (4,204 cells, 2,313 pins, core utilization 25%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,256.5 ps and hold +120.5 ps (WC), setup +1,362.2 ps and hold +53.3 ps (BC), every one of 2,313 ports with separate minimum and maximum delays; 19 minutes in all beside another layout, detailed routing 15 minutes and 3.9 GB | ``make pnr-xbar_rsv_req`` |
+| layout of ``glg_xbar_rsv_ret``, the reserved return pipes of every port (3,145 ports, core utilization 30%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,282.5 ps and hold +68.1 ps (WC), setup +1,366.3 ps and hold +39.7 ps (BC), every one of 3,145 ports with separate minimum and maximum delays; 28 minutes in all | ``make pnr-xbar_rsv_ret`` |
 | layout of ``glg_cache_walk`` (1,571 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +236.9 ps and hold +83.4 ps (WC), setup +352.2 ps and hold +36.2 ps (BC) | ``make pnr-cache_walk`` |
 | layout of ``glg_regs_err`` (2,294 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +40.8 ps and hold +95.0 ps (WC), setup +255.5 ps and hold +42.0 ps (BC) | ``make pnr-regs_err`` |
 | layout of ``glg_regs_stream`` (1,499 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +48.0 ps and hold +103.8 ps (WC), setup +264.2 ps and hold +45.1 ps (BC) | ``make pnr-regs_stream`` |
@@ -265,7 +266,7 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | issue | reason |
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. Every unit but ``glg_bank`` and ``glg_slot_sched``, whose RTL changed only in the decode of the self-test request, was run again with the reset cells at the flop inputs, which add one cell to every path into a reset flop. The thinnest margin is that of the cache slice (+8.5 ps), on a path of 49 cells from the tag pipeline's write select to the read enable of the tag RAM. The reserved engine's ARREADY comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +232.4 ps in ``make synth-unit-axi_port``). |
-| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_xbar_req_part`` with its six lanes a partition, which passes at a core utilization of 25%, ``glg_be_arb_quad`` with both slices' cache heads, ``glg_bank_quad`` with the ownership check, the reserved lanes of one partition (``glg_xbar_rsv_req``, one of the two parts that replace the whole ``glg_xbar_rsv`` of 7,626 pins, which no die held), and ``glg_regs_part`` and ``glg_port_wr``, which pass on RTL made before the reset cells (``glg_port_wr`` also before this release added the slice to its pairing compare). ``glg_be_arb_quad`` with the cache heads of both slices failed its first layout by 5.3 ps of hold at BC, because routing used up the flow's 10 ps hold margin, and passes with a 40 ps margin on this release's final RTL. Not laid out for lack of time, with their timing before placement in the Synthesis section: the return pipes of the split reserved crossbar (``glg_xbar_rsv_ret``, 9,355 cells and 3,146 pins at 30%, whose first layout was still in detailed routing when this README was written), the read network of ``glg_xbar_rsp`` with its 24 sources, ``glg_mshr``, ``glg_tag`` and ``glg_cache_walk`` as the slices changed them, ``glg_regs_err`` with the channel events, ``glg_port_rd``, and ``glg_dram_queue`` (44,550 cells, too large for one layout beside the others, which now meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``). The layouts of ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units and before the reset cells. |
+| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_xbar_req_part`` with its six lanes a partition, which passes at a core utilization of 25%, ``glg_be_arb_quad`` with both slices' cache heads, ``glg_bank_quad`` with the ownership check, the reserved lanes of one partition and the return pipes (``glg_xbar_rsv_req`` and ``glg_xbar_rsv_ret``, the two parts that replace the whole ``glg_xbar_rsv`` of 7,626 pins, which no die held), and ``glg_regs_part`` and ``glg_port_wr``, which pass on RTL made before the reset cells (``glg_port_wr`` also before this release added the slice to its pairing compare). ``glg_be_arb_quad`` with the cache heads of both slices failed its first layout by 5.3 ps of hold at BC, because routing used up the flow's 10 ps hold margin, and passes with a 40 ps margin on this release's final RTL. Not laid out for lack of time, with their timing before placement in the Synthesis section: the read network of ``glg_xbar_rsp`` with its 24 sources, ``glg_mshr``, ``glg_tag`` and ``glg_cache_walk`` as the slices changed them, ``glg_regs_err`` with the channel events, ``glg_port_rd``, and ``glg_dram_queue`` (44,550 cells, too large for one layout beside the others, which now meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``). The layouts of ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units and before the reset cells. |
 | The read half of the port with the BFP codec is not laid out | ``glg_port_wr`` with the full-sector flag of its W buffer passes its layout (+65.8 ps at WC), made before the reset cells and before the slice compare of this release. ``glg_port_rd`` with its decoder was laid out only to global routing in release 1.2 (+54.9 ps at WC), and its layout was not run again. |
 | The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
