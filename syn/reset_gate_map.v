@@ -1,3 +1,26 @@
+// gate row of all three cells, using run, WIDTH and SRST_VALUE where it is expanded
+// it is a macro because a module would be mapped in a later techmap round, and that cell
+// order changes the netlist that ABC maps
+`define GLG_RESET_GATE_ROW(row_in, row_out) \
+  genvar i; \
+  generate \
+    for (i = 0; i < WIDTH; i = i + 1) begin : g_bit \
+      if (SRST_VALUE[i]) begin : g_set \
+        OR2x2_ASAP7_75t_R u_gate ( \
+            .A(~run), \
+            .B(row_in[i]), \
+            .Y(row_out[i]) \
+        ); \
+      end else begin : g_clear \
+        AND2x2_ASAP7_75t_R u_gate ( \
+            .A(run), \
+            .B(row_in[i]), \
+            .Y(row_out[i]) \
+        ); \
+      end \
+    end \
+  endgenerate
+
 (* techmap_celltype = "$sdff" *)
 module glg_reset_gate_sdff (
     CLK,
@@ -17,32 +40,15 @@ module glg_reset_gate_sdff (
   wire run = SRST ^ SRST_POLARITY;
   wire [WIDTH-1:0] next;
 
-  genvar i;
-  generate
-    for (i = 0; i < WIDTH; i = i + 1) begin : g_bit
-      if (SRST_VALUE[i]) begin : g_set
-        OR2x2_ASAP7_75t_R u_gate (
-            .A(~run),
-            .B(D[i]),
-            .Y(next[i])
-        );
-      end else begin : g_clear
-        AND2x2_ASAP7_75t_R u_gate (
-            .A(run),
-            .B(D[i]),
-            .Y(next[i])
-        );
-      end
-    end
-  endgenerate
+  `GLG_RESET_GATE_ROW(D, next)
 
   \$dff #(
       .WIDTH(WIDTH),
       .CLK_POLARITY(CLK_POLARITY)
   ) _TECHMAP_REPLACE_ (
       .CLK(CLK),
-      .D(next),
-      .Q(Q)
+      .D  (next),
+      .Q  (Q)
   );
 endmodule
 
@@ -68,32 +74,15 @@ module glg_reset_gate_sdffe (
   wire [WIDTH-1:0] hold = (EN == EN_POLARITY) ? D : Q;
   wire [WIDTH-1:0] next;
 
-  genvar i;
-  generate
-    for (i = 0; i < WIDTH; i = i + 1) begin : g_bit
-      if (SRST_VALUE[i]) begin : g_set
-        OR2x2_ASAP7_75t_R u_gate (
-            .A(~run),
-            .B(hold[i]),
-            .Y(next[i])
-        );
-      end else begin : g_clear
-        AND2x2_ASAP7_75t_R u_gate (
-            .A(run),
-            .B(hold[i]),
-            .Y(next[i])
-        );
-      end
-    end
-  endgenerate
+  `GLG_RESET_GATE_ROW(hold, next)
 
   \$dff #(
       .WIDTH(WIDTH),
       .CLK_POLARITY(CLK_POLARITY)
   ) _TECHMAP_REPLACE_ (
       .CLK(CLK),
-      .D(next),
-      .Q(Q)
+      .D  (next),
+      .Q  (Q)
   );
 endmodule
 
@@ -119,31 +108,16 @@ module glg_reset_gate_sdffce (
   wire run = SRST ^ SRST_POLARITY;
   wire [WIDTH-1:0] gated;
 
-  genvar i;
-  generate
-    for (i = 0; i < WIDTH; i = i + 1) begin : g_bit
-      if (SRST_VALUE[i]) begin : g_set
-        OR2x2_ASAP7_75t_R u_gate (
-            .A(~run),
-            .B(D[i]),
-            .Y(gated[i])
-        );
-      end else begin : g_clear
-        AND2x2_ASAP7_75t_R u_gate (
-            .A(run),
-            .B(D[i]),
-            .Y(gated[i])
-        );
-      end
-    end
-  endgenerate
+  `GLG_RESET_GATE_ROW(D, gated)
 
   \$dff #(
       .WIDTH(WIDTH),
       .CLK_POLARITY(CLK_POLARITY)
   ) _TECHMAP_REPLACE_ (
       .CLK(CLK),
-      .D((EN == EN_POLARITY) ? gated : Q),
-      .Q(Q)
+      .D  ((EN == EN_POLARITY) ? gated : Q),
+      .Q  (Q)
   );
 endmodule
+
+`undef GLG_RESET_GATE_ROW
