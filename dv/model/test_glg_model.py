@@ -561,6 +561,30 @@ def test_error_log_first_source():
     assert log.count[2] == 3
 
 
+
+def test_error_count_saturation():
+    from glg_model.regs import COUNT_MAX, DL_CLASSES, ERR_CLASSES, ErrorLog
+
+    def event(addr=0, **bits):
+        e = {c: 0 for c in ERR_CLASSES + DL_CLASSES}
+        e.update(bits)
+        e["addr"] = addr
+        return e
+    quiet = [event(), event()]
+    log = ErrorLog(2)
+    log.count[2] = COUNT_MAX - 5
+    log.step(quiet, [event(ecc_single=4), event(ecc_single=1)])
+    log.step(quiet, [event(ecc_single=3), event()])
+    assert log.count[2] == COUNT_MAX
+    log.step(quiet, quiet)
+    assert log.count[2] == COUNT_MAX
+    # a clearing write restarts from the count added in its cycle, and counting goes on
+    log.step(quiet, [event(ecc_single=2), event()])
+    log.step(quiet, quiet, count_clear=0b100)
+    assert log.count[2] == 2 and log.status == 0b100
+    log.step(quiet, quiet)
+    assert log.count[2] == 2
+
 def test_top_model_mode_binding():
     from glg_model.addrmap import DECERR, OKAY
     from glg_model.params import SCRATCH_BASE

@@ -896,6 +896,119 @@ async def test_error_log_channels(dut):
 
 
 @cocotb.test()
+async def test_error_count_saturation(dut):
+    """Error counters stop at 0xFFFF_FFFF while status, log and interrupts go on, and a clearing
+    write restarts a saturated counter from the count added in its cycle, whatever PSTRB is."""
+    tb = Tb(dut)
+    await tb.start()
+    rng = random.Random(83)
+    model = ErrorLog(m.NUM_PORTS)
+    single = ERR_CLASSES.index("ECC_SINGLE")
+    count_addr = [addr("ERR_COUNT_" + c) for c in ERR_CLASSES]
+    await tb.apb.write_ok(addr("ERR_IRQ_EN"), 0x1F)
+    await tb.cycles(2)
+
+    # Counting to the top from reset takes 2^32 / (4 x NUM_PARTS) cycles of ECC events, hours
+    # in this bench, so the counters are loaded close to it through the hierarchy.
+    start = [rules.COUNT_MAX - below for below in (3, 1, 70, 20, 0)]
+    dut.u_regs.u_err.err_count.value = Tb.flat(start, 32)
+    model.count = list(start)
+    await tb.cycles(2)
+    for i, c in enumerate(ERR_CLASSES):
+        assert await tb.apb.read_ok(count_addr[i]) == start[i], f"ERR_COUNT_{c} not loaded"
+
+    # the model follows every cycle, with the W1C and counter writes seen at the APB pins
+    mismatches = []
+
+    async def follow():
+        irq_exp = None
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if irq_exp is not None and int(dut.irq_error.value) != irq_exp:
+                mismatches.append(f"irq_error {int(dut.irq_error.value)}, model {irq_exp}")
+            irq_exp = model.irq_error(0x1F, 0)
+            clear = count_clear = 0
+            if int(dut.psel.value) and int(dut.penable.value) and int(dut.pwrite.value) \
+                    and not int(dut.pready.value):
+                where = int(dut.paddr.value) & ~3
+                if where == addr("ERR_STATUS") and int(dut.pstrb.value) & 1:
+                    clear = int(dut.pwdata.value) & 0x1F
+                if where in count_addr:
+                    count_clear = 1 << count_addr.index(where)
+            model.step(decoded(tb.port_evt), decoded(tb.part_evt), clear, decoded(tb.chan_evt), count_clear)
+
+    follower = cocotb.start_soon(follow())
+
+    async def one_cycle(port_evt=None, part_evt=None, chan_evt=None):
+        await RisingEdge(dut.clk)
+        tb.port_evt = port_evt or [0] * m.NUM_PORTS
+        tb.part_evt = part_evt or [0] * m.NUM_PARTS
+        tb.chan_evt = chan_evt or [0] * m.NUM_CHANS
+        tb.drive_inputs()
+
+    async def quiet_then_check():
+        await one_cycle()
+        await tb.cycles(2)
+        await check_events(tb, model)
+
+    def ecc(*counts):
+        counts = list(counts) + [0] * (m.NUM_PARTS - len(counts))
+        return [m.event(ecc_single=n, addr=0x10_0000_0040 * (k + 1)) if n else 0 for k, n in enumerate(counts)]
+
+    # ECC_SINGLE climbs to exactly its maximum
+    remaining = rules.COUNT_MAX - start[single]
+    while remaining:
+        counts = [min(4, max(0, remaining - 4 * k)) for k in range(m.NUM_PARTS)]
+        remaining -= sum(counts)
+        await one_cycle(part_evt=ecc(*counts))
+    await quiet_then_check()
+    assert model.count[single] == rules.COUNT_MAX
+
+    # one event past it saturates, beside a counter already at the top and one just below
+    await one_cycle(port_evt=[m.event(decerr=1, addr=0x40)] * 2 + [0] * (m.NUM_PORTS - 2),
+                    part_evt=ecc(1), chan_evt=[m.event(dram_err=1, addr=0x80)] * m.NUM_CHANS)
+    await quiet_then_check()
+    assert model.count == [rules.COUNT_MAX - 1, rules.COUNT_MAX - 1, rules.COUNT_MAX, rules.COUNT_MAX - 20,
+                           rules.COUNT_MAX]
+
+    # random traffic of every source takes every counter to the top and keeps it there
+    for _ in range(300):
+        await one_cycle([random_event(rng, 0.3) for _ in range(m.NUM_PORTS)],
+                        [random_event(rng, 0.3) for _ in range(m.NUM_PARTS)],
+                        [chan_event(rng, 0.3) for _ in range(m.NUM_CHANS)])
+    await quiet_then_check()
+    assert model.count == [rules.COUNT_MAX] * len(ERR_CLASSES)
+    assert model.status == 0x1F and int(dut.irq_error.value) == 1
+
+    # a clearing write restarts from the count of its cycle and counting goes on
+    def setup_events():
+        tb.part_evt = ecc(3)
+        tb.drive_inputs()
+
+    def access_events():
+        tb.part_evt = ecc(1, 1)
+        tb.drive_inputs()
+        cocotb.start_soon(drop_events())
+
+    async def drop_events():
+        await RisingEdge(dut.clk)
+        tb.clear_inputs()
+
+    assert await tb.apb.write(count_addr[single], 0, 0x2, on_setup=setup_events, on_access=access_events) == 0
+    await tb.cycles(2)
+    assert await tb.apb.read_ok(count_addr[single]) == model.count[single]
+    assert model.count[single] == 3 + 2, "the clearing write did not meet the events"
+    for _ in range(40):
+        await one_cycle(part_evt=ecc(*(rng.randrange(5) for _ in range(m.NUM_PARTS))))
+    await quiet_then_check()
+    assert 5 < model.count[single] < rules.COUNT_MAX
+
+    follower.cancel()
+    assert not mismatches, mismatches[:5]
+
+
+@cocotb.test()
 async def test_chan_blocks(dut):
     """The register block of each DRAM channel sets only that channel's enable and timing set."""
     tb = Tb(dut)

@@ -193,7 +193,8 @@ class ErrorLog:
     bit per class of DL_CLASSES and the address: ports first (source p), then
     partitions (source 16 + k), then DRAM channels with their read errors
     (source 24 + c). The first source reporting in a cycle is the one logged.
-    Counters lag one cycle behind status.
+    Counters lag one cycle behind status. A counter whose bit is set in
+    count_clear is written in that step and restarts from the count it adds.
     """
 
     def __init__(self, ports):
@@ -207,7 +208,7 @@ class ErrorLog:
         self.conflict = [0] * ports
         self.late = [0] * ports
 
-    def step(self, port_events, part_events, clear=0, chan_events=()):
+    def step(self, port_events, part_events, clear=0, chan_events=(), count_clear=0):
         sources = list(enumerate(port_events))
         sources += [(PART_SOURCE + k, e) for k, e in enumerate(part_events)]
         sources += [(CHAN_SOURCE + c, e) for c, e in enumerate(chan_events)]
@@ -228,7 +229,8 @@ class ErrorLog:
         if kept == 0 and first is not None:
             self.log_source, self.log_addr = first
         self.status = kept | new
-        self.count = [sat_add(c, i) for c, i in zip(self.count, self.pending)]
+        self.count = [i if count_clear >> n & 1 else sat_add(c, i)
+                      for n, (c, i) in enumerate(zip(self.count, self.pending))]
         self.pending = increments
         for p, event in enumerate(port_events):
             self.conflict[p] = sat_add(self.conflict[p], event["rsv_conflict"])
