@@ -155,8 +155,8 @@ Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for th
      - ``test_chirp_reanchor``, ``test_frame_start_lookahead``, ``test_lookahead_decode_error``, ``test_ar_rule_random``, ``test_ar_rule_shared_quadrants``, ``test_random_long``, ``test_enable_and_reset``, ``test_reset_drops_run``
      - chirp starts at every phase, frame starts that move the block during decoded-ahead runs, runs into decode errors, the AR handshake cycle for random reads and for reads sharing a quadrant with writes, long random traffic with errors, poison, mode flips and enable drops, and resets in mid-traffic and mid-run
    * - ``dv/regs``
-     - every test of ``test_regs.py`` (26)
-     - the register map of the C header in both builds (``make -C dv/regs both``), access types, value checks, shadow sets and frame start, the check bits of the applied and reset slot tables, time capture, quotas, the error log and counters, the error counters at saturation and cleared there, hand-over status and reset
+     - every test of ``test_regs.py`` (27)
+     - the register map of the C header in both builds (``make -C dv/regs both``), access types, value checks, shadow sets and frame start, the check bits of the applied and reset slot tables, time capture, quotas, the error log and counters, the error and byte counters at saturation and restarted there, hand-over status and reset
    * - ``dv/regs``
      - ``test_safety_each_bit``, ``test_safety_status_cycle``, ``test_safety_random``, ``test_safety_first_rules``, ``test_safety_alarm_enable``, ``test_safety_test_register``
      - the SAFETY registers against a cycle model of the register description in the test: every status bit from its report, reports meeting clearing writes, the first-error record and its time, ``irq_error`` and ``safety_alarm`` checked in every cycle, the alarm enables and reset, and the self-test request of each SAFETY_TEST write
@@ -788,5 +788,5 @@ These cases have unit tests only, or no test.
      - ``handover_drain_seed1`` to ``handover_drain_seed3``, ``rsv_drain_across_shrink`` in ``dv/top_rsv``
    * - a disabled DRAM channel holding a hand-over that needs it
      - no test; ``channel_disabled`` disables a channel only with nothing of its DRAM space in use, as the specification requires of software
-   * - an error counter reaching 0xFFFF_FFFF
-     - ``test_error_count_saturation`` in ``dv/regs``, with the counters loaded near the top through the hierarchy, because counting there takes 2^32 events; no top-level test
+   * - an error or byte counter reaching 0xFFFF_FFFF
+     - ``test_error_count_saturation`` and ``test_byte_count_saturation`` in ``dv/regs``, with the counters loaded near the top through the hierarchy, because counting there takes 2^32 ECC events or 2^27 cycles of full beats; no top-level test

@@ -1307,6 +1307,87 @@ async def test_reset_mid_traffic(dut):
     assert int(dut.cfg_dram_enable.value) == (1 << m.NUM_CHANS) - 1
 
 
+
+@cocotb.test()
+async def test_byte_count_saturation(dut):
+    """Byte counters stop at 0xFFFF_FFFF, a stream crosses its quota once on the way and not again
+    after its status is cleared, and a chirp start restarts a saturated counter from the bytes of
+    its cycle."""
+    tb = Tb(dut)
+    await tb.start()
+    rng = random.Random(89)
+    top = rules.COUNT_MAX
+    quotas = [[top - 1, 0]] + [[rng.choice([0, top - 50]), rng.choice([0, top - 1])]
+                               for _ in range(m.NUM_PORTS - 1)]
+    for p in range(m.NUM_PORTS):
+        await tb.apb.write_ok(addr("PORT_RD_QUOTA", p), quotas[p][rules.RD])
+        await tb.apb.write_ok(addr("PORT_WR_QUOTA", p), quotas[p][rules.WR])
+    await tb.apb.write_ok(addr("DL_IRQ_EN"), hval("DL_IRQ_EN_QUOTA_MASK"))
+    model = StreamQuotas(quotas)
+
+    # Counting to the top takes 2^27 cycles of full beats without a chirp start, so the counters
+    # are loaded close to it through the hierarchy.
+    for p in range(m.NUM_PORTS):
+        model.count[p] = [top - 100 - p, top - 40]
+        stream = dut.u_regs.g_port[p].u_stream
+        stream.rd_count.value = model.count[p][rules.RD]
+        stream.wr_count.value = model.count[p][rules.WR]
+    await tb.cycles(2)
+
+    async def check():
+        for p in range(m.NUM_PORTS):
+            assert await tb.apb.read_ok(addr("PORT_RD_BYTES", p)) == model.count[p][rules.RD], f"port {p} read bytes"
+            assert await tb.apb.read_ok(addr("PORT_WR_BYTES", p)) == model.count[p][rules.WR], f"port {p} write bytes"
+        assert await tb.apb.read_ok(addr("QUOTA_STATUS")) == model.status_word()
+        dl = await tb.apb.read_ok(addr("DL_STATUS")) & hval("DL_STATUS_QUOTA_MASK")
+        assert dl == model.dl_quota << rules.DL_QUOTA_BIT
+        assert int(dut.irq_deadline.value) == model.dl_quota
+
+    async def run(cycles, beat_bytes, chirp_cycle=None):
+        chirp_q = 0
+        dl_prev = model.dl_quota
+        for cycle in range(cycles):
+            await RisingEdge(dut.clk)
+            chirp = int(cycle == chirp_cycle)
+            dut.chirp_start.value = chirp
+            nbytes = [[rng.choice(beat_bytes), rng.choice(beat_bytes)] for _ in range(m.NUM_PORTS)]
+            tb.rd_bytes = [b[rules.RD] for b in nbytes]
+            tb.wr_bytes = [b[rules.WR] for b in nbytes]
+            tb.drive_inputs()
+            await ReadOnly()
+            assert int(dut.irq_deadline.value) == dl_prev, "irq_deadline differs from the model"
+            dl_prev = model.dl_quota
+            model.step(chirp_q, nbytes)
+            chirp_q = chirp
+        await RisingEdge(dut.clk)
+        dut.chirp_start.value = 0
+        tb.clear_inputs()
+        model.step(chirp_q, [[0, 0]] * m.NUM_PORTS)
+        await tb.cycles(2)
+        model.step(0, [[0, 0]] * m.NUM_PORTS)
+
+    await check()
+
+    # full beats take every counter past the top, and port 0 over its quota
+    await run(12, [32])
+    await check()
+    assert all(count == [top, top] for count in model.count)
+    assert model.status[0][rules.RD] == 1
+
+    # saturated counters stay above their quotas, so a cleared status is not set again
+    await tb.apb.write_ok(addr("QUOTA_STATUS"), 0xFFFF_FFFF)
+    await tb.apb.write_ok(addr("DL_STATUS"), 0xFFFF_FFFF)
+    model.clear(0xFFFF_FFFF)
+    model.dl_quota = 0
+    await run(30, [0, 1, 16, 32])
+    await check()
+    assert all(count == [top, top] for count in model.count) and model.status_word() == 0
+
+    # a chirp start restarts every counter from the bytes of its cycle
+    await run(8, [8, 32], chirp_cycle=3)
+    await check()
+    assert all(0 < count < 8 * 32 for pair in model.count for count in pair)
+
 @cocotb.test()
 async def test_quota_chirp_boundary(dut):
     """A stream over a small quota at a chirp start crosses again in the new chirp."""
