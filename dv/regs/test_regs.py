@@ -896,6 +896,119 @@ async def test_error_log_channels(dut):
 
 
 @cocotb.test()
+async def test_error_count_saturation(dut):
+    """Error counters stop at 0xFFFF_FFFF while status, log and interrupts go on, and a clearing
+    write restarts a saturated counter from the count added in its cycle, whatever PSTRB is."""
+    tb = Tb(dut)
+    await tb.start()
+    rng = random.Random(83)
+    model = ErrorLog(m.NUM_PORTS)
+    single = ERR_CLASSES.index("ECC_SINGLE")
+    count_addr = [addr("ERR_COUNT_" + c) for c in ERR_CLASSES]
+    await tb.apb.write_ok(addr("ERR_IRQ_EN"), 0x1F)
+    await tb.cycles(2)
+
+    # Counting to the top from reset takes 2^32 / (4 x NUM_PARTS) cycles of ECC events, hours
+    # in this bench, so the counters are loaded close to it through the hierarchy.
+    start = [rules.COUNT_MAX - below for below in (3, 1, 70, 20, 0)]
+    dut.u_regs.u_err.err_count.value = Tb.flat(start, 32)
+    model.count = list(start)
+    await tb.cycles(2)
+    for i, c in enumerate(ERR_CLASSES):
+        assert await tb.apb.read_ok(count_addr[i]) == start[i], f"ERR_COUNT_{c} not loaded"
+
+    # the model follows every cycle, with the W1C and counter writes seen at the APB pins
+    mismatches = []
+
+    async def follow():
+        irq_exp = None
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if irq_exp is not None and int(dut.irq_error.value) != irq_exp:
+                mismatches.append(f"irq_error {int(dut.irq_error.value)}, model {irq_exp}")
+            irq_exp = model.irq_error(0x1F, 0)
+            clear = count_clear = 0
+            if int(dut.psel.value) and int(dut.penable.value) and int(dut.pwrite.value) \
+                    and not int(dut.pready.value):
+                where = int(dut.paddr.value) & ~3
+                if where == addr("ERR_STATUS") and int(dut.pstrb.value) & 1:
+                    clear = int(dut.pwdata.value) & 0x1F
+                if where in count_addr:
+                    count_clear = 1 << count_addr.index(where)
+            model.step(decoded(tb.port_evt), decoded(tb.part_evt), clear, decoded(tb.chan_evt), count_clear)
+
+    follower = cocotb.start_soon(follow())
+
+    async def one_cycle(port_evt=None, part_evt=None, chan_evt=None):
+        await RisingEdge(dut.clk)
+        tb.port_evt = port_evt or [0] * m.NUM_PORTS
+        tb.part_evt = part_evt or [0] * m.NUM_PARTS
+        tb.chan_evt = chan_evt or [0] * m.NUM_CHANS
+        tb.drive_inputs()
+
+    async def quiet_then_check():
+        await one_cycle()
+        await tb.cycles(2)
+        await check_events(tb, model)
+
+    def ecc(*counts):
+        counts = list(counts) + [0] * (m.NUM_PARTS - len(counts))
+        return [m.event(ecc_single=n, addr=0x10_0000_0040 * (k + 1)) if n else 0 for k, n in enumerate(counts)]
+
+    # ECC_SINGLE climbs to exactly its maximum
+    remaining = rules.COUNT_MAX - start[single]
+    while remaining:
+        counts = [min(4, max(0, remaining - 4 * k)) for k in range(m.NUM_PARTS)]
+        remaining -= sum(counts)
+        await one_cycle(part_evt=ecc(*counts))
+    await quiet_then_check()
+    assert model.count[single] == rules.COUNT_MAX
+
+    # one event past it saturates, beside a counter already at the top and one just below
+    await one_cycle(port_evt=[m.event(decerr=1, addr=0x40)] * 2 + [0] * (m.NUM_PORTS - 2),
+                    part_evt=ecc(1), chan_evt=[m.event(dram_err=1, addr=0x80)] * m.NUM_CHANS)
+    await quiet_then_check()
+    assert model.count == [rules.COUNT_MAX - 1, rules.COUNT_MAX - 1, rules.COUNT_MAX, rules.COUNT_MAX - 20,
+                           rules.COUNT_MAX]
+
+    # random traffic of every source takes every counter to the top and keeps it there
+    for _ in range(300):
+        await one_cycle([random_event(rng, 0.3) for _ in range(m.NUM_PORTS)],
+                        [random_event(rng, 0.3) for _ in range(m.NUM_PARTS)],
+                        [chan_event(rng, 0.3) for _ in range(m.NUM_CHANS)])
+    await quiet_then_check()
+    assert model.count == [rules.COUNT_MAX] * len(ERR_CLASSES)
+    assert model.status == 0x1F and int(dut.irq_error.value) == 1
+
+    # a clearing write restarts from the count of its cycle and counting goes on
+    def setup_events():
+        tb.part_evt = ecc(3)
+        tb.drive_inputs()
+
+    def access_events():
+        tb.part_evt = ecc(1, 1)
+        tb.drive_inputs()
+        cocotb.start_soon(drop_events())
+
+    async def drop_events():
+        await RisingEdge(dut.clk)
+        tb.clear_inputs()
+
+    assert await tb.apb.write(count_addr[single], 0, 0x2, on_setup=setup_events, on_access=access_events) == 0
+    await tb.cycles(2)
+    assert await tb.apb.read_ok(count_addr[single]) == model.count[single]
+    assert model.count[single] == 3 + 2, "the clearing write did not meet the events"
+    for _ in range(40):
+        await one_cycle(part_evt=ecc(*(rng.randrange(5) for _ in range(m.NUM_PARTS))))
+    await quiet_then_check()
+    assert 5 < model.count[single] < rules.COUNT_MAX
+
+    follower.cancel()
+    assert not mismatches, mismatches[:5]
+
+
+@cocotb.test()
 async def test_chan_blocks(dut):
     """The register block of each DRAM channel sets only that channel's enable and timing set."""
     tb = Tb(dut)
@@ -1193,6 +1306,87 @@ async def test_reset_mid_traffic(dut):
     assert int(dut.cfg_frame_parity.value) == 0
     assert int(dut.cfg_dram_enable.value) == (1 << m.NUM_CHANS) - 1
 
+
+
+@cocotb.test()
+async def test_byte_count_saturation(dut):
+    """Byte counters stop at 0xFFFF_FFFF, a stream crosses its quota once on the way and not again
+    after its status is cleared, and a chirp start restarts a saturated counter from the bytes of
+    its cycle."""
+    tb = Tb(dut)
+    await tb.start()
+    rng = random.Random(89)
+    top = rules.COUNT_MAX
+    quotas = [[top - 1, 0]] + [[rng.choice([0, top - 50]), rng.choice([0, top - 1])]
+                               for _ in range(m.NUM_PORTS - 1)]
+    for p in range(m.NUM_PORTS):
+        await tb.apb.write_ok(addr("PORT_RD_QUOTA", p), quotas[p][rules.RD])
+        await tb.apb.write_ok(addr("PORT_WR_QUOTA", p), quotas[p][rules.WR])
+    await tb.apb.write_ok(addr("DL_IRQ_EN"), hval("DL_IRQ_EN_QUOTA_MASK"))
+    model = StreamQuotas(quotas)
+
+    # Counting to the top takes 2^27 cycles of full beats without a chirp start, so the counters
+    # are loaded close to it through the hierarchy.
+    for p in range(m.NUM_PORTS):
+        model.count[p] = [top - 100 - p, top - 40]
+        stream = dut.u_regs.g_port[p].u_stream
+        stream.rd_count.value = model.count[p][rules.RD]
+        stream.wr_count.value = model.count[p][rules.WR]
+    await tb.cycles(2)
+
+    async def check():
+        for p in range(m.NUM_PORTS):
+            assert await tb.apb.read_ok(addr("PORT_RD_BYTES", p)) == model.count[p][rules.RD], f"port {p} read bytes"
+            assert await tb.apb.read_ok(addr("PORT_WR_BYTES", p)) == model.count[p][rules.WR], f"port {p} write bytes"
+        assert await tb.apb.read_ok(addr("QUOTA_STATUS")) == model.status_word()
+        dl = await tb.apb.read_ok(addr("DL_STATUS")) & hval("DL_STATUS_QUOTA_MASK")
+        assert dl == model.dl_quota << rules.DL_QUOTA_BIT
+        assert int(dut.irq_deadline.value) == model.dl_quota
+
+    async def run(cycles, beat_bytes, chirp_cycle=None):
+        chirp_q = 0
+        dl_prev = model.dl_quota
+        for cycle in range(cycles):
+            await RisingEdge(dut.clk)
+            chirp = int(cycle == chirp_cycle)
+            dut.chirp_start.value = chirp
+            nbytes = [[rng.choice(beat_bytes), rng.choice(beat_bytes)] for _ in range(m.NUM_PORTS)]
+            tb.rd_bytes = [b[rules.RD] for b in nbytes]
+            tb.wr_bytes = [b[rules.WR] for b in nbytes]
+            tb.drive_inputs()
+            await ReadOnly()
+            assert int(dut.irq_deadline.value) == dl_prev, "irq_deadline differs from the model"
+            dl_prev = model.dl_quota
+            model.step(chirp_q, nbytes)
+            chirp_q = chirp
+        await RisingEdge(dut.clk)
+        dut.chirp_start.value = 0
+        tb.clear_inputs()
+        model.step(chirp_q, [[0, 0]] * m.NUM_PORTS)
+        await tb.cycles(2)
+        model.step(0, [[0, 0]] * m.NUM_PORTS)
+
+    await check()
+
+    # full beats take every counter past the top, and port 0 over its quota
+    await run(12, [32])
+    await check()
+    assert all(count == [top, top] for count in model.count)
+    assert model.status[0][rules.RD] == 1
+
+    # saturated counters stay above their quotas, so a cleared status is not set again
+    await tb.apb.write_ok(addr("QUOTA_STATUS"), 0xFFFF_FFFF)
+    await tb.apb.write_ok(addr("DL_STATUS"), 0xFFFF_FFFF)
+    model.clear(0xFFFF_FFFF)
+    model.dl_quota = 0
+    await run(30, [0, 1, 16, 32])
+    await check()
+    assert all(count == [top, top] for count in model.count) and model.status_word() == 0
+
+    # a chirp start restarts every counter from the bytes of its cycle
+    await run(8, [8, 32], chirp_cycle=3)
+    await check()
+    assert all(0 < count < 8 * 32 for pair in model.count for count in pair)
 
 @cocotb.test()
 async def test_quota_chirp_boundary(dut):
