@@ -95,8 +95,7 @@ class BankEnv:
         self.tag = 0
         # owner schedule: function of (quad, bank cycle)
         self.owned = lambda q, b: False
-        self.rrsp_ready = lambda q, t: True
-        self.wrsp_ready = lambda q, t: True
+        self.open_responses()
         self.clear()
 
     def clear(self):
@@ -141,6 +140,30 @@ class BankEnv:
         old = self.owned
         switch = self.cycle + 4
         self.owned = lambda q, b: old(q, b) if b < switch else fn(q, b)
+
+    def set_scrub(self, interval):
+        self.scrub_interval = interval
+        self.dut.scrub_interval.value = interval
+
+    def random_owners(self, share, period):
+        """Owned bank cycles drawn at random for each quadrant, repeating every period."""
+        table = [[self.rng.random() < share for _ in range(period)] for _ in range(QUADS)]
+        self.set_owned(lambda q, b: table[q][b % period])
+
+    def throttle(self, rrsp_cycles, wrsp_cycles):
+        """Response queues ready in a fixed rrsp_cycles of every 10 and wrsp_cycles of every 9."""
+        self.rrsp_ready = lambda q, t: (t * 7 + q * 3) % 10 < rrsp_cycles
+        self.wrsp_ready = lambda q, t: (t * 5 + q) % 9 < wrsp_cycles
+
+    def open_responses(self):
+        self.rrsp_ready = lambda q, t: True
+        self.wrsp_ready = lambda q, t: True
+
+    def quiesce(self):
+        # scrub off, no owners, every response taken
+        self.set_scrub(0)
+        self.set_owned(lambda q, b: False)
+        self.open_responses()
 
     def check(self, cond, msg):
         if not cond:

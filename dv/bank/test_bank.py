@@ -1,10 +1,9 @@
 import cocotb
 
 from bank_env import (BANK_RMW, QUADS, SLICES, BankEnv, granule_mask_strb)
-from glg_model.atomics import (AMO_ADD, AMO_CAS, AMO_NONE, AMO_SMAX, AMO_SMIN, AMO_SWAP,
-                               AMO_UMAX, AMO_UMIN)
+from glg_model.atomics import AMO_ADD, AMO_CAS, AMO_NONE, AMO_SWAP
 from glg_model.bank import AMO_OPS, GRANULES
-from glg_model.ecc import POISON_CHECK, codeword
+from glg_model.ecc import POISON_CHECK
 
 FULL = 0xFFFFFFFF
 
@@ -25,11 +24,52 @@ def check_backdoor(env, quad, row):
         env.check(got == want, f"q{quad} row {row} granule {g} stores {got:#x}, expected {want:#x}")
 
 
+def check_rows(env, rows):
+    for q in range(QUADS):
+        for row in rows:
+            check_backdoor(env, q, row)
+
+
+async def fill(env, rows):
+    for q in range(QUADS):
+        for row in rows:
+            env.write(q, row, FULL, rand256(env.rng))
+    await env.drain()
+
+
 async def read_back(env, rows, quads=range(QUADS)):
     for q in quads:
         for row in rows:
             env.read(q, row)
     await env.drain()
+
+
+def random_atomic(env, q, row, **kw):
+    rng = env.rng
+    dword = rng.randrange(2)
+    size = 8 if dword else 4
+    return env.atomic(q, row, rng.choice(AMO_OPS), dword, size * rng.randrange(32 // size),
+                      rand256(rng), **kw)
+
+
+def handover_mask(env):
+    """A random third of the ways."""
+    ways = len(env.dut.handover_ways)
+    return sum(1 << way for way in env.rng.sample(range(ways), ways // 3))
+
+
+def refused_read(env, q, row):
+    req = env.read(q, row)
+    env.exp_rrsp[q].append(dict(port=req["port"], tag=req["tag"], err=1, data=0))
+
+
+def expect_refused_write(env, q, req):
+    env.exp_wrsp[q].append(dict(port=req["port"], tag=req["tag"], err=1))
+
+
+def hits_issued(env, s):
+    return sum(n for (source, _, internal), n in env.issued.items()
+               if source == s and not internal)
 
 
 def random_op(env, q, rows, internal_share=0.0, hit_share=0.0):
@@ -79,13 +119,8 @@ async def ecc_code(dut):
     env = BankEnv(dut, 2)
     await env.start()
     rows = list(range(0, env.rows, 7))
-    for q in range(QUADS):
-        for row in rows:
-            env.write(q, row, FULL, rand256(env.rng))
-    await env.drain()
-    for q in range(QUADS):
-        for row in rows:
-            check_backdoor(env, q, row)
+    await fill(env, rows)
+    check_rows(env, rows)
     await read_back(env, rows)
     env.finish()
 
@@ -174,18 +209,14 @@ async def reserved_absorb(dut):
         elif pattern == "one":
             env.set_owned(lambda q, b: (q - b) % 4 == 0)
         else:
-            table = [[rng.random() < 0.6 for _ in range(1024)] for _ in range(QUADS)]
-            env.set_owned(lambda q, b, table=table: table[q][b % 1024])
+            env.random_owners(0.6, 1024)
         for rep in range(40):
             for q in range(QUADS):
                 row = rng.randrange(3)
                 if rng.random() < 0.5:
                     env.write(q, row, rng.getrandbits(32) | 1, rand256(rng))
                 else:
-                    dword = rng.randrange(2)
-                    size = 8 if dword else 4
-                    env.atomic(q, row, rng.choice(AMO_OPS), dword,
-                               size * rng.randrange(32 // size), rand256(rng))
+                    random_atomic(env, q, row)
                 for i in range(6):
                     env.reserved(q, row, 1, rng.getrandbits(GRANULES) | 1, rand256(rng),
                                  after_rmw=i == 0)
@@ -269,10 +300,7 @@ async def ecc_counts(dut):
     await env.start()
     rng = env.rng
     rows = list(range(16))
-    for q in range(QUADS):
-        for row in rows:
-            env.write(q, row, FULL, rand256(rng))
-    await env.drain()
+    await fill(env, rows)
     for q in range(QUADS):
         for row in rows:
             kind = (row + q) % 4
@@ -309,9 +337,7 @@ async def ecc_counts(dut):
     dut._log.info("cycles with ecc events %d, %d during the read phase", len(env.seen_events),
                   events)
     env.check(any(s + d >= 4 for s, d, _ in env.seen_events), "no cycle had four events")
-    for q in range(QUADS):
-        for row in rows:
-            check_backdoor(env, q, row)
+    check_rows(env, rows)
     env.finish()
 
 
@@ -375,12 +401,10 @@ async def ecc_errors(dut):
     await env.drain()
     env.flip(1, row2, 0, [0, 1])
     env.flip(1, row2, 6, [38])
-    env.scrub_interval = 1
-    dut.scrub_interval.value = 1
+    env.set_scrub(1)
     while env.scrubs[1] < env.rows + 2:
         await env.step()
-    env.scrub_interval = 0
-    dut.scrub_interval.value = 0
+    env.set_scrub(0)
     await env.drain()
     check_backdoor(env, 1, row2)
     env.set_owned(lambda qq, b: qq == 1 and b % 8 == 3)
@@ -426,8 +450,7 @@ async def scrub_under_tables(dut):
     env.set_owned(three_owner)
     while min(env.scrubs) < env.rows + 4:
         await env.step()
-    env.scrub_interval = 0
-    dut.scrub_interval.value = 0
+    env.set_scrub(0)
     env.set_owned(lambda q, b: False)
     await env.drain()
     for q, row, g in singles + doubles:
@@ -445,10 +468,8 @@ async def random_traffic(dut):
     env = BankEnv(dut, 8)
     await env.start(scrub_interval=50)
     rng = env.rng
-    table = [[rng.random() < 0.3 for _ in range(997)] for _ in range(QUADS)]
-    env.set_owned(lambda q, b: table[q][b % 997])
-    env.rrsp_ready = lambda q, t: (t * 7 + q * 3) % 10 < 7
-    env.wrsp_ready = lambda q, t: (t * 5 + q) % 9 < 6
+    env.random_owners(0.3, 997)
+    env.throttle(7, 6)
     rows = env.slice_rows(0)[:4] + env.slice_rows(1)[:4]
     for _ in range(600):
         for q in range(QUADS):
@@ -458,15 +479,9 @@ async def random_traffic(dut):
                              rand256(rng))
         await env.run(1)
     await env.drain()
-    env.scrub_interval = 0
-    dut.scrub_interval.value = 0
-    env.set_owned(lambda q, b: False)
-    env.rrsp_ready = lambda q, t: True
-    env.wrsp_ready = lambda q, t: True
+    env.quiesce()
     await read_back(env, rows)
-    for q in range(QUADS):
-        for row in rows:
-            check_backdoor(env, q, row)
+    check_rows(env, rows)
     env.finish()
 
 
@@ -528,35 +543,24 @@ async def handover_refusals(dut):
     env = BankEnv(dut, 12)
     await env.start()
     rng = env.rng
-    ways = len(dut.handover_ways)
-    set_w = env.row_w - (ways - 1).bit_length()
     rows = list(range(env.rows))
-    for q in range(QUADS):
-        for row in rows:
-            env.write(q, row, FULL, rand256(rng))
-    await env.drain()
+    await fill(env, rows)
 
     # rows are {way, set}
-    mask = sum(1 << way for way in rng.sample(range(ways), ways // 3))
+    mask = handover_mask(env)
     dut.handover_ways.value = mask
-    refused = [row for row in rows if mask >> (row >> set_w) & 1]
-    served = [row for row in rows if not mask >> (row >> set_w) & 1]
+    refused = [row for row in rows if mask >> (row >> env.set_w) & 1]
+    served = [row for row in rows if not mask >> (row >> env.set_w) & 1]
 
     def refused_op(q, kinds):
         kind = rng.choice(kinds)
         row = rng.choice(refused)
         if kind == "read":
-            req = env.read(q, row)
-            env.exp_rrsp[q].append(dict(port=req["port"], tag=req["tag"], err=1, data=0))
-            return
-        if kind == "write":
-            req = env.write(q, row, rng.getrandbits(32), rand256(rng))
+            refused_read(env, q, row)
+        elif kind == "write":
+            expect_refused_write(env, q, env.write(q, row, rng.getrandbits(32), rand256(rng)))
         else:
-            dword = rng.randrange(2)
-            size = 8 if dword else 4
-            req = env.atomic(q, row, rng.choice(AMO_OPS), dword, size * rng.randrange(32 // size),
-                             rand256(rng))
-        env.exp_wrsp[q].append(dict(port=req["port"], tag=req["tag"], err=1))
+            expect_refused_write(env, q, random_atomic(env, q, row))
 
     # refusals alone, with the response queues stopped for a while
     stop = env.cycle + 150
@@ -568,8 +572,7 @@ async def handover_refusals(dut):
             refused_op(q, ("read", "write", "atomic"))
     await env.drain()
     env.check(env.bank_ops == before, f"{env.bank_ops - before} bank accesses for refused requests")
-    env.rrsp_ready = lambda q, t: True
-    env.wrsp_ready = lambda q, t: True
+    env.open_responses()
 
     # Refusals among bank accesses of the other response queue only, because the order of
     # responses between a refusal and a bank access is free.
@@ -702,10 +705,8 @@ async def slice_returns(dut):
     env = BankEnv(dut, 14)
     await env.start(scrub_interval=40)
     rng = env.rng
-    table = [[rng.random() < 0.25 for _ in range(991)] for _ in range(QUADS)]
-    env.set_owned(lambda q, b: table[q][b % 991])
-    env.rrsp_ready = lambda q, t: (t * 7 + q * 3) % 10 < 7
-    env.wrsp_ready = lambda q, t: (t * 5 + q) % 9 < 6
+    env.random_owners(0.25, 991)
+    env.throttle(7, 6)
     rows = env.slice_rows(0)[:6] + env.slice_rows(1)[:6]
     for _ in range(500):
         for q in range(QUADS):
@@ -720,15 +721,10 @@ async def slice_returns(dut):
             want = env.requested[(name, s)]
             env.check(count == want and want > 50,
                       f"slice {s}: {count} {name} results for {want} requests")
-        hits = sum(n for (source, _, internal), n in env.issued.items()
-                   if source == s and not internal)
+        hits = hits_issued(env, s)
         env.check(hits > 100, f"slice {s}: {hits} hits issued")
     dut._log.info("internal results %s", dict(env.returned))
-    env.scrub_interval = 0
-    dut.scrub_interval.value = 0
-    env.set_owned(lambda q, b: False)
-    env.rrsp_ready = lambda q, t: True
-    env.wrsp_ready = lambda q, t: True
+    env.quiesce()
     await read_back(env, rows)
     env.finish()
 
@@ -741,9 +737,8 @@ async def refusals_both_slices(dut):
     env = BankEnv(dut, 15)
     await env.start()
     rng = env.rng
-    ways = len(dut.handover_ways)
     rows = list(range(env.rows))
-    mask = sum(1 << way for way in rng.sample(range(ways), ways // 3))
+    mask = handover_mask(env)
     refused = [row for row in rows if mask >> (row >> env.set_w) & 1]
     served = [[row for row in env.slice_rows(s) if not mask >> (row >> env.set_w) & 1][:16]
               for s in range(SLICES)]
@@ -753,11 +748,9 @@ async def refusals_both_slices(dut):
     def refused_op(q, read):
         row = rng.choice(refused)
         if read:
-            req = env.read(q, row)
-            env.exp_rrsp[q].append(dict(port=req["port"], tag=req["tag"], err=1, data=0))
+            refused_read(env, q, row)
         else:
-            req = env.write(q, row, rng.getrandbits(32), rand256(rng))
-            env.exp_wrsp[q].append(dict(port=req["port"], tag=req["tag"], err=1))
+            expect_refused_write(env, q, env.write(q, row, rng.getrandbits(32), rand256(rng)))
 
     def slice_op(q, read):
         s = rng.randrange(SLICES)
@@ -785,11 +778,9 @@ async def refusals_both_slices(dut):
                 await env.run(rng.randrange(2))
             await env.drain()
     env.unordered = False
-    env.rrsp_ready = lambda q, t: True
-    env.wrsp_ready = lambda q, t: True
+    env.open_responses()
     for s in range(SLICES):
-        hits = sum(n for (source, op, internal), n in env.issued.items()
-                   if source == s and not internal)
+        hits = hits_issued(env, s)
         env.check(hits >= 200, f"slice {s}: {hits} hits issued")
     env.check(not any(source == "lane" for source, _, _ in env.issued),
               "a refused lane request reached the bank")
@@ -807,8 +798,7 @@ async def rmw_rows_both_slices(dut):
     env = BankEnv(dut, 16)
     await env.start(scrub_interval=30)
     rng = env.rng
-    table = [[rng.random() < 0.2 for _ in range(983)] for _ in range(QUADS)]
-    env.set_owned(lambda q, b: table[q][b % 983])
+    env.random_owners(0.2, 983)
     env.rrsp_ready = lambda q, t: (t + q) % 3 != 0
     env.wrsp_ready = lambda q, t: (t * 3 + q) % 5 < 3
     rows = env.slice_rows(0)[:2] + env.slice_rows(1)[:2]
@@ -824,13 +814,7 @@ async def rmw_rows_both_slices(dut):
     for s in range(SLICES):
         rmws = sum(n for (source, op, _), n in env.issued.items() if source == s and op == BANK_RMW)
         env.check(rmws >= 200, f"slice {s}: {rmws} read-merge-writes issued")
-    env.scrub_interval = 0
-    dut.scrub_interval.value = 0
-    env.set_owned(lambda q, b: False)
-    env.rrsp_ready = lambda q, t: True
-    env.wrsp_ready = lambda q, t: True
+    env.quiesce()
     await read_back(env, rows)
-    for q in range(QUADS):
-        for row in rows:
-            check_backdoor(env, q, row)
+    check_rows(env, rows)
     env.finish()

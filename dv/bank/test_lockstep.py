@@ -80,10 +80,8 @@ async def traffic(env, cycles, reserved=True):
 async def start(dut, seed):
     env = BankEnv(dut, seed)
     await env.start(scrub_interval=20)
-    table = [[env.rng.random() < 0.25 for _ in range(499)] for _ in range(QUADS)]
-    env.set_owned(lambda q, b: table[q][b % 499])
-    env.rrsp_ready = lambda q, t: (t * 7 + q * 3) % 10 < 6
-    env.wrsp_ready = lambda q, t: (t * 5 + q) % 9 < 5
+    env.random_owners(0.25, 499)
+    env.throttle(6, 5)
     return env, Monitor(dut)
 
 
@@ -105,9 +103,18 @@ def check_report(env, mon, q, x, since):
             env.check(not flags[other], f"q{other} mismatch high in {flags[other][:3]}")
 
 
-async def upset(dut, seed, q, copy, field):
+async def fault_run(dut, seed, actions):
+    """Traffic with the actions armed from its 100th cycle, and the cycle the first one acted."""
     env, mon = await start(dut, seed)
     since = mon.count + 1
+    await traffic(env, 100)
+    for name, action in actions:
+        mon.arm(name, action)
+    await traffic(env, 300)
+    return env, mon, since, mon.fired[actions[0][0]]
+
+
+async def upset(dut, seed, q, copy, field):
     pick = quad(dut, q).u_pick_copy if copy else quad(dut, q).u_pick
 
     def act(n):
@@ -122,10 +129,7 @@ async def upset(dut, seed, q, copy, field):
             handle.value = 1 - int(handle.value)
         return True
 
-    await traffic(env, 100)
-    mon.arm("upset", act)
-    await traffic(env, 300)
-    e = mon.fired["upset"]
+    env, mon, since, e = await fault_run(dut, seed, [("upset", act)])
     # a wrong main value in cycle e is compared in e + 2, a wrong copy value in e
     x = e if copy else e + 2
     dut._log.info("%s %s of q%d wrong from cycle %d, compared in %d", "copy" if copy else "main",
@@ -173,8 +177,6 @@ async def upset_copy_slice_turn(dut):
 async def forced_pick(dut, seed, q, name, value):
     """The main copy's pick held low for one cycle in which it picks is reported at the stated
     cycles, and the request is issued later."""
-    env, mon = await start(dut, seed)
-    since = mon.count + 1
     pick = quad(dut, q).u_pick
     state = {}
 
@@ -191,11 +193,7 @@ async def forced_pick(dut, seed, q, name, value):
         getattr(pick, name).value = Release()
         return True
 
-    await traffic(env, 100)
-    mon.arm("force", force)
-    mon.arm("release", release)
-    await traffic(env, 300)
-    e = mon.fired["force"]
+    env, mon, since, e = await fault_run(dut, seed, [("force", force), ("release", release)])
     dut._log.info("q%d %s forced low in cycle %d", q, name, e)
     check_report(env, mon, q, e + 2, since)
     await finish(env)
@@ -212,33 +210,7 @@ async def forced_cache_pick(dut):
 async def forced_lane_pick(dut):
     """The main copy's lane pick held low for one cycle in which it picks is reported at the
     stated cycles, and the lane request is issued later."""
-    env, mon = await start(dut, 35)
-    q = 2
-    since = mon.count + 1
-    pick = quad(dut, q).u_pick
-    state = {}
-
-    def force(n):
-        if not int(pick.pick_lane.value):
-            return False
-        pick.pick_lane.value = Force(0)
-        state["release"] = n + 1
-        return True
-
-    def release(n):
-        if state.get("release") != n:
-            return False
-        pick.pick_lane.value = Release()
-        return True
-
-    await traffic(env, 100)
-    mon.arm("force", force)
-    mon.arm("release", release)
-    await traffic(env, 300)
-    e = mon.fired["force"]
-    dut._log.info("q%d lane pick forced low in cycle %d", q, e)
-    check_report(env, mon, q, e + 2, since)
-    await finish(env)
+    await forced_pick(dut, 35, 2, "pick_lane", 1)
 
 
 @cocotb.test()
@@ -319,8 +291,7 @@ async def resets_no_false_alarm(dut):
             if random_state:
                 randomize(dut, env.rng)
             await env.reset(cycles)
-            table = [[env.rng.random() < 0.25 for _ in range(499)] for _ in range(QUADS)]
-            env.set_owned(lambda q, b, table=table: table[q][b % 499])
+            env.random_owners(0.25, 499)
             await traffic(env, 120)
             await env.drain()
             error, flags = mon.high(since)
