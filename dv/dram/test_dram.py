@@ -68,6 +68,11 @@ class HalfImage:
         self.poison = {}
         self.error = {}
 
+    def store(self, dsec, data, poison, error=0):
+        self.data[dsec] = data
+        self.poison[dsec] = poison
+        self.error[dsec] = error
+
     def contents(self, dsec):
         """(data, read error per half) as the device returns them."""
         return self.data.get(dsec, 0), self.poison.get(dsec, 0) | self.error.get(dsec, 0)
@@ -160,11 +165,14 @@ class Env:
         await ClockCycles(dut.clk, 8)
         dut.timing.value = pack_timing(timing)
         dut.bd_clear.value = 0
-        self.free_tags.extend(self.outstanding)
-        self.outstanding.clear()
+        self.drop_reads()
         await ClockCycles(dut.clk, 4)
         dut.rst_n.value = 1
         dut.enable.value = 1
+
+    def drop_reads(self):
+        self.free_tags.extend(self.outstanding)
+        self.outstanding.clear()
 
     # requests
     def push(self, request):
@@ -272,9 +280,7 @@ class Env:
         dut.bd_poison.value = poison
         await RisingEdge(dut.clk)
         dut.bd_op.value = 0
-        self.model.data[dsec] = data
-        self.model.poison[dsec] = poison
-        self.model.error[dsec] = 0
+        self.model.store(dsec, data, poison)
 
     async def set_read_error(self, dsec, halves=BOTH_HALVES, clear=False):
         dut = self.dut
@@ -326,6 +332,14 @@ class Env:
         return Request(False, dsec)
 
 
+async def settled_env(dut, seed, timing=SET_A, cycles=200):
+    """An Env started and left idle for a number of cycles."""
+    env = Env(dut, timing, seed)
+    await env.start()
+    await ClockCycles(dut.clk, cycles)
+    return env
+
+
 def hot_sectors(rng, count, rows=12):
     """Sectors spread over a few rows of every bank, so requests meet often."""
     sectors = set()
@@ -341,6 +355,18 @@ async def feed(env, make_request, cycles, depth=40):
         while len(env.pending) < depth:
             env.push(make_request())
         await RisingEdge(env.dut.clk)
+
+
+async def read_behind_write(env, dsec, mask, cycles):
+    """Latency of a read queued behind a write to its sector while random reads saturate the
+    queue."""
+    env.push(Request(True, dsec, env.rng.getrandbits(256), mask))
+    victim = Request(False, dsec)
+    env.push(victim)
+    await feed(env, random_reads(env.rng), cycles)
+    await env.drain()
+    assert victim.done_at is not None
+    return victim.done_at - victim.accepted_at
 
 
 @cocotb.test()
@@ -359,9 +385,7 @@ async def test_random_read_write(dut):
 @cocotb.test()
 async def test_read_after_write(dut):
     """Full writes are forwarded, partial writes are promoted, and a lone write never blocks."""
-    env = Env(dut, SET_A, seed=2)
-    await env.start()
-    await ClockCycles(dut.clk, 200)
+    env = await settled_env(dut, 2)
 
     # full write then read: answered from the queue, no read on the channel
     base_reads = env.rd_commands
@@ -378,28 +402,15 @@ async def test_read_after_write(dut):
     assert env.rd_commands == base_reads + 1
 
     # a lone partial write below the watermark while reads saturate the queue
-    rng = env.rng
-    target = 0x3456
-    env.push(Request(True, target, rng.getrandbits(256), 0xF0F0F0F0))
-    victim = Request(False, target)
-    env.push(victim)
-    await feed(env, lambda: Request(False, rng.randrange(1 << DSEC_W)), 3000)
-    await env.drain()
-    assert victim.done_at is not None
-    latency = victim.done_at - victim.accepted_at
+    latency = await read_behind_write(env, 0x3456, 0xF0F0F0F0, 3000)
     assert latency < 400, f"read behind a promoted write took {latency} cycles"
 
     # same with a full write: forwarded under saturated reads
-    target = 0x4567
-    env.push(Request(True, target, rng.getrandbits(256), FULL_MASK))
-    victim = Request(False, target)
-    env.push(victim)
-    await feed(env, lambda: Request(False, rng.randrange(1 << DSEC_W)), 1000)
-    await env.drain()
-    latency = victim.done_at - victim.accepted_at
+    latency = await read_behind_write(env, 0x4567, FULL_MASK, 1000)
     assert latency < 100, f"forwarded read took {latency} cycles"
 
     # write, read, write, read of one sector in a row keep their order
+    rng = env.rng
     for _ in range(200):
         dsec = rng.choice([0x5000, 0x5001, 0x5400])
         env.push(env.random_request([dsec], write_share=0.6))
@@ -441,17 +452,13 @@ async def test_reset_mid_traffic(dut):
         dut.rst_n.value = 0
         env.pending.clear()
         await ClockCycles(dut.clk, 1 + trial)
-        env.free_tags.extend(env.outstanding)
-        env.outstanding.clear()
+        env.drop_reads()
         env.commands = []
         env.record = True
 
         # the dram keeps its contents, so the expected contents are read back
         for dsec in sectors:
-            data, poison, error = await env.backdoor_read(dsec)
-            env.model.data[dsec] = data
-            env.model.poison[dsec] = poison
-            env.model.error[dsec] = error
+            env.model.store(dsec, *await env.backdoor_read(dsec))
 
         # an access in the first cycle after reset
         env.push(Request(False, sectors[0]))
@@ -476,9 +483,7 @@ async def test_reset_mid_traffic(dut):
 @cocotb.test()
 async def test_poison(dut):
     """Poison travels with write data and returns as the read error flag."""
-    env = Env(dut, SET_A, seed=6)
-    await env.start()
-    await ClockCycles(dut.clk, 200)
+    env = await settled_env(dut, 6)
     rng = env.rng
 
     # forwarded, then read from the dram after the write drained
@@ -509,10 +514,7 @@ async def test_poison(dut):
         env.push(Request(True, dsec, rng.getrandbits(256), 0x00FF_FF00))
         env.push(Request(False, dsec))
         await env.drain()
-        data, poison, error = await env.backdoor_read(dsec)
-        assert (data, poison, error) == (env.model.data[dsec], env.model.poison[dsec],
-                                         env.model.error[dsec]), \
-            f"sector {dsec:#x} after a masked write: data {data:#x} poison {poison} error {error}"
+        await check_sectors(env, [dsec])
     env.push(Request(True, 0x200, rng.getrandbits(256), FULL_MASK))
     env.push(Request(False, 0x200))
     await env.drain()
@@ -557,13 +559,19 @@ async def check_sectors(env, sectors):
             f"expected data {want[0]:#x} poison {want[1]:#b} error {want[2]:#b}"
 
 
+async def read_and_check(env, sectors):
+    """Reads of each sector from the device once every write has issued, then its contents."""
+    for dsec in sectors:
+        env.push(Request(False, dsec))
+    await env.drain()
+    await check_sectors(env, sectors)
+
+
 @cocotb.test()
 async def test_poison_halves(dut):
     """Each half's poison follows its own mask: set or cleared by a whole half, ORed by part of
     one, kept by none, for every stored state and write flag."""
-    env = Env(dut, SET_A, seed=16)
-    await env.start()
-    await ClockCycles(dut.clk, 200)
+    env = await settled_env(dut, 16)
     rng = env.rng
     sectors = []
     dsec = 0x800
@@ -580,12 +588,7 @@ async def test_poison_halves(dut):
                     sectors.append(dsec)
                     dsec += 0x41
     await env.drain()
-
-    # read again from the device once every write has issued
-    for dsec in sectors:
-        env.push(Request(False, dsec))
-    await env.drain()
-    await check_sectors(env, sectors)
+    await read_and_check(env, sectors)
     env.check()
 
 
@@ -593,9 +596,7 @@ async def test_poison_halves(dut):
 async def test_poison_half_orders(dut):
     """Two writes to one sector, each covering one half whole and the other in part or not at
     all, with different flags, queued together in both orders and read behind each."""
-    env = Env(dut, SET_A, seed=17)
-    await env.start()
-    await ClockCycles(dut.clk, 200)
+    env = await settled_env(dut, 17)
     rng = env.rng
     sectors = []
     dsec = 0x4000
@@ -614,10 +615,7 @@ async def test_poison_half_orders(dut):
                 sectors.append(dsec)
                 dsec += 0x83
     await env.drain()
-    for dsec in sectors:
-        env.push(Request(False, dsec))
-    await env.drain()
-    await check_sectors(env, sectors)
+    await read_and_check(env, sectors)
     env.check()
 
 
@@ -625,9 +623,7 @@ async def test_poison_half_orders(dut):
 async def test_poison_forward_half(dut):
     """A read behind a full write with one poisoned half is answered from the queue with that
     write's flags, whatever the sector held."""
-    env = Env(dut, SET_A, seed=18)
-    await env.start()
-    await ClockCycles(dut.clk, 200)
+    env = await settled_env(dut, 18)
     rng = env.rng
     sectors = []
     for index, (stored, flag) in enumerate(((0, 1), (0, 2), (3, 1), (3, 2), (1, 2), (2, 0))):
@@ -650,9 +646,7 @@ async def test_read_error_half(dut):
     """A read error injected on one half is returned on that half only, survives writes that
     cover the half in part or cover only the other half, and is cleared by a write of the
     whole half or by the backdoor."""
-    env = Env(dut, SET_A, seed=19)
-    await env.start()
-    await ClockCycles(dut.clk, 200)
+    env = await settled_env(dut, 19)
     rng = env.rng
     sectors = []
     for index, half in enumerate((0, 1, 0, 1)):
@@ -689,9 +683,7 @@ async def test_read_error_half(dut):
 async def test_age_cap(dut):
     """A read to another row of a busy bank is served within the age cap."""
     timing = dict(SET_A, age_cap=64)
-    env = Env(dut, timing, seed=7)
-    await env.start()
-    await ClockCycles(dut.clk, 200)
+    env = await settled_env(dut, 7, timing)
     hot_row = 3 << ROW_SHIFT
     other_row = next(s for s in range(7 << ROW_SHIFT, 8 << ROW_SHIFT, 64)
                      if bank_of(s) == bank_of(hot_row))
@@ -711,16 +703,22 @@ async def test_age_cap(dut):
     assert latency <= timing["age_cap"] + 80, f"conflicting read waited {latency} cycles"
 
 
-async def measure(env, make_request, warmup, window):
-    await feed(env, make_request, warmup)
+async def bus_share(env, run):
+    """Share of the cycles of run with data on the bus."""
     start_cycles = int(env.dut.cycle_count.value)
     start_data = int(env.dut.data_cycles.value)
-    await feed(env, make_request, window)
+    await run
     cycles = int(env.dut.cycle_count.value) - start_cycles
     data = int(env.dut.data_cycles.value) - start_data
+    return data / cycles
+
+
+async def measure(env, make_request, warmup, window):
+    await feed(env, make_request, warmup)
+    share = await bus_share(env, feed(env, make_request, window))
     await env.drain()
     env.check()
-    return data / cycles
+    return share
 
 
 class Stream:
@@ -752,15 +750,11 @@ def tiled_streams(rng, streams=4):
 async def measure_streams(env, makers, limit, warmup, window):
     env.streams = [Stream(make, limit) for make in makers]
     await ClockCycles(env.dut.clk, warmup)
-    start_cycles = int(env.dut.cycle_count.value)
-    start_data = int(env.dut.data_cycles.value)
-    await ClockCycles(env.dut.clk, window)
-    cycles = int(env.dut.cycle_count.value) - start_cycles
-    data = int(env.dut.data_cycles.value) - start_data
+    share = await bus_share(env, ClockCycles(env.dut.clk, window))
     env.streams = []
     await env.drain()
     env.check()
-    return data / cycles
+    return share
 
 
 def channel_major(rng, streams=2, channels=32):

@@ -1,7 +1,8 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from test_dram import BANKS, DSEC_W, ROW_REF, ROW_SHIFT, SET_A, Env, Request, bank_of, feed
+from test_dram import (BANKS, DSEC_W, ROW_REF, ROW_SHIFT, SET_A, Env, Request, bank_of, feed,
+                       settled_env)
 
 # pipeline allowance for "issued at once"
 REFRESH_SLACK = 8
@@ -14,9 +15,7 @@ def column_commands(env, write):
 @cocotb.test()
 async def test_row_hits_at_tccd(dut):
     """Row-hit reads queued in one bank issue every t_ccd_l cycles, the first t_rcd after ACT."""
-    env = Env(dut, SET_A, seed=11)
-    await env.start()
-    await ClockCycles(dut.clk, 400)
+    env = await settled_env(dut, 11, cycles=400)
     env.record = True
 
     # one row of one bank, all queued before the first command can issue
@@ -64,9 +63,7 @@ async def test_refresh_idle_on_time(dut):
 @cocotb.test()
 async def test_write_drain_under_reads(dut):
     """Writes reaching the high watermark drain while reads keep the read queue full."""
-    env = Env(dut, SET_A, seed=13)
-    await env.start()
-    await ClockCycles(dut.clk, 400)
+    env = await settled_env(dut, 13, cycles=400)
     env.record = True
     rng = env.rng
 
