@@ -226,13 +226,13 @@ class Bench:
         dut.grant_flat.value = 0
         dut.owns_any.value = 0
         for d in ("rd", "wr"):
-            getattr(dut, f"map_{d}_dec_decerr").value = 0
-            getattr(dut, f"map_{d}_dec_dram").value = 0
-            getattr(dut, f"map_{d}_dec_part").value = 0
-            getattr(dut, f"map_{d}_dec_quad").value = 0
-            getattr(dut, f"map_{d}_dec_row").value = 0
+            self.drive_decode(d, (0, 0, 0, 0, 0))
         dut.rsv_rsp_poison.value = 0
         dut.rsv_rsp_data.value = 0
+
+    def drive_decode(self, d, fields):
+        for name, value in zip(("decerr", "dram", "part", "quad", "row"), fields):
+            getattr(self.dut, f"map_{d}_dec_{name}").value = value
 
     def drive_modes(self):
         dut = self.dut
@@ -299,14 +299,9 @@ class Bench:
         for d in ("rd", "wr"):
             if int(getattr(dut, f"map_{d}_pre_valid").value):
                 addr = getattr(dut, f"map_{d}_pre_addr").value.to_unsigned()
-                decerr, dram, part, quad, row = decode(self.build, addr)
+                self.drive_decode(d, decode(self.build, addr))
             else:
-                decerr, dram, part, quad, row = (0, 0, 0, 0, 0)
-            getattr(dut, f"map_{d}_dec_decerr").value = decerr
-            getattr(dut, f"map_{d}_dec_dram").value = dram
-            getattr(dut, f"map_{d}_dec_part").value = part
-            getattr(dut, f"map_{d}_dec_quad").value = quad
-            getattr(dut, f"map_{d}_dec_row").value = row
+                self.drive_decode(d, (0, 0, 0, 0, 0))
 
         rsp = self.rsp_due.pop(c, None)
         if rsp is not None:
@@ -326,30 +321,14 @@ class Bench:
             self.ar_cur = self.ar_queue.popleft()
             self.ar_since = c
         if self.ar_cur is not None:
-            b = self.ar_cur
-            self.ar_presented = b
-            dut.arvalid.value = 1
-            dut.arid.value = b.ident
-            dut.araddr.value = b.addr
-            dut.arlen.value = b.length
-            dut.arsize.value = b.size
-            dut.arburst.value = b.kind
-        else:
-            dut.arvalid.value = 0
+            self.ar_presented = self.ar_cur
+        self.drive_address("ar", self.ar_cur)
 
         if self.aw_cur is None and self.aw_queue and rng.random() >= self.aw_gap:
             self.aw_cur = self.aw_queue.popleft()
+        self.drive_address("aw", self.aw_cur)
         if self.aw_cur is not None:
-            b = self.aw_cur
-            dut.awvalid.value = 1
-            dut.awid.value = b.ident
-            dut.awaddr.value = b.addr
-            dut.awlen.value = b.length
-            dut.awsize.value = b.size
-            dut.awburst.value = b.kind
-            dut.awuser.value = b.atomic
-        else:
-            dut.awvalid.value = 0
+            dut.awuser.value = self.aw_cur.atomic
 
         if self.w_cur is None and self.w_queue and rng.random() >= self.w_gap:
             self.w_cur = self.w_queue.popleft()
@@ -366,6 +345,14 @@ class Bench:
         self.bready = int(rng.random() < self.bready_prob)
         dut.rready.value = self.rready
         dut.bready.value = self.bready
+
+    def drive_address(self, channel, burst):
+        dut = self.dut
+        getattr(dut, f"{channel}valid").value = int(burst is not None)
+        if burst is not None:
+            for name, value in (("id", burst.ident), ("addr", burst.addr), ("len", burst.length),
+                                ("size", burst.size), ("burst", burst.kind)):
+                getattr(dut, channel + name).value = value
 
     # sample phase, read-only
     def sample_cycle(self):
@@ -538,19 +525,28 @@ class Bench:
             )
             self.prev_last = beat_addrs(b.addr, b.length, b.size, b.kind)[-1] >> 5
 
+    def release(self, c, bank, side, write):
+        """Partition, quadrant and row of a release, whose kind, port and grant are checked."""
+        m = self.model
+        kind = "write" if write else "read"
+
+        def field(name):
+            return int(getattr(self.dut, f"rsv_{side}_{name}").value)
+
+        part, quad, row = field("part"), field("quad"), field("row")
+        if field("write") != write or field("port") != PORT:
+            m.error(f"cycle {c}: {kind} release with wrong kind or port")
+        if not self.slots.own(part, quad, bank):
+            m.error(f"cycle {c}: {kind} released on bank cycle {bank} not granted (part {part} quad {quad})")
+        return part, quad, row
+
     def check_releases(self, c):
         dut = self.dut
         m = self.model
         bank = c + REQ_LEAD
         if int(dut.rsv_rd_valid.value):
-            part = int(dut.rsv_rd_part.value)
-            quad = int(dut.rsv_rd_quad.value)
-            row = int(dut.rsv_rd_row.value)
+            part, quad, row = self.release(c, bank, "rd", 0)
             self.released_reads += 1
-            if int(dut.rsv_rd_write.value) or int(dut.rsv_rd_port.value) != PORT:
-                m.error(f"cycle {c}: read release with wrong kind or port")
-            if not self.slots.own(part, quad, bank):
-                m.error(f"cycle {c}: read released on bank cycle {bank} not granted (part {part} quad {quad})")
             if bank in self.bank_wr and self.bank_wr[bank][0][:2] == (part, quad):
                 m.error(f"cycle {c}: read and write on one quadrant in bank cycle {bank}")
             want = m.rd_book.get(bank)
@@ -560,16 +556,10 @@ class Bench:
         elif bank in m.rd_book:
             m.error(f"cycle {c}: model read booked on bank {bank} not released")
         if int(dut.rsv_wr_valid.value):
-            part = int(dut.rsv_wr_part.value)
-            quad = int(dut.rsv_wr_quad.value)
-            row = int(dut.rsv_wr_row.value)
+            part, quad, row = self.release(c, bank, "wr", 1)
             gmask = int(dut.rsv_wr_gmask.value)
             data = dut.rsv_wr_data.value.to_unsigned()
             self.released_writes += 1
-            if not int(dut.rsv_wr_write.value) or int(dut.rsv_wr_port.value) != PORT:
-                m.error(f"cycle {c}: write release with wrong kind or port")
-            if not self.slots.own(part, quad, bank):
-                m.error(f"cycle {c}: write released on bank cycle {bank} not granted (part {part} quad {quad})")
             if bank in self.bank_rd and self.bank_rd[bank][:2] == (part, quad):
                 m.error(f"cycle {c}: read and write on one quadrant in bank cycle {bank}")
             want = m.wr_book.get(bank)
@@ -580,6 +570,20 @@ class Bench:
         elif bank in m.wr_book:
             m.error(f"cycle {c}: model write booked on bank {bank} not released")
 
+    def check_shown(self, c, head, last_hs, name):
+        """A response first shown in cycle c was due then, or in the cycle after the handshake
+        before it, and the cycles it was late are counted."""
+        expect = max(head["due"], last_hs + 1)
+        if c != expect:
+            self.model.error(f"cycle {c}: {name} shown, expected cycle {expect}")
+        for cyc in range(head["due"], c):
+            self.model_late.add(cyc)
+
+    def check_missing(self, c, head, last_hs, name):
+        if c >= max(head["due"], last_hs + 1) and head.get("missing") is None:
+            head["missing"] = c
+            self.model.error(f"cycle {c}: {name} due at {head['due']} not shown")
+
     def check_r(self, c, rvalid):
         dut = self.dut
         m = self.model
@@ -589,11 +593,7 @@ class Bench:
                 return
             beat = m.r_beats[0]
             if not self.r_showing:
-                expect = max(beat["due"], self.r_last_hs + 1)
-                if c != expect:
-                    m.error(f"cycle {c}: R beat {beat['addr']:#x} shown, expected cycle {expect}")
-                for cyc in range(beat["due"], c):
-                    self.model_late.add(cyc)
+                self.check_shown(c, beat, self.r_last_hs, f"R beat {beat['addr']:#x}")
                 self.r_showing = True
                 got = (
                     int(dut.rid.value),
@@ -618,10 +618,7 @@ class Bench:
                 self.r_count += 1
         elif m.r_beats:
             beat = m.r_beats[0]
-            if c >= max(beat["due"], self.r_last_hs + 1):
-                if beat.get("missing") is None:
-                    beat["missing"] = c
-                    m.error(f"cycle {c}: R beat {beat['addr']:#x} due at {beat['due']} not shown")
+            self.check_missing(c, beat, self.r_last_hs, f"R beat {beat['addr']:#x}")
 
     def check_b(self, c, bvalid):
         dut = self.dut
@@ -632,11 +629,7 @@ class Bench:
                 return
             resp = m.b_resps[0]
             if not self.b_showing:
-                expect = max(resp["due"], self.b_last_hs + 1)
-                if c != expect:
-                    m.error(f"cycle {c}: B shown, expected cycle {expect}")
-                for cyc in range(resp["due"], c):
-                    self.model_late.add(cyc)
+                self.check_shown(c, resp, self.b_last_hs, "B")
                 m.b_loaded += 1
                 self.b_showing = True
                 got = (int(dut.bid.value), int(dut.bresp.value))
@@ -650,10 +643,7 @@ class Bench:
                 self.b_showing = False
                 self.b_count += 1
         elif m.b_resps:
-            resp = m.b_resps[0]
-            if c >= max(resp["due"], self.b_last_hs + 1) and resp.get("missing") is None:
-                resp["missing"] = c
-                m.error(f"cycle {c}: B due at {resp['due']} not shown")
+            self.check_missing(c, m.b_resps[0], self.b_last_hs, "B")
 
     def sample_events(self, c):
         dut = self.dut
@@ -689,6 +679,9 @@ class Bench:
             if want is not None and want != addr:
                 m.error(f"cycle {cyc}: event address {addr:#x} expected {want:#x}")
                 break
+
+    def first_beats_exact(self):
+        return bool(self.measured_first) and set(self.measured_first) == {16}
 
     def finish(self):
         self.check_events()
@@ -736,6 +729,11 @@ def two_slot_table(slots, part, length=64, duration=4):
     slots.set_table(part, length, duration, entries)
 
 
+def one_slot_per_partition(bench, slot_of):
+    for k in range(bench.build.num_parts):
+        one_slot_table(bench.slots, k, slot=slot_of(k))
+
+
 def no_slot_table(slots, part, length=4, duration=4):
     entries = [[OTHER, None, OTHER, None] for _ in range(length)]
     slots.set_table(part, length, duration, entries)
@@ -745,30 +743,45 @@ def random_id(rng):
     return rng.randrange(256)
 
 
-def sweep_reads(bench, part, start, count, burst_len):
+def sweep(issue, bench, part, start, count, burst_len):
     sector = start
     while count > 0:
         length = min(burst_len, count)
-        bench.read(random_id(bench.rng), bench.build.scratch_addr(part, sector), length - 1)
+        issue(random_id(bench.rng), bench.build.scratch_addr(part, sector), length - 1)
         sector = (sector + length) % bench.build.scratch_sectors()
         count -= length
+
+
+def sweep_reads(bench, part, start, count, burst_len):
+    sweep(bench.read, bench, part, start, count, burst_len)
 
 
 def sweep_writes(bench, part, start, count, burst_len):
-    sector = start
-    while count > 0:
-        length = min(burst_len, count)
-        bench.write(random_id(bench.rng), bench.build.scratch_addr(part, sector), length - 1)
-        sector = (sector + length) % bench.build.scratch_sectors()
-        count -= length
+    sweep(bench.write, bench, part, start, count, burst_len)
+
+
+async def sweep_rounds(bench, rounds, reads, writes):
+    """Rounds of a read sweep and a write sweep, each given as (partition, first sector, span,
+    sectors, burst length) and starting at a random sector of its span, then a drain."""
+    for _ in range(rounds):
+        for sweep_one, (part, first, span, count, burst_len) in ((sweep_reads, reads),
+                                                                  (sweep_writes, writes)):
+            sweep_one(bench, part, first + bench.rng.randrange(span), count, burst_len)
+    await bench.drain()
+    bench.finish()
+
+
+async def start_with_flips(bench, parity_period, enable_drop, enable_hold):
+    await bench.start()
+    cocotb.start_soon(toggle_parity(bench, parity_period))
+    cocotb.start_soon(toggle_enable(bench, enable_drop, enable_hold))
 
 
 @cocotb.test()
 async def test_read_sweep_exact(dut):
     """Read sweeps over both partitions with one rotating slot each: every beat exactly on time."""
     bench = Bench(dut, 11)
-    for k in range(bench.build.num_parts):
-        one_slot_table(bench.slots, k, slot=(1 + k) % 4)
+    one_slot_per_partition(bench, lambda k: (1 + k) % 4)
     await bench.start()
     for k in range(bench.build.num_parts):
         for burst_len in (1, 2, 4, 16, 64):
@@ -776,15 +789,14 @@ async def test_read_sweep_exact(dut):
     await bench.drain()
     bench.finish()
     assert not bench.model.conflicts, "a sequential sweep must not conflict"
-    assert bench.measured_first and set(bench.measured_first) == {16}
+    assert bench.first_beats_exact()
 
 
 @cocotb.test()
 async def test_write_sweep_exact(dut):
     """Write sweeps with one rotating slot per partition: B exactly 12 cycles after the last beat."""
     bench = Bench(dut, 12)
-    for k in range(bench.build.num_parts):
-        one_slot_table(bench.slots, k, slot=(2 + k) % 4)
+    one_slot_per_partition(bench, lambda k: (2 + k) % 4)
     await bench.start()
     # each sweep starts from an empty booking map; a jump between unrelated sweeps may conflict
     for k in range(bench.build.num_parts):
@@ -846,7 +858,7 @@ async def test_single_beat_runs(dut):
     await bench.drain()
     bench.finish()
     assert not bench.model.conflicts, "a sequential sweep must not conflict"
-    assert bench.measured_first and set(bench.measured_first) == {16}
+    assert bench.first_beats_exact()
 
     handshakes = [[bench.ar_handshakes[id(b)] for b in run] for run in runs]
     for k, cycles in enumerate(handshakes):
@@ -871,14 +883,11 @@ async def test_single_beat_runs_random(dut):
     # the AR rule does not model the engine's enable input
     bench.ar_rule = False
     rng = bench.rng
-    for k in range(bench.build.num_parts):
-        one_slot_table(bench.slots, k, slot=rng.randrange(4))
+    one_slot_per_partition(bench, lambda k: rng.randrange(4))
     bench.ar_gap = 0.1
     bench.ar_withdraw = 0.05
     sectors = bench.build.scratch_sectors()
-    await bench.start()
-    cocotb.start_soon(toggle_parity(bench, 97))
-    cocotb.start_soon(toggle_enable(bench, 0.01, 4))
+    await start_with_flips(bench, 97, 0.01, 4)
     k, sector = 0, 0
     for _ in range(1500):
         choice = rng.random()
@@ -904,11 +913,7 @@ async def read_write_one_partition(dut, seed, two_slots):
         one_slot_table(bench.slots, 0, slot=1)
     no_slot_table(bench.slots, 1)
     await bench.start()
-    for _ in range(8):
-        sweep_reads(bench, 0, bench.rng.randrange(512), 64, 16)
-        sweep_writes(bench, 0, 512 + bench.rng.randrange(256), 64, 16)
-    await bench.drain()
-    bench.finish()
+    await sweep_rounds(bench, 8, (0, 0, 512, 64, 16), (0, 512, 256, 64, 16))
     return bench
 
 
@@ -927,11 +932,7 @@ async def test_rw_one_slot_short_table(dut):
     one_slot_table(bench.slots, 0, slot=0, length=1, duration=1)
     no_slot_table(bench.slots, 1)
     await bench.start()
-    for _ in range(4):
-        sweep_reads(bench, 0, bench.rng.randrange(256), 128, 32)
-        sweep_writes(bench, 0, 512 + bench.rng.randrange(256), 128, 32)
-    await bench.drain()
-    bench.finish()
+    await sweep_rounds(bench, 4, (0, 0, 256, 128, 32), (0, 512, 256, 128, 32))
     assert bench.model.conflicts, "a shared slot must make reads and writes conflict"
     assert not bench.model.nogrants, "a port served in every quadrant must never time out"
     assert bench.released_reads == 512 and bench.released_writes == 512
@@ -951,8 +952,7 @@ async def test_random_long(dut):
     # the AR rule does not model the engine's enable input
     bench.ar_rule = False
     rng = bench.rng
-    for k in range(bench.build.num_parts):
-        one_slot_table(bench.slots, k, slot=rng.randrange(4))
+    one_slot_per_partition(bench, lambda k: rng.randrange(4))
     bench.ar_gap = 0.2
     bench.ar_withdraw = 0.1
     bench.aw_gap = 0.2
@@ -961,9 +961,7 @@ async def test_random_long(dut):
     for _ in range(20):
         k = rng.randrange(bench.build.num_parts)
         bench.poison.add((k, rng.randrange(4), rng.randrange(sectors // 4)))
-    await bench.start()
-    cocotb.start_soon(toggle_parity(bench, 300))
-    cocotb.start_soon(toggle_enable(bench, 0.02, 6))
+    await start_with_flips(bench, 300, 0.02, 6)
     for _ in range(1200):
         k = rng.randrange(bench.build.num_parts)
         choice = rng.random()
@@ -1026,16 +1024,11 @@ async def test_errors_exact(dut):
 async def test_backpressure_late(dut):
     """RREADY and BREADY held low: later responses slip, and every late cycle is counted."""
     bench = Bench(dut, 51)
-    for k in range(bench.build.num_parts):
-        one_slot_table(bench.slots, k, slot=3)
+    one_slot_per_partition(bench, lambda k: 3)
     bench.rready_prob = 0.6
     bench.bready_prob = 0.5
     await bench.start()
-    for _ in range(6):
-        sweep_reads(bench, 0, bench.rng.randrange(1024), 96, 32)
-        sweep_writes(bench, 1, bench.rng.randrange(1024), 48, 8)
-    await bench.drain()
-    bench.finish()
+    await sweep_rounds(bench, 6, (0, 0, 1024, 96, 32), (1, 0, 1024, 48, 8))
     assert bench.model_late, "backpressure must make responses late"
 
 
@@ -1047,11 +1040,7 @@ async def test_starved_conflicts(dut):
     bench.slots.set_table(0, 4, 6, entries)
     one_slot_table(bench.slots, 1, slot=2)
     await bench.start()
-    for _ in range(4):
-        sweep_reads(bench, 0, bench.rng.randrange(1024), 64, 16)
-        sweep_writes(bench, 0, bench.rng.randrange(1024), 32, 8)
-    await bench.drain()
-    bench.finish()
+    await sweep_rounds(bench, 4, (0, 0, 1024, 64, 16), (0, 0, 1024, 32, 8))
     assert bench.model.conflicts, "the starved table must cause conflicts"
 
 
@@ -1122,8 +1111,7 @@ async def test_enable_and_reset(dut):
     bench = Bench(dut, 91)
     # the AR rule does not model the engine's enable input
     bench.ar_rule = False
-    for k in range(bench.build.num_parts):
-        one_slot_table(bench.slots, k, slot=0)
+    one_slot_per_partition(bench, lambda k: 0)
     bench.enable = 0
     await bench.start()
     bench.read(1, bench.build.scratch_addr(0, 5), 3)
@@ -1214,6 +1202,14 @@ def one_slot_each(bench):
     one_slot_table(bench.slots, 1, slot=3)
 
 
+async def cube_bench(dut, seed, part0=None):
+    bench = Bench(dut, seed)
+    cube_modes(bench, part0)
+    one_slot_each(bench)
+    await bench.start()
+    return bench
+
+
 def check_decoded(bench, addr_of, sectors):
     for n in sectors:
         assert decode(bench.build, addr_of(n))[0] == 0, f"sector {n} of the sweep does not decode"
@@ -1226,10 +1222,7 @@ async def test_continuing_burst_rates(dut):
     it is first valid, so the port books one read sector a cycle in bursts of two or more beats and one
     every two cycles in single-beat bursts, the bound the specification gives for them, and every R
     beat is exact."""
-    bench = Bench(dut, 101)
-    cube_modes(bench)
-    one_slot_each(bench)
-    await bench.start()
+    bench = await cube_bench(dut, 101)
     runs = []
     for name, addr_of in sweep_windows(bench):
         check_decoded(bench, addr_of, range(1024))
@@ -1243,7 +1236,7 @@ async def test_continuing_burst_rates(dut):
     runs.append((None, None, len(bench.ar_log)))
     bench.finish()
     assert not bench.model.conflicts and not bench.model.decerrs
-    assert bench.measured_first and set(bench.measured_first) == {16}
+    assert bench.first_beats_exact()
     for (name, lengths, first), (_, _, end) in zip(runs, runs[1:]):
         log = bench.ar_log[first:end]
         # the first burst of each run is a jump and waits for its decode
@@ -1266,11 +1259,8 @@ async def test_jump_burst_waits(dut):
     cycle its sector 0 can be booked at least five cycles after it is valid, so it waits at most
     five cycles beyond the first cycle it could be booked, and a burst after it waits only for the
     cycle after it is first valid, which costs a cycle behind a single-beat burst."""
-    bench = Bench(dut, 102)
+    bench = await cube_bench(dut, 102)
     rng = bench.rng
-    cube_modes(bench)
-    one_slot_each(bench)
-    await bench.start()
     for name, addr_of in sweep_windows(bench):
         first = len(bench.ar_log)
         last = None
@@ -1297,7 +1287,7 @@ async def test_jump_burst_waits(dut):
     bench.finish()
     # a jump changes the quadrant phase of the sweep, so its later sectors may conflict
     assert not bench.model.decerrs
-    assert bench.measured_first and set(bench.measured_first) == {16}
+    assert bench.first_beats_exact()
 
 
 async def frame_starts(bench, spacings, layouts, count):
@@ -1316,15 +1306,12 @@ async def test_frame_start_lookahead(dut):
     sweep in bursts of 1 to 8 beats, mostly continuing: every burst is decoded with the modes active
     at its handshake, no AR is taken in the five cycles after the modes change, and the first one
     that can be booked after that is taken."""
-    bench = Bench(dut, 103)
-    rng = bench.rng
     layouts = [
         CubeLayout(bins=128, chirps=64, chans=4, rn=16, cn=8, vn=4, base_row=0),
         CubeLayout(bins=128, chirps=64, chans=4, rn=16, cn=8, vn=4, base_row=128),
     ]
-    cube_modes(bench, layouts[0])
-    one_slot_each(bench)
-    await bench.start()
+    bench = await cube_bench(dut, 103, layouts[0])
+    rng = bench.rng
     flips = 60
     cocotb.start_soon(frame_starts(bench, [7, 11, 13, 6, 17, 19, 5, 23, 9, 8], layouts, flips))
     sector = 0
@@ -1340,7 +1327,7 @@ async def test_frame_start_lookahead(dut):
     await bench.drain()
     bench.finish()
     assert not bench.model.decerrs
-    assert bench.measured_first and set(bench.measured_first) == {16}
+    assert bench.first_beats_exact()
     assert bench.frame_parity_flips >= flips // 2, "too few frame starts during the sweep"
     dut._log.info(
         "%d frame starts, %d ARs (%d continuing), %d taken exactly five cycles after a frame start",
@@ -1356,10 +1343,7 @@ async def test_lookahead_decode_error(dut):
     one partition's scratchpad window into the next partition, and past the last partition: every
     error sector is answered at the exact latency, and the sweep keeps one sector a cycle, apart from
     the cycle after each single-beat burst."""
-    bench = Bench(dut, 104)
-    cube_modes(bench)
-    one_slot_each(bench)
-    await bench.start()
+    bench = await cube_bench(dut, 104)
     window = 1 << 16
     runs = [
         (lambda n: cube_addr(0, 0, n), 1000, [1, 2, 3, 4, 5, 6, 7, 8] * 2 + [64, 1, 3]),
@@ -1375,7 +1359,7 @@ async def test_lookahead_decode_error(dut):
     bounds.append(len(bench.ar_log))
     bench.finish()
     assert bench.model.decerrs, "the runs must reach decode errors"
-    assert bench.measured_first and set(bench.measured_first) == {16}
+    assert bench.first_beats_exact()
     for first, end in zip(bounds, bounds[1:]):
         log = bench.ar_log[first + 1:end]
         assert all(e["cont"] and e["hs"] == due(e) for e in log)
@@ -1484,10 +1468,7 @@ async def test_reset_drops_run(dut):
     """A reset in the middle of a continuing sweep drops the decoded run: the AR for the next
     sector in the first cycle after reset does not continue and waits for its own decode, and the
     sweep then runs at one sector a cycle again from its second burst."""
-    bench = Bench(dut, 106)
-    cube_modes(bench)
-    one_slot_each(bench)
-    await bench.start()
+    bench = await cube_bench(dut, 106)
     addr_of = sweep_windows(bench)[2][1]
     read_run(bench, addr_of, 0, [3, 5, 2, 8] * 4)
     await bench.run(30)
@@ -1504,7 +1485,7 @@ async def test_reset_drops_run(dut):
     assert all(e["cont"] and e["hs"] == due(e) for e in log[1:])
     sectors, cycles = rate(log[1:])
     assert sectors == cycles
-    assert bench.measured_first and set(bench.measured_first) == {16}
+    assert bench.first_beats_exact()
 
 
 @cocotb.test()
