@@ -54,6 +54,15 @@ def request_channel(part, slice_):
     return 2 * part + slice_
 
 
+def cube_fields(layout, compress):
+    """The bench's cube layout inputs, which every partition shares."""
+    return {"bins_log2": layout.bins.bit_length() - 1,
+            "chirps_log2": layout.chirps.bit_length() - 1, "chans": layout.chans,
+            "elem8": int(layout.elem == 8), "compress": int(compress),
+            "dram_base": layout.dram_base >> 11, "tile_r_log2": layout.tile_r_log2,
+            "tile_c_log2": layout.tile_c_log2, "tile_v_log2": layout.tile_v_log2}
+
+
 AMAP = ChannelMap(REDUCED)
 
 
@@ -182,7 +191,15 @@ class PortBench:
             self.mem[loc] = pattern(loc)
         return self.mem[loc]
 
-    async def start(self):
+    @classmethod
+    async def started(cls, dut, seed, *args, **kwargs):
+        """A bench out of reset, with init_done set."""
+        bench = cls(dut, seed, *args, **kwargs)
+        await bench.start()
+        await bench.reset()
+        return bench
+
+    def drive_reset_config(self):
         dut = self.dut
         dut.rst_n.value = 0
         dut.init_done.value = 0
@@ -190,6 +207,24 @@ class PortBench:
         dut.cfg_accel.value = 0
         dut.cfg_frame_parity.value = 0
         dut.cfg_split.value = sum(s << (5 * k) for k, s in enumerate(self.split))
+
+    def drive_cube(self, layout, compress):
+        """Cube layout inputs, with the previous set equal to the new one."""
+        for name, value in cube_fields(layout, compress).items():
+            getattr(self.dut, "cfg_cube_" + name).value = value
+        self.dut.cfg_cube_elem8_prev.value = int(layout.elem == 8)
+        self.dut.cfg_cube_compress_prev.value = int(compress)
+
+    def toggle_frame(self, elem8_prev, compress_prev):
+        """A frame start, with the element size and COMPRESS of the previous set."""
+        dut = self.dut
+        dut.cfg_cube_elem8_prev.value = int(elem8_prev)
+        dut.cfg_cube_compress_prev.value = int(compress_prev)
+        dut.cfg_frame_parity.value = 1 - int(dut.cfg_frame_parity.value)
+
+    async def start(self):
+        dut = self.dut
+        self.drive_reset_config()
         for name in ("elem8", "compress", "elem8_prev", "compress_prev"):
             getattr(dut, "cfg_cube_" + name).value = 0
         dut.rd_req_ready.value = 0
@@ -235,11 +270,16 @@ class PortBench:
         await RisingEdge(dut.clk)
         dut.rst_n.value = 0
         dut.init_done.value = 0
+        self.drop_stimulus()
         await ClockCycles(dut.clk, cycles)
         dut.rst_n.value = 1
         self.reset_state()
         await ClockCycles(dut.clk, init_delay)
         dut.init_done.value = 1
+
+    def drop_stimulus(self):
+        """Drops what the bench drives itself, in the cycle reset is asserted. The AXI manager
+        of this bench drops its own transfers."""
 
     # channel monitors and the partition model, sampled at each rising edge
     async def monitor(self):
@@ -257,6 +297,22 @@ class PortBench:
             self.sample()
             self.drive()
 
+    def accept_read(self, burst):
+        burst.seq = self.ar_seq
+        self.ar_seq += 1
+        self.rd_by_id.setdefault(burst.id, deque()).append(burst)
+
+    def accept_write(self, burst):
+        self.b_by_id.setdefault(burst.id, deque()).append(burst)
+        for i in range(burst.len + 1):
+            self.aw_pending.append((burst, i))
+
+    def sample_events(self):
+        dut = self.dut
+        if int(dut.evt_decerr.value) or int(dut.evt_slverr.value):
+            self.evt_seen.append((int(dut.evt_decerr.value), int(dut.evt_slverr.value),
+                                  int(dut.evt_addr.value)))
+
     def sample(self):
         dut = self.dut
         init = int(dut.init_done.value)
@@ -265,9 +321,7 @@ class PortBench:
                           int(dut.s_axi_arlen.value), int(dut.s_axi_arsize.value),
                           int(dut.s_axi_arburst.value), int(dut.s_axi_arcache.value), 0,
                           self.split)
-            burst.seq = self.ar_seq
-            self.ar_seq += 1
-            self.rd_by_id.setdefault(burst.id, deque()).append(burst)
+            self.accept_read(burst)
             for i, beat in enumerate(burst.beats):
                 if beat.loc is None:
                     self.evt_expect.append((1, 0, beat.addr))
@@ -278,9 +332,7 @@ class PortBench:
                           int(dut.s_axi_awlen.value), int(dut.s_axi_awsize.value),
                           int(dut.s_axi_awburst.value), int(dut.s_axi_awcache.value),
                           int(dut.s_axi_awuser.value), self.split)
-            self.b_by_id.setdefault(burst.id, deque()).append(burst)
-            for i in range(burst.len + 1):
-                self.aw_pending.append((burst, i))
+            self.accept_write(burst)
         if int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value):
             if not self.aw_pending:
                 self.fail("W beat taken with no write address")
@@ -298,9 +350,7 @@ class PortBench:
             if int(getattr(dut, stream + "_req_valid").value) and \
                     int(getattr(dut, stream + "_req_ready").value):
                 self.request(stream)
-        if int(dut.evt_decerr.value) or int(dut.evt_slverr.value):
-            self.evt_seen.append((int(dut.evt_decerr.value), int(dut.evt_slverr.value),
-                                  int(dut.evt_addr.value)))
+        self.sample_events()
         self.rd_bytes_seen += int(dut.rd_bytes.value)
         self.wr_bytes_seen += int(dut.wr_bytes.value)
         self.max_rd_out = max(self.max_rd_out, len(self.rd_tags))
@@ -464,15 +514,7 @@ class PortBench:
         last = self.r_beat == burst.len
         if int(dut.s_axi_rlast.value) != int(last):
             self.fail(f"RLAST wrong on beat {self.r_beat} of id {rid}")
-        resp = int(dut.s_axi_rresp.value)
-        data = int(dut.s_axi_rdata.value)
-        if beat.resp is None:
-            self.fail(f"R beat of 0x{beat.addr:x} returned before its sector was read")
-        elif resp != beat.resp or data != (beat.data if beat.resp != DECERR else 0) or \
-                int(dut.s_axi_ruser.value) != beat.user:
-            self.fail(f"R beat 0x{beat.addr:x} id {rid}: resp {resp} user "
-                      f"{int(dut.s_axi_ruser.value)}, expected {beat.resp} {beat.user}, "
-                      f"data match {data == beat.data}")
+        self.check_r_beat(beat, rid)
         self.rd_bytes_expect += beat_bytes(beat.addr, burst.size)
         self.r_beat += 1
         if last:
@@ -482,26 +524,48 @@ class PortBench:
             self.r_done_seq.append(burst.seq)
             self.r_cur = None
 
-    def b_seen(self):
+    def check_r_beat(self, beat, rid):
         dut = self.dut
-        bid = int(dut.s_axi_bid.value)
+        resp = int(dut.s_axi_rresp.value)
+        data = int(dut.s_axi_rdata.value)
+        if beat.resp is None:
+            self.fail(f"R beat of 0x{beat.addr:x} returned before its sector was read")
+        elif resp != beat.resp or data != (beat.data if beat.resp != DECERR else 0) or \
+                int(dut.s_axi_ruser.value) != beat.user:
+            self.fail(f"R beat 0x{beat.addr:x} id {rid}: resp {resp} user "
+                      f"{int(dut.s_axi_ruser.value)}, expected {beat.resp} {beat.user}, "
+                      f"data match {data == beat.data}")
+
+    def b_burst(self):
+        """The burst that this cycle's B handshake answers, None if none is outstanding."""
+        bid = int(self.dut.s_axi_bid.value)
         self.b_count += 1
         self.b_cycles.append(self.cycle)
         queue = self.b_by_id.get(bid)
         if not queue:
             self.fail(f"B for id {bid} with no write outstanding")
+            return None
+        return queue.popleft()
+
+    def check_bresp(self, burst, want):
+        bresp = int(self.dut.s_axi_bresp.value)
+        if bresp != want:
+            self.fail(f"BRESP {bresp} for 0x{burst.addr:x}, expected {want}")
+
+    def b_seen(self):
+        dut = self.dut
+        burst = self.b_burst()
+        if burst is None:
             return
-        burst = queue.popleft()
         if burst.acked + burst.local != burst.len + 1:
-            self.fail(f"B for id {bid} before every sector was acknowledged")
+            self.fail(f"B for id {burst.id} before every sector was acknowledged")
         if any(b.loc is None for b in burst.beats):
             want = DECERR
         elif burst.bad or burst.err:
             want = SLVERR
         else:
             want = OKAY
-        if int(dut.s_axi_bresp.value) != want:
-            self.fail(f"BRESP {int(dut.s_axi_bresp.value)} for 0x{burst.addr:x}, expected {want}")
+        self.check_bresp(burst, want)
         want_user = burst.old if burst.atomic else 0
         if int(dut.s_axi_buser.value) != want_user:
             self.fail(f"BUSER 0x{int(dut.s_axi_buser.value):x} for 0x{burst.addr:x}, "
@@ -539,11 +603,7 @@ def sp_limit():
     return 4 * SPLIT * SETS * 32
 
 
-async def setup(dut, seed, **kwargs):
-    bench = PortBench(dut, seed, **kwargs)
-    await bench.start()
-    await bench.reset()
-    return bench
+setup = PortBench.started
 
 
 def read(bench, addr, beats, size=5, burst=INCR, arid=0, cache=0):

@@ -5,9 +5,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from glg_model import PartitionMode, bfp, burst_beats
 from glg_model.cube import CubeLayout
-from glg_model.regs import beat_bytes
-from test_port import (AMAP, DECERR, FIXED, INCR, NUM_PARTS, OKAY, SLVERR, WRAP, PortBench, read,
-                       request_channel, sp_addr, wait_all)
+from test_port import (AMAP, DECERR, FIXED, INCR, NUM_PARTS, OKAY, SLVERR, WRAP, PortBench,
+                       cube_fields, read, request_channel, sp_addr, wait_all)
 
 DRAM_CUBE_BASE = 0x30_0000_0000
 CUBE_WINDOW = 1 << 30
@@ -26,13 +25,7 @@ class Cube:
                                  tile_v_log2=tv, compress=compress)
 
     def fields(self):
-        """The bench's cube layout inputs, which every partition shares."""
-        lay = self.layout
-        return {"bins_log2": lay.bins.bit_length() - 1,
-                "chirps_log2": lay.chirps.bit_length() - 1, "chans": lay.chans,
-                "elem8": int(lay.elem == 8), "compress": int(self.compress),
-                "dram_base": lay.dram_base >> 11, "tile_r_log2": lay.tile_r_log2,
-                "tile_c_log2": lay.tile_c_log2, "tile_v_log2": lay.tile_v_log2}
+        return cube_fields(self.layout, self.compress)
 
     def block(self, r, c, v):
         """DRAM linear address and half of a compressed block, from the tile and its offset."""
@@ -48,6 +41,12 @@ class Cube:
 def cube_addr(part, order, cube, r, c, v):
     window = DRAM_CUBE_BASE + (part * 4 + ORDERS[order]) * CUBE_WINDOW
     return window + cube.layout.encode(ORDERS[order], r, c, v)
+
+
+def random_cube_addr(rng, part, order, cube):
+    lay = cube.layout
+    return cube_addr(part, order, cube, rng.randrange(lay.range_sectors), rng.randrange(lay.chirps),
+                     rng.randrange(lay.chans))
 
 
 class Loc:
@@ -119,10 +118,7 @@ class CompBench(PortBench):
 
     def configure(self, cube):
         self.cubes = [cube] * NUM_PARTS
-        for name, value in cube.fields().items():
-            getattr(self.dut, "cfg_cube_" + name).value = value
-        self.dut.cfg_cube_elem8_prev.value = int(cube.layout.elem == 8)
-        self.dut.cfg_cube_compress_prev.value = int(cube.compress)
+        self.drive_cube(cube.layout, cube.compress)
 
     def reset_state(self):
         super().reset_state()
@@ -171,9 +167,7 @@ class CompBench(PortBench):
                               int(dut.s_axi_arlen.value), int(dut.s_axi_arsize.value),
                               int(dut.s_axi_arburst.value), int(dut.s_axi_arcache.value),
                               self.locate)
-            burst.seq = self.ar_seq
-            self.ar_seq += 1
-            self.rd_by_id.setdefault(burst.id, deque()).append(burst)
+            self.accept_read(burst)
             for beat in burst.beats:
                 if beat.loc is None:
                     self.evt_expect.append((1, 0, beat.addr))
@@ -185,9 +179,7 @@ class CompBench(PortBench):
             self.r_beat_seen()
         if int(dut.rd_req_valid.value) and int(dut.rd_req_ready.value):
             self.read_request()
-        if int(dut.evt_decerr.value) or int(dut.evt_slverr.value):
-            self.evt_seen.append((int(dut.evt_decerr.value), int(dut.evt_slverr.value),
-                                  int(dut.evt_addr.value)))
+        self.sample_events()
         self.rd_bytes_seen += int(dut.rd_bytes.value)
         self.max_rd_out = max(self.max_rd_out, len(self.rd_tags))
 
@@ -264,25 +256,8 @@ class CompBench(PortBench):
         hit = int(poison != 0)
         return (SLVERR if err or hit else OKAY), hit, data
 
-    def r_beat_seen(self):
+    def check_r_beat(self, beat, rid):
         dut = self.dut
-        rid = int(dut.s_axi_rid.value)
-        self.r_cycles.append(self.cycle)
-        self.r_beats += 1
-        if self.r_cur is None:
-            queue = self.rd_by_id.get(rid)
-            if not queue:
-                self.fail(f"R beat for id {rid} with no read outstanding")
-                return
-            self.r_cur = queue.popleft()
-            self.r_beat = 0
-        burst = self.r_cur
-        if rid != burst.id:
-            self.fail(f"R beat id {rid} inside a burst of id {burst.id}")
-        beat = burst.beats[self.r_beat]
-        last = self.r_beat == burst.len
-        if int(dut.s_axi_rlast.value) != int(last):
-            self.fail(f"RLAST wrong on beat {self.r_beat} of id {rid}")
         if beat.loc is not None and beat.group is None:
             self.fail(f"R beat of 0x{beat.addr:x} returned before its sector was read")
         else:
@@ -297,14 +272,6 @@ class CompBench(PortBench):
             if beat.loc is not None:
                 kind = ("pair" if beat.paired else "single") if beat.loc.comp else "plain"
                 self.poison_seen.add((kind, beat.group[2]))
-        self.rd_bytes_expect += beat_bytes(beat.addr, burst.size)
-        self.r_beat += 1
-        if last:
-            older = [b for q in self.rd_by_id.values() for b in q if b.seq < burst.seq]
-            if older:
-                self.passing += 1
-            self.r_done_seq.append(burst.seq)
-            self.r_cur = None
 
     def outstanding(self):
         return any(self.rd_by_id.values()) or self.rd_groups or self.pending_rsp
@@ -318,11 +285,7 @@ class CompBench(PortBench):
         super().finish(check_events)
 
 
-async def setup(dut, seed, **kwargs):
-    bench = CompBench(dut, seed, **kwargs)
-    await bench.start()
-    await bench.reset()
-    return bench
+setup = CompBench.started
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
@@ -395,10 +358,7 @@ async def test_comp_narrow(dut):
             for kind in (INCR, WRAP, FIXED):
                 lengths = (2, 4, 8, 16) if kind == WRAP else (1, 3, 16, 33, 64)
                 for beats in lengths:
-                    lay = cube.layout
-                    order = rng.choice(list(ORDERS))
-                    addr = cube_addr(1, order, cube, rng.randrange(lay.range_sectors),
-                                     rng.randrange(lay.chirps), rng.randrange(lay.chans))
+                    addr = random_cube_addr(rng, 1, rng.choice(list(ORDERS)), cube)
                     addr += rng.randrange(32)
                     if kind == WRAP:
                         addr &= ~((1 << size) - 1)
@@ -421,10 +381,7 @@ async def test_comp_poison(dut):
     bench.configure(cube)
     events = []
     for n in range(48):
-        lay = cube.layout
-        order = ("range", "chirp", "channel")[n % 3]
-        addr = cube_addr(n % NUM_PARTS, order, cube, rng.randrange(lay.range_sectors),
-                         rng.randrange(lay.chirps), rng.randrange(lay.chans))
+        addr = random_cube_addr(rng, n % NUM_PARTS, ("range", "chirp", "channel")[n % 3], cube)
         events.append(read(bench, addr, rng.choice((1, 2, 4, 8)), arid=n % 3))
         events.append(read(bench, rng.randrange(0x40_0000) & ~31, rng.choice((1, 4)), arid=3))
         events.append(read(bench, sp_addr(n % NUM_PARTS, rng.randrange(0x1000) & ~31), 2,
@@ -510,12 +467,9 @@ async def test_comp_ids_out_of_order(dut):
     events = []
     for n in range(160):
         beats = rng.choice((1, 2, 3, 4, 8, 16))
-        lay = cube.layout
         pick = rng.random()
         if pick < 0.6:
-            addr = cube_addr(rng.randrange(NUM_PARTS), rng.choice(list(ORDERS)), cube,
-                             rng.randrange(lay.range_sectors), rng.randrange(lay.chirps),
-                             rng.randrange(lay.chans))
+            addr = random_cube_addr(rng, rng.randrange(NUM_PARTS), rng.choice(list(ORDERS)), cube)
         elif pick < 0.8:
             addr = sp_addr(rng.randrange(NUM_PARTS), rng.randrange(0x1000) & ~31)
         else:
@@ -539,9 +493,7 @@ async def test_comp_read_reset(dut):
     cube = Cube("4x4x4", 4)
     bench.configure(cube)
     for n in range(24):
-        lay = cube.layout
-        addr = cube_addr(0, rng.choice(list(ORDERS)), cube, rng.randrange(lay.range_sectors),
-                         rng.randrange(lay.chirps), rng.randrange(lay.chans))
+        addr = random_cube_addr(rng, 0, rng.choice(list(ORDERS)), cube)
         read(bench, addr, rng.choice((2, 5, 8, 16)), arid=n % 4)
     await ClockCycles(dut.clk, 120)
     assert bench.pair_reqs > 0 and bench.r_beats > 0, "reset came before any traffic"
@@ -562,9 +514,7 @@ def frame_start(bench, cube):
     # the bench can only vary the element size and COMPRESS of the previous set
     assert kept == {k: v for k, v in cube.fields().items() if k not in ("elem8", "compress")}
     bench.configure(cube)
-    bench.dut.cfg_cube_elem8_prev.value = int(old.layout.elem == 8)
-    bench.dut.cfg_cube_compress_prev.value = int(old.compress)
-    bench.dut.cfg_frame_parity.value = 1 - int(bench.dut.cfg_frame_parity.value)
+    bench.toggle_frame(old.layout.elem == 8, old.compress)
 
 
 def expected_groups(bench, addr, beats):
@@ -652,8 +602,7 @@ async def test_comp_read_mode_binding(dut):
         # stay inside the cube and inside 4 KiB, which the manager would split at
         kinds = [None]
         while None in kinds:
-            addr = cube_addr(n % NUM_PARTS, order, comp4, rng.randrange(lay.range_sectors),
-                             rng.randrange(lay.chirps), rng.randrange(lay.chans))
+            addr = random_cube_addr(rng, n % NUM_PARTS, order, comp4)
             if (addr & 0xFFF) + 32 * beats <= 0x1000:
                 groups, kinds = expected_groups(bench, addr, beats)
         assert all(k[1] for k in kinds)

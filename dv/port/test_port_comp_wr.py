@@ -1,15 +1,14 @@
-import random
 from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, RisingEdge
 
-from glg_model import AddressMap, CubeLayout, burst_beats
+from glg_model import CubeLayout, burst_beats
 from glg_model import bfp
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SCRATCH_BASE
 from test_port import (DECERR, FIXED, INCR, NUM_PARTS, OKAY, OUTSTANDING, PORT, REQ_WRITE, SLVERR,
-                       WRAP, AMAP, PortBench, request_channel)
+                       WRAP, AMAP, PortBench, request_channel, wait_all)
 
 FULL_STRB = (1 << 32) - 1
 HALF_STRB = (1 << 16) - 1
@@ -98,29 +97,13 @@ class CompWriteBench(PortBench):
         self.plain = 0
 
     def set_layout(self, layout, compress=True):
-        dut = self.dut
         self.layout = layout
         self.compress = compress
-        dut.cfg_cube_bins_log2.value = layout.bins.bit_length() - 1
-        dut.cfg_cube_chirps_log2.value = layout.chirps.bit_length() - 1
-        dut.cfg_cube_chans.value = layout.chans
-        dut.cfg_cube_elem8.value = int(layout.elem == 8)
-        dut.cfg_cube_compress.value = int(compress)
-        dut.cfg_cube_elem8_prev.value = int(layout.elem == 8)
-        dut.cfg_cube_compress_prev.value = int(compress)
-        dut.cfg_cube_dram_base.value = layout.dram_base >> 11
-        dut.cfg_cube_tile_r_log2.value = layout.tile_r_log2
-        dut.cfg_cube_tile_c_log2.value = layout.tile_c_log2
-        dut.cfg_cube_tile_v_log2.value = layout.tile_v_log2
+        self.drive_cube(layout, compress)
 
     async def start(self):
         dut = self.dut
-        dut.rst_n.value = 0
-        dut.init_done.value = 0
-        dut.cfg_reserved.value = 0
-        dut.cfg_accel.value = 0
-        dut.cfg_frame_parity.value = 0
-        dut.cfg_split.value = sum(s << (5 * k) for k, s in enumerate(self.split))
+        self.drive_reset_config()
         self.set_layout(self.layout, self.compress)
         for name in ("rd_req_ready", "wr_req_ready", "rrsp_valid", "wrsp_valid", "rrsp_tag",
                      "rrsp_err", "rrsp_poison", "rrsp_data", "wrsp_tag", "wrsp_err", "wrsp_old",
@@ -135,23 +118,14 @@ class CompWriteBench(PortBench):
         cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
         cocotb.start_soon(self.monitor())
 
-    async def reset(self, cycles=5, init_delay=10):
+    def drop_stimulus(self):
         # valids drop in the cycle that reset is asserted, never before it
-        dut = self.dut
-        await RisingEdge(dut.clk)
-        dut.rst_n.value = 0
-        dut.init_done.value = 0
         self.aw_queue.clear()
         self.w_queue.clear()
         self.aw_cur = None
         self.w_cur = None
-        dut.s_axi_awvalid.value = 0
-        dut.s_axi_wvalid.value = 0
-        await ClockCycles(dut.clk, cycles)
-        dut.rst_n.value = 1
-        self.reset_state()
-        await ClockCycles(dut.clk, init_delay)
-        dut.init_done.value = 1
+        self.dut.s_axi_awvalid.value = 0
+        self.dut.s_axi_wvalid.value = 0
 
     # location of a beat, from the address map and tile layout of the specification
     def locate(self, addr):
@@ -197,6 +171,15 @@ class CompWriteBench(PortBench):
         for n in range(beats):
             self.w_queue.append((data[n], strb[n], n == beats - 1))
         return event
+
+    def random_cube_addr(self, order, part=0):
+        """A random sector of the cube in one order window, in a random partition if part is
+        None."""
+        lay = self.layout
+        r, c, v = (self.rng.randrange(n) for n in (lay.range_sectors, lay.chirps, lay.chans))
+        if part is None:
+            part = self.rng.randrange(NUM_PARTS)
+        return self.cube_addr(order, r, c, v, part=part)
 
     def random_block(self):
         """32 bytes whose components share a random width, so that every exponent occurs."""
@@ -245,11 +228,8 @@ class CompWriteBench(PortBench):
         # a handshake in the cycle that the bench dropped its queues for a reset is not counted
         dut = self.dut
         if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value) and self.aw_cur:
-            burst = WriteBurst(self.aw_cur, self)
+            self.accept_write(WriteBurst(self.aw_cur, self))
             self.aw_cur = None
-            self.b_by_id.setdefault(burst.id, deque()).append(burst)
-            for i in range(burst.len + 1):
-                self.aw_pending.append((burst, i))
         if int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value) and self.w_cur:
             data, strb, _ = self.w_cur
             self.w_cur = None
@@ -269,9 +249,7 @@ class CompWriteBench(PortBench):
             self.b_seen()
         if int(dut.wr_req_valid.value) and int(dut.wr_req_ready.value):
             self.request("wr")
-        if int(dut.evt_decerr.value) or int(dut.evt_slverr.value):
-            self.evt_seen.append((int(dut.evt_decerr.value), int(dut.evt_slverr.value),
-                                  int(dut.evt_addr.value)))
+        self.sample_events()
         self.wr_bytes_seen += int(dut.wr_bytes.value)
         self.max_wr_out = max(self.max_wr_out, len(self.wr_tags))
 
@@ -371,14 +349,9 @@ class CompWriteBench(PortBench):
 
     def b_seen(self):
         dut = self.dut
-        bid = int(dut.s_axi_bid.value)
-        self.b_count += 1
-        self.b_cycles.append(self.cycle)
-        queue = self.b_by_id.get(bid)
-        if not queue:
-            self.fail(f"B for id {bid} with no write outstanding")
+        burst = self.b_burst()
+        if burst is None:
             return
-        burst = queue.popleft()
         if burst.open is not None or any(req.acked != 1 for req in burst.requests):
             self.fail(f"B for 0x{burst.addr:x} before every sector was acknowledged")
         if burst.decerr:
@@ -387,8 +360,7 @@ class CompWriteBench(PortBench):
             want = SLVERR
         else:
             want = OKAY
-        if int(dut.s_axi_bresp.value) != want:
-            self.fail(f"BRESP {int(dut.s_axi_bresp.value)} for 0x{burst.addr:x}, expected {want}")
+        self.check_bresp(burst, want)
         if int(dut.s_axi_buser.value) != 0:
             self.fail(f"BUSER 0x{int(dut.s_axi_buser.value):x} for 0x{burst.addr:x}")
         burst.event.set()
@@ -407,22 +379,13 @@ class CompWriteBench(PortBench):
         super().finish(check_events)
 
 
-async def setup(dut, seed, layout, compress=True, **kwargs):
-    bench = CompWriteBench(dut, seed, layout, compress, **kwargs)
-    await bench.start()
-    await bench.reset()
-    return bench
+setup = CompWriteBench.started
 
 
 def layout_for(tile, elem8, dram_base=0x40_0000):
     tr, tc, tv = TILES[tile]
     return CubeLayout(bins=128, chirps=64, chans=8, elem=8 if elem8 else 4, dram_base=dram_base,
                       tile_r_log2=tr, tile_c_log2=tc, tile_v_log2=tv)
-
-
-async def wait_all(events):
-    for event in events:
-        await event.wait()
 
 
 async def relayout(bench, layout, compress=True):
@@ -486,8 +449,7 @@ async def test_comp_wrap_fixed(dut):
                 addr = bench.cube_addr(ORDER_RANGE, base + start, c, v)
                 events.append(bench.write(addr, beats, burst=WRAP, awid=1))
         for beats in range(1, 17):
-            addr = bench.cube_addr(ORDER_RANGE, rng.randrange(lay.range_sectors),
-                                   rng.randrange(lay.chirps), rng.randrange(lay.chans))
+            addr = bench.random_cube_addr(ORDER_RANGE)
             events.append(bench.write(addr, beats, burst=FIXED, awid=2))
         await wait_all(events)
         await bench.drain()
@@ -502,7 +464,6 @@ async def test_comp_chirp_major_singles(dut):
     """Chirp-major bursts over 8x8x1 tiles never pair, and singles go one a cycle."""
     bench = await setup(dut, 23, layout_for("8x8x1", False), req_ready_rate=1.0, min_delay=6,
                         max_delay=6)
-    lay = bench.layout
     events = []
     for n in range(16):
         addr = bench.cube_addr(ORDER_CHIRP, 0, n % 4 * 16, n // 4, part=n % NUM_PARTS)
@@ -516,7 +477,6 @@ async def test_comp_chirp_major_singles(dut):
     assert span == len(cycles), f"{len(cycles)} singles in {span} cycles"
     wcycles = bench.w_cycles[32:-32]
     assert wcycles[-1] - wcycles[0] + 1 == len(wcycles), "W channel has bubbles"
-    del lay
     bench.finish()
 
 
@@ -531,8 +491,7 @@ async def test_comp_refused_beats(dut):
     lay = bench.layout
     events = []
     for n in range(24):
-        r = rng.randrange(lay.range_sectors)
-        addr = bench.cube_addr(ORDER_RANGE, r, rng.randrange(lay.chirps), rng.randrange(lay.chans))
+        addr = bench.random_cube_addr(ORDER_RANGE)
         beats = rng.randint(2, 12)
         strb = [FULL_STRB] * beats
         for k in rng.sample(range(beats), rng.randint(1, 2)):
@@ -540,8 +499,7 @@ async def test_comp_refused_beats(dut):
         events.append(bench.write(addr, beats, strb=strb, awid=n % 4))
     for size in (0, 2, 3, 4):
         for beats in (1, 3, 4):
-            addr = bench.cube_addr(ORDER_RANGE, rng.randrange(lay.range_sectors),
-                                   rng.randrange(lay.chirps), rng.randrange(lay.chans))
+            addr = bench.random_cube_addr(ORDER_RANGE)
             events.append(bench.write(addr, beats, size=size, awid=5))
     # a burst running off the end of the cube gets DECERR beats behind its compressed ones
     last = bench.cube_addr(ORDER_RANGE, lay.range_sectors - 3, lay.chirps - 1, lay.chans - 1)
@@ -560,12 +518,10 @@ async def test_comp_atomics(dut):
     """An atomic to a compressed cube is answered by the port with SLVERR and BUSER zero."""
     bench = await setup(dut, 25, layout_for("8x8x1", False))
     rng = bench.rng
-    lay = bench.layout
     events = []
     for n in range(24):
         size = rng.choice((2, 3))
-        r = rng.randrange(lay.range_sectors)
-        addr = bench.cube_addr(ORDER_RANGE, r, rng.randrange(lay.chirps), rng.randrange(lay.chans))
+        addr = bench.random_cube_addr(ORDER_RANGE)
         addr += rng.randrange(32 >> size) << size
         events.append(bench.write(addr, 1, size=size, user=rng.randrange(1, 16), awid=n % 2))
     # a full-sector write after them still goes through
@@ -582,7 +538,6 @@ async def test_comp_pairs_outstanding(dut):
     """64 pairs take the 64 write slots, and the 65th sector waits for an acknowledgement."""
     bench = await setup(dut, 26, layout_for("8x8x1", False), req_ready_rate=1.0)
     bench.hold = True
-    lay = bench.layout
     events = []
     for n in range(9):
         addr = bench.cube_addr(ORDER_RANGE, 0, n, 0)
@@ -597,7 +552,6 @@ async def test_comp_pairs_outstanding(dut):
     await wait_all(events)
     await bench.drain()
     assert bench.pairs == 72 and bench.max_wr_out == OUTSTANDING
-    del lay
     bench.finish()
 
 
@@ -623,7 +577,6 @@ async def test_comp_latency(dut):
     """The encoder adds at most three cycles from the W handshake to the sector request."""
     bench = await setup(dut, 28, layout_for("8x8x1", False), req_ready_rate=1.0, min_delay=6,
                         max_delay=6)
-    lay = bench.layout
     cases = [("uncompressed", 0x1000, 1), ("single", bench.cube_addr(ORDER_CHIRP, 0, 0, 0), 1),
              ("pair", bench.cube_addr(ORDER_RANGE, 2, 0, 0), 2),
              ("single after a non-partner", bench.cube_addr(ORDER_CHIRP, 0, 8, 0), 2)]
@@ -644,7 +597,6 @@ async def test_comp_latency(dut):
         base = latency["uncompressed"][0]
         for name, values in latency.items():
             assert max(values) - base <= 3, f"{name}: {values} against {base} uncompressed"
-    del lay
     bench.finish()
 
 
@@ -656,7 +608,6 @@ async def test_comp_random_mix(dut):
     bench.valid_gap = 0.15
     bench.ready_gap = 0.25
     rng = bench.rng
-    lay = bench.layout
     events = []
     for n in range(160):
         kind = rng.random()
@@ -666,8 +617,7 @@ async def test_comp_random_mix(dut):
             events.append(bench.write(addr, beats, awid=rng.randrange(8), cache=rng.randrange(16)))
             continue
         order = rng.choice((ORDER_RANGE, ORDER_CHIRP, ORDER_CHANNEL))
-        addr = bench.cube_addr(order, rng.randrange(lay.range_sectors), rng.randrange(lay.chirps),
-                               rng.randrange(lay.chans), part=rng.randrange(NUM_PARTS))
+        addr = bench.random_cube_addr(order, part=None)
         burst = rng.choice((INCR, INCR, INCR, WRAP, FIXED))
         if burst == WRAP:
             beats = rng.choice((2, 4, 8, 16))
@@ -694,11 +644,8 @@ async def test_comp_reset_mid_traffic(dut):
     bench = await setup(dut, 30, layout_for("2x4x8", False), max_delay=30)
     bench.valid_gap = 0.1
     rng = bench.rng
-    lay = bench.layout
     for n in range(20):
-        addr = bench.cube_addr(rng.choice((ORDER_RANGE, ORDER_CHANNEL)),
-                               rng.randrange(lay.range_sectors), rng.randrange(lay.chirps),
-                               rng.randrange(lay.chans))
+        addr = bench.random_cube_addr(rng.choice((ORDER_RANGE, ORDER_CHANNEL)))
         bench.write(addr, rng.choice((3, 8, 16)), awid=n % 4)
     await ClockCycles(dut.clk, 120)
     assert bench.req_count[REQ_WRITE] > 0, "no traffic before the reset"
@@ -713,16 +660,13 @@ async def test_comp_reset_mid_traffic(dut):
 
 def frame_start(bench, layout, compress):
     """Apply a new cube layout at a frame start, keeping the old one as the previous set."""
-    dut = bench.dut
     old, old_compress = bench.layout, bench.compress
     # the bench can only vary the element size and COMPRESS of the previous set
     assert (old.bins, old.chirps, old.chans, old.dram_base, old.tile_r_log2, old.tile_c_log2,
             old.tile_v_log2) == (layout.bins, layout.chirps, layout.chans, layout.dram_base,
                                  layout.tile_r_log2, layout.tile_c_log2, layout.tile_v_log2)
     bench.set_layout(layout, compress)
-    dut.cfg_cube_elem8_prev.value = int(old.elem == 8)
-    dut.cfg_cube_compress_prev.value = int(old_compress)
-    dut.cfg_frame_parity.value = 1 - int(dut.cfg_frame_parity.value)
+    bench.toggle_frame(old.elem == 8, old_compress)
 
 
 def where(loc):
@@ -802,9 +746,7 @@ async def test_comp_write_mode_binding(dut):
     events = []
     for n in range(24):
         order = (ORDER_RANGE, ORDER_CHIRP, ORDER_CHANNEL)[n % 3]
-        addr = bench.cube_addr(order, rng.randrange(comp4.range_sectors),
-                               rng.randrange(comp4.chirps), rng.randrange(comp4.chans),
-                               part=n % NUM_PARTS)
+        addr = bench.random_cube_addr(order, part=n % NUM_PARTS)
         events.append(bench.write(addr, rng.choice((2, 3, 8, 16)), awid=n % 4))
     await wait_all(events)
     await bench.drain()
