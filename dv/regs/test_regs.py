@@ -269,6 +269,10 @@ def reset_words():
     return {s: hval(f"PART_{s}_RESET") for s in PART_REGS}
 
 
+def sets_after_reset():
+    return ShadowSets(m.NUM_PARTS, reset_words(), [0] * m.SLOT_ENTRIES)
+
+
 async def write_part_set(tb, k, words, slots):
     for s in PART_REGS:
         await tb.apb.write_ok(part_addr(s, k), words[s])
@@ -312,7 +316,7 @@ async def test_shadow_apply(dut):
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(5)
-    sets = ShadowSets(m.NUM_PARTS, reset_words(), [0] * m.SLOT_ENTRIES)
+    sets = sets_after_reset()
     new = [random_part_set(rng) for _ in range(m.NUM_PARTS)]
     new_class = rng.getrandbits(32) & BY_NAME["GLG_MSS_CLASS"][0].mask
 
@@ -326,6 +330,14 @@ async def test_shadow_apply(dut):
             assert tb.cfg_part(k, prev=True) == rules.part_fields(sets.prev[k][0], m.ROW_W), \
                 f"prev of partition {k} {what}"
 
+    async def frame_and_check(what):
+        await tb.frame()
+        sets.frame_start()
+        check_all(what)
+        check_prev(what)
+        for k in range(m.NUM_PARTS):
+            await check_active_readback(tb, k, *sets.active[k])
+
     for k in range(m.NUM_PARTS):
         await write_part_set(tb, k, *new[k])
         sets.write_set(k, *new[k])
@@ -335,12 +347,7 @@ async def test_shadow_apply(dut):
 
     # a frame start without arming applies nothing
     parity = int(dut.cfg_frame_parity.value)
-    await tb.frame()
-    sets.frame_start()
-    check_all("after unarmed frame start")
-    check_prev("after unarmed frame start")
-    for k in range(m.NUM_PARTS):
-        await check_active_readback(tb, k, *sets.active[k])
+    await frame_and_check("after unarmed frame start")
     assert int(dut.cfg_frame_parity.value) == parity ^ sets.parity
 
     # arm partition 0 and the port classes, then check the exact cycle
@@ -365,12 +372,7 @@ async def test_shadow_apply(dut):
     # the rest
     await tb.apb.write_ok(addr("ARM"), hval("ARM_PART_MASK"))
     sets.arm(hval("ARM_PART_MASK"))
-    await tb.frame()
-    sets.frame_start()
-    check_all("second frame start")
-    check_prev("second frame start")
-    for k in range(m.NUM_PARTS):
-        await check_active_readback(tb, k, *sets.active[k])
+    await frame_and_check("second frame start")
 
     # with nothing armed, prev follows the active set
     await tb.frame()
@@ -384,7 +386,7 @@ async def test_frame_mid_update(dut):
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(16)
-    sets = ShadowSets(m.NUM_PARTS, reset_words(), [0] * m.SLOT_ENTRIES)
+    sets = sets_after_reset()
     k_armed, k_half = 0, m.NUM_PARTS - 1
     set_armed = random_part_set(rng)
     set_half = random_part_set(rng)
@@ -429,7 +431,7 @@ async def test_split_held_in_handover(dut):
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(77)
-    sets = ShadowSets(m.NUM_PARTS, reset_words(), [0] * m.SLOT_ENTRIES)
+    sets = sets_after_reset()
     status = addr("HANDOVER_STATUS")
     k = m.NUM_PARTS - 1
 
