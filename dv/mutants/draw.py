@@ -41,6 +41,7 @@ UNITS = {
         (r"glg_tag(_\w+)?\.sv", "cache"),
         (r"glg_mshr(_\w+)?\.sv", "cache"),
     ],
+    "top": [(r"glg_(mss|partition)\.sv", "top")],
 }
 
 # test modules a mutant runs against, per testbench, each in a simulation of its own;
@@ -56,14 +57,22 @@ BENCH_TESTS = {
     "route/xbar": ["test_xbar"],
     "route/slot_sched": ["test_slot_sched", "test_slot_sched_faults"],
     "route/cube_map": ["test_cube_map"],
+    "top": ["test_channels"],
 }
-MEASUREMENT = re.compile(r"^(test_)?(util_|throughput)")
+MEASUREMENT = re.compile(r"^(test_)?(util_|throughput)|^channel_sweep_")
 
-# packages, interfaces, checkers, top wiring and shared primitives (the lockstep pipe and
-# comparator serve the slot scheduler, the quadrant arbiters and the crossbar alike)
+# packages, interfaces, checkers and shared primitives (the lockstep pipe and comparator
+# serve the slot scheduler, the quadrant arbiters and the crossbar alike)
 EXCLUDED = re.compile(
-    r"(_pkg|_if|_chk)\.sv$|^glg_(mss|partition|fifo|rr_arb|lockstep_\w+|sram_\w+)\.sv$"
+    r"(_pkg|_if|_chk)\.sv$|^glg_(fifo|rr_arb|lockstep_\w+|sram_\w+)\.sv$"
 )
+
+# Only the slice and channel links of the top wiring are drawn: lines in a generate loop over
+# the slices, and lines naming a signal with a slice or channel dimension. The loop index
+# operator flips bit 0 of a loop index there, which links the neighbouring slice or channel.
+WIRING = {"glg_mss.sv", "glg_partition.sv"}
+WIRING_DIMENSION = re.compile(r"\[[^\]]*\b(SLICES|NUM_CHANS)\b[^\]]*\]")
+SLICE_LOOP = re.compile(r"\bfor\s*\(\s*genvar\s+\w+\s*=\s*0\s*;\s*\w+\s*<\s*SLICES\b")
 
 OPERATORS = [
     "cond_invert",
@@ -79,6 +88,7 @@ OPERATORS = [
     "stuck_reg",
     "swap_ternary",
 ]
+WIRING_OPERATORS = ["loop_index"]
 
 CONTROL_NAMES = re.compile(
     r"(state|valid|ready|vld|rdy|count|cnt|ptr|full|empty|busy|pend|credit|"
@@ -161,8 +171,11 @@ def nonblocking(code):
     return positions
 
 
-def classify(code):
+def classify(code, wiring=False):
     stripped = code.strip()
+    port = re.match(r"\.(\w+)\s*\(", stripped)
+    if wiring and port:
+        return "control" if CONTROL_NAMES.search(port.group(1)) else "datapath"
     if re.search(r"\b(if|case|while)\s*\(", stripped):
         return "control"
     if re.search(r"&&|\|\||==|!=|[^<]<[^<=]|>=|[^>=]>[^>]|\?", stripped):
@@ -284,6 +297,15 @@ def sites(code, operator, file_text):
                 rhs = code[split[2]:end].strip()
                 if rhs != split[0]:
                     found.append((split[2], end, " " + split[0]))
+    elif operator == "loop_index":
+        for match in re.finditer(r"(?<![\w.'$])(\w+)(?!\w)", code):
+            if match.group(1) not in loop_indices(file_text) or inside(match.start(), lits):
+                continue
+            flipped = f"{match.group(1)} ^ 1"
+            enclosed = code[match.start() - 1:match.start()] + code[match.end():match.end() + 1]
+            if enclosed not in ("[]", "()"):
+                flipped = f"({flipped})"
+            found.append((match.start(), match.end(), flipped))
     elif operator == "swap_ternary":
         match = re.search(r"\?\s*([^?:]+?)\s*:\s*([^?:;]+?)\s*(;|$)", code)
         if match and match.group(1) != match.group(2):
@@ -291,6 +313,30 @@ def sites(code, operator, file_text):
                 (match.start(), match.end(3), f"? {match.group(2)} : {match.group(1)}{match.group(3)}")
             )
     return [site for site in found if code[site[0]:site[1]] != site[2]]
+
+
+def loop_indices(file_text):
+    """Generate loop variables, and the parameters a loop derives from them."""
+    names = set(re.findall(r"\bgenvar\s+(\w+)", file_text))
+    for match in re.finditer(r"\blocalparam\s+(?:int\s+)?(\w+)\s*=([^;]*);", file_text):
+        if names & set(re.findall(r"\w+", match.group(2))):
+            names.add(match.group(1))
+    return names
+
+
+def wiring_signals(file_text):
+    """Signals and interface arrays declared with a slice or channel dimension."""
+    names = set()
+    in_block = False
+    for raw in file_text.splitlines():
+        code, in_block = strip_comment(raw, in_block)
+        code = code.strip()
+        if not WIRING_DIMENSION.search(code) or "=" in code or re.match(r"(assign|for|if)\b|\.", code):
+            continue
+        match = re.search(r"(\w+)\s*(\[[^\]]*\]\s*)*(\(\s*\))?\s*[,;]?$", code)
+        if match:
+            names.add(match.group(1))
+    return names
 
 
 def candidates(rtl_dir, units, files=None):
@@ -304,10 +350,14 @@ def candidates(rtl_dir, units, files=None):
         if unit is None or unit not in units:
             continue
         text = path.read_text()
+        wiring = path.name in WIRING
+        operators = OPERATORS + (WIRING_OPERATORS if wiring else [])
+        signals = wiring_signals(text) if wiring else set()
         in_block = False
         in_enum = False
         depth = 0
         reset_depth = None
+        slice_depth = None
         for number, raw in enumerate(text.splitlines(), start=1):
             code, in_block = strip_comment(raw, in_block)
             stripped = code.strip()
@@ -316,11 +366,18 @@ def candidates(rtl_dir, units, files=None):
             in_reset = reset_depth is not None
             if re.search(r"\bif\s*\(\s*!\s*rst_n\s*\)\s*begin\b", code):
                 reset_depth = depth
+            if slice_depth is None and SLICE_LOOP.search(code):
+                slice_depth = depth
+            in_slice = slice_depth is not None
             for token in re.findall(r"\b(begin|end)\b", code):
                 depth += 1 if token == "begin" else -1
                 if reset_depth is not None and token == "end" and depth == reset_depth:
                     reset_depth = None
+                if slice_depth is not None and token == "end" and depth == slice_depth:
+                    slice_depth = None
             if in_reset and reset_depth is not None:
+                continue
+            if wiring and not in_slice and not signals & set(re.findall(r"\w+", code)):
                 continue
             if re.match(r"^(assign\s+)?unused\w*\s*=", stripped):
                 continue
@@ -341,9 +398,9 @@ def candidates(rtl_dir, units, files=None):
                 continue
             if re.search(r"\bbegin\s*:", stripped):
                 continue
-            if stripped.startswith(".") and not re.search(r"[&|!=<>?+~-]", stripped):
+            if stripped.startswith(".") and not re.search(r"[&|!=<>?+~-]", stripped) and not wiring:
                 continue
-            applicable = [op for op in OPERATORS if sites(code, op, text)]
+            applicable = [op for op in operators if sites(code, op, text)]
             if not applicable:
                 continue
             rows.append(
@@ -352,7 +409,7 @@ def candidates(rtl_dir, units, files=None):
                     "bench": bench,
                     "file": f"rtl/{path.name}",
                     "line": number,
-                    "class": classify(code),
+                    "class": classify(code, wiring),
                     "old": raw,
                     "code": code,
                     "operators": applicable,
