@@ -11,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -29,6 +30,9 @@ BUILD_LIMIT_S = 1200
 RUN_FACTOR = 8
 RUN_MIN_S = 300
 MAX_WAIVERS = 2
+
+# a top-level build is large, so --builds can keep the builds at once below --jobs
+BUILD_SLOTS = threading.BoundedSemaphore(2)
 
 
 def read_tsv(path):
@@ -93,6 +97,18 @@ def bench_env(copy, bench):
     return env
 
 
+def sim_goal(bench_dir):
+    """A top-level suite's default goal runs each test in a simulation of its own, so the
+    runner asks for cocotb's own goal there."""
+    return ["sim"] if "suite.mk" in (bench_dir / "Makefile").read_text() else []
+
+
+def keeps_running(bench_dir):
+    """Benches whose simulator runs on after an assertion fails, which their suites then
+    fail on the log."""
+    return "+verilator+error+limit" in (bench_dir / "Makefile").read_text()
+
+
 def make_args(copy, module, tests):
     sim_build = copy / "build" / "sim"
     results = copy / "results.xml"
@@ -136,11 +152,12 @@ def build_and_run(copy, bench, groups, env, limits, run_limit):
     log = copy / "run.log"
     bench_dir = copy / "dv" / bench
     sim_build, _, args = make_args(copy, groups[0][0], groups[0][1])
-    start = time.monotonic()
-    code, late = run_limited(
-        ["make", "-C", str(bench_dir)] + args + [str(sim_build / "Vtop")],
-        copy, env, log, BUILD_LIMIT_S,
-    )
+    with BUILD_SLOTS:
+        start = time.monotonic()
+        code, late = run_limited(
+            ["make", "-C", str(bench_dir)] + args + [str(sim_build / "Vtop")],
+            copy, env, log, BUILD_LIMIT_S,
+        )
     if late:
         return "build-timeout", "", time.monotonic() - start, {}
     if code != 0 or not (sim_build / "Vtop").exists():
@@ -171,8 +188,11 @@ def run_module(copy, bench, module, tests, env, limits, run_limit):
     if limits:
         env["GLG_MUTANT_RUN"] = "1"
 
+    log_start = log.stat().st_size if log.exists() else 0
     run_start = time.monotonic()
-    code, late = run_limited(["make", "-C", str(bench_dir)] + args, copy, env, log, max(run_limit, 1))
+    code, late = run_limited(
+        ["make", "-C", str(bench_dir)] + args + sim_goal(bench_dir), copy, env, log, max(run_limit, 1)
+    )
     wall = time.monotonic() - run_start
     if late:
         return "timeout", f"wall-clock limit {run_limit:.0f} s", wall, {}
@@ -203,6 +223,12 @@ def run_module(copy, bench, module, tests, env, limits, run_limit):
         else:
             kind = "fail"
         return "killed", f"{name} ({kind}): {message[:160]}", wall, outcome
+    if keeps_running(bench_dir):
+        with log.open(errors="replace") as handle:
+            handle.seek(log_start)
+            errors = re.findall(r"^\S*\s*%Error: (.*)$", handle.read(), re.MULTILINE)
+        if errors:
+            return "killed", f"(assertion): {errors[0][:160]}", wall, outcome
     if missing:
         return "error", "tests not run: " + ",".join(missing), wall, outcome
     skipped = [name for name in tests if outcome[name][3]]
@@ -232,10 +258,11 @@ def baseline(bench, module, tests, work):
 def suite_baseline(bench, module, tests, suites):
     """Limits from the suite's own run of the unmutated design, as the test target left it.
 
-    A bench whose tests run in more than one simulation leaves one results file for each."""
+    A bench whose tests run in more than one simulation leaves one results file for each, and
+    a top-level suite one for every test."""
     folder = suites / bench.replace("/", "_")
     outcome = {}
-    for results in sorted(folder.glob("results*.xml")):
+    for results in sorted(folder.glob("*.xml")):
         outcome.update(read_results(results, module))
     if not outcome:
         return None, f"no suite results of {module} in {folder}"
@@ -297,6 +324,7 @@ def main():
     parser.add_argument("--units", nargs="*", help="units to run (default: all)")
     parser.add_argument("--ids", nargs="*", help="mutant ids to run")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--builds", type=int, help="simulator builds at once (default: jobs)")
     parser.add_argument("--keep", action="store_true", help="keep mutant builds")
     parser.add_argument("--source", type=Path, default=ROOT, help="tree to copy")
     parser.add_argument(
@@ -304,8 +332,9 @@ def main():
         help="results of the suite runs to take the baseline from, instead of running it here",
     )
     args = parser.parse_args()
-    global SOURCE
+    global SOURCE, BUILD_SLOTS
     SOURCE = args.source.resolve()
+    BUILD_SLOTS = threading.BoundedSemaphore(args.builds or args.jobs)
 
     rows = read_tsv(args.table)
     if not rows:
