@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import contextlib
 import csv
 import json
 import os
@@ -31,8 +32,8 @@ RUN_FACTOR = 8
 RUN_MIN_S = 300
 MAX_WAIVERS = 2
 
-# a top-level build is large, so --builds can keep the builds at once below --jobs
-BUILD_SLOTS = threading.BoundedSemaphore(2)
+# a top-level build takes minutes and gigabytes, so fewer of them run at once than jobs
+TOP_BUILDS = threading.BoundedSemaphore(1)
 
 
 def read_tsv(path):
@@ -97,10 +98,10 @@ def bench_env(copy, bench):
     return env
 
 
-def sim_goal(bench_dir):
-    """A top-level suite's default goal runs each test in a simulation of its own, so the
-    runner asks for cocotb's own goal there."""
-    return ["sim"] if "suite.mk" in (bench_dir / "Makefile").read_text() else []
+def top_level(bench_dir):
+    """Top-level suites run each test in a simulation of its own, because the DRAM device
+    models keep their contents from one test to the next, and their default goal is the suite."""
+    return "suite.mk" in (bench_dir / "Makefile").read_text()
 
 
 def keeps_running(bench_dir):
@@ -152,7 +153,7 @@ def build_and_run(copy, bench, groups, env, limits, run_limit):
     log = copy / "run.log"
     bench_dir = copy / "dv" / bench
     sim_build, _, args = make_args(copy, groups[0][0], groups[0][1])
-    with BUILD_SLOTS:
+    with TOP_BUILDS if top_level(bench_dir) else contextlib.nullcontext():
         start = time.monotonic()
         code, late = run_limited(
             ["make", "-C", str(bench_dir)] + args + [str(sim_build / "Vtop")],
@@ -178,6 +179,23 @@ def build_and_run(copy, bench, groups, env, limits, run_limit):
 
 def run_module(copy, bench, module, tests, env, limits, run_limit):
     """Run one test module on the build that is in place; return (status, detail, wall, results)."""
+    if not top_level(copy / "dv" / bench):
+        return run_simulation(copy, bench, module, tests, env, limits, run_limit)
+    wall = 0.0
+    outcome = {}
+    for name in tests:
+        status, detail, seconds, result = run_simulation(
+            copy, bench, module, [name], env, limits, run_limit - wall
+        )
+        wall += seconds
+        outcome.update(result)
+        if status != "survived":
+            return status, detail, wall, outcome
+    return "survived", "", wall, outcome
+
+
+def run_simulation(copy, bench, module, tests, env, limits, run_limit):
+    """Run tests of one module in one simulation; return (status, detail, wall, results)."""
     log = copy / "run.log"
     bench_dir = copy / "dv" / bench
     sim_build, results, args = make_args(copy, module, tests)
@@ -191,7 +209,8 @@ def run_module(copy, bench, module, tests, env, limits, run_limit):
     log_start = log.stat().st_size if log.exists() else 0
     run_start = time.monotonic()
     code, late = run_limited(
-        ["make", "-C", str(bench_dir)] + args + sim_goal(bench_dir), copy, env, log, max(run_limit, 1)
+        ["make", "-C", str(bench_dir)] + args + (["sim"] if top_level(bench_dir) else []),
+        copy, env, log, max(run_limit, 1),
     )
     wall = time.monotonic() - run_start
     if late:
@@ -324,7 +343,7 @@ def main():
     parser.add_argument("--units", nargs="*", help="units to run (default: all)")
     parser.add_argument("--ids", nargs="*", help="mutant ids to run")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--builds", type=int, help="simulator builds at once (default: jobs)")
+    parser.add_argument("--top-builds", type=int, default=1, help="top-level builds at once")
     parser.add_argument("--keep", action="store_true", help="keep mutant builds")
     parser.add_argument("--source", type=Path, default=ROOT, help="tree to copy")
     parser.add_argument(
@@ -332,9 +351,9 @@ def main():
         help="results of the suite runs to take the baseline from, instead of running it here",
     )
     args = parser.parse_args()
-    global SOURCE, BUILD_SLOTS
+    global SOURCE, TOP_BUILDS
     SOURCE = args.source.resolve()
-    BUILD_SLOTS = threading.BoundedSemaphore(args.builds or args.jobs)
+    TOP_BUILDS = threading.BoundedSemaphore(args.top_builds)
 
     rows = read_tsv(args.table)
     if not rows:
