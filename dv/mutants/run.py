@@ -247,7 +247,7 @@ def run_simulation(copy, bench, module, tests, env, limits, run_limit):
             handle.seek(log_start)
             errors = re.findall(r"^\S*\s*%Error: (.*)$", handle.read(), re.MULTILINE)
         if errors:
-            return "killed", f"(assertion): {errors[0][:160]}", wall, outcome
+            return "killed", f"{'|'.join(tests)} (assertion): {errors[0][:160]}", wall, outcome
     if missing:
         return "error", "tests not run: " + ",".join(missing), wall, outcome
     skipped = [name for name in tests if outcome[name][3]]
