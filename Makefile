@@ -382,14 +382,17 @@ $(shell mkdir -p $(BUILD))
 
 # mutants: the mutant table rows of the units whose own tests pass, each built
 # without coverage and run on a copy until its first failing test; the watchdog
-# limits come from the suites' own run of the unmutated design
-MUTANT_UNITS = bank dram port regs route rsv cache bfp
-MUTANT_SUITES = bank dram port regs rsv cache bfp route_cube_map route_slot_sched route_xbar
+# limits come from the suites' own run of the unmutated design. The rows of the
+# top wiring each need a top-level build, of which two run at once.
+MUTANT_UNITS = bank dram port regs route rsv cache bfp top
+MUTANT_SUITES = bank dram port regs rsv cache bfp route_cube_map route_slot_sched route_xbar top
 MUTANT_JOBS ?= 4
+MUTANT_TOP_BUILDS ?= 2
 
 .PHONY: mutants
 mutants: $(addprefix run-,$(MUTANT_SUITES))
-	+python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS) --suites $(SIM_DIR)
+	+python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --top-builds $(MUTANT_TOP_BUILDS) \
+	  --units $(MUTANT_UNITS) --suites $(SIM_DIR)
 
 # coverage: line and branch coverage of the design files over the unit and
 # top-level suites, merged with verilator_coverage, and the cover points of the
