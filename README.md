@@ -139,7 +139,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | line and branch coverage of the design files, every suite merged | 90% | 99.8% of lines (3,868 of 3,876), 99.6% of branches (1,569 of 1,575), every checker cover point hit; every file that the two channels or the sign-off changed at 100% of lines and branches but ``glg_dram_bank`` (126 of 129 lines, 42 of 45 branches, the same statements as before the registered masks) and ``glg_regs_err`` (one branch, the saturation of an error counter) | ``make coverage`` |
 | formal proofs | | six proved by k-induction, among them the slot scheduler pair (depth 8), ``glg_be_arb_quad`` of one quadrant with its queues and both cache heads (passes at depth 4 of 8) and single MSHR allocation per sector in each of two slices of four entries (depth 10); every cover task reaches its points | ``make formal`` |
 | Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` with two slices sharing a quadrant (reads and full writes, three requests) 2,644,473 states in 81 to 114 s, the same file with one slice at the earlier sizes 2,479,383 states in 94 to 119 s, ``tag_pipe`` 622,018 states in 97 to 122 s on a loaded host, no error; each of the 15 rejected rules fails, among them the five cross-slice rules (a hand-over ended on one walk, a split or a ratio decision taken during one walk, allocation after a slice's own walk, an end with a fill still queued) | ``make model``, ``make -f model/model.mk model-variants`` |
-| mutants | every one killed, at most two waived | 70 rows, every one run on this release's RTL: 68 killed, 1 waived (m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32, proved again on this release's package). The eight rows of the two channels (m060 to m067) were drawn on the files that the feature changed and committed before their first run, and all were killed. m064 survived that run, because test_port sends no compressed beat, and was killed by test_comp_incr_every_length once the row's test list included the compressed write tests. m005 is now killed by the bank bench, so its waiver was dropped. The rows of the DRAM scheduler and the cache walk (m007 to m011, m032, m033, m061) were run again after the registered bank masks and the walk's fix for queued accesses were merged, and m005, m034, m062 and m063 after the later changes to the quadrant arbiter and the MSHR, and all were killed. The eight rows of the top wiring (m068 to m075) were drawn on the slice and channel links of ``glg_mss`` and ``glg_partition`` and committed before their first run, which took 26 minutes with one top-level build at a time. Each ran against the 12 two-channel tests of ``dv/top`` (the two utilization sweeps left out) until the first failing test, and all were killed. Seven were caught at the block's ports: a lane valid or write response ready taken from the other channel hangs the first burst (m068, m070), a lane ready taken from its valid loses requests when a tag queue fills (m069, a watchdog time-out in ``random_both_slices``), and a swapped row valid, auto-precharge pin, write data or lane shows as DRAM commands, timing violations, DRAM contents or read data that differ from the model (m071 to m074). m075, which gives each slice its own walk state in place of the other slice's, was caught first by the partition checker's assertion that both slices end a hand-over together, and fails at the ports in ``channel_disabled``, where HANDOVER_BUSY clears 283 cycles before the disabled channel is enabled again | ``python3 dv/mutants/run.py --ids`` with the rows named |
+| mutants | every one killed, at most two waived | 70 rows, every one run on this release's RTL: 68 killed, 1 waived (m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32, proved again on this release's package). The eight rows of the two channels (m060 to m067) were drawn on the files that the feature changed and committed before their first run, and all were killed. m064 survived that run, because test_port sends no compressed beat, and was killed by test_comp_incr_every_length once the row's test list included the compressed write tests. m005 is now killed by the bank bench, so its waiver was dropped. The rows of the DRAM scheduler and the cache walk (m007 to m011, m032, m033, m061) were run again after the registered bank masks and the walk's fix for queued accesses were merged, and m005, m034, m062 and m063 after the later changes to the quadrant arbiter and the MSHR, and all were killed. The eight rows of the top wiring (m068 to m075) were drawn on the slice and channel links of ``glg_mss`` and ``glg_partition`` and committed before their first run, which took 26 minutes with one top-level build at a time. Each ran against the 12 two-channel tests of ``dv/top`` (the two utilization sweeps left out) until the first failing test, and all were killed. Six were caught at the block's ports. A lane valid or a write response ready taken from the other channel hangs the first burst (m068, m070), a lane ready taken from its own valid hangs ``random_both_slices`` (m069, a watchdog time-out), and a row valid, auto-precharge pin or write data moved to the other channel of the partition shows as DRAM commands, timing violations or DRAM contents that differ from the model (m071 to m073). m074, which feeds each slice the other slice's lane, was caught first by the lookup monitor that follows each slice's tag pipeline, and fails at the ports in ``reset_all_channels_busy``, where 18 sectors of channel 0 hold other data than the model. m075, which gives each slice its own walk state in place of the other slice's, was caught first by the partition checker's assertion that both slices end a hand-over together, and fails at the ports in ``channel_disabled``, where HANDOVER_BUSY clears 283 cycles before the disabled channel is enabled again | ``python3 dv/mutants/run.py --ids`` with the rows named |
 | layout of ``glg_slot_sched`` with its lockstep copy, comparator and check bits (4,484 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +729.3 ps and hold +46.0 ps (WC), setup +1,120.2 ps and hold +15.4 ps (BC), every one of 1,434 ports with separate minimum and maximum delays; 56 minutes in all, detailed routing 43 minutes and 4.9 GB | ``make pnr-slot_sched`` |
 | layout of ``glg_port_rsv``, the reserved engine with ARREADY from flops (30,003 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +49.9 ps and hold +49.8 ps (WC), setup +253.0 ps and hold +5.5 ps (BC), every one of 2,219 ports with separate minimum and maximum delays; +37.3 ps after clock-tree synthesis and +25.5 ps after global routing at WC; 77 minutes in all, detailed routing 53 minutes and 10.9 GB | ``make pnr-port_rsv`` |
 | layout of ``glg_be_arb_quad`` of release 1.2 with the lockstep copy of its decision logic (18,445 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +245.5 ps and hold +43.0 ps (WC), setup +342.8 ps and hold +15.7 ps (BC), every one of 2,116 ports with separate minimum and maximum delays; 45 minutes in all, detailed routing 31 minutes and 7.5 GB | ``make pnr-be_arb_quad`` |
