@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import contextlib
 import csv
 import json
 import os
@@ -11,6 +12,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -29,6 +31,9 @@ BUILD_LIMIT_S = 1200
 RUN_FACTOR = 8
 RUN_MIN_S = 300
 MAX_WAIVERS = 2
+
+# a top-level build takes minutes and gigabytes, so fewer of them run at once than jobs
+TOP_BUILDS = threading.BoundedSemaphore(1)
 
 
 def read_tsv(path):
@@ -93,6 +98,18 @@ def bench_env(copy, bench):
     return env
 
 
+def top_level(bench_dir):
+    """Top-level suites run each test in a simulation of its own, because the DRAM device
+    models keep their contents from one test to the next, and their default goal is the suite."""
+    return "suite.mk" in (bench_dir / "Makefile").read_text()
+
+
+def keeps_running(bench_dir):
+    """Benches whose simulator runs on after an assertion fails, which their suites then
+    fail on the log."""
+    return "+verilator+error+limit" in (bench_dir / "Makefile").read_text()
+
+
 def make_args(copy, module, tests):
     sim_build = copy / "build" / "sim"
     results = copy / "results.xml"
@@ -136,11 +153,12 @@ def build_and_run(copy, bench, groups, env, limits, run_limit):
     log = copy / "run.log"
     bench_dir = copy / "dv" / bench
     sim_build, _, args = make_args(copy, groups[0][0], groups[0][1])
-    start = time.monotonic()
-    code, late = run_limited(
-        ["make", "-C", str(bench_dir)] + args + [str(sim_build / "Vtop")],
-        copy, env, log, BUILD_LIMIT_S,
-    )
+    with TOP_BUILDS if top_level(bench_dir) else contextlib.nullcontext():
+        start = time.monotonic()
+        code, late = run_limited(
+            ["make", "-C", str(bench_dir)] + args + [str(sim_build / "Vtop")],
+            copy, env, log, BUILD_LIMIT_S,
+        )
     if late:
         return "build-timeout", "", time.monotonic() - start, {}
     if code != 0 or not (sim_build / "Vtop").exists():
@@ -161,6 +179,23 @@ def build_and_run(copy, bench, groups, env, limits, run_limit):
 
 def run_module(copy, bench, module, tests, env, limits, run_limit):
     """Run one test module on the build that is in place; return (status, detail, wall, results)."""
+    if not top_level(copy / "dv" / bench):
+        return run_simulation(copy, bench, module, tests, env, limits, run_limit)
+    wall = 0.0
+    outcome = {}
+    for name in tests:
+        status, detail, seconds, result = run_simulation(
+            copy, bench, module, [name], env, limits, run_limit - wall
+        )
+        wall += seconds
+        outcome.update(result)
+        if status != "survived":
+            return status, detail, wall, outcome
+    return "survived", "", wall, outcome
+
+
+def run_simulation(copy, bench, module, tests, env, limits, run_limit):
+    """Run tests of one module in one simulation; return (status, detail, wall, results)."""
     log = copy / "run.log"
     bench_dir = copy / "dv" / bench
     sim_build, results, args = make_args(copy, module, tests)
@@ -171,8 +206,12 @@ def run_module(copy, bench, module, tests, env, limits, run_limit):
     if limits:
         env["GLG_MUTANT_RUN"] = "1"
 
+    log_start = log.stat().st_size if log.exists() else 0
     run_start = time.monotonic()
-    code, late = run_limited(["make", "-C", str(bench_dir)] + args, copy, env, log, max(run_limit, 1))
+    code, late = run_limited(
+        ["make", "-C", str(bench_dir)] + args + (["sim"] if top_level(bench_dir) else []),
+        copy, env, log, max(run_limit, 1),
+    )
     wall = time.monotonic() - run_start
     if late:
         return "timeout", f"wall-clock limit {run_limit:.0f} s", wall, {}
@@ -203,6 +242,12 @@ def run_module(copy, bench, module, tests, env, limits, run_limit):
         else:
             kind = "fail"
         return "killed", f"{name} ({kind}): {message[:160]}", wall, outcome
+    if keeps_running(bench_dir):
+        with log.open(errors="replace") as handle:
+            handle.seek(log_start)
+            errors = re.findall(r"^\S*\s*%Error: (.*)$", handle.read(), re.MULTILINE)
+        if errors:
+            return "killed", f"{'|'.join(tests)} (assertion): {errors[0][:160]}", wall, outcome
     if missing:
         return "error", "tests not run: " + ",".join(missing), wall, outcome
     skipped = [name for name in tests if outcome[name][3]]
@@ -232,10 +277,11 @@ def baseline(bench, module, tests, work):
 def suite_baseline(bench, module, tests, suites):
     """Limits from the suite's own run of the unmutated design, as the test target left it.
 
-    A bench whose tests run in more than one simulation leaves one results file for each."""
+    A bench whose tests run in more than one simulation leaves one results file for each, and
+    a top-level suite one for every test."""
     folder = suites / bench.replace("/", "_")
     outcome = {}
-    for results in sorted(folder.glob("results*.xml")):
+    for results in sorted(folder.glob("*.xml")):
         outcome.update(read_results(results, module))
     if not outcome:
         return None, f"no suite results of {module} in {folder}"
@@ -297,6 +343,7 @@ def main():
     parser.add_argument("--units", nargs="*", help="units to run (default: all)")
     parser.add_argument("--ids", nargs="*", help="mutant ids to run")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--top-builds", type=int, default=1, help="top-level builds at once")
     parser.add_argument("--keep", action="store_true", help="keep mutant builds")
     parser.add_argument("--source", type=Path, default=ROOT, help="tree to copy")
     parser.add_argument(
@@ -304,8 +351,9 @@ def main():
         help="results of the suite runs to take the baseline from, instead of running it here",
     )
     args = parser.parse_args()
-    global SOURCE
+    global SOURCE, TOP_BUILDS
     SOURCE = args.source.resolve()
+    TOP_BUILDS = threading.BoundedSemaphore(args.top_builds)
 
     rows = read_tsv(args.table)
     if not rows:
