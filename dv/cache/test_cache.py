@@ -796,16 +796,21 @@ def rand_atomic(rng, port, dsec, op=None, dword=None):
     return Request(ATOMIC, port, 0, dsec, strb, data, amo=op, dword=dword)
 
 
+def kind_request(rng, kind, port, dsec):
+    """A read, or a random write or atomic, of one sector."""
+    if kind == READ:
+        return Request(READ, port, 0, dsec)
+    if kind == WRITE:
+        return rand_write(rng, port, dsec)
+    return rand_atomic(rng, port, dsec)
+
+
 def rand_request(rng, dsecs, alloc_share=0.5, accel=None, mix=(0.45, 0.35, 0.2)):
     dsec = rng.choice(dsecs)
     port = rng.randrange(PORTS)
     pick = rng.random()
-    if pick < mix[0]:
-        req = Request(READ, port, 0, dsec)
-    elif pick < mix[0] + mix[1]:
-        req = rand_write(rng, port, dsec)
-    else:
-        req = rand_atomic(rng, port, dsec)
+    kind = READ if pick < mix[0] else WRITE if pick < mix[0] + mix[1] else ATOMIC
+    req = kind_request(rng, kind, port, dsec)
     req.alloc = rng.random() < alloc_share
     req.accel = (port < 2) if accel is None else accel
     return req
@@ -816,17 +821,45 @@ def hot_sectors(rng, lines, spread=1 << 14):
     return [base * 4 + s for base in bases for s in range(4)]
 
 
+def push_random(env, rng, dsecs, count, **kwargs):
+    for _ in range(count):
+        env.push(rand_request(rng, dsecs, **kwargs))
+
+
+async def started(dut, seed, model_checks=True, **settings):
+    env = Env(dut, seed, **settings)
+    env.model_checks = model_checks
+    await env.start()
+    return env
+
+
+async def preload_some(env, dsecs, share=None):
+    """Random data in the dram sectors given, or in each with probability share."""
+    rng = env.rng
+    for dsec in dsecs:
+        if share is None or rng.random() < share:
+            await env.preload(dsec, rand_data(rng))
+
+
+async def traffic_after_reset(env, dsecs, count, models=True, **kwargs):
+    """Fresh references unless models is false, the touched sectors taken from the device, then
+    random requests."""
+    if models:
+        env.reset_models()
+    await env.resync(dsecs)
+    env.errors.clear()
+    push_random(env, env.rng, dsecs, count, **kwargs)
+
+
 # tests: no cache ways (split 16)
 
 @cocotb.test()
 async def test_uncached_directed(dut):
     """Reads, full and partial writes and every atomic opcode, one at a time."""
-    env = Env(dut, 101)
-    await env.start()
+    env = await started(dut, 101)
     rng = env.rng
     dsecs = hot_sectors(rng, 3)
-    for dsec in dsecs:
-        await env.preload(dsec, rand_data(rng))
+    await preload_some(env, dsecs)
     for dsec in dsecs:
         for op in range(1, 8):
             for dword in (False, True):
@@ -842,8 +875,7 @@ async def test_uncached_directed(dut):
 @cocotb.test()
 async def test_uncached_random(dut):
     """Random reads, writes and atomics from four ports on a few hot lines."""
-    env = Env(dut, 202)
-    await env.start()
+    env = await started(dut, 202)
     rng = env.rng
     dsecs = hot_sectors(rng, 6) + hot_sectors(rng, 40)
     for _ in range(3000):
@@ -858,8 +890,7 @@ async def test_uncached_random(dut):
 @cocotb.test()
 async def test_atomic_pairs(dut):
     """Two atomic adds to one dram word from two ports both take effect."""
-    env = Env(dut, 303)
-    await env.start()
+    env = await started(dut, 303)
     rng = env.rng
     dsecs = hot_sectors(rng, 4)
     for round_ in range(60):
@@ -879,8 +910,7 @@ async def test_atomic_pairs(dut):
 @cocotb.test()
 async def test_mshr_limits(dut):
     """Atomic misses to many lines fill the entry file, merged targets fill a list."""
-    env = Env(dut, 404)
-    await env.start()
+    env = await started(dut, 404)
     rng = env.rng
     lines = hot_sectors(rng, 160)
     for i in range(0, len(lines), 4):
@@ -891,12 +921,7 @@ async def test_mshr_limits(dut):
     for k in range(12):
         kind = rng.choice((READ, WRITE, ATOMIC))
         dsec = rng.choice(line)
-        if kind == READ:
-            env.push(Request(READ, k % PORTS, 0, dsec))
-        elif kind == WRITE:
-            env.push(rand_write(rng, k % PORTS, dsec))
-        else:
-            env.push(rand_atomic(rng, k % PORTS, dsec))
+        env.push(kind_request(rng, kind, k % PORTS, dsec))
     await env.drain()
     await env.check_dram(lines + line)
     assert env.mshr_full_seen, f"the entry file never filled (peak {env.mshr_peak})"
@@ -907,12 +932,10 @@ async def test_mshr_limits(dut):
 @cocotb.test()
 async def test_uncached_dram_error(dut):
     """A dram read error returns poisoned, and an atomic keeps the sector poisoned."""
-    env = Env(dut, 505)
-    await env.start()
+    env = await started(dut, 505)
     rng = env.rng
     dsecs = hot_sectors(rng, 2)
-    for dsec in dsecs:
-        await env.preload(dsec, rand_data(rng))
+    await preload_some(env, dsecs)
     bad = dsecs[1]
     await env.set_read_error(bad)
     env.push(Request(READ, 0, 0, bad))
@@ -934,18 +957,13 @@ async def test_uncached_dram_error(dut):
 @cocotb.test()
 async def test_uncached_reset(dut):
     """Reset in mid-traffic, then traffic from the first cycle after init."""
-    env = Env(dut, 606)
-    await env.start()
+    env = await started(dut, 606)
     rng = env.rng
     dsecs = hot_sectors(rng, 8)
-    for _ in range(400):
-        env.push(rand_request(rng, dsecs))
+    push_random(env, rng, dsecs, 400)
     await ClockCycles(dut.clk, 150)
     await env.reset()
-    await env.resync(dsecs)
-    env.errors.clear()
-    for _ in range(600):
-        env.push(rand_request(rng, dsecs))
+    await traffic_after_reset(env, dsecs, 600, models=False)
     await env.drain()
     await env.check_dram(dsecs)
     env.finish()
@@ -955,6 +973,11 @@ async def test_uncached_reset(dut):
 
 CPU_MASK = 0x03F0
 ACC_MASK = 0xFC00
+
+
+async def cache_started(dut, seed, **settings):
+    """started with split 4 and the masks above, unless settings give others."""
+    return await started(dut, seed, **{"split": 4, "cpu_mask": CPU_MASK, "acc_mask": ACC_MASK, **settings})
 
 
 def set_lines(rng, sets, per_set):
@@ -989,25 +1012,19 @@ async def cached_finish(env, dsecs):
 @cocotb.test()
 async def test_cached_random(dut):
     """Random traffic with evictions, merged misses, hits under misses and atomics."""
-    env = Env(dut, 707, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 707)
     rng = env.rng
     lines = set_lines(rng, (0, 1, 5), 14)
     dsecs = sectors_of(lines)
-    for dsec in dsecs:
-        if rng.random() < 0.3:
-            await env.preload(dsec, rand_data(rng))
-    for _ in range(4000):
-        req = rand_request(rng, dsecs, alloc_share=0.7, mix=(0.45, 0.4, 0.15))
-        env.push(req)
+    await preload_some(env, dsecs, 0.3)
+    push_random(env, rng, dsecs, 4000, alloc_share=0.7, mix=(0.45, 0.4, 0.15))
     await cached_finish(env, dsecs)
 
 
 @cocotb.test()
 async def test_cached_merge_limits(dut):
     """Eight targets on one miss, a ninth waiting, hits to valid sectors meanwhile."""
-    env = Env(dut, 808, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 808)
     rng = env.rng
     lines = set_lines(rng, (3,), 4)
     line = lines[0]
@@ -1018,13 +1035,7 @@ async def test_cached_merge_limits(dut):
     env.queue_last_alloc()
     for k in range(10):
         env.push(Request(READ, k % 4, 0, line * 4, alloc=True, accel=k % 4 < 2))
-        choice = rng.choice((READ, WRITE, ATOMIC))
-        if choice == READ:
-            req = Request(READ, k % 4, 0, line * 4 + 1)
-        elif choice == WRITE:
-            req = rand_write(rng, k % 4, line * 4 + 1)
-        else:
-            req = rand_atomic(rng, k % 4, line * 4 + 1)
+        req = kind_request(rng, rng.choice((READ, WRITE, ATOMIC)), k % 4, line * 4 + 1)
         req.alloc = True
         req.accel = k % 4 < 2
         env.push(req)
@@ -1035,8 +1046,7 @@ async def test_cached_merge_limits(dut):
 @cocotb.test()
 async def test_cached_writeback_reuse(dut):
     """Dirty evictions, then the evicted line again at once (write-back buffer)."""
-    env = Env(dut, 909, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 909)
     rng = env.rng
     lines = set_lines(rng, (7,), 9)
     for rounds in range(6):
@@ -1052,8 +1062,7 @@ async def test_cached_writeback_reuse(dut):
 @cocotb.test()
 async def test_cached_poison(dut):
     """A dram read error fills poison; every later read of the sector is poisoned."""
-    env = Env(dut, 1010, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 1010)
     rng = env.rng
     lines = set_lines(rng, (9,), 8)
     bad = lines[0] * 4 + 2
@@ -1142,9 +1151,7 @@ def own_finish(env):
 async def test_fill_half_error(dut):
     """A fill with a read error on one half poisons only that half: hits of both halves, a
     partial write refused only in the bad half, and one error event per fill."""
-    env = Env(dut, 1212, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    env.model_checks = False
-    await env.start()
+    env = await cache_started(dut, 1212, model_checks=False)
     rng = env.rng
     for bad_half, line in zip((1, 0), set_lines(rng, (5,), 2)):
         dsec = line * 4 + 1
@@ -1186,9 +1193,7 @@ async def test_fill_half_error(dut):
 async def test_writeback_half_poison(dut):
     """A dirty sector with a poisoned granule in one half is written back with only that half
     poisoned, and reads of both halves give the same answer before and after the eviction."""
-    env = Env(dut, 1313, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    env.model_checks = False
-    await env.start()
+    env = await cache_started(dut, 1313, model_checks=False)
     rng = env.rng
     lines = set_lines(rng, (9,), 16)
 
@@ -1252,9 +1257,7 @@ async def test_writeback_half_poison(dut):
 async def test_uncached_half_error(dut):
     """An uncached read with a read error in one half returns zero data in that half only and
     the other half's data, with one error event per response."""
-    env = Env(dut, 1414)
-    env.model_checks = False
-    await env.start()
+    env = await started(dut, 1414, model_checks=False)
     rng = env.rng
     dsecs = hot_sectors(rng, 1)
     for dsec, halves in zip(dsecs, (0b01, 0b10, 0b11, 0b00)):
@@ -1279,9 +1282,7 @@ async def test_uncached_half_error(dut):
 async def test_rewrite_poisoned_half(dut):
     """A 16-byte write of one half of a poisoned sector, non-allocating or allocating, leaves
     that half clean and the other poisoned, and a write of the other half clears the sector."""
-    env = Env(dut, 1515, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    env.model_checks = False
-    await env.start()
+    env = await cache_started(dut, 1515, model_checks=False)
     rng = env.rng
     lines = set_lines(rng, (3,), 10)
     cases = [(False, "poison", 0), (False, "error", 1), (True, "poison", 0), (True, "error", 1)]
@@ -1322,8 +1323,7 @@ async def test_rewrite_poisoned_half(dut):
 @cocotb.test()
 async def test_cpu_isolation(dut):
     """With fixed masks, a cpu port's fills and evictions ignore accelerator traffic."""
-    env = Env(dut, 1111, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 1111)
     runs = []
     for with_acc in (False, True):
         if runs:
@@ -1350,8 +1350,7 @@ async def test_cpu_isolation(dut):
 @cocotb.test()
 async def test_cached_ordering_cases(dut):
     """Atomic miss then a same-ID store, and write hits queued ahead of their eviction."""
-    env = Env(dut, 1212, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 1212)
     rng = env.rng
     lines = set_lines(rng, (4,), 12)
     for round_ in range(8):
@@ -1380,8 +1379,7 @@ async def test_cached_ordering_cases(dut):
 @cocotb.test()
 async def test_cached_atomics(dut):
     """Atomics on hits, on misses, behind outstanding misses, and with no way to allocate."""
-    env = Env(dut, 1313, split=4, cpu_mask=CPU_MASK, acc_mask=0)
-    await env.start()
+    env = await cache_started(dut, 1313, acc_mask=0)
     rng = env.rng
     lines = set_lines(rng, (8, 9), 6)
     dsecs = sectors_of(lines)
@@ -1401,33 +1399,25 @@ async def test_cached_atomics(dut):
 @cocotb.test()
 async def test_cached_reset(dut):
     """Reset in mid-traffic with lines cached, then traffic right after init."""
-    env = Env(dut, 1414, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 1414)
     rng = env.rng
     lines = set_lines(rng, (10, 11), 10)
     dsecs = sectors_of(lines)
-    for _ in range(800):
-        env.push(rand_request(rng, dsecs, alloc_share=0.8))
+    push_random(env, rng, dsecs, 800, alloc_share=0.8)
     await ClockCycles(dut.clk, 400)
     await env.reset()
-    env.reset_models()
-    await env.resync(dsecs)
-    env.errors.clear()
-    for _ in range(800):
-        env.push(rand_request(rng, dsecs, alloc_share=0.8))
+    await traffic_after_reset(env, dsecs, 800, alloc_share=0.8)
     await cached_finish(env, dsecs)
 
 
 @cocotb.test()
 async def test_single_cycle_reset(dut):
     """One-cycle reset in cache mode; the active set returns to split 16 on the same edge."""
-    env = Env(dut, 1515, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 1515)
     rng = env.rng
     lines = set_lines(rng, (3, 7), 6)
     dsecs = sectors_of(lines)
-    for _ in range(300):
-        env.push(rand_request(rng, dsecs, alloc_share=1.0))
+    push_random(env, rng, dsecs, 300, alloc_share=1.0)
     await env.drain()
     assert env.events, "no line was allocated before the reset"
 
@@ -1443,11 +1433,7 @@ async def test_single_cycle_reset(dut):
     dut.rst_n.value = 1
     await env.wait_init()
 
-    env.reset_models()
-    await env.resync(dsecs)
-    env.errors.clear()
-    for _ in range(400):
-        env.push(rand_request(rng, dsecs, alloc_share=1.0))
+    await traffic_after_reset(env, dsecs, 400, alloc_share=1.0)
     await env.drain()
     await ReadOnly()
     cache = env.cache()
@@ -1462,8 +1448,7 @@ async def test_single_cycle_reset(dut):
 @cocotb.test()
 async def test_lookup_rate(dut):
     """Hits to cached lines are looked up one a cycle."""
-    env = Env(dut, 1616, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK, ready_rate=1.0)
-    await env.start()
+    env = await cache_started(dut, 1616, ready_rate=1.0)
     rng = env.rng
     lines = set_lines(rng, range(SETS), 2)
     for line in lines:
@@ -1486,14 +1471,11 @@ async def test_lookup_rate(dut):
 async def test_response_backlog(dut):
     """DRAM-side read responses held back by the port fill the response queue to its credit
     limit, pass through its RAM and leave with the data the reference expects."""
-    env = Env(dut, 2424, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK, ready_rate=1.0)
-    await env.start()
+    env = await cache_started(dut, 2424, ready_rate=1.0)
     rng = env.rng
     lines = set_lines(rng, (12, 13), 6)
     dsecs = sectors_of(lines)
-    for dsec in dsecs:
-        if rng.random() < 0.5:
-            await env.preload(dsec, rand_data(rng))
+    await preload_some(env, dsecs, 0.5)
     for rounds in range(3):
         env.ready_rate = 0.0
         for _ in range(80):
@@ -1521,15 +1503,33 @@ def fill_dirty(env, rng, lines, share_accel=0.5, slice=None):
                 env.push(req, slice)
 
 
+async def dirty_lines(env, per_set, share_accel=0.5):
+    """Lines in every set, with dirty sectors from ports of both classes."""
+    lines = set_lines(env.rng, range(SETS), per_set)
+    fill_dirty(env, env.rng, lines, share_accel)
+    await env.drain()
+    return lines
+
+
+async def hold_sp_writes(env, lines, first_way):
+    """Scratchpad writes to rows of four ways from first_way on and cache traffic, then the
+    scratchpad writes still waiting are held in the port; returns their number."""
+    rng = env.rng
+    for k in range(40):
+        env.push_sp(WRITE, k % 4, first_way + k % 4, rng.randrange(ROW_SETS), rng.randrange(4),
+                    rand_data(rng))
+    push_random(env, rng, sectors_of(lines), 30, alloc_share=0.8)
+    await ClockCycles(env.dut.clk, 12)
+    env.sp_hold = True
+    return len(env.sp_pending)
+
+
 @cocotb.test()
 async def test_handover_grow(dut):
     """Split grows with dirty lines and misses in flight; leaving rows are refused meanwhile."""
-    env = Env(dut, 1717, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 1717)
     rng = env.rng
-    lines = set_lines(rng, range(SETS), 8)
-    fill_dirty(env, rng, lines)
-    await env.drain()
+    lines = await dirty_lines(env, 8)
 
     # misses to the first sets, still in flight when the walk reaches them
     late = set_lines(rng, range(4), 6)
@@ -1547,9 +1547,7 @@ async def test_handover_grow(dut):
         kind = READ if k % 3 else WRITE
         env.push_sp(kind, k % 4, 4 + k % 4, rng.randrange(ROW_SETS), rng.randrange(4),
                     rand_data(rng))
-    for _ in range(60):
-        env.push(rand_request(rng, sectors_of(lines + late), alloc_share=0.8,
-                              mix=(0.4, 0.5, 0.1)))
+    push_random(env, rng, sectors_of(lines + late), 60, alloc_share=0.8, mix=(0.4, 0.5, 0.1))
     await ClockCycles(dut.clk, 40)
     assert int(dut.handover_busy.value), "walk ended before the refusals were checked"
     await env.wait_handover()
@@ -1578,12 +1576,9 @@ async def test_handover_grow(dut):
 @cocotb.test()
 async def test_handover_class_change(dut):
     """Ways change class; write hits re-dirty lines of the moving ways during the walk."""
-    env = Env(dut, 1818, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 1818)
     rng = env.rng
-    lines = set_lines(rng, range(SETS), 10)
-    fill_dirty(env, rng, lines, share_accel=0.9)
-    await env.drain()
+    lines = await dirty_lines(env, 10, share_accel=0.9)
     moving = [line for line in lines
               if env.model.sets[line % SETS].find(line) in (10, 11)]
     assert len(moving) > 8, f"{len(moving)} lines in the moving ways"
@@ -1595,8 +1590,7 @@ async def test_handover_class_change(dut):
         req.accel = True
         env.push(req)
     await env.wait_handover()
-    for _ in range(300):
-        env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8, mix=(0.4, 0.5, 0.1)))
+    push_random(env, rng, sectors_of(lines), 300, alloc_share=0.8, mix=(0.4, 0.5, 0.1))
     dut._log.info(f"{len(env.walk_steps)} walk steps, {len(env.model.writebacks)} write-backs")
     assert len(env.walk_steps) == SETS * 2
     await cached_finish(env, sectors_of(lines))
@@ -1605,15 +1599,11 @@ async def test_handover_class_change(dut):
 @cocotb.test()
 async def test_handover_frame_during_walk(dut):
     """A frame start during a walk keeps its split for the next frame start."""
-    env = Env(dut, 1919, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 1919)
     rng = env.rng
-    lines = set_lines(rng, range(SETS), 8)
-    fill_dirty(env, rng, lines)
-    await env.drain()
+    lines = await dirty_lines(env, 8)
     assert not await env.frame_start(split=8)
-    for _ in range(200):
-        env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8, mix=(0.4, 0.5, 0.1)))
+    push_random(env, rng, sectors_of(lines), 200, alloc_share=0.8, mix=(0.4, 0.5, 0.1))
     await ClockCycles(dut.clk, 20)
     assert await env.frame_start(split=10, cpu_mask=0x13F0, acc_mask=0xEC00)
     await env.wait_handover()
@@ -1621,8 +1611,7 @@ async def test_handover_frame_during_walk(dut):
     assert env.model.mode.split == 8
     assert len(env.done_cycles) == 2, f"{len(env.done_cycles)} hand-overs, expected 2"
     assert not await env.frame_start()
-    for _ in range(200):
-        env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8, mix=(0.4, 0.5, 0.1)))
+    push_random(env, rng, sectors_of(lines), 200, alloc_share=0.8, mix=(0.4, 0.5, 0.1))
     await env.wait_handover()
     dut._log.info(f"walks {[hex(t.walked) for t in env.model.done]}")
     assert [t.walked for t in env.model.done] == [0x00F0, 0x1000, 0x0300]
@@ -1640,20 +1629,10 @@ HOLD_CYCLES = 300
 async def test_handover_shrink(dut):
     """Split shrinks while scratchpad writes to the joining ways wait in the port; the
     hand-over waits for them, and the joining ways then fill."""
-    env = Env(dut, 2020, split=8, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 2020, split=8)
     rng = env.rng
-    lines = set_lines(rng, range(SETS), 6)
-    fill_dirty(env, rng, lines)
-    await env.drain()
-    for k in range(40):
-        env.push_sp(WRITE, k % 4, 4 + k % 4, rng.randrange(ROW_SETS), rng.randrange(4),
-                    rand_data(rng))
-    for _ in range(30):
-        env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8))
-    await ClockCycles(dut.clk, 12)
-    env.sp_hold = True
-    held = len(env.sp_pending)
+    lines = await dirty_lines(env, 6)
+    held = await hold_sp_writes(env, lines, 4)
     before = env.drain_cycles
     assert not await env.frame_start(split=4)
     await ClockCycles(dut.clk, HOLD_CYCLES)
@@ -1679,19 +1658,9 @@ async def test_handover_shrink(dut):
 async def test_handover_class_change_bound(dut):
     """A class change that keeps the split also waits for sectors bound before its frame
     start, here scratchpad writes held in the port after the last walk step."""
-    env = Env(dut, 2121, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
-    rng = env.rng
-    lines = set_lines(rng, range(SETS), 6)
-    fill_dirty(env, rng, lines, share_accel=0.9)
-    await env.drain()
-    for k in range(40):
-        env.push_sp(WRITE, k % 4, k % 4, rng.randrange(ROW_SETS), rng.randrange(4), rand_data(rng))
-    for _ in range(30):
-        env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8))
-    await ClockCycles(dut.clk, 12)
-    env.sp_hold = True
-    held = len(env.sp_pending)
+    env = await cache_started(dut, 2121)
+    lines = await dirty_lines(env, 6, share_accel=0.9)
+    held = await hold_sp_writes(env, lines, 0)
     assert not await env.frame_start(cpu_mask=0x0FF0, acc_mask=0xF000)
     for _ in range(HOLD_CYCLES):
         await RisingEdge(dut.clk)
@@ -1719,14 +1688,10 @@ async def test_handover_class_change_bound(dut):
 @cocotb.test()
 async def test_handover_walk_takes_turns(dut):
     """Walk steps take turns with lookups while both wait for the tag pipeline."""
-    env = Env(dut, 2222, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 2222)
     rng = env.rng
-    lines = set_lines(rng, range(SETS), 6)
-    fill_dirty(env, rng, lines, share_accel=0.9)
-    await env.drain()
-    for _ in range(400):
-        env.push(rand_request(rng, sectors_of(lines), alloc_share=0.8))
+    lines = await dirty_lines(env, 6, share_accel=0.9)
+    push_random(env, rng, sectors_of(lines), 400, alloc_share=0.8)
     await ClockCycles(dut.clk, 20)
     assert not await env.frame_start(cpu_mask=0x0FF0, acc_mask=0xF000)
     tag = env.cache().u_tag
@@ -1815,8 +1780,7 @@ async def slices_finish(env, dsecs):
 async def test_slices_random(dut):
     """Both slices under random traffic at once, on the same channel-local sectors, each
     against its own reference: the slices share the data array and every cache way."""
-    env = Env(dut, 2525, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 2525)
     rng = env.rng
     lines = set_lines(rng, (0, 3, 6), 12)
     dsecs = sectors_of(lines)
@@ -1867,8 +1831,7 @@ async def test_handover_walks_end_apart(dut):
     behind writes whose responses its port does not take while the other's ends; meanwhile
     the leaving rows of both slices stay refused, and a frame start keeps its split for the
     next one."""
-    env = Env(dut, 2626, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 2626)
     rng = env.rng
     lines = set_lines(rng, range(SETS), 7)
     for slice in range(SLICES):
@@ -1966,8 +1929,7 @@ async def test_handover_queued_hits(dut):
     """A hand-over does not end while hits to a walked way wait in a cache queue of a
     quadrant: read hits held behind the quadrant's full response path keep it busy after the
     walks have passed every line, and the leaving rows stay refused until they are done."""
-    env = Env(dut, 2929, split=4, cpu_mask=CPU_MASK, acc_mask=ACC_MASK)
-    await env.start()
+    env = await cache_started(dut, 2929)
     rng = env.rng
     index = SETS - 1
     lines = set_lines(rng, (index,), 6)
