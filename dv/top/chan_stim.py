@@ -127,16 +127,24 @@ class PinWatch:
     def first_irq(self, start):
         return self.period(self.irq_edges, start)[0]
 
+    async def one_walk_done(self, start, steps):
+        """Wait until slice 1 of partition 0 has taken its walk steps from start on while slice 0 has
+        not; fail if slice 0 finishes first or neither within 40,000 cycles."""
+        while True:
+            ends, _ = self.walk_ends(0, start, steps)
+            if ends[1] is not None and ends[0] is None:
+                return
+            if ends[0] is not None or self.env.cycle - start > 40000:
+                raise TestFailure("slice 0 walked until cycle %s and slice 1 until %s, the stimulus wants slice 1 first"
+                                  % (ends[0], ends[1]))
+            await RisingEdge(self.env.dut.clk)
 
-async def cache_modes(env, split=8, cpu=0x0F00, acc=0xF000, ratio=None, parts=None, accel=None):
-    """Cache mode in the given partitions (all by default), applied at one frame start."""
-    modes = Modes(env)
-    for part in range(env.build.parts) if parts is None else parts:
-        await modes.part(part, cache_mode(split, cpu, acc), ratio=ratio)
-    if accel is not None:
-        await modes.port_classes(accel=accel)
-    await modes.frame()
-    return modes
+    async def frame_start_in_handover(self):
+        """A frame start pulse; returns its cycle and whether HANDOVER_BUSY of partition 0 was still
+        high in the cycle after it."""
+        pin, _ = await self.env.pulse("frame_start")
+        await self.env.clocks(2)
+        return pin, self.period(self.handover_edges[0], pin + 1)[0] == pin + 1
 
 
 async def handover_idle(env, limit=40000):

@@ -1,8 +1,9 @@
+import os
 from dataclasses import replace
 
 from glg_env import TestFailure, part_line_addr
 from glg_model import PartitionMode
-from test_top import NO_ALLOC, started
+from test_top import ALLOC, NO_ALLOC, lane_image
 
 # register map
 STATUS = 0x008
@@ -107,13 +108,15 @@ def cache_mode(split, cpu, acc, base=None):
     return replace(mode, split=split, cpu_mask=cpu, acc_mask=acc)
 
 
-async def cached_env(dut, seed, split, cpu, acc, parts=None):
-    env = await started(dut, seed)
+async def cache_modes(env, split=8, cpu=0x0F00, acc=0xF000, ratio=None, parts=None, accel=None):
+    """Cache mode in the given partitions (all by default), applied at one frame start."""
     modes = Modes(env)
-    for part in parts if parts is not None else range(env.build.parts):
-        await modes.part(part, cache_mode(split, cpu, acc))
+    for part in range(env.build.parts) if parts is None else parts:
+        await modes.part(part, cache_mode(split, cpu, acc), ratio=ratio)
+    if accel is not None:
+        await modes.port_classes(accel=accel)
     await modes.frame()
-    return env, modes
+    return modes
 
 
 async def restart(env, seed):
@@ -133,6 +136,30 @@ async def handover_done(env, part, limit=20000):
             return env.cycle - start
         await env.clocks(16)
     raise TestFailure("hand-over of partition %d not done within %d cycles" % (part, limit))
+
+
+def access(env, port, addr, cache=ALLOC, write=None, txid=0):
+    """A one-sector write of random data or a read, drawn at random unless write is given."""
+    rng = env.rng
+    if write is None:
+        write = rng.random() < 0.5
+    if write:
+        data = lane_image(rng)
+        if env.model.decode(port, addr).dsec == int(os.environ.get("GLG_WATCH_SECTOR", "-1"), 0):
+            env.dut._log.info("port %d writes 0x%064x to 0x%x at cycle %d, lookup %d", port, data, addr, env.cycle,
+                              len(env.model.lookups))
+        return env.ports[port].write(addr, [data], cache=cache, txid=txid)
+    return env.ports[port].read(addr, cache=cache, txid=txid)
+
+
+async def check_quiet(env):
+    """Responses, then DRAM contents, DRAM timing and the lookup monitor's prediction once the DRAM
+    pins are quiet."""
+    await env.drain()
+    await env.clocks(1000)
+    await env.check_dram_contents()
+    await env.check_dram_model()
+    await env.check_lookups()
 
 
 def zero_data(txn):

@@ -6,8 +6,8 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from chan_stim import (ALLOC, ERR_ADDR_HI, ERR_ADDR_LO, ERR_COUNT_DRAM_ERR, ERR_DRAM, ERR_IRQ_EN, ERR_STATUS,
-                       HANDOVER_IRQ_EN, NO_ALLOC, PinWatch, cache_modes, chan_addr, chunk_chan, flush_caches,
-                       handover_idle, per_chan, slice_unit)
+                       HANDOVER_IRQ_EN, NO_ALLOC, PinWatch, chan_addr, chunk_chan, flush_caches, handover_idle,
+                       per_chan, slice_unit)
 from glg_env import ReadTxn, TestFailure, WriteTxn
 from glg_model import CubeLayout
 from glg_model.addrmap import SLVERR
@@ -15,7 +15,7 @@ from glg_model.dram import dram_pins
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SLICES
 from glg_model.regs import CHAN_RESET_WORDS, CHAN_SOURCE, chan_reg
 from mode_steps import (ARM, HANDOVER_BUSY_BIT, HANDOVER_STATUS, SCRUB_INTERVAL, SPLIT, STATUS, WAY_MASK, Modes,
-                        cache_mode, handover_done, part_reg, restart)
+                        access, cache_mode, cache_modes, check_quiet, handover_done, part_reg, restart)
 from test_random import ModeControl, Traffic, chirps, finish
 from test_top import finish_dram, lane_image, scratch, started
 
@@ -73,9 +73,18 @@ async def room(env, port, limit, stall=4000):
                               % (port.index, stall, port.outstanding))
 
 
-async def finish_flushed(env):
+async def finish_flushed(env, errors=()):
+    """Fail on the errors given, or flush every cache and check responses, traffic and contents."""
+    if errors:
+        raise TestFailure("\n".join(errors))
     await flush_caches(env)
     await finish_dram(env)
+
+
+async def finish_lookups(env):
+    """The untimed model counts at issue, so DRAM traffic is checked by the lookup monitor alone."""
+    await flush_caches(env)
+    await check_quiet(env)
 
 
 # chunk crossing
@@ -226,10 +235,7 @@ async def behind_bank(env, port, chan, count, bank, misses, miss_port=1):
     await env.clocks(4)
     txns = []
     for j, (addr, write) in enumerate(misses):
-        if write:
-            txns.append(env.ports[miss_port].write(addr, [lane_image(env.rng)], cache=ALLOC, txid=j % 4))
-        else:
-            txns.append(env.ports[miss_port].read(addr, cache=ALLOC, txid=j % 4))
+        txns.append(access(env, miss_port, addr, write=bool(write), txid=j % 4))
     return txns
 
 
@@ -275,20 +281,55 @@ def pin_writes(env, start, chans):
                    if cycle >= start and cmd == "WR" and chan in chans)
 
 
+async def walk_frame(env, modes):
+    """A frame start; returns its cycle and the dirty sectors that the model's walks write back."""
+    before = Counter(env.model.dram_writes)
+    frame_cycle = await modes.frame()
+    return frame_cycle, written_since(env.model, before)
+
+
+async def not_written_once(env, start, walked):
+    """Walked sectors, with their counts, not written exactly once at the pins of channels 0 and 1
+    from start to 1,000 cycles from now."""
+    await env.clocks(1000)
+    seen = pin_writes(env, start, (0, 1))
+    return [(key, seen[key]) for key in walked if seen[key] != 1]
+
+
+async def handovers_ended(env):
+    await handovers_over(env)
+    env.model.end_handover(0)
+
+
+def begin_split(model, split):
+    """The model's hand-over of partition 0 to a new split, with its other modes kept."""
+    old = model.modes[0]
+    model.begin_handover(0, old, replace(old, split=split))
+
+
+async def arm_split(env, split, masks=None):
+    """The split of partition 0, and its way masks (cpu, acc) when given, written and armed in as few
+    register writes as possible."""
+    cpu, acc = masks or (CPU, ACC)
+    await env.apb.write_ok(part_reg(0, SPLIT), split)
+    if masks:
+        await env.apb.write_ok(part_reg(0, WAY_MASK), cpu | acc << 16)
+    await env.apb.write_ok(ARM, 1)
+    env.lookup_monitor.arm(0, split, cpu, acc)
+
+
 @cocotb.test()
 async def handover_both_slices(dut):
     """a split change with dirty lines and misses in flight in both slices: each dirty sector written back once on its channel, leaving rows refused, HANDOVER_BUSY and the interrupt only after both walks"""
     env, modes = await cached(dut, 221)
-    b, rng, model = env.build, env.rng, env.model
+    b, rng = env.build, env.rng
     watch = PinWatch(env)
     await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
     await env.apb.write_ok(HANDOVER_IRQ_EN, 1)
 
     await modes.part(0, cache_mode(10, CPU, ACC))
     misses = await dirty_and_missing(env, 2048, heavy=1)
-    before = Counter(model.dram_writes)
-    frame_cycle = await modes.frame()
-    walked = written_since(model, before)
+    frame_cycle, walked = await walk_frame(env, modes)
     if {chan for chan, _ in walked} != {0, 1}:
         raise TestFailure("the model walks dirty sectors of channels %s only" % sorted({c for c, _ in walked}))
 
@@ -354,15 +395,11 @@ async def handover_both_slices(dut):
         errors.append("allocations after the first walk ended: %s" % shown)
 
     # every walked dirty sector written exactly once at its channel's pins
-    await env.clocks(1000)
-    seen = pin_writes(env, frame_cycle, (0, 1))
-    wrong = [(key, seen[key]) for key in walked if seen[key] != 1]
+    wrong = await not_written_once(env, frame_cycle, walked)
     if wrong:
         shown = ["channel %d sector 0x%x %d times" % (c, d, n) for (c, d), n in wrong[:8]]
         errors.append("walked sectors not written once at the pins: %s" % shown)
-    if errors:
-        raise TestFailure("\n".join(errors))
-    await finish_flushed(env)
+    await finish_flushed(env, errors)
 
 
 @cocotb.test()
@@ -377,30 +414,16 @@ async def frame_start_one_walk_done(dut):
     misses = await dirty_and_missing(env, 4096, heavy=0)
     frame_cycle = await modes.frame()
 
-    # armed during the walk, in as few register writes as possible: split 12, and way 12 moved to
-    # the cpu class
+    # armed during the walk: split 12, and way 12 moved to the cpu class
     cpu, acc = CPU | 0x1000, ACC & ~0x1000
-    await env.apb.write_ok(part_reg(0, SPLIT), 12)
-    await env.apb.write_ok(part_reg(0, WAY_MASK), cpu | acc << 16)
-    await env.apb.write_ok(ARM, 1)
-    env.lookup_monitor.arm(0, 12, cpu, acc)
+    await arm_split(env, 12, (cpu, acc))
     steps = 2 * b.slice_sets
-    while True:
-        ends, _ = watch.walk_ends(0, frame_cycle, steps)
-        if ends[1] is not None and ends[0] is None:
-            break
-        if ends[0] is not None or env.cycle - frame_cycle > 40000:
-            raise TestFailure("slice 0 walked until cycle %s and slice 1 until %s, the stimulus wants slice 1 first"
-                              % (ends[0], ends[1]))
-        await RisingEdge(dut.clk)
-    pin, _ = await env.pulse("frame_start")
-    await env.clocks(2)
-    met = watch.period(watch.handover_edges[0], pin + 1)[0] == pin + 1
+    await watch.one_walk_done(frame_cycle, steps)
+    pin, met = await watch.frame_start_in_handover()
     model.apply_mode(0, replace(model.modes[0], split=10, cpu_mask=cpu, acc_mask=acc))
     for txn in misses:
         await env.wait_txn(txn)
-    await handovers_over(env)
-    model.end_handover(0)
+    await handovers_ended(env)
     ends, _ = watch.walk_ends(0, frame_cycle, steps)
     end = watch.handover_end(0, frame_cycle)
     status = await env.apb.read_ok(HANDOVER_STATUS)
@@ -433,9 +456,8 @@ async def frame_start_one_walk_done(dut):
         raise TestFailure("first steps of the walk of the new masks in cycles %s" % second_walk)
 
     # the kept split goes in at the next frame start, armed or not
-    old = model.modes[0]
     second = await env.pulse("frame_start")
-    model.begin_handover(0, old, replace(old, split=12))
+    begin_split(model, 12)
     await handover_done(env, 0)
     await handovers_over(env)
     status = await env.apb.read_ok(HANDOVER_STATUS)
@@ -459,36 +481,28 @@ async def frame_start_at_end(env, modes, watch):
         await modes.part(0, cache_mode(split, CPU, ACC))
         await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
         await modes.frame()
-        await handovers_over(env)
-        model.end_handover(0)
+        await handovers_ended(env)
 
     await settle(8)
     await modes.part(0, cache_mode(10, CPU, ACC))
     start = await modes.frame()
-    await handovers_over(env)
-    model.end_handover(0)
+    await handovers_ended(env)
     length = watch.handover_end(0, start) - start
     await settle(8)
     for offset in (-1, 1):
         await modes.part(0, cache_mode(10, CPU, ACC))
         await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
         start = await modes.frame()
-        await env.apb.write_ok(part_reg(0, SPLIT), 12)
-        await env.apb.write_ok(ARM, 1)
-        env.lookup_monitor.arm(0, 12, CPU, ACC)
+        await arm_split(env, 12)
         target = start + length - 1 + offset
         if env.cycle >= target - 1:
             raise TestFailure("walk of %d cycles too short to arm the second frame start" % length)
         while env.cycle < target - 1:
             await RisingEdge(env.dut.clk)
-        pin, _ = await env.pulse("frame_start")
-        await env.clocks(2)
-        met = watch.period(watch.handover_edges[0], pin + 1)[0] == pin + 1
-        old = model.modes[0]
+        _, met = await watch.frame_start_in_handover()
         if not met:
-            model.begin_handover(0, old, replace(old, split=12))
-        await handovers_over(env)
-        model.end_handover(0)
+            begin_split(model, 12)
+        await handovers_ended(env)
         status = await env.apb.read_ok(HANDOVER_STATUS)
         split = await env.apb.read_ok(part_reg(0, SPLIT) + ACTIVE)
         env.dut._log.info("make -C dv/top, frame_start_one_walk_done: walk of %d cycles, second frame start with its "
@@ -500,10 +514,8 @@ async def frame_start_at_end(env, modes, watch):
         if met:
             await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
             await env.pulse("frame_start")
-            old = model.modes[0]
-            model.begin_handover(0, old, replace(old, split=12))
-            await handovers_over(env)
-            model.end_handover(0)
+            begin_split(model, 12)
+            await handovers_ended(env)
         await settle(8)
 
 
@@ -534,9 +546,7 @@ async def handover_queued_fill(dut):
     miss = env.ports[0].read(addr, cache=ALLOC)
     way = model.lookups[-1].way
     split = way // 2 * 2 + 2
-    await env.apb.write_ok(part_reg(0, SPLIT), split)
-    await env.apb.write_ok(ARM, 1)
-    env.lookup_monitor.arm(0, split, CPU, ACC)
+    await arm_split(env, split)
     await env.wait_txn(miss)
     answered = env.cycle
     if answered > chirp + 150:
@@ -544,8 +554,7 @@ async def handover_queued_fill(dut):
                           % (answered, chirp + 16))
     await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
     frame, _ = await env.pulse("frame_start")
-    old = model.modes[0]
-    model.begin_handover(0, old, replace(old, split=split))
+    begin_split(model, split)
     end = None
     while end is None:
         if env.cycle - frame > 4000:
@@ -637,15 +646,10 @@ async def accel_stream(env, port, chan, base, count, miss_rate, rng):
 @cocotb.test()
 async def ratio_two_slices_boundary(dut):
     """ratio decisions of intervals ended by lookups of both slices in one cycle, with every lookup's class ways checked against the model"""
-    env = await started(dut, 241)
-    monitor = env.monitor_lookups()
-    b = env.build
     interval = 21
-    modes = Modes(env)
-    await modes.part(0, cache_mode(8, CPU, ACC), ratio=(True, 32, 96, interval))
-    await modes.port_classes(accel=0b1100)
-    await modes.frame()
-    await handover_idle(env)
+    env, _ = await cached(dut, 241, ratio=(True, 32, 96, interval), parts=[0], accel=0b1100)
+    monitor = env.lookup_monitor
+    b = env.build
     for chan in range(SLICES):
         await fill_dirty(env, 0, chan, 512, range(b.slice_sets), 2)
 
@@ -673,13 +677,7 @@ async def ratio_two_slices_boundary(dut):
         raise TestFailure("the stimulus ended no interval with a pair of lookups one and two below its end, or made "
                           "no walk")
 
-    # the untimed model counts at issue, so DRAM traffic is checked by the lookup monitor alone
-    await flush_caches(env)
-    await env.drain()
-    await env.clocks(1000)
-    await env.check_dram_contents()
-    await env.check_dram_model()
-    await env.check_lookups()
+    await finish_lookups(env)
 
 
 @cocotb.test()
@@ -696,22 +694,14 @@ async def ratio_decision_one_walk_done(dut):
     misses = await dirty_and_missing(env, 4096, heavy=0, load_ports=(3, 3))
     frame_cycle = await modes.frame()
     steps = 2 * b.slice_sets
-    while True:
-        ends, _ = watch.walk_ends(0, frame_cycle, steps)
-        if ends[1] is not None and ends[0] is None:
-            break
-        if ends[0] is not None or env.cycle - frame_cycle > 40000:
-            raise TestFailure("slice 0 walked until cycle %s and slice 1 until %s, the stimulus wants slice 1 first"
-                              % (ends[0], ends[1]))
-        await RisingEdge(dut.clk)
+    await watch.one_walk_done(frame_cycle, steps)
 
     # one interval of accelerator lookups in slice 1: a line miss, then hits and joins
     lookups = len(counter.cycles)
     burst = env.ports[2].read(chan_addr(b, 1, 6000, 1), length=interval - 1, burst=FIXED, cache=ALLOC)
     for txn in misses + [burst]:
         await env.wait_txn(txn)
-    await handovers_over(env)
-    env.model.end_handover(0)
+    await handovers_ended(env)
     counted = counter.cycles[lookups:]
     end = watch.handover_end(0, frame_cycle)
     ends, _ = watch.walk_ends(0, frame_cycle, steps)
@@ -729,13 +719,7 @@ async def ratio_decision_one_walk_done(dut):
     if not starts[0] or starts[0] != starts[1]:
         raise TestFailure("first steps of the decision's walk in cycles %s" % starts)
 
-    # the untimed model counts at issue, so DRAM traffic is checked by the lookup monitor alone
-    await flush_caches(env)
-    await env.drain()
-    await env.clocks(1000)
-    await env.check_dram_contents()
-    await env.check_dram_model()
-    await env.check_lookups()
+    await finish_lookups(env)
 
 
 # cpu isolation in request order
@@ -771,10 +755,7 @@ async def isolation_run(env, base, loaded, seed):
     sequence in request order, each request with what the design's lookup did, and the number of
     requests performed before an earlier one of the other slice."""
     b, model = env.build, env.model
-    modes = Modes(env)
-    await modes.part(0, cache_mode(8, CPU, ACC))
-    await modes.port_classes(accel=0b1100)
-    await modes.frame()
+    await cache_modes(env, parts=[0], accel=0b1100)
     await handover_idle(env)
     rng = random.Random(seed)
     sets = (2, 5)
@@ -1029,9 +1010,7 @@ async def dram_error_second_channel(dut):
     env.dut._log.info("make -C dv/top, dram_error_second_channel: %s", "; ".join(figures))
     if met is None:
         errors.append("channels %s never returned their read errors in one cycle" % pair)
-    if errors:
-        raise TestFailure("\n".join(errors))
-    await finish_flushed(env)
+    await finish_flushed(env, errors)
 
 
 # a disabled channel
@@ -1040,7 +1019,7 @@ async def dram_error_second_channel(dut):
 async def channel_disabled(dut):
     """channel 1 disabled while the other channels run: their traffic flows, requests and the write-backs of a hand-over that need channel 1 wait and complete once it is enabled, its timing set written while disabled"""
     env, modes = await cached(dut, 281)
-    b, rng, model = env.build, env.rng, env.model
+    b, rng = env.build, env.rng
     watch = PinWatch(env)
     await env.set_channel_enable(1, False)
     await env.clocks(4)
@@ -1051,11 +1030,7 @@ async def channel_disabled(dut):
     waiting = []
     for k in range(12):
         addr = chan_addr(b, 1, 64 + b.slice_sets * k + k % b.slice_sets, rng.randrange(4))
-        cache = ALLOC if k % 3 else NO_ALLOC
-        if k % 2:
-            waiting.append(env.ports[1].write(addr, [lane_image(rng)], cache=cache, txid=k % 4))
-        else:
-            waiting.append(env.ports[1].read(addr, cache=cache, txid=k % 4))
+        waiting.append(access(env, 1, addr, cache=ALLOC if k % 3 else NO_ALLOC, write=k % 2 == 1, txid=k % 4))
 
     # the channel stops refreshing while it is disabled, and the DRAM model flags a bank that misses
     # its refresh window, so the channel stays off for well under one window
@@ -1069,11 +1044,7 @@ async def channel_disabled(dut):
             chan = rng.choice((0, 0, 2, 3))
             line = 64 + b.slice_sets * rng.randrange(16) + rng.randrange(b.slice_sets)
             addr = chan_addr(b, chan, line, rng.randrange(4))
-            cache = rng.choice((ALLOC, NO_ALLOC))
-            if write:
-                txns.append(env.ports[0].write(addr, [lane_image(rng)], cache=cache, txid=j))
-            else:
-                txns.append(env.ports[0].read(addr, cache=cache, txid=j))
+            txns.append(access(env, 0, addr, cache=rng.choice((ALLOC, NO_ALLOC)), write=write, txid=j))
         for txn in txns:
             await env.wait_txn(txn)
         flowed += len(txns)
@@ -1103,9 +1074,7 @@ async def channel_disabled(dut):
     await env.apb.write_ok(HANDOVER_STATUS, 0xFFFF)
     await env.set_channel_enable(1, False)
     commands = watch.col[1]
-    before = Counter(model.dram_writes)
-    frame_cycle = await modes.frame()
-    walked = written_since(model, before)
+    frame_cycle, walked = await walk_frame(env, modes)
     await env.clocks(300)
     busy = await env.apb.read_ok(STATUS) >> HANDOVER_BUSY_BIT & 1
     issued = watch.col[1] - commands
@@ -1114,9 +1083,7 @@ async def channel_disabled(dut):
     await handover_done(env, 0)
     end = watch.handover_end(0, frame_cycle)
     steps, _ = watch.walk_ends(0, frame_cycle, 2 * b.slice_sets)
-    await env.clocks(1000)
-    seen = pin_writes(env, frame_cycle, (0, 1))
-    wrong = [key for key in walked if seen[key] != 1]
+    wrong = await not_written_once(env, frame_cycle, walked)
     env.dut._log.info("make -C dv/top, channel_disabled: hand-over with %d dirty sectors (%d of channel 1) from "
                       "cycle %d with channel 1 disabled, walk steps done in cycles %s, channel 1 enabled in cycle %d, "
                       "HANDOVER_BUSY clear from cycle %s", len(walked), sum(1 for c, _ in walked if c == 1),
@@ -1176,12 +1143,7 @@ async def reset_all_channels_busy(dut):
             dram_reads(env, 3, chan, quiet, 8, rng)
             for j in range(3):
                 addr = chan_addr(b, chan, base + 64 + b.slice_sets * j + rng.randrange(b.slice_sets), rng.randrange(4))
-                cache = rng.choice((ALLOC, ALLOC, NO_ALLOC))
-                port = env.ports[1 + j % 2]
-                if j % 2:
-                    port.write(addr, [lane_image(rng)], cache=cache, txid=j)
-                else:
-                    port.read(addr, cache=cache, txid=j)
+                access(env, 1 + j % 2, addr, cache=rng.choice((ALLOC, ALLOC, NO_ALLOC)), write=j % 2 == 1, txid=j)
         await env.clocks(rng.randrange(30, 60))
         recent = [c for c in range(b.chans) if watch.last_col[c] is not None and env.cycle - watch.last_col[c] < 32]
         if len(recent) != b.chans or not any(p.outstanding for p in env.ports):
