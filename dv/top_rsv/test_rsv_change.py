@@ -392,6 +392,21 @@ async def port_drain(env, driver, limit=6000):
     await env.clocks(4)
 
 
+async def armed_class(env, reserved, lead):
+    """Port 0's class armed; returns the cycle from which requests are released and the cycle, lead
+    cycles later, of the frame start that applies the class."""
+    await env.program_class(reserved)
+    begin = env.cycle + 4
+    return begin, begin + lead
+
+
+async def change_done(env, driver, reserved, at, what):
+    """The class change applied by a frame start in cycle at, run to its end, and the port idle."""
+    change_class(env, driver, reserved, at)
+    await finish_change(env, driver, what)
+    await port_drain(env, driver)
+
+
 def moved(requests):
     return [r for r in requests if r.moved]
 
@@ -404,6 +419,20 @@ def waiting_before(requests, pulse):
 def count_kinds(requests):
     writes = sum(r.write for r in requests)
     return "%d ARs and %d AWs" % (len(requests) - writes, writes)
+
+
+def check_waiting(env, batch, at, reserved, what):
+    """Requests of the batch moved to the new class, at least four of them reads and writes released
+    before the change to the class reserved (1) or best effort (0) began to drain; returns the moved ones."""
+    names = ("best effort", "reserved")
+    waiting = moved(batch)
+    early = waiting_before(waiting, at)
+    env.dut._log.info("CHANGE %s: %d requests taken as %s, %d moved to %s (%d of them released before cycle t + 3, "
+                      "%s)", what, len([r for r in batch if r.reserved != reserved]), names[1 - reserved],
+                      len(waiting), names[reserved], len(early), count_kinds(early))
+    if len(early) < 4 or all(r.write for r in early) or not any(r.write for r in early):
+        env.errors.append("%s: %s waiting at the change" % (what, count_kinds(early)))
+    return waiting
 
 
 def check_requests(env, driver, requests, what):
@@ -492,24 +521,14 @@ async def class_change_waiting_requests(dut):
 
     # reserved to best effort, with more requests queued than the port can take before the change
     what = "reserved to best effort"
-    await env.program_class(0)
-    begin = env.cycle + 4
-    at = begin + 20
+    begin, at = await armed_class(env, 0, 20)
     batch = queue_mixed(env, d, rng, 10, 8, 0, 256, begin)
     # writes whose data comes only after the frame start, more than the port takes ahead of their data
     batch += queue_mixed(env, d, rng, 0, 24, 0, 512, begin, w_start=at + 6)
     batch += queue_mixed(env, d, rng, 2, 2, 0, 320, at + CLASS_DRAIN)
-    change_class(env, d, False, at)
-    await finish_change(env, d, what)
-    await port_drain(env, d)
+    await change_done(env, d, False, at, what)
     await check_class(env, 0, what)
-    waiting = moved(batch)
-    early = waiting_before(waiting, at)
-    dut._log.info("CHANGE %s: %d requests taken as reserved, %d moved to best effort (%d of them released "
-                  "before cycle t + 3, %s)", what, len([r for r in batch if r.reserved]), len(waiting), len(early),
-                  count_kinds(early))
-    if len(early) < 4 or all(r.write for r in early) or not any(r.write for r in early):
-        env.errors.append("%s: %s waiting at the change" % (what, count_kinds(early)))
+    check_waiting(env, batch, at, 0, what)
     check_requests(env, d, batch, what)
 
     # best-effort traffic of its own, then best effort to reserved with requests waiting, some of them
@@ -518,9 +537,7 @@ async def class_change_waiting_requests(dut):
     await port_drain(env, d)
     check_requests(env, d, batch, "best effort")
     what = "best effort to reserved"
-    await env.program_class(1)
-    begin = env.cycle + 4
-    at = begin + 12
+    begin, at = await armed_class(env, 1, 12)
     # 80 sectors of uncached DRAM reads fill the port's 64 read sectors in flight, so the reads after them wait
     batch = [d.read(DRAM_SECTOR + 2048 * n, length=15, txid=2, start=begin) for n in range(5)]
     batch += queue_mixed(env, d, rng, 8, 6, 0, 384, begin)
@@ -528,17 +545,9 @@ async def class_change_waiting_requests(dut):
     batch += queue_mixed(env, d, rng, 2, 2, 0, 448, at + CLASS_DRAIN)
     dram_wait = d.read(DRAM_SECTOR, txid=3, start=at + CLASS_DRAIN)
     batch.append(dram_wait)
-    change_class(env, d, True, at)
-    await finish_change(env, d, what)
-    await port_drain(env, d)
+    await change_done(env, d, True, at, what)
     await check_class(env, 1, what)
-    waiting = moved(batch)
-    early = waiting_before(waiting, at)
-    dut._log.info("CHANGE %s: %d requests taken as best effort, %d moved to reserved (%d of them released "
-                  "before cycle t + 3, %s)", what, len([r for r in batch if not r.reserved]), len(waiting),
-                  len(early), count_kinds(early))
-    if len(early) < 4 or all(r.write for r in early) or not any(r.write for r in early):
-        env.errors.append("%s: %s waiting at the change" % (what, count_kinds(early)))
+    waiting = check_waiting(env, batch, at, 1, what)
     first = next((r for r in d.requests if r in waiting and not r.write), None)
     if first is None:
         env.errors.append("%s: no read waited at the change" % what)
@@ -567,15 +576,11 @@ async def class_change_write_straddle(dut):
 
     # reserved write across a change to best effort
     what = "reserved write across a change to best effort"
-    await env.program_class(0)
-    begin = env.cycle + 4
-    at = begin + 16
+    begin, at = await armed_class(env, 0, 16)
     write = d.write(env.scratch(0, 256), [rand_data(rng) for _ in range(8)], txid=1, start=begin)
     release_beats(d, write, [begin + 8] * 4 + [at + 6 + 2 * k for k in range(4)])
     waiting = d.read(env.scratch(0, 16), length=3, txid=1, start=at + 1)
-    change_class(env, d, False, at)
-    await finish_change(env, d, what)
-    await port_drain(env, d)
+    await change_done(env, d, False, at, what)
     last_w = at + 12
     dut._log.info("CHANGE %s: AW %s, first W %s, pulse %d, new class from %s",
                   what, write.handshake, write.rsv.first_w, at, d.start_new)
@@ -589,15 +594,11 @@ async def class_change_write_straddle(dut):
 
     # best-effort write across a change to reserved
     what = "best-effort write across a change to reserved"
-    await env.program_class(1)
-    begin = env.cycle + 4
-    at = begin + 16
+    begin, at = await armed_class(env, 1, 16)
     write = d.write(env.scratch(0, 272), [rand_data(rng) for _ in range(8)], txid=2, start=begin)
     release_beats(d, write, [begin + 2] * 4 + [at + 6 + 2 * k for k in range(4)])
     waiting = d.read(env.scratch(0, 40), length=7, txid=2, start=at + CLASS_DRAIN)
-    change_class(env, d, True, at)
-    await finish_change(env, d, what)
-    await port_drain(env, d)
+    await change_done(env, d, True, at, what)
     dut._log.info("CHANGE %s: AW %s, pulse %d, new class from %s, waiting read taken in cycle %s",
                   what, write.handshake, at, d.start_new, waiting.handshake)
     if write.reserved or not write.be.done:
@@ -615,6 +616,15 @@ def restore_class(env, driver, at):
     env.pulse(at, "frame")
     driver.class_restore(at)
     return at
+
+
+async def restore_at(env, d, rng, back, current, what, write_first):
+    """The second frame start in cycle back, with the class still current (reserved 1, best effort 0)
+    checked between the frame starts when they are far enough apart; returns requests released after it."""
+    restore_class(env, d, back)
+    if back - env.cycle > 8:
+        await check_class(env, current, what + ", between the frame starts")
+    return queue_mixed(env, d, rng, 2, 1, 0, write_first + 56, back + CLASS_DRAIN + 2)
 
 
 def last_response_due(t, what):
@@ -654,9 +664,7 @@ async def reserved_round(env, d, rng, what, long_beats, continuing, write_first,
     """Port 0 is reserved with a long read booking and reads and writes waiting behind it. One frame
     start makes it best effort, and a second one makes it reserved again, distance cycles after the first
     or after_last cycles after the last reserved response of the port is due."""
-    await env.program_class(0)
-    begin = env.cycle + 4
-    at = begin + 20
+    begin, at = await armed_class(env, 0, 20)
     long_read = d.read(env.scratch(0, 0), length=long_beats - 1, txid=1, start=begin)
     head = d.read(env.scratch(0, long_beats if continuing else 200), length=7, txid=2, start=begin)
     batch = [long_read, head] + queue_mixed(env, d, rng, 3, 3, 0, write_first, begin)
@@ -675,10 +683,7 @@ async def reserved_round(env, d, rng, what, long_beats, continuing, write_first,
         while t.w_pending:
             await env.clocks(1)
         back = last_response_due(t, what) + after_last
-    restore_class(env, d, back)
-    if back - env.cycle > 8:
-        await check_class(env, 0, what + ", between the frame starts")
-    batch += queue_mixed(env, d, rng, 2, 1, 0, write_first + 56, back + CLASS_DRAIN + 2)
+    batch += await restore_at(env, d, rng, back, 0, what, write_first)
 
     if expected == "completed":
         await env.until(back + CLASS_DRAIN)
@@ -724,9 +729,7 @@ async def reserved_round(env, d, rng, what, long_beats, continuing, write_first,
 async def best_effort_round(env, d, rng, what, distance, write_first):
     """Port 0 is best effort with uncached DRAM reads open and requests waiting. A frame start makes it
     reserved, and a second one distance cycles later makes it best effort again while the change drains."""
-    await env.program_class(1)
-    begin = env.cycle + 4
-    at = begin + 12
+    begin, at = await armed_class(env, 1, 12)
     batch = [d.read(DRAM_SECTOR + 2048 * n, length=15, txid=2, start=begin) for n in range(5)]
     batch += queue_mixed(env, d, rng, 4, 3, 0, write_first, begin)
     batch += queue_mixed(env, d, rng, 0, 3, 0, write_first + 24, begin, w_start=at + 6)
@@ -736,10 +739,7 @@ async def best_effort_round(env, d, rng, what, distance, write_first):
     back = at + distance
     await env.until(at + 1)
     await env.program_class(0)
-    restore_class(env, d, back)
-    if back - env.cycle > 8:
-        await check_class(env, 1, what + ", between the frame starts")
-    batch += queue_mixed(env, d, rng, 2, 1, 0, write_first + 56, back + CLASS_DRAIN + 2)
+    batch += await restore_at(env, d, rng, back, 1, what, write_first)
 
     await port_drain(env, d)
     await check_class(env, 0, what)
@@ -776,9 +776,7 @@ async def class_change_dropped(dut):
 
     # best effort to reserved and back, with uncached DRAM reads open
     await env.program_class(0)
-    change_class(env, d, False, env.cycle + 4)
-    await finish_change(env, d, "to best effort")
-    await port_drain(env, d)
+    await change_done(env, d, False, env.cycle + 4, "to best effort")
     for distance in (10, 24, 48):
         what = "best effort, restored %d cycles later" % distance
         await best_effort_round(env, d, rng, what, distance, write_first)
