@@ -21,7 +21,10 @@ from mode_steps import (
     WAY_MASK,
     WAY_RATIO,
     Modes,
+    access,
     cache_mode,
+    cache_modes,
+    check_quiet,
     dram_load,
     handover_done,
     part_reg,
@@ -100,19 +103,6 @@ async def each_seed(dut, body, lookups=False):
             raise
 
 
-def access(env, port, addr, cache=ALLOC, write=None, txid=0):
-    rng = env.rng
-    if write is None:
-        write = rng.random() < 0.5
-    if write:
-        data = lane_image(rng)
-        if env.model.decode(port, addr).dsec == int(os.environ.get("GLG_WATCH_SECTOR", "-1"), 0):
-            env.dut._log.info("port %d writes 0x%064x to 0x%x at cycle %d, lookup %d", port, data, addr, env.cycle,
-                              len(env.model.lookups))
-        return env.ports[port].write(addr, [data], cache=cache, txid=txid)
-    return env.ports[port].read(addr, cache=cache, txid=txid)
-
-
 async def cpu_fill(env, port, part, base, sets, lines_per_set):
     """Allocating accesses, one at a time, so the model sees them in lookup order."""
     for s in sets:
@@ -127,10 +117,7 @@ async def split_grow_in_flight(dut):
 
     async def body(env, index):
         b, rng, model = env.build, env.rng, env.model
-        modes = Modes(env)
-        for part in range(b.parts):
-            await modes.part(part, cache_mode(8, 0x0F00, 0xF000))
-        await modes.frame()
+        modes = await cache_modes(env)
         base = 4096 * (index + 1)
         sets = rng.sample(range(16), 8)
         filled, z_read, z_write = sets[:5], sets[5], sets[6]
@@ -198,9 +185,7 @@ async def split_shrink_in_flight(dut):
 
     async def body(env, index):
         b, rng, model = env.build, env.rng, env.model
-        modes = Modes(env)
-        await modes.part(0, cache_mode(12, 0x3F00, 0xC000))
-        await modes.frame()
+        modes = await cache_modes(env, 12, 0x3F00, 0xC000, parts=[0])
         base = 4096 * (index + 1)
         sets = rng.sample(range(16), 4)
         await cpu_fill(env, 0, 0, base, sets, 2)
@@ -468,10 +453,7 @@ async def atomic_joins_miss(dut):
 
     async def body(env, index):
         b, rng = env.build, env.rng
-        modes = Modes(env)
-        for part in range(b.parts):
-            await modes.part(part, cache_mode(8, 0x0F00, 0xF000))
-        await modes.frame()
+        await cache_modes(env)
         base = 4096 * (index + 1)
         for k, first in enumerate(("rd", "wr", "rd", "wr")):
             line = base + 16 * k + rng.randrange(16)
@@ -504,10 +486,7 @@ async def atomics_one_dram_word(dut):
 
     async def body(env, index):
         b, rng, model = env.build, env.rng, env.model
-        modes = Modes(env)
-        for part in range(b.parts):
-            await modes.part(part, cache_mode(8, 0x0F00, 0xF000))
-        await modes.frame()
+        await cache_modes(env)
         base = 4096 * (index + 1)
         for k, cache in enumerate((ALLOC, NO_ALLOC, ALLOC, NO_ALLOC)):
             size = 3 - k // 2
@@ -553,11 +532,8 @@ async def ratio_walks_three_ratios(dut):
 
     async def body(env, index):
         b, rng, model = env.build, env.rng, env.model
-        modes = Modes(env)
         interval = 32
-        await modes.part(0, cache_mode(8, 0x0F00, 0xF000), ratio=(True, 32, 96, interval))
-        await modes.port_classes(accel=1 << 2)
-        await modes.frame()
+        await cache_modes(env, ratio=(True, 32, 96, interval), parts=[0], accel=1 << 2)
         base = 4096 * (index + 1)
         cpu_sets = rng.sample(range(16), 6)
         acc_sets = rng.sample(range(16), 6)
@@ -748,11 +724,7 @@ async def ratio_decision_at_disable(dut):
     await modes.part(0, cache_mode(16, cpu, acc), ratio=(False, 32, 96, interval))
     await modes.frame()
     await handover_idle(env)
-    await env.drain()
-    await env.clocks(1000)
-    await env.check_dram_contents()
-    await env.check_dram_model()
-    await env.check_lookups()
+    await check_quiet(env)
 
 
 class RatioIntervals:
