@@ -5,6 +5,19 @@ from glg_model.rsv_timing import fixed_table
 MAX_BEATS = 256
 
 
+class Burst:
+    """The address channel fields of a burst."""
+
+    def __init__(self, addr, length, size, burst, txid, cache, user=0):
+        self.addr = addr
+        self.length = length
+        self.size = size
+        self.burst = burst
+        self.txid = txid
+        self.cache = cache
+        self.user = user
+
+
 def block_sweep(cube, order):
     """Block coordinates (r, c, v) of a sweep in one order, innermost axis first."""
     r0, c0, v0 = cube.r0, cube.c0, cube.v0

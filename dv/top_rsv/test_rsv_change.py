@@ -9,7 +9,7 @@ from glg_model.params import RSV_AR_DECODE, RSV_RD_LAT, RSV_WR_LAT
 from glg_model.rsv_timing import RsvBurst
 from rsv_env import RsvEnv
 from rsv_load import BeLoad, dram_region, scratch_region
-from rsv_stim import one_slot_table, rand_data
+from rsv_stim import Burst, one_slot_table, rand_data
 from test_rsv_class import BeBurst, SwitchingDriver, check_class
 from test_rsv_sweep import preload
 from test_rsv_top import measure_leads, setup
@@ -26,18 +26,12 @@ NOT_YET = 1 << 40
 DRAM_SECTOR = 0x0100_0000
 
 
-class Request:
+class Request(Burst):
     """One AR or AW of the switching port, with its class once it is known."""
 
     def __init__(self, write, addr, length, size, burst, txid, cache, release, data=None, strb=None):
+        super().__init__(addr, length, size, burst, txid, cache)
         self.write = write
-        self.addr = addr
-        self.length = length
-        self.size = size
-        self.burst = burst
-        self.txid = txid
-        self.cache = cache
-        self.user = 0
         self.release = release
         self.wdata = list(data or [])
         self.wstrb = list(strb or [])

@@ -7,7 +7,7 @@ from glg_model import burst_beats, merge_bresp
 from glg_model.addrmap import OKAY, SLVERR
 from glg_model.params import RSV_AR_CONT, RSV_AR_DECODE
 from rsv_env import RsvDriver, RsvEnv
-from rsv_stim import one_slot_table, rand_data
+from rsv_stim import Burst, one_slot_table, rand_data
 from test_rsv_sweep import check_reads, preload, random_bursts
 from test_rsv_top import check_quiet, clear_counters, measure_leads, setup
 
@@ -17,15 +17,9 @@ BE_ID = 0x80
 DRAM_SECTOR = 0x0000_2000
 
 
-class BeBurst:
+class BeBurst(Burst):
     def __init__(self, addr, length, size, burst, txid, cache, user=0):
-        self.addr = addr
-        self.length = length
-        self.size = size
-        self.burst = burst
-        self.txid = txid
-        self.cache = cache
-        self.user = user
+        super().__init__(addr, length, size, burst, txid, cache, user)
         self.expected = []
         self.wdata = []
         self.wstrb = []
