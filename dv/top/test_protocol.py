@@ -4,7 +4,7 @@ from cocotb.triggers import RisingEdge
 from glg_env import TestFailure
 from glg_model import amo_compute
 from glg_model.dram import dram_pins, dram_sector
-from mode_steps import Modes, cache_mode
+from mode_steps import cache_modes
 from test_top import ALLOC, NO_ALLOC, dram_addr, finish_dram, lane_image, started
 
 CPU_WAYS = 0x0300
@@ -80,12 +80,7 @@ async def protocol_env(dut, seed, cpu=CPU_WAYS, acc=ACC_WAYS, accel_ports=0):
     """Both partitions at split 8 with the given class ways, and the lookup monitor running."""
     env = await started(dut, seed, backpressure=False)
     env.monitor_lookups()
-    modes = Modes(env)
-    for part in range(env.build.parts):
-        await modes.part(part, cache_mode(8, cpu, acc))
-    if accel_ports:
-        await modes.port_classes(accel=accel_ports)
-    await modes.frame()
+    await cache_modes(env, cpu=cpu, acc=acc, accel=accel_ports or None)
     return env
 
 
@@ -105,6 +100,15 @@ def dsec(line, sector=0):
 async def preload(env, line, sector):
     """Random contents for a DRAM sector of channel 0, so that old and new data differ."""
     await env.dram_backdoor(0, dsec(line, sector), 1, data=lane_image(env.rng))
+
+
+async def pass_lines(env, levels, index, sectors=()):
+    """The backpressure of a pass, then lines a, b and c of one set, with the sectors given of a preloaded."""
+    env.set_backpressure(*levels)
+    a, b, c = (line_of(index, tag) for tag in (1, 2, 3))
+    for sector in sectors:
+        await preload(env, a, sector)
+    return a, b, c
 
 
 def commands(env, kind, sector, since=0):
@@ -164,11 +168,8 @@ async def sector_hit_during_miss(dut):
     await set_read_latency(env, rl)
     p0, p1 = env.ports[0], env.ports[1]
     for index, levels in zip((3, 9), PASSES):
-        env.set_backpressure(*levels)
+        a, b, c = await pass_lines(env, levels, index, (0, 1))
         rng = env.rng
-        a, b, c = (line_of(index, tag) for tag in (1, 2, 3))
-        for sector in (0, 1):
-            await preload(env, a, sector)
 
         # sector 0 valid and dirty
         since = len(env.dram_monitor.log)
@@ -269,11 +270,8 @@ async def refetch_from_writeback(dut):
     env = await protocol_env(dut, 303)
     p0 = env.ports[0]
     for index, levels in zip((5, 11), PASSES):
-        env.set_backpressure(*levels)
+        a, b, c = await pass_lines(env, levels, index, (0, 2))
         rng = env.rng
-        a, b, c = (line_of(index, tag) for tag in (1, 2, 3))
-        for sector in (0, 2):
-            await preload(env, a, sector)
         stop = []
         cocotb.start_soon(steady_reads(env, (2, 3), stop))
         await env.clocks(100)
@@ -343,10 +341,8 @@ async def noalloc_write_to_writeback(dut):
     env = await protocol_env(dut, 305)
     p0, p1 = env.ports[:2]
     for index, levels in zip((7, 13), PASSES):
-        env.set_backpressure(*levels)
+        a, b, c = await pass_lines(env, levels, index, (0,))
         rng = env.rng
-        a, b, c = (line_of(index, tag) for tag in (1, 2, 3))
-        await preload(env, a, 0)
         stop = []
         cocotb.start_soon(steady_reads(env, (2, 3), stop))
         await env.clocks(100)

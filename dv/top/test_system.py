@@ -6,7 +6,7 @@ from cocotb.triggers import RisingEdge
 from glg_env import TestFailure, part_line, part_line_addr, part_line_split
 from glg_model.model import burst_beats, read_bytes, write_bytes
 from glg_model.params import SCRATCH_BASE, SCRATCH_WINDOW
-from mode_steps import ECC_CTRL, ERR_IRQ_EN, ERR_STATUS, SCRUB_INTERVAL, SEEDS, Modes, cache_mode, dram_load, restart
+from mode_steps import ECC_CTRL, ERR_IRQ_EN, ERR_STATUS, SCRUB_INTERVAL, SEEDS, cache_modes, dram_load, restart
 from test_top import ALLOC, NO_ALLOC, dram_addr, find_sram, finish_dram, lane_image, random_burst, scratch, started
 
 CHIRP_TIME_LO, CHIRP_TIME_HI, FRAME_TIME_LO, FRAME_TIME_HI, CHIRP_COUNT = 0x020, 0x024, 0x028, 0x02C, 0x030
@@ -51,11 +51,7 @@ async def isolation_run(env, base, accel_traffic, seed, acc_mask=0xF000):
     """
     b, model = env.build, env.model
     disjoint = not acc_mask & 0x0F00
-    modes = Modes(env)
-    for part in range(b.parts):
-        await modes.part(part, cache_mode(8, 0x0F00, acc_mask))
-    await modes.port_classes(accel=0b1100)
-    await modes.frame()
+    await cache_modes(env, acc=acc_mask, accel=0b1100)
     rng = random.Random(seed)
     sets = (3, b.slice_sets + 9 % b.slice_sets)
     live = cpu_lines(env, base, sets)
@@ -397,10 +393,7 @@ async def reset_with_dram_in_flight(dut):
 
     async def body(env, index):
         b, rng = env.build, env.rng
-        modes = Modes(env)
-        for part in range(b.parts):
-            await modes.part(part, cache_mode(8, 0x0F00, 0xF000))
-        await modes.frame()
+        await cache_modes(env)
         base = 0x8000 * (index + 1)
         for j in range(12):
             await env.wait_txn(env.ports[0].write(dram_addr(b, j % b.chans, base + j, j % 4), [lane_image(rng)],
