@@ -92,6 +92,18 @@ class LaneQueues:
         return self.last
 
 
+def slice_entry(name):
+    """The entry of the slice under test in the per-slice list of the given name."""
+
+    def get(self):
+        return getattr(self, name)[self.slice]
+
+    def put(self, value):
+        getattr(self, name)[self.slice] = value
+
+    return property(get, put)
+
+
 class Env:
     """Drives the lanes of a partition's two cache slices. Tests of one slice use slice
     `slice` and its reference `model`; tests of both keep one reference per slice."""
@@ -182,34 +194,12 @@ class Env:
     def model(self, model):
         self.set_model(self.slice, model)
 
-    @property
-    def timeline(self):
-        return self.timelines[self.slice]
-
     # records of the slice under test
-    @property
-    def writebacks(self):
-        return self.writebacks_of[self.slice]
-
-    @writebacks.setter
-    def writebacks(self, value):
-        self.writebacks_of[self.slice] = value
-
-    @property
-    def events(self):
-        return self.events_of[self.slice]
-
-    @events.setter
-    def events(self, value):
-        self.events_of[self.slice] = value
-
-    @property
-    def walk_steps(self):
-        return self.walk_steps_of[self.slice]
-
-    @property
-    def dram_errors(self):
-        return self.dram_errors_of[self.slice]
+    timeline = slice_entry("timelines")
+    writebacks = slice_entry("writebacks_of")
+    events = slice_entry("events_of")
+    walk_steps = slice_entry("walk_steps_of")
+    dram_errors = slice_entry("dram_errors_of")
 
     def cache(self, slice=None):
         return self.dut.u_partition.g_slice[self.slice if slice is None else slice].u_cache
@@ -841,6 +831,12 @@ async def preload_some(env, dsecs, share=None):
             await env.preload(dsec, rand_data(rng))
 
 
+async def uncached_finish(env, dsecs):
+    await env.drain()
+    await env.check_dram(dsecs)
+    env.finish()
+
+
 async def traffic_after_reset(env, dsecs, count, models=True, **kwargs):
     """Fresh references unless models is false, the touched sectors taken from the device, then
     random requests."""
@@ -902,9 +898,7 @@ async def test_atomic_pairs(dut):
             env.push(req)
         if round_ % 10 == 9:
             await env.drain()
-    await env.drain()
-    await env.check_dram(dsecs)
-    env.finish()
+    await uncached_finish(env, dsecs)
 
 
 @cocotb.test()
@@ -949,9 +943,7 @@ async def test_uncached_dram_error(dut):
     await env.drain()
     env.push(Request(WRITE, 1, 0, bad, FULL_STRB, rand_data(rng)))
     env.push(Request(READ, 2, 0, bad))
-    await env.drain()
-    await env.check_dram(dsecs)
-    env.finish()
+    await uncached_finish(env, dsecs)
 
 
 @cocotb.test()
@@ -964,9 +956,7 @@ async def test_uncached_reset(dut):
     await ClockCycles(dut.clk, 150)
     await env.reset()
     await traffic_after_reset(env, dsecs, 600, models=False)
-    await env.drain()
-    await env.check_dram(dsecs)
-    env.finish()
+    await uncached_finish(env, dsecs)
 
 
 # tests: cache ways
