@@ -3,7 +3,7 @@ from collections import Counter
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from glg_env import GlgEnv, TestFailure, sector_count_errors
+from glg_env import GlgEnv, TestFailure, dram_line_addr, sector_count_errors
 from glg_model import FIXED, INCR, WRAP, amo_compute
 from glg_model.addrmap import DECERR, OKAY, SLVERR
 from glg_model.params import CUBE_WINDOW, DRAM_CUBE_BASE, SCRATCH_BASE, SCRATCH_WINDOW, SRAM_CUBE_BASE
@@ -469,14 +469,7 @@ NO_ALLOC = 0b0011
 
 def dram_addr(build, chan, line, sector=0, byte=0):
     """DRAM linear address of a sector of a cache line of one channel."""
-    c = build.chan_log2
-    x = line >> 4 << c
-    fold, y = 0, x
-    while y:
-        fold ^= y & ((1 << c) - 1)
-        y >>= c
-    x |= fold ^ chan
-    return x << 11 | (line & 15) << 7 | sector << 5 | byte
+    return dram_line_addr(build, chan, line, sector) | byte
 
 
 def check_dram_traffic(env):
