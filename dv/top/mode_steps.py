@@ -138,9 +138,10 @@ async def handover_done(env, part, limit=20000):
     raise TestFailure("hand-over of partition %d not done within %d cycles" % (part, limit))
 
 
-def access(env, port, addr, cache=ALLOC, write=None, txid=0):
-    """A one-sector write of random data or a read, drawn at random unless write is given."""
-    rng = env.rng
+def access(env, port, addr, cache=ALLOC, write=None, txid=0, rng=None):
+    """A one-sector write of random data or a read, drawn at random unless write is given, from the
+    test's generator unless rng is given."""
+    rng = env.rng if rng is None else rng
     if write is None:
         write = rng.random() < 0.5
     if write:

@@ -795,10 +795,7 @@ async def isolation_run(env, base, loaded, seed):
         line = rng.choice(live[(chan, s)])
         addr = chan_addr(b, chan, line, rng.randrange(4))
         mine.add((chan, line))
-        if write:
-            txns.append(port.write(addr, [rng.getrandbits(256)], cache=ALLOC, txid=i % 4))
-        else:
-            txns.append(port.read(addr, cache=ALLOC, txid=i % 4))
+        txns.append(access(env, 0, addr, write=write, txid=i % 4, rng=rng))
         lookup = model.lookups[-1]
         predicted.append(effect(lookup, base))
         requests.append((chan, lookup.dsec))
