@@ -84,13 +84,19 @@ def window_addr(part, order, index):
     return DRAM_CUBE_BASE + (4 * part + order) * CUBE_WINDOW + (index << 5)
 
 
-def block_place(cube, r, c, v):
-    """DRAM linear address of the sector holding a compressed block, and its half."""
+def tile_place(cube, r, c, v):
+    """Tile of a cube sector, and its offset in the tile."""
     tr, tc, tv = cube.tile_r_log2, cube.tile_c_log2, cube.tile_v_log2
     tiles_r = cube.range_sectors >> tr
     tiles_v = (cube.chans + (1 << tv) - 1) >> tv
     tile = ((c >> tc) * tiles_v + (v >> tv)) * tiles_r + (r >> tr)
     offset = (((c % (1 << tc)) << tv | v % (1 << tv)) << tr) | r % (1 << tr)
+    return tile, offset
+
+
+def block_place(cube, r, c, v):
+    """DRAM linear address of the sector holding a compressed block, and its half."""
+    tile, offset = tile_place(cube, r, c, v)
     return cube.dram_base + tile * 1024 + (offset >> 1) * 32, offset & 1
 
 
@@ -223,9 +229,5 @@ def bound_errors(written, returned, elem, where):
 
 def sector_place(cube, r, c, v):
     """DRAM linear address of an uncompressed cube sector."""
-    tr, tc, tv = cube.tile_r_log2, cube.tile_c_log2, cube.tile_v_log2
-    tiles_r = cube.range_sectors >> tr
-    tiles_v = (cube.chans + (1 << tv) - 1) >> tv
-    tile = ((c >> tc) * tiles_v + (v >> tv)) * tiles_r + (r >> tr)
-    offset = (((c % (1 << tc)) << tv | v % (1 << tv)) << tr) | r % (1 << tr)
+    tile, offset = tile_place(cube, r, c, v)
     return cube.dram_base + tile * 2048 + offset * 32
