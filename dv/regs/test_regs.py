@@ -6,15 +6,24 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+import pkg_layout as pkg
 import regmap
-import regs_layout as m
 from glg_model import regs as rules
 from glg_model.regs import CHAN_SOURCE, ErrorLog, HandoverStatus, ShadowSets, StreamQuotas, TimeCapture
 from apb import ApbMaster
 
+REDUCED = os.environ.get("GLG_BUILD", "reduced") == "reduced"
+NUM_PORTS = 4 if REDUCED else 12
+NUM_PARTS = 2 if REDUCED else 4
+NUM_CHANS = 2 * NUM_PARTS
+SETS = 16 if REDUCED else 1024
+ROW_W = pkg.row_width(SETS)
+PART_FIELDS = pkg.part_fields(ROW_W)
+PART_W = pkg.width(PART_FIELDS)
+
 ROOT = os.environ["GLG_ROOT"]
 HEADER = os.path.join(ROOT, "sw", "glg_mss_regs.h")
-HDR, REGS = regmap.load(HEADER, m.REDUCED)
+HDR, REGS = regmap.load(HEADER, REDUCED)
 BY_NAME = {}
 for _r in REGS:
     BY_NAME.setdefault(_r.name, []).append(_r)
@@ -58,11 +67,11 @@ class Tb:
     def __init__(self, dut):
         self.dut = dut
         self.apb = ApbMaster(dut, dut.clk)
-        self.port_evt = [0] * m.NUM_PORTS
-        self.part_evt = [0] * m.NUM_PARTS
-        self.chan_evt = [0] * m.NUM_CHANS
-        self.rd_bytes = [0] * m.NUM_PORTS
-        self.wr_bytes = [0] * m.NUM_PORTS
+        self.port_evt = [0] * NUM_PORTS
+        self.part_evt = [0] * NUM_PARTS
+        self.chan_evt = [0] * NUM_CHANS
+        self.rd_bytes = [0] * NUM_PORTS
+        self.wr_bytes = [0] * NUM_PORTS
         dut.chirp_start.value = 0
         dut.frame_start.value = 0
         dut.time_now.value = 0
@@ -74,26 +83,19 @@ class Tb:
         dut.xbar_safety.value = 0
         self.drive_inputs()
 
-    @staticmethod
-    def flat(values, w):
-        out = 0
-        for i, v in enumerate(values):
-            out |= v << (i * w)
-        return out
-
     def drive_inputs(self):
-        self.dut.port_evt.value = self.flat(self.port_evt, m.EVENT_W)
-        self.dut.part_evt.value = self.flat(self.part_evt, m.EVENT_W)
-        self.dut.chan_evt.value = self.flat(self.chan_evt, m.EVENT_W)
-        self.dut.rd_bytes.value = self.flat(self.rd_bytes, 6)
-        self.dut.wr_bytes.value = self.flat(self.wr_bytes, 6)
+        self.dut.port_evt.value = pkg.pack_array(self.port_evt, pkg.EVENT_W)
+        self.dut.part_evt.value = pkg.pack_array(self.part_evt, pkg.EVENT_W)
+        self.dut.chan_evt.value = pkg.pack_array(self.chan_evt, pkg.EVENT_W)
+        self.dut.rd_bytes.value = pkg.pack_array(self.rd_bytes, 6)
+        self.dut.wr_bytes.value = pkg.pack_array(self.wr_bytes, 6)
 
     def clear_inputs(self):
-        self.port_evt = [0] * m.NUM_PORTS
-        self.part_evt = [0] * m.NUM_PARTS
-        self.chan_evt = [0] * m.NUM_CHANS
-        self.rd_bytes = [0] * m.NUM_PORTS
-        self.wr_bytes = [0] * m.NUM_PORTS
+        self.port_evt = [0] * NUM_PORTS
+        self.part_evt = [0] * NUM_PARTS
+        self.chan_evt = [0] * NUM_CHANS
+        self.rd_bytes = [0] * NUM_PORTS
+        self.wr_bytes = [0] * NUM_PORTS
         self.drive_inputs()
         drive_safety(self.dut, 0)
 
@@ -124,23 +126,23 @@ class Tb:
 
     def cfg_part(self, k, prev=False):
         sig = self.dut.cfg_part_prev if prev else self.dut.cfg_part
-        return m.unpack(m.PART_FIELDS, m.element(int(sig.value), k, m.PART_W))
+        return pkg.unpack(PART_FIELDS, pkg.element(int(sig.value), k, PART_W))
 
     def cfg_slot_words(self, k):
         vec = int(self.dut.cfg_slots.value)
-        return [m.element(vec, k * m.SLOT_ENTRIES + e, m.SLOT_W) for e in range(m.SLOT_ENTRIES)]
+        return [pkg.element(vec, k * pkg.SLOT_ENTRIES + e, pkg.SLOT_W) for e in range(pkg.SLOT_ENTRIES)]
 
     def cfg_slots(self, k):
-        return [m.slot_entry(w) for w in self.cfg_slot_words(k)]
+        return [pkg.slot_entry(w) for w in self.cfg_slot_words(k)]
 
     def cfg_class(self):
         vec = int(self.dut.cfg_port.value)
-        res = sum(((vec >> (2 * p + 1)) & 1) << p for p in range(m.NUM_PORTS))
-        acc = sum(((vec >> (2 * p)) & 1) << p for p in range(m.NUM_PORTS))
+        res = sum(((vec >> (2 * p + 1)) & 1) << p for p in range(NUM_PORTS))
+        acc = sum(((vec >> (2 * p)) & 1) << p for p in range(NUM_PORTS))
         return res | (acc << 16)
 
     def cfg_timing(self, c):
-        return m.unpack(m.TIMING_FIELDS, m.element(int(self.dut.cfg_dram_timing.value), c, m.TIMING_W))
+        return pkg.unpack(pkg.TIMING_FIELDS, pkg.element(int(self.dut.cfg_dram_timing.value), c, pkg.TIMING_W))
 
 
 def slot_word_to_entry(word):
@@ -176,9 +178,9 @@ async def test_reset_values(dut):
         data, err = await tb.apb.read(r.addr)
         assert not err, f"{r.name}{r.instance} at 0x{r.addr:04x}: PSLVERR"
         assert data == r.reset, f"{r.name}{r.instance}: read 0x{data:08x}, header reset 0x{r.reset:08x}"
-    assert hval("BUILD_RESET") == m.NUM_PORTS | (m.NUM_PARTS << 8) | (m.SETS << 16)
+    assert hval("BUILD_RESET") == NUM_PORTS | (NUM_PARTS << 8) | (SETS << 16)
     channels = {r.instance[0] for r in REGS if r.name.startswith("GLG_MSS_CHAN_")}
-    assert channels == set(range(m.NUM_CHANS)), f"header has DRAM channel blocks {sorted(channels)}"
+    assert channels == set(range(NUM_CHANS)), f"header has DRAM channel blocks {sorted(channels)}"
 
 
 @cocotb.test()
@@ -270,7 +272,7 @@ def reset_words():
 
 
 def sets_after_reset():
-    return ShadowSets(m.NUM_PARTS, reset_words(), [0] * m.SLOT_ENTRIES)
+    return ShadowSets(NUM_PARTS, reset_words(), [0] * pkg.SLOT_ENTRIES)
 
 
 async def write_part_set(tb, k, words, slots):
@@ -286,18 +288,18 @@ def random_part_set(rng):
         mask = BY_NAME["GLG_MSS_PART_" + s][0].mask
         words[s] = rules.random_legal(rng, s, mask) & mask
     slot_mask = BY_NAME["GLG_MSS_PART_SLOT"][0].mask
-    slots = [rng.getrandbits(32) & slot_mask for _ in range(m.SLOT_ENTRIES)]
+    slots = [rng.getrandbits(32) & slot_mask for _ in range(pkg.SLOT_ENTRIES)]
     return words, slots
 
 
 def check_cfg_part(tb, k, words, slots, what):
     got = tb.cfg_part(k)
-    exp = rules.part_fields(words, m.ROW_W)
+    exp = rules.part_fields(words, ROW_W)
     assert got == exp, f"partition {k} {what}: cfg {got} expected {exp}"
     got_slots = tb.cfg_slots(k)
     exp_slots = [slot_word_to_entry(w) for w in slots]
     assert got_slots == exp_slots, f"partition {k} {what}: slot table differs"
-    bad = [e for e, w in enumerate(tb.cfg_slot_words(k)) if not m.slot_check_ok(w, e)]
+    bad = [e for e, w in enumerate(tb.cfg_slot_words(k)) if not pkg.slot_check_ok(w, e)]
     assert not bad, f"partition {k} {what}: wrong check bit in entries {bad}"
 
 
@@ -305,7 +307,7 @@ async def check_active_readback(tb, k, words, slots):
     for s in PART_REGS:
         data = await tb.apb.read_ok(part_addr(s, k, active=True))
         assert data == words[s], f"partition {k} active {s}: 0x{data:08x} expected 0x{words[s]:08x}"
-    for e in range(m.SLOT_ENTRIES):
+    for e in range(pkg.SLOT_ENTRIES):
         data = await tb.apb.read_ok(part_addr("SLOT", k, active=True) + 4 * e)
         assert data == slots[e], f"partition {k} active slot {e}: 0x{data:08x}"
 
@@ -317,17 +319,17 @@ async def test_shadow_apply(dut):
     await tb.start()
     rng = random.Random(5)
     sets = sets_after_reset()
-    new = [random_part_set(rng) for _ in range(m.NUM_PARTS)]
+    new = [random_part_set(rng) for _ in range(NUM_PARTS)]
     new_class = rng.getrandbits(32) & BY_NAME["GLG_MSS_CLASS"][0].mask
 
     def check_all(what):
-        for k in range(m.NUM_PARTS):
+        for k in range(NUM_PARTS):
             check_cfg_part(tb, k, *sets.active[k], what)
         assert tb.cfg_class() == sets.class_active, f"class {what}"
 
     def check_prev(what):
-        for k in range(m.NUM_PARTS):
-            assert tb.cfg_part(k, prev=True) == rules.part_fields(sets.prev[k][0], m.ROW_W), \
+        for k in range(NUM_PARTS):
+            assert tb.cfg_part(k, prev=True) == rules.part_fields(sets.prev[k][0], ROW_W), \
                 f"prev of partition {k} {what}"
 
     async def frame_and_check(what):
@@ -335,10 +337,10 @@ async def test_shadow_apply(dut):
         sets.frame_start()
         check_all(what)
         check_prev(what)
-        for k in range(m.NUM_PARTS):
+        for k in range(NUM_PARTS):
             await check_active_readback(tb, k, *sets.active[k])
 
-    for k in range(m.NUM_PARTS):
+    for k in range(NUM_PARTS):
         await write_part_set(tb, k, *new[k])
         sets.write_set(k, *new[k])
     await tb.apb.write_ok(addr("CLASS"), new_class)
@@ -387,7 +389,7 @@ async def test_frame_mid_update(dut):
     await tb.start()
     rng = random.Random(16)
     sets = sets_after_reset()
-    k_armed, k_half = 0, m.NUM_PARTS - 1
+    k_armed, k_half = 0, NUM_PARTS - 1
     set_armed = random_part_set(rng)
     set_half = random_part_set(rng)
     await write_part_set(tb, k_armed, *set_armed)
@@ -400,7 +402,7 @@ async def test_frame_mid_update(dut):
     for s in PART_REGS[:6]:
         await tb.apb.write_ok(part_addr(s, k_half), words[s])
         sets.write(k_half, s, words[s])
-    for e in range(m.SLOT_ENTRIES // 2):
+    for e in range(pkg.SLOT_ENTRIES // 2):
         await tb.apb.write_ok(part_addr("SLOT", k_half) + 4 * e, slots[e])
         sets.write_slot(k_half, e, slots[e])
     await tb.frame()
@@ -412,7 +414,7 @@ async def test_frame_mid_update(dut):
     for s in PART_REGS[6:]:
         await tb.apb.write_ok(part_addr(s, k_half), words[s])
         sets.write(k_half, s, words[s])
-    for e in range(m.SLOT_ENTRIES // 2, m.SLOT_ENTRIES):
+    for e in range(pkg.SLOT_ENTRIES // 2, pkg.SLOT_ENTRIES):
         await tb.apb.write_ok(part_addr("SLOT", k_half) + 4 * e, slots[e])
         sets.write_slot(k_half, e, slots[e])
     await tb.apb.write_ok(addr("ARM"), 1 << k_half)
@@ -433,7 +435,7 @@ async def test_split_held_in_handover(dut):
     rng = random.Random(77)
     sets = sets_after_reset()
     status = addr("HANDOVER_STATUS")
-    k = m.NUM_PARTS - 1
+    k = NUM_PARTS - 1
 
     async def write(short, value):
         await tb.apb.write_ok(part_addr(short, k), value)
@@ -594,9 +596,9 @@ async def test_quota(dut):
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(31)
-    quotas = [[rng.choice([0, 200, 700, 1500]), rng.choice([0, 300, 1000])] for _ in range(m.NUM_PORTS)]
+    quotas = [[rng.choice([0, 200, 700, 1500]), rng.choice([0, 300, 1000])] for _ in range(NUM_PORTS)]
     quotas[0] = [100, 100]
-    for p in range(m.NUM_PORTS):
+    for p in range(NUM_PORTS):
         await tb.apb.write_ok(addr("PORT_RD_QUOTA", p), quotas[p][0])
         await tb.apb.write_ok(addr("PORT_WR_QUOTA", p), quotas[p][1])
     await tb.apb.write_ok(addr("DL_IRQ_EN"), hval("DL_IRQ_EN_QUOTA_MASK"))
@@ -608,7 +610,7 @@ async def test_quota(dut):
             await RisingEdge(dut.clk)
             chirp = int(rng.random() < 0.02)
             dut.chirp_start.value = chirp
-            nbytes = [[rng.choice([0, 0, 32, 32, 16, 63]), rng.choice([0, 0, 0, 32, 8])] for _ in range(m.NUM_PORTS)]
+            nbytes = [[rng.choice([0, 0, 32, 32, 16, 63]), rng.choice([0, 0, 0, 32, 8])] for _ in range(NUM_PORTS)]
             tb.rd_bytes = [b[0] for b in nbytes]
             tb.wr_bytes = [b[1] for b in nbytes]
             tb.drive_inputs()
@@ -620,11 +622,11 @@ async def test_quota(dut):
         await RisingEdge(dut.clk)
         dut.chirp_start.value = 0
         tb.clear_inputs()
-        model.step(chirp_q, [[0, 0]] * m.NUM_PORTS)
+        model.step(chirp_q, [[0, 0]] * NUM_PORTS)
         chirp_q = 0
         await tb.cycles(2)
-        model.step(0, [[0, 0]] * m.NUM_PORTS)
-        for p in range(m.NUM_PORTS):
+        model.step(0, [[0, 0]] * NUM_PORTS)
+        for p in range(NUM_PORTS):
             assert await tb.apb.read_ok(addr("PORT_RD_BYTES", p)) == model.count[p][0], f"port {p} read bytes"
             assert await tb.apb.read_ok(addr("PORT_WR_BYTES", p)) == model.count[p][1], f"port {p} write bytes"
         assert await tb.apb.read_ok(addr("QUOTA_STATUS")) == model.status_word()
@@ -637,34 +639,38 @@ async def test_quota(dut):
         assert await tb.apb.read_ok(addr("QUOTA_STATUS")) == model.status_word()
         await tb.apb.write_ok(addr("QUOTA_STATUS"), 0xFFFF_FFFF)
         await tb.apb.write_ok(addr("DL_STATUS"), 0xFFFF_FFFF)
-        model.status = [[0, 0] for _ in range(m.NUM_PORTS)]
+        model.status = [[0, 0] for _ in range(NUM_PORTS)]
         model.dl_quota = 0
         dl_prev = 0
         await tb.cycles(2)
         assert int(dut.irq_deadline.value) == 0
-    assert any(model.quotas[p][d] for p in range(m.NUM_PORTS) for d in range(2))
+    assert any(model.quotas[p][d] for p in range(NUM_PORTS) for d in range(2))
+
+
+def pack_event(**fields):
+    return pkg.pack(pkg.EVENT_FIELDS, fields)
 
 
 def decoded(events):
-    return [m.unpack(m.EVENT_FIELDS, e) for e in events]
+    return [pkg.unpack(pkg.EVENT_FIELDS, e) for e in events]
 
 
 def random_event(rng, density):
     if rng.random() >= density:
         return 0
-    kw = {n: int(rng.random() < 0.3) for n, w in m.EVENT_FIELDS if n != "addr"}
-    kw["addr"] = rng.getrandbits(m.ADDR_W)
+    kw = {n: int(rng.random() < 0.3) for n, w in pkg.EVENT_FIELDS if n != "addr"}
+    kw["addr"] = rng.getrandbits(pkg.ADDR_W)
     # a partition reports up to four ecc events of a class, counts taken from the address bits
     for i, n in enumerate(("ecc_single", "ecc_double")):
         kw[n] *= 1 + (kw["addr"] >> (2 * i) & 3)
-    return m.event(**kw)
+    return pack_event(**kw)
 
 
 def chan_event(rng, density):
     """A channel reports DRAM read errors only."""
     if rng.random() >= density:
         return 0
-    return m.event(dram_err=1, addr=rng.getrandbits(m.ADDR_W))
+    return pack_event(dram_err=1, addr=rng.getrandbits(pkg.ADDR_W))
 
 
 def model_step(model, tb):
@@ -677,9 +683,9 @@ async def run_events(tb, model, rng, cycles, density, err_en, mask, dl_en):
     irq_exp = None
     for _ in range(cycles):
         await RisingEdge(dut.clk)
-        tb.port_evt = [random_event(rng, density) for _ in range(m.NUM_PORTS)]
-        tb.part_evt = [random_event(rng, density) for _ in range(m.NUM_PARTS)]
-        tb.chan_evt = [chan_event(rng, density) for _ in range(m.NUM_CHANS)]
+        tb.port_evt = [random_event(rng, density) for _ in range(NUM_PORTS)]
+        tb.part_evt = [random_event(rng, density) for _ in range(NUM_PARTS)]
+        tb.chan_evt = [chan_event(rng, density) for _ in range(NUM_CHANS)]
         tb.drive_inputs()
         await ReadOnly()
         # the interrupts follow the status of the previous cycle
@@ -703,7 +709,7 @@ async def check_events(tb, model):
     for i, c in enumerate(ERR_CLASSES):
         assert await tb.apb.read_ok(addr("ERR_COUNT_" + c)) == model.count[i], f"ERR_COUNT_{c}"
     assert await tb.apb.read_ok(addr("DL_STATUS")) & 0x7 == model.dl, "DL_STATUS"
-    for p in range(m.NUM_PORTS):
+    for p in range(NUM_PORTS):
         assert await tb.apb.read_ok(addr("PORT_CONFLICT_COUNT", p)) == model.conflict[p], f"conflict count {p}"
         assert await tb.apb.read_ok(addr("PORT_LATE_COUNT", p)) == model.late[p], f"late count {p}"
 
@@ -714,7 +720,7 @@ async def test_errors(dut):
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(41)
-    model = ErrorLog(m.NUM_PORTS)
+    model = ErrorLog(NUM_PORTS)
     for phase in range(6):
         err_en = rng.getrandbits(5) if phase else 0x1F
         mask = phase % 2
@@ -729,12 +735,12 @@ async def test_errors(dut):
             # counters restart on a write
             for c in ERR_CLASSES:
                 await tb.apb.write_ok(addr("ERR_COUNT_" + c), 0, 0x1)
-            for p in range(m.NUM_PORTS):
+            for p in range(NUM_PORTS):
                 await tb.apb.write_ok(addr("PORT_CONFLICT_COUNT", p), 0)
                 await tb.apb.write_ok(addr("PORT_LATE_COUNT", p), 0)
             model.count = [0] * len(ERR_CLASSES)
-            model.conflict = [0] * m.NUM_PORTS
-            model.late = [0] * m.NUM_PORTS
+            model.conflict = [0] * NUM_PORTS
+            model.late = [0] * NUM_PORTS
             await check_events(tb, model)
         # clear some, then all status bits
         clear = rng.getrandbits(5)
@@ -757,9 +763,9 @@ async def test_error_log_rules(dut):
 
     async def one_cycle(port_evt=None, part_evt=None, chan_evt=None):
         await RisingEdge(dut.clk)
-        tb.port_evt = port_evt or [0] * m.NUM_PORTS
-        tb.part_evt = part_evt or [0] * m.NUM_PARTS
-        tb.chan_evt = chan_evt or [0] * m.NUM_CHANS
+        tb.port_evt = port_evt or [0] * NUM_PORTS
+        tb.part_evt = part_evt or [0] * NUM_PARTS
+        tb.chan_evt = chan_evt or [0] * NUM_CHANS
         tb.drive_inputs()
         await RisingEdge(dut.clk)
         tb.clear_inputs()
@@ -771,26 +777,26 @@ async def test_error_log_rules(dut):
         return ((hi & 0xFF) << 32) | lo, (hi >> 16) & 0x1F
 
     # partitions only: the lowest partition wins
-    parts = [m.event(slverr=1, addr=0x10_0000_0000 + k) for k in range(m.NUM_PARTS)]
+    parts = [pack_event(slverr=1, addr=0x10_0000_0000 + k) for k in range(NUM_PARTS)]
     parts[0] = 0
     await one_cycle(part_evt=parts)
     assert await log() == (0x10_0000_0001, 17)
 
     # while a bit is set, nothing is logged
-    await one_cycle(port_evt=[m.event(decerr=1, addr=0x55)] + [0] * (m.NUM_PORTS - 1))
+    await one_cycle(port_evt=[pack_event(decerr=1, addr=0x55)] + [0] * (NUM_PORTS - 1))
     assert await log() == (0x10_0000_0001, 17)
     assert await tb.apb.read_ok(addr("ERR_STATUS")) == 0x3
 
     # ports win over partitions, and the lowest port wins
     await tb.apb.write_ok(addr("ERR_STATUS"), 0x1F)
-    ports = [m.event(dram_err=1, addr=0x20 + p) for p in range(m.NUM_PORTS)]
-    ports[0] = m.event(rsv_late=1, addr=0x99)
-    await one_cycle(port_evt=ports, part_evt=[m.event(ecc_double=1, addr=0x77)] * m.NUM_PARTS)
+    ports = [pack_event(dram_err=1, addr=0x20 + p) for p in range(NUM_PORTS)]
+    ports[0] = pack_event(rsv_late=1, addr=0x99)
+    await one_cycle(port_evt=ports, part_evt=[pack_event(ecc_double=1, addr=0x77)] * NUM_PARTS)
     assert await log() == (0x21, 1)
     assert await tb.apb.read_ok(addr("ERR_STATUS")) == 0x18
 
     # a clearing write in the cycle of an event: the event finds the status clear and is logged
-    event = [0] * (m.NUM_PORTS - 1) + [m.event(ecc_single=1, addr=0xAB_CDEF_0123)]
+    event = [0] * (NUM_PORTS - 1) + [pack_event(ecc_single=1, addr=0xAB_CDEF_0123)]
 
     def inject():
         tb.port_evt = event
@@ -804,10 +810,10 @@ async def test_error_log_rules(dut):
     await tb.apb.write(addr("ERR_STATUS"), 0x1F, on_access=inject)
     await tb.cycles(2)
     assert await tb.apb.read_ok(addr("ERR_STATUS")) == 0x4
-    assert await log() == (0xAB_CDEF_0123, m.NUM_PORTS - 1)
+    assert await log() == (0xAB_CDEF_0123, NUM_PORTS - 1)
 
     # an event in the cycle of a clear of its own bit keeps the bit
-    event = [m.event(ecc_single=1, addr=0x1)] + [0] * (m.NUM_PORTS - 1)
+    event = [pack_event(ecc_single=1, addr=0x1)] + [0] * (NUM_PORTS - 1)
     await tb.apb.write(addr("ERR_STATUS"), 0x4, on_access=inject)
     await tb.cycles(2)
     assert await tb.apb.read_ok(addr("ERR_STATUS")) == 0x4
@@ -821,15 +827,15 @@ async def test_error_log_channels(dut):
     cycle."""
     tb = Tb(dut)
     await tb.start()
-    model = ErrorLog(m.NUM_PORTS)
+    model = ErrorLog(NUM_PORTS)
     rng = random.Random(71)
     dram_err = ERR_CLASSES.index("DRAM_ERR")
 
     async def one_cycle(port_evt=None, part_evt=None, chan_evt=None):
         await RisingEdge(dut.clk)
-        tb.port_evt = port_evt or [0] * m.NUM_PORTS
-        tb.part_evt = part_evt or [0] * m.NUM_PARTS
-        tb.chan_evt = chan_evt or [0] * m.NUM_CHANS
+        tb.port_evt = port_evt or [0] * NUM_PORTS
+        tb.part_evt = part_evt or [0] * NUM_PARTS
+        tb.chan_evt = chan_evt or [0] * NUM_CHANS
         tb.drive_inputs()
         model_step(model, tb)
         await RisingEdge(dut.clk)
@@ -848,32 +854,32 @@ async def test_error_log_channels(dut):
         model.status = 0
 
     def chans(*numbers):
-        return [m.event(dram_err=1, addr=0x30_0000_0000 + 0x40 * c) if c in numbers else 0
-                for c in range(m.NUM_CHANS)]
+        return [pack_event(dram_err=1, addr=0x30_0000_0000 + 0x40 * c) if c in numbers else 0
+                for c in range(NUM_CHANS)]
 
     # every channel alone, then every pair of channels
-    for c in range(m.NUM_CHANS):
+    for c in range(NUM_CHANS):
         await one_cycle(chan_evt=chans(c))
         assert await log() == (0x30_0000_0000 + 0x40 * c, CHAN_SOURCE + c), f"channel {c} alone"
         assert await log() == (model.log_addr, model.log_source)
         await clear()
-    for low in range(m.NUM_CHANS):
-        for high in range(low + 1, m.NUM_CHANS):
+    for low in range(NUM_CHANS):
+        for high in range(low + 1, NUM_CHANS):
             await one_cycle(chan_evt=chans(low, high))
             assert await log() == (0x30_0000_0000 + 0x40 * low, CHAN_SOURCE + low), f"channels {low}, {high}"
             await clear()
 
     # a partition wins over every channel, and a port over both
-    everything = chans(*range(m.NUM_CHANS))
-    part = [0] * m.NUM_PARTS
-    part[m.NUM_PARTS - 1] = m.event(ecc_single=1, addr=0x123)
+    everything = chans(*range(NUM_CHANS))
+    part = [0] * NUM_PARTS
+    part[NUM_PARTS - 1] = pack_event(ecc_single=1, addr=0x123)
     await one_cycle(part_evt=part, chan_evt=everything)
-    assert await log() == (0x123, 16 + m.NUM_PARTS - 1)
+    assert await log() == (0x123, 16 + NUM_PARTS - 1)
     await clear()
-    port = [0] * m.NUM_PORTS
-    port[m.NUM_PORTS - 1] = m.event(slverr=1, addr=0x456)
+    port = [0] * NUM_PORTS
+    port[NUM_PORTS - 1] = pack_event(slverr=1, addr=0x456)
     await one_cycle(port_evt=port, part_evt=part, chan_evt=everything)
-    assert await log() == (0x456, m.NUM_PORTS - 1)
+    assert await log() == (0x456, NUM_PORTS - 1)
     await clear()
 
     # the count adds the errors of every channel of a cycle, with those of ports and partitions
@@ -882,17 +888,17 @@ async def test_error_log_channels(dut):
     model.count[dram_err] = 0
     model.pending[dram_err] = 0
     await one_cycle(chan_evt=everything)
-    assert await tb.apb.read_ok(addr("ERR_COUNT_DRAM_ERR")) == m.NUM_CHANS
-    await one_cycle(port_evt=[m.event(dram_err=1)] * m.NUM_PORTS, chan_evt=chans(0, m.NUM_CHANS - 1))
-    assert await tb.apb.read_ok(addr("ERR_COUNT_DRAM_ERR")) == m.NUM_CHANS + m.NUM_PORTS + 2
-    assert model.count[dram_err] == m.NUM_CHANS + m.NUM_PORTS + 2
+    assert await tb.apb.read_ok(addr("ERR_COUNT_DRAM_ERR")) == NUM_CHANS
+    await one_cycle(port_evt=[pack_event(dram_err=1)] * NUM_PORTS, chan_evt=chans(0, NUM_CHANS - 1))
+    assert await tb.apb.read_ok(addr("ERR_COUNT_DRAM_ERR")) == NUM_CHANS + NUM_PORTS + 2
+    assert model.count[dram_err] == NUM_CHANS + NUM_PORTS + 2
     await clear()
 
     # random mixtures against the model
     for _ in range(40):
-        await one_cycle([random_event(rng, 0.1) for _ in range(m.NUM_PORTS)],
-                        [random_event(rng, 0.2) for _ in range(m.NUM_PARTS)],
-                        [chan_event(rng, 0.5) for _ in range(m.NUM_CHANS)])
+        await one_cycle([random_event(rng, 0.1) for _ in range(NUM_PORTS)],
+                        [random_event(rng, 0.2) for _ in range(NUM_PARTS)],
+                        [chan_event(rng, 0.5) for _ in range(NUM_CHANS)])
         await check_events(tb, model)
         await clear()
 
@@ -904,7 +910,7 @@ async def test_error_count_saturation(dut):
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(83)
-    model = ErrorLog(m.NUM_PORTS)
+    model = ErrorLog(NUM_PORTS)
     single = ERR_CLASSES.index("ECC_SINGLE")
     count_addr = [addr("ERR_COUNT_" + c) for c in ERR_CLASSES]
     await tb.apb.write_ok(addr("ERR_IRQ_EN"), 0x1F)
@@ -913,7 +919,7 @@ async def test_error_count_saturation(dut):
     # Counting to the top from reset takes 2^32 / (4 x NUM_PARTS) cycles of ECC events, hours
     # in this bench, so the counters are loaded close to it through the hierarchy.
     start = [rules.COUNT_MAX - below for below in (3, 1, 70, 20, 0)]
-    dut.u_regs.u_err.err_count.value = Tb.flat(start, 32)
+    dut.u_regs.u_err.err_count.value = pkg.pack_array(start, 32)
     model.count = list(start)
     await tb.cycles(2)
     for i, c in enumerate(ERR_CLASSES):
@@ -944,9 +950,9 @@ async def test_error_count_saturation(dut):
 
     async def one_cycle(port_evt=None, part_evt=None, chan_evt=None):
         await RisingEdge(dut.clk)
-        tb.port_evt = port_evt or [0] * m.NUM_PORTS
-        tb.part_evt = part_evt or [0] * m.NUM_PARTS
-        tb.chan_evt = chan_evt or [0] * m.NUM_CHANS
+        tb.port_evt = port_evt or [0] * NUM_PORTS
+        tb.part_evt = part_evt or [0] * NUM_PARTS
+        tb.chan_evt = chan_evt or [0] * NUM_CHANS
         tb.drive_inputs()
 
     async def quiet_then_check():
@@ -955,30 +961,30 @@ async def test_error_count_saturation(dut):
         await check_events(tb, model)
 
     def ecc(*counts):
-        counts = list(counts) + [0] * (m.NUM_PARTS - len(counts))
-        return [m.event(ecc_single=n, addr=0x10_0000_0040 * (k + 1)) if n else 0 for k, n in enumerate(counts)]
+        counts = list(counts) + [0] * (NUM_PARTS - len(counts))
+        return [pack_event(ecc_single=n, addr=0x10_0000_0040 * (k + 1)) if n else 0 for k, n in enumerate(counts)]
 
     # ECC_SINGLE climbs to exactly its maximum
     remaining = rules.COUNT_MAX - start[single]
     while remaining:
-        counts = [min(4, max(0, remaining - 4 * k)) for k in range(m.NUM_PARTS)]
+        counts = [min(4, max(0, remaining - 4 * k)) for k in range(NUM_PARTS)]
         remaining -= sum(counts)
         await one_cycle(part_evt=ecc(*counts))
     await quiet_then_check()
     assert model.count[single] == rules.COUNT_MAX
 
     # one event past it saturates, beside a counter already at the top and one just below
-    await one_cycle(port_evt=[m.event(decerr=1, addr=0x40)] * 2 + [0] * (m.NUM_PORTS - 2),
-                    part_evt=ecc(1), chan_evt=[m.event(dram_err=1, addr=0x80)] * m.NUM_CHANS)
+    await one_cycle(port_evt=[pack_event(decerr=1, addr=0x40)] * 2 + [0] * (NUM_PORTS - 2),
+                    part_evt=ecc(1), chan_evt=[pack_event(dram_err=1, addr=0x80)] * NUM_CHANS)
     await quiet_then_check()
     assert model.count == [rules.COUNT_MAX - 1, rules.COUNT_MAX - 1, rules.COUNT_MAX, rules.COUNT_MAX - 20,
                            rules.COUNT_MAX]
 
     # random traffic of every source takes every counter to the top and keeps it there
     for _ in range(300):
-        await one_cycle([random_event(rng, 0.3) for _ in range(m.NUM_PORTS)],
-                        [random_event(rng, 0.3) for _ in range(m.NUM_PARTS)],
-                        [chan_event(rng, 0.3) for _ in range(m.NUM_CHANS)])
+        await one_cycle([random_event(rng, 0.3) for _ in range(NUM_PORTS)],
+                        [random_event(rng, 0.3) for _ in range(NUM_PARTS)],
+                        [chan_event(rng, 0.3) for _ in range(NUM_CHANS)])
     await quiet_then_check()
     assert model.count == [rules.COUNT_MAX] * len(ERR_CLASSES)
     assert model.status == 0x1F and int(dut.irq_error.value) == 1
@@ -1002,7 +1008,7 @@ async def test_error_count_saturation(dut):
     assert await tb.apb.read_ok(count_addr[single]) == model.count[single]
     assert model.count[single] == 3 + 2, "the clearing write did not meet the events"
     for _ in range(40):
-        await one_cycle(part_evt=ecc(*(rng.randrange(5) for _ in range(m.NUM_PARTS))))
+        await one_cycle(part_evt=ecc(*(rng.randrange(5) for _ in range(NUM_PARTS))))
     await quiet_then_check()
     assert 5 < model.count[single] < rules.COUNT_MAX
 
@@ -1017,12 +1023,12 @@ async def test_chan_blocks(dut):
     await tb.start()
     rng = random.Random(73)
     reset = [hval(f"CHAN_TIMING{i}_RESET") for i in range(6)]
-    sets = [list(reset) for _ in range(m.NUM_CHANS)]
-    every = (1 << m.NUM_CHANS) - 1
-    for c in range(m.NUM_CHANS):
+    sets = [list(reset) for _ in range(NUM_CHANS)]
+    every = (1 << NUM_CHANS) - 1
+    for c in range(NUM_CHANS):
         await tb.apb.write_ok(addr("CHAN_CTRL", c), 0)
         assert int(dut.cfg_dram_enable.value) == every & ~(1 << c), f"enables with channel {c} off"
-        for d in range(m.NUM_CHANS):
+        for d in range(NUM_CHANS):
             assert await tb.apb.read_ok(addr("CHAN_CTRL", d)) == int(d != c)
             if d != c:
                 assert await tb.apb.write(addr("CHAN_TIMING0", d), 0) == 1, f"channel {d} running"
@@ -1030,11 +1036,11 @@ async def test_chan_blocks(dut):
             w = rng.getrandbits(32) & BY_NAME[f"GLG_MSS_CHAN_TIMING{i}"][0].mask
             await tb.apb.write_ok(addr(f"CHAN_TIMING{i}", c), w)
             sets[c][i] = w
-        for d in range(m.NUM_CHANS):
+        for d in range(NUM_CHANS):
             assert tb.cfg_timing(d) == rules.timing_fields(sets[d]), f"channel {d} after writes to {c}"
         await tb.apb.write_ok(addr("CHAN_CTRL", c), 1)
     assert int(dut.cfg_dram_enable.value) == every
-    for c in range(m.NUM_CHANS):
+    for c in range(NUM_CHANS):
         for i in range(6):
             assert await tb.apb.read_ok(addr(f"CHAN_TIMING{i}", c)) == sets[c][i], f"channel {c} TIMING{i}"
 
@@ -1044,7 +1050,7 @@ async def test_write_checks(dut):
     """PSLVERR and no effect for illegal split, cube and tile values, active copies and running timing."""
     tb = Tb(dut)
     await tb.start()
-    k = m.NUM_PARTS - 1
+    k = NUM_PARTS - 1
     split = part_addr("SPLIT", k)
     current = 16
     for ways in list(range(0, 40)) + [0x80, 0xFF, 0x100 | 8]:
@@ -1080,7 +1086,7 @@ async def test_write_checks(dut):
         assert await tb.apb.write(part_addr(s, k, active=True), 0) == 1, f"active {s} writable"
 
     # timing registers of a running channel
-    c = m.NUM_CHANS - 1
+    c = NUM_CHANS - 1
     t0 = addr("CHAN_TIMING0", c)
     before = tb.cfg_timing(c)
     assert await tb.apb.write(t0, 0x0102_0304) == 1
@@ -1101,11 +1107,11 @@ async def test_global_cfg(dut):
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(51)
-    for c in range(m.NUM_CHANS):
+    for c in range(NUM_CHANS):
         assert tb.cfg_timing(c) == rules.timing_fields([hval(f"CHAN_TIMING{i}_RESET") for i in range(6)])
-    assert int(dut.cfg_dram_enable.value) == (1 << m.NUM_CHANS) - 1
+    assert int(dut.cfg_dram_enable.value) == (1 << NUM_CHANS) - 1
     sets = []
-    for c in range(m.NUM_CHANS):
+    for c in range(NUM_CHANS):
         await tb.apb.write_ok(addr("CHAN_CTRL", c), 0)
         words = []
         for i in range(6):
@@ -1115,9 +1121,9 @@ async def test_global_cfg(dut):
         sets.append(words)
         if c % 2 == 0:
             await tb.apb.write_ok(addr("CHAN_CTRL", c), 1)
-    for c in range(m.NUM_CHANS):
+    for c in range(NUM_CHANS):
         assert tb.cfg_timing(c) == rules.timing_fields(sets[c]), f"channel {c} timing"
-    assert int(dut.cfg_dram_enable.value) == sum(1 << c for c in range(0, m.NUM_CHANS, 2))
+    assert int(dut.cfg_dram_enable.value) == sum(1 << c for c in range(0, NUM_CHANS, 2))
 
     assert int(dut.cfg_scrub_interval.value) == hval("SCRUB_INTERVAL_RESET")
     await tb.apb.write_ok(addr("SCRUB_INTERVAL"), 0xFF12_3456)
@@ -1128,8 +1134,8 @@ async def test_global_cfg(dut):
 
     for _ in range(4):
         init = rng.getrandbits(1)
-        full = rng.getrandbits(m.NUM_PARTS)
-        busy = rng.getrandbits(m.NUM_PARTS)
+        full = rng.getrandbits(NUM_PARTS)
+        busy = rng.getrandbits(NUM_PARTS)
         dut.init_done.value = init
         dut.full_table.value = full
         dut.handover_busy.value = busy
@@ -1144,8 +1150,8 @@ async def test_handover_status(dut):
     status = addr("HANDOVER_STATUS")
     enable = addr("HANDOVER_IRQ_EN")
     model = HandoverStatus()
-    done_bit = [1 << k for k in range(m.NUM_PARTS)]
-    deferred_bit = [1 << (model.DEFERRED_SHIFT + k) for k in range(m.NUM_PARTS)]
+    done_bit = [1 << k for k in range(NUM_PARTS)]
+    deferred_bit = [1 << (model.DEFERRED_SHIFT + k) for k in range(NUM_PARTS)]
 
     async def pulse(sig, k):
         await RisingEdge(dut.clk)
@@ -1172,7 +1178,7 @@ async def test_handover_status(dut):
         await tb.apb.write_ok(addr("ARM"), 1 << k)
         dut.handover_busy.value = 1 << k
 
-    for k in range(m.NUM_PARTS):
+    for k in range(NUM_PARTS):
         await pulse(dut.handover_done, k)
         model.step(done=1 << k)
         await hold_split(k, 8)
@@ -1204,9 +1210,9 @@ async def test_handover_status(dut):
     await tb.cycles(1)
     assert await tb.apb.read_ok(status) == model.status, "clear in the pulse cycle won over the pulse"
     # the frame pin in the setup cycle reaches the registers in the first access cycle
-    await hold_split(m.NUM_PARTS - 1, 4)
+    await hold_split(NUM_PARTS - 1, 4)
     await tb.apb.write(status, 0xFFFF_FFFF, on_setup=lambda: pulse_now(dut.frame_start, 0))
-    model.step(deferred=1 << (m.NUM_PARTS - 1), clear=0xFFFF_FFFF)
+    model.step(deferred=1 << (NUM_PARTS - 1), clear=0xFFFF_FFFF)
     await tb.cycles(1)
     dut.handover_busy.value = 0
     assert await tb.apb.read_ok(status) == model.status
@@ -1243,11 +1249,11 @@ async def test_reset_mid_traffic(dut):
         while running:
             await RisingEdge(dut.clk)
             cycle += 1
-            tb.port_evt = [random_event(rng, 0.2) for _ in range(m.NUM_PORTS)]
-            tb.part_evt = [random_event(rng, 0.2) for _ in range(m.NUM_PARTS)]
-            tb.chan_evt = [chan_event(rng, 0.2) for _ in range(m.NUM_CHANS)]
-            tb.rd_bytes = [rng.choice([0, 32]) for _ in range(m.NUM_PORTS)]
-            tb.wr_bytes = [rng.choice([0, 32]) for _ in range(m.NUM_PORTS)]
+            tb.port_evt = [random_event(rng, 0.2) for _ in range(NUM_PORTS)]
+            tb.part_evt = [random_event(rng, 0.2) for _ in range(NUM_PARTS)]
+            tb.chan_evt = [chan_event(rng, 0.2) for _ in range(NUM_CHANS)]
+            tb.rd_bytes = [rng.choice([0, 32]) for _ in range(NUM_PORTS)]
+            tb.wr_bytes = [rng.choice([0, 32]) for _ in range(NUM_PORTS)]
             tb.drive_inputs()
             dut.chirp_start.value = int(rng.random() < 0.05)
             frame = rng.random() < 0.02 and cycle - last_frame >= 4
@@ -1263,7 +1269,7 @@ async def test_reset_mid_traffic(dut):
             value = rules.random_legal(rng, short, r.mask) if r.name.startswith("GLG_MSS_PART_") else rng.getrandbits(32)
             await tb.apb.write(r.addr, value)
 
-    for p in range(m.NUM_PORTS):
+    for p in range(NUM_PORTS):
         await tb.apb.write_ok(addr("PORT_RD_QUOTA", p), 64)
     await tb.apb.write_ok(addr("ERR_IRQ_EN"), 0x1F)
     await tb.apb.write_ok(addr("DL_IRQ_EN"), 0xF)
@@ -1301,12 +1307,12 @@ async def test_reset_mid_traffic(dut):
     for r in REGS:
         data = await tb.apb.read_ok(r.addr)
         assert data == r.reset, f"{r.name}{r.instance}: 0x{data:08x} after reset"
-    for k in range(m.NUM_PARTS):
-        check_cfg_part(tb, k, reset_words(), [0] * m.SLOT_ENTRIES, "after reset")
-        assert tb.cfg_part(k, prev=True) == rules.part_fields(reset_words(), m.ROW_W)
+    for k in range(NUM_PARTS):
+        check_cfg_part(tb, k, reset_words(), [0] * pkg.SLOT_ENTRIES, "after reset")
+        assert tb.cfg_part(k, prev=True) == rules.part_fields(reset_words(), ROW_W)
     assert tb.cfg_class() == 0
     assert int(dut.cfg_frame_parity.value) == 0
-    assert int(dut.cfg_dram_enable.value) == (1 << m.NUM_CHANS) - 1
+    assert int(dut.cfg_dram_enable.value) == (1 << NUM_CHANS) - 1
 
 
 
@@ -1320,8 +1326,8 @@ async def test_byte_count_saturation(dut):
     rng = random.Random(89)
     top = rules.COUNT_MAX
     quotas = [[top - 1, 0]] + [[rng.choice([0, top - 50]), rng.choice([0, top - 1])]
-                               for _ in range(m.NUM_PORTS - 1)]
-    for p in range(m.NUM_PORTS):
+                               for _ in range(NUM_PORTS - 1)]
+    for p in range(NUM_PORTS):
         await tb.apb.write_ok(addr("PORT_RD_QUOTA", p), quotas[p][rules.RD])
         await tb.apb.write_ok(addr("PORT_WR_QUOTA", p), quotas[p][rules.WR])
     await tb.apb.write_ok(addr("DL_IRQ_EN"), hval("DL_IRQ_EN_QUOTA_MASK"))
@@ -1329,7 +1335,7 @@ async def test_byte_count_saturation(dut):
 
     # Counting to the top takes 2^27 cycles of full beats without a chirp start, so the counters
     # are loaded close to it through the hierarchy.
-    for p in range(m.NUM_PORTS):
+    for p in range(NUM_PORTS):
         model.count[p] = [top - 100 - p, top - 40]
         stream = dut.u_regs.g_port[p].u_stream
         stream.rd_count.value = model.count[p][rules.RD]
@@ -1337,7 +1343,7 @@ async def test_byte_count_saturation(dut):
     await tb.cycles(2)
 
     async def check():
-        for p in range(m.NUM_PORTS):
+        for p in range(NUM_PORTS):
             assert await tb.apb.read_ok(addr("PORT_RD_BYTES", p)) == model.count[p][rules.RD], f"port {p} read bytes"
             assert await tb.apb.read_ok(addr("PORT_WR_BYTES", p)) == model.count[p][rules.WR], f"port {p} write bytes"
         assert await tb.apb.read_ok(addr("QUOTA_STATUS")) == model.status_word()
@@ -1352,7 +1358,7 @@ async def test_byte_count_saturation(dut):
             await RisingEdge(dut.clk)
             chirp = int(cycle == chirp_cycle)
             dut.chirp_start.value = chirp
-            nbytes = [[rng.choice(beat_bytes), rng.choice(beat_bytes)] for _ in range(m.NUM_PORTS)]
+            nbytes = [[rng.choice(beat_bytes), rng.choice(beat_bytes)] for _ in range(NUM_PORTS)]
             tb.rd_bytes = [b[rules.RD] for b in nbytes]
             tb.wr_bytes = [b[rules.WR] for b in nbytes]
             tb.drive_inputs()
@@ -1364,9 +1370,9 @@ async def test_byte_count_saturation(dut):
         await RisingEdge(dut.clk)
         dut.chirp_start.value = 0
         tb.clear_inputs()
-        model.step(chirp_q, [[0, 0]] * m.NUM_PORTS)
+        model.step(chirp_q, [[0, 0]] * NUM_PORTS)
         await tb.cycles(2)
-        model.step(0, [[0, 0]] * m.NUM_PORTS)
+        model.step(0, [[0, 0]] * NUM_PORTS)
 
     await check()
 
@@ -1397,7 +1403,7 @@ async def test_quota_chirp_boundary(dut):
     await tb.start()
     await tb.apb.write_ok(addr("PORT_RD_QUOTA", 0), 20)
     await tb.apb.write_ok(addr("DL_IRQ_EN"), hval("DL_IRQ_EN_QUOTA_MASK"))
-    tb.rd_bytes = [32] + [0] * (m.NUM_PORTS - 1)
+    tb.rd_bytes = [32] + [0] * (NUM_PORTS - 1)
     await RisingEdge(dut.clk)
     tb.drive_inputs()
     await tb.cycles(6)
@@ -1415,7 +1421,7 @@ async def test_quota_chirp_boundary(dut):
 def safety_first_word(bit):
     """SAFETY_FIRST for a first error reported on status bit `bit`."""
     if bit < SAFETY_XBAR_SHIFT:
-        group, part = bit % m.SAFE_PART_GROUPS, bit // m.SAFE_PART_GROUPS
+        group, part = bit % pkg.SAFE_PART_GROUPS, bit // pkg.SAFE_PART_GROUPS
     else:
         group, part = hval("SAFETY_GROUP_XREQ") + bit - SAFETY_XBAR_SHIFT, 0
     return (1 << hval("SAFETY_FIRST_VALID_SHIFT") | part << hval("SAFETY_FIRST_PART_SHIFT")
@@ -1561,7 +1567,7 @@ async def test_safety_each_bit(dut):
     rng = random.Random(71)
     model = SafetyModel()
     bench = SafetyBench(tb, model)
-    assert len(SAFETY_BITS) == m.NUM_PARTS * m.SAFE_PART_GROUPS + m.SAFE_XBAR_GROUPS
+    assert len(SAFETY_BITS) == NUM_PARTS * pkg.SAFE_PART_GROUPS + pkg.SAFE_XBAR_GROUPS
     for bit in SAFETY_BITS:
         await bench.apply("SAFETY_IRQ_EN", 1 << bit if rng.random() < 0.5 else 0)
         await bench.run([0, 1 << bit, 0, 0, 0], [rng.getrandbits(64) for _ in range(5)])
@@ -1718,12 +1724,12 @@ async def test_safety_test_register(dut):
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(79)
-    idle = m.pack(m.SAFE_TEST_FIELDS, {})
+    idle = pkg.pack(pkg.SAFE_TEST_FIELDS, {})
 
     async def watch(samples):
         for _ in range(4):
             await ReadOnly()
-            samples.append(m.unpack(m.SAFE_TEST_FIELDS, int(dut.safety_test.value)))
+            samples.append(pkg.unpack(pkg.SAFE_TEST_FIELDS, int(dut.safety_test.value)))
             await RisingEdge(dut.clk)
 
     for _ in range(40):
@@ -1734,6 +1740,6 @@ async def test_safety_test_register(dut):
                                   on_access=lambda: cocotb.start_soon(watch(samples))) == 0
         await tb.cycles(3)
         assert len(samples) == 4
-        assert samples[0] == samples[2] == samples[3] == m.unpack(m.SAFE_TEST_FIELDS, idle), samples
+        assert samples[0] == samples[2] == samples[3] == pkg.unpack(pkg.SAFE_TEST_FIELDS, idle), samples
         assert samples[1] == safety_test_fields(value, strb), f"0x{value:08x}/{strb:x}: {samples[1]}"
         assert await tb.apb.read_ok(addr("SAFETY_TEST")) == 0

@@ -24,7 +24,7 @@ EXTRA_ARGS += --assert
 
 export COCOTB_RANDOM_SEED ?= 1
 export GLG_BUILD := $(BUILD)
-export PYTHONPATH := $(CURDIR)/..:$(PYTHONPATH)
+export PYTHONPATH := $(CURDIR)/..:$(ROOT)/dv/common:$(PYTHONPATH)
 
 include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

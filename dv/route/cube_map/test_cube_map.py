@@ -4,7 +4,8 @@ from collections import Counter, deque
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from route_common import build, pack_array, pack_part, part_width, start
+from pkg_layout import pack, pack_array, part_fields, width
+from route_common import build, start
 
 SCRATCH_BASE = 0x10_0000_0000
 SRAM_CUBE_BASE = 0x20_0000_0000
@@ -230,11 +231,11 @@ class Bench:
         assert int(dut.row_w.value) == self.b.row_w
 
     def set_modes(self, active, prev, parity):
-        b = self.b
-        w = part_width(b)
+        fields = part_fields(self.b.row_w)
+        w = width(fields)
         self.active, self.prev, self.parity = active, prev, parity
-        self.dut.cfg_part.value = pack_array([pack_part(b, m) for m in active], w)
-        self.dut.cfg_part_prev.value = pack_array([pack_part(b, m) for m in prev], w)
+        self.dut.cfg_part.value = pack_array([pack(fields, m) for m in active], w)
+        self.dut.cfg_part_prev.value = pack_array([pack(fields, m) for m in prev], w)
         self.dut.cfg_frame_parity.value = parity
 
     def check(self):

@@ -26,7 +26,7 @@ EXTRA_ARGS += --assert --public-flat-rw $(RTL)/lint.vlt
 
 export COCOTB_RANDOM_SEED ?= 1
 export GLG_BUILD := $(BUILD)
-export PYTHONPATH := $(CURDIR)/..:$(ROOT)/dv/model:$(PYTHONPATH)
+export PYTHONPATH := $(CURDIR)/..:$(ROOT)/dv/common:$(ROOT)/dv/model:$(PYTHONPATH)
 
 # Fault and self-test tests run in a second simulation with +glg_faults, which turns the
 # checker's error assertions off, after the others. The second run goes ahead when the first

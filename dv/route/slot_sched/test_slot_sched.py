@@ -5,16 +5,12 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from glg_model.slots import SlotSchedule, SlotTable
-from route_common import build, pack_array, start
+from pkg_layout import PORT_W, QUADS, SLOT_ENTRIES, SLOT_W, pack_array, pack_slot_entry
+from route_common import build, start
 
-QUADS = 4
-PORT_W = 4
-ENTRIES = 64
 GRANT_LEAD = 13
 LOCAL_LEAD = 2
 EMPTY = (None,) * QUADS
-INDEX_W = 6
-ENTRY_W = 1 + QUADS + PORT_W * QUADS
 
 
 class Schedule:
@@ -53,24 +49,8 @@ def summary(ports, active):
     return owns, full
 
 
-def parity(word):
-    return bin(word).count("1") & 1
-
-
-def pack_entry(entry, index, bad_check=False):
-    """An entry with its check bit: the entry's valid bits, owner fields, check
-    bit and 6-bit entry number have even parity together."""
-    valid, owner = 0, 0
-    for v, o in enumerate(entry):
-        if o is not None:
-            valid |= 1 << v
-            owner |= o << (PORT_W * v)
-    check = parity(valid) ^ parity(owner) ^ parity(index) ^ int(bad_check)
-    return (check << (QUADS + PORT_W * QUADS)) | (valid << (PORT_W * QUADS)) | owner
-
-
 def pack_table(table, bad_entries=()):
-    return pack_array([pack_entry(e, i, i in bad_entries) for i, e in enumerate(table)], ENTRY_W)
+    return pack_array([pack_slot_entry(e, i, i in bad_entries) for i, e in enumerate(table)], SLOT_W)
 
 
 def decode(valid, owner):
@@ -80,7 +60,7 @@ def decode(valid, owner):
 def random_table(rng, ports, density=None):
     density = rng.choice([0.2, 0.5, 0.8, 1.0]) if density is None else density
     table = []
-    for _ in range(ENTRIES):
+    for _ in range(SLOT_ENTRIES):
         table.append(tuple(
             (rng.randrange(16) if rng.random() < 0.1 else rng.randrange(ports))
             if rng.random() < density else None for _ in range(QUADS)))
@@ -95,7 +75,7 @@ def latin_table(ports, length):
         for i in range(min(ports, QUADS)):
             row[(i + e) % QUADS] = i
         table.append(tuple(row))
-    return table + [EMPTY] * (ENTRIES - length)
+    return table + [EMPTY] * (SLOT_ENTRIES - length)
 
 
 class Bench:
@@ -117,7 +97,7 @@ class Bench:
         self.clear_test()
 
     def reset_model(self):
-        self.model = Schedule([EMPTY] * ENTRIES, 64, 1)
+        self.model = Schedule([EMPTY] * SLOT_ENTRIES, 64, 1)
         self.cycle = 0
         self.last_frame = None
         self.expect_clean()
@@ -280,7 +260,7 @@ async def full_table_flag(dut):
     rng = random.Random(24)
     bench = Bench(dut)
     await start(dut)
-    full = [tuple(rng.randrange(bench.b.ports) for _ in range(QUADS)) for _ in range(ENTRIES)]
+    full = [tuple(rng.randrange(bench.b.ports) for _ in range(QUADS)) for _ in range(SLOT_ENTRIES)]
     holes = list(full)
     holes[10] = (None, 1, 2, 3)
     for frame in ((full, 64, 1), (holes, 10, 2), (holes, 11, 2), (holes, 64, 1), ([EMPTY] * 64, 1, 1)):

@@ -5,7 +5,8 @@ from collections import defaultdict, deque
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from route_common import build, pack, pack_array, start
+from pkg_layout import SAFE_TEST_FIELDS, pack, pack_array
+from route_common import build, start
 
 QUADS = 4
 SLICES = 2
@@ -16,8 +17,7 @@ REQ_ID_BITS = 24
 REQ_READ = 0
 WRITE_KINDS = (1, 2)
 
-# self-test request, and the crossbar's lockstep groups with the bit of each in xbar_error
-TEST_FIELDS = [("valid", 1), ("mode", 2), ("group", 3), ("part", 2), ("quad", 2), ("index", 16)]
+# self-test mode, and the crossbar's lockstep groups with the bit of each in xbar_error
 TEST_COMPARE = 0
 XBAR_GROUPS = {"xreq": 4, "xrrsp": 5, "xwrsp": 6}
 # cycles from the test input, or from a wrong main pointer, to xbar_error
@@ -593,8 +593,8 @@ async def lockstep_self_test(dut):
         comparator = width // len(bench.comparators(group))
         # one index past the vector flips nothing
         for index in range(width + 1):
-            dut.safety_test.value = pack(TEST_FIELDS, {"valid": 1, "mode": TEST_COMPARE, "group": group,
-                                                       "part": index % bench.parts, "index": index})
+            dut.safety_test.value = pack(SAFE_TEST_FIELDS, {"valid": 1, "mode": TEST_COMPARE, "group": group,
+                                                            "part": index % bench.parts, "index": index})
             if index < width:
                 bench.error_due[bench.cycle + TEST_TO_ERROR] = 1 << (group - XBAR_GROUPS["xreq"])
             bench.probe_due[bench.cycle + 1] = ("flip", group, index, comparator)
