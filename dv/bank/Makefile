@@ -19,7 +19,7 @@ TOPLEVEL = tb_bank
 COCOTB_TEST_MODULES = test_bank
 MODULE = test_bank
 export COCOTB_RANDOM_SEED ?= 20240611
-export PYTHONPATH := $(ROOT)/dv/bank:$(ROOT)/dv/model:$(PYTHONPATH)
+export PYTHONPATH := $(ROOT)/dv/bank:$(ROOT)/dv/common:$(ROOT)/dv/model:$(PYTHONPATH)
 
 # The lockstep fault and self-test tests raise the lockstep flags on purpose, so
 # they run in a second simulation of the same build with +glg_faults, which turns

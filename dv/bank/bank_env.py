@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from glg_model.atomics import AMO_NONE
 from glg_model.bank import GRANULES, ArrayModel, operand_granules, reserved_after_atomic
 from glg_model.ecc import codeword
+from pkg_layout import EVENT_FIELDS
 
 QUADS = 4
 SLICES = 2
@@ -63,9 +64,7 @@ def layouts(row_w, dsec_w):
                                           ("strb", 32), ("data", 256)]),
         "rd": Field(src + [("poison", HALVES), ("data", 256)]),
         "ack": Field(src + [("err", 1), ("old", 64)]),
-        "evt": Field([("decerr", 1), ("slverr", 1), ("ecc_single", 3), ("ecc_double", 3),
-                      ("dram_err", 1), ("rsv_conflict", 1), ("rsv_late", 1),
-                      ("rsv_nogrant", 1), ("addr", 40)]),
+        "evt": Field(EVENT_FIELDS),
     }
 
 

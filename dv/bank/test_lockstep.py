@@ -6,6 +6,7 @@ from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge
 
 from bank_env import QUADS, BankEnv
+from pkg_layout import SAFE_TEST_FIELDS, pack
 from test_bank import rand256, random_op
 
 PART = 1
@@ -17,8 +18,8 @@ FIXED_BITS = 33
 
 
 def pack_test(mode, group, part, index, quad=0):
-    """safe_test_t: valid, mode, group, part, quad, index."""
-    return (1 << 25) | (mode << 23) | (group << 20) | (part << 18) | (quad << 16) | index
+    return pack(SAFE_TEST_FIELDS, {"valid": 1, "mode": mode, "group": group, "part": part, "quad": quad,
+                                   "index": index})
 
 
 def quad(dut, q):

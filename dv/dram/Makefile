@@ -29,7 +29,7 @@ VERILOG_SOURCES = \
 
 EXTRA_ARGS += --assert +define+GLG_REDUCED -Wno-fatal -Wno-lint -Wno-style -j 2
 
-export PYTHONPATH := $(ROOT)/dv/dram:$(ROOT)/dv/model:$(PYTHONPATH)
+export PYTHONPATH := $(ROOT)/dv/dram:$(ROOT)/dv/common:$(ROOT)/dv/model:$(PYTHONPATH)
 
 include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

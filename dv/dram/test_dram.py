@@ -6,6 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, ClockCycles
 
 from glg_model.dram import dram_pins
+from pkg_layout import TIMING_FIELDS, pack
 
 DATA_BYTES = 32
 FULL_MASK = (1 << DATA_BYTES) - 1
@@ -18,14 +19,6 @@ ROW_SHIFT = 10
 BANKS = 16
 
 ROW_ACT, ROW_PRE, ROW_REF = 0, 1, 2
-
-# field order and widths of dram_timing_t, most significant first
-TIMING_FIELDS = [
-    ("t_rcd", 8), ("t_rp", 8), ("t_ras", 8), ("t_rc", 8), ("t_rrd_s", 8), ("t_rrd_l", 8),
-    ("t_faw", 8), ("t_ccd_s", 8), ("t_ccd_l", 8), ("t_wtr_s", 8), ("t_wtr_l", 8),
-    ("t_rtw", 8), ("t_wr", 8), ("t_rtp", 8), ("rl", 8), ("wl", 8), ("t_rfcpb", 10),
-    ("t_refipb", 16), ("ref_postpone", 4), ("age_cap", 8), ("wr_high", 6), ("wr_low", 6),
-]
 
 # LPDDR5-6400, 16 Gb per channel, up to 85 C, at 2.5 ns per cycle
 SET_A = dict(
@@ -42,15 +35,6 @@ TILED_TARGET = 0.85
 # each stream of a utilization test may hold its share of the 32-entry read queue
 READ_QUEUE = 32
 RANDOM_TARGET = 0.50
-
-
-def pack_timing(timing):
-    word = 0
-    for name, width in TIMING_FIELDS:
-        value = timing[name]
-        assert 0 <= value < (1 << width), name
-        word = (word << width) | value
-    return word
 
 
 def bank_of(dsec):
@@ -131,7 +115,7 @@ class Env:
         cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
         dut.rst_n.value = 0
         dut.enable.value = 0
-        dut.timing.value = pack_timing(self.timing)
+        dut.timing.value = pack(TIMING_FIELDS, self.timing)
         dut.req_valid.value = 0
         dut.req_write.value = 0
         dut.req_dsec.value = 0
@@ -163,7 +147,7 @@ class Env:
         dut.enable.value = 0
         dut.bd_clear.value = 1
         await ClockCycles(dut.clk, 8)
-        dut.timing.value = pack_timing(timing)
+        dut.timing.value = pack(TIMING_FIELDS, timing)
         dut.bd_clear.value = 0
         self.drop_reads()
         await ClockCycles(dut.clk, 4)

@@ -37,7 +37,7 @@ ifeq ($(GLG_MAP),real)
   VERILOG_SOURCES += $(RTL)/glg_cube_map.sv
 endif
 EXTRA_ARGS += --assert -Wno-fatal -j 2
-export PYTHONPATH := $(ROOT)/dv/rsv:$(ROOT)/dv/model:$(PYTHONPATH)
+export PYTHONPATH := $(ROOT)/dv/rsv:$(ROOT)/dv/common:$(ROOT)/dv/model:$(PYTHONPATH)
 
 include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -28,6 +28,7 @@ from glg_model.rsv_engine import (
     decode,
 )
 from glg_model.slots import PortGrants
+from pkg_layout import DRAM_TILE_LOG2, cube_fields, pack, width
 
 PORT = 1
 OTHER = 2
@@ -44,30 +45,28 @@ def log2(x):
 
 
 def cube_word(cube, row_w):
-    """A CubeLayout packed as the RTL's cube_cfg_t, first field in the top bits."""
-    fields = (
-        (log2(cube.bins), 4),
-        (log2(cube.chirps), 4),
-        (cube.chans, 9),
-        (int(cube.elem == 8), 1),
-        (int(cube.compress), 1),
-        (cube.r0, 8),
-        (log2(cube.rn), 4),
-        (cube.c0, 9),
-        (cube.cn, 10),
-        (cube.v0, 8),
-        (cube.vn, 9),
-        (cube.base_row, row_w),
-        (cube.dram_base >> 11, 29),
-        (cube.tile_r_log2, 3),
-        (cube.tile_c_log2, 3),
-        (cube.tile_v_log2, 3),
-    )
-    word = 0
-    for value, width in fields:
-        assert 0 <= value < (1 << width)
-        word = (word << width) | value
-    return word, sum(w for _, w in fields)
+    """A CubeLayout packed as the RTL's cube_cfg_t, with its width."""
+    fields = cube_fields(row_w)
+    values = {
+        "bins_log2": log2(cube.bins),
+        "chirps_log2": log2(cube.chirps),
+        "chans": cube.chans,
+        "elem8": int(cube.elem == 8),
+        "compress": int(cube.compress),
+        "blk_r0": cube.r0,
+        "blk_rn_log2": log2(cube.rn),
+        "blk_c0": cube.c0,
+        "blk_cn": cube.cn,
+        "blk_v0": cube.v0,
+        "blk_vn": cube.vn,
+        "base_row": cube.base_row,
+        "dram_base": cube.dram_base >> DRAM_TILE_LOG2,
+        "tile_r_log2": cube.tile_r_log2,
+        "tile_c_log2": cube.tile_c_log2,
+        "tile_v_log2": cube.tile_v_log2,
+    }
+    assert set(values) == {name for name, _ in fields}
+    return pack(fields, values), width(fields)
 
 
 def init_value(part, quad, row):
@@ -247,9 +246,9 @@ class Bench:
         for name, modes in (("cube_flat", self.build.modes), ("cube_prev_flat", self.prev_modes)):
             flat = 0
             for k in reversed(range(self.build.num_parts)):
-                word, width = cube_word(modes[k].cube, row_w)
-                flat = (flat << width) | word
-            assert width * self.build.num_parts == len(getattr(dut, name))
+                word, cube_w = cube_word(modes[k].cube, row_w)
+                flat = (flat << cube_w) | word
+            assert cube_w * self.build.num_parts == len(getattr(dut, name))
             getattr(dut, name).value = flat
 
     def frame_start(self, modes=None):
