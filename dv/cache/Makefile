@@ -17,7 +17,7 @@ COCOTB_TEST_MODULES = test_cache
 MODULE = test_cache
 COCOTB_RESULTS_FILE ?= $(SIM_BUILD)/results.xml
 export COCOTB_RANDOM_SEED ?= 20240611
-export PYTHONPATH := $(ROOT)/dv/cache:$(ROOT)/dv/model:$(PYTHONPATH)
+export PYTHONPATH := $(ROOT)/dv/cache:$(ROOT)/dv/common:$(ROOT)/dv/model:$(PYTHONPATH)
 
 include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -12,6 +12,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 from glg_model import REDUCED  # noqa: E402
 from glg_model.cache import ATOMIC, READ, WAYS, WRITE, FrameSettings, ModeTimeline, RatioController  # noqa: E402
 from glg_model.cache_data import FULL_STRB, CachedPartition, Request  # noqa: E402
+from pkg_layout import TIMING_FIELDS, pack  # noqa: E402
 
 # a partition's sets, and the sets of one slice, whose index is the partition's set less
 # its top bit (the slice)
@@ -44,25 +45,11 @@ TAG_BITS = DSEC_W - 2 - (SETS - 1).bit_length()
 WAY_BITS = 1 + TAG_BITS + 8
 RSP_SRCS = SLICES + QUADS
 
-TIMING_FIELDS = [
-    ("t_rcd", 8), ("t_rp", 8), ("t_ras", 8), ("t_rc", 8), ("t_rrd_s", 8), ("t_rrd_l", 8),
-    ("t_faw", 8), ("t_ccd_s", 8), ("t_ccd_l", 8), ("t_wtr_s", 8), ("t_wtr_l", 8),
-    ("t_rtw", 8), ("t_wr", 8), ("t_rtp", 8), ("rl", 8), ("wl", 8), ("t_rfcpb", 10),
-    ("t_refipb", 16), ("ref_postpone", 4), ("age_cap", 8), ("wr_high", 6), ("wr_low", 6),
-]
-
 SET_A = dict(
     t_rcd=8, t_rp=8, t_ras=17, t_rc=25, t_rrd_s=2, t_rrd_l=2, t_faw=8, t_ccd_s=1, t_ccd_l=2,
     t_wtr_s=2, t_wtr_l=6, t_rtw=7, t_wr=14, t_rtp=3, rl=9, wl=5, t_rfcpb=56, t_refipb=97,
     ref_postpone=8, age_cap=160, wr_high=24, wr_low=8,
 )
-
-
-def pack_timing(timing):
-    word = 0
-    for name, width in TIMING_FIELDS:
-        word = (word << width) | timing[name]
-    return word
 
 
 def field(word, lsb, width):
@@ -210,7 +197,7 @@ class Env:
         cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
         dut.rst_n.value = 0
         dut.dram_enable.value = 0
-        dut.timing.value = pack_timing(SET_A)
+        dut.timing.value = pack(TIMING_FIELDS, SET_A)
         dut.split.value = self.split
         dut.cpu_mask.value = self.cpu_mask
         dut.acc_mask.value = self.acc_mask
