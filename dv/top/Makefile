@@ -65,7 +65,7 @@ include $(ROOT)/dv/common/suite.mk
 full:
 	$(MAKE) BUILD_KIND=full SIM_BUILD=$(ROOT)/build/verif2/top_full TESTS="smoke_scratchpad channel_sweep_utilization" suite
 
-export PYTHONPATH := $(ROOT)/dv/top:$(ROOT)/dv/model:$(PYTHONPATH)
+export PYTHONPATH := $(ROOT)/dv/top:$(ROOT)/dv/common:$(ROOT)/dv/model:$(PYTHONPATH)
 
 include $(ROOT)/dv/common/sim.mk
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -5,6 +5,7 @@ from glg_env import TestFailure
 from glg_model import amo_compute
 from glg_model.dram import dram_pins, dram_sector
 from mode_steps import cache_modes
+from pkg_layout import TIMING_FIELDS, pack, unpack
 from test_top import ALLOC, NO_ALLOC, dram_addr, finish_dram, lane_image, started
 
 CPU_WAYS = 0x0300
@@ -14,29 +15,6 @@ PASSES = ((0.0, 0.0), (0.25, 0.25))
 READY_ONLY = ((0.0, 0.0), (0.0, 0.25))
 DRAM_DELAY = 200
 SET_A_RL = 9
-
-TIMING_FIELDS = [
-    ("t_rcd", 8), ("t_rp", 8), ("t_ras", 8), ("t_rc", 8), ("t_rrd_s", 8), ("t_rrd_l", 8),
-    ("t_faw", 8), ("t_ccd_s", 8), ("t_ccd_l", 8), ("t_wtr_s", 8), ("t_wtr_l", 8),
-    ("t_rtw", 8), ("t_wr", 8), ("t_rtp", 8), ("rl", 8), ("wl", 8), ("t_rfcpb", 10),
-    ("t_refipb", 16), ("ref_postpone", 4), ("age_cap", 8), ("wr_high", 6), ("wr_low", 6),
-]
-
-
-def unpack_timing(word):
-    timing = {}
-    for name, width in reversed(TIMING_FIELDS):
-        timing[name] = word & ((1 << width) - 1)
-        word >>= width
-    return timing
-
-
-def pack_timing(timing):
-    word = 0
-    for name, width in TIMING_FIELDS:
-        word = word << width | timing[name]
-    return word
-
 
 def timing_words(t):
     """TIMING0 to TIMING5 of a channel."""
@@ -59,7 +37,7 @@ async def set_read_latency(env, rl):
     model. T_RTW moves with it to keep read and write data apart. No read may be in flight."""
     for chan in range(env.build.chans):
         handle = env.dut.dram_timing[chan]
-        timing = unpack_timing(int(handle.value))
+        timing = unpack(TIMING_FIELDS, int(handle.value))
         words = [await env.apb.read_ok(channel_reg(chan, 4 + 4 * k)) for k in range(6)]
         if words != timing_words(timing):
             raise TestFailure("channel %d timing registers %s differ from the DRAM model's %s"
@@ -70,7 +48,7 @@ async def set_read_latency(env, rl):
         new_words = timing_words(timing)
         await env.apb.write_ok(channel_reg(chan, 0x0C), new_words[2])
         await env.apb.write_ok(channel_reg(chan, 0x10), new_words[3])
-        handle.value = pack_timing(timing)
+        handle.value = pack(TIMING_FIELDS, timing)
         await env.apb.write_ok(channel_reg(chan, 0), 1)
         if [await env.apb.read_ok(channel_reg(chan, 0x0C + 4 * k)) for k in range(2)] != new_words[2:4]:
             raise TestFailure("channel %d did not take RL %d" % (chan, rl))
