@@ -3,57 +3,70 @@ Partition protocol models
 
 The ordering and replay rules of a partition's cache side (tag lookup, MSHR entries and their targets, the write-back buffer, the DRAM read and write queues, atomics and the clean-and-invalidate walk) are checked with two Murphi models before their RTL is written. ``model/partition_msgs.m`` follows the messages between these units, for both cache slices of a partition and the hand-over that spans them, at the smallest size where requests collide. ``model/tag_pipe.m`` follows the tag pipeline of one slice cycle by cycle with all of its tables. Both are checked exhaustively with rumur (Debian package ``rumur``), and the rules below are the result. The RTL of ``glg_tag``, ``glg_mshr`` and the cache side of ``glg_aou``, and the tag-exact cache model of the testbench, follow them.
 
-``make -f model/model.mk model`` generates, compiles and runs the verifiers in ``build/model`` and fails if any finds an error, deadlock or liveness violation, or runs past five minutes. The message model is run twice from the same file: as two slices (``partition_msgs``) and as one slice at larger sizes (``partition_msgs_one``, whose constants the makefile sets). ``make -f model/model.mk model-variants`` turns on, one at a time, the alternative rules that the models rejected, and fails if any of them passes. The models run outside CI.
+``make -f model/model.mk model`` generates, compiles and runs the verifiers in ``build/model`` and fails if any finds an error, deadlock or liveness violation, or runs past five minutes. The message model is run three times from the same file, with constants that the makefile sets: as two slices with reads and full writes (``partition_msgs``), as one slice at larger sizes (``partition_msgs_one``) and as two slices with every kind of request (``partition_msgs_ops``). The last one runs for about 20 minutes, so ``make model`` leaves it out, and ``make -f model/model.mk model-long`` runs it with a limit of 40 minutes. ``make -f model/model.mk model-variants`` turns on, one at a time, the alternative rules that the models rejected, and fails if any of them passes. The models run outside CI.
 
 Message model
 -------------
 
-The model holds the two cache slices of a partition, each with one set, its own tags, miss entries, write-back buffer and DRAM channel, over ways and a quadrant that both share. The two-slice run checks the rules between the slices. The one-slice run has the sizes that reach the orders within a slice. Two slices at those sizes do not finish within five minutes, as the limits below show.
+The model holds the two cache slices of a partition, each with one set, its own tags, miss entries, write-back buffer and DRAM channel, over ways and a quadrant that both share. The two-slice runs check the rules between the slices, and ``partition_msgs_ops`` checks them with partial writes and atomics in either slice. The one-slice run has the sizes that reach the orders within a slice. Two slices at those sizes do not finish within five minutes, as the limits below show.
 
 .. list-table::
    :header-rows: 1
 
    * - item
      - ``partition_msgs``
+     - ``partition_msgs_ops``
      - ``partition_msgs_one``
    * - slices
      - 2
+     - 2
      - 1
    * - lines mapping to the set of a slice
+     - 2
      - 2
      - 3
    * - ways, shared by the slices
      - 2
      - 2
+     - 2
    * - sectors per line (one quadrant each)
+     - 1
      - 1
      - 2
    * - data of a sector
      - two 1-bit granules
      - two 1-bit granules
+     - two 1-bit granules
    * - MSHR entries, targets per entry, per slice
+     - 1, 2
      - 1, 2
      - 2, 2
    * - write-back entries per slice
      - 1
      - 1
+     - 1
    * - DRAM read queue, write queue, per slice
+     - 1, 1
      - 1, 1
      - 2, 2
    * - quadrant queue depth per slice
      - 2
      - 2
+     - 2
    * - kinds of request
      - reads and full writes
+     - all four
      - all four
    * - requests in one run
      - 3
      - 3
+     - 3
    * - mode changes in one run
+     - 2, of any owner
      - 2, of any owner
      - 1, a way to the scratchpad
 
-A request is a read, a full-sector write, a write of one granule (a partial write) or an atomic add to the other granule, each allocating or non-allocating, to any sector of any line of either slice. The two-slice run leaves out partial writes and atomics, which act within one slice. It enters the tag-pipeline register of its slice and is looked up there. A lookup that lacks a resource holds the register, and every later request of that slice waits behind it. The write data is chosen at the lookup as the inverse of the current value of the granules written, so every lost or misplaced write changes a value that a later access sees. Each slice's DRAM channel may issue its queued commands in any order, subject only to the rules for one sector given below, so every scheduler policy is covered. In the one-slice run the write queue holds two entries, so two queued writes to one sector and their order are reached.
+A request is a read, a full-sector write, a write of one granule (a partial write) or an atomic add to the other granule, each allocating or non-allocating, to any sector of any line of either slice. ``partition_msgs`` leaves out partial writes and atomics, which ``partition_msgs_ops`` adds at the same sizes. A request enters the tag-pipeline register of its slice and is looked up there. A lookup that lacks a resource holds the register, and every later request of that slice waits behind it. The write data is chosen at the lookup as the inverse of the current value of the granules written, so every lost or misplaced write changes a value that a later access sees. Each slice's DRAM channel may issue its queued commands in any order, subject only to the rules for one sector given below, so every scheduler policy is covered. In the one-slice run the write queue holds two entries, so two queued writes to one sector and their order are reached.
 
 Each way has an owner: the scratchpad, the CPU class or the accelerator class. At any point a frame start may give one way a new owner, and a ratio decision may give one cache way the other class. The partition keeps the owners of the last hand-over, those that the running hand-over moves to and those that the cache wants. A hand-over begins when none runs and the wanted owners differ from those of the last one. One start reaches both slices, and each slice's walker takes the ways that leave a cache owner and steps through them in any order. A frame start during a hand-over records a change between the two classes for after its end and keeps back a move to or from the scratchpad, and a ratio decision waits for the end. The hand-over ends when both walkers are done, both write-back buffers are empty and no access of a walked way waits in a quadrant queue. The quadrant takes the heads of the two slices' queues in any order. Classes are not told apart at allocation, so a line miss may take any way that the last hand-over gave to the cache and the running one does not walk.
 
@@ -102,7 +115,7 @@ The end of the hand-over was first written as the end of both walks and of both 
 What the message model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two-slice run is limited to reads and full writes, three requests, one sector per line, one miss entry and one queue entry of each kind per slice. With partial writes and atomics as well it did not finish within five minutes. It had explored 5.6 million states, with more than a million still queued, when it was stopped at 330 seconds. Two requests already reach every counterexample of the rejected cross-slice rules, which need a line or a miss in flight in each slice, or two in one slice. Sequences that need four requests across the two slices, partial writes or atomics beside a second slice, or two sectors of one line beside a second slice are not covered. The one-slice run covers the orders within a slice with three requests, and a single move of a way to the scratchpad stands for its walk. Sequences that need four or more requests in one slice are not covered. Runs with four requests did not finish within five minutes (more than 15 million states). A refetch of a line from the write-back buffer and a walk with misses in flight are still reached with three requests, because a walked way leaves a single way to allocate. Neither run covers more than one set per slice, more than one write-back entry (so the drain order of several entries for one line is not checked), reserved traffic and bank timing, the RMW busy window of a row (a quadrant queue executes one access at a time), poison and error responses, the AXI ports and their reorder buffers, the drain of sectors bound before a frame start, the cycle timing of frame starts and ratio decisions, the ratio controller's counts, and the replacement choice (every victim that rule 5 allows is explored). Ports are not modelled separately: every interleaving of lookups is explored, which includes every arbitration order, and order within one port's stream is order at the lookup.
+The two-slice runs are limited to three requests, one sector per line, one miss entry and one queue entry of each kind per slice, and ``partition_msgs`` also to reads and full writes. Partial writes and atomics make the state space about 14 times larger, so ``partition_msgs_ops`` does not fit in five minutes and runs outside ``make model``. Two requests already reach every counterexample of the rejected cross-slice rules, which need a line or a miss in flight in each slice, or two in one slice. Sequences that need four requests across the two slices, or two sectors of one line beside a second slice, are not covered. With one write-queue entry, two queued writes to one sector are never reached with two slices, and with one sector per line no request meets a miss entry of its line while its own sector is valid. These orders are checked by the one-slice run only, so ``WRITES_PASS_WRITES`` and ``JOIN_EVERY_SECTOR`` cannot fail in the two-slice runs and are not set there. The one-slice run covers the orders within a slice with three requests, and a single move of a way to the scratchpad stands for its walk. Sequences that need four or more requests in one slice are not covered. Runs with four requests did not finish within five minutes (more than 15 million states). A refetch of a line from the write-back buffer and a walk with misses in flight are still reached with three requests, because a walked way leaves a single way to allocate. No run covers more than one set per slice, more than one write-back entry (so the drain order of several entries for one line is not checked), reserved traffic and bank timing, the RMW busy window of a row (a quadrant queue executes one access at a time), poison and error responses, the AXI ports and their reorder buffers, the drain of sectors bound before a frame start, the cycle timing of frame starts and ratio decisions, the ratio controller's counts, and the replacement choice (every victim that rule 5 allows is explored). Ports are not modelled separately: every interleaving of lookups is explored, which includes every arbitration order, and order within one port's stream is order at the lookup.
 
 Tag pipeline model
 ------------------
@@ -149,7 +162,7 @@ The model follows the pipeline of one slice, which shares no table with the othe
 Results
 -------
 
-The figures below are from rumur 2025.02.02 with two threads on the shared eight-core host. The figures come from two or three runs of each model at a load of 8 to 18, two of them in ``make model`` (earlier runs of ``tag_pipe`` at a load of 11 to 14 took 152 to 185 s). Generating and compiling each verifier takes one to three minutes more, depending on the load, and the last ``make model`` took 7 minutes 22 seconds in all.
+The figures below are from rumur 2025.02.02 with two threads on the shared eight-core host. The figures of the models in ``make model`` come from two or three runs of each at a load of 8 to 18, two of them in ``make model`` (earlier runs of ``tag_pipe`` at a load of 11 to 14 took 152 to 185 s). Generating and compiling each verifier takes one to three minutes more, depending on the load, and the last ``make model`` took 7 minutes 22 seconds in all. ``partition_msgs_ops`` ran three times at a load of 16 to 22. With the flags of the makefile it took 1,100 s and then 924 s in ``make -f model/model.mk model-long`` (16 minutes with the compile), with a peak of 3.4 GB. With rumur's default state packing and scalarset schedules, as the other models use, it took 1,488 s and 2.7 GB. Every run explored the same states and fired the same rules, because these flags change only the speed, the memory and the traces. Exhaustive symmetry reduction was tried as well. Over the first four minutes it stored about 5% fewer states than the default heuristic for the same rules fired, but explored states a quarter more slowly, so the heuristic is kept.
 
 .. list-table::
    :header-rows: 1
@@ -159,10 +172,15 @@ The figures below are from rumur 2025.02.02 with two threads on the shared eight
      - rules fired
      - run time
      - result
-   * - ``partition_msgs`` (two slices)
+   * - ``partition_msgs`` (two slices, reads and full writes)
      - 2,644,473
      - 13,190,844
      - 81 to 114 s
+     - no error
+   * - ``partition_msgs_ops`` (two slices, all four kinds of request)
+     - 36,431,031
+     - 181,054,936
+     - 924 to 1,100 s
      - no error
    * - ``partition_msgs_one`` (one slice)
      - 2,479,383
@@ -175,7 +193,7 @@ The figures below are from rumur 2025.02.02 with two threads on the shared eight
      - 97 to 122 s
      - no error
 
-Each rejected rule is kept in its model as a constant that is false by default. ``make -f model/model.mk model-variants`` sets each in turn and expects the error listed below.
+Each rejected rule is kept in its model as a constant that is false by default. ``make -f model/model.mk model-variants`` sets each in turn and expects the error listed below. It runs 24 variants, 9 of them in ``partition_msgs_ops``, and took 31 minutes at a load of about 20.
 
 .. list-table::
    :header-rows: 1
@@ -189,19 +207,19 @@ Each rejected rule is kept in its model as a constant that is false by default. 
      - every request to a line with an MSHR entry joins it
      - a target on the valid sector reads leftover fill-buffer data
    * - ``SPLIT_NOALLOC_ATOMIC``
-     - ``partition_msgs_one``
+     - ``partition_msgs_one``, ``partition_msgs_ops``
      - a non-allocating atomic miss is a DRAM read, then a DRAM write
-     - a later read of the sector returns the value before the atomic
+     - a later read of the sector returns the value before the atomic, and in ``partition_msgs_ops`` first a deadlock, where the atomic's DRAM read waits for the only write-queue entry, held by a newer write to its sector that cannot issue before the read
    * - ``FETCH_SKIPS_WRITEBACK``
-     - ``partition_msgs_one``
+     - ``partition_msgs_one``, ``partition_msgs_ops``
      - a fetch of a line in the write-back buffer reads DRAM
      - a read returns stale DRAM data
    * - ``WRITE_PASSES_READ``
-     - ``partition_msgs_one``
+     - ``partition_msgs_one``, ``partition_msgs_ops``
      - no order between a queued read and a newer queued write of one sector
      - a read returns the newer write
    * - ``DRAIN_PASSES_WRITEBACK``
-     - ``partition_msgs_one``
+     - ``partition_msgs_one``, ``partition_msgs_ops``
      - a non-allocating entry queues its writes at once
      - the older write-back overwrites the newer data in DRAM
    * - ``WRITES_PASS_WRITES``
@@ -209,23 +227,23 @@ Each rejected rule is kept in its model as a constant that is false by default. 
      - queued writes to one sector issue in any order
      - a read is answered from the older of two full writes to its sector
    * - ``END_ON_ONE_WALK``
-     - ``partition_msgs``
+     - ``partition_msgs``, ``partition_msgs_ops``
      - the hand-over ends when the walk of one slice has ended
      - a walked way of the other slice still holds a line when the ways change owner
    * - ``SPLIT_DURING_ONE_WALK``
-     - ``partition_msgs``
+     - ``partition_msgs``, ``partition_msgs_ops``
      - a frame start applies its split while only one walk still runs
      - the slice still walking never walks the way that the new split takes, and that way still holds its line at the end
    * - ``RATIO_DURING_ONE_WALK``
-     - ``partition_msgs``
+     - ``partition_msgs``, ``partition_msgs_ops``
      - a ratio decision begins its walk while only one walk still runs
      - the slice still walking never walks the way whose class changes, and that way still holds its line at the end
    * - ``ALLOC_AFTER_OWN_WALK``
-     - ``partition_msgs``
+     - ``partition_msgs``, ``partition_msgs_ops``
      - a slice allocates in the walked ways again once its own walk has ended
      - a line allocated after the slice's walk step is still in the way when the way changes owner
    * - ``END_WITH_QUEUED_FILL``
-     - ``partition_msgs``
+     - ``partition_msgs``, ``partition_msgs_ops``
      - the hand-over ends when both walks and their write-backs are done, with accesses still queued
      - a fill of a walked way is still queued at the quadrant when the way goes to the scratchpad
    * - ``NO_LAST_WRITE_BYPASS``
@@ -248,7 +266,7 @@ Each rejected rule is kept in its model as a constant that is false by default. 
 Directed tests
 --------------
 
-Each counterexample is a directed test of the top-level testbench (``dv/top/test_protocol.py``), with the stimulus below. The last column names that test, followed by other tests that reach the same case. Lines A, B and C map to one set of one partition and are DRAM space. Unless stated, accesses are allocating and come from CPU-class ports, both partitions run at split 8 with two CPU ways, and the test runs twice, without and with random backpressure on every channel. Where the stimulus must go one lookup a cycle, the second run keeps the valid signals high and applies backpressure to RREADY and BREADY only.
+Each counterexample is a directed test of the top-level testbench (``dv/top/test_protocol.py``), with the stimulus below, apart from the deadlock that ``SPLIT_NOALLOC_ATOMIC`` reaches in ``partition_msgs_ops`` (a non-allocating full write to the sector of a non-allocating atomic whose DRAM read is still queued), which has no test of its own yet. The last column names that test, followed by other tests that reach the same case. Lines A, B and C map to one set of one partition and are DRAM space. Unless stated, accesses are allocating and come from CPU-class ports, both partitions run at split 8 with two CPU ways, and the test runs twice, without and with random backpressure on every channel. Where the stimulus must go one lookup a cycle, the second run keeps the valid signals high and applies backpressure to RREADY and BREADY only.
 
 The testbench delays DRAM read data by raising RL in the channel's TIMING3 register and in the DRAM model together, with T_RTW raised by the same amount, while no read is in flight. It holds the write drain with non-allocating line reads from two other ports to lines that are never cached. A test whose stimulus did not reach its case fails. The tests that need a request still queued check at the DRAM pins that its column command came after the access it must meet, and the tests that need a fill outstanding check that it was.
 
