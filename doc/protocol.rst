@@ -162,7 +162,7 @@ The model follows the pipeline of one slice, which shares no table with the othe
 Results
 -------
 
-The figures below are from rumur 2025.02.02 with two threads on the shared eight-core host. The figures of the models in ``make model`` come from two or three runs of each at a load of 8 to 18, two of them in ``make model`` (earlier runs of ``tag_pipe`` at a load of 11 to 14 took 152 to 185 s). Generating and compiling each verifier takes one to three minutes more, depending on the load, and the last ``make model`` took 7 minutes 22 seconds in all. ``partition_msgs_ops`` ran three times at a load of 16 to 22. With the flags of the makefile it took 1,100 s and then 924 s in ``make -f model/model.mk model-long`` (16 minutes with the compile), with a peak of 3.4 GB. With rumur's default state packing and scalarset schedules, as the other models use, it took 1,488 s and 2.7 GB. Every run explored the same states and fired the same rules, because these flags change only the speed, the memory and the traces. Exhaustive symmetry reduction was tried as well. Over the first four minutes it stored about 5% fewer states than the default heuristic for the same rules fired, but explored states a quarter more slowly, so the heuristic is kept.
+The figures below are from rumur 2025.02.02 with two threads on the shared eight-core host. The figures of the models in ``make model`` come from two or three runs of each at a load of 8 to 20, two or three of them in ``make model`` (earlier runs of ``tag_pipe`` at a load of 11 to 14 took 152 to 185 s). Generating and compiling each verifier takes one to three minutes more, depending on the load, and the last ``make model`` took 6 minutes 49 seconds in all. ``partition_msgs_ops`` ran three times at a load of 16 to 22. With the flags of the makefile it took 1,100 s and then 924 s in ``make -f model/model.mk model-long`` (16 minutes with the compile), with a peak of 3.4 GB. With rumur's default state packing and scalarset schedules, as the other models use, it took 1,488 s and 2.7 GB. Every run explored the same states and fired the same rules, because these flags change only the speed, the memory and the traces. Exhaustive symmetry reduction was tried as well. Over the first four minutes it stored about 5% fewer states than the default heuristic for the same rules fired, but explored states a quarter more slowly, so the heuristic is kept.
 
 .. list-table::
    :header-rows: 1
@@ -185,12 +185,12 @@ The figures below are from rumur 2025.02.02 with two threads on the shared eight
    * - ``partition_msgs_one`` (one slice)
      - 2,479,383
      - 10,061,342
-     - 94 to 119 s
+     - 89 to 119 s
      - no error
    * - ``tag_pipe``
      - 622,018
      - 3,767,160
-     - 97 to 122 s
+     - 92 to 122 s
      - no error
 
 Each rejected rule is kept in its model as a constant that is false by default. ``make -f model/model.mk model-variants`` sets each in turn and expects the error listed below. It runs 24 variants, 9 of them in ``partition_msgs_ops``, and took 31 minutes at a load of about 20.

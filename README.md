@@ -138,7 +138,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical, in the port's own request order | identical on three seeds, each request with the fill and eviction it caused, at the DRAM pins and in the model; with a CPU port missing in both slices and accelerator traffic loading one slice only, 160 requests, 93 fills and 21 evictions (30 sectors) identical, 17 requests overtaken by a later one of the other slice | ``make -C dv/top`` (cpu_isolation, cpu_isolation_request_order), ``make -C dv/cache`` (test_cpu_isolation) |
 | line and branch coverage of the design files, every suite merged | 90% | 99.8% of lines (3,868 of 3,876), 99.6% of branches (1,569 of 1,575), every checker cover point hit; every file that the two channels or the sign-off changed at 100% of lines and branches but ``glg_dram_bank`` (126 of 129 lines, 42 of 45 branches, the same statements as before the registered masks) and ``glg_regs_err`` (one branch, the saturation of an error counter) | ``make coverage`` |
 | formal proofs | | six proved by k-induction, among them the slot scheduler pair (depth 8), ``glg_be_arb_quad`` of one quadrant with its queues and both cache heads (passes at depth 4 of 8) and single MSHR allocation per sector in each of two slices of four entries (depth 10); every cover task reaches its points | ``make formal`` |
-| Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` with two slices sharing a quadrant (reads and full writes, three requests) 2,644,473 states in 81 to 114 s, the same file with one slice at the earlier sizes 2,479,383 states in 94 to 119 s, ``tag_pipe`` 622,018 states in 97 to 122 s on a loaded host, no error; each of the 15 rejected rules fails, among them the five cross-slice rules (a hand-over ended on one walk, a split or a ratio decision taken during one walk, allocation after a slice's own walk, an end with a fill still queued) | ``make model``, ``make -f model/model.mk model-variants`` |
+| Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` with two slices sharing a quadrant (reads and full writes, three requests) 2,644,473 states in 81 to 114 s, the same file with one slice at the earlier sizes 2,479,383 states in 89 to 119 s, ``tag_pipe`` 622,018 states in 92 to 122 s on a loaded host, no error; each of the 15 rejected rules fails, among them the five cross-slice rules (a hand-over ended on one walk, a split or a ratio decision taken during one walk, allocation after a slice's own walk, an end with a fill still queued) | ``make model``, ``make -f model/model.mk model-variants`` |
 | Murphi message model with two slices sharing a quadrant and every kind of request, outside ``make model`` | no error, every rejected rule caught, within five minutes | ``partition_msgs_ops`` (reads, full and partial writes and atomics, allocating or not, three requests and two mode changes) 36,431,031 states in 924 to 1,100 s and 3.4 GB at a load of 18 to 22, no error, but past the five minutes, so it runs outside ``make model`` with a limit of 40 minutes; each of the 9 rejected rules set in it fails (the five cross-slice rules, and four rules within a slice, of which the split non-allocating atomic fails first as a deadlock with one write-queue entry), and the two rules that need two write-queue entries or two sectors per line are checked in the one-slice run only; ``model-variants`` runs all 24 variants in 31 minutes | ``make -f model/model.mk model-long``, ``make -f model/model.mk model-variants`` |
 | mutants | every one killed, at most two waived | 62 rows, every one run on this release's RTL: 60 killed, 1 waived (m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32, proved again on this release's package). The eight rows of the two channels (m060 to m067) were drawn on the files that the feature changed and committed before their first run, and all were killed. m064 survived that run, because test_port sends no compressed beat, and was killed by test_comp_incr_every_length once the row's test list included the compressed write tests. m005 is now killed by the bank bench, so its waiver was dropped. The rows of the DRAM scheduler and the cache walk (m007 to m011, m032, m033, m061) were run again after the registered bank masks and the walk's fix for queued accesses were merged, and m005, m034, m062 and m063 after the later changes to the quadrant arbiter and the MSHR, and all were killed | ``python3 dv/mutants/run.py --ids`` with the rows named |
 | layout of ``glg_slot_sched`` with its lockstep copy, comparator and check bits (4,484 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +729.3 ps and hold +46.0 ps (WC), setup +1,120.2 ps and hold +15.4 ps (BC), every one of 1,434 ports with separate minimum and maximum delays; 56 minutes in all, detailed routing 43 minutes and 4.9 GB | ``make pnr-slot_sched`` |
