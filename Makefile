@@ -127,6 +127,10 @@ elab-wrappers-reduced elab-wrappers-full: elab-wrappers-%:
 model:
 	$(MAKE) -f model/model.mk model
 
+.PHONY: model-long
+model-long:
+	$(MAKE) -f model/model.mk model-long
+
 # synth and pnr: the OpenROAD flow on ASAP7, run outside CI
 FLOW_CORES ?= 2
 SYN_WORK = $(abspath $(BUILD))/syn

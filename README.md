@@ -52,7 +52,7 @@ The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1
 | `make coverage` | line and branch coverage of the design files over every suite, merged, with the checkers' cover points |
 | `make formal` | SymbiYosys proofs of slot exclusivity, reserved booking, per-ID order and single MSHR allocation (`doc/formal.rst`) |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, the rows of the top wiring against tests of `dv/top`, each test in a simulation of its own |
-| `make model` | Murphi protocol models, outside CI (the two-slice message model with every kind of request runs for about 20 minutes, in `make -f model/model.mk model-long`) |
+| `make model` | Murphi protocol models, outside CI (the two-slice message model with every kind of request runs for about 20 minutes, in `make model-long`) |
 | `make synth`, `make pnr`, `make netlist-test`, `make netlist-reset` | ASAP7 synthesis unit by unit at full size, unit layouts at the reduced size, and the gate-level checks (see Gate-level checks), outside CI |
 | `make rtl-reset`, `make rtl-reset-fault` | the gate-level reset check run on the reduced RTL elaborated by Yosys for Icarus, and on a copy whose DRAM write data flops are neither reset nor zeroed, which must fail (outside CI) |
 
