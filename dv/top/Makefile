@@ -33,7 +33,7 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   handover_drain_seed1 handover_drain_seed2 handover_drain_seed3 \
   sector_hit_during_miss noalloc_atomic_race refetch_from_writeback read_then_write_dram \
   noalloc_write_to_writeback tag_bypass_back_to_back join_at_retire target_list_full \
-  victim_in_flight two_writes_one_sector \
+  victim_in_flight two_writes_one_sector noalloc_write_behind_atomic \
   compressed_write_read_orders compressed_error_bound compressed_raw_linear compressed_misuse \
   compressed_poison_half compressed_handover compressed_mode_change compressed_reset_in_flight \
   compressed_rates compressed_dram_traffic \

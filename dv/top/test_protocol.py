@@ -4,6 +4,7 @@ from cocotb.triggers import RisingEdge
 from glg_env import TestFailure
 from glg_model import amo_compute
 from glg_model.dram import dram_pins, dram_sector
+from glg_model.params import SLICES
 from mode_steps import cache_modes
 from pkg_layout import TIMING_FIELDS, pack, unpack
 from test_top import ALLOC, NO_ALLOC, dram_addr, finish_dram, lane_image, started
@@ -89,18 +90,18 @@ async def pass_lines(env, levels, index, sectors=()):
     return a, b, c
 
 
-def commands(env, kind, sector, since=0):
-    """Cycles of the column commands of one kind (RD or WR) to a sector of channel 0."""
-    return [cycle for cycle, chan, cmd, d in env.dram_monitor.log[since:] if chan == 0 and cmd == kind and d == sector]
+def commands(env, kind, sector, since=0, chan=0):
+    """Cycles of the column commands of one kind (RD or WR) to a sector of a channel."""
+    return [cycle for cycle, c, cmd, d in env.dram_monitor.log[since:] if c == chan and cmd == kind and d == sector]
 
 
-async def looked_up(env, sector, since, count=1, limit=4000):
-    """Waits until sector of channel 0 has been looked up count times in the trace from since on,
+async def looked_up(env, sector, since, count=1, limit=4000, chan=0):
+    """Waits until sector of a channel has been looked up count times in the trace from since on,
     and returns the cycle of the last of them."""
     trace = env.lookup_monitor.trace
     start = env.cycle
     while True:
-        cycles = [cycle for cycle, chan, d, _ in trace[since:] if chan == 0 and d == sector]
+        cycles = [cycle for cycle, c, d, _ in trace[since:] if c == chan and d == sector]
         if len(cycles) >= count:
             return cycles[count - 1]
         if env.cycle - start > limit:
@@ -597,4 +598,102 @@ async def two_writes_one_sector(dut):
             if len(written) != 2 or written[0] < taken:
                 raise TestFailure("sector 0x%x written at %s, the second write was taken at cycle %d"
                                   % (target, written, taken))
+    await finish_dram(env)
+
+
+async def note_completion(env, txn):
+    await txn.done.wait()
+    txn.completed_at = env.cycle
+
+
+@cocotb.test()
+async def noalloc_write_behind_atomic(dut):
+    """a non-allocating full write to the sector of a non-allocating atomic miss whose DRAM read is held, in each slice"""
+    env = await protocol_env(dut, 311)
+    rl = SET_A_RL + DRAM_DELAY
+    await set_read_latency(env, rl)
+    b = env.build
+    p0, p1, p2 = env.ports[:3]
+    figures = []
+    for pass_index, levels in enumerate(PASSES):
+        env.set_backpressure(*levels)
+        rng = env.rng
+        for slice_index in range(SLICES):
+            chan = SLICES * pass_index + slice_index
+            for queued, (size, opcode) in enumerate(((2, 1), (3, 6))):
+                line = line_of(12 + queued, 1 + pass_index)
+                sector = rng.randrange(4)
+                target = dsec(line, sector)
+                initial = lane_image(rng)
+                await env.dram_backdoor(chan, target, 1, data=initial)
+                since = len(env.dram_monitor.log)
+
+                # in the second case the atomic's read waits behind row misses in its bank
+                if queued:
+                    rows = same_bank_sectors(target, 12, first_row=64 + 16 * (2 * pass_index + slice_index))
+                    for k, other in enumerate(rows):
+                        p2.read(dram_addr(b, chan, other >> 2, other & 3), cache=NO_ALLOC, txid=k % 4)
+                    await env.requests_accepted([p2])
+
+                # atomic miss, then the full write once the atomic is looked up and, in the first case, its read has issued
+                mask = (1 << (8 << size)) - 1
+                operand = rng.getrandbits(8 << size)
+                mark = len(env.lookup_monitor.trace)
+                atomic = p0.write(dram_addr(b, chan, line, sector, 8), [operand << 64], size=size, user=opcode,
+                                  cache=NO_ALLOC)
+                await looked_up(env, target, mark, chan=chan)
+                if not queued:
+                    for _ in range(2000):
+                        if commands(env, "RD", target, since, chan):
+                            break
+                        await RisingEdge(dut.clk)
+                mark = len(env.lookup_monitor.trace)
+                write = p1.write(dram_addr(b, chan, line, sector), [lane_image(rng)], cache=NO_ALLOC)
+                write_looked = await looked_up(env, target, mark, chan=chan)
+                for txn in (atomic, write):
+                    cocotb.start_soon(note_completion(env, txn))
+                await env.wait_txn(atomic)
+                await env.wait_txn(write)
+                await env.clocks(1)
+
+                for _ in range(2000):
+                    if commands(env, "WR", target, since, chan):
+                        break
+                    await RisingEdge(dut.clk)
+                else:
+                    raise TestFailure("channel %d: sector 0x%x never written to DRAM" % (chan, target))
+                reads = commands(env, "RD", target, since, chan)
+                writes = commands(env, "WR", target, since, chan)
+                case = "channel %d sector 0x%x, %s" % (chan, target, "read queued" if queued else "read issued")
+
+                # the write must have met the atomic's miss before its data returned
+                if len(reads) != 1:
+                    raise TestFailure("%s: %d DRAM reads for the atomic and the write, 1 expected" % (case, len(reads)))
+                data_back = reads[0] + rl
+                if write_looked >= data_back or atomic.completed_at <= write_looked:
+                    raise TestFailure("%s: the write was looked up at cycle %d, the DRAM data returned at %d and the "
+                                      "atomic completed at %d, so the write did not meet the miss"
+                                      % (case, write_looked, data_back, atomic.completed_at))
+                if queued == (reads[0] < write_looked):
+                    raise TestFailure("%s: the atomic's read issued at cycle %d and the write was looked up at %d"
+                                      % (case, reads[0], write_looked))
+
+                # atomic first, the write joins its entry and one whole-sector write follows the fill
+                if atomic.old != atomic.expected_old or atomic.expected_old != initial >> 64 & mask:
+                    raise TestFailure("%s: old value 0x%x, model 0x%x, DRAM before 0x%x"
+                                      % (case, atomic.old, atomic.expected_old, initial >> 64 & mask))
+                if len(writes) != 1 or writes[0] < data_back:
+                    raise TestFailure("%s: DRAM writes at %s, one expected after the read data at cycle %d"
+                                      % (case, writes, data_back))
+                if write.completed_at < data_back:
+                    raise TestFailure("%s: the write was acknowledged at cycle %d, before the atomic's DRAM data "
+                                      "returned at %d" % (case, write.completed_at, data_back))
+                figures.append("%s: RD %d, write looked up %d, data %d, atomic B %d, write B %d, WR %d"
+                               % (case, reads[0], write_looked, data_back, atomic.completed_at, write.completed_at,
+                                  writes[0]))
+
+                await env.wait_txn(p0.read(dram_addr(b, chan, line, sector), cache=NO_ALLOC))
+                await env.drain()
+    for entry in figures:
+        env.dut._log.info("noalloc_write_behind_atomic: %s", entry)
     await finish_dram(env)
