@@ -266,7 +266,7 @@ Each rejected rule is kept in its model as a constant that is false by default. 
 Directed tests
 --------------
 
-Each counterexample is a directed test of the top-level testbench (``dv/top/test_protocol.py``), with the stimulus below, apart from the deadlock that ``SPLIT_NOALLOC_ATOMIC`` reaches in ``partition_msgs_ops`` (a non-allocating full write to the sector of a non-allocating atomic whose DRAM read is still queued), which has no test of its own yet. The last column names that test, followed by other tests that reach the same case. Lines A, B and C map to one set of one partition and are DRAM space. Unless stated, accesses are allocating and come from CPU-class ports, both partitions run at split 8 with two CPU ways, and the test runs twice, without and with random backpressure on every channel. Where the stimulus must go one lookup a cycle, the second run keeps the valid signals high and applies backpressure to RREADY and BREADY only.
+Each counterexample is a directed test of the top-level testbench (``dv/top/test_protocol.py``), with the stimulus below. The last column names that test, followed by other tests that reach the same case. Lines A, B and C map to one set of one partition and are DRAM space. Unless stated, accesses are allocating and come from CPU-class ports, both partitions run at split 8 with two CPU ways, and the test runs twice, without and with random backpressure on every channel. Where the stimulus must go one lookup a cycle, the second run keeps the valid signals high and applies backpressure to RREADY and BREADY only.
 
 The testbench delays DRAM read data by raising RL in the channel's TIMING3 register and in the DRAM model together, with T_RTW raised by the same amount, while no read is in flight. It holds the write drain with non-allocating line reads from two other ports to lines that are never cached. A test whose stimulus did not reach its case fails. The tests that need a request still queued check at the DRAM pins that its column command came after the access it must meet, and the tests that need a fill outstanding check that it was.
 
@@ -317,6 +317,10 @@ The testbench delays DRAM read data by raising RL in the channel's TIMING3 regis
      - Two non-allocating full writes to one sector of A from one port, A not cached, both still queued behind row misses, then after the second B response a non-allocating read of the sector. Repeat with a partial write as the second write.
      - The read returns the data of the second write (merged over the first when it is partial), and DRAM ends with the same data.
      - ``two_writes_one_sector``; ``test_read_after_write`` and ``test_random_read_write`` in ``dv/dram``, at the scheduler alone
+   * - ``noalloc_write_behind_atomic``
+     - A non-allocating atomic to a word of A, A not cached, then from another port a non-allocating full write of the same sector, looked up while the atomic's DRAM read is held. Delay the DRAM read data by 200 cycles, and send the write once after the read has issued and once while it is still queued behind row misses of its bank, in each slice of a partition. Then a non-allocating read of the sector.
+     - The write joins the atomic's miss entry. The atomic returns the sector's DRAM value, the write is acknowledged no earlier than that value returns, and the sector is read from DRAM once and written once, after the read data. The read and DRAM return the write's data, and neither request hangs. This is the deadlock that ``SPLIT_NOALLOC_ATOMIC`` reaches in ``partition_msgs_ops``.
+     - ``noalloc_write_behind_atomic``
 
 The tests follow the stimulus of the table with these differences:
 

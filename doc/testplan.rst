@@ -340,6 +340,10 @@ Status is that of the last run of the reduced build.
      - counterexamples of the partition protocol models
      - the stimulus and expected outcome of each row of the directed tests of the protocol models, in two runs without and with backpressure; every response, the DRAM reads and writes per sector against the model and the lookup monitor, and the DRAM contents
      - pass
+   * - ``noalloc_write_behind_atomic``
+     - a non-allocating write joining a non-allocating atomic miss, the deadlock that ``SPLIT_NOALLOC_ATOMIC`` reaches in ``partition_msgs_ops``
+     - the stimulus of the protocol notes in each slice of partition 0 without backpressure and of partition 1 with it; the atomic's old value, the order of the write's B response after the DRAM read data, one DRAM read and one write of the sector after the data, and a later read, each against the model and the lookup monitor; the DRAM contents and the DRAM model's timing checks once the pins are quiet, and the stall limit for a hang
+     - passes
    * - ``compressed_write_read_orders``
      - compressed DRAM cubes
      - cubes in six tile shapes and both element sizes written in each order window by INCR bursts of 1 to 16 beats from even and odd sectors, allocating and not, then read back in every order with random lengths, burst types and sizes; every beat against the model
