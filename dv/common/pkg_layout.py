@@ -1,4 +1,8 @@
 ADDR_W = 40
+DATA_W = 256
+STRB_W = DATA_W // 8
+GRANULES = DATA_W // 32
+TAG_W = 6
 DRAM_TILE_LOG2 = 11
 QUADS = 4
 PORT_W = 4
@@ -130,6 +134,39 @@ SAFE_TEST_FIELDS = (
     ("quad", 2),
     ("index", 16),
 )
+
+# src_t
+SRC_FIELDS = (
+    ("internal", 1),
+    ("port", PORT_W),
+    ("tag", TAG_W),
+)
+
+
+# bank_cmd_t
+def bank_cmd_fields(row_w):
+    return (
+        ("poison", GRANULES),
+        ("op", 2),
+        ("src", SRC_FIELDS),
+        ("row", row_w),
+        ("amo", 4),
+        ("amo_dword", 1),
+        ("strb", STRB_W),
+        ("data", DATA_W),
+    )
+
+
+# rsv_req_t
+def rsv_req_fields(row_w):
+    return (
+        ("write", 1),
+        ("port", PORT_W),
+        ("row", row_w),
+        ("gmask", GRANULES),
+        ("data", DATA_W),
+    )
+
 
 # slot_entry_t: check bit, a valid bit and a port per rotating slot
 SLOT_FIELDS = (

@@ -5,6 +5,7 @@ from glg_env import TestFailure
 from glg_model import GlgModel, SlotTable
 from glg_model.bank import operand_granules, reserved_after_atomic
 from glg_model.params import SECTOR_BYTES
+from pkg_layout import bank_cmd_fields, rsv_req_fields, unpack, width
 from rsv_env import SCRUB_INTERVAL, RsvEnv
 from rsv_stim import rand_data
 from test_rsv_top import setup
@@ -14,21 +15,6 @@ RMW_GAP_ATOMIC = 4
 FULL_STRB = (1 << SECTOR_BYTES) - 1
 
 
-class Fields:
-    """Packed struct layout, most significant field first."""
-
-    def __init__(self, fields):
-        self.fields = fields
-
-    def unpack(self, value):
-        out = {}
-        shift = sum(w for _, w in self.fields)
-        for name, width in self.fields:
-            shift -= width
-            out[name] = value >> shift & ((1 << width) - 1)
-        return out
-
-
 class QuadMonitor:
     """Reserved writes and RMW commands at one quadrant's bank inputs, by bank cycle. A
     command at the bank input in cycle t is performed on bank cycle t + 1."""
@@ -36,10 +22,9 @@ class QuadMonitor:
     def __init__(self, env, part, quad):
         self.env = env
         self.quad = env.dut.u_mss.g_part[part].u_partition.u_bank.g_quad[quad].u_quad
-        row_w = len(self.quad.rsv) - (1 + 4 + 8 + 256)
-        self.cmd = Fields([("poison", 1), ("op", 2), ("internal", 1), ("port", 4), ("tag", 6),
-                           ("row", row_w), ("amo", 4), ("amo_dword", 1), ("strb", 32), ("data", 256)])
-        self.rsv = Fields([("write", 1), ("port", 4), ("row", row_w), ("gmask", 8), ("data", 256)])
+        row_w = len(self.quad.rsv) - width(rsv_req_fields(0))
+        self.cmd = bank_cmd_fields(row_w)
+        self.rsv = rsv_req_fields(row_w)
         self.rsv_writes = []
         self.atomics = []
         self.open = None
@@ -51,11 +36,11 @@ class QuadMonitor:
             await ReadOnly()
             bank = self.env.cycle + 1
             if int(self.quad.rsv_valid.value):
-                rsv = self.rsv.unpack(int(self.quad.rsv.value))
+                rsv = unpack(self.rsv, int(self.quad.rsv.value))
                 if rsv["write"]:
                     self.rsv_writes.append(dict(rsv, bank=bank))
             if int(self.quad.cmd_valid.value):
-                cmd = self.cmd.unpack(int(self.quad.cmd.value))
+                cmd = unpack(self.cmd, int(self.quad.cmd.value))
                 if cmd["op"] == BANK_RMW:
                     self.open = dict(cmd, read=bank) if cmd["amo"] else None
                 elif cmd["op"] == BANK_RMW_WRITE and self.open is not None:
@@ -134,7 +119,7 @@ async def atomic_progress_under_rewrites(dut):
         bound = first_free(schedule, q, a["read"] + RMW_GAP_ATOMIC)
         if a["write"] != bound:
             env.errors.append("atomic of port %d read on bank cycle %d writes on %d, expected %d"
-                              % (a["port"], a["read"], a["write"], bound))
+                              % (a["src"]["port"], a["read"], a["write"], bound))
         late += a["write"] - 1 in rsv_at
     if len(monitor.atomics) != 48:
         env.errors.append("%d atomics seen at the bank, 48 issued" % len(monitor.atomics))
@@ -159,7 +144,7 @@ async def atomic_progress_under_rewrites(dut):
         if kind == 0:
             order.write(2, sector, e["data"], sum(0xF << 4 * g for g in range(8) if e["gmask"] >> g & 1))
             continue
-        p = e["port"]
+        p = e["src"]["port"]
         if p not in taken or taken[p] >= len(issued[p]):
             env.errors.append("atomic from port %d at the bank has no issued transaction" % p)
             continue
