@@ -6,6 +6,7 @@ from glg_model import safety
 from glg_model.params import SCRATCH_BASE, SCRATCH_WINDOW
 from glg_model.regs import ShadowSets
 from glg_model.rsv_timing import slot_word
+from pkg_layout import PORT_W, SLOT_ENTRIES, SLOT_W
 from safety_env import SafetyWatch, flip, upset
 
 REG_ARM = 0x00C
@@ -15,9 +16,10 @@ PART_STRIDE = 0x800
 PART_ACTIVE = 0x400
 PART_SLOT_CTRL = 0x020
 PART_SLOT = 0x100
-SLOT_ENTRIES = 64
 # check bit of entry 0 of slot_entry_t [SLOT_ENTRIES-1:0]
-ENTRY_CHECK = 20
+ENTRY_CHECK = SLOT_W - 1
+# bit 0 of the port of rotating slot 1 in entry 0
+ENTRY_OWNER_1 = PORT_W
 
 # time_now runs above 2^32 so that SAFETY_TIME_HI is seen
 TIME_OFFSET = 0x3_FFFF_F000
@@ -251,7 +253,7 @@ async def lockstep_active_table_upset(dut):
     for part in range(env.build.parts):
         await program_table(env, part, 1, [word])
 
-    for what, part, bit in (("check bit", 0, ENTRY_CHECK), ("owner", 1, 4)):
+    for what, part, bit in (("check bit", 0, ENTRY_CHECK), ("owner", 1, ENTRY_OWNER_1)):
         table = dut.u_mss.u_regs.g_part[part].u_part.slots
         traffic(env)
         await env.clocks(40)
