@@ -20,6 +20,7 @@ from glg_model.cache import ATOMIC, KEEP, READ, UNCACHED, FrameSettings, ModeTim
 from glg_model.dram import dram_sector  # noqa: E402
 from glg_model.params import LINE_SECTORS, SLICES  # noqa: E402
 from glg_model.regs import CHAN_RESET_WORDS, chan_reg  # noqa: E402
+from pkg_layout import row_width  # noqa: E402
 
 CLOCK_NS = 10
 RESP_NAMES = {OKAY: "OKAY", 1: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
@@ -496,7 +497,7 @@ class LookupMonitor:
         self.walk_units = [cache.u_walk for cache in caches]
         self.handover = [partition.handover_busy for partition in partitions]
         self.done = [partition.handover_done for partition in partitions]
-        row_w = 4 + (b.sets - 1).bit_length()
+        row_w = row_width(b.sets)
         low = [("data", 256), ("strb", 32), ("dsec", b.dsec_bits), ("row", row_w), ("quad", 2), ("slice", 1),
                ("part", 2), ("accel", 1), ("alloc", 1), ("dram", 1), ("amo_dword", 1), ("amo", 4), ("kind", 2)]
         self.fields = []
