@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from glg_model.atomics import AMO_NONE
 from glg_model.bank import GRANULES, ArrayModel, operand_granules, reserved_after_atomic
 from glg_model.ecc import codeword
-from pkg_layout import EVENT_FIELDS
+from pkg_layout import EVENT_FIELDS, bank_cmd_fields, pack, rsv_req_fields, unpack, width
 
 QUADS = 4
 SLICES = 2
@@ -58,10 +58,7 @@ def layouts(row_w, dsec_w):
                              ("row", row_w), ("dsec", dsec_w), ("strb", 32), ("data", 256)]),
         "rrsp": Field([("port", 4), ("tag", 6), ("err", 1), ("poison", HALVES), ("data", 256)]),
         "wrsp": Field([("port", 4), ("tag", 6), ("err", 1), ("old", 64)]),
-        "rsv": Field([("write", 1), ("port", 4), ("row", row_w), ("gmask", 8), ("data", 256)]),
         "rsv_rsp": Field([("port", 4), ("poison", 1), ("data", 256)]),
-        "cmd": Field([("poison", GRANULES), ("op", 2)] + src + [("row", row_w), ("amo", 4), ("amo_dword", 1),
-                                          ("strb", 32), ("data", 256)]),
         "rd": Field(src + [("poison", HALVES), ("data", 256)]),
         "ack": Field(src + [("err", 1), ("old", 64)]),
         "evt": Field(EVENT_FIELDS),
@@ -81,12 +78,14 @@ class BankEnv:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.row_w = len(dut.rsv_req) // QUADS - (1 + 4 + 8 + 256)
+        self.row_w = len(dut.rsv_req) // QUADS - width(rsv_req_fields(0))
         self.rows = 1 << self.row_w
         # rows are {way, set}, and the top bit of the set is the slice
         self.set_w = self.row_w - (len(dut.handover_ways) - 1).bit_length()
         dsec_w = len(dut.lane_req) // QUADS - (26 + GRANULES + self.row_w + 288)
         self.lay = layouts(self.row_w, dsec_w)
+        self.cmd_fields = bank_cmd_fields(self.row_w)
+        self.rsv_fields = rsv_req_fields(self.row_w)
         self.model = ArrayModel(QUADS, self.rows, PART)
         self.errors = []
         self.flipped = {}
@@ -280,15 +279,15 @@ class BankEnv:
         # bank interface
         cmd_valid = int(dut.mon_cmd_valid.value)
         rsv_valid = int(dut.mon_rsv_valid.value)
-        cmds = split(int(dut.mon_cmd.value), lay["cmd"].width, QUADS)
-        rsvs = split(int(dut.rsv_req.value), lay["rsv"].width, QUADS)
+        cmds = split(int(dut.mon_cmd.value), width(self.cmd_fields), QUADS)
+        rsvs = split(int(dut.rsv_req.value), width(self.rsv_fields), QUADS)
         for q in range(QUADS):
             if rsv_valid >> q & 1:
                 self.check(self.owned(q, t + 1), f"q{q} reserved access on unowned cycle")
-                self.apply_rsv(q, t, lay["rsv"].unpack(rsvs[q]))
+                self.apply_rsv(q, t, unpack(self.rsv_fields, rsvs[q]))
             if cmd_valid >> q & 1:
                 self.check(not self.owned(q, t + 1), f"q{q} best-effort access on owned cycle")
-                self.apply_cmd(q, t, lay["cmd"].unpack(cmds[q]))
+                self.apply_cmd(q, t, self.bank_command(cmds[q]))
 
         # bank results at b + 2
         rd_valid = int(dut.mon_rd_valid.value)
@@ -363,6 +362,12 @@ class BankEnv:
         if event:
             single, double, addr = event
             self.exp_events.setdefault(t + EVT_LAG, []).append((q, int(single), int(double), addr))
+
+    def bank_command(self, word):
+        # source fields flattened, as the requests carry them
+        cmd = unpack(self.cmd_fields, word)
+        cmd.update(cmd.pop("src"))
+        return cmd
 
     def apply_rsv(self, q, t, rsv):
         self.rsv_done += 1
@@ -569,13 +574,13 @@ class BankEnv:
                 op = dict(self.rsv_ops[q].popleft())
                 del op["after_rmw"]
                 del op["when"]
-                rsv_words[q] = lay["rsv"].pack(**op)
+                rsv_words[q] = pack(self.rsv_fields, op)
         dut.lane_valid.value = lane_valid
         dut.lane_req.value = join(lane_words, lay["sreq"].width)
         dut.cache_valid.value = cache_valid
         dut.cache_req.value = join(cache_words, lay["sreq"].width)
         dut.rsv_valid.value = rsv_valid
-        dut.rsv_req.value = join(rsv_words, lay["rsv"].width)
+        dut.rsv_req.value = join(rsv_words, width(self.rsv_fields))
         dut.local_grant.value = grant << 16
         dut.rrsp_ready.value = sum(int(bool(self.rrsp_ready(q, t))) << q for q in range(QUADS))
         dut.wrsp_ready.value = sum(int(bool(self.wrsp_ready(q, t))) << q for q in range(QUADS))
