@@ -3,7 +3,7 @@ from collections import Counter
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from glg_env import TestFailure, dram_line_addr
+from glg_env import NETLIST, TestFailure, dram_line_addr
 from glg_model.params import SLICES
 from mode_steps import HANDOVER_BUSY_BIT, HANDOVER_STATUS, STATUS, Modes, cache_mode, handover_done
 
@@ -43,12 +43,14 @@ def slice_unit(env, part, slice_index):
 
 class PinWatch:
     """Walk steps of every slice as they leave its compare stage, edges of HANDOVER_BUSY and of the
-    error interrupt, and the column commands and data cycles of every channel, sampled every cycle."""
+    error interrupt, and the column commands and data cycles of every channel, sampled every cycle.
+    A netlist run watches only the pins, and asking it for walk steps or hand-over edges fails."""
 
     def __init__(self, env):
         self.env = env
         b = env.build
-        self.tags = [slice_unit(env, k, s).u_tag for k in range(b.parts) for s in range(SLICES)]
+        self.internal = not NETLIST
+        self.tags = [slice_unit(env, k, s).u_tag for k in range(b.parts) for s in range(SLICES)] if self.internal else []
         self.steps = [[] for _ in range(b.chans)]
         self.handover_edges = [[] for _ in range(b.parts)]
         self.irq_edges = []
@@ -81,7 +83,7 @@ class PinWatch:
             for c, tag in enumerate(self.tags):
                 if int(tag.c_valid.value) and int(tag.c_advance.value) and int(tag.c_walk.value):
                     self.steps[c].append(cycle)
-            handover = int(dut.u_mss.handover_busy.value)
+            handover = int(dut.u_mss.handover_busy.value) if self.internal else 0
             levels = [handover >> k & 1 for k in range(b.parts)] + [int(dut.irq_error.value)]
             edges = self.handover_edges + [self.irq_edges]
             for n, level in enumerate(levels):
@@ -111,9 +113,14 @@ class PinWatch:
                 return rise, cycle
         return rise, None
 
+    def inside(self, what):
+        if not self.internal:
+            raise TestFailure("%s not visible in a netlist run" % what)
+
     def walk_ends(self, part, start, steps):
         """For each slice of a partition, the cycle after its walk step number `steps` from start on
         left the compare stage (None before), and the steps taken so far."""
+        self.inside("walk steps")
         ends, taken = [], []
         for s in range(SLICES):
             mine = [cycle for cycle in self.steps[SLICES * part + s] if cycle > start]
@@ -122,6 +129,7 @@ class PinWatch:
         return ends, taken
 
     def handover_end(self, part, start):
+        self.inside("HANDOVER_BUSY edges")
         return self.period(self.handover_edges[part], start)[1]
 
     def first_irq(self, start):

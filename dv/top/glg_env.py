@@ -22,6 +22,9 @@ from glg_model.params import LINE_SECTORS, SLICES  # noqa: E402
 from glg_model.regs import CHAN_RESET_WORDS, chan_reg  # noqa: E402
 
 CLOCK_NS = 10
+# Set by make netlist-test. The gate netlist keeps no signal below the top module's units, so
+# checks that follow the tag pipelines are left out and every check at the ports stays.
+NETLIST = os.environ.get("GLG_NETLIST") == "1"
 RESP_NAMES = {OKAY: "OKAY", 1: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
 
 
@@ -750,6 +753,9 @@ class GlgEnv:
             self.dut.time_now.value = self.cycle + self.time_offset
 
     def monitor_lookups(self):
+        if NETLIST:
+            self.dut._log.info("lookup monitor off: the netlist keeps no tag pipeline signals")
+            return None
         self.lookup_monitor = LookupMonitor(self)
         return self.lookup_monitor
 
