@@ -40,9 +40,9 @@ module tb_gate_reset;
   logic chirp_start;
   logic frame_start;
   logic [63:0] time_now;
-  logic [NUM_PARTS-1:0] dram_rvalid;
-  logic [NUM_PARTS-1:0][DATA_W-1:0] dram_rdata;
-  logic [NUM_PARTS-1:0][HALVES-1:0] dram_rerr;
+  logic [NUM_CHANS-1:0] dram_rvalid;
+  logic [NUM_CHANS-1:0][DATA_W-1:0] dram_rdata;
+  logic [NUM_CHANS-1:0][HALVES-1:0] dram_rerr;
 
   // control outputs
   logic [NUM_PORTS-1:0] s_axi_awready;
@@ -57,19 +57,19 @@ module tb_gate_reset;
   logic safety_alarm;
 
   // dram interface, every bit checked
-  logic [NUM_PARTS-1:0] dram_row_valid;
-  logic [NUM_PARTS-1:0][1:0] dram_row_cmd;
-  logic [NUM_PARTS-1:0][DRAM_BANK_W-1:0] dram_row_bank;
-  logic [NUM_PARTS-1:0][DRAM_ROW_W-1:0] dram_row_addr;
-  logic [NUM_PARTS-1:0] dram_col_valid;
-  logic [NUM_PARTS-1:0] dram_col_write;
-  logic [NUM_PARTS-1:0] dram_col_ap;
-  logic [NUM_PARTS-1:0][DRAM_BANK_W-1:0] dram_col_bank;
-  logic [NUM_PARTS-1:0][DRAM_COL_W-1:0] dram_col_addr;
-  logic [NUM_PARTS-1:0] dram_wvalid;
-  logic [NUM_PARTS-1:0][DATA_W-1:0] dram_wdata;
-  logic [NUM_PARTS-1:0][STRB_W-1:0] dram_wmask;
-  logic [NUM_PARTS-1:0][HALVES-1:0] dram_wpoison;
+  logic [NUM_CHANS-1:0] dram_row_valid;
+  logic [NUM_CHANS-1:0][1:0] dram_row_cmd;
+  logic [NUM_CHANS-1:0][DRAM_BANK_W-1:0] dram_row_bank;
+  logic [NUM_CHANS-1:0][DRAM_ROW_W-1:0] dram_row_addr;
+  logic [NUM_CHANS-1:0] dram_col_valid;
+  logic [NUM_CHANS-1:0] dram_col_write;
+  logic [NUM_CHANS-1:0] dram_col_ap;
+  logic [NUM_CHANS-1:0][DRAM_BANK_W-1:0] dram_col_bank;
+  logic [NUM_CHANS-1:0][DRAM_COL_W-1:0] dram_col_addr;
+  logic [NUM_CHANS-1:0] dram_wvalid;
+  logic [NUM_CHANS-1:0][DATA_W-1:0] dram_wdata;
+  logic [NUM_CHANS-1:0][STRB_W-1:0] dram_wmask;
+  logic [NUM_CHANS-1:0][HALVES-1:0] dram_wpoison;
 
   // data outputs, unchecked
   logic [NUM_PORTS-1:0][ID_W-1:0] s_axi_bid;
@@ -194,20 +194,20 @@ module tb_gate_reset;
                dram_wvalid);
       errors++;
     end
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      if ((^{dram_row_cmd[part], dram_row_bank[part], dram_row_addr[part]}) === 1'bx) begin
-        $display("%s: dram %0d row fields x (cmd %b bank %b addr %b)", when, part,
-                 dram_row_cmd[part], dram_row_bank[part], dram_row_addr[part]);
+    for (int chan = 0; chan < NUM_CHANS; chan++) begin
+      if ((^{dram_row_cmd[chan], dram_row_bank[chan], dram_row_addr[chan]}) === 1'bx) begin
+        $display("%s: dram %0d row fields x (cmd %b bank %b addr %b)", when, chan,
+                 dram_row_cmd[chan], dram_row_bank[chan], dram_row_addr[chan]);
         errors++;
       end
-      if ((^{dram_col_write[part], dram_col_ap[part], dram_col_bank[part], dram_col_addr[part]}) === 1'bx) begin
-        $display("%s: dram %0d column fields x (write %b ap %b bank %b addr %b)", when, part,
-                 dram_col_write[part], dram_col_ap[part], dram_col_bank[part], dram_col_addr[part]);
+      if ((^{dram_col_write[chan], dram_col_ap[chan], dram_col_bank[chan], dram_col_addr[chan]}) === 1'bx) begin
+        $display("%s: dram %0d column fields x (write %b ap %b bank %b addr %b)", when, chan,
+                 dram_col_write[chan], dram_col_ap[chan], dram_col_bank[chan], dram_col_addr[chan]);
         errors++;
       end
-      if ((^{dram_wdata[part], dram_wmask[part], dram_wpoison[part]}) === 1'bx) begin
-        $display("%s: dram %0d write data x (mask %h poison %b data %h)", when, part,
-                 dram_wmask[part], dram_wpoison[part], dram_wdata[part]);
+      if ((^{dram_wdata[chan], dram_wmask[chan], dram_wpoison[chan]}) === 1'bx) begin
+        $display("%s: dram %0d write data x (mask %h poison %b data %h)", when, chan,
+                 dram_wmask[chan], dram_wpoison[chan], dram_wdata[chan]);
         errors++;
       end
     end
