@@ -211,11 +211,22 @@ ASAP7_CELL_LIBS = $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_AO_RVT_TT_nldm_211120.li
   asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz \
   asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib)
 GATE_MACROS = $(wildcard $(CURDIR)/syn/models/*.v)
-NETLIST_TESTS ?= smoke_scratchpad reset_mid_traffic
+# dv/top runs these with GLG_NETLIST=1, which leaves out the lookup monitor and
+# every other check that reads signals below the top module's units
+NETLIST_TESTS ?= smoke_scratchpad reset_mid_traffic burst_crossing_partition cached_burst_crossing_channel \
+  cache_fill_evict dram_error_second_channel reset_all_channels_busy
+NETLIST_RSV_TESTS ?= smoke_reserved reserved_errors
 GATE_TOP_ARGS = COVERAGE=0 SIM_BUILD=$(GATE_BUILD)/top \
   VERILOG_SOURCES="$(CURDIR)/rtl/glg_pkg.sv $(GATE_UNITS)/root.v $(CURDIR)/dv/common/glg_dram_model.sv \
   $(CURDIR)/dv/top/tb_glg.sv" EXTRA_ARGS="+define+GLG_REDUCED --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1"
 COSIM_RUN = python3 dv/gate/cosim.py run --dir $(GATE_UNITS) --timeout $(GATE_TIMEOUT) --
+# The top-level tests start every flop at a random value, as a chip powers up. From x, the
+# sequencer index of glg_mshr, which is not reset, stays x when it is loaded with zero,
+# because its next-state logic meets the old value twice (q & ~q), and every cache miss hangs.
+# The reset checks start from x.
+GATE_FLOP_INIT ?= +glg_flop_init=1
+COSIM_TEST_RUN = python3 dv/gate/cosim.py run --dir $(GATE_UNITS) --timeout $(GATE_TIMEOUT) \
+  $(addprefix --child-arg ,$(GATE_FLOP_INIT)) --
 GATE_FAULT = $(GATE_BUILD)/fault
 
 # The reduced glg_mss is mapped module by module like the units. The netlist
@@ -239,12 +250,16 @@ $(GATE_UNITS)/built: $(GATE_NETLIST) dv/gate/cosim.py
 	python3 dv/gate/cosim.py build --dir $(GATE_UNITS) --jobs $(GATE_JOBS) $(GATE_MACROS)
 	touch $@
 
+# both suites share the testbench build; every test runs before the target fails
 netlist-test: gate-units
 	$(MAKE) -C dv/top $(GATE_BUILD)/top/Vtop $(GATE_TOP_ARGS)
-	for test in $(NETLIST_TESTS); do \
-	  $(COSIM_RUN) $(MAKE) -C dv/top run-$$test TESTS=$$test $(GATE_TOP_ARGS) || exit 1; \
-	  grep -qx "PASS $$test" $(GATE_BUILD)/top/$$test.verdict || exit 1; \
-	done
+	failed=; \
+	for run in $(addprefix top:,$(NETLIST_TESTS)) $(addprefix top_rsv:,$(NETLIST_RSV_TESTS)); do \
+	  bench=$${run%%:*}; test=$${run#*:}; \
+	  GLG_NETLIST=1 $(COSIM_TEST_RUN) $(MAKE) -C dv/$$bench run-$$test TESTS=$$test $(GATE_TOP_ARGS) \
+	    && grep -qx "PASS $$test" $(GATE_BUILD)/top/$$test.verdict || failed="$$failed $$test"; \
+	done; \
+	test -z "$$failed" || { echo "netlist-test failed:$$failed"; exit 1; }
 
 netlist-reset: gate-units
 	iverilog -g2012 -DGLG_REDUCED -s tb_gate_reset -o $(GATE_BUILD)/reset.vvp rtl/glg_pkg.sv \

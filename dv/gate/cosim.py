@@ -24,6 +24,7 @@ import time
 MODULE_START = re.compile(r'^module (\\\S+ |\S+)\s*\(')
 INSTANCE_START = re.compile(r'^  (\\\S+|\S+) +(\\\S+ |\S+) \($')
 PORT = re.compile(r'^  (input|output|inout) (?:\[(\d+):(\d+)\] )?(\\\S+ |\S+);$')
+FLOP = re.compile(r'^  always @\(posedge \S+\) (\\\S+ |\S+) <= ', re.M)
 CLOCK = 'clk'
 ROOT_GRACE = 60
 
@@ -266,8 +267,22 @@ endmodule
         out.write(harness)
         out.write('\n')
         for name in subtree(modules, kind):
-            out.write(modules[name])
+            out.write(with_flop_init(modules[name]))
             out.write('\n')
+
+
+def with_flop_init(body):
+    """The module with an initial block that sets every flop from a seed given as plusarg
+    glg_flop_init, and leaves them at x without the plusarg."""
+    flops = FLOP.findall(body)
+    if not flops:
+        return body
+    text = ['  integer glg_flop_seed;\n', '  initial\n',
+            '    if ($value$plusargs("glg_flop_init=%d", glg_flop_seed)) begin\n']
+    text += ['      %s = $random(glg_flop_seed);\n' % ident(name.strip()) for name in flops]
+    text.append('    end\n')
+    end = body.rindex('endmodule')
+    return body[:end] + ''.join(text) + body[end:]
 
 
 def build_child(directory, child, models):
@@ -349,7 +364,8 @@ def run(args):
         log = open(os.path.join(args.dir, child + '.log'), 'w')
         process = subprocess.Popen(
             ['vvp', '-n', os.path.join(args.dir, child + '.vvp'),
-             '+from=%s' % os.path.join(pipes, child + '.in'), '+to=%s' % os.path.join(pipes, child + '.out')],
+             '+from=%s' % os.path.join(pipes, child + '.in'), '+to=%s' % os.path.join(pipes, child + '.out')]
+            + args.child_arg,
             stdout=log, stderr=subprocess.STDOUT)
         children.append((child, inst, process))
 
@@ -419,6 +435,7 @@ def main():
     run_parser = commands.add_parser('run')
     run_parser.add_argument('--dir', required=True)
     run_parser.add_argument('--timeout', type=int, default=0)
+    run_parser.add_argument('--child-arg', action='append', default=[], help='plusarg for every child')
     run_parser.add_argument('command', nargs=argparse.REMAINDER)
     args = parser.parse_args()
     if args.command_name == 'split':
