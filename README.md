@@ -250,14 +250,33 @@ The following was not measured in this release:
 
 `make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from release 1.2's RTL with the registered DRAM bank masks and the reset cells (see Synthesis), before the two DRAM channels of this release, it has 1,593,431 cells and 207,523 flops besides 342 RAM macros, and took 32.6 minutes and 3.38 GB. ``glg_mss`` keeps 25 units below it: the four ports, the registers, the four networks of the crossbar, and in each partition the banks, the cache, the DRAM scheduler, the slot scheduler and the four quadrant arbiters. ``glg_partition`` and ``glg_be_arb`` are no longer kept, because the gates of the lockstep copies, kept as instances of their own, no longer count towards the size at which the flow keeps a module.
 
-Neither simulator holds this netlist in one process on the shared host. Icarus needs about 5 KB of memory a cell to compile it, and Verilator about 7 KB a cell followed by many minutes of C++ compilation per 100,000 cells. The checks therefore simulate it in parts. `syn/gate_netlist.py` puts each standard cell's liberty function in its place: a combinational cell becomes one continuous assignment, and a flop becomes a `reg` with an `always` block and no initial value, so that every flop starts at x. `dv/gate/cosim.py` then makes each of the 25 units an Icarus simulation of its own. The top module stays with the testbench, and a stub stands in for each unit. The stub sends its unit the unit's inputs whenever they change, and every rising clock edge, through a pair of named pipes, and drives the outputs that the unit returns. Values cross as 0, 1, x and z. The reset check runs the testbench and top module in Icarus, and the top-level test runs them in Verilator.
+Neither simulator holds this netlist in one process on the shared host. Icarus needs about 5 KB of memory a cell to compile it, and Verilator about 7 KB a cell followed by many minutes of C++ compilation per 100,000 cells. The checks therefore simulate it in parts. `syn/gate_netlist.py` puts each standard cell's liberty function in its place: a combinational cell becomes one continuous assignment, and a flop becomes a `reg` with an `always` block and no initial value, so that every flop starts at x. `dv/gate/cosim.py` then makes each unit below ``glg_mss`` an Icarus simulation of its own. The top module stays with the testbench, and a stub stands in for each unit. The stub sends its unit the unit's inputs whenever they change, and every rising clock edge, through a pair of named pipes, and drives the outputs that the unit returns. Values cross as 0, 1, x and z. The reset check runs the testbench and top module in Icarus, and the top-level test runs them in Verilator.
+
+The reset checks start every flop at x. The top-level tests start every flop at a random value from a fixed seed, as a chip powers up, where the RTL tests start from the zeros that Verilator gives. `cosim.py` gives each unit an initial block that loads its flops from the seed in plusarg ``glg_flop_init`` and does nothing without it (``GATE_FLOP_INIT`` in the Makefile). RAM macro contents start at x in both. From x, every cache miss hangs. The sequencer index of ``glg_mshr`` is not reset and is loaded with zero when an entry is picked, but ABC maps bit 0 of its next state so that the old value meets its own inverse (q & ~q). That term is 0 in the hardware for either old value and stays x in simulation, so the target read enable goes x, and within a few cycles so do the slice's read and write response valids, a bank request valid and its DRAM request valid, which reach the two-state testbench as 0.
+
+`dv/top` runs its tests at gate level with ``GLG_NETLIST=1``. The lookup monitor and the walk steps and hand-over edges of the pin watch, which follow signals inside the units, are left out, and a test that asks for them fails. Every check at the ports stays as in RTL: responses against the reference model, DRAM column commands per sector against the model's fetches and write-backs, DRAM contents and timing, registers and interrupts. No lookup joined a non-allocating miss entry in the RTL runs of the cache tests below, so their DRAM command counts are compared exactly as with the monitor. `dv/top_rsv` reads nothing inside the design in the tests below and runs unchanged. Both suites share one build of the testbench.
 
 | target | what it checks | result | run time | peak memory |
 |---|---|---|---|---|
-| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output, ``safety_alarm`` and every bit of the DRAM interface outputs (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | passes: every checked output, ``safety_alarm`` included, known from the last reset cycle through 200 cycles | 5.8 minutes from the netlist, of which 4.3 compile the 25 units two at a time (largest 0.81 GB) and 1.0 simulate | 3.46 GB, every unit and the root together |
-| ``make netlist-test`` | ``smoke_scratchpad`` and ``reset_mid_traffic`` of ``dv/top``, the responses compared with the reference model | both pass (840 and 1,084 cycles), with the bench's no-alarm assertion compiled in | 2.7 and 3.2 minutes with the units built, 9.4 minutes in all with the testbench built again | 3.48 GB |
-| ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle | 1.6 minutes with the units built, the reset check included | 3.46 GB |
+| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output, ``safety_alarm`` and every bit of the DRAM interface outputs of all four channels (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | passes on the netlist of this release's RTL: every checked output known from the last reset cycle through 200 cycles | 0.5 minutes to simulate after 4.4 minutes to compile the 33 units two at a time (largest 0.87 GB) | 4.87 GB, every unit and the root together |
+| ``make netlist-test`` | the first nine top-level tests below, each checked at the ports as in RTL, with the bench's no-alarm assertion compiled in, on the netlist of this release's RTL (33 units) | all nine pass, each in the same number of cycles as in RTL, and so does ``latency_under_load`` | 18.3 minutes for the nine tests, after 4.4 minutes to compile the units two at a time and 5.2 to build the testbench | 4.88 GB |
+| ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle | 1.3 minutes with the units built, the reset check included | 4.87 GB |
 | ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its eight kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (686,000 bits, 128,934 of them x or z), and with Verilator in place of Icarus as the root, equal wherever the single process is known (557,066 bits) | 2.0 minutes | 0.74 GB |
+
+The tests of `make netlist-test` are the following. Run times are those of each test's simulation with the units and the testbench built. ``latency_under_load`` runs past 15 minutes, so it is left out of the default list and runs with ``make netlist-test NETLIST_TESTS= NETLIST_RSV_TESTS=latency_under_load``.
+
+| test | suite | what it exercises | cycles | run time |
+|---|---|---|---|---|
+| ``smoke_scratchpad`` | ``dv/top`` | single-sector writes and reads in the scratchpad of both partitions | 840 | 1.0 minutes |
+| ``reset_mid_traffic`` | ``dv/top`` | reset in mid-traffic, then an access in the first cycle after it | 1,084 | 1.5 minutes |
+| ``burst_crossing_partition`` | ``dv/top`` | a burst from channel 1, the second channel of partition 0, into channel 2 | 388 | 0.8 minutes |
+| ``cached_burst_crossing_channel`` | ``dv/top`` | allocating and non-allocating bursts over channels 3 and 2, the two slices of partition 1, with line fills | 1,617 | 2.2 minutes |
+| ``cache_fill_evict`` | ``dv/top`` | hits, sector and line misses, and LRU evictions with write-back on channel 0 | 2,547 | 2.6 minutes |
+| ``dram_error_second_channel`` | ``dv/top`` | DRAM read errors on the second channel of each partition and then on the first, two channels failing in one cycle, and a hand-over that writes every dirty sector back | 3,084 | 2.9 minutes |
+| ``reset_all_channels_busy`` | ``dv/top`` | reset with all four channels busy, an access to every channel in the first cycle after it, and the DRAM contents kept | 5,199 | 5.5 minutes |
+| ``smoke_reserved`` | ``dv/top_rsv`` | reserved reads and writes of one port at the exact latency | 590 | 0.9 minutes |
+| ``reserved_errors`` | ``dv/top_rsv`` | every disallowed reserved access answered at the exact latency | 662 | 1.0 minutes |
+| ``latency_under_load`` | ``dv/top_rsv`` | exact reserved latencies in both partitions (8,000 reads at 16 cycles, 250 writes at 12) while two best-effort ports load them with scratchpad traffic and cached DRAM traffic that misses (1,777 misses in the model) | 5,928 | 18.2 minutes |
 
 The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size, through the flow's synthesis step with the settings of `make netlist` and run from x in Icarus. Its outputs and all of its 1,156 flops were known after reset with and without the cells (551 of the flops get a cell), so the x of partition 0's slot index does not show in the unit alone.
 
@@ -268,7 +287,8 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. Every unit but ``glg_bank`` and ``glg_slot_sched``, whose RTL changed only in the decode of the self-test request, was run again with the reset cells at the flop inputs, which add one cell to every path into a reset flop. The thinnest margin is that of the cache slice (+8.5 ps), on a path of 49 cells from the tag pipeline's write select to the read enable of the tag RAM. The reserved engine's ARREADY comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +232.4 ps in ``make synth-unit-axi_port``). |
 | Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_xbar_req_part`` with its six lanes a partition, which passes at a core utilization of 25%, ``glg_be_arb_quad`` with both slices' cache heads, ``glg_bank_quad`` with the ownership check, the reserved lanes of one partition and the return pipes (``glg_xbar_rsv_req`` and ``glg_xbar_rsv_ret``, the two parts that replace the whole ``glg_xbar_rsv`` of 7,626 pins, which no die held), and ``glg_regs_part`` and ``glg_port_wr``, which pass on RTL made before the reset cells (``glg_port_wr`` also before this release added the slice to its pairing compare). ``glg_be_arb_quad`` with the cache heads of both slices failed its first layout by 5.3 ps of hold at BC, because routing used up the flow's 10 ps hold margin, and passes with a 40 ps margin on this release's final RTL. Not laid out for lack of time, with their timing before placement in the Synthesis section: the read network of ``glg_xbar_rsp`` with its 24 sources, ``glg_mshr``, ``glg_tag`` and ``glg_cache_walk`` as the slices changed them, ``glg_regs_err`` with the channel events, ``glg_port_rd``, and ``glg_dram_queue`` (44,550 cells, too large for one layout beside the others, which now meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``). The layouts of ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units and before the reset cells. |
 | The read half of the port with the BFP codec is not laid out | ``glg_port_wr`` with the full-sector flag of its W buffer passes its layout (+65.8 ps at WC), made before the reset cells and before the slice compare of this release. ``glg_port_rd`` with its decoder was laid out only to global routing in release 1.2 (+54.9 ps at WC), and its layout was not run again. |
-| The netlist test runs two top-level tests | ``make netlist-test`` runs only ``smoke_scratchpad`` and ``reset_mid_traffic``. The cache tests of ``dv/top`` follow the tag pipelines and the walk through internal signals of the RTL, which the netlist does not keep, and the longer tests were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
+| The netlist test runs nine top-level tests | ``make netlist-test`` runs the tests listed under Gate-level checks, ``latency_under_load`` only on request. The other tests of ``dv/top`` and ``dv/top_rsv`` read SRAM arrays, tag state, walk steps or lockstep state inside the units, which the netlist does not keep, or use the lookup monitor's trace for their own checks. ``chunk_crossing_burst`` (6,029 cycles in RTL) and ``alloc_writes_beside_reserved`` (7,905 cycles) read nothing inside the design but were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
+| The top-level tests at gate level start from random flop values | Started from x, ``cached_burst_crossing_channel`` and ``cache_fill_evict`` get no response to their first allocating write within 4,000 cycles and fail, because the sequencer index of ``glg_mshr``, which is not reset, stays x when it is loaded with zero (see Gate-level checks). ``make netlist-test GATE_FLOP_INIT=`` runs the tests from x. A reset of that index, once the RTL of ``glg_mshr`` may change again, would let them start from x. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
 | Reserved read ARs that do not continue the previous burst wait up to five cycles, and back-to-back single-beat reserved reads run at one every two cycles | The address of a jump is only seen at its AR, and its first sector takes five cycles to decode, so a sweep that jumps after bursts of fewer than six beats leaves gaps (0.768 to 0.818 sectors a cycle with random jumps among bursts of 1 to 8 beats, ``make -C dv/rsv`` test_jump_burst_waits). The test of whether an AR continues the previous burst is registered, so that ARREADY comes from flops, and a continuing AR is accepted from the cycle after it is first valid. Continuing bursts of two or more beats still run at one sector a cycle, but back-to-back single-beat reads run at one every two cycles (0.505, ``make -C dv/rsv`` test_continuing_burst_rates), below the port's budget of one sector a cycle each way. Single-beat writes keep one beat a cycle. |
@@ -282,7 +302,7 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | A reserved R beat can be late after a forced grant window bit | In the top-level test that sets one bit of a port's booking window, the ownership error is reported at the specified cycle, and one R beat of the burst arrives 8 cycles late. The specification gives no latency under a faulty booking. |
 | Unit benches that drive the lockstep flags on purpose turn the no-error assertions off | ``dv/regs`` and ``dv/route/xbar`` run with ``+glg_faults``, because their tests drive or check the flags cycle by cycle. ``dv/bank`` runs its ordinary tests with ``+glg_free_grants``, which turns off only the ownership assertion, because its bench drives reserved accesses and grants independently. Every no-error assertion is on in the top-level suites, apart from the fault and self-test runs. |
 | Proof depth | The Murphi message model covers runs of three requests with one slice, and with two slices sharing a quadrant only reads and full writes (with partial writes and atomics it had not finished after 330 s), as ``doc/protocol.rst`` states. The MSHR proof is made on two slices of four entries each (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and ``glg_be_arb_quad`` of one quadrant, with its queues, at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
-| The gate-level checks are of release 1.2's RTL | ``make netlist`` and the four checks after it ran on release 1.2's RTL with the registered DRAM bank masks and the reset cells, before the two DRAM channels were merged, and were not run again on this release's RTL. |
+| The netlist figures are of release 1.2's RTL | The size, run time and kept units that `make netlist` is described with above are those of release 1.2's RTL, and ``make netlist-split-check`` was not run again. ``make netlist-test``, ``make netlist-reset`` and ``make netlist-reset-fault`` ran on the netlist of this release's RTL, which keeps 33 units below ``glg_mss``. |
 | The two-channel logic of the cache was written beside its protocol model | The cross-slice hand-over and ratio rules of the RTL were written while the extended Murphi model was being built, and checked against its rules once it ran. The model then found the hand-over ending with an access of a walked way still queued (in one slice as well as two), which the RTL now prevents, and the test ``handover_queued_fill`` covers. |
 | Some event orders of the error log are not tested at the top level | ``dram_error_second_channel`` checks channel events against each other, but a port event and a channel event in one cycle, where the port wins the log, could not be lined up at the block's ports. ``dv/regs`` checks that order at the unit. |
 | The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037), m038, the compressed rows (m043 to m051), the lockstep rows (m052 to m059) and the rows of the two channels (m060 to m067) were committed before their runs. The lockstep primitives (``glg_lockstep_pipe``, ``glg_lockstep_cmp``) fall under the draw script's exclusion of shared primitives, so no mutant is drawn in the comparator itself. The draw script leaves out ``glg_mss`` and ``glg_partition`` as top wiring, so no row was drawn in them, although the two channels changed both. |
