@@ -214,7 +214,7 @@ GATE_MACROS = $(wildcard $(CURDIR)/syn/models/*.v)
 # dv/top runs these with GLG_NETLIST=1, which leaves out the lookup monitor and
 # every other check that reads signals below the top module's units
 NETLIST_TESTS ?= smoke_scratchpad reset_mid_traffic burst_crossing_partition cached_burst_crossing_channel \
-  cache_fill_evict dram_error_second_channel reset_all_channels_busy
+  cache_fill_evict dram_error_second_channel reset_all_channels_busy chunk_crossing_burst
 NETLIST_RSV_TESTS ?= smoke_reserved reserved_errors
 GATE_TOP_ARGS = COVERAGE=0 SIM_BUILD=$(GATE_BUILD)/top \
   VERILOG_SOURCES="$(CURDIR)/rtl/glg_pkg.sv $(GATE_UNITS)/root.v $(CURDIR)/dv/common/glg_dram_model.sv \

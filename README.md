@@ -259,7 +259,7 @@ The reset checks start every flop at x. The top-level tests start every flop at 
 | target | what it checks | result | run time | peak memory |
 |---|---|---|---|---|
 | ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output, ``safety_alarm`` and every bit of the DRAM interface outputs of all four channels (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | passes on the netlist of this release's RTL: every checked output known from the last reset cycle through 200 cycles | 0.5 minutes to simulate after 4.4 minutes to compile the 33 units two at a time (largest 0.87 GB) | 4.87 GB, every unit and the root together |
-| ``make netlist-test`` | the first nine top-level tests below, each checked at the ports as in RTL, with the bench's no-alarm assertion compiled in, on the netlist of this release's RTL (33 units) | all nine pass, each in the same number of cycles as in RTL, and so does ``latency_under_load`` | 18.3 minutes for the nine tests, after 4.4 minutes to compile the units two at a time and 5.2 to build the testbench | 4.88 GB |
+| ``make netlist-test`` | the first ten top-level tests below, each checked at the ports as in RTL, with the bench's no-alarm assertion compiled in, on the netlist of this release's RTL (33 units) | all ten pass, each in the same number of cycles as in RTL, and so does ``latency_under_load`` | 26.9 minutes for the ten tests, after 4.4 minutes to compile the units two at a time and 5.2 to build the testbench | 4.88 GB |
 | ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle | 1.3 minutes with the units built, the reset check included | 4.87 GB |
 | ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its eight kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (686,000 bits, 128,934 of them x or z), and with Verilator in place of Icarus as the root, equal wherever the single process is known (557,066 bits) | 2.0 minutes | 0.74 GB |
 
@@ -274,6 +274,7 @@ The tests of `make netlist-test` are the following. Run times are those of each 
 | ``cache_fill_evict`` | ``dv/top`` | hits, sector and line misses, and LRU evictions with write-back on channel 0 | 2,547 | 2.6 minutes |
 | ``dram_error_second_channel`` | ``dv/top`` | DRAM read errors on the second channel of each partition and then on the first, two channels failing in one cycle, and a hand-over that writes every dirty sector back | 3,084 | 2.9 minutes |
 | ``reset_all_channels_busy`` | ``dv/top`` | reset with all four channels busy, an access to every channel in the first cycle after it, and the DRAM contents kept | 5,199 | 5.5 minutes |
+| ``chunk_crossing_burst`` | ``dv/top`` | bursts of one ID from one slice of a partition into the other and on into the other partition, reads and writes, allocating and not, then a hand-over that writes every dirty sector back | 6,029 | 8.6 minutes |
 | ``smoke_reserved`` | ``dv/top_rsv`` | reserved reads and writes of one port at the exact latency | 590 | 0.9 minutes |
 | ``reserved_errors`` | ``dv/top_rsv`` | every disallowed reserved access answered at the exact latency | 662 | 1.0 minutes |
 | ``latency_under_load`` | ``dv/top_rsv`` | exact reserved latencies in both partitions (8,000 reads at 16 cycles, 250 writes at 12) while two best-effort ports load them with scratchpad traffic and cached DRAM traffic that misses (1,777 misses in the model) | 5,928 | 18.2 minutes |
@@ -287,7 +288,7 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. Every unit but ``glg_bank`` and ``glg_slot_sched``, whose RTL changed only in the decode of the self-test request, was run again with the reset cells at the flop inputs, which add one cell to every path into a reset flop. The thinnest margin is that of the cache slice (+8.5 ps), on a path of 49 cells from the tag pipeline's write select to the read enable of the tag RAM. The reserved engine's ARREADY comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +232.4 ps in ``make synth-unit-axi_port``). |
 | Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. This release laid out ``glg_xbar_req_part`` with its six lanes a partition, which passes at a core utilization of 25%, ``glg_be_arb_quad`` with both slices' cache heads, ``glg_bank_quad`` with the ownership check, the reserved lanes of one partition and the return pipes (``glg_xbar_rsv_req`` and ``glg_xbar_rsv_ret``, the two parts that replace the whole ``glg_xbar_rsv`` of 7,626 pins, which no die held), and ``glg_regs_part`` and ``glg_port_wr``, which pass on RTL made before the reset cells (``glg_port_wr`` also before this release added the slice to its pairing compare). ``glg_be_arb_quad`` with the cache heads of both slices failed its first layout by 5.3 ps of hold at BC, because routing used up the flow's 10 ps hold margin, and passes with a 40 ps margin on this release's final RTL. Not laid out for lack of time, with their timing before placement in the Synthesis section: the read network of ``glg_xbar_rsp`` with its 24 sources, ``glg_mshr``, ``glg_tag`` and ``glg_cache_walk`` as the slices changed them, ``glg_regs_err`` with the channel events, ``glg_port_rd``, and ``glg_dram_queue`` (44,550 cells, too large for one layout beside the others, which now meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``). The layouts of ``glg_cache_walk``, ``glg_regs_err``, ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units and before the reset cells. |
 | The read half of the port with the BFP codec is not laid out | ``glg_port_wr`` with the full-sector flag of its W buffer passes its layout (+65.8 ps at WC), made before the reset cells and before the slice compare of this release. ``glg_port_rd`` with its decoder was laid out only to global routing in release 1.2 (+54.9 ps at WC), and its layout was not run again. |
-| The netlist test runs nine top-level tests | ``make netlist-test`` runs the tests listed under Gate-level checks, ``latency_under_load`` only on request. The other tests of ``dv/top`` and ``dv/top_rsv`` read SRAM arrays, tag state, walk steps or lockstep state inside the units, which the netlist does not keep, or use the lookup monitor's trace for their own checks. ``chunk_crossing_burst`` (6,029 cycles in RTL) and ``alloc_writes_beside_reserved`` (7,905 cycles) read nothing inside the design but were not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
+| The netlist test runs ten top-level tests | ``make netlist-test`` runs the tests listed under Gate-level checks, ``latency_under_load`` only on request. The other tests of ``dv/top`` and ``dv/top_rsv`` read SRAM arrays, tag state, walk steps or lockstep state inside the units, which the netlist does not keep, or use the lookup monitor's trace for their own checks. ``alloc_writes_beside_reserved`` (7,905 cycles in RTL) reads nothing inside the design but was not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
 | The top-level tests at gate level start from random flop values | Started from x, ``cached_burst_crossing_channel`` and ``cache_fill_evict`` get no response to their first allocating write within 4,000 cycles and fail, because the sequencer index of ``glg_mshr``, which is not reset, stays x when it is loaded with zero (see Gate-level checks). ``make netlist-test GATE_FLOP_INIT=`` runs the tests from x. A reset of that index, once the RTL of ``glg_mshr`` may change again, would let them start from x. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
