@@ -150,6 +150,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_xbar_rsv_req``, the reserved lanes of one partition (4,204 cells, 2,313 pins, core utilization 25%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,256.5 ps and hold +120.5 ps (WC), setup +1,362.2 ps and hold +53.3 ps (BC), every one of 2,313 ports with separate minimum and maximum delays; 19 minutes in all beside another layout, detailed routing 15 minutes and 3.9 GB | ``make pnr-xbar_rsv_req`` |
 | layout of ``glg_xbar_rsv_ret``, the reserved return pipes of every port (9,719 cells, 3,145 ports, core utilization 30%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,282.5 ps and hold +68.1 ps (WC), setup +1,366.3 ps and hold +39.7 ps (BC), every one of 3,145 ports with separate minimum and maximum delays; 28 minutes in all, detailed routing 21 minutes and 7.1 GB | ``make pnr-xbar_rsv_ret`` |
 | layout of the read network of ``glg_xbar_rsp`` with its 24 sources (23,268 cells, 4,399 ports, core utilization 25%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +158.8 ps and hold +55.4 ps (WC), setup +292.4 ps and hold +21.6 ps (BC), every one of 4,399 ports with separate minimum and maximum delays; 86 minutes in all on a loaded host, detailed routing 59 minutes and 14.6 GB | ``make pnr-xbar_rsp`` |
+| layout of ``glg_mshr`` of one slice, with the fill sector written with each DRAM response (30,631 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +11.0 ps and hold +90.2 ps (WC), setup +336.7 ps and hold +9.7 ps (BC), every one of 1,736 ports with separate minimum and maximum delays; the thinnest path runs from the read row flop of the target RAM macros to ``wr_rsp``. 60 minutes in all, detailed routing 39 minutes and 16.7 GB | ``make pnr-mshr`` |
 | layout of ``glg_cache_walk`` with the walk of one slice and its wait for queued accesses (1,633 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +241.8 ps and hold +92.2 ps (WC), setup +353.8 ps and hold +40.6 ps (BC), every one of 123 ports with separate minimum and maximum delays; 5 minutes in all beside another layout, detailed routing 3 minutes and 1.7 GB | ``make pnr-cache_walk`` |
 | layout of ``glg_regs_err`` with the channel error sources (2,842 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +40.1 ps and hold +114.5 ps (WC), setup +246.7 ps and hold +50.0 ps (BC), every one of 610 ports with separate minimum and maximum delays; 7 minutes in all beside another layout, detailed routing 4 minutes and 3.7 GB | ``make pnr-regs_err`` |
 | layout of ``glg_regs_stream`` (1,499 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +48.0 ps and hold +103.8 ps (WC), setup +264.2 ps and hold +45.1 ps (BC) | ``make pnr-regs_stream`` |
