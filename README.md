@@ -155,7 +155,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_regs_err`` with the channel error sources (2,842 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +40.1 ps and hold +114.5 ps (WC), setup +246.7 ps and hold +50.0 ps (BC), every one of 610 ports with separate minimum and maximum delays; 7 minutes in all beside another layout, detailed routing 4 minutes and 3.7 GB | ``make pnr-regs_err`` |
 | layout of ``glg_regs_stream`` (1,499 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +48.0 ps and hold +103.8 ps (WC), setup +264.2 ps and hold +45.1 ps (BC) | ``make pnr-regs_stream`` |
 | layout of ``glg_port_wr`` with the full-sector flag of its W buffer and the slice in its pairing compare (22,871 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +65.6 ps and hold +79.0 ps (WC), setup +278.7 ps and hold +17.3 ps (BC), every one of 754 ports with separate minimum and maximum delays; 32 minutes in all, detailed routing 16 minutes and 9.3 GB | ``make pnr-port_wr`` |
-| layout of ``glg_regs_part`` (21,239 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +110.3 ps and hold +98.3 ps (WC), setup +281.4 ps and hold +42.8 ps (BC), every one of 1,824 ports with separate minimum and maximum delays; 48 minutes in all, detailed routing 39 minutes and 7.5 GB. Its RTL is unchanged in this release; made before the reset cells | ``make pnr-regs_part`` |
+| layout of ``glg_regs_part`` (20,501 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +172.0 ps and hold +118.1 ps (WC), setup +317.5 ps and hold +50.5 ps (BC), every one of 1,824 ports with separate minimum and maximum delays; 19 minutes in all, detailed routing 10 minutes and 8.2 GB | ``make pnr-regs_part`` |
 | layout of ``glg_regs_dram`` (1,212 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +70.4 ps and hold +99.9 ps (WC), setup +271.7 ps and hold +43.7 ps (BC), every one of 254 ports with separate minimum and maximum delays; 11.5 minutes and 1.38 GB | ``make pnr-regs_dram`` |
 | layout of ``glg_port_rd`` (24,619 cells) of release 1.0, before compressed cubes, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +197.1 ps and hold +83.3 ps (WC), setup +327.4 ps and hold +17.8 ps (BC), every one of 1,084 ports with separate minimum and maximum delays; 180 minutes in all, detailed routing 136 minutes and 8.64 GB | ``make pnr-port_rd`` |
 | layout of ``glg_tag`` through its flat wrapper (12,660 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +111.7 ps and hold +82.1 ps (WC), setup +279.6 ps and hold +11.8 ps (BC), every one of 1,697 ports with separate minimum and maximum delays; 118 minutes in all, detailed routing 70 minutes and 5.54 GB | ``make pnr-tag`` |
@@ -289,7 +289,7 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | issue | reason |
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. Every unit but ``glg_bank`` and ``glg_slot_sched``, whose RTL changed only in the decode of the self-test request, was run again with the reset cells at the flop inputs, which add one cell to every path into a reset flop. The thinnest margin is that of the cache slice (+8.5 ps), on a path of 49 cells from the tag pipeline's write select to the read enable of the tag RAM. The reserved engine's ARREADY comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +232.4 ps in ``make synth-unit-axi_port``). |
-| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. On this release's RTL with the reset cells these pass: ``glg_xbar_req_part`` with six lanes a partition and the read network of ``glg_xbar_rsp`` with its 24 sources (both at a core utilization of 25%), the reserved lanes of one partition and the return pipes (``glg_xbar_rsv_req`` and ``glg_xbar_rsv_ret``, the two parts that replace the whole ``glg_xbar_rsv`` of 7,626 pins, which no die held), ``glg_be_arb_quad`` with both slices' cache heads, ``glg_bank_quad`` with the ownership check, ``glg_mshr``, ``glg_port_wr`` with the slice in its pairing compare, ``glg_cache_walk`` and ``glg_regs_err``. ``glg_be_arb_quad`` failed its first layout by 5.3 ps of hold at BC, because routing used up the flow's 10 ps hold margin, and passes with a 40 ps margin. ``glg_mshr`` passes with +11.0 ps of setup at WC, from the read row flop of its target RAM macros to ``wr_rsp``. Not laid out on this release's RTL, because each must run alone on the layout host and the time ran out: ``glg_port_rd`` (last laid out in full in release 1.0), ``glg_dram_queue`` (44,550 cells, never laid out, which meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``), ``glg_tag`` as the slices changed it, and ``glg_regs_part``, whose layout passes on the same RTL before the reset cells. The layouts of ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units and before the reset cells. |
+| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. On this release's RTL with the reset cells these pass: ``glg_xbar_req_part`` with six lanes a partition and the read network of ``glg_xbar_rsp`` with its 24 sources (both at a core utilization of 25%), the reserved lanes of one partition and the return pipes (``glg_xbar_rsv_req`` and ``glg_xbar_rsv_ret``, the two parts that replace the whole ``glg_xbar_rsv`` of 7,626 pins, which no die held), ``glg_be_arb_quad`` with both slices' cache heads, ``glg_bank_quad`` with the ownership check, ``glg_mshr``, ``glg_port_wr`` with the slice in its pairing compare, ``glg_regs_part``, ``glg_cache_walk`` and ``glg_regs_err``. ``glg_be_arb_quad`` failed its first layout by 5.3 ps of hold at BC, because routing used up the flow's 10 ps hold margin, and passes with a 40 ps margin. ``glg_mshr`` passes with +11.0 ps of setup at WC, from the read row flop of its target RAM macros to ``wr_rsp``. Not laid out on this release's RTL, because each must run alone on the layout host and the time ran out: ``glg_port_rd`` (last laid out in full in release 1.0), ``glg_dram_queue`` (44,550 cells, never laid out, which meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``) and ``glg_tag`` as the slices changed it. The layouts of ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units and before the reset cells. |
 | The read half of the port with the BFP codec is not laid out | ``glg_port_wr`` passes its layout on this release's RTL with the reset cells. ``glg_port_rd`` with its decoder was laid out only to global routing in release 1.2 (+54.9 ps at WC), and its layout was not run again, because it must run alone and took 180 minutes in its last full run. |
 | The netlist test runs ten top-level tests | ``make netlist-test`` runs the tests listed under Gate-level checks, ``latency_under_load`` only on request. The other tests of ``dv/top`` and ``dv/top_rsv`` read SRAM arrays, tag state, walk steps or lockstep state inside the units, which the netlist does not keep, or use the lookup monitor's trace for their own checks. ``alloc_writes_beside_reserved`` (7,905 cycles in RTL) reads nothing inside the design but was not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
 | The top-level tests at gate level start from random flop values | Started from x, ``cached_burst_crossing_channel`` and ``cache_fill_evict`` get no response to their first allocating write within 4,000 cycles and fail, because the sequencer index of ``glg_mshr``, which is not reset, stays x when it is loaded with zero (see Gate-level checks). ``make netlist-test GATE_FLOP_INIT=`` runs the tests from x. A reset of that index, once the RTL of ``glg_mshr`` may change again, would let them start from x. |
