@@ -543,13 +543,17 @@ def test_stream_bytes_and_quota():
     assert quotas.status_word() == 1
 
 
+def event(addr=0, **bits):
+    """An error log event with the given class bits set."""
+    from glg_model.regs import DL_CLASSES, ERR_CLASSES
+    e = {c: 0 for c in ERR_CLASSES + DL_CLASSES}
+    e.update(bits)
+    e["addr"] = addr
+    return e
+
+
 def test_error_log_first_source():
-    from glg_model.regs import DL_CLASSES, ERR_CLASSES, ErrorLog
-    def event(addr=0, **bits):
-        e = {c: 0 for c in ERR_CLASSES + DL_CLASSES}
-        e.update(bits)
-        e["addr"] = addr
-        return e
+    from glg_model.regs import ErrorLog
     log = ErrorLog(2)
     log.step([event(), event(0x20, slverr=1)], [event(0x10, decerr=1)])
     assert (log.log_source, log.log_addr, log.status) == (1, 0x20, 0b11)
@@ -563,13 +567,8 @@ def test_error_log_first_source():
 
 
 def test_error_count_saturation():
-    from glg_model.regs import COUNT_MAX, DL_CLASSES, ERR_CLASSES, ErrorLog
+    from glg_model.regs import COUNT_MAX, ErrorLog
 
-    def event(addr=0, **bits):
-        e = {c: 0 for c in ERR_CLASSES + DL_CLASSES}
-        e.update(bits)
-        e["addr"] = addr
-        return e
     quiet = [event(), event()]
     log = ErrorLog(2)
     log.count[2] = COUNT_MAX - 5
@@ -1536,13 +1535,8 @@ def test_ratio_decision_waits_for_both_walks():
 
 
 def test_error_log_channel_sources():
-    from glg_model.regs import CHAN_SOURCE, DL_CLASSES, ERR_CLASSES, ErrorLog
+    from glg_model.regs import CHAN_SOURCE, ErrorLog
 
-    def event(addr=0, **bits):
-        e = {c: 0 for c in ERR_CLASSES + DL_CLASSES}
-        e.update(bits)
-        e["addr"] = addr
-        return e
     quiet = [event(), event()]
     log = ErrorLog(2)
     # channels 3 and 1 in one cycle: channel 1 is logged, and both are counted

@@ -590,6 +590,42 @@ async def test_time_capture(dut):
     assert await read64(tb, "CHIRP_TIME") == chirp_time ^ (0xA5A5_0000 << 32)
 
 
+async def stream_cycles(tb, model, cycles, draw):
+    """Byte inputs and chirp starts from draw(cycle) for a number of cycles, irq_deadline checked
+    against the model in every cycle, then the inputs idle for three cycles."""
+    dut = tb.dut
+    chirp_q = 0
+    dl_prev = model.dl_quota
+    for cycle in range(cycles):
+        await RisingEdge(dut.clk)
+        chirp, nbytes = draw(cycle)
+        dut.chirp_start.value = chirp
+        tb.rd_bytes = [b[rules.RD] for b in nbytes]
+        tb.wr_bytes = [b[rules.WR] for b in nbytes]
+        tb.drive_inputs()
+        await ReadOnly()
+        assert int(dut.irq_deadline.value) == dl_prev, "irq_deadline differs from the model"
+        dl_prev = model.dl_quota
+        model.step(chirp_q, nbytes)
+        chirp_q = chirp
+    await RisingEdge(dut.clk)
+    dut.chirp_start.value = 0
+    tb.clear_inputs()
+    model.step(chirp_q, [[0, 0]] * NUM_PORTS)
+    await tb.cycles(2)
+    model.step(0, [[0, 0]] * NUM_PORTS)
+
+
+async def check_streams(tb, model):
+    for p in range(NUM_PORTS):
+        assert await tb.apb.read_ok(addr("PORT_RD_BYTES", p)) == model.count[p][rules.RD], f"port {p} read bytes"
+        assert await tb.apb.read_ok(addr("PORT_WR_BYTES", p)) == model.count[p][rules.WR], f"port {p} write bytes"
+    assert await tb.apb.read_ok(addr("QUOTA_STATUS")) == model.status_word()
+    dl = await tb.apb.read_ok(addr("DL_STATUS")) & hval("DL_STATUS_QUOTA_MASK")
+    assert dl == model.dl_quota << rules.DL_QUOTA_BIT
+    assert int(tb.dut.irq_deadline.value) == model.dl_quota
+
+
 @cocotb.test()
 async def test_quota(dut):
     """Byte counters restart at chirp start, and crossing a quota sets status and the deadline interrupt."""
@@ -603,35 +639,14 @@ async def test_quota(dut):
         await tb.apb.write_ok(addr("PORT_WR_QUOTA", p), quotas[p][1])
     await tb.apb.write_ok(addr("DL_IRQ_EN"), hval("DL_IRQ_EN_QUOTA_MASK"))
     model = StreamQuotas(quotas)
-    chirp_q = 0
-    dl_prev = 0
+
+    def draw(cycle):
+        chirp = int(rng.random() < 0.02)
+        return chirp, [[rng.choice([0, 0, 32, 32, 16, 63]), rng.choice([0, 0, 0, 32, 8])] for _ in range(NUM_PORTS)]
+
     for phase in range(4):
-        for _ in range(400):
-            await RisingEdge(dut.clk)
-            chirp = int(rng.random() < 0.02)
-            dut.chirp_start.value = chirp
-            nbytes = [[rng.choice([0, 0, 32, 32, 16, 63]), rng.choice([0, 0, 0, 32, 8])] for _ in range(NUM_PORTS)]
-            tb.rd_bytes = [b[0] for b in nbytes]
-            tb.wr_bytes = [b[1] for b in nbytes]
-            tb.drive_inputs()
-            await ReadOnly()
-            assert int(dut.irq_deadline.value) == dl_prev, "irq_deadline differs from the model"
-            dl_prev = model.dl_quota
-            model.step(chirp_q, nbytes)
-            chirp_q = chirp
-        await RisingEdge(dut.clk)
-        dut.chirp_start.value = 0
-        tb.clear_inputs()
-        model.step(chirp_q, [[0, 0]] * NUM_PORTS)
-        chirp_q = 0
-        await tb.cycles(2)
-        model.step(0, [[0, 0]] * NUM_PORTS)
-        for p in range(NUM_PORTS):
-            assert await tb.apb.read_ok(addr("PORT_RD_BYTES", p)) == model.count[p][0], f"port {p} read bytes"
-            assert await tb.apb.read_ok(addr("PORT_WR_BYTES", p)) == model.count[p][1], f"port {p} write bytes"
-        assert await tb.apb.read_ok(addr("QUOTA_STATUS")) == model.status_word()
-        assert (await tb.apb.read_ok(addr("DL_STATUS"))) & hval("DL_STATUS_QUOTA_MASK") == model.dl_quota << 3
-        assert int(dut.irq_deadline.value) == model.dl_quota
+        await stream_cycles(tb, model, 400, draw)
+        await check_streams(tb, model)
         # clear a random half of the stream bits, then everything
         clear = rng.getrandbits(32)
         await tb.apb.write_ok(addr("QUOTA_STATUS"), clear)
@@ -641,7 +656,6 @@ async def test_quota(dut):
         await tb.apb.write_ok(addr("DL_STATUS"), 0xFFFF_FFFF)
         model.status = [[0, 0] for _ in range(NUM_PORTS)]
         model.dl_quota = 0
-        dl_prev = 0
         await tb.cycles(2)
         assert int(dut.irq_deadline.value) == 0
     assert any(model.quotas[p][d] for p in range(NUM_PORTS) for d in range(2))
@@ -1343,36 +1357,12 @@ async def test_byte_count_saturation(dut):
     await tb.cycles(2)
 
     async def check():
-        for p in range(NUM_PORTS):
-            assert await tb.apb.read_ok(addr("PORT_RD_BYTES", p)) == model.count[p][rules.RD], f"port {p} read bytes"
-            assert await tb.apb.read_ok(addr("PORT_WR_BYTES", p)) == model.count[p][rules.WR], f"port {p} write bytes"
-        assert await tb.apb.read_ok(addr("QUOTA_STATUS")) == model.status_word()
-        dl = await tb.apb.read_ok(addr("DL_STATUS")) & hval("DL_STATUS_QUOTA_MASK")
-        assert dl == model.dl_quota << rules.DL_QUOTA_BIT
-        assert int(dut.irq_deadline.value) == model.dl_quota
+        await check_streams(tb, model)
 
     async def run(cycles, beat_bytes, chirp_cycle=None):
-        chirp_q = 0
-        dl_prev = model.dl_quota
-        for cycle in range(cycles):
-            await RisingEdge(dut.clk)
-            chirp = int(cycle == chirp_cycle)
-            dut.chirp_start.value = chirp
-            nbytes = [[rng.choice(beat_bytes), rng.choice(beat_bytes)] for _ in range(NUM_PORTS)]
-            tb.rd_bytes = [b[rules.RD] for b in nbytes]
-            tb.wr_bytes = [b[rules.WR] for b in nbytes]
-            tb.drive_inputs()
-            await ReadOnly()
-            assert int(dut.irq_deadline.value) == dl_prev, "irq_deadline differs from the model"
-            dl_prev = model.dl_quota
-            model.step(chirp_q, nbytes)
-            chirp_q = chirp
-        await RisingEdge(dut.clk)
-        dut.chirp_start.value = 0
-        tb.clear_inputs()
-        model.step(chirp_q, [[0, 0]] * NUM_PORTS)
-        await tb.cycles(2)
-        model.step(0, [[0, 0]] * NUM_PORTS)
+        def draw(cycle):
+            return int(cycle == chirp_cycle), [[rng.choice(beat_bytes), rng.choice(beat_bytes)] for _ in range(NUM_PORTS)]
+        await stream_cycles(tb, model, cycles, draw)
 
     await check()
 
