@@ -223,14 +223,14 @@ NETLIST_RSV_TESTS ?= smoke_reserved reserved_errors
 GATE_TOP_ARGS = COVERAGE=0 SIM_BUILD=$(GATE_BUILD)/top \
   VERILOG_SOURCES="$(CURDIR)/rtl/glg_pkg.sv $(GATE_UNITS)/root.v $(CURDIR)/dv/common/glg_dram_model.sv \
   $(CURDIR)/dv/top/tb_glg.sv" EXTRA_ARGS="+define+GLG_REDUCED --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1"
-COSIM_RUN = python3 dv/gate/cosim.py run --dir $(GATE_UNITS) --timeout $(GATE_TIMEOUT) --
+COSIM = python3 dv/gate/cosim.py run --dir $(GATE_UNITS) --timeout $(GATE_TIMEOUT)
+COSIM_RUN = $(COSIM) --
 # The top-level tests start every flop at a random value, as a chip powers up. From x, the
 # sequencer index of glg_mshr, which is not reset, stays x when it is loaded with zero,
 # because its next-state logic meets the old value twice (q & ~q), and every cache miss hangs.
 # The reset checks start from x.
 GATE_FLOP_INIT ?= +glg_flop_init=1
-COSIM_TEST_RUN = python3 dv/gate/cosim.py run --dir $(GATE_UNITS) --timeout $(GATE_TIMEOUT) \
-  $(addprefix --child-arg ,$(GATE_FLOP_INIT)) --
+COSIM_TEST_RUN = $(COSIM) $(addprefix --child-arg ,$(GATE_FLOP_INIT)) --
 GATE_FAULT = $(GATE_BUILD)/fault
 
 # The reduced glg_mss is mapped module by module like the units. The netlist
