@@ -165,10 +165,12 @@ flop_budget glg_port_rd input {accel ar_epoch map_out evt_block}
 flop_budget glg_port_rsv_flat input {map_rd_out map_rd_out_valid map_wr_out map_wr_out_valid}
 flop_budget glg_port_rsv_flat input {rsv_rsp rsv_rsp_valid}
 
-# hold: the fastest source is a flop beside the port, and the fastest sink
-# has no logic in front of its flop
-set_input_delay -min [expr {$clk_period * 0.04}] {*}$io_clock [all_inputs -no_clocks]
-set_output_delay -min 0 {*}$io_clock [all_outputs]
+# hold: the fastest source is a flop beside the port and the fastest sink a
+# flop with no logic in front. At BC DFFHQNx1 switches 32 ps after its clock,
+# less the 10 ps of skew allowed between units, and the DFFHQN flops need up
+# to 34 ps of hold after it.
+set_input_delay -min 22 {*}$io_clock [all_inputs -no_clocks]
+set_output_delay -min -34 {*}$io_clock [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
