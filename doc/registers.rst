@@ -6,7 +6,7 @@ The registers sit behind the APB4 port. Software writes the run-time modes of ea
 APB4 transfers
 ~~~~~~~~~~~~~~
 
-Every transfer has one wait state. After the setup cycle, the first access cycle has PREADY low and the second has PREADY high with PRDATA and PSLVERR. A write takes effect at the end of the first access cycle, so the new value drives the block from the second access cycle on. PADDR is a byte address and PADDR[1:0] are ignored. PSTRB selects the byte lanes a write changes, also for W1C and W1S registers. A write to a WC counter clears the whole counter whatever PSTRB is. The port is usable from the first cycle after reset.
+Every transfer has one wait state. After the setup cycle, the first access cycle has PREADY low and the second has PREADY high with PRDATA and PSLVERR. A write takes effect at the end of the first access cycle, so the new value drives the block from the second access cycle on. A read returns the value the register holds in the first access cycle, so a value said below to be readable from cycle x is returned by a read whose first access cycle is x or later. PADDR is a byte address and PADDR[1:0] are ignored. PSTRB selects the byte lanes a write changes, also for W1C and W1S registers. A write to a WC counter clears the whole counter whatever PSTRB is. The port is usable from the first cycle after reset.
 
 A transfer gets PSLVERR, and a write then has no effect, in these cases:
 
@@ -340,7 +340,7 @@ Offsets are from 0x0400 + 0x20 x c, for channel c from 0 to ``NUM_CHANS`` - 1 (7
      - 0x0818_0061
      - T_REFIPB [15:0], WR_HIGH [21:16], WR_LOW [29:24]
 
-The reset values are timing set A of the DRAM section, and every channel is enabled at reset, so the block works out of reset without programming. Software clears ENABLE of a channel only while nothing in that channel's DRAM space is in use, as the cache section gives under Disabled channel. A TIMING register can only be written while ENABLE is 0. CTRL is always writable, and the new values drive the channel from the second access cycle of the write.
+The reset values are timing set A of the DRAM section, and every channel is enabled at reset, so the block works out of reset without programming. Software clears ENABLE of a channel only while nothing in that channel's DRAM space is in use, as the cache section gives under Disabled channel. A TIMING register can only be written while ENABLE is 0. CTRL is always writable. The scheduler registers ENABLE once more, so a channel follows a new ENABLE one cycle later than the other registers follow a write. For a CTRL write whose first access cycle is w, a channel being disabled can still put a command on its pins in cycle w + 2 (a command chosen in cycle w + 1), and none later.
 
 Partition registers
 ~~~~~~~~~~~~~~~~~~~
@@ -466,7 +466,7 @@ Stream byte counters and quotas
 
 Each port has a read stream and a write stream. RD_BYTES and WR_BYTES count the bytes the port moves in each direction and restart at every chirp start. Bytes moved up to the cycle of a chirp start pulse at the block's input count towards the old chirp, and bytes moved from the next cycle on towards the new one. A counter includes the bytes of a cycle from the next cycle on. A read beat counts 2^ARSIZE bytes less the beat address modulo 2^ARSIZE, so only the first beat of an unaligned INCR or WRAP burst counts fewer, and every beat of an unaligned FIXED burst does. A write beat counts the bytes with WSTRB set.
 
-A stream is over quota when its quota is not zero and its counter is above the quota. In the cycle a stream becomes over quota, its QUOTA_STATUS bit and DL_STATUS.QUOTA are set, so both read as set from two cycles after the bytes that crossed the quota. A stream becomes over quota at most once per chirp unless its quota is lowered.
+A stream is over quota when its quota is not zero and its counter is above the quota. QUOTA_STATUS and DL_STATUS.QUOTA are set in each cycle in which a stream changes from not over quota to over quota, so both read as set from two cycles after the bytes that crossed the quota. A stream already over quota is therefore not flagged again when its quota is lowered, and one that crosses a raised quota is flagged again.
 
 Errors
 ~~~~~~
