@@ -200,7 +200,7 @@ SRAM cube. The scratchpad holds a block of the cube, given by a start and an ext
 
 For the supported extents (RN of 4 or more) n[1:0] equals r'[1:0]. The register accepts an RN of 1 or 2, which is not supported for sweeps, and the quadrant is then still taken from the swapped low bits of n.
 
-The low index bits enter the skew swapped. With the plain form (n[1:0] XOR c'[1:0] XOR v'[1:0]) a channel-major sweep of two channels demands one quadrant four times in eight cycles at every chirp boundary and needs a booking window of 11 cycles. With the swapped form, four ports sweeping their own blocks in any order, over every supported layout and every block extent, book every sector at most 8 cycles after the earliest bank cycle of its window, one cycle inside the 9-cycle window. The analysis is run by ``dv/analysis/booking_lag.py`` on the reference model's booking algorithm. It holds for tables in which each sweeping port keeps the same rotating slot in every entry. Tables whose entries move a port between rotating slots shift its quadrant phase and are not conflict-free for sweeps.
+The low index bits enter the skew swapped. With the plain form (n[1:0] XOR c'[1:0] XOR v'[1:0]) a channel-major sweep of two channels demands one quadrant four times in eight cycles at every chirp boundary and needs a booking window of 11 cycles. With the swapped form, over every supported layout and every block extent, four ports that each sweep the whole block in one of the three orders book every sector at most 8 cycles after the earliest bank cycle of its window, one cycle inside the 9-cycle window. The analysis is run by ``dv/analysis/booking_lag.py`` on the reference model's booking algorithm. It holds for tables in which each sweeping port keeps the same rotating slot in every entry. Tables whose entries move a port between rotating slots shift its quadrant phase and are not conflict-free for sweeps. Ports that share the runs of one block, each taking some of its bursts, can conflict.
 
 DRAM cube. The tile shape gives power-of-two extents 2^tr, 2^tc and 2^tv in range, chirp and channel, with tr + tc + tv = 6, so a tile is 64 sectors, one 2 KiB DRAM row. With RT = R >> tr and VT = ceil(V / 2^tv), the tile index is T = ((c >> tc) x VT + (v >> tv)) x RT + (r >> tr), and the offset in the tile is u = ((c mod 2^tc) x 2^tv + (v mod 2^tv)) x 2^tr + (r mod 2^tr). The sector's DRAM linear address is ``dram_base + T x 2048 + u x 32``, which is then decoded as DRAM linear. An address beyond the DRAM linear window is DECERR. A tile extent larger than the cube on its axis is not supported: the registers do not reject it, and such a cube aliases in DRAM.
 
@@ -320,7 +320,7 @@ Errors
      - none
      - deadline
 
-A port reports every DECERR and SLVERR it returns as an error event with the beat address, including a partial write or atomic refused because of poison. Each DRAM channel reports every read whose error flag is set on either half (a fetch or an uncached read) as an error event of that channel, with the DRAM linear address of the sector. The DRAM linear decode of that address gives the channel and its dsec. A partition reports its own events (ECC), and its two channels report theirs separately.
+A port reports every DECERR and SLVERR it returns as an error event with the beat address, including a partial write or atomic refused because of poison. A write reports one event for each beat that is DECERR or SLVERR, although its burst has one BRESP. Each DRAM channel reports every read whose error flag is set on either half (a fetch or an uncached read) as an error event of that channel, with the DRAM linear address of the sector. The DRAM linear decode of that address gives the channel and its dsec. A partition reports its own events (ECC), and its two channels report theirs separately.
 
 SRAM data is protected per 32-bit granule by a (39,32) Hsiao SECDED code. Check bit cN is the XOR of the data bits in its row.
 
@@ -371,15 +371,15 @@ A port is reserved or best-effort, by a shadowed register. A reserved port may a
    * - B valid
      - t + 12
 
-A reserved port raises ARREADY only in a cycle in which sector 0 of the waiting burst can be booked, so the handshake cycle t is chosen by the block, and the latency is counted from it. Sector k of a read is booked at t + k. AWs are accepted ahead of their data, and WREADY is high only in a cycle in which the next beat can be booked. Each sector is performed in the bank on one bank cycle in the window t + 3 to t + 11 of its booking cycle t (9 cycles).
+A reserved port raises ARREADY only in a cycle in which sector 0 of the waiting burst can be booked, so the handshake cycle t is chosen by the block, and the latency is counted from it. Sector k of a read is booked at t + k. AWs are accepted ahead of their data, and WREADY is high only in a cycle in which the next beat can be booked. Each sector is performed in the bank on one bank cycle in the window t + 3 to t + 11 of its booking cycle t (9 cycles). It takes the earliest bank cycle of the window on which its port is granted the sector's quadrant and that the port has not already booked.
 
-A reserved port books at most one read sector and one W beat per cycle, and it reaches that rate whenever the sectors find grants, apart from the cycle after a single-beat read burst and the one-cycle holds given below for a read and a W beat of the same cycle. Every read sector is decoded before it is booked, and the decode of the first sector of an AR takes five cycles. Because the next AR is only seen after the handshake of the current one, the port also decodes in advance the sectors that follow the sector of the last beat of each read burst, as one run of consecutive sectors with the modes active at the time. An AR continues the previous read burst of its port when it starts in the sector after the sector of that burst's last beat, and it has a single beat or is an INCR burst with an AxSIZE of 5 or more. The first AR after reset, and the first after the port becomes reserved, does not continue. The port tests whether an AR continues in the first cycle it is valid and registers the result, so ARREADY depends on no AR signal of the same cycle. For an AR first valid in cycle a, whose previous read burst had its last sector booked in cycle L, the handshake is in the first cycle in which sector 0 can be booked that is at or after L + 1 and at or after a + 1 for a continuing AR, or a + 5 for any other AR. No AR is therefore accepted in the first cycle it is valid. A non-continuing AR waits at most 5 cycles beyond the first cycle in which its sector 0 could be booked, as long as sector 0 can still be booked in cycle a + 5. No AR is accepted in the first five cycles with the modes of a frame start (t + 2 to t + 6 for a pulse in cycle t), because the decodes made with the previous modes are discarded, and an AR waiting at that point counts as first valid in cycle t + 2. A port also holds back its next AR while 31 of its read bursts have not returned their last beat. Taking a as the cycle after the last beat of one of them is taken, such an AR is accepted no earlier than the rule above gives and no later than it gives for a non-continuing AR. Sweeps in bursts of two or more beats, in the scratchpad or in any order window, move one read sector a cycle, because the next AR is tested while the current burst books its second sector, and each burst returns its first R beat exactly 16 cycles after its handshake. A single-beat burst followed by a continuing AR costs one cycle, so back-to-back single-beat reads move one read sector every two cycles. Write beats are decoded in order from the queued AWs, so back-to-back single-beat writes move one W beat a cycle at any addresses, each with its B response exactly 12 cycles after its W handshake. A port that owns two rotating slots in a partition can book one read and one write there every cycle.
+A reserved port books at most one read sector and one W beat per cycle, and it reaches that rate whenever the sectors find grants, apart from the cycle after a single-beat read burst and the one-cycle holds given below for a read and a W beat of the same cycle. Every read sector is decoded before it is booked, and the decode of the first sector of an AR takes five cycles. Because the next AR is only seen after the handshake of the current one, the port also decodes in advance the sectors that follow the sector of the last beat of each read burst, as one run of consecutive sectors with the modes active at the time. An AR continues the previous read burst of its port when it starts in the sector after the sector of that burst's last beat, and it has a single beat or is an INCR burst with an AxSIZE of 5 or more. The first AR after reset, and the first after the port becomes reserved, does not continue. The port tests whether an AR continues in the first cycle it is valid and registers the result, so ARREADY depends on no AR signal of the same cycle. For an AR first valid in cycle a, whose previous read burst had its last sector booked in cycle L, the handshake is in the first cycle in which sector 0 can be booked that is at or after L + 1 and at or after a + 1 for a continuing AR, or a + 5 for any other AR. No AR is therefore accepted in the first cycle it is valid. A non-continuing AR waits at most 5 cycles beyond the first cycle in which its sector 0 could be booked, as long as sector 0 can still be booked in cycle a + 5. No AR is accepted in the first five cycles with the modes of a frame start (t + 2 to t + 6 for a pulse in cycle t), because the decodes made with the previous modes are discarded, and an AR waiting at that point counts as first valid in cycle t + 2, and the no-grant count of its sector 0 starts again. A port also holds back its next AR while 31 of its read bursts have not returned their last beat. Taking a as the cycle after the last beat of one of them is taken, such an AR is accepted no earlier than the rule above gives and no later than it gives for a non-continuing AR. Sweeps in bursts of two or more beats, in the scratchpad or in any order window, move one read sector a cycle, because the next AR is tested while the current burst books its second sector, and each burst returns its first R beat exactly 16 cycles after its handshake. A single-beat burst followed by a continuing AR costs one cycle, so back-to-back single-beat reads move one read sector every two cycles. Write beats are decoded in order from the queued AWs, so back-to-back single-beat writes move one W beat a cycle at any addresses, each with its B response exactly 12 cycles after its W handshake. A port that owns two rotating slots in a partition can book one read and one write there every cycle.
 
 A reserved request that is not allowed is answered at exactly the reserved latency without touching a bank: DECERR for an address that is unmapped or outside the layout or block, SLVERR for DRAM space, an atomic, a row in hand-over, or a partition whose active table gives the port no rotating slot. A write beat whose strobes cover part of a 32-bit granule writes its whole granules, leaves the partial ones unchanged and gets SLVERR.
 
 The reads of a port book in order, and so do its write beats: a sector is booked only after the one before it, and only inside its own window of the cycle in which it books. A later sector that finds no grant in its window is a reserved conflict. It is booked on the first granted bank cycle, its beat and those after it are late, each conflict cycle is counted, and the deadline interrupt is raised. A sector that finds no grant of its port for its partition and quadrant in its window for 4 x L x D cycles in which it is offered is answered SLVERR (four table periods, so that short tables still show every quadrant). Cycles in which the port's grants are only taken by its own bookings do not count. A reserved port that holds RREADY or BREADY low delays its own later responses, each late cycle is counted, and the deadline interrupt is raised. Nothing else can delay a reserved response.
 
-Conflicts are counted on sectors after the first. Waiting for sector 0 of a read, or for the first W beat of a write, is not a conflict, because the latency counts from that handshake. Sector 0 of a read is offered from the first cycle in which its AR could be accepted by the rules above. A sector given up for lack of a grant in its next offered cycle g is not performed and pulses the no-grant event, and its waiting cycles count as conflict cycles. Its R beat carries SLVERR and is valid at the latest of t + 16 + k, g + 16 and the cycle after beat k - 1 was taken, and a given-up W beat makes the write's BRESP SLVERR. A late cycle is a cycle in which an R or B beat whose due cycle has come is not on the bus. A reserved read of a poisoned granule returns SLVERR with RUSER[0] set, on time. A reserved port buffers up to 32 read beats and 16 write responses. While RREADY or BREADY is held low and these fill, booking of further sectors stops, and the slip counts as late.
+Conflicts are counted on sectors after the first. Waiting for sector 0 of a read, or for the first W beat of a write, is not a conflict, because the latency counts from that handshake. Sector 0 of a read is offered from the first cycle in which its AR could be accepted by the rules above. A sector given up for lack of a grant in its next offered cycle g is not performed and pulses the no-grant event, and its waiting cycles before g count as conflict cycles. Its R beat carries SLVERR and is valid at the latest of t + 16 + k, g + 16 and the cycle after beat k - 1 was taken, and a given-up W beat makes the write's BRESP SLVERR. A late cycle is a cycle in which an R or B beat whose due cycle has come is not on the bus. A reserved read of a poisoned granule returns SLVERR with RUSER[0] set, on time. A reserved port books a read sector only while fewer than 32 of its read beats are booked and not yet taken, and takes the last W beat of a write only while fewer than 17 of its writes have their last W beat taken and their B handshake still to come. Both counts include the beat or response on the bus, and writes that are not allowed, which the port answers itself, count too. Earlier W beats of a write are taken regardless. While RREADY or BREADY is held low and these counts fill, booking of further sectors stops, and the slip counts as late.
 
 With conflicts or backpressure, beat k of a read is valid at the latest of t + 16 + k, b_k + 5 (b_k being sector k's bank cycle) and the cycle after beat k - 1 was taken. The conflict count of a read burst grows by the number of cycles its last beat is later than its first beat already was, and late cycles are counted against these conflict-shifted cycles, so a conflict alone is never late. A reserved AR waiting when a frame start applies new modes is decoded again with the new modes, and the cycle of its handshake is then chosen by the block as usual.
 
