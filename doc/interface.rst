@@ -414,7 +414,7 @@ An atomic whose write is on bank cycle w operates on its operand as it stands af
 Cache
 -----
 
-The ways of a partition at or above the split are cache ways. Lines are 128 bytes in four 32-byte sectors, with a valid and a dirty bit per sector. A DRAM-space sector of channel c with channel-local address dsec belongs to line dsec >> 2 and is sector dsec[1:0] of it. It is cached in slice s = c[0] of partition c >> 1. The top bit of the partition's set index is the slice, so the set is {s, line[SLICE_SET_W-1:0]}, with ``SLICE_SET_W`` = 9 (3 reduced), and the tag is the rest of the line. The line's sector i lives in row {way, set}, quadrant i XOR set[1:0]. Each slice holds the tags of its own ``SLICE_SETS`` sets, both slices share every cache way of the partition, and every sector is cached in exactly one slice. Each port has a way class (CPU or accelerator), and a class allocates only in its own cache ways. True LRU ranks are updated only by CPU-class lookups and tree PLRU bits only by accelerator-class lookups. Each set keeps a rank per way and a 15-bit tree. The CPU-class victim is the way with the highest rank among the class's cache ways, whether or not it holds a valid line. A CPU-class lookup that finds its line, or allocates, sets that way's rank to 0 and adds one to every rank below the way's old rank. After reset the rank of way w is w. The tree is in heap order (node n has children 2n + 1 toward the lower ways and 2n + 2 toward the upper ways, and a bit of 1 points to the upper child). The accelerator-class victim is found by descending from the root, following each node's bit unless that side holds none of the class's cache ways. An accelerator-class lookup that finds its line, or allocates, sets every node on the path to that way to point away from it. Non-allocating lookups update the ranks and the tree like the others.
+The ways of a partition at or above the split are cache ways. Lines are 128 bytes in four 32-byte sectors, with a valid and a dirty bit per sector. A DRAM-space sector of channel c with channel-local address dsec belongs to line dsec >> 2 and is sector dsec[1:0] of it. It is cached in slice s = c[0] of partition c >> 1. The top bit of the partition's set index is the slice, so the set is {s, line[SLICE_SET_W-1:0]}, with ``SLICE_SET_W`` = 9 (3 reduced), and the tag is the rest of the line. The line's sector i lives in row {way, set}, quadrant i XOR set[1:0]. Each slice holds the tags of its own ``SLICE_SETS`` sets, both slices share every cache way of the partition, and every sector is cached in exactly one slice. Each port has a way class (CPU or accelerator), and a class allocates only in its own cache ways. True LRU ranks are updated only by CPU-class lookups and tree PLRU bits only by accelerator-class lookups. Each set keeps a rank per way and a 15-bit tree. The CPU-class victim is the way with the highest rank among the class's cache ways, whether or not it holds a valid line. A CPU-class lookup that finds its line, or allocates, sets that way's rank to 0 and adds one to every rank below the way's old rank. After reset the rank of way w is w, and every tree bit is 0. The tree is in heap order (node n has children 2n + 1 toward the lower ways and 2n + 2 toward the upper ways, and a bit of 1 points to the upper child). The accelerator-class victim is found by descending from the root, following each node's bit unless that side holds none of the class's cache ways. An accelerator-class lookup that finds its line, or allocates, sets every node on the path to that way to point away from it. A lookup finds its line when the line is cached, whether or not its sector is valid. A non-allocating lookup that finds its line updates the ranks or the tree like any other.
 
 Each slice has its own tag pipeline, miss entries (32, with eight targets each), write-back buffer, walk steps and DRAM scheduler. The tag pipeline has three stages (read, compare and decide, write) and takes one lookup a cycle, so a partition makes up to two lookups a cycle. A sector's valid bit is written when a miss allocates or joins for it, and the miss entry masks it until the entry is freed.
 
@@ -424,7 +424,7 @@ Every DRAM-space request takes the tag lookup of its slice, in arrival order at 
 * A request to a missing sector of a line with a miss in flight joins that miss. It allocates nothing, evicts nothing, and the missing sector is fetched. Up to eight requests join one miss, and they take effect on the fill in arrival order.
 * The victim of a line miss is its class's replacement choice, and the replacement state is updated at the lookup. If that way still has a miss in flight, the lookup waits, and no other way is chosen.
 * A request to a line in the write-back buffer is an ordinary miss that allocates and evicts, and its data is the data of the latest write.
-* A non-allocating read or write that misses leaves the cache unchanged and goes to DRAM. A write keeps its byte mask.
+* A non-allocating read or write to a missing sector of a line it finds goes to DRAM without a fill. One that does not find its line leaves the cache unchanged and goes to DRAM. A write keeps its byte mask.
 * Every atomic that misses takes a miss entry, even when it cannot allocate a way. Its targets execute on the fetched sector in arrival order, and a non-allocating one writes the whole sector to DRAM before the entry is freed. Atomics to one DRAM word from several ports all take effect, in lookup order.
 * A DRAM read error fills the granules of each half whose error flag is set with the poison code, so every later read of them returns poisoned until they are overwritten. The granules of a half without error fill with its data.
 * Each dirty sector is written back exactly once per eviction or walk, as a full-sector write. Accesses to one sector reach DRAM in lookup order, except that a read is served from a queued full-sector write.
@@ -455,7 +455,7 @@ A way is walked when a frame start moves it out of the cache (the split grows) o
 
 The hand-over ends when every step of both walks is done, every write-back of both walks has been accepted by the DRAM scheduler of its slice, no hit, fill or victim read of a walked way is still waiting for its bank cycle (in the cache queue of a quadrant or in the input register of the quadrant arbiter), and every sector of every burst whose address handshake came before the latest frame start is done. The count of sectors in flight covers every lane of the partition, both DRAM-space lanes included. HANDOVER_BUSY, the DONE status and its interrupt, and the refusal of the leaving rows all follow this end, never the end of one slice's walk. A best-effort sector is done when its read data has reached its port or its write has been acknowledged, or when the port has answered it without a partition (DECERR, or a malformed atomic). A reserved sector is done 16 cycles after it was booked or refused. Ways change owner or class only when the hand-over ends, so no sector decoded with the previous modes reaches a row after its way has changed owner, wherever it waited (in a port, the crossbar or a lane queue). The same holds for a walk started by a ratio decision. Because a burst must complete within one frame period, the wait adds at most one frame period to a hand-over.
 
-A way is in hand-over while the split of the active modes gives it to the scratchpad and the cache still holds it. For a frame start pulse at the block's input in cycle t this starts in cycle t + 2, the first cycle with the new modes, and lasts until the hand-over that moves the way out of the cache ends. A scratchpad or SRAM cube sector to a row of a way in hand-over never touches the bank. A best-effort one gets SLVERR with zero data. A reserved one gets SLVERR at exactly its reserved latency, and so does a reserved sector booked in the cycle after the hand-over ends, because the ports see the hand-over state of every partition one cycle late.
+A way is in hand-over while the split of the active modes gives it to the scratchpad and the cache still holds it. For a frame start pulse at the block's input in cycle t this starts in cycle t + 2, the first cycle with the new modes, and lasts until the hand-over that moves the way out of the cache ends. A scratchpad or SRAM cube sector to a row of a way in hand-over never touches the bank. A best-effort one gets SLVERR with zero data. A reserved one gets SLVERR at exactly its reserved latency, and so does a reserved sector booked in the cycle after the hand-over ends, because the ports see the hand-over state of every partition one cycle late. A row that a hand-over moves from the cache to the scratchpad keeps the data of the line it held, poison included, until it is written.
 
 A frame start pulse at the block's input in cycle t meets a hand-over of partition k when HANDOVER_BUSY bit k is set in cycle t + 1. The bit stays set while either slice still walks, so a frame start that comes after one slice's walk has ended, and before the hand-over ends, meets it. Such a frame start applies the new masks and ratio enable, and their walk follows at once when the running one ends. It does not apply a differing split. The split in force stays the one the running hand-over moves to, and the active SPLIT register keeps showing it. The new split is kept and applied by a later frame start, as the register section describes under shadow sets. The ports, the cache and the active SPLIT register therefore always use one split, and scratchpad and SRAM cube sectors beyond it are DECERR, also while a split waits. A hand-over whose HANDOVER_BUSY bit is first clear in cycle t + 2 or later is therefore met, and one whose bit is already clear in cycle t + 1 is not. No walk starts in cycles t + 1 to t + 3, so a walk that a ratio decision or the end of an earlier walk would begin there waits and takes the new modes with it.
 
