@@ -73,44 +73,69 @@ Each channel has a timing set (``dram_timing_t``) and an enable bit. The set is 
 
    * - field
      - rule
+     - supported values
    * - ``t_rcd``
      - RD or WR to a bank at least ``t_rcd`` after its ACT
+     - 0 to 255
    * - ``t_rp``
      - ACT or REF to a bank at least ``t_rp`` after its precharge (PRE, or the start of an auto-precharge)
+     - 0 to 255
    * - ``t_ras``
      - PRE to a bank at least ``t_ras`` after its ACT; an auto-precharge starts no earlier
+     - 3 to 255
    * - ``t_rc``
      - ACT to a bank at least ``t_rc`` after its previous ACT
+     - 0 to 255
    * - ``t_rrd_s``, ``t_rrd_l``
      - ACT or REF at least ``t_rrd_s`` after an ACT or REF to another bank group, ``t_rrd_l`` within one bank group
+     - 0 to 255
    * - ``t_faw``
      - at most four ACT or REF commands in any ``t_faw`` consecutive cycles
+     - 0 to 255
    * - ``t_ccd_s``, ``t_ccd_l``
      - column command at least ``t_ccd_s`` after a column command to another bank group, ``t_ccd_l`` within one bank group
+     - 0 to 255
    * - ``t_wtr_s``, ``t_wtr_l``
      - RD at least ``wl + 1 + t_wtr_s`` after a WR to another bank group, ``wl + 1 + t_wtr_l`` within one bank group
+     - 0 to 255
    * - ``t_rtw``
-     - WR at least ``t_rtw`` after any RD; it must be at least ``rl - wl + 1`` so that data never collide
+     - WR at least ``t_rtw`` after any RD
+     - ``rl - wl + 1`` to 255, so that data never collide
    * - ``t_wr``
      - precharge of a bank at least ``wl + 1 + t_wr`` after its WR
+     - 0 to 255
    * - ``t_rtp``
      - precharge of a bank at least ``t_rtp`` after its RD
+     - 0 to 255
    * - ``rl``
-     - read latency, at least 1
+     - read latency
+     - 1 to 255
    * - ``wl``
-     - write latency, 2 to 33
+     - write latency
+     - 2 to 33
    * - ``t_rfcpb``
      - ACT or REF to a bank at least ``t_rfcpb`` after its REF
+     - 0 to 1,023
    * - ``t_refipb``
      - one per-bank refresh falls due every ``t_refipb`` cycles, rotating over banks 0 to 15
+     - up to 65,535, and at least ``t_rfcpb`` / 16 and the time a forced refresh can take (below)
    * - ``ref_postpone``
      - number of due refreshes that may wait while requests are pending
+     - 0 to 15
    * - ``age_cap``
      - age in cycles after which a request is served ahead of row hits
+     - 0 to 255
    * - ``wr_high``, ``wr_low``
      - write queue occupancy that starts and ends a write drain
+     - 0 to 63
 
 An auto-precharge starts on the first cycle an explicit PRE would have been legal, that is at the later of ACT + ``t_ras`` and RD + ``t_rtp`` (or WR + ``wl`` + 1 + ``t_wr``).
+
+The scheduler never issues the two commands of a rule in one cycle, so a spacing of 0 acts as 1. This holds for every field of the table that spaces two commands except ``t_wtr_s``, ``t_wtr_l`` and ``t_wr``, which add to ``wl + 1`` and take 0 as it is. A ``t_rc`` below ``t_ras + t_rp`` has no effect, because a bank's next ACT then follows its previous ACT by at least ``t_ras + t_rp`` anyway. A ``t_ras`` of 1 or 2 is not supported, because reads and writes to two rows of one bank can then make the scheduler precharge every freshly opened row before its first column command, without end. Such a ``t_ras`` stands for an LPDDR5 clock below about 47 MHz.
+
+A forced refresh can wait for its bank's precharge the longest of ``t_ras``, ``wl + 1 + t_wr`` and ``t_rtp``, then ``t_rp``, and then up to ``t_faw`` for the activate window before its REF. A ``t_refipb`` below either bound of the table lets refreshes fall due faster than they can be issued under traffic, so the refresh deadline can be missed. Values outside the ranges of the table are not supported, although the registers accept them.
+
+A command issued before a change of the timing set is timed against later commands by the set it was issued under. Software that moves a channel to a slower set therefore keeps it disabled long enough for the commands issued under the old set to meet the new one.
 
 Scheduling
 ~~~~~~~~~~
