@@ -151,7 +151,7 @@ The choice among 32 entries is pipelined. Row hit bits are computed one cycle af
 Refresh
 ~~~~~~~
 
-One REFpb falls due every ``t_refipb`` cycles, in bank order 0 to 15, so every bank is refreshed once per 16 x ``t_refipb`` cycles. A due refresh is issued at once when no queued request targets its bank. Otherwise it may wait until ``ref_postpone`` more refreshes have fallen due. It is then forced: new ACTs and column commands to that bank stop, the bank is precharged, and the REF issues as soon as its timing allows. The DRAM model requires each bank to be refreshed within (17 + ``ref_postpone``) x ``t_refipb`` cycles of its previous refresh.
+One REFpb falls due every ``t_refipb`` cycles, in bank order 0 to 15, so every bank is refreshed once per 16 x ``t_refipb`` cycles. A due refresh is issued at once when no queued request targets its bank. Otherwise it may wait until ``ref_postpone`` more refreshes have fallen due. It is then forced: new ACTs and column commands to that bank stop, the bank is precharged, and the REF issues as soon as its timing allows. The DRAM model requires each bank to be refreshed within (17 + ``ref_postpone``) x ``t_refipb`` cycles of its previous refresh. A channel's refresh interval keeps running while the channel is disabled, and the refreshes that fall due meanwhile are owed, up to 31 of them. A new ``t_refipb`` takes effect when the interval running at the enable ends.
 
 After reset, once the channel is enabled, its scheduler waits for the longer of ``t_ras`` and ``wl + 1 + t_wr`` cycles, precharges banks 0 to 15 in order, refreshes every bank once, and only then issues its first ACT. Refresh timing restarts at that point. Requests are accepted from the first enabled cycle and wait in the queues. Every channel goes through this sequence on its own, so a channel that is still disabled does not hold back the others, and it starts the sequence when it is enabled.
 
