@@ -461,20 +461,20 @@ A frame start pulse at the block's input in cycle t meets a hand-over of partiti
 
 A reset starts no hand-over. The cache takes the reset modes of the active set in the first cycle after ``rst_n`` is released, however long the reset lasted.
 
-One ratio controller per partition sets the class ways of both slices, which change in the same cycle. When it is enabled, it counts the accelerator-class lookups of both slices, and misses among them (a lookup whose sector is neither valid nor being fetched into the line's way), over an interval of ``interval`` lookups. Up to two lookups and two misses are counted in one cycle, and both lookups of a cycle always fall in the same interval. The interval ends in the cycle in which its count reaches ``interval`` or beyond. It can therefore end with ``interval`` + 1 lookups, all of which its decision uses, and an interval register lowered by a frame start below the lookups already counted ends the running interval in the next cycle with a lookup. An interval of zero never ends and counts nothing, so an interval set by a later frame start begins with no lookups counted. It then compares misses x 256 with thr_low x lookups and thr_high x lookups. Below the low threshold the CPU to accelerator ratio is 1:7, between the thresholds 1:3, and at or above the high threshold 1:1. The CPU class gets half, a quarter or an eighth of the cache ways, rounded down but at least one while any cache way exists, taken as the lowest cache ways from the split up, and the accelerator class gets the rest. The decision takes effect three cycles after the cycle of the interval's last lookups, the reset ratio is 1:1, and a decision during a hand-over waits until it ends, that is until both walks are done. A change of ratio walks the ways that change class. Disabling the controller clears its counts but keeps its ratio, which applies again when the controller is enabled.
+One ratio controller per partition sets the class ways of both slices, which change in the same cycle. When it is enabled, it counts the accelerator-class lookups of both slices, and misses among them (a lookup whose sector is neither valid nor being fetched into the line's way), over an interval of ``interval`` lookups. Up to two lookups and two misses are counted in one cycle, and both lookups of a cycle always fall in the same interval. The interval ends in the cycle in which its count reaches ``interval`` or beyond. It can therefore end with ``interval`` + 1 lookups, all of which its decision uses, and an interval register lowered by a frame start below the lookups already counted ends the running interval in the next cycle with a lookup. An interval of zero never ends and counts nothing, so an interval set by a later frame start begins with no lookups counted. It then compares misses x 256 with thr_low x lookups and thr_high x lookups. Below the low threshold the CPU to accelerator ratio is 1:7, between the thresholds 1:3, and at or above the high threshold 1:1. The CPU class gets half, a quarter or an eighth of the cache ways, rounded down but at least one while any cache way exists, taken as the lowest cache ways from the split up, and the accelerator class gets the rest. The decision takes effect four cycles after the cycle in which the interval's last lookups leave the compare stage, the reset ratio is 1:1, and a decision during a hand-over waits until it ends, that is until both walks are done. A change of ratio walks the ways that change class. Disabling the controller clears its counts but keeps its ratio, which applies again when the controller is enabled.
 
-Each lookup is counted under the active WAY_RATIO and WAY_INTERVAL of the cycle in which it leaves the compare stage. For a frame start pulse at the block's input in cycle t, lookups up to cycle t + 1 are therefore counted with the old enable, thresholds and interval, and lookups from cycle t + 2 with the new ones. An interval is decided with the thresholds in force at its last lookup. Once made, a decision always takes effect three cycles later, and if the controller has been disabled in between it becomes the kept ratio. For a frame start that disables the controller, the outcome depends only on the cycle c in which the interval's last lookup leaves the compare stage.
+Each slice registers its lookup and miss flags on their way to the controller, so a lookup is counted in the cycle after it leaves the compare stage, under the active WAY_RATIO and WAY_INTERVAL of that cycle. For a frame start pulse at the block's input in cycle t, lookups that leave the compare stage up to cycle t are therefore counted with the old enable, thresholds and interval, and lookups from cycle t + 1 with the new ones. An interval is decided with the thresholds in force when its last lookup is counted. Once made, a decision always takes effect three cycles later, and if the controller has been disabled in between it becomes the kept ratio. For a frame start that disables the controller, the outcome depends only on the cycle c in which the interval's last lookup leaves the compare stage.
 
 .. list-table::
    :header-rows: 1
 
    * - frame start pulse in cycle t
      - outcome
-   * - t <= c - 2
+   * - t <= c - 1
      - The lookup in cycle c is not counted. No decision is made, and the counts are cleared.
-   * - c - 1 <= t <= c + 2
+   * - c <= t <= c + 3
      - The decision is kept. It takes effect in one of the cycles t + 1 to t + 4 and begins no walk, because no walk begins in cycles t + 1 to t + 3 and the cache wants the masks from cycle t + 4.
-   * - t >= c + 3
+   * - t >= c + 4
      - The decision took effect in cycle t or earlier, and its walk may begin in cycle t, in which case the frame start meets that hand-over.
 
 Mode changes at the tag pipeline
@@ -495,9 +495,9 @@ A walk begins, in both slices together, in a cycle s in which HANDOVER_BUSY bit 
      - t + 4
      - t + 6
      - e + 1
-   * - ratio decision whose last lookup is in cycle c, no hand-over running and no frame start pulse in cycles c to c + 2
-     - c + 3
-     - c + 5
+   * - ratio decision whose last lookup is in cycle c, no hand-over running and no frame start pulse in cycles c + 1 to c + 3
+     - c + 4
+     - c + 6
      - e + 1
    * - either change while a hand-over runs that first shows HANDOVER_BUSY bit k clear in cycle e0
      - e0, or t + 4 for a frame start pulse in cycle t from e0 - 3 to e0 - 1

@@ -41,7 +41,7 @@ The bank model holds the one ordering rule of a reserved write against an atomic
 
 The reserved port is predicted at two interfaces. ``rsv_timing`` follows a reserved port at the AXI pins for the top level, and ``rsv_engine`` follows the reserved engine at its own interface in ``dv/rsv``. Both book through the same booker on the same slot schedule, and only their cycle bookkeeping of beats and events is separate.
 
-``make -C dv/model`` runs plain checks of the model against cases worked by hand from the specification: the LRU and tree PLRU victim order for given masks, the ratio thresholds and masks, a ratio kept while the controller is disabled, the cycle in which each kind of mode change begins its walk and the class ways of the lookups around it, the ratio kept by a frame start that disables the controller two cycles before to two cycles after an interval's last lookup, a decision taken with the thresholds of its last lookup, the walks of a split or class change with each dirty sector written back once, a walk without a step started again toward later modes, a line allocated behind the walk in a way that leaves the cache, SECDED codewords and decode including the poison code, slot anchoring and table switches, time capture, byte counts, quotas and the error log. It also runs cases of the lockstep checks worked by hand: the SAFETY_STATUS bit of every group, the check bit of a few entries and of a wrong entry read through one faulty select line, the report cycles of a fault in the main copy, in the copy and of a self-test, a report meeting a clearing write, the lowest bit winning the first-error record, the record held while a bit is set, the alarm enable cleared with the status set, the comparator enable after a one-cycle reset and the frame start rule.
+``make -C dv/model`` runs plain checks of the model against cases worked by hand from the specification: the LRU and tree PLRU victim order for given masks, the ratio thresholds and masks, a ratio kept while the controller is disabled, the cycle in which each kind of mode change begins its walk and the class ways of the lookups around it, the ratio kept by a frame start that disables the controller two cycles before to three cycles after an interval's last lookup, a decision taken with the thresholds of its last lookup, the walks of a split or class change with each dirty sector written back once, a walk without a step started again toward later modes, a line allocated behind the walk in a way that leaves the cache, SECDED codewords and decode including the poison code, slot anchoring and table switches, time capture, byte counts, quotas and the error log. It also runs cases of the lockstep checks worked by hand: the SAFETY_STATUS bit of every group, the check bit of a few entries and of a wrong entry read through one faulty select line, the report cycles of a fault in the main copy, in the copy and of a self-test, a report meeting a clearing write, the lowest bit winning the first-error record, the record held while a bit is set, the alarm enable cleared with the status set, the comparator enable after a one-cycle reset and the frame start rule.
 
 The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which splits the per-port AXI arrays into named signals and connects one DRAM device model per channel with the reset timing set (set A). Every port is driven through cocotbext-axi channel sources and sinks, with random valid gaps and random RREADY and BREADY backpressure on fixed seeds where the test allows. Every channel draws its backpressure from a generator of its own, and so does every stimulus stream that runs alongside others (each port of the random tests, the chirp and frame pulses, the accelerator ports of ``cpu_isolation`` and the best-effort load and reserved streams of ``dv/top_rsv``), each seeded from the test's seed. A seed therefore fixes every channel's backpressure cycle by cycle and every stream's sequence of requests, whatever the design's timing, and only the cycles at which a stream that waits for completions issues them follow the design. Each port checks per-ID order, RLAST, burst interleaving and every beat's response and data against the model, and a watchdog fails a test that completes nothing for 4,000 cycles. A DRAM monitor decodes every column command at the channel pins into a channel-local sector. The DRAM-space tests compare, per sector, the DRAM reads and writes with the model's fetches and write-backs, and every sector the model knows with the DRAM device contents read through its backdoor. The scheduler never merges writes, so the number of writes to every sector must equal the prediction exactly. A non-allocating atomic that misses takes a miss entry, which writes each sector it changes once, when the entry retires. Until then a later non-allocating atomic to the line joins the entry, and so does a non-allocating read or write to a sector that the entry fetches, and such a join adds no DRAM access of its own. Whether a request joined depends on when the entry retired, which the lookup order does not show, so the lookup monitor also follows the MSHR. It takes from the MSHR the retire of every entry opened without a way, and each such entry that the MSHR opens must be one that the model opened for the same line. A lookup that meets an entry while the MSHR applies it waits for the retire, so in the model a request joins exactly while the entry of its line has not retired, and an allocating lookup that passes a live entry of its line is an error. Where the model takes the lookups in issue order instead (the directed DRAM-space tests), the writes that the lookup monitor saw absorbed by a join are subtracted from its prediction. A queued full write answers a later read of its sector without a DRAM access, so a sector that was also written may show fewer reads than predicted, never more. Each test runs in its own simulator process with assertions on.
 
@@ -290,11 +290,11 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``ratio_decision_at_disable``
      - a ratio decision pending when a frame start disables the controller
-     - six intervals of eight accelerator lookups with two line misses, each under thresholds that make its decision differ from the kept ratio, and a frame start that disables the controller, placed from the AR handshake of the interval's last lookup so that the pulse comes two cycles before to three cycles after that lookup leaves the compare stage; dirty CPU and accelerator lines in the ways that change class; after each frame start, and again after the controller is enabled with the kept ratio, the class ways against the model, the active SPLIT, WAY_MASK, WAY_RATIO and WAY_INTERVAL against the armed values, and CPU and accelerator allocations in the new ways; the walks' write-backs at the DRAM pins through the lookup monitor, and the DRAM contents after every way has left the cache. The model's own cache counts each lookup when it is issued, so DRAM traffic is compared with the lookup monitor alone.
+     - six intervals of eight accelerator lookups with two line misses, each under thresholds that make its decision differ from the kept ratio, and a frame start that disables the controller, placed from the AR handshake of the interval's last lookup so that the pulse comes one cycle before to four cycles after that lookup leaves the compare stage; dirty CPU and accelerator lines in the ways that change class; after each frame start, and again after the controller is enabled with the kept ratio, the class ways against the model, the active SPLIT, WAY_MASK, WAY_RATIO and WAY_INTERVAL against the armed values, and CPU and accelerator allocations in the new ways; the walks' write-backs at the DRAM pins through the lookup monitor, and the DRAM contents after every way has left the cache. The model's own cache counts each lookup when it is issued, so DRAM traffic is compared with the lookup monitor alone.
      - passes
    * - ``ratio_interval_lowered``
      - a ratio interval lowered by a frame start below the lookups already counted, and an interval of zero
-     - with thresholds 32 and 96, 120 accelerator lookups in an interval of 200, then a frame start that keeps the controller enabled and sets the interval to 40, 121 or 120 (three runs). The next accelerator lookup must end the interval, with HANDOVER_BUSY from the fourth cycle after it leaves the compare stage, and after the first run a full interval of 40 ends at its 40th lookup. Each decision differs from the ratio before it, and the ways that change class hold dirty lines. No decision and no HANDOVER_BUSY come before the last lookup, nor in 300 lookups in an interval of zero. Also checked: the active SPLIT, WAY_MASK, WAY_RATIO and WAY_INTERVAL after every frame start, the class ways after every walk and of every lookup through the lookup monitor, the walks' write-backs at the DRAM pins, and the DRAM contents and traffic after every way has left the cache
+     - with thresholds 32 and 96, 120 accelerator lookups in an interval of 200, then a frame start that keeps the controller enabled and sets the interval to 40, 121 or 120 (three runs). The next accelerator lookup must end the interval, with HANDOVER_BUSY from the fifth cycle after it leaves the compare stage, and after the first run a full interval of 40 ends at its 40th lookup. Each decision differs from the ratio before it, and the ways that change class hold dirty lines. No decision and no HANDOVER_BUSY come before the last lookup, nor in 300 lookups in an interval of zero. Also checked: the active SPLIT, WAY_MASK, WAY_RATIO and WAY_INTERVAL after every frame start, the class ways after every walk and of every lookup through the lookup monitor, the walks' write-backs at the DRAM pins, and the DRAM contents and traffic after every way has left the cache
      - passes
    * - ``ratio_interval_zero``
      - lookups counted in an interval of zero

@@ -362,9 +362,20 @@ module glg_cache
       .advance(advance)
   );
 
-  // ratio controller input: a lookup misses unless its sector is valid or already fetched
-  assign ratio_lookup = advance && act && c_req.accel;
-  assign ratio_miss = !(act_hit || (act_join && !match_need_fetch && match_has_way));
+  // ratio controller input: a lookup misses unless its sector is valid or already fetched.
+  // Both flags are registered here because they settle at the end of the compare stage,
+  // which leaves the controller's counters no time in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ratio_lookup <= 1'b0;
+    end else begin
+      ratio_lookup <= advance && act && c_req.accel;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ratio_miss <= !(act_hit || (act_join && !match_need_fetch && match_has_way));
+  end
 
   // tag row for the write stage: valid bits at allocation, dirty bits at the lookup
   assign touch = act && (c_hit || act_line_miss);

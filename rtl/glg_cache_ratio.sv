@@ -10,7 +10,7 @@ module glg_cache_ratio
     input logic [7:0] thr_high,
     input logic [15:0] interval,
 
-    // accelerator-class lookups leaving the compare stages of the slices
+    // accelerator-class lookups of the slices, registered after their compare stages
     input logic [SLICES-1:0] lookup,
     input logic [SLICES-1:0] miss,
 
@@ -42,10 +42,9 @@ module glg_cache_ratio
   logic at_interval_two;
   logic last;
 
-  // The lookup and miss flags settle late in the compare stages, so both sums and both
-  // interval compares are taken from the counters alone and the flags only select. The
-  // sums are a bit wider than the counters, because two lookups can pass the largest
-  // interval.
+  // Both sums and both interval compares are taken from the counters alone, and the flags
+  // only select. The sums are a bit wider than the counters, because two lookups can pass
+  // the largest interval.
   assign lookups_one = SUM_W'(lookups) + 1'b1;
   assign lookups_two = SUM_W'(lookups) + SUM_W'(2'd2);
   assign misses_one = SUM_W'(misses) + 1'b1;

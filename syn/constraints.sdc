@@ -110,14 +110,9 @@ flop_budget glg_mshr input {fill_entry fill_sector}
 # glg_cache_flat: the ratio register of the partition's ratio controller
 flop_budget glg_cache_flat input {ratio*}
 
-# The ratio controller of the partition takes the lookup and miss flags of both
-# slices late in their compare stages. They only count the lookups and select
-# among sums taken from its counters, a few gates before its registers, so
-# these two outputs keep 10% of the period for that logic.
-if { [current_design] eq "glg_cache_flat" } {
-  set_output_delay -max [expr {$clk_period * 0.10}] {*}$io_clock \
-    [get_ports {ratio_lookup ratio_miss}]
-}
+# glg_cache_ratio: the lookup and miss flag registers in the compare stage of
+# each slice
+flop_budget glg_cache_ratio input {lookup miss}
 
 # glg_regs_part: the frame-start input flop of glg_mss and the busy flag of
 # the hand-over walk of slice 0, which the partition reports for both slices.

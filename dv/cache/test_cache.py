@@ -1890,9 +1890,10 @@ async def test_ratio_two_slices_boundary(dut):
     snaps = env.ratio_snaps
     dut._log.info(f"{len(closes)} intervals, {env.paired_lookups} paired lookups, "
                   f"first {closes[:3]} against {snaps[:3]}")
-    assert [(c + 1, n, m) for c, n, m, _ in closes] == snaps, \
+    # the reference counts each lookup in its compare cycle c, the controller in c + 1
+    assert [(c + 2, n, m) for c, n, m, _ in closes] == snaps, \
         "interval ends differ from the reference"
-    assert env.ratio_cycles == [c + 3 for c, _, _, _ in closes]
+    assert env.ratio_cycles == [c + 4 for c, _, _, _ in closes]
     assert env.ratio_seen == reference.decisions
     assert any(n == 8 and k == 2 for _, n, _, k in closes), "no interval passed by a pair"
     assert any(n == 7 and k == 2 for _, n, _, k in closes), "no pair reached the interval"

@@ -243,14 +243,14 @@ def test_walk_after_a_walk_begins_at_its_end():
     assert timeline.busy[120] is False and timeline.busy[121] is True
 
 
-def test_ratio_decision_walk_from_five_cycles_after_the_last_lookup():
+def test_ratio_decision_walk_from_six_cycles_after_the_last_lookup():
     ratio = RatioController(thr_low=32, thr_high=96, interval=4)
     cache, timeline = timed_cache(Mode(8, 0, 0), ratio)
     lookups = {x: (0x40, True) for x in (200, 201, 202, 203)}
-    lookups.update({x: (0x80, False) for x in range(204, 210)})
-    used = run_cycles(timeline, 200, 209, lookups)
-    assert ratio.decisions == [RATIO_1_3] and timeline.begun == [206]
-    assert used[207] == 0x0F00 and used[208] == 0x0300
+    lookups.update({x: (0x80, False) for x in range(204, 211)})
+    used = run_cycles(timeline, 200, 210, lookups)
+    assert ratio.decisions == [RATIO_1_3] and timeline.begun == [207]
+    assert used[208] == 0x0F00 and used[209] == 0x0300
 
 
 def test_no_walk_begins_while_a_frame_start_applies():
@@ -275,17 +275,18 @@ def disable_at(offset):
 
 
 def test_disable_keeps_every_decision_of_a_counted_interval():
-    # the controller counts under the active set of each lookup's cycle, new from the pin + 2
-    assert disable_at(-3) == (RATIO_1_1, 0)
+    # a lookup is counted in the cycle after it leaves the compare stage, under the active
+    # set of that cycle, which is new from the pin + 2
     assert disable_at(-2) == (RATIO_1_1, 0)
-    for offset in (-1, 0, 1, 2):
+    assert disable_at(-1) == (RATIO_1_1, 0)
+    for offset in (0, 1, 2, 3):
         assert disable_at(offset) == (RATIO_1_3, 1)
 
 
 def test_decision_uses_the_thresholds_of_its_last_lookup():
     ratio = RatioController(thr_low=32, thr_high=96, interval=4)
     cache, timeline = timed_cache(Mode(8, 0x0F00, 0xF000), ratio)
-    timeline.frame_start(502, FrameSettings(8, 0x0F00, 0xF000, (0, 0, 4)))
+    timeline.frame_start(503, FrameSettings(8, 0x0F00, 0xF000, (0, 0, 4)))
     run_cycles(timeline, 500, 510, {x: (0x40, True) for x in range(500, 504)})
     assert ratio.decisions == [RATIO_1_3]
 
@@ -1448,11 +1449,12 @@ def test_ratio_decision_on_lookups_of_both_slices():
                200: [(0, 0x40, True), (1, 0x40, True)],
                201: [(0, 0x40, True)],
                202: [(0, 0x40, True), (1, 0x80, True)]}
-    lookups.update({x: [(0, 0x100, False)] for x in range(203, 210)})
-    used = run_slice_cycles(timeline, 190, 209, lookups)
-    # the interval ends in cycle 202 on 5 lookups with 1 miss, and walks from three cycles later
-    assert ratio.decisions == [RATIO_1_3] and timeline.begun == [205]
-    assert used[206, 0] == 0x0F00 and used[207, 0] == 0x0300
+    lookups.update({x: [(0, 0x100, False)] for x in range(203, 211)})
+    used = run_slice_cycles(timeline, 190, 210, lookups)
+    # the lookups of cycle 202 end the interval on 5 lookups with 1 miss, and walk from four
+    # cycles later
+    assert ratio.decisions == [RATIO_1_3] and timeline.begun == [206]
+    assert used[207, 0] == 0x0F00 and used[208, 0] == 0x0300
     assert cache.walk.walked == 0x0C00 and len(cache.walk.steps) == 2 * SETS
 
 
@@ -1523,7 +1525,7 @@ def test_ratio_decision_waits_for_both_walks():
     # ways 8 and 9 leave, and way 12 joins the CPU class (1:1 of six ways is 10 to 12)
     assert timeline.begun == [104] and cache.walk.walked == 0x1300
     steps = {106: [(index, way) for index, way in cache.walk.steps if index < SETS // 2]}
-    # slice 0 has walked, slice 1 not: four lookups with one miss decide 1:3 in cycle 113
+    # slice 0 has walked, slice 1 not: four lookups with one miss, the last in cycle 113, decide 1:3
     lookups = {x: [(0, 0x40, True)] for x in range(110, 114)}
     run_slice_cycles(timeline, 106, 130, lookups, steps=steps)
     assert ratio.decisions == [RATIO_1_3] and timeline.begun == [104]

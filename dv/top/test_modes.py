@@ -608,7 +608,7 @@ def check_class_ways(env, what):
 
 @cocotb.test()
 async def ratio_decision_at_disable(dut):
-    """a frame start that disables the ratio controller two cycles before to three cycles after the interval's last lookup leaves the compare stage"""
+    """a frame start that disables the ratio controller one cycle before to four cycles after the interval's last lookup leaves the compare stage"""
     env = await started(dut, 53, backpressure=False)
     monitor = env.monitor_lookups()
     b, model = env.build, env.model
@@ -644,7 +644,7 @@ async def ratio_decision_at_disable(dut):
     await handover_idle(env)
 
     latency = None
-    for case, offset in enumerate(range(-2, 4)):
+    for case, offset in enumerate(range(-1, 5)):
         base = 1024 * (case + 1)
         timed = monitor.caches[0]
         before = timed.share_log2
@@ -692,7 +692,7 @@ async def ratio_decision_at_disable(dut):
             raise TestFailure("frame start in cycle %d and last lookup in cycle %d, %d cycles apart wanted"
                               % (pin, last, offset))
         await handover_idle(env)
-        counted = offset >= -1
+        counted = offset >= 0
         kept = timed.share_log2
         env.dut._log.info("frame start %d cycles after the interval's last lookup (cycle %d): decision %s, ratio "
                           "1:%d kept, 1:%d before", offset, last, "counted" if counted else "not counted",
@@ -831,12 +831,12 @@ class RatioIntervals:
             raise TestFailure("the model made decisions %s after lookup %d, 1:%d expected"
                               % (timed.ratio.decisions[decisions:], counted + 1, (1 << target) - 1))
 
-        # the walk begins three cycles after the lookup leaves the compare stage
+        # the walk begins four cycles after the lookup leaves the compare stage
         cycle = [c for c, chan, _, _ in self.monitor.trace if chan // 2 == 0][-1]
         busy = self.busy[mark:]
-        if not busy or busy[0] != cycle + 4:
+        if not busy or busy[0] != cycle + 5:
             raise TestFailure("lookup %d left the compare stage in cycle %d, HANDOVER_BUSY from cycle %s, %d expected"
-                              % (counted + 1, cycle, busy[0] if busy else "none", cycle + 4))
+                              % (counted + 1, cycle, busy[0] if busy else "none", cycle + 5))
         env.dut._log.info("interval of %d ends at lookup %d (cycle %d): ratio 1:%d to 1:%d, %d dirty sectors walked",
                           timed.ratio.interval, counted + 1, cycle, (1 << before) - 1, (1 << target) - 1, written)
         check_class_ways(env, "after lookup %d" % (counted + 1))

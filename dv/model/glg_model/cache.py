@@ -14,6 +14,8 @@ TREE_LEVELS = 4
 ALL_WAYS = (1 << WAYS) - 1
 
 RATIO_1_1, RATIO_1_3, RATIO_1_7 = 1, 2, 3
+# cycles from a lookup leaving the compare stage to its count in the ratio controller
+RATIO_FLAG_LAG = 1
 
 
 def cache_ways(split):
@@ -271,6 +273,9 @@ class PartitionCache:
         self.timed = False
         self.ratio_sampled = None
         self.decided = []
+        # accelerator lookups of a timed bench on their way to the ratio controller, as their
+        # miss flags, oldest cycle first
+        self.ratio_flags = [[] for _ in range(RATIO_FLAG_LAG + 1)]
         self.requested = mode or Mode()
         self.mode = self.wanted()
         self.walk = None
@@ -425,15 +430,14 @@ class PartitionCache:
                         chan=self.part * self.slices + slice)
         way = tags.find(line)
 
-        if self.ratio is not None and accel:
-            present = way is not None and tags.sector_valid[way] >> sector & 1
-            if self.timed:
-                self.ratio.add(not present)
-            else:
-                share = self.ratio.count(not present)
-                if share is not None:
-                    self.land(share)
-                    self._maybe_start()
+        present = way is not None and tags.sector_valid[way] >> sector & 1
+        if self.timed and accel:
+            self.ratio_flags[-1].append(not present)
+        elif self.ratio is not None and accel:
+            share = self.ratio.count(not present)
+            if share is not None:
+                self.land(share)
+                self._maybe_start()
 
         # line present
         if way is not None:
@@ -477,9 +481,15 @@ class PartitionCache:
         return result
 
     def close_cycle(self):
-        """End of a timed cycle: the ratio decision of an interval that the cycle's lookups end."""
+        """End of a timed cycle. The controller counts the lookups that left the compare stage
+        RATIO_FLAG_LAG cycles before, under its settings of this cycle, and decides an interval
+        that they end. A disabled controller drops them."""
+        flags = self.ratio_flags.pop(0)
+        self.ratio_flags.append([])
         if self.ratio is None:
             return
+        for miss in flags:
+            self.ratio.add(miss)
         share = self.ratio.close()
         if share is not None:
             self.decided.append(share)
