@@ -320,7 +320,7 @@ Errors
      - none
      - deadline
 
-A port reports every DECERR and SLVERR it returns as an error event with the beat address, including a partial write or atomic refused because of poison. Each DRAM channel reports every read whose error flag is set on either half (a fetch or an uncached read) as an error event of that channel, with the DRAM linear address of the sector. The DRAM linear decode of that address gives the channel and its dsec. A partition reports its own events (ECC), and its two channels report theirs separately.
+A port reports every DECERR and SLVERR it returns as an error event with the beat address, including a partial write or atomic refused because of poison. A read beat answered SLVERR because its sector returned poison, a DRAM read error or a row in hand-over is an event too, on a best-effort or a reserved port, and each beat of a compressed pair counts on its own. A reserved event carries the address of its sector. Every such beat adds exactly one to ERR_COUNT_DECERR or ERR_COUNT_SLVERR, also when a port has several in one cycle, as the error log of the register reference describes. Each DRAM channel reports every read whose error flag is set on either half (a fetch or an uncached read) as an error event of that channel, with the DRAM linear address of the sector. The DRAM linear decode of that address gives the channel and its dsec. A partition reports its own events (ECC), and its two channels report theirs separately.
 
 SRAM data is protected per 32-bit granule by a (39,32) Hsiao SECDED code. Check bit cN is the XOR of the data bits in its row.
 

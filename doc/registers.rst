@@ -471,9 +471,9 @@ A stream is over quota when its quota is not zero and its counter is above the q
 Errors
 ~~~~~~
 
-Every port, every partition and every DRAM channel reports at most one event per cycle, with the classes it holds and one address. A partition reports its ECC events, up to one per quadrant in a cycle, and gives ECC_SINGLE and ECC_DOUBLE as counts (0 to 4). A channel reports its DRAM read errors, at most one a cycle, with the DRAM linear address of the sector. ERR_STATUS sets the bit of every class reported, readable from the next cycle. Each ERR_COUNT register adds the number of events of its class reported in a cycle by all ports, partitions and channels together, readable two cycles later, so ERR_COUNT_DRAM_ERR adds up to ``NUM_CHANS`` in one cycle.
+Every port, every partition and every DRAM channel reports at most one event per cycle, with the classes it holds and one address. A port gives DECERR and SLVERR as counts (0 to 3) of the beats and responses it answers with that error in the cycle. A best-effort port can have a read decode error, both beats of a compressed pair and a write error in one cycle, and a reserved port a booked read sector, a booked write beat and a read whose bank data returned poisoned. A read beat answered SLVERR because of what its sector returned (poison, a DRAM read error or a row in hand-over) is reported no later than the cycle after the beat is first valid on the R channel. A partition reports its ECC events, up to one per quadrant in a cycle, and gives ECC_SINGLE and ECC_DOUBLE as counts (0 to 4). A channel reports its DRAM read errors, at most one a cycle, with the DRAM linear address of the sector. ERR_STATUS sets the bit of every class reported, readable from the next cycle. Each ERR_COUNT register adds the number of events of its class reported in a cycle by all ports, partitions and channels together, readable two cycles later, so ERR_COUNT_DRAM_ERR adds up to ``NUM_CHANS`` in one cycle.
 
-The first error address is logged when an event arrives while every ERR_STATUS bit is clear, counting a clearing write in the same cycle as already done. ERR_ADDR holds the 40-bit address and SOURCE tells where it came from: port p as p, partition k as 16 + k, and DRAM channel c as 24 + c. When several sources report in that cycle, ports win over partitions and partitions over channels, and within each kind the lowest number wins. Within a partition, the lowest-numbered quadrant with an ECC event of that cycle wins. The log then holds until ERR_STATUS is all clear again.
+The first error address is logged when an event arrives while every ERR_STATUS bit is clear, counting a clearing write in the same cycle as already done. ERR_ADDR holds the 40-bit address and SOURCE tells where it came from: port p as p, partition k as 16 + k, and DRAM channel c as 24 + c. When several sources report in that cycle, ports win over partitions and partitions over channels, and within each kind the lowest number wins. Within a best-effort port, a read decode error wins over a read beat answered SLVERR, the earlier beat of a pair over the later one, and reads over the write. Within a reserved port, a booked read sector wins over a booked write beat, and both win over a read whose bank data returned poisoned. Within a partition, the lowest-numbered quadrant with an ECC event of that cycle wins. The log then holds until ERR_STATUS is all clear again.
 
 Deadline events
 ~~~~~~~~~~~~~~~

@@ -128,8 +128,8 @@ Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for th
      - ``test_util_tiled_a`` to ``test_util_sweep_channel_824_b`` (14 tests)
      - the utilization figures of the DRAM channel section, four of them expected to fail
    * - ``dv/port``
-     - ``test_first_access_after_init``, ``test_burst_types``, ``test_decerr_in_burst``, ``test_ids_order_and_passing``, ``test_outstanding_limit``, ``test_atomics``, ``test_sector_errors``, ``test_reset_mid_traffic``, ``test_class_change``
-     - no transfer before initialization ends, every burst type, size and alignment, DECERR beats in order inside bursts, per-ID order with other IDs passing, 64 sectors in flight each way and no more, well-formed and malformed atomics, partition errors and poison per beat, a reset in mid-traffic, and a class change that drains the best-effort engine
+     - ``test_first_access_after_init``, ``test_burst_types``, ``test_decerr_in_burst``, ``test_ids_order_and_passing``, ``test_outstanding_limit``, ``test_atomics``, ``test_sector_errors``, ``test_read_error_events``, ``test_reset_mid_traffic``, ``test_class_change``
+     - no transfer before initialization ends, every burst type, size and alignment, DECERR beats in order inside bursts, per-ID order with other IDs passing, 64 sectors in flight each way and no more, well-formed and malformed atomics, partition errors and poison per beat, an error event with its beat address for every read beat answered SLVERR for a hand-over row, poison in either half or a DRAM read error, a reset in mid-traffic, and a class change that drains the best-effort engine
    * - ``dv/port``
      - ``test_throughput``, ``test_mixed_throughput``, ``test_single_beat_duplex``
      - one sector a cycle each way with no bubble between bursts, with reads and writes together, and with back-to-back single-beat bursts
@@ -149,8 +149,8 @@ Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for th
      - ``test_rw_one_slot``, ``test_rw_one_slot_short_table``, ``test_rw_two_slots``
      - one port reading and writing one partition through one rotating slot, through one slot of a one-cycle table, and full duplex through two
    * - ``dv/rsv``
-     - ``test_errors_exact``, ``test_backpressure_late``, ``test_starved_conflicts``, ``test_nogrant_slverr``, ``test_idle_while_starved``
-     - errors at the reserved latency, late cycles counted under RREADY and BREADY held low, conflicts under a table that grants part of the time, SLVERR for quadrants never granted, and the idle output held low through grant gaps
+     - ``test_errors_exact``, ``test_error_beats_counted``, ``test_backpressure_late``, ``test_starved_conflicts``, ``test_nogrant_slverr``, ``test_idle_while_starved``
+     - errors at the reserved latency, one error event per refused or poisoned beat with reads and write beats refused in the same cycle, late cycles counted under RREADY and BREADY held low, conflicts under a table that grants part of the time, SLVERR for quadrants never granted, and the idle output held low through grant gaps
    * - ``dv/rsv``
      - ``test_chirp_reanchor``, ``test_frame_start_lookahead``, ``test_lookahead_decode_error``, ``test_ar_rule_random``, ``test_ar_rule_shared_quadrants``, ``test_random_long``, ``test_enable_and_reset``, ``test_reset_drops_run``
      - chirp starts at every phase, frame starts that move the block during decoded-ahead runs, runs into decode errors, the AR handshake cycle for random reads and for reads sharing a quadrant with writes, long random traffic with errors, poison, mode flips and enable drops, and resets in mid-traffic and mid-run

@@ -442,9 +442,13 @@ package glg_pkg;
   // of all quadrants of a partition reported in one cycle as counts
   localparam int ECC_COUNT_W = $clog2(QUADS + 1);
 
+  // A port counts its error beats of one cycle: a best-effort port can return a read
+  // decode error, the two beats of a compressed pair and a write error together.
+  localparam int PORT_ERR_COUNT_W = 2;
+
   typedef struct packed {
-    logic decerr;
-    logic slverr;
+    logic [PORT_ERR_COUNT_W-1:0] decerr;
+    logic [PORT_ERR_COUNT_W-1:0] slverr;
     logic [ECC_COUNT_W-1:0] ecc_single;
     logic [ECC_COUNT_W-1:0] ecc_double;
     logic dram_err;

@@ -172,6 +172,8 @@ module glg_port_be
   sreq_t unused_wr_cand;
   logic rd_evt_decerr;
   logic [ADDR_W-1:0] rd_evt_addr;
+  logic [PORT_ERR_COUNT_W-1:0] rd_evt_slverr;
+  logic [ADDR_W-1:0] rd_evt_slverr_addr;
   logic wr_evt_ack;
   logic wr_evt_decerr;
   logic wr_evt_slverr;
@@ -286,6 +288,8 @@ module glg_port_be
       .evt_block(wr_evt_ack),
       .evt_decerr(rd_evt_decerr),
       .evt_addr(rd_evt_addr),
+      .evt_slverr(rd_evt_slverr),
+      .evt_slverr_addr(rd_evt_slverr_addr),
       .done_local(done[BE_DONE_RD_LOCAL]),
       .done_local_parity(done_parity[BE_DONE_RD_LOCAL]),
       .done_rsp(done[BE_DONE_RD_RSP]),
@@ -487,16 +491,19 @@ module glg_port_be
     wr_req.data = wr_out.comp ? pack_data : w_data[w_send];
   end
 
-  // error events
+  // Error beats of one cycle are counted together, and the address is that of the read
+  // decode error, else the first read beat answered SLVERR, else the write's.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       evt <= '0;
     end else begin
       evt <= '0;
-      evt.decerr <= rd_evt_decerr || wr_evt_decerr;
-      evt.slverr <= wr_evt_slverr;
+      evt.decerr <= PORT_ERR_COUNT_W'(rd_evt_decerr || wr_evt_decerr);
+      evt.slverr <= rd_evt_slverr + PORT_ERR_COUNT_W'(wr_evt_slverr);
       if (rd_evt_decerr) begin
         evt.addr <= rd_evt_addr;
+      end else if (rd_evt_slverr != '0) begin
+        evt.addr <= rd_evt_slverr_addr;
       end else if (wr_evt_decerr || wr_evt_slverr) begin
         evt.addr <= wr_evt_addr;
       end
@@ -505,6 +512,6 @@ module glg_port_be
 
   // an error event still on its way holds the engine busy, so a class change cannot drop it
   assign idle = !w_q_valid && owed == '0 && rd_idle && wr_idle && !rd_req_valid && !wr_req_valid &&
-      pack_count == '0 && !wr_evt_ack && !evt.decerr && !evt.slverr;
+      pack_count == '0 && !wr_evt_ack && evt.decerr == '0 && evt.slverr == '0;
 
 endmodule

@@ -48,6 +48,10 @@ module glg_port_rd
     output logic evt_decerr,
     output logic [ADDR_W-1:0] evt_addr,
 
+    // beats answered SLVERR by their sector response
+    output logic [PORT_ERR_COUNT_W-1:0] evt_slverr,
+    output logic [ADDR_W-1:0] evt_slverr_addr,
+
     // sectors done, with the frame parity of their burst
     output logic done_local,
     output logic done_local_parity,
@@ -62,6 +66,7 @@ module glg_port_rd
   localparam int BURSTS = OUTSTANDING;
   localparam int BURST_W = $clog2(BURSTS);
   localparam int unsigned MAPQ_DEPTH = 6;
+  localparam int PAGE_LOG2 = 12;
 
   typedef struct packed {
     logic [BURST_W-1:0] burst;
@@ -77,6 +82,11 @@ module glg_port_rd
     beat_meta_t meta;
     map_t map;
   } mapped_t;
+
+  typedef struct packed {
+    logic [PAGE_LOG2-1:0] second;
+    logic [ADDR_W-1:0] first;
+  } slot_addr_t;
 
   // burst intake
   logic gen_load_ready;
@@ -333,16 +343,64 @@ module glg_port_rd
     end
   end
 
-  // frame parity of every slot sent to a partition, and whether it serves a pair
+  // frame parity of every slot sent to a partition, and the beats it serves
   logic [OUTSTANDING-1:0] slot_parity;
   logic [OUTSTANDING-1:0] slot_pair;
+  logic [OUTSTANDING-1:0] slot_comp;
+  logic [OUTSTANDING-1:0] slot_half;
 
   always_ff @(posedge clk) begin
     if (issue_fire) begin
       slot_parity[rob_slot] <= issue.meta.epoch;
       slot_pair[rob_slot]   <= pair;
+      slot_comp[rob_slot]   <= issue.map.comp;
+      slot_half[rob_slot]   <= issue.map.half;
     end
   end
+
+  // beat addresses of every slot
+  slot_addr_t slot_addr_in;
+  slot_addr_t slot_addr_out;
+  logic rsp_first_bad;
+  logic rsp_second_bad;
+  logic err_first;
+  logic err_second;
+
+  // The second beat of a pair keeps only its offset in the 4 KiB page, which no burst crosses.
+  assign slot_addr_in.first  = issue.meta.addr;
+  assign slot_addr_in.second = head.meta.addr[PAGE_LOG2-1:0];
+
+  glg_sram_1r1w #(
+      .DEPTH(OUTSTANDING),
+      .WIDTH($bits(slot_addr_t))
+  ) u_slot_addr (
+      .clk(clk),
+      .wr_en(issue_fire),
+      .wr_addr(rob_slot),
+      .wr_data(slot_addr_in),
+      .rd_en(rsp_valid),
+      .rd_addr(rsp.tag),
+      .rd_data(slot_addr_out)
+  );
+
+  // beats of a response that the reorder buffer answers SLVERR
+  assign rsp_first_bad = rsp.err ||
+      (slot_comp[rsp.tag] ? rsp.poison[slot_half[rsp.tag]] : rsp.poison != '0);
+  assign rsp_second_bad = slot_pair[rsp.tag] && (rsp.err || rsp.poison[!slot_half[rsp.tag]]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_first  <= 1'b0;
+      err_second <= 1'b0;
+    end else begin
+      err_first  <= rsp_valid && rsp_first_bad;
+      err_second <= rsp_valid && rsp_second_bad;
+    end
+  end
+
+  assign evt_slverr = PORT_ERR_COUNT_W'(err_first) + PORT_ERR_COUNT_W'(err_second);
+  assign evt_slverr_addr = err_first ? slot_addr_out.first :
+      {slot_addr_out.first[ADDR_W-1:PAGE_LOG2], slot_addr_out.second};
 
   // a pair's response completes both of its beats
   assign done_local = local_done;
@@ -352,6 +410,7 @@ module glg_port_rd
   assign done_pair = rsp_valid && slot_pair[rsp.tag];
   assign done_pair_parity = slot_parity[rsp.tag];
 
-  assign idle = !gen_valid && mapq_drained && !hold_valid && order_idle && rob_idle;
+  assign idle = !gen_valid && mapq_drained && !hold_valid && order_idle && rob_idle &&
+      !err_first && !err_second;
 
 endmodule

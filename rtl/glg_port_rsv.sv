@@ -100,6 +100,9 @@ module glg_port_rsv
   logic rd_ret_busy;
   logic rd_ret_expect;
   logic rd_load_fault;
+  logic rd_poison;
+  logic [SADDR_W-1:0] rd_poison_saddr;
+  logic rd_error;
   logic rsp_valid;
 
   logic wr_head_valid;
@@ -117,6 +120,7 @@ module glg_port_rsv
   logic wr_late;
   logic [SADDR_W-1:0] wr_late_saddr;
   logic wr_ret_busy;
+  logic wr_error;
 
   logic book_busy;
   logic rel_rd_valid;
@@ -283,6 +287,8 @@ module glg_port_rsv
       .ruser(ruser),
       .late(rd_late),
       .late_saddr(rd_late_saddr),
+      .poison_evt(rd_poison),
+      .poison_saddr(rd_poison_saddr),
       .busy(rd_ret_busy),
       .ret_expect(rd_ret_expect),
       .load_fault(rd_load_fault)
@@ -321,16 +327,28 @@ module glg_port_rsv
       .busy(wr_ret_busy)
   );
 
-  // events
+  // A booked read, a booked write beat and a poisoned bank return can be errors of one cycle.
+  // They are counted together, and the address is the first of them in that order.
+  assign rd_error = rd_take && rd_resp != RESP_OKAY && !rd_nogrant;
+  assign wr_error = wr_take && wr_resp != RESP_OKAY && !wr_nogrant;
+
   always_comb begin
     evt_next = '0;
-    evt_next.decerr = (rd_take && rd_resp == RESP_DECERR) || (wr_take && wr_resp == RESP_DECERR);
-    evt_next.slverr = (rd_take && rd_resp == RESP_SLVERR && !rd_nogrant) ||
-        (wr_take && wr_resp == RESP_SLVERR && !wr_nogrant);
+    evt_next.decerr = PORT_ERR_COUNT_W'(rd_take && rd_resp == RESP_DECERR) +
+        PORT_ERR_COUNT_W'(wr_take && wr_resp == RESP_DECERR);
+    evt_next.slverr = PORT_ERR_COUNT_W'(rd_take && rd_resp == RESP_SLVERR && !rd_nogrant) +
+        PORT_ERR_COUNT_W'(wr_take && wr_resp == RESP_SLVERR && !wr_nogrant) +
+        PORT_ERR_COUNT_W'(rd_poison);
     evt_next.rsv_conflict = rd_conflict || wr_conflict;
     evt_next.rsv_nogrant = rd_nogrant || wr_nogrant;
     evt_next.rsv_late = rd_late || wr_late;
-    if (rd_conflict || (rd_take && rd_resp != RESP_OKAY)) begin
+    if (rd_error) begin
+      evt_next.addr = {rd_head.beat.saddr, SECTOR_LOG2'(0)};
+    end else if (wr_error) begin
+      evt_next.addr = {wr_head.beat.saddr, SECTOR_LOG2'(0)};
+    end else if (rd_poison) begin
+      evt_next.addr = {rd_poison_saddr, SECTOR_LOG2'(0)};
+    end else if (rd_conflict || (rd_take && rd_resp != RESP_OKAY)) begin
       evt_next.addr = {rd_head.beat.saddr, SECTOR_LOG2'(0)};
     end else if (wr_conflict || (wr_take && wr_resp != RESP_OKAY)) begin
       evt_next.addr = {wr_head.beat.saddr, SECTOR_LOG2'(0)};
@@ -349,7 +367,7 @@ module glg_port_rsv
     end
   end
 
-  assign idle = !rd_busy && !rd_ret_busy && !wr_busy && !wr_ret_busy && !book_busy;
+  assign idle = !rd_busy && !rd_ret_busy && !wr_busy && !wr_ret_busy && !book_busy && !rd_poison;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // wlast follows awlen and is checked by the bound checker

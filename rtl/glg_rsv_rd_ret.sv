@@ -33,6 +33,8 @@ module glg_rsv_rd_ret
 
     output logic late,
     output logic [SADDR_W-1:0] late_saddr,
+    output logic poison_evt,
+    output logic [SADDR_W-1:0] poison_saddr,
     output logic busy,
     output logic ret_expect,
     output logic load_fault
@@ -207,6 +209,21 @@ module glg_rsv_rd_ret
         ruser <= '0;
         ruser[0] <= poison_mem[load_slot];
       end
+    end
+  end
+
+  // bank data returned poisoned, reported with its sector address
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      poison_evt <= 1'b0;
+    end else begin
+      poison_evt <= arrive && rsp_poison;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrive) begin
+      poison_saddr <= meta[arrive_slot].saddr;
     end
   end
 

@@ -9,6 +9,8 @@ PORT_W = 4
 SLOT_ENTRIES = 64
 # a partition reports its ecc events of a cycle as counts, one event per quadrant at most
 ECC_COUNT_W = 3
+# a port counts its decode and slave error beats of a cycle
+PORT_ERR_COUNT_W = 2
 # lockstep groups: four per partition, three of the crossbar
 SAFE_PART_GROUPS = 4
 SAFE_XBAR_GROUPS = 3
@@ -113,8 +115,8 @@ TIMING_W = width(TIMING_FIELDS)
 
 # event_t
 EVENT_FIELDS = (
-    ("decerr", 1),
-    ("slverr", 1),
+    ("decerr", PORT_ERR_COUNT_W),
+    ("slverr", PORT_ERR_COUNT_W),
     ("ecc_single", ECC_COUNT_W),
     ("ecc_double", ECC_COUNT_W),
     ("dram_err", 1),

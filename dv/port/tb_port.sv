@@ -115,8 +115,8 @@ module tb_port
     input logic [BUSER_W-1:0] wrsp_old,
 
     // status
-    output logic evt_decerr,
-    output logic evt_slverr,
+    output logic [PORT_ERR_COUNT_W-1:0] evt_decerr,
+    output logic [PORT_ERR_COUNT_W-1:0] evt_slverr,
     output logic [ADDR_W-1:0] evt_addr,
     output logic [5:0] rd_bytes,
     output logic [5:0] wr_bytes,

@@ -144,6 +144,8 @@ class PortBench:
         self.max_delay = max_delay
         self.min_delay = min_delay
         self.err_rate = err_rate
+        # when set, draws the (err, poison halves) of each read response instead of err_rate
+        self.rd_fault = None
         self.hold = False
         self.mem = {}
         self.reset_state()
@@ -402,10 +404,15 @@ class PortBench:
                 self.fail(f"read tag {tag} reused while in flight")
             self.rd_tags.add(tag)
             beat.data = self.sector(beat.loc)
-            err = self.rng.random() < self.err_rate
-            poison = err and self.rng.random() < 0.5
-            beat.resp = SLVERR if err else OKAY
-            beat.user = int(poison)
+            if self.rd_fault is None:
+                err = self.rng.random() < self.err_rate
+                poison = int(err and self.rng.random() < 0.5)
+            else:
+                err, poison = self.rd_fault(self.rng)
+            beat.resp = SLVERR if err or poison else OKAY
+            beat.user = int(poison != 0)
+            if beat.resp == SLVERR:
+                self.evt_expect.append((0, 1, beat.addr))
             self.schedule(("r", tag, err, poison, beat.data))
         else:
             if not self.wr_expect:
@@ -474,7 +481,7 @@ class PortBench:
                 dut.rrsp_valid.value = 1
                 dut.rrsp_tag.value = tag
                 dut.rrsp_err.value = int(err)
-                dut.rrsp_poison.value = int(poison)
+                dut.rrsp_poison.value = poison
                 dut.rrsp_data.value = data
                 self.rd_tags.discard(tag)
                 self.pending_rsp.remove(entry)
@@ -584,10 +591,25 @@ class PortBench:
             self.fail("traffic did not drain")
         await ClockCycles(self.dut.clk, 10)
 
+    def check_events(self):
+        """Every error beat counted once under its class. The port counts the beats of one
+        cycle together and gives one of their addresses, which must be an expected beat's."""
+        seen = [sum(e[k] for e in self.evt_seen) for k in (0, 1)]
+        want = [sum(e[k] for e in self.evt_expect) for k in (0, 1)]
+        if seen != want:
+            self.fail(f"events {seen[0]} DECERR and {seen[1]} SLVERR seen, "
+                      f"{want[0]} and {want[1]} expected")
+        left = list(self.evt_expect)
+        for decerr, slverr, addr in self.evt_seen:
+            match = [e for e in left if e[2] == addr and (e[0] and decerr or e[1] and slverr)]
+            if not match:
+                self.fail(f"event address 0x{addr:x} is no expected error beat")
+                return
+            left.remove(match[0])
+
     def finish(self, check_events=True):
         if check_events:
-            if sorted(self.evt_seen) != sorted(self.evt_expect):
-                self.fail(f"events {len(self.evt_seen)} seen, {len(self.evt_expect)} expected")
+            self.check_events()
             if self.rd_bytes_seen != self.rd_bytes_expect:
                 self.fail(f"rd_bytes {self.rd_bytes_seen}, expected {self.rd_bytes_expect}")
             if self.wr_bytes_seen != self.wr_bytes_expect:
@@ -836,6 +858,32 @@ async def test_sector_errors(dut):
     await wait_all(events)
     await bench.drain()
     assert any(e == (0, 1, e[2]) for e in bench.evt_expect), "no write error acknowledged"
+    bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_read_error_events(dut):
+    """Read beats answered SLVERR because of a row in hand-over, poison in either half or a
+    DRAM read error are error events of the port, one a beat with the beat address."""
+    bench = await setup(dut, 31)
+    faults = ((0, 0), (1, 0), (0, 1), (0, 2), (0, 3), (1, 3))
+    bench.rd_fault = lambda rng: rng.choice(faults)
+    bench.backpressure()
+    rng = bench.rng
+    events = []
+    for n in range(48):
+        beats = rng.choice((1, 2, 4, 8))
+        size = rng.choice((4, 5, 5))
+        addr = random_target(rng, beats, size)
+        events.append(read(bench, addr, beats, size=size, arid=n % 3))
+    await wait_all(events)
+    await bench.drain()
+    want = sorted(bench.evt_expect)
+    seen = sorted(bench.evt_seen)
+    dut._log.info("%d read beats answered SLVERR, %d error events seen", len(want), len(seen))
+    assert len(want) >= 100, "too few error beats drawn"
+    # reads alone get at most one sector response a cycle, so each event is one beat
+    assert seen == want, f"{len(seen)} error events seen, {len(want)} expected"
     bench.finish()
 
 

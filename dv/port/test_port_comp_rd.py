@@ -217,6 +217,8 @@ class CompBench(PortBench):
         poison = self.sector_poison(key)
         for i in group:
             burst.beats[i].group = (data, err, poison)
+            if self.expected(burst.beats[i])[0] == SLVERR:
+                self.evt_expect.append((0, 1, burst.beats[i].addr))
         self.schedule(("r", tag, err, poison, data, [burst.beats[i] for i in group]))
 
     def drive(self):

@@ -87,8 +87,8 @@ module tb_rsv
     input logic [DATA_W-1:0] rsv_rsp_data,
 
     // status
-    output logic evt_decerr,
-    output logic evt_slverr,
+    output logic [PORT_ERR_COUNT_W-1:0] evt_decerr,
+    output logic [PORT_ERR_COUNT_W-1:0] evt_slverr,
     output logic evt_rsv_conflict,
     output logic evt_rsv_late,
     output logic evt_rsv_nogrant,

@@ -2,7 +2,7 @@
 
 import copy
 import random
-from collections import deque
+from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -115,9 +115,10 @@ class Bench:
         self.late_events = set()
         self.conflict_events = set()
         self.nogrant_events = set()
-        self.decerr_events = set()
-        self.slverr_events = set()
+        self.decerr_events = Counter()
+        self.slverr_events = Counter()
         self.evt_addr = {}
+        self.err_addr = {}
         self.model_late = set()
         self.r_count = 0
         self.b_count = 0
@@ -654,10 +655,14 @@ class Bench:
             self.evt_addr[c - 1] = dut.evt_addr.value.to_unsigned()
         if int(dut.evt_rsv_nogrant.value):
             self.nogrant_events.add(c - 1)
-        if int(dut.evt_decerr.value):
-            self.decerr_events.add(c - 1)
-        if int(dut.evt_slverr.value):
-            self.slverr_events.add(c - 1)
+        decerr = int(dut.evt_decerr.value)
+        slverr = int(dut.evt_slverr.value)
+        if decerr:
+            self.decerr_events[c - 1] = decerr
+        if slverr:
+            self.slverr_events[c - 1] = slverr
+        if decerr or slverr:
+            self.err_addr[c - 1] = dut.evt_addr.value.to_unsigned()
 
     def check_events(self):
         m = self.model
@@ -671,13 +676,38 @@ class Bench:
         compare("rsv_late", self.late_events, self.model_late)
         compare("rsv_conflict", self.conflict_events, m.conflicts)
         compare("rsv_nogrant", self.nogrant_events, m.nogrants)
-        compare("decerr", self.decerr_events, m.decerrs)
-        compare("slverr", self.slverr_events, m.slverrs)
+        compare("decerr", set(self.decerr_events.items()), set(m.decerrs.items()))
+        self.check_poison_events()
         for cyc, addr in self.evt_addr.items():
+            # a cycle with an error event carries the error's address
+            if cyc in self.err_addr:
+                continue
             want = m.rd_event_addr.get(cyc)
             if want is not None and want != addr:
                 m.error(f"cycle {cyc}: event address {addr:#x} expected {want:#x}")
                 break
+
+    def check_poison_events(self):
+        """SLVERR beats booked in a cycle are counted in that cycle. A read whose bank data is
+        poisoned adds one more later, at a cycle the specification leaves free, with its sector
+        address when nothing was booked with an error in that cycle."""
+        m = self.model
+        left = list(m.poisoned_reads)
+        for cyc in sorted(set(self.slverr_events) | set(m.slverrs)):
+            booked = m.slverrs[cyc]
+            if self.slverr_events[cyc] < booked:
+                m.error(f"cycle {cyc}: {self.slverr_events[cyc]} SLVERR events, {booked} booked")
+                return
+            if self.slverr_events[cyc] > booked and not booked and not self.decerr_events[cyc]:
+                addr = self.err_addr[cyc]
+                if addr not in left:
+                    m.error(f"cycle {cyc}: SLVERR event at {addr:#x}, no poisoned read there")
+                    return
+                left.remove(addr)
+        extra = sum(self.slverr_events.values()) - sum(m.slverrs.values())
+        if extra != len(m.poisoned_reads):
+            m.error(f"{extra} SLVERR events beyond those booked, "
+                    f"{len(m.poisoned_reads)} reads returned poisoned")
 
     def first_beats_exact(self):
         return bool(self.measured_first) and set(self.measured_first) == {16}
@@ -1017,6 +1047,39 @@ async def test_errors_exact(dut):
     bench.finish()
     m = bench.model
     assert m.decerrs and m.slverrs
+
+
+@cocotb.test()
+async def test_error_beats_counted(dut):
+    """Reads of poisoned rows, and reads and write beats refused in the same cycle: every beat
+    answered SLVERR or DECERR is one error event, with its sector address."""
+    bench = Bench(dut, 43)
+    one_slot_table(bench.slots, 0, slot=0)
+    one_slot_table(bench.slots, 1, slot=1)
+    await bench.start()
+    rng = bench.rng
+    sectors = bench.build.scratch_sectors()
+    rows = [rng.randrange(sectors) for _ in range(12)]
+    for n in rows:
+        bench.poison.add(decode(bench.build, bench.build.scratch_addr(0, n))[2:])
+    for n in range(6):
+        bench.read(2, 0x2000 + n * 0x400, 7)
+        bench.write(3, 0x8000 + n * 0x400, 7)
+        bench.read(4, 0x40_0000_0000 + n * 0x400, 3)
+        bench.write(5, 0x40_0010_0000 + n * 0x400, 3)
+    for n in rows:
+        bench.read(1, bench.build.scratch_addr(0, n), rng.choice((0, 1, 3)))
+    await bench.drain()
+    m = bench.model
+    both_slverr = sum(1 for count in m.slverrs.values() if count == 2)
+    both_decerr = sum(1 for count in m.decerrs.values() if count == 2)
+    dut._log.info(
+        f"{len(m.poisoned_reads)} poisoned reads, {both_slverr} cycles with two SLVERR beats and "
+        f"{both_decerr} with two DECERR beats booked, {sum(bench.slverr_events.values())} "
+        f"SLVERR and {sum(bench.decerr_events.values())} DECERR events seen")
+    assert len(m.poisoned_reads) >= 12, "too few reads of poisoned rows"
+    assert both_slverr and both_decerr, "no read and write refused in one cycle"
+    bench.finish()
 
 
 @cocotb.test()

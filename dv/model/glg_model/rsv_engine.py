@@ -1,4 +1,4 @@
-from collections import deque
+from collections import Counter, deque
 
 from .addrmap import DECERR, OKAY, SLVERR, AddressMap, PartitionMode
 from .model import burst_beats
@@ -144,8 +144,11 @@ class BookingModel:
         self.conflicts = set()
         self.nogrants = set()
         self.late = set()
-        self.decerrs = set()
-        self.slverrs = set()
+        # error beats counted per booking cycle, and the sector addresses of reads whose bank
+        # data came back poisoned, which are error events too
+        self.decerrs = Counter()
+        self.slverrs = Counter()
+        self.poisoned_reads = []
         self.rd_event_addr = {}
         self.booked_reads = 0
         self.booked_writes = 0
@@ -193,11 +196,11 @@ class BookingModel:
         self.r_beats.append(beat)
         self.slots_used += 1
         if resp == DECERR:
-            self.decerrs.add(cycle)
+            self.decerrs[cycle] += 1
         elif resp == SLVERR and bank is None and self.needs_bank(sector, False):
             self.nogrants.add(cycle)
         elif resp == SLVERR:
-            self.slverrs.add(cycle)
+            self.slverrs[cycle] += 1
         if resp != OKAY:
             self.rd_event_addr[cycle] = sector.addr & ~(SECTOR_BYTES - 1)
 
@@ -305,11 +308,11 @@ class BookingModel:
             self.booked_writes += 1
             self.max_write_lag = max(self.max_write_lag, bank - cycle)
         if resp == DECERR:
-            self.decerrs.add(cycle)
+            self.decerrs[cycle] += 1
         elif needs and bank is None:
             self.nogrants.add(cycle)
         elif resp == SLVERR:
-            self.slverrs.add(cycle)
+            self.slverrs[cycle] += 1
         self.wr_wait = 0
         acc = resp if w_sector.first else max(self.w_acc, resp)
         self.w_acc = acc
@@ -327,6 +330,7 @@ class BookingModel:
             if (part, quad, row) in self.poison:
                 beat["resp"] = SLVERR
                 beat["user"] = 1
+                self.poisoned_reads.append(beat["addr"] & ~(SECTOR_BYTES - 1))
         entry = self.wr_book.pop(bank, None)
         if entry is not None:
             part, quad, row, gmask, data = entry
