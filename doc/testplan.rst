@@ -248,6 +248,14 @@ Status is that of the last run of the reduced build.
      - DRAM read error, poison fill
      - a read error set through the DRAM model backdoor; an allocating read fills poison that later reads see until a full write, uncached reads return SLVERR with RUSER[0], DRAM_ERR status and count
      - passes
+   * - ``uncached_dram_error_events``
+     - error events of a DRAM read error
+     - uncached reads of DRAM sectors with a read error on one half: ERR_STATUS with SLVERR and DRAM_ERR, ERR_COUNT_SLVERR and ERR_COUNT_DRAM_ERR one higher for each read, and the channel's address logged first
+     - passes
+   * - ``scratchpad_poison_read_events``
+     - error events of reads of the poison code
+     - reads of a scratchpad granule holding the poison code, which logs no ECC event: ERR_COUNT_SLVERR one higher for each read, with the beat address logged from port 0
+     - passes
    * - ``cache_poison_writeback``
      - poison carried on write-back, R10
      - a double-bit error flipped into a dirty cached sector, the sector read poisoned, evicted with the DRAM poison flag and reloaded poisoned as a whole
