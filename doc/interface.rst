@@ -255,7 +255,7 @@ Transactions
 
 Every AXI burst type is supported: INCR, WRAP and FIXED, with narrow and unaligned transfers, AxLEN up to 255 and no 4 KiB boundary check. The port splits each burst into one sector request per beat. Write beats use WSTRB as given. Sectors of one burst can go to different partitions or windows, and each is decoded alone. A read beat's RRESP is its own sector's response. A read beat whose sector holds any poisoned granule gets SLVERR with RUSER[0] set, even when its byte lanes avoid that granule. A read beat of a compressed DRAM cube looks only at the half that holds its block. A write's BRESP is DECERR if any beat was DECERR, else SLVERR if any beat was SLVERR, else OKAY.
 
-A port raises WREADY only for beats of a burst whose AW handshake has completed. An AxSIZE above 5 is treated as 5. Each port holds up to 64 read sectors and 64 write sectors in flight. R and B return transactions in AXI order within an ID. Transactions with different IDs may complete out of order. The beats of one read burst are never interleaved with another burst's beats. A port accepts at most one sector per cycle in each direction, so it moves 32 bytes a cycle each way. A best-effort port sustains this rate with back-to-back single-beat bursts and any mix of IDs (one AR, one AW and one W beat a cycle, and one R beat and one B response a cycle), as long as the partitions take its sectors without waiting. The rate of a reserved port is given under the reserved class.
+A port raises WREADY only for beats of a burst whose AW handshake has completed. An AxSIZE above 5 is treated as 5. Each port holds up to 64 read sectors and 64 write sectors in flight. R and B return transactions in AXI order within an ID. Transactions with different IDs may complete out of order. The beats of one read burst are never interleaved with another burst's beats. Read sectors take the 64 places in AR order, and a read burst is chosen to return once its first beat has data. A burst that still waits for places for some of its sectors is not chosen while any read burst accepted before it waits to be chosen, because only the older burst's return can free those places. A burst that needs more than 64 places therefore starts on R only after every read burst accepted before it has been chosen. A port accepts at most one sector per cycle in each direction, so it moves 32 bytes a cycle each way. A best-effort port sustains this rate with back-to-back single-beat bursts and any mix of IDs (one AR, one AW and one W beat a cycle, and one R beat and one B response a cycle), as long as the partitions take its sectors without waiting. The rate of a reserved port is given under the reserved class.
 
 Atomics
 ~~~~~~~

@@ -19,4 +19,5 @@ rtl/glg_cache_chk.sv
 rtl/glg_cache_ratio_chk.sv
 rtl/glg_partition_chk.sv
 rtl/glg_port_order_chk.sv
+rtl/glg_port_rob_chk.sv
 rtl/glg_bfp_enc_chk.sv

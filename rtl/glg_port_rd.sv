@@ -122,6 +122,7 @@ module glg_port_rd
   logic first_fill;
   logic [BURST_W-1:0] first_fill_burst;
   logic [BURSTS-1:0] first_ready;
+  logic [BURSTS-1:0] may_start;
   logic [BURSTS-1:0][TAG_W-1:0] first_slot;
   logic sel_valid;
   logic sel_ready;
@@ -161,7 +162,7 @@ module glg_port_rd
       .alloc_id(ar_id),
       .alloc_ready(order_alloc_ready),
       .alloc_idx(order_alloc_idx),
-      .done(first_ready),
+      .done(first_ready & may_start),
       .sel_valid(sel_valid),
       .sel_ready(sel_ready),
       .sel_idx(sel_idx),
@@ -295,6 +296,7 @@ module glg_port_rd
       .rsp_data(rsp.data),
       .first_fill(first_fill),
       .first_fill_burst(first_fill_burst),
+      .may_start(may_start),
       .next_valid(sel_valid),
       .next_ready(sel_ready),
       .next_id(sel_id),

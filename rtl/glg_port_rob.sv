@@ -33,6 +33,9 @@ module glg_port_rob
     output logic first_fill,
     output logic [BURST_W-1:0] first_fill_burst,
 
+    // bursts allowed to start on the read data channel
+    output logic [BURSTS-1:0] may_start,
+
     // next burst to return
     input logic next_valid,
     output logic next_ready,
@@ -74,9 +77,20 @@ module glg_port_rob
   logic [TAG_W-1:0] tail;
 
   logic alloc_fire;
+  logic next_take;
   logic free_valid;
   logic [TAG_W-1:0] free_slot;
   logic slots_all_free;
+
+  // The burst that is still taking slots is held back from the R channel while an older burst
+  // waits to start. Once on the channel it would wait for slots that only that older burst's
+  // return can free.
+  logic open;
+  logic [BURST_W-1:0] open_burst;
+  logic [TAG_W-1:0] open_head;
+  logic [SLOTS-1:0] open_mask;
+  logic [SLOTS-1:0] waiting;
+  logic older_waiting;
 
   // burst being returned, and the one after it
   logic cur_valid;
@@ -196,6 +210,40 @@ module glg_port_rob
 
   assign first_fill = rsp_valid && is_first[rsp_tag];
   assign first_fill_burst = burst_of[rsp_tag];
+
+  // burst taking slots, and the first slot of every burst not yet chosen
+  assign next_take = next_valid && next_ready;
+  assign open_mask = open ? SLOTS'(1) << open_head : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open <= 1'b0;
+      open_burst <= '0;
+      open_head <= '0;
+      waiting <= '0;
+      older_waiting <= 1'b0;
+    end else begin
+      if (alloc_fire) begin
+        open <= !alloc_last;
+      end
+      if (alloc_fire && alloc_first) begin
+        open_burst <= alloc_burst;
+        open_head  <= alloc_slot;
+      end
+      if (next_take) begin
+        waiting[next_slot] <= 1'b0;
+      end
+      if (alloc_fire && alloc_first) begin
+        waiting[alloc_slot] <= 1'b1;
+      end
+
+      // A burst that gets its last slot now is counted at once, since it waits from the next
+      // cycle on. A burst chosen now is still counted for a cycle, which only delays the next.
+      older_waiting <= (waiting & ~open_mask) != '0 || (alloc_fire && alloc_last);
+    end
+  end
+
+  assign may_start = open && older_waiting ? ~(BURSTS'(1) << open_burst) : '1;
 
   // The ram's output register is the R channel's data register for a beat that skips the
   // decode stage, and the decoder's input for one that does not. It is read again only once

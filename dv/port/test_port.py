@@ -145,6 +145,8 @@ class PortBench:
         self.min_delay = min_delay
         self.err_rate = err_rate
         self.hold = False
+        # fixed read latency of the ids listed, in cycles
+        self.late = {}
         self.mem = {}
         self.reset_state()
 
@@ -406,7 +408,7 @@ class PortBench:
             poison = err and self.rng.random() < 0.5
             beat.resp = SLVERR if err else OKAY
             beat.user = int(poison)
-            self.schedule(("r", tag, err, poison, beat.data))
+            self.schedule(("r", tag, err, poison, beat.data), burst.id)
         else:
             if not self.wr_expect:
                 self.fail("unexpected write sector")
@@ -452,8 +454,9 @@ class PortBench:
             self.fail(f"{what} 0x{beat.addr:x} decoded to {got}, expected {loc}")
         self.loc_log.append((what, got))
 
-    def schedule(self, rsp):
+    def schedule(self, rsp, read_id=None):
         delay = self.rng.randint(self.min_delay, self.max_delay)
+        delay = self.late.get(read_id, delay)
         self.pending_rsp.append((self.cycle + delay, rsp))
 
     def drive(self):
@@ -776,6 +779,34 @@ async def test_outstanding_limit(dut):
     await wait_all(events)
     await bench.drain()
     assert bench.max_rd_out == OUTSTANDING and bench.max_wr_out == OUTSTANDING
+    bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_burst_behind_late_slots(dut):
+    """Past 64 read sectors, a burst of ID 1 whose first sector returns early waits for the older
+    bursts of ID 0, whose data is late and which hold the slots its other sectors need. A burst
+    longer than 64 sectors still starts once no older burst waits."""
+    bench = await setup(dut, 21, req_ready_rate=1.0, min_delay=4, max_delay=8)
+    bench.late = {0: 300}
+    cases = [
+        ("scratchpad", [(sp_addr(0, 0), 2), (sp_addr(0, 0x100), 6), (sp_addr(0, 0x400), 55)],
+         (sp_addr(1, 0x800), 8)),
+        ("decode error", [(0x4_0000, 8), (0x4_1000, 55)], (sp_addr(NUM_PARTS, 0), 8)),
+        ("long burst", [(sp_addr(0, 0x1000), 4)], (sp_addr(1, 0x1000), 100)),
+    ]
+    for name, older, (addr, beats) in cases:
+        start = bench.r_beats
+        for older_addr, older_beats in older:
+            read(bench, older_addr, older_beats, arid=0)
+        read(bench, addr, beats, arid=1)
+        want = sum(n for _, n in older) + beats
+        await ClockCycles(dut.clk, 20)
+        await bench.drain(limit=2000)
+        dut._log.info("%s: %d of %d R beats, in flight %d", name, bench.r_beats - start, want,
+                      len(bench.rd_tags))
+        assert not bench.errors, f"{name}: {bench.errors[0]}"
+        assert bench.r_beats - start == want, f"{name}: {bench.r_beats - start} of {want} R beats"
     bench.finish()
 
 

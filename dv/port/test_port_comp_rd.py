@@ -217,7 +217,7 @@ class CompBench(PortBench):
         poison = self.sector_poison(key)
         for i in group:
             burst.beats[i].group = (data, err, poison)
-        self.schedule(("r", tag, err, poison, data, [burst.beats[i] for i in group]))
+        self.schedule(("r", tag, err, poison, data, [burst.beats[i] for i in group]), burst.id)
 
     def drive(self):
         dut = self.dut
@@ -417,6 +417,25 @@ async def test_comp_read_pairs_outstanding(dut):
     await wait_all(events)
     await bench.drain()
     assert bench.sector_reqs == 72 and bench.inflight_count() == 0
+    bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_comp_pairs_behind_late_slots(dut):
+    """Past 64 read pairs, a paired burst of ID 1 whose first pair returns early waits for the
+    older paired bursts of ID 0, whose data is late and which hold the slots it needs."""
+    bench = await setup(dut, 28, req_ready_rate=1.0, min_delay=4, max_delay=8)
+    cube = Cube("8x8x1", 4)
+    bench.configure(cube)
+    bench.late = {0: 300}
+    for n in range(8):
+        read(bench, cube_addr(0, "range", cube, 0, n, 0), 14 if n == 7 else 16, arid=0)
+    read(bench, cube_addr(1, "range", cube, 0, 0, 0), 16, arid=1)
+    await ClockCycles(dut.clk, 20)
+    await bench.drain(limit=2000)
+    dut._log.info("%d of 142 R beats, %d pairs", bench.r_beats, bench.pair_reqs)
+    assert not bench.errors, bench.errors[0]
+    assert bench.r_beats == 142 and bench.pair_reqs == 71
     bench.finish()
 
 
