@@ -128,7 +128,7 @@ Refresh
 
 One REFpb falls due every ``t_refipb`` cycles, in bank order 0 to 15, so every bank is refreshed once per 16 x ``t_refipb`` cycles. A due refresh is issued at once when no queued request targets its bank. Otherwise it may wait until ``ref_postpone`` more refreshes have fallen due. It is then forced: new ACTs and column commands to that bank stop, the bank is precharged, and the REF issues as soon as its timing allows. The DRAM model requires each bank to be refreshed within (17 + ``ref_postpone``) x ``t_refipb`` cycles of its previous refresh.
 
-After reset, once the channel is enabled, its scheduler waits for the longer of ``t_ras`` and ``wl + 1 + t_wr`` cycles, precharges banks 0 to 15 in order, refreshes every bank once, and only then issues its first ACT. Refresh timing restarts at that point. Requests are accepted from the first enabled cycle and wait in the queues. Every channel goes through this sequence on its own, so a channel that is still disabled does not hold back the others, and it starts the sequence when it is enabled.
+After reset, once the channel is enabled, its scheduler waits for the longest of ``t_ras``, ``wl + 1 + t_wr`` and ``t_rfcpb`` cycles, precharges banks 0 to 15 in order, refreshes every bank once, and only then issues its first ACT. Refresh timing restarts at that point. The wait is counted from the first rising edge at which both ``rst_n`` and the enable are high, and no start-up PRE issues before it ends. It covers an ACT, WR or REF issued just before the reset, which the DRAM, not being reset, still holds to its timing. Requests are accepted from the first enabled cycle and wait in the queues. Every channel goes through this sequence on its own, so a channel that is still disabled does not hold back the others, and it starts the sequence when it is enabled.
 
 Timing sets
 ~~~~~~~~~~~
@@ -262,7 +262,7 @@ The cube sweeps depend on the placement of the two cubes. A sweep comes back to 
 DRAM model
 ~~~~~~~~~~
 
-The testbench DRAM model (glg_dram_model) connects to the pins of one channel and takes the same timing set as that channel's scheduler. The top-level testbench has one model per channel. It keeps the contents of every written sector with a poison bit per half, returns read data exactly ``rl`` cycles after RD with each half's poison bit (or an injected error) as that half's ``dram_rerr`` bit, and takes write data exactly ``wl`` cycles after WR under the byte mask, updating the poison bits as the requests section gives. A sector never written reads as zero. A reset clears the bank state and the pending data transfers but keeps the contents. The first command to each bank after reset must be a PRE.
+The testbench DRAM model (glg_dram_model) connects to the pins of one channel and takes the same timing set as that channel's scheduler. The top-level testbench has one model per channel. It keeps the contents of every written sector with a poison bit per half, returns read data exactly ``rl`` cycles after RD with each half's poison bit (or an injected error) as that half's ``dram_rerr`` bit, and takes write data exactly ``wl`` cycles after WR under the byte mask, updating the poison bits as the requests section gives. A sector never written reads as zero. The model takes commands and data only at rising edges with ``rst_n`` high. A reset of the block clears the pending data transfers, because the PHY adapter shares ``rst_n``, but the DRAM itself is not reset. The model therefore keeps the contents, the state of every bank and the time of every command, and checks the commands after a reset against those before it. The first command to each bank after reset must be a PRE, and the refresh deadline of the bank restarts at that PRE.
 
 Every rule of the timing table, every command to a bank in the wrong state, every missed refresh deadline and every misplaced write data beat is counted in ``violations`` and reported with ``$error``. ``first_violation`` keeps the code of the first one. ``data_cycles`` counts cycles with data on the bus, and ``cycle_count`` counts clock cycles. A row command that does not match the row the scheduler meant cannot be seen at the pins, so the testbench catches it by comparing read data.
 

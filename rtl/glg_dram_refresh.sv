@@ -9,6 +9,7 @@ module glg_dram_refresh
     /* verilator lint_on UNUSEDSIGNAL */
     input logic enable,
     input logic [9:0] settle,
+    input logic settle_valid,
 
     // refresh issued this cycle
     input logic ref_issue,
@@ -60,7 +61,7 @@ module glg_dram_refresh
     running_next = running;
     unique case (state)
       INIT_IDLE: begin
-        if (enable && !running) begin
+        if (enable && settle_valid && !running) begin
           state_next  = INIT_SETTLE;
           settle_next = settle;
         end

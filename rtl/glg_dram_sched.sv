@@ -33,8 +33,12 @@ module glg_dram_sched
   logic [9:0] wr_to_pre;
   logic [9:0] wr_to_rd_s;
   logic [9:0] wr_to_rd_l;
+  logic [9:0] row_hold;
   logic [9:0] settle;
+  logic [1:0] settle_loaded;
 
+  // Settle trails enable by two stages and is zero out of reset, so the start-up wait is
+  // held off until settle_loaded shows that it holds the value of the current set.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enable <= 1'b0;
@@ -42,14 +46,18 @@ module glg_dram_sched
       wr_to_pre <= '0;
       wr_to_rd_s <= '0;
       wr_to_rd_l <= '0;
+      row_hold <= '0;
       settle <= '0;
+      settle_loaded <= '0;
     end else begin
       enable <= cfg.dram_enable[CHAN];
       timing <= cfg.dram_timing[CHAN];
       wr_to_pre <= 10'(timing.wl) + 10'(timing.t_wr) + 10'd1;
       wr_to_rd_s <= 10'(timing.wl) + 10'(timing.t_wtr_s) + 10'd1;
       wr_to_rd_l <= 10'(timing.wl) + 10'(timing.t_wtr_l) + 10'd1;
-      settle <= (wr_to_pre > 10'(timing.t_ras)) ? wr_to_pre : 10'(timing.t_ras);
+      row_hold <= (timing.t_rfcpb > 10'(timing.t_ras)) ? timing.t_rfcpb : 10'(timing.t_ras);
+      settle <= (wr_to_pre > row_hold) ? wr_to_pre : row_hold;
+      settle_loaded <= {settle_loaded[0], enable};
     end
   end
 
@@ -129,6 +137,7 @@ module glg_dram_sched
       .timing(timing),
       .enable(enable),
       .settle(settle),
+      .settle_valid(settle_loaded[1]),
       .ref_issue(ref_issue),
       .init_pre(init_pre),
       .init_bank(init_bank),
