@@ -125,6 +125,9 @@ Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for th
      - ``test_refresh_saturated``, ``test_refresh_idle_on_time``, ``test_age_cap``, ``test_row_hits_at_tccd``, ``test_write_drain_under_reads``, ``test_reset_mid_traffic``
      - refresh deadlines under saturated queues, refresh on time on an idle channel, the age cap, row hits every ``t_ccd_l`` from ``t_rcd`` after the ACT, the watermark drain under a full read queue, and a reset in mid-traffic followed by the start-up sequence with the contents kept
    * - ``dv/dram``
+     - ``test_reset_start_up_wait``, ``test_reset_after_write``, ``test_reset_after_activate``, ``test_reset_after_refresh``
+     - the wait before the first start-up precharge in sets A and B and in sets where ``t_ras`` or write recovery is the longest term, and a one-cycle reset right after a WR without auto-precharge, an ACT or a REF, each checked by the DRAM model against the command before the reset
+   * - ``dv/dram``
      - ``test_util_tiled_a`` to ``test_util_sweep_channel_824_b`` (14 tests)
      - the utilization figures of the DRAM channel section, four of them expected to fail
    * - ``dv/port``
@@ -750,7 +753,7 @@ Requirements and corner cases
    * - address map, cube layout and XOR skew
      - ``decode_errors``, ``frame_start_mid_burst``, ``sweep_four_ports``; ``random_windows``, ``cube_sweeps`` and ``window_edges`` in ``dv/route/cube_map``
    * - DRAM timing, refresh and scheduling rules
-     - the DRAM model's timing checks in every DRAM-space top-level test; ``test_refresh_saturated``, ``test_refresh_idle_on_time``, ``test_age_cap``, ``test_write_drain_under_reads`` and ``test_read_after_write`` in ``dv/dram``
+     - the DRAM model's timing checks in every DRAM-space top-level test; ``test_refresh_saturated``, ``test_refresh_idle_on_time``, ``test_age_cap``, ``test_write_drain_under_reads``, ``test_read_after_write`` and the four ``test_reset_*`` start-up tests in ``dv/dram``
    * - DRAM poison and read errors
      - ``dram_read_error``, ``cache_poison_writeback``, ``dram_error_second_channel``; ``test_poison`` in ``dv/dram``
    * - MSHR merging, write-back buffer and lookup order

@@ -91,6 +91,7 @@ module glg_dram_model
 
   // bank and channel state
   bank_state_e state[DRAM_BANKS];
+  bit awaiting_pre[DRAM_BANKS];
   logic [DRAM_ROW_W-1:0] row[DRAM_BANKS];
   longint act_time[DRAM_BANKS];
   longint pre_time[DRAM_BANKS];
@@ -127,6 +128,7 @@ module glg_dram_model
     data_cycles = '0;
     cycle_count = '0;
     now = 0;
+    power_up();
   end
 
   function automatic void flag(violation_e code, string what);
@@ -169,7 +171,7 @@ module glg_dram_model
                                       logic [DRAM_ROW_W-1:0] addr);
     unique case (cmd)
       ROW_ACT: begin
-        if (state[bank] == BANK_UNKNOWN) flag(V_UNINIT, "ACT before the initial precharge");
+        if (awaiting_pre[bank]) flag(V_UNINIT, "ACT before the initial precharge");
         else if (state[bank] == BANK_OPEN) flag(V_ACT_OPEN, "ACT to an open bank");
         check_after(pre_time[bank], longint'(timing.t_rp), V_RP, "tRP before ACT");
         check_after(act_time[bank], longint'(timing.t_rc), V_RC, "tRC");
@@ -188,12 +190,13 @@ module glg_dram_model
           pre_time[bank] = now;
         end else if (state[bank] == BANK_UNKNOWN) begin
           pre_time[bank] = now;
-          deadline[bank] = now + refresh_window;
         end
+        if (awaiting_pre[bank]) deadline[bank] = now + refresh_window;
+        awaiting_pre[bank] = 1'b0;
         state[bank] = BANK_CLOSED;
       end
       ROW_REF: begin
-        if (state[bank] == BANK_UNKNOWN) flag(V_UNINIT, "REF before the initial precharge");
+        if (awaiting_pre[bank]) flag(V_UNINIT, "REF before the initial precharge");
         else if (state[bank] == BANK_OPEN) flag(V_REF_OPEN, "REF to an open bank");
         check_after(pre_time[bank], longint'(timing.t_rp), V_RP, "tRP before REF");
         check_after(ref_time[bank], longint'(timing.t_rfcpb), V_RFC, "tRFCpb before REF");
@@ -211,7 +214,7 @@ module glg_dram_model
     logic [DSEC_W-1:0] sector;
     read_slot_t read_slot;
     write_slot_t write_slot;
-    if (state[bank] == BANK_UNKNOWN) flag(V_UNINIT, "column command before the initial precharge");
+    if (awaiting_pre[bank]) flag(V_UNINIT, "column command before the initial precharge");
     else if (state[bank] == BANK_CLOSED) flag(V_COL_CLOSED, "column command to a closed bank");
     check_after(act_time[bank], longint'(timing.t_rcd), V_RCD, "tRCD");
     for (int g = 0; g < GROUPS; g++) begin
@@ -256,9 +259,10 @@ module glg_dram_model
     end
   endfunction
 
-  function automatic void reset_state();
+  function automatic void power_up();
     for (int b = 0; b < DRAM_BANKS; b++) begin
       state[b] = BANK_UNKNOWN;
+      awaiting_pre[b] = 1'b1;
       row[b] = '0;
       act_time[b] = NEVER;
       pre_time[b] = NEVER;
@@ -274,6 +278,14 @@ module glg_dram_model
     end
     last_rd = NEVER;
     act_window.delete();
+    write_pending.delete();
+    read_pending.delete();
+  endfunction
+
+  // The device is not reset with the block. Its banks and command times are kept, so that the
+  // commands after the reset are checked against those before it.
+  function automatic void reset_state();
+    for (int b = 0; b < DRAM_BANKS; b++) awaiting_pre[b] = 1'b1;
     write_pending.delete();
     read_pending.delete();
   endfunction
@@ -351,7 +363,7 @@ module glg_dram_model
 
       // refresh deadlines
       for (int b = 0; b < DRAM_BANKS; b++) begin
-        if (state[b] != BANK_UNKNOWN && now > deadline[b]) begin
+        if (!awaiting_pre[b] && now > deadline[b]) begin
           flag(V_REFRESH, $sformatf("bank %0d missed its refresh", b));
           deadline[b] = now + refresh_window;
         end

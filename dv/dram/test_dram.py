@@ -3,9 +3,9 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-from glg_model.dram import dram_pins
+from glg_model.dram import dram_pins, dram_sector
 from pkg_layout import TIMING_FIELDS, pack
 
 DATA_BYTES = 32
@@ -462,6 +462,177 @@ async def test_reset_mid_traffic(dut):
         assert env.commands[first_col][0] > rows[first_act][0]
     await env.drain()
     env.check()
+
+
+# sets in which t_ras or write recovery is the longest term of the start-up wait
+SET_LONG_RAS = dict(SET_A, t_ras=70, t_rc=78)
+SET_LONG_WR = dict(SET_A, t_wr=60)
+
+
+def start_up_wait(timing):
+    """Cycles after reset before the first start-up precharge."""
+    return max(timing["t_ras"], timing["wl"] + 1 + timing["t_wr"], timing["t_rfcpb"])
+
+
+class Pins:
+    """Commands the dram takes, by edge: those on the pins after an edge at which rst_n is
+    sampled high, since the edge that samples them must see rst_n high too."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.edge = 0
+        self.commands = []
+
+    async def step(self, drive=None):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        if drive is not None:
+            drive()
+        await ReadOnly()
+        self.edge += 1
+        if not int(dut.rst_n.value):
+            return []
+        seen = []
+        if int(dut.dram_row_valid.value):
+            seen.append(("row", int(dut.dram_row_cmd.value), int(dut.dram_row_bank.value), 0))
+        if int(dut.dram_col_valid.value):
+            seen.append(("col", int(dut.dram_col_write.value), int(dut.dram_col_bank.value),
+                         int(dut.dram_col_ap.value)))
+        self.commands += [(self.edge, *c) for c in seen]
+        return seen
+
+    async def run(self, edges):
+        for _ in range(edges):
+            await self.step()
+
+    async def until(self, match, limit=4000):
+        """Step until a command that match accepts, and return its edge."""
+        for _ in range(limit):
+            for command in await self.step():
+                if match(self.edge, *command):
+                    return self.edge
+        raise AssertionError(f"no matching command in {limit} cycles")
+
+    async def one_cycle_reset(self, env):
+        """rst_n low at exactly one edge, the one after the dram has taken the command now on
+        the pins."""
+        def low():
+            self.dut.rst_n.value = 0
+            env.pending.clear()
+
+        def high():
+            self.dut.rst_n.value = 1
+            env.drop_reads()
+
+        await self.step(low)
+        await self.step(high)
+
+    def row(self, cmd, bank=None, after=0):
+        return [c[0] for c in self.commands
+                if c[1] == "row" and c[2] == cmd and (bank is None or c[3] == bank) and c[0] > after]
+
+
+def violations(dut):
+    return f"dram model violations {int(dut.violations.value)}, " \
+        f"first code {int(dut.first_violation.value)}"
+
+
+@cocotb.test()
+async def test_reset_start_up_wait(dut):
+    """The first precharge after reset waits out every command that may precede the reset."""
+    env = Env(dut, SET_A, seed=41)
+    await env.start()
+    await ClockCycles(dut.clk, 300)
+    pins = Pins(dut)
+    sets = (("A", SET_A), ("B", SET_B), ("long t_ras", SET_LONG_RAS), ("long t_wr", SET_LONG_WR))
+    for name, timing in sets:
+        await FallingEdge(dut.clk)
+        await env.restart(timing, seed=42)
+        # rst_n was raised after an edge, and the next edge is the first out of reset
+        end = pins.edge + 1
+        await pins.run(400)
+        first = pins.row(ROW_PRE, after=end)[0]
+        wait = start_up_wait(timing)
+        dut._log.info(f"set {name}: first precharge {first - end} cycles after reset, "
+                      f"at least {wait}")
+        assert first - end >= wait, \
+            f"set {name}: first precharge {first - end} cycles after reset, at least {wait}"
+    env.check()
+
+
+@cocotb.test()
+async def test_reset_after_write(dut):
+    """A one-cycle reset right after a write without auto-precharge: the start-up precharge of
+    that bank keeps write recovery."""
+    env = await settled_env(dut, 43)
+    timing = SET_A
+    for col in range(16):
+        env.push(Request(True, dram_sector(6, 0, col), env.rng.getrandbits(256)))
+    pins = Pins(dut)
+    act = []
+
+    # a write late enough after its ACT that only write recovery binds the precharge
+    def late_write(edge, kind, cmd, bank, ap):
+        if kind == "row" and cmd == ROW_ACT and bank == 0:
+            act.append(edge)
+        return kind == "col" and cmd == 1 and not ap and bank == 0 and act and \
+            edge - act[-1] >= timing["t_ras"]
+
+    write = await pins.until(late_write)
+    await pins.one_cycle_reset(env)
+    await pins.run(400)
+    precharge = pins.row(ROW_PRE, bank=0, after=write)[0]
+    recovery = timing["wl"] + 1 + timing["t_wr"]
+    dut._log.info(f"precharge of bank 0 {precharge - write} cycles after its WR, at least "
+                  f"{recovery}; {violations(dut)}")
+    env.check()
+    assert precharge - write >= recovery
+
+
+@cocotb.test()
+async def test_reset_after_activate(dut):
+    """A one-cycle reset right after an ACT: the start-up precharge of that bank keeps t_ras."""
+    env = await settled_env(dut, 44, timing=SET_B)
+    timing = SET_B
+    for col in range(4):
+        env.push(Request(False, dram_sector(9, 0, col)))
+    pins = Pins(dut)
+    act = await pins.until(lambda edge, kind, cmd, bank, ap: kind == "row" and cmd == ROW_ACT
+                           and bank == 0)
+    await pins.one_cycle_reset(env)
+    await pins.run(400)
+    precharge = pins.row(ROW_PRE, bank=0, after=act)[0]
+    dut._log.info(f"precharge of bank 0 {precharge - act} cycles after its ACT, at least "
+                  f"{timing['t_ras']}; {violations(dut)}")
+    env.check()
+    assert precharge - act >= timing["t_ras"]
+
+
+@cocotb.test()
+async def test_reset_after_refresh(dut):
+    """A one-cycle reset right after a REF: the start-up refresh of that bank keeps t_rfcpb."""
+    env = await settled_env(dut, 45)
+    timing = SET_A
+    pins = Pins(dut)
+
+    # the banks refreshed first after reset come closest to their last refresh
+    refreshed = []
+
+    def early_refresh(edge, kind, cmd, bank, ap):
+        if kind == "row" and cmd == ROW_REF and bank < 4:
+            refreshed.append(bank)
+            return True
+        return False
+
+    refresh = await pins.until(early_refresh)
+    await pins.one_cycle_reset(env)
+    await pins.run(400)
+    bank = refreshed[-1]
+    again = pins.row(ROW_REF, bank=bank, after=refresh)[0]
+    dut._log.info(f"refresh of bank {bank} {again - refresh} cycles after the one before reset, "
+                  f"at least {timing['t_rfcpb']}; {violations(dut)}")
+    env.check()
+    assert again - refresh >= timing["t_rfcpb"]
 
 
 @cocotb.test()
