@@ -490,6 +490,10 @@ The tests below are in ``dv/top/test_channels.py`` and run on the reduced build 
      - D1, DRAM utilization per channel at the top level
      - as many ports as channels sweep tiled DRAM cubes non-allocating, so that every channel is offered about a sector a cycle; each channel's data-bus utilization must reach 85%, on the reduced build and (``make -C dv/top full``) the full build
      - passes
+   * - ``tiled_streams_set_a``, ``tiled_streams_set_b``
+     - D1, DRAM utilization of one channel under four tiled streams at the top level
+     - four best-effort ports each read tiles of one channel in sector order from a random chunk, in 16-beat non-allocating bursts with 8 to 24 sectors outstanding, at six placements in timing set A and six in set B; the channel's data-bus utilization must reach 85% at every placement
+     - set B passes; set A is expected to fail (80.4% at its worst placement, see the DRAM channel section of the specification)
 
 Reserved-class tests
 --------------------
@@ -666,8 +670,8 @@ Review findings
      - ``lockstep_table_parity``
      - passes
    * - D1 tiled-stream utilization at the top level
-     - ``channel_sweep_utilization`` (both builds)
-     - passes
+     - ``channel_sweep_utilization`` (both builds), ``tiled_streams_set_a``, ``tiled_streams_set_b``
+     - ``channel_sweep_utilization`` and ``tiled_streams_set_b`` pass, ``tiled_streams_set_a`` is expected to fail
    * - D2 CPU isolation in the port's request order
      - ``cpu_isolation_request_order``
      - passes
@@ -770,7 +774,7 @@ Requirements and corner cases
    * - reserved AR handshake cycle, continuing or not, and the wait bound of a non-continuing AR
      - ``mixed_ar_wait_bound``, ``ar_held_by_first_w_beat`` (an AR met in its first valid cycle by the decoded first beat of a write), ``class_change_reserved_reads`` (the first AR after a port becomes reserved), ``class_change_dropped`` (the first AR after a dropped class change), and every AR of every other reserved-class test; ``test_jump_burst_waits``, ``test_ar_rule_random``, ``test_ar_rule_shared_quadrants`` (reads and writes in one quadrant) and ``test_ar_held_by_first_w_beat`` (an AR met in its first valid cycle by the decoded first beat of a write) in ``dv/rsv``
    * - DRAM utilization on tiled and random streams
-     - ``test_util_tiled_a``, ``test_util_tiled_b``, ``test_util_random_a`` and ``test_util_random_b`` in ``dv/dram``; ``channel_sweep_utilization`` for tiled streams on every channel at the top level (random reads at unit level only)
+     - ``test_util_tiled_a``, ``test_util_tiled_b``, ``test_util_random_a`` and ``test_util_random_b`` in ``dv/dram``; ``channel_sweep_utilization`` for tiled streams on every channel and ``tiled_streams_set_a`` and ``tiled_streams_set_b`` for four tiled streams on one channel at the top level (random reads at unit level only)
    * - lockstepped slot scheduler and arbiters: no false alarm, every report at its cycle, self-test
      - ``lockstep_sched_faults``, ``lockstep_arb_faults``, ``lockstep_xbar_faults``, ``lockstep_table_parity``, ``lockstep_active_table_upset``, ``lockstep_frame_starts_four_apart``, ``lockstep_resets_mid_traffic``, ``lockstep_random_state_reset_1`` to ``_20``, ``lockstep_self_test``, ``lockstep_self_test_every_bit``; ``lockstep_grant_pipe_fault`` and ``lockstep_grant_window_fault`` in ``dv/top_rsv``; the no-alarm assertion of ``tb_glg`` in every other top-level test
 
