@@ -7,7 +7,7 @@ export BUILD_KIND
 SIM_BUILD ?= $(ROOT)/build/verif2/top_$(BUILD_KIND)
 COCOTB_TOPLEVEL = tb_glg
 TOPLEVEL = tb_glg
-COCOTB_TEST_MODULES ?= test_top,test_modes,test_system,test_random,test_handover,test_protocol,test_compress,test_safety,test_channels
+COCOTB_TEST_MODULES ?= test_top,test_modes,test_system,test_random,test_handover,test_protocol,test_compress,test_safety,test_channels,test_port_rules
 MODULE = $(COCOTB_TEST_MODULES)
 
 # RTL_ROOT may point to a copy of the tree holding rtl/
@@ -44,7 +44,9 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   chunk_crossing_burst random_both_slices handover_both_slices handover_queued_fill frame_start_one_walk_done \
   ratio_decision_one_walk_done \
   ratio_two_slices_boundary cpu_isolation_request_order atomic_miss_each_slice dram_error_second_channel \
-  channel_disabled reset_all_channels_busy channel_sweep_utilization channel_sweep_allocating
+  channel_disabled reset_all_channels_busy channel_sweep_utilization channel_sweep_allocating \
+  read_sectors_past_64_other_id read_sectors_past_64_random dram_error_port_event dram_error_burst_events \
+  dram_startup_after_reset dram_timing_across_reset
 
 # Fault and self-test runs turn off the checkers that hold every lockstep error low, and the
 # random-state runs start every flop at a random value.
