@@ -257,13 +257,16 @@ module glg_dram_sched
   logic drain;
   logic write_mode;
 
+  // the watermarks are read only while enabled, once the timing set is loaded
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drain <= 1'b0;
-    end else if (wq_queued_count >= (IDX_W + 1)'(timing.wr_high)) begin
-      drain <= 1'b1;
-    end else if (wq_queued_count <= (IDX_W + 1)'(timing.wr_low)) begin
-      drain <= 1'b0;
+    end else if (enable) begin
+      if (wq_queued_count >= (IDX_W + 1)'(timing.wr_high)) begin
+        drain <= 1'b1;
+      end else if (wq_queued_count <= (IDX_W + 1)'(timing.wr_low)) begin
+        drain <= 1'b0;
+      end
     end
   end
 

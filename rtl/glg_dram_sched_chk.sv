@@ -5,6 +5,7 @@ module glg_dram_sched_chk
     input logic rst_n,
     input logic enable,
     input logic running,
+    input logic drain,
     input logic req_ready,
     input logic row_issue,
     // addresses are checked by the dram model, only command and bank here
@@ -59,6 +60,8 @@ module glg_dram_sched_chk
   assert property (row_issue |-> enable);
   a_col_enabled :
   assert property (col_issue |-> enable);
+  a_drain_enabled :
+  assert property ($rose(drain) |-> $past(enable));
 
   // bank state rules
   a_col_open :
@@ -117,6 +120,7 @@ bind glg_dram_sched glg_dram_sched_chk u_chk (
     .rst_n(rst_n),
     .enable(enable),
     .running(running),
+    .drain(drain),
     .req_ready(req.req_ready),
     .row_issue(row_issue),
     .row_cmd(row_cmd),
