@@ -21,6 +21,8 @@ module glg_bank_chk
     input logic [GRANULES-1:0] a_we,
     input logic scrub_valid,
     input logic scrub_tick,
+    input logic owner_check,
+    input logic owner_test,
     input logic owner_error
 );
 
@@ -68,8 +70,26 @@ module glg_bank_chk
 
   initial faults_expected = $test$plusargs("glg_faults") || $test$plusargs("glg_free_grants");
 
+  // The ownership self-test inverts the check of the next access, which is seen one cycle
+  // late, so a test also takes the access of the cycle before it. Only that access may report.
+  logic owner_access;
+  logic owner_test_armed;
+  logic owner_test_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner_access <= 1'b0;
+      owner_test_armed <= 1'b0;
+      owner_test_due <= 1'b0;
+    end else begin
+      owner_access <= owner_check && (rsv_valid || cmd_valid);
+      owner_test_armed <= (owner_test_armed || owner_test) && !owner_access;
+      owner_test_due <= (owner_test_armed || owner_test) && owner_access;
+    end
+  end
+
   no_owner_error :
-  assert property (disable iff (!rst_n || faults_expected) !owner_error);
+  assert property (disable iff (!rst_n || faults_expected) owner_error |-> owner_test_due);
 
   rsv_absorbed :
   cover property (a_absorb != '0);
@@ -106,5 +126,7 @@ bind glg_bank_quad glg_bank_chk u_chk (
     .a_we(a_we),
     .scrub_valid(scrub_valid),
     .scrub_tick(scrub_tick),
+    .owner_check(owner_check),
+    .owner_test(owner_test),
     .owner_error(owner_error)
 );

@@ -2,6 +2,7 @@ module glg_be_arb_chk
   import glg_pkg::*;
 #(
     parameter  int RSP_DEPTH   = 8,
+    parameter  int Q           = 0,
     localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1)
 ) (
     input logic clk,
@@ -37,6 +38,8 @@ module glg_be_arb_chk
     input logic [RSP_COUNT_W-1:0] wrsp_count,
     input logic [RSP_COUNT_W-1:0] rd_inflight,
     input logic [RSP_COUNT_W-1:0] wr_inflight,
+    input logic inject,
+    input logic [SAFE_INDEX_W-1:0] inject_index,
     input logic mismatch
 );
 
@@ -45,7 +48,7 @@ module glg_be_arb_chk
 
   default disable iff (!rst_n);
 
-  // fault and self-test runs raise the lockstep flags on purpose
+  // fault runs raise the lockstep flags on purpose
   bit faults;
 
   initial faults = $test$plusargs("glg_faults");
@@ -107,9 +110,24 @@ module glg_be_arb_chk
   assert property (init_done && !owned && rmw_open && rmw_wr_ready |=> cmd_valid
                    && cmd_op == BANK_RMW_WRITE);
 
-  // the delayed copy agrees with its main copy
+  // The delayed copy agrees with its main copy, except in the cycle after a self-test that
+  // inverts a bit of this quadrant's part of the ARB vector.
+  localparam int VECTOR_W = 33 + ROW_W;
+  localparam int FIRST_INDEX = Q * VECTOR_W;
+
+  logic test_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_due <= 1'b0;
+    end else begin
+      // an index below this quadrant's part wraps far above it
+      test_due <= inject && 32'(inject_index) - FIRST_INDEX < VECTOR_W;
+    end
+  end
+
   lockstep_match :
-  assert property (disable iff (!rst_n || faults) !mismatch);
+  assert property (disable iff (!rst_n || faults) mismatch |-> test_due);
 
   rmw_write_seen :
   cover property (cmd_valid && cmd_op == BANK_RMW_WRITE);
@@ -135,7 +153,8 @@ module glg_be_arb_chk
 endmodule
 
 bind glg_be_arb_quad glg_be_arb_chk #(
-    .RSP_DEPTH(RSP_DEPTH)
+    .RSP_DEPTH(RSP_DEPTH),
+    .Q(Q)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -170,5 +189,7 @@ bind glg_be_arb_quad glg_be_arb_chk #(
     .wrsp_count(wrsp_count),
     .rd_inflight(u_pick.rd_inflight),
     .wr_inflight(u_pick.wr_inflight),
+    .inject(inject),
+    .inject_index(inject_index),
     .mismatch(mismatch)
 );

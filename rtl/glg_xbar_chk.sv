@@ -38,6 +38,7 @@ module glg_xbar_chk
     input rsv_rsp_t [SP_LANES-1:0] rsv_src,
 
     // lockstep arbiter copies
+    input safe_test_t test,
     input logic [SAFE_XBAR_GROUPS-1:0] xbar_error,
 
     // request buffers and the network of each partition
@@ -238,8 +239,32 @@ module glg_xbar_chk
 
   initial faults_expected = $test$plusargs("glg_faults");
 
+  // A self-test of a bit of a crossbar vector is reported in its group three cycles after the
+  // request reaches the crossbar. An index beyond the vector inverts nothing.
+  localparam int TEST_REPORT_DELAY = 3;
+  localparam int XREQ_VECTOR_W = 24 * NUM_PARTS * NUM_PORTS;
+  localparam int RSP_VECTOR_W = 12 * NUM_PARTS * NUM_PORTS;
+
+  logic [SAFE_XBAR_GROUPS-1:0] test_hit;
+  logic [TEST_REPORT_DELAY-1:0][SAFE_XBAR_GROUPS-1:0] test_due;
+
+  for (genvar g = 0; g < SAFE_XBAR_GROUPS; g++) begin : g_test
+    assign test_hit[g] = safe_test_hit(
+        test, SAFE_TEST_COMPARE, safe_group_e'(int'(SAFE_XREQ) + g), '0
+    ) && 32'(test.index) < (g == 0 ? XREQ_VECTOR_W : RSP_VECTOR_W);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_due <= '0;
+    end else begin
+      test_due <= {test_due[TEST_REPORT_DELAY-2:0], test_hit};
+    end
+  end
+
   a_no_lockstep_error :
-  assert property (@(posedge clk) disable iff (!rst_n || faults_expected) xbar_error == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || faults_expected)
+      (xbar_error & ~test_due[TEST_REPORT_DELAY-1]) == '0);
 
   c_lockstep_error :
   cover property (@(posedge clk) disable iff (!rst_n) xbar_error != '0);
@@ -274,6 +299,7 @@ bind glg_xbar glg_xbar_chk u_xbar_chk (
     .rsv_lane_valid(rsv_lane_valid),
     .rsv_src_valid(rsv_src_valid),
     .rsv_src(rsv_src),
+    .test(test),
     .xbar_error(xbar_error),
     .head_valid(u_req.head_valid),
     .head_pop(u_req.head_pop),

@@ -40,20 +40,23 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   lockstep_sched_faults lockstep_arb_faults lockstep_xbar_faults lockstep_active_table_upset lockstep_table_parity \
   lockstep_frame_starts_four_apart lockstep_resets_mid_traffic lockstep_random_state_reset_1 \
   lockstep_random_state_reset_2 lockstep_random_state_reset_3 lockstep_random_state_reset_20 \
-  lockstep_self_test lockstep_self_test_every_bit \
+  lockstep_self_test lockstep_self_test_every_bit lockstep_fault_beside_self_test \
   chunk_crossing_burst random_both_slices handover_both_slices handover_queued_fill frame_start_one_walk_done \
   ratio_decision_one_walk_done \
   ratio_two_slices_boundary cpu_isolation_request_order atomic_miss_each_slice dram_error_second_channel \
   channel_disabled reset_all_channels_busy channel_sweep_utilization channel_sweep_allocating
 
-# Fault and self-test runs turn off the checkers that hold every lockstep error low, and the
-# random-state runs start every flop at a random value.
-FAULT_TESTS = lockstep_sched_faults lockstep_arb_faults lockstep_xbar_faults lockstep_active_table_upset lockstep_table_parity \
-  lockstep_self_test lockstep_self_test_every_bit
+# Runs that upset a unit turn off the checkers that hold every lockstep error low, and the
+# random-state runs start every flop at a random value. The self-test runs keep every checker on.
+FAULT_TESTS = lockstep_sched_faults lockstep_arb_faults lockstep_xbar_faults lockstep_active_table_upset lockstep_table_parity
 $(addprefix run-,$(FAULT_TESTS)): export TEST_PLUSARGS = +glg_faults
 $(foreach n,1 2 3 20,run-lockstep_random_state_reset_$(n)): export TEST_PLUSARGS = +verilator+rand+reset+2 +verilator+seed+5 +glg_random_state
 
 export COCOTB_RANDOM_SEED ?= 7
+
+# A fault placed beside a self-test must trip exactly these checker assertions, each with its
+# own message, to show that the self-test exclusions are no wider than the test.
+TRIPS_lockstep_fault_beside_self_test = a_no_sched_error a_no_parity_error a_no_safety_error a_no_safety_alarm
 
 # assertion failures and dram model violations do not stop the simulator, so
 # every test runs to its end

@@ -263,14 +263,22 @@ module tb_glg
       .safety_alarm(safety_alarm)
   );
 
-  // no safety alarm without an injected fault (plusarg glg_faults). Every alarm enable is set
-  // from reset, so any SAFETY_STATUS bit, and with it the safety cause of irq_error, raises it.
+  // No safety alarm without an injected fault (plusarg glg_faults) or a self-test. Every alarm
+  // enable is set from reset, so any SAFETY_STATUS bit, and with it the safety cause of irq_error,
+  // raises it. The register checker marks the status bits that no self-test explains.
   logic faults_injected;
+  logic self_test_status;
 
   initial faults_injected = $test$plusargs("glg_faults");
 
-  assert property (@(posedge clk) disable iff (!rst_n || faults_injected) !safety_alarm)
-  else $error("safety_alarm high without an injected fault");
+  assign self_test_status = u_mss.u_regs.safety_status != '0
+      && (u_mss.u_regs.safety_status & u_mss.u_regs.u_regs_chk.unexplained) == '0;
+
+  a_no_safety_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n || faults_injected) safety_alarm |-> $past(
+      self_test_status
+  ))
+  else $error("safety_alarm high without an injected fault or a self-test");
 
   // A run from a random state (plusarg glg_random_state) holds every assertion and the DRAM
   // device models off until the cycle after its first reset, because before it the flops and
@@ -342,7 +350,7 @@ module tb_glg
 `else
   for (genvar c = 0; c < NUM_CHANS; c++) begin : g_dram
     logic [63:0] channel_cycles;
-    logic [7:0] first_violation;
+    logic [ 7:0] first_violation;
 
     glg_dram_model u_dram (
         .clk(clk),

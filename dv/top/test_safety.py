@@ -494,3 +494,36 @@ async def lockstep_self_test_every_bit(dut):
     reports = sum(1 for s in watch.trace if s.groups)
     if reports != width:
         raise TestFailure("%d cycles with a report for %d indices" % (reports, width))
+
+
+@cocotb.test()
+async def lockstep_fault_beside_self_test(dut):
+    """a COMPARE self-test of SCHED, and an upset of the copy's slot index compared one cycle after
+    it, run without glg_faults. The checkers excuse the self-test's report, and the Makefile
+    passes the run only if they flag the upset's report, its status and its alarm."""
+    env, watch = await started(dut, 909)
+    await prepare(env)
+    sched = dut.u_mss.g_part[SCHED_PART].u_partition.u_slot_sched
+    traffic(env)
+    await env.clocks(40)
+
+    written = len(watch.tests)
+    word = safety.test_word(safety.COMPARE, safety.SCHED, SCHED_PART)
+    writing = cocotb.start_soon(env.apb.write_ok(safety.SAFETY_TEST, word))
+    while len(watch.tests) == written:
+        await RisingEdge(dut.clk)
+    x = safety.self_test_cycle(watch.tests[-1][0])
+    while env.cycle < x:
+        await RisingEdge(dut.clk)
+    e = await upset(dut, lambda: env.cycle, sched.u_copy.slot_index, flip(0))
+    fault_x = safety.detect_cycle(e, copy=True)
+    if fault_x != x + 1:
+        raise TestFailure("upset compared in cycle %d, not in %d beside the self-test" % (fault_x, x + 1))
+    bits = sum(1 << safety.status_bit(g, SCHED_PART) for g in (safety.SCHED, safety.PARITY))
+    watch.expect(fault_x, bits, persistent=True)
+    await writing
+
+    await env.clocks(12)
+    watch.check("self-test with an upset beside it")
+    await watch.check_registers(env.apb, "self-test with an upset beside it")
+    await env.drain()
