@@ -590,6 +590,9 @@ Reserved-class tests
    * - ``alloc_writes_beside_reserved``
      - D4, data-array bound on the DRAM-space rate
      - allocating cube writes on both channels of a partition, with dirty victims once the cache has filled, beside a reserved port that owns one rotating slot there; every reserved response exact, and the DRAM-space rate of the partition reported against the bound of 1.5 sectors a cycle, which it must not exceed
+   * - ``reset_reserved_in_flight``
+     - reset of one cycle in reserved traffic
+     - ``rst_n`` low for exactly 1, 2 and 3 cycles while port 0, reserved, has 16-beat reads and 8-beat writes in flight and three best-effort ports have bursts open. A single-beat read and write presented on port 0 in the first cycle after each reset must not be taken before cycle ``ROWS`` (the zero-fill), the read returns zero with OKAY, the write gets OKAY and reads back, and CLASS reads 0. The port is then made reserved again, and its reserved traffic is exact and the best-effort traffic matches the model. No checker assertion may fire across the reset edge
    * - ``latency_under_full_load`` (full build)
      - the exact-latency target, with eight DRAM channels
      - 100,000 reserved sectors exact with eight best-effort ports loading scratchpad and cached DRAM space on all eight channels, refresh running

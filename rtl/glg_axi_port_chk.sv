@@ -105,6 +105,14 @@ module glg_axi_port_chk
 
   localparam int IDS = 1 << ID_W;
 
+  // A $past value in the first cycle after a reset of one cycle still comes from before the
+  // reset, so the properties that sample the cycle before are off in that cycle.
+  logic past_rst_n;
+
+  always_ff @(posedge clk) begin
+    past_rst_n <= rst_n;
+  end
+
   logic ar_fire;
   logic aw_fire;
   logic w_fire;
@@ -284,7 +292,7 @@ module glg_axi_port_chk
   // nothing is taken before the partitions are ready
   a_no_early_transfer :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      init_done
+      init_done && rst_n
   ) |-> !awready && !wready && !arready);
   a_w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> wr_beats_owed != 0);
@@ -397,12 +405,12 @@ module glg_axi_port_chk
   // engine must already be idle in the first cycle with no burst open, since the switch is timed
   // from the last response at the pins.
   a_class_old_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
     (ar_fire || aw_fire) && want_rsv != mode_rsv |-> $past(
       want_rsv
   ) == mode_rsv);
   a_class_switch_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_rsv != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) mode_rsv != $past(
       mode_rsv
   ) |-> $past(
       open_bursts
@@ -430,7 +438,7 @@ module glg_axi_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) !mode_rsv |-> !rsv_chain_valid);
 
   class_switch :
-  cover property (@(posedge clk) disable iff (!rst_n) mode_rsv != $past(mode_rsv));
+  cover property (@(posedge clk) disable iff (!rst_n || !past_rst_n) mode_rsv != $past(mode_rsv));
   rsv_w_after_change :
   cover property (@(posedge clk) disable iff (!rst_n)
     w_fire && rsv_w_owed != '0 && want_rsv != mode_rsv);

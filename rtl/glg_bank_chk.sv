@@ -31,6 +31,14 @@ module glg_bank_chk
 
   default disable iff (!rst_n);
 
+  // A $past value in the first cycle after a reset of one cycle still comes from before the
+  // reset, so the properties that sample the cycle before are off in that cycle.
+  logic past_rst_n;
+
+  always_ff @(posedge clk) begin
+    past_rst_n <= rst_n;
+  end
+
   // a reserved access owns its bank cycle
   reserved_exclusive :
   assert property (!(cmd_valid && rsv_valid));
@@ -46,7 +54,10 @@ module glg_bank_chk
   assert property (rmw_busy && cmd_valid |-> cmd_op != BANK_RMW);
 
   rmw_write_in_order :
-  assert property (cmd_valid && cmd_op == BANK_RMW_WRITE |-> rmw_busy && $past(rmw_wr_ready));
+  assert property (disable iff (!rst_n || !past_rst_n)
+      cmd_valid && cmd_op == BANK_RMW_WRITE |-> rmw_busy && $past(
+      rmw_wr_ready
+  ));
 
   rmw_write_distance :
   assert property (cmd_valid && cmd_op == BANK_RMW |=> !rmw_wr_ready);

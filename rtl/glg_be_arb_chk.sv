@@ -48,6 +48,14 @@ module glg_be_arb_chk
 
   default disable iff (!rst_n);
 
+  // A $past value in the first cycle after a reset of one cycle still comes from before the
+  // reset, so the properties that sample the cycle before are off in that cycle.
+  logic past_rst_n;
+
+  always_ff @(posedge clk) begin
+    past_rst_n <= rst_n;
+  end
+
   // fault runs raise the lockstep flags on purpose
   bit faults;
 
@@ -62,7 +70,8 @@ module glg_be_arb_chk
 
   // rmw write only after the bank is ready for it
   rmw_write_ready :
-  assert property (cmd_valid && cmd_op == BANK_RMW_WRITE |-> $past(
+  assert property (disable iff (!rst_n || !past_rst_n)
+      cmd_valid && cmd_op == BANK_RMW_WRITE |-> $past(
       rmw_wr_ready
   ) && $past(
       rmw_open
@@ -79,7 +88,9 @@ module glg_be_arb_chk
   assert property ($onehot0(int_ack_valid));
 
   one_rmw_open :
-  assert property (cmd_valid && cmd_op == BANK_RMW |-> !$past(rmw_open));
+  assert property (disable iff (!rst_n || !past_rst_n) cmd_valid && cmd_op == BANK_RMW |-> !$past(
+      rmw_open
+  ));
 
   // credits keep every response queue from overflowing
   rrsp_no_overflow :

@@ -20,6 +20,14 @@ module glg_bfp_enc_chk
 
   default disable iff (!rst_n);
 
+  // A $past value in the first cycle after a reset of one cycle still comes from before the
+  // reset, so the properties that sample the cycle before are off in that cycle.
+  logic past_rst_n;
+
+  always_ff @(posedge clk) begin
+    past_rst_n <= rst_n;
+  end
+
   // in_valid of the last cycles, emptied by reset like the pipeline
   logic [BFP_ENC_LAT-1:0] in_history;
 
@@ -39,7 +47,11 @@ module glg_bfp_enc_chk
       out_half[HALF_W-1:NARROW_USED] == '0));
 
   c_size_change :
-  cover property (out_valid && $past(out_valid) && out_elem8 != $past(out_elem8));
+  cover property (disable iff (!rst_n || !past_rst_n) out_valid && $past(
+      out_valid
+  ) && out_elem8 != $past(
+      out_elem8
+  ));
 
 endmodule
 

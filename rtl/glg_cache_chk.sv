@@ -70,6 +70,14 @@ module glg_cache_chk
 
   default disable iff (!rst_n);
 
+  // A $past value in the first cycle after a reset of one cycle still comes from before the
+  // reset, so the properties that sample the cycle before are off in that cycle.
+  logic past_rst_n;
+
+  always_ff @(posedge clk) begin
+    past_rst_n <= rst_n;
+  end
+
   // response queues and the dram side
   rrsp_room :
   assert property (rrsp_push |-> !rrsp_full);
@@ -163,14 +171,18 @@ module glg_cache_chk
 
   // a walked way leaves both classes in the next cycle
   walked_not_allocated :
-  assert property (((cpu_ways | acc_ways) & $past(walk_ways)) == '0);
+  assert property (disable iff (!rst_n || !past_rst_n) ((cpu_ways | acc_ways) & $past(
+      walk_ways
+  )) == '0);
 
   walk_writeback :
   cover property (evict && walk_step);
 
   // the hand-over ends only once the walks of both slices are done
   handover_after_both_walks :
-  assert property (handover_done |-> $past(walk_idle && other_walk_idle));
+  assert property (disable iff (!rst_n || !past_rst_n) handover_done |-> $past(
+      walk_idle && other_walk_idle
+  ));
 
   // the accesses counted per way are exactly those in the quadrant queues
   logic [$clog2(QUADS*QUAD_DEPTH+1)-1:0] queued_by_quad;
@@ -203,7 +215,9 @@ module glg_cache_chk
   end
 
   walk_ends_without_access :
-  assert property (handover_done |-> $past((walk_ways & (queued_ways | held_ways)) == '0));
+  assert property (disable iff (!rst_n || !past_rst_n) handover_done |-> $past(
+      (walk_ways & (queued_ways | held_ways)) == '0
+  ));
 
   walk_waits_on_skid :
   cover property (walk_busy && (walk_ways & held_ways) != '0 && (walk_ways & queued_ways) == '0);

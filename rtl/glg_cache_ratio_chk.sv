@@ -14,7 +14,17 @@ module glg_cache_ratio_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); misses_within_lookups :
+  default disable iff (!rst_n);
+
+  // A $past value in the first cycle after a reset of one cycle still comes from before the
+  // reset, so the properties that sample the cycle before are off in that cycle.
+  logic past_rst_n;
+
+  always_ff @(posedge clk) begin
+    past_rst_n <= rst_n;
+  end
+
+  misses_within_lookups :
   assert property (misses <= lookups);
 
   // an interval that ends clears both counts for the next, whatever the lookups of its
@@ -29,7 +39,11 @@ module glg_cache_ratio_chk
   cover property (last && lookup == '1);
 
   one_of_two_ends_interval :
-  cover property (last && $onehot(lookup) && $past(lookup == '1));
+  cover property (disable iff (!rst_n || !past_rst_n) last && $onehot(
+      lookup
+  ) && $past(
+      lookup == '1
+  ));
 
   ratio_decision :
   cover property (decided);

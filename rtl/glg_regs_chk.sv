@@ -40,6 +40,14 @@ module glg_regs_chk
 
   initial faults = $test$plusargs("glg_faults");
 
+  // A $past value in the first cycle after a reset of one cycle still comes from before the
+  // reset, so the properties that sample the cycle before are off in that cycle.
+  logic past_rst_n;
+
+  always_ff @(posedge clk) begin
+    past_rst_n <= rst_n;
+  end
+
   // requester rules
   a_penable_in_transfer :
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
@@ -57,7 +65,7 @@ module glg_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
 
   a_one_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) pready |-> $past(
       psel && penable && !pready
   ));
 

@@ -10,14 +10,15 @@ ifeq ($(BUILD_KIND),full)
 COCOTB_TEST_MODULES ?= test_rsv_full
 TESTS ?= latency_under_full_load
 else
-COCOTB_TEST_MODULES ?= test_rsv_top,test_rsv_atomic,test_rsv_sweep,test_rsv_class,test_rsv_change,test_rsv_safety,test_rsv_channels
+COCOTB_TEST_MODULES ?= test_rsv_top,test_rsv_atomic,test_rsv_sweep,test_rsv_class,test_rsv_change,test_rsv_safety,test_rsv_channels,test_rsv_reset
 TESTS ?= smoke_reserved sweep_four_ports burst_handoff anchor_and_switch reserved_errors poisoned_reserved_read \
   ready_held_low conflicts_counted duplex_one_port be_rmw_under_tables full_table_stalls_be \
   latency_under_load no_grant_sectors atomic_progress_under_rewrites rsv_handover_refused \
   single_beat_rates rsv_drain_across_shrink burst_sweep_range_major burst_sweep_chirp_major \
   burst_sweep_channel_major mixed_ar_wait_bound four_ports_burst_sweep class_change_reserved_reads \
   class_change_waiting_requests class_change_write_straddle class_change_dropped class_change_restored_at_switch \
-  ar_held_by_first_w_beat lockstep_grant_pipe_fault lockstep_grant_window_fault alloc_writes_beside_reserved
+  ar_held_by_first_w_beat lockstep_grant_pipe_fault lockstep_grant_window_fault alloc_writes_beside_reserved \
+  reset_reserved_in_flight
 endif
 MODULE = $(COCOTB_TEST_MODULES)
 COCOTB_RESULTS_FILE ?= $(SIM_BUILD)/results.xml

@@ -202,6 +202,9 @@ class RsvEnv:
         self.irq_error_seen = None
         self.running = False
         self.forget_every = 512
+        self.leads = (None, None)
+        self.reset_request = None
+        self.on_release = None
 
     # start-up
     async def start(self, read_lead=None, write_lead=None):
@@ -218,11 +221,10 @@ class RsvEnv:
         dut.dram_bd_halves.value = 0
         dut.dram_bd_clear.value = 0
         self.apb = ApbMaster(dut, dut.clk)
+        self.leads = (read_lead, write_lead)
         for p in range(self.build.ports):
             if p in self.reserved_ports:
-                t = RsvPortTiming(p, self.model, self.schedules, read_lead, write_lead)
-                self.timing[p] = t
-                self.drivers[p] = self.driver_class(self, p, t)
+                self.new_driver(p)
             else:
                 self.be[p] = AxiPort(self, p)
         self.outputs = {
@@ -241,12 +243,57 @@ class RsvEnv:
         while self.cycle < 0:
             await RisingEdge(dut.clk)
 
+    def new_driver(self, p):
+        """A reserved port's driver and timing reference, with nothing queued."""
+        t = RsvPortTiming(p, self.model, self.schedules, *self.leads)
+        self.timing[p] = t
+        self.drivers[p] = self.driver_class(self, p, t)
+        return self.drivers[p]
+
+    async def reset(self, cycles, on_release=None):
+        """rst_n low for exactly cycles rising edges in mid-run. What is in flight is dropped, since the
+        initiators are reset with the block, and the cycle count, the slot schedules, the model and every
+        reserved port's timing start again as after start-up. on_release is called as rst_n goes high, so
+        that it can present an access in the first cycle after the reset."""
+        self.on_release = on_release
+        self.reset_request = cycles
+        while self.reset_request is not None:
+            await RisingEdge(self.dut.clk)
+
+    async def _apply_reset(self, cycles):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.chirp_start.value = 0
+        dut.frame_start.value = 0
+        for port in self.be.values():
+            port.flush()
+        self.model.reset()
+        self.schedules = RsvSchedules(self.build.parts)
+        self.pulses = {}
+        self.frame_tables = {}
+        self.frame_modes = {}
+        self.frame_class = None
+        for p in list(self.drivers):
+            self.errors += self.timing[p].errors
+            self.new_driver(p)
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        for port in self.be.values():
+            port.in_reset = False
+        if self.on_release is not None:
+            self.on_release()
+        self.reset_request = None
+
     async def _loop(self):
         dut = self.dut
         # the cycle after the rising edge that first samples rst_n high is bank cycle 0
         dut.rst_n.value = 1
         cycle = 0
         while self.running:
+            if self.reset_request is not None:
+                await self._apply_reset(self.reset_request)
+                cycle = 0
             self.cycle = cycle
             dut.time_now.value = cycle
             pulse = self.pulses.pop(cycle, None)
