@@ -496,34 +496,58 @@ async def lockstep_self_test_every_bit(dut):
         raise TestFailure("%d cycles with a report for %d indices" % (reports, width))
 
 
-@cocotb.test()
-async def lockstep_fault_beside_self_test(dut):
-    """a COMPARE self-test of SCHED, and an upset of the copy's slot index compared one cycle after
-    it, run without glg_faults. The checkers excuse the self-test's report, and the Makefile
-    passes the run only if they flag the upset's report, its status and its alarm."""
-    env, watch = await started(dut, 909)
-    await prepare(env)
-    sched = dut.u_mss.g_part[SCHED_PART].u_partition.u_slot_sched
+async def upset_beside_self_test(env, watch, what, word, handle, change, bits):
+    """A self-test write, and an upset of a copy's flop compared one cycle after the self-test's compare
+    x. The copy's value of cycle e is compared in cycle e, so the upset is placed in cycle x + 1."""
+    dut = env.dut
     traffic(env)
     await env.clocks(40)
-
     written = len(watch.tests)
-    word = safety.test_word(safety.COMPARE, safety.SCHED, SCHED_PART)
     writing = cocotb.start_soon(env.apb.write_ok(safety.SAFETY_TEST, word))
     while len(watch.tests) == written:
         await RisingEdge(dut.clk)
     x = safety.self_test_cycle(watch.tests[-1][0])
     while env.cycle < x:
         await RisingEdge(dut.clk)
-    e = await upset(dut, lambda: env.cycle, sched.u_copy.slot_index, flip(0))
+    e = await upset(dut, lambda: env.cycle, handle, change)
     fault_x = safety.detect_cycle(e, copy=True)
     if fault_x != x + 1:
-        raise TestFailure("upset compared in cycle %d, not in %d beside the self-test" % (fault_x, x + 1))
-    bits = sum(1 << safety.status_bit(g, SCHED_PART) for g in (safety.SCHED, safety.PARITY))
+        raise TestFailure("%s: upset compared in cycle %d, not in %d beside the self-test" % (what, fault_x, x + 1))
     watch.expect(fault_x, bits, persistent=True)
     await writing
-
     await env.clocks(12)
-    watch.check("self-test with an upset beside it")
-    await watch.check_registers(env.apb, "self-test with an upset beside it")
+    watch.check(what)
+    await watch.check_registers(env.apb, what)
     await env.drain()
+    await restart(env)
+
+
+@cocotb.test()
+async def lockstep_fault_beside_self_test(dut):
+    """COMPARE self-tests of SCHED, of quadrant 2's part of ARB and of port 2's read response arbiter, each
+    with an upset of the same comparator's copy compared one cycle after the self-test, run without
+    glg_faults. The checkers excuse the self-tests' reports, and the Makefile passes the run only if they
+    flag the upsets' reports, their status and the alarm."""
+    env, watch = await started(dut, 909)
+    await prepare(env)
+    widths = compared_widths(env.build)
+    sched = dut.u_mss.g_part[SCHED_PART].u_partition.u_slot_sched
+    quad = dut.u_mss.g_part[ARB_PART].u_partition.u_be_arb.g_quad[ARB_QUAD].u_quad
+    arbiter = dut.u_mss.u_xbar.u_rrsp.g_port[2].u_lock
+    quad_width = widths[safety.ARB] // 4
+    # a response arbiter compares a grant and a mask of one bit per source each
+    rsp_width = widths[safety.XRRSP] // env.build.ports
+
+    def bits(groups, part=0):
+        return sum(1 << safety.status_bit(g, part) for g in groups)
+
+    cases = (
+        ("slot scheduler", safety.test_word(safety.COMPARE, safety.SCHED, SCHED_PART), sched.u_copy.slot_index,
+         flip(0), bits((safety.SCHED, safety.PARITY), SCHED_PART)),
+        ("quadrant arbiter", safety.test_word(safety.COMPARE, safety.ARB, ARB_PART, index=ARB_QUAD * quad_width),
+         quad.u_pick_copy.rr_cache_first, flip(0), bits((safety.ARB,), ARB_PART)),
+        ("read response arbiter", safety.test_word(safety.COMPARE, safety.XRRSP, index=2 * rsp_width),
+         arbiter.u_arb_copy.mask, flip(1), bits((safety.XRRSP,))),
+    )
+    for what, word, handle, change, expected in cases:
+        await upset_beside_self_test(env, watch, what + " beside its self-test", word, handle, change, expected)
