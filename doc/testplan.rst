@@ -427,7 +427,7 @@ Status is that of the last run of the reduced build.
      - passes
    * - ``lockstep_fault_beside_self_test``
      - lockstep self-test, checker exclusions
-     - without ``glg_faults``, three COMPARE self-tests, each with an upset of the same comparator's copy compared one cycle after it: SCHED of partition 1 (the copy's slot index), the part of quadrant 2 in ARB of partition 0 (``rr_cache_first``) and port 2's comparator in XRRSP (a mask bit). The reports, registers and alarm follow the model, and the run passes only if the checkers flag the upsets and nothing else (``a_no_sched_error``, ``a_no_parity_error``, ``lockstep_match``, ``arb_error_low``, ``a_no_lockstep_error``, ``a_no_safety_error`` and the bench's ``a_no_safety_alarm``), which the Makefile names for this test
+     - without ``glg_faults``, three COMPARE self-tests, each with an upset of the same comparator's copy compared one cycle after it: SCHED of partition 1 (the copy's slot index), the part of quadrant 2 in ARB of partition 0 (``rr_cache_first``) and port 2's comparator in XRRSP (a mask bit), and then an OWNER self-test of quadrant 1 in partition 0 with that quadrant's error flop upset two cycles after the self-test's report. The reports, registers and alarm follow the model, and the run passes only if the checkers flag the upsets and nothing else (``a_no_sched_error``, ``a_no_parity_error``, ``lockstep_match``, ``arb_error_low``, ``a_no_lockstep_error``, ``no_owner_error``, ``a_no_safety_error`` and the bench's ``a_no_safety_alarm``), which the Makefile names for this test
      - passes
 
 Two-channel tests

@@ -57,7 +57,7 @@ export COCOTB_RANDOM_SEED ?= 7
 # A fault placed beside a self-test must trip exactly these checker assertions, each with its
 # own message, to show that the self-test exclusions are no wider than the test.
 TRIPS_lockstep_fault_beside_self_test = a_no_sched_error a_no_parity_error lockstep_match arb_error_low \
-  a_no_lockstep_error a_no_safety_error a_no_safety_alarm
+  a_no_lockstep_error no_owner_error a_no_safety_error a_no_safety_alarm
 
 # assertion failures and dram model violations do not stop the simulator, so
 # every test runs to its end

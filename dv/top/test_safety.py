@@ -525,7 +525,8 @@ async def upset_beside_self_test(env, watch, what, word, handle, change, bits):
 @cocotb.test()
 async def lockstep_fault_beside_self_test(dut):
     """COMPARE self-tests of SCHED, of quadrant 2's part of ARB and of port 2's read response arbiter, each
-    with an upset of the same comparator's copy compared one cycle after the self-test, run without
+    with an upset of the same comparator's copy compared one cycle after the self-test, and an OWNER
+    self-test with an ownership error of the same quadrant two cycles after its report, run without
     glg_faults. The checkers excuse the self-tests' reports, and the Makefile passes the run only if they
     flag the upsets' reports, their status and the alarm."""
     env, watch = await started(dut, 909)
@@ -551,3 +552,30 @@ async def lockstep_fault_beside_self_test(dut):
     )
     for what, word, handle, change, expected in cases:
         await upset_beside_self_test(env, watch, what + " beside its self-test", word, handle, change, expected)
+
+    # An OWNER self-test of quadrant 1 in partition 0 acts on the quadrant's next access, and two cycles
+    # after its report the quadrant's error flop is upset. The flop of cycle e reaches the registers in
+    # e + 1, so its x is e - 1.
+    what = "ownership error beside an OWNER self-test"
+    bit = safety.status_bit(safety.OWNER, 0)
+    flag = dut.u_mss.g_part[0].u_partition.u_bank.g_quad[1].u_quad.owner_error
+    traffic(env, rounds=8)
+    await env.apb.write_ok(safety.SAFETY_TEST, safety.test_word(safety.TEST_OWNER, part=0, quad=1))
+    earliest = safety.self_test_cycle(watch.tests[-1][0])
+    report = None
+    for _ in range(2000):
+        report = watch.first_report(bit, earliest + 2)
+        if report is not None:
+            break
+        await RisingEdge(dut.clk)
+    if report is None:
+        raise TestFailure("%s: no report of the self-test" % what)
+    watch.expect(report - 2, 1 << bit)
+    while env.cycle < report + 1:
+        await RisingEdge(dut.clk)
+    e = await upset(dut, lambda: env.cycle, flag, lambda value: 1)
+    watch.expect(e - 1, 1 << bit)
+    await env.clocks(12)
+    watch.check(what)
+    await watch.check_registers(env.apb, what)
+    await env.drain()
