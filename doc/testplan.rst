@@ -47,7 +47,7 @@ The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which spli
 
 ``make -C dv/top`` runs the reduced-build suite and fails if any test fails. ``make -C dv/top full`` runs the smoke test on the full build. Setting ``RTL_ROOT`` builds from a copy of the tree.
 
-The bench's assertion holds ``safety_alarm`` low in every test run without the plusarg ``glg_faults``. Every alarm enable is set from reset and no other test writes the SAFETY registers, so a SAFETY_STATUS bit set by any group, and with it the safety cause of ``irq_error``, would raise it. The lockstep tests (``test_safety``) pass the plusarg only where they inject faults or run the self-test, which also turns off the no-mismatch assertions of the units' checkers. A watch samples ``safety_alarm``, ``irq_error``, the group reports at the inputs of ``glg_regs`` and the APB writes in every cycle and replays the ``safety`` model over the whole run. Each fault is expected in the cycle x that the model gives from the cycle of the fault or of the SAFETY_TEST write, its report must reach ``glg_regs`` in x + 2 and no earlier, and every other cycle of the alarm and the interrupt must equal the model. A report may repeat after its first cycle until the next reset, because the two copies can stay apart after a fault in a state flop. SAFETY_STATUS, SAFETY_FIRST, SAFETY_TIME and the enables are read through APB after each fault and compared with the model, with ``time_now`` above 2^32. A flop is upset by a deposit into it, one nanosecond after the clock edge, so that it holds the wrong value for the rest of that cycle and evolves from it. A signal driven by logic is forced for the same span and released, which needs it marked forceable in ``dv/top/glg_faults.vlt``. For a fault in a copy the R and B handshakes of every port (cycle, ID, data and response) must equal those of the same traffic run after a reset without the fault. The random-state tests start the simulator with every flop at a random value (``+verilator+rand+reset+2``) and reset it for 1, 2, 3 or 20 cycles. The plusarg ``glg_random_state`` holds the assertions off until the cycle after that first reset, because Verilator may evaluate them once at time 0 on random sampled values.
+The bench's assertion holds ``safety_alarm`` low in every test run without the plusarg ``glg_faults``, except while every set SAFETY_STATUS bit is one that the register checker traces to a self-test. Every alarm enable is set from reset, so a SAFETY_STATUS bit set by any group, and with it the safety cause of ``irq_error``, would raise it. The plusarg turns off the checker assertions that hold every lockstep, parity and ownership error low, and it is passed only to the runs that upset a flop or force a signal (``lockstep_sched_faults``, ``lockstep_arb_faults``, ``lockstep_xbar_faults``, ``lockstep_active_table_upset`` and ``lockstep_table_parity`` in ``dv/top``, ``lockstep_grant_pipe_fault`` and ``lockstep_grant_window_fault`` in ``dv/top_rsv``), because such a fault also breaks other invariants of the unit it hits. The self-test runs keep every assertion on. Each checker takes the SAFETY_TEST request that reaches its unit and excuses only the report that the request injects (the group, partition, quadrant and bit index it names, in the cycle the specification gives, and nothing for an index beyond the vector), and the register checker excuses the status bit that this report sets until software clears it. An OWNER report is excused once per pending OWNER test of its partition, because the report does not name the quadrant. ``lockstep_fault_beside_self_test`` shows that the exclusions are no wider than that. A watch samples ``safety_alarm``, ``irq_error``, the group reports at the inputs of ``glg_regs`` and the APB writes in every cycle and replays the ``safety`` model over the whole run. Each fault is expected in the cycle x that the model gives from the cycle of the fault or of the SAFETY_TEST write, its report must reach ``glg_regs`` in x + 2 and no earlier, and every other cycle of the alarm and the interrupt must equal the model. A report may repeat after its first cycle until the next reset, because the two copies can stay apart after a fault in a state flop. SAFETY_STATUS, SAFETY_FIRST, SAFETY_TIME and the enables are read through APB after each fault and compared with the model, with ``time_now`` above 2^32. A flop is upset by a deposit into it, one nanosecond after the clock edge, so that it holds the wrong value for the rest of that cycle and evolves from it. A signal driven by logic is forced for the same span and released, which needs it marked forceable in ``dv/top/glg_faults.vlt``. For a fault in a copy the R and B handshakes of every port (cycle, ID, data and response) must equal those of the same traffic run after a reset without the fault. The random-state tests start the simulator with every flop at a random value (``+verilator+rand+reset+2``) and reset it for 1, 2, 3 or 20 cycles. The plusarg ``glg_random_state`` holds the assertions off until the cycle after that first reset, because Verilator may evaluate them once at time 0 on random sampled values.
 
 Tests that race writes from several ports on one address check the outcome against every serialization that keeps each port's issue order, as the ordering rules allow. A read that follows a write of the same sector on one port waits for the write's B response. Other random traffic gives each port its own addresses.
 
@@ -436,6 +436,10 @@ Status is that of the last run of the reduced build.
      - lockstep self-test
      - COMPARE of every bit index of the XRRSP vector (its four comparators) and of the first index beyond it, which reports nothing
      - passes
+   * - ``lockstep_fault_beside_self_test``
+     - lockstep self-test, checker exclusions
+     - without ``glg_faults``, three COMPARE self-tests, each with an upset of the same comparator's copy compared one cycle after it: SCHED of partition 1 (the copy's slot index), the part of quadrant 2 in ARB of partition 0 (``rr_cache_first``) and port 2's comparator in XRRSP (a mask bit), and then an OWNER self-test of quadrant 1 in partition 0 with that quadrant's error flop upset two cycles after the self-test's report. The reports, registers and alarm follow the model, and the run passes only if the checkers flag the upsets and nothing else (``a_no_sched_error``, ``a_no_parity_error``, ``lockstep_match``, ``arb_error_low``, ``a_no_lockstep_error``, ``no_owner_error``, ``a_no_safety_error`` and the bench's ``a_no_safety_alarm``), which the Makefile names for this test
+     - passes
 
 Two-channel tests
 -----------------
@@ -601,6 +605,9 @@ Reserved-class tests
    * - ``alloc_writes_beside_reserved``
      - D4, data-array bound on the DRAM-space rate
      - allocating cube writes on both channels of a partition, with dirty victims once the cache has filled, beside a reserved port that owns one rotating slot there; every reserved response exact, and the DRAM-space rate of the partition reported against the bound of 1.5 sectors a cycle, which it must not exceed
+   * - ``reset_reserved_in_flight``
+     - reset of one cycle in reserved traffic
+     - ``rst_n`` low for exactly 1, 2 and 3 cycles while port 0, reserved, has 16-beat reads and 8-beat writes in flight and three best-effort ports have bursts open. A single-beat read and write presented on port 0 in the first cycle after each reset must not be taken before cycle ``ROWS`` (the zero-fill), the read returns zero with OKAY, the write gets OKAY and reads back, and CLASS reads 0. The port is then made reserved again, and its reserved traffic is exact and the best-effort traffic matches the model. No checker assertion may fire across the reset edge
    * - ``latency_under_full_load`` (full build)
      - the exact-latency target, with eight DRAM channels
      - 100,000 reserved sectors exact with eight best-effort ports loading scratchpad and cached DRAM space on all eight channels, refresh running
