@@ -347,3 +347,13 @@ The architecture was reviewed before design work by reviewers who had only the r
      - serious
      - The hand-over also waits until no hit, fill or victim read of a walked way is queued at a quadrant in either slice.
      - ``dv/top`` handover_queued_fill; the rejected rule END_WITH_QUEUED_FILL of ``make -f model/model.mk model-variants``
+   * - W30
+     - A REF to bank b, then ``rst_n`` low for one cycle. The start-up sequence waits the longer of t_ras and wl + 1 + t_wr (20 cycles in set A), precharges every bank and refreshes bank b again 46 cycles after its last REF, below t_rfcpb (56). The DRAM is not reset, so its timing holds across the block's reset.
+     - serious
+     - The start-up wait is the longest of t_ras, wl + 1 + t_wr and t_rfcpb, counted once the timing set is loaded after reset.
+     - ``dv/dram`` test_reset_start_up_wait, test_reset_after_write, test_reset_after_activate, test_reset_after_refresh; ``dv/top`` dram_startup_after_reset, dram_timing_across_reset
+   * - W31
+     - The slice's compare stage forms the ratio controller's lookup and miss flags late in the cycle, and the controller needs most of a cycle to count them into its snapshot registers. Timed against one budget the path misses 400 MHz by 382 ps at the slow corner.
+     - timing
+     - Each slice registers the two flags, so a lookup is counted in the cycle after it leaves the compare stage and a ratio decision whose last lookup is in cycle c takes effect at c + 4.
+     - ``make synth-unit-cache_ratio``, ``make budget-check``; ``dv/cache`` test_ratio_two_slices_boundary; ``dv/top`` ratio_decision_at_disable, ratio_walks_three_ratios
