@@ -234,7 +234,7 @@ The utilization targets hold per channel. They are measured on the scheduler of 
 
 In ``channel_sweep_utilization`` there is one best-effort port per channel. Partition k holds a DRAM cube of 512 range bins of 4 bytes (64 range sectors), 64 chirps and one virtual channel at DRAM base 0x10_0000 x (k + 1), in 64 x 1 x 1 tiles, so that each chirp is one tile and one 2 KiB chunk and consecutive chirps fall in different channels. Port c writes and then reads every tile of the cubes that lies in channel c, through the range-major window and non-allocating, two consecutive tiles at a time in alternating bursts of eight sectors, so that every channel is offered about a sector a cycle. ``make -C dv/top full`` runs the same sweep at full size, with eight ports and eight channels. The same run shows whether the lanes, the response network and the 64 outstanding sectors of each port cover the DRAM latency at full rate.
 
-In ``tiled_streams_set_a`` and ``tiled_streams_set_b`` four best-effort ports read tiles of one channel. Each port reads consecutive 2 KiB chunks of the channel in sector order from a random chunk, in 16-beat non-allocating INCR bursts through DRAM linear space, with RREADY high. A port issues its next burst while fewer than its limit of unreturned sectors, drawn from 8 to 24, are outstanding. Utilization is measured over 6,000 cycles after 600 cycles of warm-up, at six placements in each timing set, and the channel moves to the next one at each placement.
+In ``tiled_streams_set_a`` and ``tiled_streams_set_b`` four best-effort ports read tiles of one channel. Each port reads consecutive 2 KiB chunks of the channel in sector order from a random chunk, in 16-beat non-allocating INCR bursts through DRAM linear space, with RREADY high. A port issues its next burst while fewer than its limit of unreturned sectors, drawn from 8 to 24, are outstanding. Utilization is measured over 6,000 cycles after 600 cycles of warm-up, at 20 placements in each timing set, and the channel moves to the next one at each placement.
 
 .. list-table::
    :header-rows: 1
@@ -249,13 +249,13 @@ In ``tiled_streams_set_a`` and ``tiled_streams_set_b`` four best-effort ports re
      - writes 97.0%, reads 98.9% on each of four channels
      - not run
      - 85%
-   * - four tiled read streams on one channel, six placements
+   * - four tiled read streams on one channel, 20 placements
      - ``tiled_streams_set_a``, ``tiled_streams_set_b``
-     - 80.4 to 94.2% (mean 89.8%), below target at one placement
-     - 88.0 to 91.8% (mean 89.9%)
+     - 86.7 to 95.5% (mean 91.7%)
+     - 81.9 to 95.3% (mean 88.6%), below target at three placements
      - 85%
 
-At the block's ports the 85% target is met by the cube sweep with one port per channel, and by four tiled streams on one channel in set B at the six placements of the test. Four tiled streams on one channel in set A miss it at one placement of six, and ``tiled_streams_set_a`` is marked expected to fail. When the current tiles of two streams lie in one bank at different rows, the streams take turns at that bank, and the waiting stream's requests hold read-queue entries until the row changes. The partition passes requests to the queue in arrival order and does not limit the entries of a port, so the two streams can fill the queue. The other streams then have no row hit queued in another bank group, and the bus idles for a cycle between column commands to one bank group (``t_ccd_l``).
+At the block's ports the 85% target is met by the cube sweep with one port per channel, and by four tiled streams on one channel in set A at the 20 placements of the test. Four tiled streams on one channel in set B miss it at three placements of 20, and ``tiled_streams_set_b`` is marked expected to fail. The figures of a placement move by several percent when the cycle at which the streams start moves, so a set that meets the target at every placement of the test can miss it at others. When the current tiles of two streams lie in one bank at different rows, the streams take turns at that bank, and the waiting stream's requests hold read-queue entries until the row changes. The partition passes requests to the queue in arrival order and does not limit the entries of a port, so the two streams can fill the queue. The other streams then have no row hit queued in another bank group, and the bus idles for a cycle between column commands to one bank group (``t_ccd_l``).
 
 The figures below are measured by the unit testbench (``make -C dv/dram``) on the reduced build, in the test named in each row, after a 2,000-cycle warm-up. Stream traffic comes from one requester per stream, served round-robin. Each stream may have at most its share of the 32-entry read queue outstanding (8 reads for four streams, 16 for two), counted until its data returns, so a stream that waits on a busy bank never holds back the others. The partition gives no stream such a share, which is why the top-level figures above can be lower. The tiled streams read whole 2 KiB tiles in sector order from four random bases, at four placements of 8,000 cycles each. The channel-major sweep reads two cubes in 8 x 2 x 4 tiles for 20,000 cycles, with each cube's tiles consecutive in the channel. Random reads come from one requester that keeps the queue full, over 20,000 cycles.
 

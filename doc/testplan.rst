@@ -507,8 +507,8 @@ The tests below are in ``dv/top/test_channels.py`` and run on the reduced build 
      - passes
    * - ``tiled_streams_set_a``, ``tiled_streams_set_b``
      - D1, DRAM utilization of one channel under four tiled streams at the top level
-     - four best-effort ports each read tiles of one channel in sector order from a random chunk, in 16-beat non-allocating bursts with 8 to 24 sectors outstanding, at six placements in timing set A and six in set B; the channel's data-bus utilization must reach 85% at every placement
-     - set B passes; set A is expected to fail (80.4% at its worst placement, see the DRAM channel section of the specification)
+     - four best-effort ports each read tiles of one channel in sector order from a random chunk, in 16-beat non-allocating bursts with 8 to 24 sectors outstanding, at 20 placements in timing set A and 20 in set B; the channel's data-bus utilization must reach 85% at every placement
+     - set A passes; set B is expected to fail (81.9% at its worst placement, see the DRAM channel section of the specification)
 
 Reserved-class tests
 --------------------
@@ -689,7 +689,7 @@ Review findings
      - passes
    * - D1 tiled-stream utilization at the top level
      - ``channel_sweep_utilization`` (both builds), ``tiled_streams_set_a``, ``tiled_streams_set_b``
-     - ``channel_sweep_utilization`` and ``tiled_streams_set_b`` pass, ``tiled_streams_set_a`` is expected to fail
+     - ``channel_sweep_utilization`` and ``tiled_streams_set_a`` pass, ``tiled_streams_set_b`` is expected to fail
    * - D2 CPU isolation in the port's request order
      - ``cpu_isolation_request_order``
      - passes

@@ -141,16 +141,16 @@ def chan_bank(build, chunk):
     return (hash_value & 3) << 2 | hash_value >> 2
 
 
+@cocotb.test()
+async def tiled_streams_set_a(dut):
+    """four best-effort ports each read whole tiles of one channel in sector order from a random base, timing set A, 20 placements; every placement must reach 85% of the channel's data bus"""
+    await placements(dut, "tiled_streams_set_a", {}, 601, 20)
+
+
 # expected to fail: two streams whose tiles share a bank at different rows take turns at it,
 # and the waiting stream's requests fill the read queue, which the partition fills in arrival
-# order with no share per port, so the other streams run short of row hits (80.4% at worst)
+# order with no share per port, so the other streams run short of row hits (81.9% at worst)
 @cocotb.test(expect_fail=True)
-async def tiled_streams_set_a(dut):
-    """four best-effort ports each read whole tiles of one channel in sector order from a random base, timing set A, six placements; every placement must reach 85% of the channel's data bus"""
-    await placements(dut, "tiled_streams_set_a", {}, 601, 6)
-
-
-@cocotb.test()
 async def tiled_streams_set_b(dut):
     """the tiled streams of tiled_streams_set_a in timing set B"""
-    await placements(dut, "tiled_streams_set_b", SET_B, 602, 6)
+    await placements(dut, "tiled_streams_set_b", SET_B, 602, 20)
