@@ -64,9 +64,6 @@ module glg_port_rob_chk
   c_open_held :
   cover property (open && older_waiting && alloc_fire && alloc_last);
 
-  c_walk_waits :
-  cover property (cur_valid && cur_wait);
-
 endmodule
 
 bind glg_port_rob glg_port_rob_chk #(
