@@ -222,7 +222,7 @@ NETLIST_TESTS ?= smoke_scratchpad reset_mid_traffic burst_crossing_partition cac
 NETLIST_RSV_TESTS ?= smoke_reserved reserved_errors
 GATE_TOP_ARGS = COVERAGE=0 SIM_BUILD=$(GATE_BUILD)/top \
   VERILOG_SOURCES="$(CURDIR)/rtl/glg_pkg.sv $(GATE_UNITS)/root.v $(CURDIR)/dv/common/glg_dram_model.sv \
-  $(CURDIR)/dv/top/tb_glg.sv" EXTRA_ARGS="+define+GLG_REDUCED --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1"
+  $(CURDIR)/dv/top/tb_glg.sv" EXTRA_ARGS="+define+GLG_REDUCED +define+GLG_NETLIST --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1"
 COSIM = python3 dv/gate/cosim.py run --dir $(GATE_UNITS) --timeout $(GATE_TIMEOUT)
 COSIM_RUN = $(COSIM) --
 # The top-level tests start every flop at a random value, as a chip powers up. From x, the
@@ -342,6 +342,8 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 PNR_ARGS_xbar_req_part = CORE_UTILIZATION=25
 # the read response FIFO's macro inputs lost 15 ps of hold margin in routing at BC
 PNR_ARGS_be_arb_quad = HOLD_SLACK_MARGIN=40
+# hold at BC ended 0.1 ps short after routing with the flow's 10 ps margin
+PNR_ARGS_port_rsv = HOLD_SLACK_MARGIN=40
 PNR_ARGS_xbar_rsv_req = CORE_UTILIZATION=25
 PNR_ARGS_xbar_rsv_ret = CORE_UTILIZATION=30
 PNR_ARGS_xbar_rsp = CORE_UTILIZATION=25

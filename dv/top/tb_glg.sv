@@ -271,8 +271,13 @@ module tb_glg
 
   initial faults_injected = $test$plusargs("glg_faults");
 
+`ifdef GLG_NETLIST
+  // the netlist keeps no register checker, and no netlist test runs a self-test
+  assign self_test_status = 1'b0;
+`else
   assign self_test_status = u_mss.u_regs.safety_status != '0
       && (u_mss.u_regs.safety_status & u_mss.u_regs.u_regs_chk.unexplained) == '0;
+`endif
 
   a_no_safety_alarm :
   assert property (@(posedge clk) disable iff (!rst_n || faults_injected) safety_alarm |-> $past(
