@@ -42,7 +42,7 @@ Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, writt
 
 ## Running
 
-The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1.0, cocotbext-axi 0.1.28 and pytest. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and SymbiYosys on the path. It runs lint, test, elab, coverage, formal and mutants as parallel jobs: each testbench is built once with coverage counters, and one run of its suite gives both the verdicts and the coverage data. The two top-level suites share one build. The last run from a clean clone with an empty HOME took 35 minutes on an eight-core host beside a layout, with every target passing. The mutant rows of the top wiring (m068 to m075) each need a top-level build of their own, two of which run at once, and they set that time.
+The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1.0, cocotbext-axi 0.1.28 and pytest. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and SymbiYosys on the path. It runs lint, test, elab, coverage, formal and mutants as parallel jobs: each testbench is built once with coverage counters, and one run of its suite gives both the verdicts and the coverage data. The two top-level suites share one build. The last run from a clean clone with an empty HOME took 34 minutes on an eight-core host beside a layout, with every target passing. The mutant rows of the top wiring (m068 to m075) each need a top-level build of their own, two of which run at once, and they set that time.
 
 | target | what it does |
 |---|---|
@@ -108,7 +108,8 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | one partition, four best-effort ports on four quadrants | 4 sectors a cycle | at least 3.9 | ``make -C dv/top`` (four_quadrant_throughput) |
 | atomic with a reserved port rewriting its operand before every free cycle | within the bound of the specification | 48 atomics, each written 4 bank cycles after its read | ``make -C dv/top_rsv`` (atomic_progress_under_rewrites) |
 | ECC events, back to back and in several quadrants at once | every event counted | 172 single-bit and 29 double-bit events, equal to the model | ``make -C dv/top`` (ecc_injection) |
-| DRAM bus utilization, four tiled streams, sets A and B | 85% | 99.0 to 99.5% (A), 94.5 to 99.0% (B) | ``make -C dv/dram`` (test_util_tiled_a, _b) |
+| DRAM bus utilization, four tiled streams, sets A and B, scheduler alone with each stream held to its share of the read queue | 85% | 99.0 to 99.5% (A), 94.5 to 99.0% (B) | ``make -C dv/dram`` (test_util_tiled_a, _b) |
+| DRAM bus utilization of one channel at the block's ports, four best-effort ports each reading whole tiles of the channel in sector order from a random chunk (16-beat non-allocating bursts, 8 to 24 sectors outstanding, RREADY high), 20 placements per set, 6,000 cycles after 600 of warm-up | 85% | 86.7 to 95.5%, mean 91.7% (A); 81.9 to 95.3%, mean 88.6% (B), below target at three placements | ``make -C dv/top`` (tiled_streams_set_a, tiled_streams_set_b expected to fail) |
 | DRAM cube sweeps at ten placements each, range-major 4 x 4 x 4 | 85% | 91.1 to 96.5% (A), 86.1 to 92.8% (B) | ``make -C dv/dram`` (cube sweep tests) |
 | DRAM cube sweeps at ten placements each, chirp-major 4 x 4 x 4 | 85% | 87.9 to 98.3% (A), 80.8 to 95.2% (B), below target in B | ``make -C dv/dram`` (test_util_sweep_chirp_b expected to fail) |
 | DRAM cube sweeps at ten placements each, channel-major 4 x 4 x 4 | 85% | 92.9 to 97.2% (A), 89.5 to 93.2% (B) | ``make -C dv/dram`` (cube sweep tests) |
@@ -121,7 +122,11 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | lockstep errors reported at the cycles of the specification | every report, status bit, record, time, interrupt and alarm as the model gives | 15 one-cycle faults in the slot scheduler, a quadrant arbiter and three crossbar arbiters (main copy and copy), 6 select-line faults, 2 active-table upsets and a grant-pipe fault, each at the model's cycle; every response of the traffic arrives, and with a fault in a copy every R and B handshake is the fault-free run's, cycle for cycle | ``make -C dv/top`` (test_safety), ``make -C dv/top_rsv`` (lockstep tests) |
 | lockstep faults in each unit, at the unit's outputs | group error at x + 2 | main and copy upsets, forced outputs and the COMPARE self-test of every bit: 270 SCHED bits of the scheduler, 38 bits of one quadrant arbiter, every XREQ, XRRSP and XWRSP bit of the crossbar; corrupted entries and every select line of the table read | ``make -C dv/route/slot_sched``, ``make -C dv/bank`` (test_lockstep), ``make -C dv/route/xbar`` (lockstep_self_test, lockstep_upset) |
 | no false lockstep alarm | none | none in every existing top-level test with the no-alarm assertion, in 55 frame starts four cycles apart, and after resets of 1, 2, 3 and 20 cycles in mid-traffic and from a random state | ``make -C dv/top``, ``make -C dv/top_rsv``, ``make -C dv/route/slot_sched``, ``make -C dv/bank`` |
-| lockstep self-test from the register | every group and bit index reported, nothing beyond the vector | COMPARE of all five groups in both partitions with the alarm enable on and off, PARITY, OWNER, and XRRSP indices 0 to 80 | ``make -C dv/top`` (test_safety) |
+| lockstep self-test from the register | every group and bit index reported, nothing beyond the vector | COMPARE of all five groups in both partitions with the alarm enable on and off, PARITY, OWNER, and XRRSP indices 0 to 80, every checker assertion on; upsets one cycle after a SCHED, ARB and XRRSP self-test and two cycles after an OWNER report each fire exactly the assertions they must | ``make -C dv/top`` (test_safety, lockstep_fault_beside_self_test) |
+| reset of 1, 2 and 3 cycles with reserved reads and writes in flight | no assertion across the reset, the first access after it served | none fired; the read and write presented in the first cycle after each reset taken in cycles 258 and 259, after the 256-cycle zero-fill, and later reserved and best-effort traffic as the model gives | ``make -C dv/top_rsv`` (reset_reserved_in_flight) |
+| reads of one port past 64 sectors, a burst of another ID behind bursts whose data comes late | every beat, per-ID order, no interleaving | 71 of 71 R beats with scratchpad, DECERR and 100-beat bursts, 142 of 142 paired compressed beats; at the block's ports the 71-sector case with RL 150 and 12 random rounds of 48 to 63 sectors of late DRAM reads before another ID's burst | ``make -C dv/port`` (test_burst_behind_late_slots, test_comp_pairs_behind_late_slots), ``make -C dv/top`` (read_burst_behind_misses, read_sectors_past_64_other_id, read_sectors_past_64_random) |
+| read beats answered SLVERR or DECERR for poison, a DRAM read error or a row in hand-over | one port error event each, with its address | 180 of 180 best-effort beats in the port bench; 108 SLVERR and 48 DECERR reserved events, 27 cycles with two SLVERR beats; ERR_COUNT_SLVERR one higher for every such beat at the block's ports, uncached and allocating, best-effort and reserved | ``make -C dv/port`` (test_read_error_events), ``make -C dv/rsv`` (test_error_beats_counted), ``make -C dv/top`` (uncached_dram_error_events, scratchpad_poison_read_events, dram_error_port_event, dram_error_burst_events), ``make -C dv/top_rsv`` (poisoned_fill_handed_to_scratchpad, reserved_read_in_handover_counted) |
+| DRAM start-up after reset, and a reset one cycle after a WR, an ACT or a REF | first PRE no earlier than the longest of t_ras, wl + 1 + t_wr and t_rfcpb (specification); no DRAM timing rule broken across a reset | first PRE 61 cycles after reset in sets A and B (56 required), 75 and 71 with long t_ras and t_wr (70 and 66 required); PRE 64 cycles after the WR and after the ACT, the bank's next REF 80 cycles after the first (56 required), no violation in the DRAM model, which keeps its state across a block reset; at the block's ports every channel's first PRE at least 20 cycles after reset, banks in order, one REF each, then the first ACT | ``make -C dv/dram`` (test_reset_start_up_wait, test_reset_after_write, test_reset_after_activate, test_reset_after_refresh), ``make -C dv/top`` (dram_startup_after_reset, dram_timing_across_reset) |
 | SAFETY registers | as specified | status, enables, first-error record with the lowest-bit and same-cycle clear rules, time of cycle x + 1, interrupt and alarm cycles, test register fields | ``make -C dv/regs`` |
 | reads joining a miss around the retire of its fill | every cycle from the DRAM data to the miss's R beat | lookups from 17 cycles before to 28 cycles after the data, R beat 14 to 22 cycles after it, every beat and DRAM command as the model gives | ``make -C dv/top`` (join_at_retire) |
 | a burst across 2 KiB chunks from one slice to the other and into another partition, one ID | every beat and the R and B order as the model gives | 4 chunk crossings (channels 0 to 1 to 2, and 1 to 0 to 3), 1,449 read beats, order kept under one ID with DECERR bursts between | ``make -C dv/top`` (chunk_crossing_burst) |
@@ -136,28 +141,28 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | reset in mid-traffic with every channel busy | every channel's first commands legal, the first access after reset served | all four channels active at reset, first handshake 258 cycles after reset, every DRAM timing check clean, DRAM sectors not written kept | ``make -C dv/top`` (reset_all_channels_busy) |
 | allocating cube writes beside a reserved port owning one rotating slot | at most 75% of the two channels (the specification's array bound) | 0.677 write sectors a cycle (33.8% of the two channels), DRAM buses 67.7% and 67.5%, 4,957 reserved reads all at exactly 16 cycles | ``make -C dv/top_rsv`` (alloc_writes_beside_reserved) |
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical, in the port's own request order | identical on three seeds, each request with the fill and eviction it caused, at the DRAM pins and in the model; with a CPU port missing in both slices and accelerator traffic loading one slice only, 160 requests, 93 fills and 21 evictions (30 sectors) identical, 17 requests overtaken by a later one of the other slice | ``make -C dv/top`` (cpu_isolation, cpu_isolation_request_order), ``make -C dv/cache`` (test_cpu_isolation) |
-| line and branch coverage of the design files, every suite merged | 90% | 100% of lines (3,868 of 3,868) and 99.9% of branches (1,571 of 1,572), every checker cover point hit, with 12 points left out in ``dv/coverage/exclusions.txt``, each with its reason (unreachable default arms, a row and a column command to one bank in one cycle, and functions that only elaboration calls). The one branch not taken is the clamp of a reserved burst's AxSIZE above the bus width in ``glg_rsv_agu``, which no test drives | ``make coverage`` |
+| line and branch coverage of the design files, every suite merged | 90% | 99.9% of lines (3,925 of 3,930) and 99.8% of branches (1,601 of 1,604), every checker cover point hit, with 12 points left out in ``dv/coverage/exclusions.txt``, each with its reason (unreachable default arms, a row and a column command to one bank in one cycle, and functions that only elaboration calls). The branches not taken are the clamp of a reserved burst's AxSIZE above the bus width in ``glg_rsv_agu``, which no test drives, and the reorder buffer's wait for the next slot of a burst on R (five lines and two branches, see the known issues) | ``make coverage`` |
 | formal proofs | | six proved by k-induction, among them the slot scheduler pair (depth 8), ``glg_be_arb_quad`` of one quadrant with its queues and both cache heads (passes at depth 4 of 8) and single MSHR allocation per sector in each of two slices of four entries (depth 10); every cover task reaches its points | ``make formal`` |
 | Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` with two slices sharing a quadrant (reads and full writes, three requests) 2,644,473 states in 81 to 114 s, the same file with one slice at the earlier sizes 2,479,383 states in 89 to 119 s, ``tag_pipe`` 622,018 states in 92 to 122 s on a loaded host, no error; each of the 15 rejected rules fails, among them the five cross-slice rules (a hand-over ended on one walk, a split or a ratio decision taken during one walk, allocation after a slice's own walk, an end with a fill still queued) | ``make model``, ``make -f model/model.mk model-variants`` |
 | Murphi message model with two slices sharing a quadrant and every kind of request, outside ``make model`` | no error, every rejected rule caught, within five minutes | ``partition_msgs_ops`` (reads, full and partial writes and atomics, allocating or not, three requests and two mode changes) 36,431,031 states in 924 to 1,100 s and 3.4 GB at a load of 18 to 22, no error, but past the five minutes, so it runs outside ``make model`` with a limit of 40 minutes; each of the 9 rejected rules set in it fails (the five cross-slice rules, and four rules within a slice, of which the split non-allocating atomic fails first as a deadlock with one write-queue entry), and the two rules that need two write-queue entries or two sectors per line are checked in the one-slice run only; ``model-variants`` runs all 24 variants in 31 minutes | ``make -f model/model.mk model-long``, ``make -f model/model.mk model-variants`` |
 | mutants | every one killed, at most two waived | 70 rows, every one run on this release's RTL: 68 killed, 1 waived (m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32, proved again on this release's package). The eight rows of the two channels (m060 to m067) were drawn on the files that the feature changed and committed before their first run, and all were killed. m064 survived that run, because test_port sends no compressed beat, and was killed by test_comp_incr_every_length once the row's test list included the compressed write tests. m005 is now killed by the bank bench, so its waiver was dropped. The rows of the DRAM scheduler and the cache walk (m007 to m011, m032, m033, m061) were run again after the registered bank masks and the walk's fix for queued accesses were merged, and m005, m034, m062 and m063 after the later changes to the quadrant arbiter and the MSHR, and all were killed. The eight rows of the top wiring (m068 to m075) were drawn on the slice and channel links of ``glg_mss`` and ``glg_partition`` and committed before their first run, which took 26 minutes with one top-level build at a time. Each ran against the 12 two-channel tests of ``dv/top`` (the two utilization sweeps left out) until the first failing test, and all were killed. Six were caught at the block's ports. A lane valid or a write response ready taken from the other channel hangs the first burst (m068, m070), a lane ready taken from its own valid hangs ``random_both_slices`` (m069, a watchdog time-out), and a row valid, auto-precharge pin or write data moved to the other channel of the partition shows as DRAM commands, timing violations or DRAM contents that differ from the model (m071 to m073). m074, which feeds each slice the other slice's lane, was caught first by the lookup monitor that follows each slice's tag pipeline, and fails at the ports in ``reset_all_channels_busy``, where 18 sectors of channel 0 hold other data than the model. m075, which gives each slice its own walk state in place of the other slice's, was caught first by the partition checker's assertion that both slices end a hand-over together, and fails at the ports in ``channel_disabled``, where HANDOVER_BUSY clears 283 cycles before the disabled channel is enabled again | ``python3 dv/mutants/run.py --ids`` with the rows named |
-| layout of ``glg_slot_sched`` with its lockstep copy, comparator and check bits (4,484 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +729.3 ps and hold +46.0 ps (WC), setup +1,120.2 ps and hold +15.4 ps (BC), every one of 1,434 ports with separate minimum and maximum delays; 56 minutes in all, detailed routing 43 minutes and 4.9 GB | ``make pnr-slot_sched`` |
-| layout of ``glg_port_rsv``, the reserved engine with ARREADY from flops (30,003 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +49.9 ps and hold +49.8 ps (WC), setup +253.0 ps and hold +5.5 ps (BC), every one of 2,219 ports with separate minimum and maximum delays; +37.3 ps after clock-tree synthesis and +25.5 ps after global routing at WC; 77 minutes in all, detailed routing 53 minutes and 10.9 GB | ``make pnr-port_rsv`` |
+| layout of ``glg_slot_sched`` with its lockstep copy, comparator and check bits (13,863 cells with both copies), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +696.5 ps and hold +16.6 ps (WC), setup +1,117.2 ps and hold +14.6 ps (BC), every one of 1,434 ports with separate minimum and maximum delays; 38 minutes in all beside another layout, detailed routing 30 minutes and 5.1 GB | ``make pnr-slot_sched`` |
+| layout of ``glg_port_rsv``, the reserved engine with ARREADY from flops and the read error events (32,537 cells), present RTL and constraints with a hold margin of 40 ps, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +56.9 ps and hold +60.9 ps (WC), setup +263.8 ps and hold +26.0 ps (BC), every one of 2,223 ports with separate minimum and maximum delays; 42 minutes in all with ``FLOW_CORES=6``, detailed routing 29 minutes and 12.5 GB. Its first run, with the flow's 10 ps hold margin, failed hold at BC by 0.1 ps (setup +58.9 ps at WC) | ``make pnr-port_rsv`` |
 | layout of ``glg_be_arb_quad`` of release 1.2 with the lockstep copy of its decision logic (18,445 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +245.5 ps and hold +43.0 ps (WC), setup +342.8 ps and hold +15.7 ps (BC), every one of 2,116 ports with separate minimum and maximum delays; 45 minutes in all, detailed routing 31 minutes and 7.5 GB | ``make pnr-be_arb_quad`` |
 | layout of ``glg_xbar_req_part`` with six lanes a partition and their lockstep arbiters (15,058 cells, 3,833 pins, core utilization 25%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +24.8 ps and hold +47.2 ps (WC), setup +242.1 ps and hold +14.5 ps (BC), every one of 3,833 ports with separate minimum and maximum delays; 39 minutes in all, detailed routing 31 minutes and 8.9 GB | ``make pnr-xbar_req_part`` |
 | layout of ``glg_be_arb_quad`` with the cache heads of both slices and the skid's held-ways output (22,823 cells), this release's RTL with the reset cells and a hold margin of 40 ps, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +238.3 ps and hold +84.8 ps (WC), setup +343.1 ps and hold +37.8 ps (BC), every one of 2,505 ports with separate minimum and maximum delays; 35 minutes in all, detailed routing 25 minutes and 9.1 GB. Its first run, with the flow's 10 ps hold margin on the RTL before the held-ways output, failed hold at BC by 5.3 ps from the pick's refusal flag to a read response FIFO macro | ``make pnr-be_arb_quad`` |
-| layout of ``glg_bank_quad`` with the ownership check (9,983 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +615.4 ps and hold +52.6 ps (WC), setup +1,072.7 ps and hold +11.4 ps (BC), every one of 2,135 ports with separate minimum and maximum delays; 21 minutes in all beside another layout, detailed routing 15 minutes and 7.0 GB | ``make pnr-bank_quad`` |
+| layout of ``glg_bank_quad`` with the ownership check (9,983 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +630.9 ps and hold +35.6 ps (WC), setup +1,083.5 ps and hold +14.2 ps (BC), every one of 2,135 ports with separate minimum and maximum delays; 25 minutes in all beside another layout, detailed routing 18 minutes and 7.0 GB | ``make pnr-bank_quad`` |
 | layout of ``glg_xbar_rsv_req``, the reserved lanes of one partition (4,204 cells, 2,313 pins, core utilization 25%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,256.5 ps and hold +120.5 ps (WC), setup +1,362.2 ps and hold +53.3 ps (BC), every one of 2,313 ports with separate minimum and maximum delays; 19 minutes in all beside another layout, detailed routing 15 minutes and 3.9 GB | ``make pnr-xbar_rsv_req`` |
 | layout of ``glg_xbar_rsv_ret``, the reserved return pipes of every port (9,719 cells, 3,145 ports, core utilization 30%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,282.5 ps and hold +68.1 ps (WC), setup +1,366.3 ps and hold +39.7 ps (BC), every one of 3,145 ports with separate minimum and maximum delays; 28 minutes in all, detailed routing 21 minutes and 7.1 GB | ``make pnr-xbar_rsv_ret`` |
 | layout of the read network of ``glg_xbar_rsp`` with its 24 sources (23,268 cells, 4,399 ports, core utilization 25%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +158.8 ps and hold +55.4 ps (WC), setup +292.4 ps and hold +21.6 ps (BC), every one of 4,399 ports with separate minimum and maximum delays; 86 minutes in all on a loaded host, detailed routing 59 minutes and 14.6 GB | ``make pnr-xbar_rsp`` |
 | layout of ``glg_mshr`` of one slice, with the fill sector written with each DRAM response (30,631 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +11.0 ps and hold +90.2 ps (WC), setup +336.7 ps and hold +9.7 ps (BC), every one of 1,736 ports with separate minimum and maximum delays; the thinnest path runs from the read row flop of the target RAM macros to ``wr_rsp``. 60 minutes in all, detailed routing 39 minutes and 16.7 GB | ``make pnr-mshr`` |
-| layout of ``glg_cache_walk`` with the walk of one slice and its wait for queued accesses (1,633 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +241.8 ps and hold +92.2 ps (WC), setup +353.8 ps and hold +40.6 ps (BC), every one of 123 ports with separate minimum and maximum delays; 5 minutes in all beside another layout, detailed routing 3 minutes and 1.7 GB | ``make pnr-cache_walk`` |
-| layout of ``glg_regs_err`` with the channel error sources (2,842 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +40.1 ps and hold +114.5 ps (WC), setup +246.7 ps and hold +50.0 ps (BC), every one of 610 ports with separate minimum and maximum delays; 7 minutes in all beside another layout, detailed routing 4 minutes and 3.7 GB | ``make pnr-regs_err`` |
-| layout of ``glg_regs_stream`` (1,499 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +48.0 ps and hold +103.8 ps (WC), setup +264.2 ps and hold +45.1 ps (BC) | ``make pnr-regs_stream`` |
+| layout of ``glg_cache_walk`` with the walk of one slice and its wait for queued accesses (1,633 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +241.8 ps and hold +30.5 ps (WC), setup +353.8 ps and hold +19.1 ps (BC), every one of 123 ports with separate minimum and maximum delays; 4 minutes in all beside another layout, detailed routing 2 minutes and 1.6 GB | ``make pnr-cache_walk`` |
+| layout of ``glg_regs_err`` with the channel error sources and the port error counts (2,627 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +33.3 ps and hold +61.9 ps (WC), setup +251.6 ps and hold +20.0 ps (BC), every one of 630 ports with separate minimum and maximum delays; detailed routing 2.5 minutes and 2.1 GB beside another layout | ``make pnr-regs_err`` |
+| layout of ``glg_regs_stream`` (1,545 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +28.3 ps and hold +45.5 ps (WC), setup +252.1 ps and hold +19.7 ps (BC), every one of 92 ports with separate minimum and maximum delays; 5 minutes in all beside another layout, detailed routing 2.5 minutes and 1.7 GB | ``make pnr-regs_stream`` |
 | layout of ``glg_port_wr`` with the full-sector flag of its W buffer and the slice in its pairing compare (22,871 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +65.6 ps and hold +79.0 ps (WC), setup +278.7 ps and hold +17.3 ps (BC), every one of 754 ports with separate minimum and maximum delays; 32 minutes in all, detailed routing 16 minutes and 9.3 GB | ``make pnr-port_wr`` |
 | layout of ``glg_regs_part`` (20,501 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +172.0 ps and hold +118.1 ps (WC), setup +317.5 ps and hold +50.5 ps (BC), every one of 1,824 ports with separate minimum and maximum delays; 19 minutes in all, detailed routing 10 minutes and 8.2 GB | ``make pnr-regs_part`` |
-| layout of ``glg_regs_dram`` (1,212 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +70.4 ps and hold +99.9 ps (WC), setup +271.7 ps and hold +43.7 ps (BC), every one of 254 ports with separate minimum and maximum delays; 11.5 minutes and 1.38 GB | ``make pnr-regs_dram`` |
-| layout of ``glg_port_rd`` (24,619 cells) of release 1.0, before compressed cubes, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +197.1 ps and hold +83.3 ps (WC), setup +327.4 ps and hold +17.8 ps (BC), every one of 1,084 ports with separate minimum and maximum delays; 180 minutes in all, detailed routing 136 minutes and 8.64 GB | ``make pnr-port_rd`` |
+| layout of ``glg_regs_dram`` (1,124 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +68.0 ps and hold +92.7 ps (WC), setup +245.1 ps and hold +21.7 ps (BC), every one of 254 ports with separate minimum and maximum delays; 4 minutes in all beside another layout, detailed routing 2 minutes and 1.6 GB | ``make pnr-regs_dram`` |
+| layout of ``glg_port_rd`` with the BFP decoder, the read error events and the hold of a filling burst (35,608 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +148.4 ps and hold +31.7 ps (WC), setup +745.7 ps and hold +11.0 ps (BC), every one of 1,141 ports with separate minimum and maximum delays; 1,847 hold buffers inserted after clock-tree synthesis; 63 minutes in all with ``FLOW_CORES=6``, detailed routing 47 minutes and 12.6 GB | ``make pnr-port_rd`` |
 | layout of ``glg_tag`` through its flat wrapper (12,660 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +111.7 ps and hold +82.1 ps (WC), setup +279.6 ps and hold +11.8 ps (BC), every one of 1,697 ports with separate minimum and maximum delays; 118 minutes in all, detailed routing 70 minutes and 5.54 GB | ``make pnr-tag`` |
 | layout of ``glg_bfp_enc`` (4,727 cells), the encoder that each port's best-effort engine holds, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +932.9 ps and hold +89.5 ps (WC), setup +1,198.1 ps and hold +38.8 ps (BC), every one of 389 ports with separate minimum and maximum delays; 30 minutes in all, detailed routing 23 minutes and 2.2 GB | ``make pnr-bfp_enc`` |
 
@@ -167,27 +172,27 @@ Each figure names the make target (and test) that measured it. Targets are the r
 
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
-| ``glg_axi_port`` | 133,044 | 21,146 | 19,635 | +232.4 ps | 4 min | ``make synth-unit-axi_port`` |
+| ``glg_axi_port`` | 136,818 | 21,797 | 19,922 | +177.7 ps | 3.5 min | ``make synth-unit-axi_port`` |
 | ``glg_xbar`` | 418,594 | 60,466 | 53,793 | +322.2 ps | 12 min | ``make synth-unit-xbar`` |
-| ``glg_cache``, one slice, with ``glg_tag`` and ``glg_mshr`` | 133,225 | 35,071 | 19,910 | +8.5 ps | 4 min | ``make synth-unit-cache`` |
+| ``glg_cache``, one slice, with ``glg_tag`` and ``glg_mshr`` | 133,238 | 35,076 | 19,912 | +62.6 ps | 2.7 min | ``make synth-unit-cache`` |
 | ``glg_cache_ratio``, one a partition | 2,497 | 310 | 154 | +495.3 ps | under 1 min | ``make synth-unit-cache_ratio`` |
-| ``glg_regs`` | 119,807 | 15,844 | 17,994 | +403.4 ps | 3 min | ``make synth-unit-regs`` |
+| ``glg_regs`` | 119,919 | 15,870 | 17,994 | +512.7 ps | 2.7 min | ``make synth-unit-regs`` |
 | ``glg_be_arb`` | 97,693 | 18,507 | 18,045 | +371.2 ps | 2 min | ``make synth-unit-be_arb`` |
 | ``glg_bank`` | 77,948 | 869,032 | 7,379 | +782.9 ps | 5 min | ``make synth-unit-bank`` |
-| ``glg_dram_sched``, one a slice | 130,694 | 18,598 | 9,097 | +266.0 ps | 7 min | ``make synth-unit-dram_sched`` |
+| ``glg_dram_sched``, one a slice | 131,504 | 18,658 | 9,109 | +387.3 ps | 5 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 20,759 | 2,407 | 1,188 | +908.2 ps | 4 min | ``make synth-unit-slot_sched`` |
 
-Every unit but ``glg_bank`` and ``glg_slot_sched`` was synthesized on this release's RTL with the reset cells described below and with the registered DRAM bank masks, one run at a time with ``FLOW_CORES=2``. The RTL of ``glg_bank`` and ``glg_slot_sched`` changed only in the decode of the self-test request, and their rows are of release 1.2's runs, before the reset cells. The worst path of each unit run again:
+Every unit but ``glg_bank`` and ``glg_slot_sched`` was synthesized on this release's RTL with the reset cells described below and with the registered DRAM bank masks, one run at a time with ``FLOW_CORES=2``. ``glg_axi_port``, ``glg_regs``, ``glg_dram_sched``, ``glg_cache`` and ``glg_cache_ratio`` were synthesized again on the present RTL and constraints, after the read error events, the hold of a filling read burst, the DRAM start-up wait and the registered ratio flags, on a host shared with a layout. ``glg_xbar`` and ``glg_be_arb`` did not change. The error event that ``glg_bank`` drives gained two constant bits, and the unit was not run again for it. The RTL of ``glg_bank`` and ``glg_slot_sched`` changed only in the decode of the self-test request, and their rows are of release 1.2's runs, before the reset cells. The worst path of each unit run again:
 
 | unit | worst path at WC |
 |---|---|
-| ``glg_axi_port`` | read pointer of the reserved write front's queue to ``arready``, 29 cells (+232.4 ps) |
+| ``glg_axi_port`` | read pointer of the reserved read front's queue through the booking logic to ``wready``, 29 cells (+177.7 ps). The path from the write front's queue to ``arready`` that was worst before the read error events and the hold of a filling read burst has +290.7 ps in an earlier run of this RTL, and neither change touches either path |
 | ``glg_xbar`` | ``dram_rrsp_valid`` to ``dram_rrsp_ready`` of the read response network, 4 cells (+322.2 ps) |
-| ``glg_cache`` | write select of the tag pipeline through the victim choice, the dirty check of the evicted sector and the write-back room to the pipeline's advance and the read enable of the tag RAM, 49 cells (+8.5 ps). Its last net, from the pipeline's ``move`` to the read enables of the tag RAM macros, takes 301 ps. The slice had +164.9 ps from the same start point in its first run, before the reset cells, the walk's fix for queued accesses and the direct DRAM read slots, and +52.9 ps with the first two. |
+| ``glg_cache`` | write select of the tag pipeline through the victim choice, the dirty check of the evicted sector and the write-back room to the pipeline's advance and the read enable of the tag RAM, 52 cells (+62.6 ps). The ratio flags, which lay on this path, now leave the slice from flops (+593.4 ps from the write select to the lookup flag). The path had +8.5 ps before that change. |
 | ``glg_cache_ratio`` | ``interval`` to the miss counter, 24 cells (+495.3 ps) |
-| ``glg_regs`` | a partition event input to the error count increment of ``glg_regs_err``, 20 cells (+403.4 ps) |
+| ``glg_regs`` | a port event input to the error count increment of ``glg_regs_err``, 18 cells (+512.7 ps) |
 | ``glg_be_arb`` | ``bank_ack`` to ``int_ack_valid``, 2 cells (+371.2 ps) |
-| ``glg_dram_sched`` | valid flags of the write queue to ``req_ready``, 25 cells (+266.0 ps) |
+| ``glg_dram_sched`` | valid flags of the read queue to ``req_ready``, 23 cells (+387.3 ps) |
 
 Every flop whose synchronous reset comes from ``rst_n``, alone or combined with other conditions, keeps that reset as a standard cell at its D input, after its hold and next-state logic: an AND2 for a reset to 0 and an OR2 for a reset to 1. `syn/reset_gate.tcl` puts these cells in during the flow's canonicalize step (``SYNTH_CANONICALIZE_TCL`` in `syn/config.mk`), before ABC maps the logic, so `make synth`, `make pnr` and `make netlist` all build them. ABC cannot merge a mapped cell into the logic in front of it. Without the cells it had folded the reset of one slot index flop into its hold path as q & (~q | ~load), which is 0 for either value of q but stays x in a simulation that starts from x. Each reset flop gains one cell on its D path, and the reduced ``glg_mss`` has 30,368 such flops of 207,523. Timed at the reduced size after the flow's synthesis step, with `syn/timing.tcl`:
 
@@ -251,7 +256,7 @@ The following was not measured in this release:
 
 ## Gate-level checks
 
-`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from this release's RTL with the reset cells (see Synthesis), it has 2,236,415 cells and 278,984 flops besides 456 RAM macros, and took 41.8 minutes and 4.35 GB (1,593,431 cells, 207,523 flops and 32.6 minutes for release 1.2). ``glg_mss`` keeps 33 units below it: the four ports, the registers, six networks of the crossbar (the request lanes, the read and write response networks, the reserved lanes of each partition and the reserved return pipes), and in each partition the banks, the cache and DRAM scheduler of each slice, the ratio controller, the slot scheduler and the four quadrant arbiters. ``glg_partition`` and ``glg_be_arb`` are no longer kept, because the gates of the lockstep copies, kept as instances of their own, no longer count towards the size at which the flow keeps a module.
+`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from the present RTL with the reset cells (see Synthesis), it has 2,246,652 cells and 280,188 flops besides 460 RAM macros, and its synthesis took 34.9 minutes and 4.65 GB on a host shared with two layouts (2,236,415 cells, 278,984 flops and 41.8 minutes before the read error events, the hold of a filling read burst, the DRAM start-up wait and the registered ratio flags; 1,593,431 cells, 207,523 flops and 32.6 minutes for release 1.2). ``glg_mss`` keeps 33 units below it: the four ports, the registers, six networks of the crossbar (the request lanes, the read and write response networks, the reserved lanes of each partition and the reserved return pipes), and in each partition the banks, the cache and DRAM scheduler of each slice, the ratio controller, the slot scheduler and the four quadrant arbiters. ``glg_partition`` and ``glg_be_arb`` are no longer kept, because the gates of the lockstep copies, kept as instances of their own, no longer count towards the size at which the flow keeps a module.
 
 Neither simulator holds this netlist in one process on the shared host. Icarus needs about 5 KB of memory a cell to compile it, and Verilator about 7 KB a cell followed by many minutes of C++ compilation per 100,000 cells. The checks therefore simulate it in parts. `syn/gate_netlist.py` puts each standard cell's liberty function in its place: a combinational cell becomes one continuous assignment, and a flop becomes a `reg` with an `always` block and no initial value, so that every flop starts at x. `dv/gate/cosim.py` then makes each unit below ``glg_mss`` an Icarus simulation of its own. The top module stays with the testbench, and a stub stands in for each unit. The stub sends its unit the unit's inputs whenever they change, and every rising clock edge, through a pair of named pipes, and drives the outputs that the unit returns. Values cross as 0, 1, x and z. The reset check runs the testbench and top module in Icarus, and the top-level test runs them in Verilator.
 
@@ -261,9 +266,9 @@ The reset checks start every flop at x. The top-level tests start every flop at 
 
 | target | what it checks | result | run time | peak memory |
 |---|---|---|---|---|
-| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output, ``safety_alarm`` and every bit of the DRAM interface outputs of all four channels (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | passes on the netlist of this release's RTL: every checked output known from the last reset cycle through 200 cycles | 0.5 minutes to simulate after 4.4 minutes to compile the 33 units two at a time (largest 0.87 GB) | 4.87 GB, every unit and the root together |
-| ``make netlist-test`` | the first ten top-level tests below, each checked at the ports as in RTL, with the bench's no-alarm assertion compiled in, on the netlist of this release's RTL (33 units) | all ten pass, each in the same number of cycles as in RTL, and so does ``latency_under_load`` | 26.9 minutes for the ten tests, after 4.4 minutes to compile the units two at a time and 5.2 to build the testbench | 4.88 GB |
-| ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle | 1.3 minutes with the units built, the reset check included | 4.87 GB |
+| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output, ``safety_alarm`` and every bit of the DRAM interface outputs of all four channels (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | passes on the netlist of the present RTL: every checked output known from the last reset cycle through 200 cycles | 0.5 minutes to simulate after 3.7 minutes to compile the 33 units two at a time (largest 0.86 GB) | 4.89 GB, every unit and the root together |
+| ``make netlist-test`` | the first ten top-level tests below, each checked at the ports as in RTL, with the bench's no-alarm assertion compiled in, on the netlist of the present RTL (33 units) | ``smoke_scratchpad``, ``reset_mid_traffic`` and ``burst_crossing_partition`` pass; ``cache_fill_evict``, ``cached_burst_crossing_channel`` and ``dram_error_second_channel`` fail, each with a DRAM-space transaction that makes no progress for 4,000 cycles (see the known issues); the other four had not finished when this release was handed over. On the netlist before the read error events, the hold of a filling read burst, the DRAM start-up wait and the registered ratio flags all ten passed, and so did ``latency_under_load`` | 4.1 minutes to compile the units two at a time and about 5 to build the testbench; 3 to 4 minutes a test | 4.90 GB |
+| ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle, on the netlist of the present RTL | 1.3 minutes with the units built, the reset check included, on the earlier RTL (not timed in the last run) | 4.87 GB |
 | ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its eight kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (686,000 bits, 128,934 of them x or z), and with Verilator in place of Icarus as the root, equal wherever the single process is known (557,066 bits) | 2.0 minutes | 0.74 GB |
 
 The tests of `make netlist-test` are the following. Run times are those of each test's simulation with the units and the testbench built. ``latency_under_load`` runs past 15 minutes, so it is left out of the default list and runs with ``make netlist-test NETLIST_TESTS= NETLIST_RSV_TESTS=latency_under_load``.
@@ -289,9 +294,10 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | issue | reason |
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. Every unit but ``glg_bank`` and ``glg_slot_sched``, whose RTL changed only in the decode of the self-test request, was run again with the reset cells at the flop inputs, which add one cell to every path into a reset flop. The thinnest margin is that of the cache slice (+8.5 ps), on a path of 49 cells from the tag pipeline's write select to the read enable of the tag RAM. The reserved engine's ARREADY comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +232.4 ps in ``make synth-unit-axi_port``). |
-| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. On this release's RTL with the reset cells these pass: ``glg_xbar_req_part`` with six lanes a partition and the read network of ``glg_xbar_rsp`` with its 24 sources (both at a core utilization of 25%), the reserved lanes of one partition and the return pipes (``glg_xbar_rsv_req`` and ``glg_xbar_rsv_ret``, the two parts that replace the whole ``glg_xbar_rsv`` of 7,626 pins, which no die held), ``glg_be_arb_quad`` with both slices' cache heads, ``glg_bank_quad`` with the ownership check, ``glg_mshr``, ``glg_port_wr`` with the slice in its pairing compare, ``glg_regs_part``, ``glg_cache_walk`` and ``glg_regs_err``. ``glg_be_arb_quad`` failed its first layout by 5.3 ps of hold at BC, because routing used up the flow's 10 ps hold margin, and passes with a 40 ps margin. ``glg_mshr`` passes with +11.0 ps of setup at WC, from the read row flop of its target RAM macros to ``wr_rsp``. Not laid out on this release's RTL, because each must run alone on the layout host and the time ran out: ``glg_port_rd`` (last laid out in full in release 1.0), ``glg_dram_queue`` (44,550 cells, never laid out, which meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``) and ``glg_tag`` as the slices changed it. The layouts of ``glg_regs_stream``, ``glg_regs_dram``, ``glg_tag`` and ``glg_bfp_enc`` in the results are of earlier RTL of those units and before the reset cells. |
-| The read half of the port with the BFP codec is not laid out | ``glg_port_wr`` passes its layout on this release's RTL with the reset cells. ``glg_port_rd`` with its decoder was laid out only to global routing in release 1.2 (+54.9 ps at WC), and its layout was not run again, because it must run alone and took 180 minutes in its last full run. |
+| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. ``glg_dram_queue`` (44,550 cells) has never been laid out, and meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``. The layout results of ``glg_tag`` and ``glg_bfp_enc`` are of earlier RTL of those units, before the reset cells and with the earlier minimum port delays. ``glg_be_arb_quad`` failed its first layout by 5.3 ps of hold at BC and ``glg_port_rsv`` by 0.1 ps, because routing used up the flow's 10 ps hold margin, and both pass with a 40 ps margin. |
+| Eight layouts are of the earlier minimum port delays | The constraints now give every input a minimum delay of 22 ps (the clock-to-output of DFFHQNx1 at BC, 32 ps, less 10 ps of skew allowed between units) and every output a minimum delay of -34 ps (the largest hold of the DFFHQN flops at BC), where the earlier layouts had 100 ps and 0. On the present RTL and constraints ``glg_slot_sched``, ``glg_port_rd``, ``glg_port_rsv``, ``glg_regs_err``, ``glg_cache_walk``, ``glg_bank_quad``, ``glg_regs_stream`` and ``glg_regs_dram`` pass. These passed on this release's RTL only with the earlier minimum delays and were not laid out again, because each must run alone on the layout host and the time ran out: ``glg_xbar_req_part``, the read network of ``glg_xbar_rsp``, ``glg_xbar_rsv_req``, ``glg_xbar_rsv_ret``, ``glg_be_arb_quad``, ``glg_mshr``, ``glg_port_wr`` and ``glg_regs_part``. Their BC hold slacks (+9.7 to +53.3 ps) are smaller than the 78 ps by which the minimum input delay fell, so hold on their input paths is not shown. In ``glg_port_rd`` the hold repair inserted 1,847 buffers and in ``glg_port_rsv`` 3,383, against a handful in the units whose inputs meet logic first. |
 | The netlist test runs ten top-level tests | ``make netlist-test`` runs the tests listed under Gate-level checks, ``latency_under_load`` only on request. The other tests of ``dv/top`` and ``dv/top_rsv`` read SRAM arrays, tag state, walk steps or lockstep state inside the units, which the netlist does not keep, or use the lookup monitor's trace for their own checks. ``alloc_writes_beside_reserved`` (7,905 cycles in RTL) reads nothing inside the design but was not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
+| DRAM-space tests hang on the present netlist | In ``make netlist-test`` on the netlist of the present RTL, started from random flop values, the first DRAM-space transaction of ``cache_fill_evict``, ``cached_burst_crossing_channel`` and ``dram_error_second_channel`` makes no progress for 4,000 cycles, while the scratchpad tests pass. The same tests passed on the netlist before this release's last changes, and ``cache_fill_evict`` in RTL started from random flop values completes. The cause was not traced: it may be an x from a RAM macro, whose contents start at x, that the new mapping no longer masks, or a real difference between the RTL and the netlist in the DRAM scheduler's start-up or the cache slice. |
 | The top-level tests at gate level start from random flop values | Started from x, ``cached_burst_crossing_channel`` and ``cache_fill_evict`` get no response to their first allocating write within 4,000 cycles and fail, because the sequencer index of ``glg_mshr``, which is not reset, stays x when it is loaded with zero (see Gate-level checks). ``make netlist-test GATE_FLOP_INIT=`` runs the tests from x. A reset of that index, once the RTL of ``glg_mshr`` may change again, would let them start from x. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
@@ -304,7 +310,10 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | The lockstep checks cover a single fault at a time | A fault that changes two select lines of the table read at once can select an entry whose check bit matches, and is not caught (specification). A fault that hits the main copy and its pipes identically in two cycles two apart is not caught either. Storage (queues, the data array, the tag array) is outside the lockstep, as specified. |
 | The OWNER self-test is checked from its report | The cycle of the next access of a quadrant is not visible at the block's ports, so the top-level self-test takes x from the report and checks every later cycle against the model. The unit and top-level ownership tests with forced grant bits check x exactly. |
 | A reserved R beat can be late after a forced grant window bit | In the top-level test that sets one bit of a port's booking window, the ownership error is reported at the specified cycle, and one R beat of the burst arrives 8 cycles late. The specification gives no latency under a faulty booking. |
-| Unit benches that drive the lockstep flags on purpose turn the no-error assertions off | ``dv/regs`` and ``dv/route/xbar`` run with ``+glg_faults``, because their tests drive or check the flags cycle by cycle. ``dv/bank`` runs its ordinary tests with ``+glg_free_grants``, which turns off only the ownership assertion, because its bench drives reserved accesses and grants independently. Every no-error assertion is on in the top-level suites, apart from the fault and self-test runs. |
+| Unit benches that drive the lockstep flags on purpose turn the no-error assertions off | ``dv/regs`` and ``dv/route/xbar`` run with ``+glg_faults``, because their tests drive or check the flags cycle by cycle. ``dv/bank`` runs its ordinary tests with ``+glg_free_grants``, which turns off only the ownership assertion, because its bench drives reserved accesses and grants independently. The self-test tests of ``dv/route/slot_sched`` and ``dv/bank`` share their simulation with fault tests and keep the plusarg too. Every no-error assertion is on in the top-level suites, self-test runs included, apart from the runs that upset a flop or force a signal. Each checker excuses only the report that a self-test request injects. ``lockstep_fault_beside_self_test`` shows that the SCHED, ARB, XRRSP and OWNER exclusions are no wider than that, and no test shows it for XREQ, XWRSP and PARITY. An OWNER report does not name its quadrant, so the register checker excuses one OWNER report per pending OWNER test of a partition, and the bank checker checks each quadrant exactly. |
+| The reorder buffer's wait for the next slot of a burst on R is no longer reached | A burst that is still taking reorder slots starts on R only once no older burst waits, and its slots are allocated at most two sectors ahead of the partition's acceptance, so the R walk has not caught up with the allocation of a burst in any test since, 64-sector and longer bursts included, and it may be unreachable. The branch is kept, and its cover point was dropped from the checker. |
+| A reserved read error event carries its sector's address | The specification logs the beat address of a port's error events. A reserved event is logged with the address of its sector, as the specification now states, which differs from the beat address only for a narrow beat. |
+| Four tiled read streams on one channel reach 81.9% of its bus in set B at the worst of 20 placements at the block's ports | Two streams whose tiles share a bank at different rows take turns at it, and the waiting stream's requests fill the 32-entry read queue, which the partition fills in arrival order with no share per port, so the other streams have no row hit in another bank group and the bus idles for t_ccd_l. Three placements of 20 fall below 85% in set B. Set A meets the target at its 20 placements, but a figure moves by several percent with the cycle at which the streams start: on the RTL before the longer DRAM start-up wait, one of six set A placements reached 80.4%. Two scheduler changes were tried and dropped: a sequential row held open lowered the worst placement to 65.2% (A) and 80.0% (B), and an activate of the next chunk's row ahead reached 84.1% (A) but lowered set B to 79.7%, and each failed ``test_util_sweep_range_b``. A share of the read queue per port in the partition has not been tried. ``tiled_streams_set_b`` is marked expected to fail. |
 | Proof depth | The Murphi message model covers runs of three requests with one slice, and with two slices sharing a quadrant. Two slices with partial writes and atomics finish in 15 to 18 minutes (36,431,031 states), past the five-minute limit, so ``make model`` runs two slices with reads and full writes only, and ``make model-long`` runs every kind of request. No run has four requests, and the two-slice runs have one sector per line, one miss entry and one entry in each DRAM queue per slice, as ``doc/protocol.rst`` states. The MSHR proof is made on two slices of four entries each (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and ``glg_be_arb_quad`` of one quadrant, with its queues, at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
 | The split check is of release 1.2's netlist | ``make netlist-split-check`` compares the split simulation with one Icarus process on the full-size ``glg_axi_port`` of release 1.2 and was not run again, because it needs the full-size port synthesized by ``make synth-unit-axi_port``. The splitting and the stubs are unchanged since, and ``make netlist``, ``make netlist-reset``, ``make netlist-reset-fault`` and ``make netlist-test`` ran on this release's RTL. |
 | The two-channel logic of the cache was written beside its protocol model | The cross-slice hand-over and ratio rules of the RTL were written while the extended Murphi model was being built, and checked against its rules once it ran. The model then found the hand-over ending with an access of a walked way still queued (in one slice as well as two), which the RTL now prevents, and the test ``handover_queued_fill`` covers. |
