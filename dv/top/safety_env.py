@@ -97,6 +97,15 @@ class SafetyWatch:
                 return s.cycle
         return None
 
+    async def wait_report(self, bit, since, limit=2000):
+        """The first report of bit from cycle since, waiting up to limit cycles, else None."""
+        for _ in range(limit):
+            report = self.first_report(bit, since)
+            if report is not None:
+                return report
+            await RisingEdge(self.dut.clk)
+        return None
+
     def replay(self, until):
         """The model over the trace up to cycle until, and the mismatches it finds there."""
         model = safety.SafetyRegs(self.parts)

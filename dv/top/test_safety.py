@@ -457,11 +457,7 @@ async def lockstep_self_test(dut):
         await env.apb.write_ok(safety.SAFETY_TEST, safety.test_word(safety.TEST_OWNER, part=part, quad=quad))
         earliest = safety.self_test_cycle(watch.tests[-1][0])
         traffic(env, rounds=8)
-        for _ in range(2000):
-            report = watch.first_report(bit, earliest + 2)
-            if report is not None:
-                break
-            await RisingEdge(dut.clk)
+        report = await watch.wait_report(bit, earliest + 2)
         if report is None:
             raise TestFailure("OWNER test of partition %d quadrant %d: no report" % (part, quad))
         watch.expect(report - 2, 1 << bit)
@@ -562,12 +558,7 @@ async def lockstep_fault_beside_self_test(dut):
     traffic(env, rounds=8)
     await env.apb.write_ok(safety.SAFETY_TEST, safety.test_word(safety.TEST_OWNER, part=0, quad=1))
     earliest = safety.self_test_cycle(watch.tests[-1][0])
-    report = None
-    for _ in range(2000):
-        report = watch.first_report(bit, earliest + 2)
-        if report is not None:
-            break
-        await RisingEdge(dut.clk)
+    report = await watch.wait_report(bit, earliest + 2)
     if report is None:
         raise TestFailure("%s: no report of the self-test" % what)
     watch.expect(report - 2, 1 << bit)
