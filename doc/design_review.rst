@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows with C numbers come from a review of the plan for compressed DRAM cubes, held before their design work, rows with L numbers from the review of the plan for the lockstepped slot scheduler and arbiters, and rows with D numbers from the review of the plan for two DRAM channels per partition, held before its design work. Rows with W numbers were found during design and verification. Each row gives the failing case, its severity, the fix now in the specification (or the reason for none), and the test or run that covers it.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through the plan later. Rows with C numbers come from a review of the plan for compressed DRAM cubes, held before their design work, rows with L numbers from the review of the plan for the lockstepped slot scheduler and arbiters, and rows with D numbers from the review of the plan for two DRAM channels per partition, held before its design work. Rows with W numbers were found during design and verification. Each row gives the failing case, its severity, the fix in the specification (or the reason for none), and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -188,7 +188,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - The isolation target is stated and checked in the port's own request order, each request with the fill and the eviction it caused.
      - ``dv/top`` cpu_isolation_request_order
    * - D3
-     - Channel 3 is disabled to load a timing set. A port streaming DRAM linear fills its 64 read slots with sectors of that channel and stops on every channel, and a split change whose walk finds a dirty sector of channel 3 never ends, so the leaving rows answer SLVERR and every later frame start defers the split. A partition's single channel behaved the same way before.
+     - Channel 3 is disabled to load a timing set. A port streaming DRAM linear fills its 64 read slots with sectors of that channel and stops on every channel, and a split change whose walk finds a dirty sector of channel 3 never ends, so the leaving rows answer SLVERR and every later frame start defers the split.
      - serious
      - None in hardware, because a disabled channel must hold its requests. The specification states that every request, write-back and walk step needing a disabled channel waits for it, and that software disables a channel only while nothing in its DRAM space is in use.
      - ``dv/top`` channel_disabled
@@ -265,7 +265,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - W13
      - Back-to-back single-beat reserved reads leave five idle cycles before every AR, because the next address is only seen after the current handshake and its decode takes five cycles. Reserved bursts of fewer than six beats cannot run at one sector a cycle.
      - moderate
-     - The read front decodes the sectors after each read burst ahead as one run, with the modes active at the time. An AR that starts in the next sector with a single beat or full-width INCR beats takes the next sectors of the run at its handshake and is accepted in the first cycle its sector 0 can be booked. Any other AR drops the run and is decoded on its own, and a frame start drops it and decodes it again with the new modes. Writes already ran at the full rate, because AWs are queued ahead of their data.
+     - The read front decodes the sectors after each read burst ahead as one run, with the modes active at the time. An AR that starts in the next sector with a single beat or full-width INCR beats takes the next sectors of the run at its handshake and is accepted in the first cycle its sector 0 can be booked, from the cycle after it is first valid (W26). Any other AR drops the run and is decoded on its own, and a frame start drops it and decodes it again with the new modes. Writes run at the full rate, because AWs are queued ahead of their data.
      - ``dv/top_rsv`` single_beat_rates; ``dv/rsv`` test_single_beat_runs, test_continuing_burst_rates, test_jump_burst_waits, test_frame_start_lookahead, test_lookahead_decode_error, test_ar_rule_random; ``dv/port`` test_single_beat_duplex; assertions of the read front on the run
    * - W14
      - A frame start during a hand-over copied the armed split into the active set, so the ports decoded the scratchpad and SRAM cube windows with it while the cache kept the old split. Scratchpad writes landed in rows the cache still owned, and rows still in the scratchpad were DECERR. The cache also decided the deferral two cycles after the registers, so a hand-over ending, or a walk starting, in between gave the two sides different splits.
@@ -275,12 +275,12 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - W15
      - A reserved read's sector 0 chose its bank cycle before a W beat of the same port in the same cycle, so WREADY depended on ARVALID, ARADDR and ARLEN through the read decode and the booking logic. At full size this input-to-output path missed the 2,500 ps clock by 479 ps, and it cannot be registered without moving the write's exact latency.
      - moderate
-     - A W beat chooses before sector 0 of a read in the same cycle, and later sectors of a read still choose first. The read handshake is the cycle that the latency counts from, so the read loses nothing, and WREADY now depends on registered state only. ARREADY depends on WVALID instead, and that path still misses by 221.9 ps at full size (a known issue).
+     - A W beat chooses before sector 0 of a read in the same cycle, and later sectors of a read still choose first. The read handshake is the cycle that the latency counts from, so the read loses nothing, and WREADY depends on registered state only. This moves the path to ARREADY (W16).
      - ``dv/rsv`` (every test), ``dv/top_rsv`` duplex_one_port, single_beat_rates; ``make formal-rsv_book-prove``; ``make synth-unit-axi_port``
    * - W16
      - After W15, ARREADY depended on WVALID, because sector 0 of a read chose its bank cycle after any W beat of the same cycle. At full size this input-to-output path missed the 2,500 ps clock by 221.9 ps.
      - moderate
-     - The order of one cycle comes from registered state. Sector 0 chooses after the W beat when that beat was already waiting (WVALID high without a handshake in the previous cycle) or ARVALID was low in the previous cycle, and first otherwise. Each ready leaves room for the side that chooses first whether or not that side is offered, so ARREADY depends on no W input and WREADY on no AR input, and the bank cycles follow the handshakes made. A W beat can be held for one cycle by a read head whose AR has gone, and an AR after a cycle with ARVALID low by a W beat that is not offered. Either then chooses the other way round in the next cycle, so neither channel can hold the other for longer. A first attempt that let sector 0 choose first whenever the W beat was not waiting held W beats behind the decoded-ahead read head of an idle AR channel (``dv/top_rsv`` burst_handoff). What is left on ARREADY is the AR's own fields through the continuing-burst test, which misses by 21.1 ps at full size (a known issue).
+     - The order of one cycle comes from registered state. Sector 0 chooses after the W beat when that beat was already waiting (WVALID high without a handshake in the previous cycle) or ARVALID was low in the previous cycle, and first otherwise. Each ready leaves room for the side that chooses first whether or not that side is offered, so ARREADY depends on no W input and WREADY on no AR input, and the bank cycles follow the handshakes made. A W beat can be held for one cycle by a read head whose AR has gone, and an AR after a cycle with ARVALID low by a W beat that is not offered. Either then chooses the other way round in the next cycle, so neither channel can hold the other for longer. Letting sector 0 choose first whenever the W beat is not waiting would hold W beats behind the decoded-ahead read head of an idle AR channel (``dv/top_rsv`` burst_handoff). The AR's own fields reach ARREADY through the continuing-burst test, which W26 registers.
      - ``dv/rsv`` test_ar_rule_shared_quadrants and every other test; ``dv/top_rsv`` (every test); ``make formal-rsv_book-prove`` and ``-cover``; ``make synth-unit-axi_port``; a yosys select of the input cones of ``arready`` and ``wready`` on the flat wrappers
    * - W17
      - The DRAM scheduler made its whole issue decision in one cycle: the queues' oldest-entry and aged-request searches, the forced precharge of each bank, the column choice, the read or write mode and every bank timer update. At full size this missed the 2,500 ps clock by 1,307 ps over 1,508 end points.
@@ -295,17 +295,17 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - W19
      - A port's class changes while a reserved AR or AW is still waiting, or after a reserved AW was taken but before its W beats are given. The specification said only that accepted reserved bursts complete, so it was open whether the waiting request is reserved or best effort, which engine takes the late W beats, and from which cycle the new class takes addresses. A port that sent such beats to the best-effort engine, or answered a request twice or not at that class's latency, would not have been caught.
      - moderate
-     - The class of a request is the port's class in its address handshake cycle. A frame start in cycle t changes the class of handshakes from t + 3. The port then takes no address until every burst of the old class has its response, and takes the new class from the later of t + 5 and the third cycle after the last old response. W beats keep the class of their AW. The RTL already behaved this way, and bound assertions now check the handshake class, the drain, the switch cycle, the owner of every W beat and the dropped read run.
+     - The class of a request is the port's class in its address handshake cycle. A frame start in cycle t changes the class of handshakes from t + 3. The port then takes no address until every burst of the old class has its response, and takes the new class from the later of t + 5 and the third cycle after the last old response. W beats keep the class of their AW. The RTL was not changed, and bound assertions check the handshake class, the drain, the switch cycle, the owner of every W beat and the dropped read run.
      - ``dv/top_rsv`` class_change_waiting_requests, class_change_write_straddle, class_change_reserved_reads, class_change_dropped, class_change_restored_at_switch; ``dv/top`` class_change_in_flight; assertions a_class_* and a_w_*_beat of the port checker
    * - W20
      - A frame start pulse in cycle t disables the ratio controller, and an interval ends with a lookup in cycle t + 1. The cache counted that lookup but dropped its decision, because the second stage of the decision was gated by the new enable, while the reference model kept it. After the controller was enabled again the two disagreed on the class ways and on the walk of the ways changing class. A frame start that changed the thresholds of an enabled controller also decided that interval with the new thresholds.
      - moderate
      - Each lookup is counted under the active ratio registers of its own cycle, and an interval is decided with the thresholds of its last lookup. A decision, once made, takes effect three cycles later even when the controller has been disabled in between, and it then becomes the kept ratio. The specification gives the outcome for every cycle of the pulse around the last lookup. Keeping the RTL as it was would have needed a rule that drops only an interval ending in cycle t + 1, one cycle before the new active set applies everywhere else, and it would have left the threshold case open.
-     - ``dv/top`` ratio_decision_at_disable, which also fails on the RTL before the fix, at the pulse one cycle before the last lookup, and ratio_interval_lowered and ratio_interval_zero (expected to fail); ``dv/model`` test_disable_keeps_every_decision_of_a_counted_interval, test_decision_uses_the_thresholds_of_its_last_lookup
+     - ``dv/top`` ratio_decision_at_disable, ratio_interval_lowered and ratio_interval_zero; ``dv/model`` test_disable_keeps_every_decision_of_a_counted_interval, test_decision_uses_the_thresholds_of_its_last_lookup
    * - W21
      - The specification did not fix the first lookup that allocates in the ways of a walk or in the ways that a walk reaches, so the lookup monitor accepted the class ways from before a mask, split or ratio change for six cycles after it. A lookup that allocated in stale ways within that window, for example in a walked way whose set the walk had already passed, would not have been caught.
      - moderate
-     - The specification gives the cycle in which each walk begins and the rule that a lookup leaving the compare stage in cycle x uses the class ways of cycle x - 1, with the first lookup in new ways for a frame start, a ratio decision and the end of a walk. The model follows these rules cycle by cycle, and the lookup monitor and the cache testbench compare the class ways of every lookup, and HANDOVER_BUSY in every cycle, with it. The RTL already behaved this way and was not changed.
+     - The specification gives the cycle in which each walk begins and the rule that a lookup leaving the compare stage in cycle x uses the class ways of cycle x - 1, with the first lookup in new ways for a frame start, a ratio decision and the end of a walk. The model follows these rules cycle by cycle, and the lookup monitor and the cache testbench compare the class ways of every lookup, and HANDOVER_BUSY in every cycle, with it. The RTL was not changed.
      - ``dv/top`` every test with the lookup monitor (random_mixed, random_modes and random_deferred_split runs, handover_drain_seed1 to 3, the cache tests of test_top, and the split, class change, atomic and ratio tests of test_modes); ``dv/cache`` (every test)
    * - W22
      - The message model and rule 12 of the protocol notes merged a write into a queued write to the same sector, while the DRAM scheduler queues every write in an entry of its own and the poison rules of the DRAM channel rest on that, so the model checked a queue that the RTL does not have.
@@ -315,17 +315,17 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - W23
      - The command fields and write data pins of the DRAM interface were registered without reset. In a run of the RTL from x, the write data, mask and poison pins stayed unknown after reset until the first write, where the PHY adapter outside the block can sample them. The command fields were known only because the queue picks are zero when nothing is picked, which a netlist need not keep. The reset check looked only at the valids.
      - moderate
-     - The pin flops are reset, and they load zero in every cycle in which their valid is low, as the specification now states. The reset check fails on an x in any bit of the DRAM pins.
+     - The pin flops are reset, and they load zero in every cycle in which their valid is low, as the specification states. The reset check fails on an x in any bit of the DRAM pins.
      - ``make rtl-reset`` and ``make rtl-reset-fault``; ``make netlist-reset``; assertions ``a_row_pins_idle``, ``a_col_pins_idle`` and ``a_wdata_pins_idle`` in ``dv/dram`` and ``dv/top``
    * - W24
      - A port's class changes at a frame start in cycle t, and a second frame start restores the old class in the cycle of the last old-class response, so that the second change begins exactly when the first completes. The port switched back to the old engine in the cycle the register changed, while intake was already closed, and took addresses one cycle before the second change could begin (t' + 4 instead of t' + 5).
      - minor
      - The port switches its engine only when the wanted class has been stable for one cycle, which changes nothing when intake closes for a change and delays only a class that flips back while intake is already closed.
-     - ``dv/top_rsv`` class_change_restored_at_switch, which failed before the fix
+     - ``dv/top_rsv`` class_change_restored_at_switch
    * - W25
      - A frame start lowers the ratio controller's interval below the accelerator lookups already counted. The interval ended only at a count equal to the register, so the counter wrapped and the next decision came some 65,000 lookups later, while the reference model never decided again.
      - minor
-     - An interval ends at the first lookup that brings the count to the interval or beyond. An interval of zero never ends and counts nothing, as the RTL already did, because a count kept running under it would wrap. The RTL compares with at-or-above, and the model follows the specification.
+     - An interval ends at the first lookup that brings the count to the interval or beyond. An interval of zero never ends and counts nothing, because a count kept running under it would wrap. The RTL compares with at-or-above, and the model follows the specification.
      - ``dv/model`` test_ratio_interval_lowered_below_count, test_ratio_interval_zero_never_ends; ``dv/top`` ratio_interval_lowered, ratio_interval_zero
    * - W26
      - After W16, ARREADY of a reserved port still depended on ARADDR, ARLEN, ARSIZE and ARBURST through the test of whether the AR continues the previous burst. Laid out alone at the reduced size, ``glg_port_rsv`` missed this input-to-output path by 133.0 ps after clock-tree synthesis, and two versions with fewer gates on it had failed the synthesis of the full-size port.

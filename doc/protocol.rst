@@ -110,7 +110,7 @@ The rules of the two-slice hand-over depend on how the walk is built, so the mod
 
 The owner of each way stands for the split and the class masks. A frame start changes one way at a time, to any owner, so owners that no contiguous split gives are also reached, which only adds cases. Scratchpad accesses and the drain of sectors bound before a frame start are not modelled. The invariant on scratchpad ways stands for them, because a scratchpad access can reach a row only after the hand-over that gives its way to the scratchpad has ended. The two slices' quadrant queues are taken in any order, which covers the alternation of the quadrant arbiter and every other order, since the slices never address one row.
 
-The end of the hand-over was first written as the end of both walks and of both slices' write-backs. The model then found a fill of a walked way still waiting in a quadrant queue when the hand-over ended. In its counterexample a read miss allocates, the fill buffer answers the read, the fill write waits behind busy bank cycles, a frame start moves the way to the scratchpad, and the walk step invalidates the clean line without a bank access. A scratchpad write to that row after the end could then be overwritten by the fill. The end therefore also waits until no hit, fill or victim read of a walked way is queued (rule 17). The same case exists with one slice, so the rule applies to every hand-over. The model also showed that a slice whose walk has ended must not allocate in the walked ways before the end (rule 16), because a line allocated there would still be in a way that the end gives away.
+With the end of the hand-over taken as the end of both walks and of both slices' write-backs, the model finds a fill of a walked way still waiting in a quadrant queue when the hand-over ends. In its counterexample a read miss allocates, the fill buffer answers the read, the fill write waits behind busy bank cycles, a frame start moves the way to the scratchpad, and the walk step invalidates the clean line without a bank access. A scratchpad write to that row after the end could then be overwritten by the fill. The end therefore also waits until no hit, fill or victim read of a walked way is queued (rule 17). The same case exists with one slice, so the rule applies to every hand-over. The model also shows that a slice whose walk has ended must not allocate in the walked ways before the end (rule 16), because a line allocated there would still be in a way that the end gives away.
 
 What the message model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -162,7 +162,7 @@ The model follows the pipeline of one slice, which shares no table with the othe
 Results
 -------
 
-The figures below are from rumur 2025.02.02 with two threads on the shared eight-core host. The figures of the models in ``make model`` come from two or three runs of each at a load of 8 to 20, two or three of them in ``make model`` (earlier runs of ``tag_pipe`` at a load of 11 to 14 took 152 to 185 s). Generating and compiling each verifier takes one to three minutes more, depending on the load, and the last ``make model`` took 6 minutes 49 seconds in all. ``partition_msgs_ops`` ran three times at a load of 16 to 22. With the flags of the makefile it took 1,100 s and then 924 s in ``make -f model/model.mk model-long`` (16 minutes with the compile), with a peak of 3.4 GB. With rumur's default state packing and scalarset schedules, as the other models use, it took 1,488 s and 2.7 GB. Every run explored the same states and fired the same rules, because these flags change only the speed, the memory and the traces. Exhaustive symmetry reduction was tried as well. Over the first four minutes it stored about 5% fewer states than the default heuristic for the same rules fired, but explored states a quarter more slowly, so the heuristic is kept.
+The figures below are from rumur 2025.02.02 with two threads on the shared eight-core host. The figures of the models in ``make model`` come from two or three runs of each at a load of 8 to 20, two or three of them in ``make model``. Generating and compiling each verifier takes one to three minutes more, depending on the load, and the last ``make model`` took 6 minutes 49 seconds in all. ``partition_msgs_ops`` ran three times at a load of 16 to 22. With the flags of the makefile it took 1,100 s and then 924 s in ``make -f model/model.mk model-long`` (16 minutes with the compile), with a peak of 3.4 GB. With rumur's default state packing and scalarset schedules, as the other models use, it took 1,488 s and 2.7 GB. Every run explored the same states and fired the same rules, because these flags change only the speed, the memory and the traces. Exhaustive symmetry reduction stores about 5% fewer states than the default heuristic for the same rules fired, measured over its first four minutes, but explores states a quarter more slowly, so the heuristic is used.
 
 .. list-table::
    :header-rows: 1
