@@ -28,7 +28,7 @@ Properties
      - An entry is selected only while allocated and only when no older entry of its ID is outstanding, with the ID it was allocated with. No entry is allocated twice, ``alloc_ready`` is high exactly while an entry is free, and a selectable entry is passed by fewer than 4 other selections.
      - ``a_alloc_unused``, ``a_sel_in_use``, ``a_ready_when_free``, ``a_idle``, ``a_sel_oldest`` (``glg_port_order_chk``)
    * - ``mshr``
-     - ``glg_mshr`` of one cache slice, 4 entries
+     - ``glg_mshr`` of both cache slices, 4 entries each
      - No two valid entries hold the same line. A lookup in the compare stage matches exactly when an entry holds its line, counting the entry that the write stage opens in that cycle, and the matched entry is one of them.
      - ``one_entry_per_line``, ``one_match`` (``glg_mshr_chk``)
    * - ``lockstep_sched``
@@ -86,7 +86,7 @@ The run times are those of one ``make formal`` on the shared eight-core host at 
 
 The ``rsv_book`` cover task reaches all six of its cover statements by step 12 of its 24-step bound. Its traces are simulated by Yosys from the solver's witness files (the ``vcd_sim`` option of SymbiYosys). The solver's own VCD dump reads every signal of the harness back from the solver at every step, and took 28 of the task's 36 seconds at a load of 7. A cover statement that cannot be reached fails the task with the statement named, after about 18 seconds.
 
-Single MSHR allocation per line holds per slice. Each slice has its own MSHR file, fed only by its own tag pipeline, and a line belongs to exactly one slice by its address (the channel of its DRAM chunk), so no line can have entries in both slices, and the two files share no logic that the property depends on. The proof is therefore made on the MSHR of one slice, and the SVA twins are bound to the MSHR of every slice. The MSHR proof is made with a file of four entries, set by the ``GLG_FORMAL_MSHRS`` define of the cache package. Every entry has the same logic, and the entry count only sets the width of the valid and busy vectors, the free-entry priority and the round-robin pick, so four entries hold every case the property depends on: two entries with lines, a third opened in the write stage and a full file. A lookup that finds the file full is reached at cycle 7. With 32 entries the induction step had not finished after 6 minutes at length 1, 5 minutes at length 2 and 11 minutes at length 4, and a PDR run (abc ``pdr``) had not converged after 8 minutes, when each was stopped. The 32-entry file is checked by the SVA twins in every simulation. The base case of the proof is a 10-cycle bounded check, which finds a counterexample when the write-stage entry is left out of the match.
+Single MSHR allocation per line holds per slice. Each slice has its own MSHR file, fed only by its own tag pipeline, and a line belongs to exactly one slice by its address (the channel of its DRAM chunk), so no line can have entries in both slices, and the two files share no logic that the property depends on. The harness holds the MSHR of each slice behind a compare stage of its own, and the SVA twins are bound to the MSHR of every slice. The MSHR proof is made with a file of four entries, set by the ``GLG_FORMAL_MSHRS`` define of the cache package. Every entry has the same logic, and the entry count only sets the width of the valid and busy vectors, the free-entry priority and the round-robin pick, so four entries hold every case the property depends on: two entries with lines, a third opened in the write stage and a full file. A lookup that finds the file full is reached at cycle 7. With 32 entries the induction step had not finished after 6 minutes at length 1, 5 minutes at length 2 and 11 minutes at length 4, and a PDR run (abc ``pdr``) had not converged after 8 minutes, when each was stopped. The 32-entry file is checked by the SVA twins in every simulation. The base case of the proof is a 10-cycle bounded check, which finds a counterexample when the write-stage entry is left out of the match.
 
 Assumptions
 -----------
