@@ -1,6 +1,6 @@
 # Glenelg-MSS
 
-Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, written in SystemVerilog. Twelve 256-bit AXI4 ports reach four partitions of 2 MiB SRAM. Each partition is split at run time between radar-cube scratchpad and a 16-way sectored write-back cache, built as two slices over two DRAM channels of its own, eight channels in all. Reserved ports read and write the scratchpad at an exact latency, set by a per-partition slot table that is re-anchored at every chirp start. A DRAM cube can be stored compressed 2:1 in block floating point, so that sweeps of a cube spilled to DRAM move half the DRAM bytes. The slot schedulers and the arbiters run in delayed lockstep with copies of themselves, and each quadrant checks its accesses against the slot owners, so that a random fault in the logic behind the reservation guarantee raises a safety alarm. The interface is specified in `doc/interface.rst`. This is release 1.3, which adds the second DRAM channel of every partition to release 1.2 (lockstepped slot scheduler and arbiters) and release 1.1 (compressed DRAM cubes).
+Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, written in SystemVerilog. Twelve 256-bit AXI4 ports reach four partitions of 2 MiB SRAM. Each partition is split at run time between radar-cube scratchpad and a 16-way sectored write-back cache, built as two slices over two DRAM channels of its own, eight channels in all. Reserved ports read and write the scratchpad at an exact latency, set by a per-partition slot table that is re-anchored at every chirp start. A DRAM cube can be stored compressed 2:1 in block floating point, so that sweeps of a cube spilled to DRAM move half the DRAM bytes. The slot schedulers and the arbiters run in delayed lockstep with copies of themselves, and each quadrant checks its accesses against the slot owners, so that a random fault in the logic behind the reservation guarantee raises a safety alarm. The interface is specified in `doc/interface.rst`. This is release 1.3.
 
 ```
  AXI4 x12 --> glg_axi_port x12 (burst split, glg_cube_map decode, BFP codec, reserved booking, reorder buffer)
@@ -52,7 +52,7 @@ The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1
 | `make coverage` | line and branch coverage of the design files over every suite, merged, with the checkers' cover points |
 | `make formal` | SymbiYosys proofs of slot exclusivity, reserved booking, per-ID order and single MSHR allocation (`doc/formal.rst`) |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, the rows of the top wiring against tests of `dv/top`, each test in a simulation of its own |
-| `make model` | Murphi protocol models, outside CI (the two-slice message model with every kind of request runs for about 20 minutes, in `make model-long`) |
+| `make model` | Murphi protocol models, outside CI (`make model-long` runs the two-slice message model with every kind of request) |
 | `make synth`, `make pnr`, `make netlist-test`, `make netlist-reset` | ASAP7 synthesis unit by unit at full size, unit layouts at the reduced size, and the gate-level checks (see Gate-level checks), outside CI |
 | `make rtl-reset`, `make rtl-reset-fault` | the gate-level reset check run on the reduced RTL elaborated by Yosys for Icarus, and on a copy whose DRAM write data flops are neither reset nor zeroed, which must fail (outside CI) |
 
@@ -94,7 +94,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | worst booking lag over every layout, block extent and order (window 9) | below 9 | 8 | ``python3 dv/analysis/booking_lag.py`` |
 | exact latency under load, full build | 100,000 requests, no variation | release 1.2's RTL (four channels): 100,000 sectors (50,000 reads, and 50,000 writes in 1,419 bursts) all exact, 0 conflicts, in 12,902 cycles beside 66,210 best-effort requests of eight ports loading scratchpad and cached DRAM space, with refresh running and DRAM data on every channel (1,864 to 2,029 cycles each); 35 minutes with the build | ``make -C dv/top_rsv full`` |
 | exact latency under load, full build with eight DRAM channels | 100,000 requests, no variation | 100,000 sectors (50,000 reads, and 50,000 writes in 1,419 bursts) all exact, 0 conflicts, in 12,648 cycles beside 59,962 best-effort requests of eight ports, with misses refilling on all eight channels (1,919 to 2,088 DRAM data cycles each, 14,737 lookups and 10,981 misses in the model) and refresh running; 26 minutes with the build, 1.2 GB | ``make -C dv/top_rsv full`` |
-| one reserved port, back-to-back single-beat reads and writes of consecutive sectors, two rotating slots | 1 sector a cycle each way | writes 255 W handshakes in 255 cycles; reads 128 AR handshakes in the same 255 cycles, one every two cycles as the specification now gives, below the budget (see the known issues); every latency exact | ``make -C dv/top_rsv`` (single_beat_rates) |
+| one reserved port, back-to-back single-beat reads and writes of consecutive sectors, two rotating slots | 1 sector a cycle each way | writes 255 W handshakes in 255 cycles; reads 128 AR handshakes in the same 255 cycles, one every two cycles as the specification gives, below the budget (see the known issues); every latency exact | ``make -C dv/top_rsv`` (single_beat_rates) |
 | one reserved port, read sweeps in continuing bursts of 2 to 8 beats, of 256 beats and of single beats, scratchpad and the three order windows, one rotating slot | 1 sector a cycle | 1.000 sectors a cycle in each of 28 runs of 2 to 8 beats; 256, 3, 256, 1, 7 beats 267 in 268 cycles; single beats 47 sectors in 93 cycles (0.505), the specification's one every two cycles; every AR in the cycle the specification gives, every R beat exact | ``make -C dv/rsv`` (test_continuing_burst_rates) |
 | one reserved port, read bursts of 1 to 8 beats that jump to random sectors (half of them followed by up to three continuing bursts), scratchpad and the three order windows | a jump accepted at most 5 cycles after its first bookable cycle (specification) | jumps 0 to 5 cycles after it (mean 1.77 to 2.17), continuing bursts 0 or 1 (1 only behind a single-beat burst), 0.768 to 0.818 sectors a cycle | ``make -C dv/rsv`` (test_jump_burst_waits) |
 | one best-effort port, back-to-back single-beat reads and writes, random IDs | 1 sector a cycle each way | 1.00 each way (307 in 307 cycles) | ``make -C dv/port`` (test_single_beat_duplex) |
@@ -168,7 +168,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 
 ## Synthesis
 
-`make synth` maps and times every unit alone at full size (the full build, two cache slices of 512 sets a partition) on ASAP7 at the slow corner (WC), with the block's constraints and the 2,500 ps clock, before placement. A unit with interface ports is synthesized through its wrapper in `rtl/syn`, which brings the interface signals out to ports. Every run uses the flow's hierarchical synthesis: modules above the platform's minimum size are kept and mapped one at a time, because technology mapping of a flat port or partition did not finish. RAMs above 2 Kib go to the fakeram and fakeregfile macros. Apart from the ratio controller (``glg_cache_ratio``), which is synthesized alone, `glg_mss` and `glg_partition` add only wiring and the timing-engine input flops, so they are not synthesized as a whole. `make synth-unit-<unit>` runs one unit, and `make synth` runs them in turn (at most two at once with `make -j 2 synth`) and ends with one summary table and the failing paths of every unit, grouped by start and end point. It exits with an error when a unit has negative slack. The area includes the RAM macros, which make up most of that of ``glg_bank``. The run times are wall-clock times on a shared eight-core host and include the timing step. Every unit whose RTL changed in this release was synthesized again on it.
+`make synth` maps and times every unit alone at full size (the full build, two cache slices of 512 sets a partition) on ASAP7 at the slow corner (WC), with the block's constraints and the 2,500 ps clock, before placement. A unit with interface ports is synthesized through its wrapper in `rtl/syn`, which brings the interface signals out to ports. Every run uses the flow's hierarchical synthesis: modules above the platform's minimum size are kept and mapped one at a time, because technology mapping of a flat port or partition did not finish. RAMs above 2 Kib go to the fakeram and fakeregfile macros. Apart from the ratio controller (``glg_cache_ratio``), which is synthesized alone, `glg_mss` and `glg_partition` add only wiring and the timing-engine input flops, so they are not synthesized as a whole. `make synth-unit-<unit>` runs one unit, and `make synth` runs them in turn (at most two at once with `make -j 2 synth`) and ends with one summary table and the failing paths of every unit, grouped by start and end point. It exits with an error when a unit has negative slack. The area includes the RAM macros, which make up most of that of ``glg_bank``. The run times are wall-clock times on a shared eight-core host and include the timing step.
 
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
@@ -194,7 +194,7 @@ Every unit but ``glg_bank`` and ``glg_slot_sched`` was synthesized on this relea
 | ``glg_be_arb`` | ``bank_ack`` to ``int_ack_valid``, 2 cells (+371.2 ps) |
 | ``glg_dram_sched`` | valid flags of the read queue to ``req_ready``, 23 cells (+387.3 ps) |
 
-Every flop whose synchronous reset comes from ``rst_n``, alone or combined with other conditions, keeps that reset as a standard cell at its D input, after its hold and next-state logic: an AND2 for a reset to 0 and an OR2 for a reset to 1. `syn/reset_gate.tcl` puts these cells in during the flow's canonicalize step (``SYNTH_CANONICALIZE_TCL`` in `syn/config.mk`), before ABC maps the logic, so `make synth`, `make pnr` and `make netlist` all build them. ABC cannot merge a mapped cell into the logic in front of it. Without the cells it had folded the reset of one slot index flop into its hold path as q & (~q | ~load), which is 0 for either value of q but stays x in a simulation that starts from x. Each reset flop gains one cell on its D path, and the reduced ``glg_mss`` has 30,368 such flops of 207,523. Timed at the reduced size after the flow's synthesis step, with `syn/timing.tcl`:
+Every flop whose synchronous reset comes from ``rst_n``, alone or combined with other conditions, keeps that reset as a standard cell at its D input, after its hold and next-state logic: an AND2 for a reset to 0 and an OR2 for a reset to 1. `syn/reset_gate.tcl` puts these cells in during the flow's canonicalize step (``SYNTH_CANONICALIZE_TCL`` in `syn/config.mk`), before ABC maps the logic, so `make synth`, `make pnr` and `make netlist` all build them. ABC cannot merge a mapped cell into the logic in front of it. Without the cells it can fold a reset into the hold path of a flop, as q & (~q | ~load) for one slot index flop, which is 0 for either value of q but stays x in a simulation that starts from x. Each reset flop gains one cell on its D path, and the reduced ``glg_mss`` has 30,368 such flops of 207,523. Timed at the reduced size after the flow's synthesis step, with `syn/timing.tcl`:
 
 | unit | reset cells | cells | flops | worst slack | worst slack into a flop |
 |---|---|---|---|---|---|
@@ -203,7 +203,7 @@ Every flop whose synchronous reset comes from ``rst_n``, alone or combined with 
 | ``glg_dram_queue`` | without | 44,815 | 2,736 | +271.9 ps | +1,046.0 ps |
 | ``glg_dram_queue`` | with | 44,550 | 2,736 | +234.1 ps | +1,020.5 ps |
 
-The worst paths of both units run from an input to an output through no reset flop, so their changes come from ABC's mapping of the changed netlist. At full size the cell in front of the in-flight counter of ``glg_axi_port`` put the path from the write response to that counter at -11.6 ps. The port's response inputs now get the flop budget, because they come straight from the output flops of the response crossbar, and the counter's worst path has +526.5 ps.
+The worst paths of both units run from an input to an output through no reset flop, so their changes come from ABC's mapping of the changed netlist. At full size the cell in front of the in-flight counter of ``glg_axi_port`` lies on the path from the write response to that counter, which has -11.6 ps with the 40% input delay. The port's response inputs get the flop budget, because they come straight from the output flops of the response crossbar, and the counter's worst path has +526.5 ps.
 
 Both copies of every lockstepped block are kept as instances of their own through hierarchical synthesis, by a ``keep_hierarchy`` attribute on each instance, and each copy maps to the same flops as its main and, but for the copy of one response arbiter of the write network (310 cells against 329), to the same cells. The slot scheduler's row is of release 1.2, and the other rows are of this release's runs:
 
@@ -231,7 +231,7 @@ The timing step reads only the slow-corner libraries and runs on one thread. In 
 
 The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue forms its forced precharge in a register of its own, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. The bank and group masks that the queues read (tRCD, tRC, tRP, tRFCpb, tRAS, tWR, tRTP, tRRD, tFAW, tCCD, tWTR and tRTW, the open and just-activated banks, the forced refresh and the read tag buffer) are registered from the timer, refresh and tag state of the next cycle, after the commands of the current one. Each register therefore holds exactly the mask of the current state, which the bound checker asserts in every cycle, and the queues take them from flops. Its worst path inside the unit runs from the request input to the activate mask register (+437.7 ps).
 
-Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. The ``keep_hierarchy`` attributes of the lockstep copies are cleared before the parent is flattened, so that a port is followed into a kept instance to the flop or logic that drives it. Without this, ``owned`` of every ``glg_be_arb_quad`` failed the check, because it comes from the last register of the grant delay line inside the slot scheduler's ``u_main``, and the check stopped at that instance's boundary. A copy of the design with a gate between that register and ``local_grant`` fails on ``owned`` in all eight quadrants, as it must. Every listed port passes the check on this release's RTL: ``glg_mshr`` (16 ports, checked in ``glg_cache`` of one slice), ``glg_dram_queue`` (11, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_axi_port`` (11), ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv_req`` (8), ``glg_xbar_rsv_ret`` (1), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5) and ``glg_port_rd`` (6). The check runs on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes. The last `make budget-check` of all twelve units took 15 minutes, one unit at a time. After the later changes to the cache, the quadrant arbiter, the port and the crossbar's request buffers, ``glg_mshr``, ``glg_be_arb_quad``, ``glg_axi_port``, ``glg_xbar_req_part``, ``glg_port_wr`` and ``glg_port_rd`` were checked again, and every listed port passes.
+Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. The ``keep_hierarchy`` attributes of the lockstep copies are cleared before the parent is flattened, so that a port is followed into a kept instance to the flop or logic that drives it. ``owned`` of every ``glg_be_arb_quad``, for example, comes from the last register of the grant delay line inside the slot scheduler's ``u_main``. A copy of the design with a gate between that register and ``local_grant`` fails on ``owned`` in all eight quadrants, as it must. Every listed port passes the check on this release's RTL: ``glg_mshr`` (16 ports, checked in ``glg_cache`` of one slice), ``glg_dram_queue`` (11, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_axi_port`` (11), ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv_req`` (8), ``glg_xbar_rsv_ret`` (1), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5) and ``glg_port_rd`` (6). The check runs on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes. The last `make budget-check` of all twelve units took 15 minutes, one unit at a time. After the later changes to the cache, the quadrant arbiter, the port and the crossbar's request buffers, ``glg_mshr``, ``glg_be_arb_quad``, ``glg_axi_port``, ``glg_xbar_req_part``, ``glg_port_wr`` and ``glg_port_rd`` were checked again, and every listed port passes.
 
 Timed alone after the flow's synthesis step at the reduced size (the first step of ``make pnr-<unit>``, with ``syn/timing.tcl``), at WC before placement:
 
@@ -293,7 +293,7 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. Every unit but ``glg_bank`` and ``glg_slot_sched``, whose RTL changed only in the decode of the self-test request, was run again with the reset cells at the flop inputs, which add one cell to every path into a reset flop. The thinnest margin is that of the cache slice (+8.5 ps), on a path of 49 cells from the tag pipeline's write select to the read enable of the tag RAM. The reserved engine's ARREADY comes from flops and no AR input reaches an output of the reserved engine, so the path from ``arlen`` to ``arready`` that failed in earlier releases is gone (``arready`` +232.4 ps in ``make synth-unit-axi_port``). |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. The thinnest margin is that of the cache slice (+62.6 ps), on a path of 52 cells from the tag pipeline's write select to the pipeline's advance and the read enable of the tag RAM. |
 | Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. ``glg_dram_queue`` (44,550 cells) has never been laid out, and meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``. The layout results of ``glg_tag`` and ``glg_bfp_enc`` are of earlier RTL of those units, before the reset cells and with the earlier minimum port delays. ``glg_be_arb_quad`` failed its first layout by 5.3 ps of hold at BC and ``glg_port_rsv`` by 0.1 ps, because routing used up the flow's 10 ps hold margin, and both pass with a 40 ps margin. |
 | Eight layouts are of the earlier minimum port delays | The constraints now give every input a minimum delay of 22 ps (the clock-to-output of DFFHQNx1 at BC, 32 ps, less 10 ps of skew allowed between units) and every output a minimum delay of -34 ps (the largest hold of the DFFHQN flops at BC), where the earlier layouts had 100 ps and 0. On the present RTL and constraints ``glg_slot_sched``, ``glg_port_rd``, ``glg_port_rsv``, ``glg_regs_err``, ``glg_cache_walk``, ``glg_bank_quad``, ``glg_regs_stream`` and ``glg_regs_dram`` pass. These passed on this release's RTL only with the earlier minimum delays and were not laid out again, because each must run alone on the layout host and the time ran out: ``glg_xbar_req_part``, the read network of ``glg_xbar_rsp``, ``glg_xbar_rsv_req``, ``glg_xbar_rsv_ret``, ``glg_be_arb_quad``, ``glg_mshr``, ``glg_port_wr`` and ``glg_regs_part``. Their BC hold slacks (+9.7 to +53.3 ps) are smaller than the 78 ps by which the minimum input delay fell, so hold on their input paths is not shown. In ``glg_port_rd`` the hold repair inserted 1,847 buffers and in ``glg_port_rsv`` 3,383, against a handful in the units whose inputs meet logic first. |
 | The netlist test runs ten top-level tests | ``make netlist-test`` runs the tests listed under Gate-level checks, ``latency_under_load`` only on request. The other tests of ``dv/top`` and ``dv/top_rsv`` read SRAM arrays, tag state, walk steps or lockstep state inside the units, which the netlist does not keep, or use the lookup monitor's trace for their own checks. ``alloc_writes_beside_reserved`` (7,905 cycles in RTL) reads nothing inside the design but was not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
@@ -301,7 +301,7 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | The top-level tests at gate level start from random flop values | Started from x, ``cached_burst_crossing_channel`` and ``cache_fill_evict`` get no response to their first allocating write within 4,000 cycles and fail, because the sequencer index of ``glg_mshr``, which is not reset, stays x when it is loaded with zero (see Gate-level checks). ``make netlist-test GATE_FLOP_INIT=`` runs the tests from x. A reset of that index, once the RTL of ``glg_mshr`` may change again, would let them start from x. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
-| Reserved read ARs that do not continue the previous burst wait up to five cycles, and back-to-back single-beat reserved reads run at one every two cycles | The address of a jump is only seen at its AR, and its first sector takes five cycles to decode, so a sweep that jumps after bursts of fewer than six beats leaves gaps (0.768 to 0.818 sectors a cycle with random jumps among bursts of 1 to 8 beats, ``make -C dv/rsv`` test_jump_burst_waits). The test of whether an AR continues the previous burst is registered, so that ARREADY comes from flops, and a continuing AR is accepted from the cycle after it is first valid. Continuing bursts of two or more beats still run at one sector a cycle, but back-to-back single-beat reads run at one every two cycles (0.505, ``make -C dv/rsv`` test_continuing_burst_rates), below the port's budget of one sector a cycle each way. Single-beat writes keep one beat a cycle. |
+| Reserved read ARs that do not continue the previous burst wait up to five cycles, and back-to-back single-beat reserved reads run at one every two cycles | The address of a jump is only seen at its AR, and its first sector takes five cycles to decode, so a sweep that jumps after bursts of fewer than six beats leaves gaps (0.768 to 0.818 sectors a cycle with random jumps among bursts of 1 to 8 beats, ``make -C dv/rsv`` test_jump_burst_waits). The test of whether an AR continues the previous burst is registered, so that ARREADY comes from flops, and a continuing AR is accepted from the cycle after it is first valid. Continuing bursts of two or more beats run at one sector a cycle, but back-to-back single-beat reads run at one every two cycles (0.505, ``make -C dv/rsv`` test_continuing_burst_rates), below the port's budget of one sector a cycle each way. Single-beat writes keep one beat a cycle. |
 | Hand-overs wait for every sector bound before the frame start | The drain counts DRAM-space sectors too, and a burst left open for more than one frame period delays every hand-over until it completes. This costs hand-over time only. |
 | Top-level seeds fix the requests of each stream, not their cycles | Stimulus, backpressure and pacing draw from generators of their own, seeded from the test's seed, but a stream that waits for its completions still issues at cycles set by the design. ``scrub_under_traffic`` runs as many rounds of traffic as the scrub needs to fire, and in the random tests a compare-and-swap operand copied from the last read value depends on the order in which racing atomics landed. |
 | An AR held back at 31 open read bursts is accepted within a window | The specification gives the handshake of such an AR only between the continuing and the non-continuing rule, not as one cycle. It arises only while RREADY is held low. The latency counted from the handshake is exact. |
@@ -311,11 +311,10 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | The OWNER self-test is checked from its report | The cycle of the next access of a quadrant is not visible at the block's ports, so the top-level self-test takes x from the report and checks every later cycle against the model. The unit and top-level ownership tests with forced grant bits check x exactly. |
 | A reserved R beat can be late after a forced grant window bit | In the top-level test that sets one bit of a port's booking window, the ownership error is reported at the specified cycle, and one R beat of the burst arrives 8 cycles late. The specification gives no latency under a faulty booking. |
 | Unit benches that drive the lockstep flags on purpose turn the no-error assertions off | ``dv/regs`` and ``dv/route/xbar`` run with ``+glg_faults``, because their tests drive or check the flags cycle by cycle. ``dv/bank`` runs its ordinary tests with ``+glg_free_grants``, which turns off only the ownership assertion, because its bench drives reserved accesses and grants independently. The self-test tests of ``dv/route/slot_sched`` and ``dv/bank`` share their simulation with fault tests and keep the plusarg too. Every no-error assertion is on in the top-level suites, self-test runs included, apart from the runs that upset a flop or force a signal. Each checker excuses only the report that a self-test request injects. ``lockstep_fault_beside_self_test`` shows that the SCHED, ARB, XRRSP and OWNER exclusions are no wider than that, and no test shows it for XREQ, XWRSP and PARITY. An OWNER report does not name its quadrant, so the register checker excuses one OWNER report per pending OWNER test of a partition, and the bank checker checks each quadrant exactly. |
-| The reorder buffer's wait for the next slot of a burst on R is no longer reached | A burst that is still taking reorder slots starts on R only once no older burst waits, and its slots are allocated at most two sectors ahead of the partition's acceptance, so the R walk has not caught up with the allocation of a burst in any test since, 64-sector and longer bursts included, and it may be unreachable. The branch is kept, and its cover point was dropped from the checker. |
-| A reserved read error event carries its sector's address | The specification logs the beat address of a port's error events. A reserved event is logged with the address of its sector, as the specification now states, which differs from the beat address only for a narrow beat. |
-| Four tiled read streams on one channel reach 81.9% of its bus in set B at the worst of 20 placements at the block's ports | Two streams whose tiles share a bank at different rows take turns at it, and the waiting stream's requests fill the 32-entry read queue, which the partition fills in arrival order with no share per port, so the other streams have no row hit in another bank group and the bus idles for t_ccd_l. Three placements of 20 fall below 85% in set B. Set A meets the target at its 20 placements, but a figure moves by several percent with the cycle at which the streams start: on the RTL before the longer DRAM start-up wait, one of six set A placements reached 80.4%. Two scheduler changes were tried and dropped: a sequential row held open lowered the worst placement to 65.2% (A) and 80.0% (B), and an activate of the next chunk's row ahead reached 84.1% (A) but lowered set B to 79.7%, and each failed ``test_util_sweep_range_b``. A share of the read queue per port in the partition has not been tried. ``tiled_streams_set_b`` is marked expected to fail. |
+| The reorder buffer's wait for the next slot of a burst on R is not reached | A burst that is still taking reorder slots starts on R only once no older burst waits, and its slots are allocated at most two sectors ahead of the partition's acceptance, so the R walk does not catch up with the allocation of a burst in any test, 64-sector and longer bursts included, and it may be unreachable. The branch is kept, and the checker has no cover point for it. |
+| Four tiled read streams on one channel reach 81.9% of its bus in set B at the worst of 20 placements at the block's ports | Two streams whose tiles share a bank at different rows take turns at it, and the waiting stream's requests fill the 32-entry read queue, which the partition fills in arrival order with no share per port, so the other streams have no row hit in another bank group and the bus idles for t_ccd_l. Three placements of 20 fall below 85% in set B. Set A meets the target at its 20 placements, but a figure moves by several percent with the cycle at which the streams start. Holding a sequential row open and activating the next chunk's row ahead were tried, and each lowered the worst set B placement (80.0% and 79.7%) and failed ``test_util_sweep_range_b``. A share of the read queue per port in the partition has not been tried. ``tiled_streams_set_b`` is marked expected to fail. |
 | Proof depth | The Murphi message model covers runs of three requests with one slice, and with two slices sharing a quadrant. Two slices with partial writes and atomics finish in 15 to 18 minutes (36,431,031 states), past the five-minute limit, so ``make model`` runs two slices with reads and full writes only, and ``make model-long`` runs every kind of request. No run has four requests, and the two-slice runs have one sector per line, one miss entry and one entry in each DRAM queue per slice, as ``doc/protocol.rst`` states. The MSHR proof is made on two slices of four entries each (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and ``glg_be_arb_quad`` of one quadrant, with its queues, at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
 | The split check is of release 1.2's netlist | ``make netlist-split-check`` compares the split simulation with one Icarus process on the full-size ``glg_axi_port`` of release 1.2 and was not run again, because it needs the full-size port synthesized by ``make synth-unit-axi_port``. The splitting and the stubs are unchanged since, and ``make netlist``, ``make netlist-reset``, ``make netlist-reset-fault`` and ``make netlist-test`` ran on this release's RTL. |
-| The two-channel logic of the cache was written beside its protocol model | The cross-slice hand-over and ratio rules of the RTL were written while the extended Murphi model was being built, and checked against its rules once it ran. The model then found the hand-over ending with an access of a walked way still queued (in one slice as well as two), which the RTL now prevents, and the test ``handover_queued_fill`` covers. |
+| The cross-slice cache rules were model-checked after their RTL was written | The hand-over and ratio rules across the two slices were checked against the two-slice Murphi message model once it ran, after their RTL was written. The design review lists what the model found (W28, W29). |
 | Some event orders of the error log are not tested at the top level | ``dram_error_second_channel`` checks channel events against each other, but a port event and a channel event in one cycle, where the port wins the log, could not be lined up at the block's ports. ``dv/regs`` checks that order at the unit. |
 | The mutant table was committed after its first runs | Its first 30 rows were drawn and run before they reached the repository. The cache rows (m031 to m037), m038, the compressed rows (m043 to m051), the lockstep rows (m052 to m059), the rows of the two channels (m060 to m067) and the rows of the top wiring (m068 to m075) were committed before their runs. The lockstep primitives (``glg_lockstep_pipe``, ``glg_lockstep_cmp``) fall under the draw script's exclusion of shared primitives, so no mutant is drawn in the comparator itself. In ``glg_mss`` and ``glg_partition`` the draw script takes only the slice and channel links (lines in a generate loop over the slices, and lines naming a signal with a slice or channel dimension), so their other wiring (ports, crossbar, quadrant lanes, registers) has no row. |
