@@ -411,7 +411,7 @@ Status is that of the last run of the reduced build.
    * - ``lockstep_active_table_upset``
      - slot table check bit
      - a one-entry table read in every cycle: its check bit flipped in the active table of partition 0 and an owner bit in partition 1, each a PARITY report with x the cycle of the upset, repeated until the reset that follows
-     - fails: the reports, registers and alarm follow the model, but the regs checker (``a_active_held``) flags the upset, since ``glg_faults`` does not turn it off
+     - passes
    * - ``lockstep_table_parity``
      - R27, slot table check bit
      - each of the six select lines of the table read of partition 0 forced to the other value for one cycle: a PARITY report with x that cycle (main copy) and x two cycles later (copy), and nothing else
@@ -667,8 +667,8 @@ Review findings
      - ``reset_mid_traffic``
      - passes
    * - R15 reset in mid-traffic and the DRAM
-     - ``reset_mid_traffic`` (scratchpad traffic; the DRAM model checks the first commands after reset)
-     - passes, DRAM traffic at reset not built
+     - ``reset_mid_traffic`` (scratchpad traffic; the DRAM model checks the first commands after reset), ``reset_with_dram_in_flight``, ``reset_all_channels_busy``
+     - passes
    * - R16 half-written shadow set
      - ``test_frame_mid_update`` in ``dv/regs``
      - passes
