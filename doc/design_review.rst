@@ -65,7 +65,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - R11
      - With V = 192 and one channel per 8 x 8 tile, a channel-major DRAM stream opens about 48 rows per channel.
      - moderate
-     - The tile shape is a layout register with power-of-two extents whose product is 64. The placement of two cubes still matters (W13).
+     - The tile shape is a layout register with power-of-two extents whose product is 64. The placement of two cubes still matters (W12).
      - ``dv/dram`` test_util_channel_major_a and _b, test_util_sweep_channel_a and _b, test_util_sweep_channel_824_a and _b
    * - R12
      - A table owning every cycle of a partition stalls fills, write-backs and every best-effort port whose reorder buffer fills behind them.
@@ -125,7 +125,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - C1
      - Scrub finds a double-bit error in half 1 of a cached compressed sector. With one poison flag per sector, a read of the clean block in half 0 gets SLVERR, and once the line is evicted the DRAM sector carries poison as a whole, so the clean block is lost for good.
      - serious
-     - Poison moves per 16-byte half on the DRAM interface (two flags on write data and on the read error), in fills, write-backs and the partition's read response. A compressed beat looks only at its own half, and an uncompressed beat at both, as before.
+     - Poison moves per 16-byte half on the DRAM interface (two flags on write data and on the read error), in fills, write-backs and the partition's read response. A compressed beat looks only at its own half, and an uncompressed beat at both.
      - ``dv/top`` compressed_poison_half; ``dv/cache`` test_fill_half_error, test_writeback_half_poison; ``dv/dram`` test_poison_halves, test_read_error_half; ``dv/port`` test_comp_poison
    * - C2
      - A poisoned compressed cube is rewritten in chirp-major bursts with 8 x 8 x 1 tiles, so no beats pair and each block reaches DRAM as a masked 16-byte write. A masked write keeps the sector's poison, so every later read fails although every block was rewritten, and whether it does depends on AxCACHE and queue timing.

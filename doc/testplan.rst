@@ -413,19 +413,19 @@ Status is that of the last run of the reduced build.
      - a one-entry table read in every cycle: its check bit flipped in the active table of partition 0 and an owner bit in partition 1, each a PARITY report with x the cycle of the upset, repeated until the reset that follows
      - passes
    * - ``lockstep_table_parity``
-     - R27, slot table check bit
+     - L5, slot table check bit
      - each of the six select lines of the table read of partition 0 forced to the other value for one cycle: a PARITY report with x that cycle (main copy) and x two cycles later (copy), and nothing else
      - passes
    * - ``lockstep_frame_starts_four_apart``
-     - R24, frame start input rule
+     - L2, frame start input rule
      - frame starts exactly four cycles apart while back-to-back APB writes change slot entries of both partitions and arm them, under traffic: no lockstep error, and every active entry as the shadow set model applies it
      - passes (55 frame starts, 24 armed sets applied)
    * - ``lockstep_resets_mid_traffic``
-     - R25, reset of the copies
+     - L3, reset of the copies
      - resets of 1, 2, 3 and 20 cycles in mid-traffic, each followed by traffic: no lockstep error
      - passes
    * - ``lockstep_random_state_reset_1``, ``_2``, ``_3``, ``_20``
-     - R25, reset from a random state
+     - L3, reset from a random state
      - every flop random at the start, a first reset of 1, 2, 3 or 20 cycles, then traffic: no lockstep error
      - passes
    * - ``lockstep_self_test``
@@ -558,7 +558,7 @@ Reserved-class tests
      - an AR met by the decoded first beat of a write that is not offered
      - 200 continuing single-beat reads, each after a cycle with ARVALID low, on a port that owns its rotating slot on half the bank cycles of partition 0, each meeting a single-beat write to the quadrant of its sector whose W beat the driver holds back until the AR is taken. The AR is first valid one cycle before, in or one cycle after the sixth cycle from the AW handshake, and must be taken in the cycle the model gives. From that sixth cycle the beat would hold sector 0 in the AR's first valid cycle, in which no AR is taken, so the test also fails if the beat meets fewer than 50 ARs there or any AR is taken in its first valid cycle
    * - ``lockstep_grant_pipe_fault``, ``lockstep_grant_window_fault``
-     - R23, ownership check
+     - L1, ownership check
      - one reserved port owning every seventh bank cycle of partition 0 reads a sweep. The grant pipe of the crossbar and the port's grant window are first matched against the model's slot owners to find the bank cycle each bit stands for. Then one bit is set for one cycle so that the port believes it owns a bank cycle that has no owner, on the quadrant its waiting sector needs. The port's model books that bank cycle too, and the OWNER report, status, record, time, ``irq_error`` and ``safety_alarm`` must follow the model with x that bank cycle, while every AR, R beat and datum stays exact. The grant pipe case passes. The window case fails: its reports follow the model, but the port checker (``a_rd_granted``) flags the booking, since ``glg_faults`` does not turn it off, and one R beat comes 8 cycles late, which the test allows.
    * - ``mixed_ar_wait_bound``
      - reserved AR handshake cycle and its bound
@@ -672,19 +672,19 @@ Review findings
    * - R16 half-written shadow set
      - ``test_frame_mid_update`` in ``dv/regs``
      - passes
-   * - R23 grants corrupted after the scheduler
+   * - L1 grants corrupted after the scheduler
      - ``lockstep_grant_pipe_fault``, ``lockstep_grant_window_fault`` in ``dv/top_rsv``
      - pipe passes, window fails on a checker (see the test)
-   * - R24 table summary after a frame start
+   * - L2 table summary after a frame start
      - ``lockstep_frame_starts_four_apart``
      - passes
-   * - R25 comparator running during reset
+   * - L3 comparator running during reset
      - ``lockstep_resets_mid_traffic``, ``lockstep_random_state_reset_1`` to ``_20``
      - passes
-   * - R26 hidden decision state
+   * - L4 hidden decision state
      - ``lockstep_arb_faults`` (credit and round-robin state upsets)
      - passes
-   * - R27 wrong table entry with good parity
+   * - L5 wrong table entry with good parity
      - ``lockstep_table_parity``
      - passes
    * - D1 tiled-stream utilization at the top level
