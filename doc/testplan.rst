@@ -47,7 +47,7 @@ The top-level testbench (``dv/top``) wraps ``glg_mss`` in ``tb_glg``, which spli
 
 ``make -C dv/top`` runs the reduced-build suite and fails if any test fails. ``make -C dv/top full`` runs the smoke test on the full build. Setting ``RTL_ROOT`` builds from a copy of the tree.
 
-The bench's assertion holds ``safety_alarm`` low in every test run without the plusarg ``glg_faults``, except while every set SAFETY_STATUS bit is one that the register checker traces to a self-test. Every alarm enable is set from reset, so a SAFETY_STATUS bit set by any group, and with it the safety cause of ``irq_error``, would raise it. The plusarg turns off the checker assertions that hold every lockstep, parity and ownership error low, and it is passed only to the runs that upset a flop or force a signal (``lockstep_sched_faults``, ``lockstep_arb_faults``, ``lockstep_xbar_faults``, ``lockstep_active_table_upset`` and ``lockstep_table_parity`` in ``dv/top``, ``lockstep_grant_pipe_fault`` and ``lockstep_grant_window_fault`` in ``dv/top_rsv``), because such a fault also breaks other invariants of the unit it hits. The self-test runs keep every assertion on. Each checker takes the SAFETY_TEST request that reaches its unit and excuses only the report that the request injects (the group, partition, quadrant and bit index it names, in the cycle the specification gives, and nothing for an index beyond the vector), and the register checker excuses the status bit that this report sets until software clears it. An OWNER report is excused once per pending OWNER test of its partition, because the report does not name the quadrant. ``lockstep_fault_beside_self_test`` shows that the exclusions are no wider than that. A watch samples ``safety_alarm``, ``irq_error``, the group reports at the inputs of ``glg_regs`` and the APB writes in every cycle and replays the ``safety`` model over the whole run. Each fault is expected in the cycle x that the model gives from the cycle of the fault or of the SAFETY_TEST write, its report must reach ``glg_regs`` in x + 2 and no earlier, and every other cycle of the alarm and the interrupt must equal the model. A report may repeat after its first cycle until the next reset, because the two copies can stay apart after a fault in a state flop. SAFETY_STATUS, SAFETY_FIRST, SAFETY_TIME and the enables are read through APB after each fault and compared with the model, with ``time_now`` above 2^32. A flop is upset by a deposit into it, one nanosecond after the clock edge, so that it holds the wrong value for the rest of that cycle and evolves from it. A signal driven by logic is forced for the same span and released, which needs it marked forceable in ``dv/top/glg_faults.vlt``. For a fault in a copy the R and B handshakes of every port (cycle, ID, data and response) must equal those of the same traffic run after a reset without the fault. The random-state tests start the simulator with every flop at a random value (``+verilator+rand+reset+2``) and reset it for 1, 2, 3 or 20 cycles. The plusarg ``glg_random_state`` holds the assertions off until the cycle after that first reset, because Verilator may evaluate them once at time 0 on random sampled values.
+The bench's assertion holds ``safety_alarm`` low in every test run without the plusarg ``glg_faults``, except while every set SAFETY_STATUS bit is one that the register checker traces to a self-test. Every alarm enable is set from reset, so a SAFETY_STATUS bit set by any group, and with it the safety cause of ``irq_error``, would raise it. The plusarg turns off the checker assertions that hold every lockstep, parity and ownership error low, and it is passed only to the runs that upset a flop or force a signal (``lockstep_sched_faults``, ``lockstep_arb_faults``, ``lockstep_xbar_faults``, ``lockstep_active_table_upset`` and ``lockstep_table_parity`` in ``dv/top``, ``lockstep_grant_pipe_fault`` and ``lockstep_grant_window_fault`` in ``dv/top_rsv``), because such a fault also breaks other invariants of the unit it hits. The self-test runs keep every assertion on. Each checker takes the SAFETY_TEST request that reaches its unit and excuses only the report that the request injects (the group, partition, quadrant and bit index it names, in the cycle the specification gives, and nothing for an index beyond the vector), and the register checker excuses the status bit that this report sets until software clears it. An OWNER report is excused once per pending OWNER test of its partition, because the report does not name the quadrant. ``lockstep_fault_beside_self_test`` shows that the SCHED, ARB, XRRSP and OWNER exclusions are no wider than that, and no test shows it for XREQ, XWRSP and PARITY. A watch samples ``safety_alarm``, ``irq_error``, the group reports at the inputs of ``glg_regs`` and the APB writes in every cycle and replays the ``safety`` model over the whole run. Each fault is expected in the cycle x that the model gives from the cycle of the fault or of the SAFETY_TEST write, its report must reach ``glg_regs`` in x + 2 and no earlier, and every other cycle of the alarm and the interrupt must equal the model. A report may repeat after its first cycle until the next reset, because the two copies can stay apart after a fault in a state flop. SAFETY_STATUS, SAFETY_FIRST, SAFETY_TIME and the enables are read through APB after each fault and compared with the model, with ``time_now`` above 2^32. A flop is upset by a deposit into it, one nanosecond after the clock edge, so that it holds the wrong value for the rest of that cycle and evolves from it. A signal driven by logic is forced for the same span and released, which needs it marked forceable in ``dv/top/glg_faults.vlt``. For a fault in a copy the R and B handshakes of every port (cycle, ID, data and response) must equal those of the same traffic run after a reset without the fault. The random-state tests start the simulator with every flop at a random value (``+verilator+rand+reset+2``) and reset it for 1, 2, 3 or 20 cycles. The plusarg ``glg_random_state`` holds the assertions off until the cycle after that first reset, because Verilator may evaluate them once at time 0 on random sampled values.
 
 Tests that race writes from several ports on one address check the outcome against every serialization that keeps each port's issue order, as the ordering rules allow. A read that follows a write of the same sector on one port waits for the write's B response. Other random traffic gives each port its own addresses.
 

@@ -182,7 +182,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | ``glg_dram_sched``, one a slice | 131,504 | 18,658 | 9,109 | +387.3 ps | 5 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 20,759 | 2,407 | 1,188 | +908.2 ps | 4 min | ``make synth-unit-slot_sched`` |
 
-Every unit but ``glg_bank`` and ``glg_slot_sched`` was synthesized on this release's RTL with the reset cells described below and with the registered DRAM bank masks, one run at a time with ``FLOW_CORES=2``. ``glg_axi_port``, ``glg_regs``, ``glg_dram_sched``, ``glg_cache`` and ``glg_cache_ratio`` were synthesized again on the present RTL and constraints, after the read error events, the hold of a filling read burst, the DRAM start-up wait and the registered ratio flags, on a host shared with a layout. ``glg_xbar`` and ``glg_be_arb`` did not change. The error event that ``glg_bank`` drives gained two constant bits, and the unit was not run again for it. The RTL of ``glg_bank`` and ``glg_slot_sched`` changed only in the decode of the self-test request, and their rows are of release 1.2's runs, before the reset cells. The worst path of each unit run again:
+Every unit but ``glg_bank`` and ``glg_slot_sched`` was synthesized on this release's RTL with the reset cells described below and with the registered DRAM bank masks, one run at a time with ``FLOW_CORES=2``. ``glg_axi_port``, ``glg_regs``, ``glg_dram_sched``, ``glg_cache`` and ``glg_cache_ratio`` were synthesized again on the present RTL and constraints, after the read error events, the hold of a filling read burst, the DRAM start-up wait and the registered ratio flags, on a host shared with a layout. ``glg_xbar`` and ``glg_be_arb`` have not changed since their runs. The rows of ``glg_bank`` and ``glg_slot_sched`` are of release 1.2's runs, before the reset cells. Their RTL has changed since only in the decode of the self-test request, and in two constant bits of the error event that ``glg_bank`` drives. The worst path of each unit run again:
 
 | unit | worst path at WC |
 |---|---|
