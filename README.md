@@ -34,7 +34,7 @@ Glenelg-MSS is the memory subsystem of a cascaded imaging-radar processor, writt
 | folder | contents |
 |---|---|
 | `rtl/` | the RTL, `glg_full.f` and `glg_reduced.f` (the two shipped builds), `glg_chk.f` (bound assertion checkers) |
-| `doc/` | specification (`interface.rst` with `registers.rst` and `dram.rst`), design review, test plan |
+| `doc/` | specification (`interface.rst` with `registers.rst` and `dram.rst`), design review, test plan, protocol models (`protocol.rst`), formal proofs (`formal.rst`) |
 | `sw/` | C register header `glg_mss_regs.h` |
 | `dv/` | reference model (`dv/model`), top-level and unit testbenches, DRAM device model, mutation tables |
 | `model/` | Murphi models of the partition protocol (`make model`) |
