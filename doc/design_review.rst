@@ -275,7 +275,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - W15
      - A reserved read's sector 0 chose its bank cycle before a W beat of the same port in the same cycle, so WREADY depended on ARVALID, ARADDR and ARLEN through the read decode and the booking logic. At full size this input-to-output path missed the 2,500 ps clock by 479 ps, and it cannot be registered without moving the write's exact latency.
      - moderate
-     - A W beat chooses before sector 0 of a read in the same cycle, and later sectors of a read still choose first. The read handshake is the cycle that the latency counts from, so the read loses nothing, and WREADY depends on registered state only. This moves the path to ARREADY (W16).
+     - A W beat chooses before sector 0 of a read in the same cycle, and later sectors of a read still choose first. The read handshake is the cycle that the latency counts from, so the read loses nothing, and WREADY depends on registered state only. The path then moves to ARREADY, and W16 replaces this order.
      - ``dv/rsv`` (every test), ``dv/top_rsv`` duplex_one_port, single_beat_rates; ``make formal-rsv_book-prove``; ``make synth-unit-axi_port``
    * - W16
      - After W15, ARREADY depended on WVALID, because sector 0 of a read chose its bank cycle after any W beat of the same cycle. At full size this input-to-output path missed the 2,500 ps clock by 221.9 ps.
