@@ -50,7 +50,7 @@ The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1
 | `make test` | unit testbenches, the reference model's own checks and the two top-level suites (cocotb on Verilator, assertions on) |
 | `make elab` | Yosys reads both builds, and every synthesis wrapper in `rtl/syn` on both, and rejects latches, combinational loops and undriven or multiply driven nets |
 | `make coverage` | line and branch coverage of the design files over every suite, merged, with the checkers' cover points |
-| `make formal` | SymbiYosys proofs of slot exclusivity, reserved booking, per-ID order and single MSHR allocation (`doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs of slot exclusivity, reserved booking, per-ID order, single MSHR allocation and the agreement of the lockstepped slot scheduler and quadrant arbiter with their copies (`doc/formal.rst`) |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, the rows of the top wiring against tests of `dv/top`, each test in a simulation of its own |
 | `make model` | Murphi protocol models, outside CI (`make model-long` runs the two-slice message model with every kind of request) |
 | `make synth`, `make pnr`, `make netlist-test`, `make netlist-reset` | ASAP7 synthesis unit by unit at full size, unit layouts at the reduced size, and the gate-level checks (see Gate-level checks), outside CI |
