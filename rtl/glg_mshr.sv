@@ -417,7 +417,15 @@ module glg_mshr
   end
 
   always_ff @(posedge clk) begin
-    if (pick) begin
+    if (!rst_n) begin
+      seq_entry <= '0;
+      seq_count <= '0;
+      seq_idx   <= '0;
+      seq_out   <= '0;
+      seq_first <= 1'b0;
+      seq_alloc <= 1'b0;
+      seq_pair  <= 1'b0;
+    end else if (pick) begin
       seq_entry <= pick_idx;
       seq_count <= count[pick_idx];
       seq_idx   <= '0;
@@ -432,6 +440,9 @@ module glg_mshr
       end
       seq_out <= step_rest;
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (s1_fire) begin
       s2_target <= step_target;
       s2_out    <= step_out;
