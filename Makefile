@@ -358,9 +358,11 @@ pnr-%:
 # an input must come from a flop Q and an output feed only flop D pins. The
 # parent is the nearest one in which that flop is visible.
 BUDGET_WORK = $(abspath $(BUILD))/budget
-BUDGET_UNITS ?= mshr cache_ratio xbar_req_part regs_part be_arb_quad xbar_rsv_req xbar_rsv_ret xbar_rsp dram_queue port_rsv port_wr port_rd axi_port
+BUDGET_UNITS ?= mshr cache cache_ratio xbar_req_part regs_part be_arb_quad xbar_rsv_req xbar_rsv_ret xbar_rsp dram_queue port_rsv port_wr port_rd axi_port
 budget_parent_mshr = glg_cache_flat
 budget_instances_mshr = u_cache.u_mshr
+budget_parent_cache = glg_mss
+budget_instances_cache = $(foreach part,0 1,$(foreach slice,0 1,g_part[$(part)].u_partition.g_slice[$(slice)].u_cache))
 budget_parent_cache_ratio = glg_partition_flat
 budget_instances_cache_ratio = u_partition.u_ratio
 budget_parent_xbar_req_part = glg_mss
