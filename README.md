@@ -186,7 +186,7 @@ Every unit but ``glg_bank`` and ``glg_slot_sched`` was synthesized on this relea
 
 | unit | worst path at WC |
 |---|---|
-| ``glg_axi_port`` | read pointer of the reserved read front's queue through the booking logic to ``wready``, 29 cells (+177.7 ps). The path from the write front's queue to ``arready`` that was worst before the read error events and the hold of a filling read burst has +290.7 ps in an earlier run of this RTL, and neither change touches either path |
+| ``glg_axi_port`` | read pointer of the reserved read front's queue through the booking logic to ``wready``, 29 cells (+177.7 ps). The path from the write front's queue to ``arready`` has +224.4 ps |
 | ``glg_xbar`` | ``dram_rrsp_valid`` to ``dram_rrsp_ready`` of the read response network, 4 cells (+322.2 ps) |
 | ``glg_cache`` | write select of the tag pipeline through the victim choice, the dirty check of the evicted sector and the write-back room to the pipeline's advance and the read enable of the tag RAM, 52 cells (+62.6 ps). The ratio flags, which lay on this path, now leave the slice from flops (+593.4 ps from the write select to the lookup flag). The path had +8.5 ps before that change. |
 | ``glg_cache_ratio`` | ``interval`` to the miss counter, 24 cells (+495.3 ps) |
@@ -229,7 +229,7 @@ The release 1.2 ratio controller was synthesized alone for this comparison from 
 
 The timing step reads only the slow-corner libraries and runs on one thread. In the last run the crossbar's timing step took 2 minutes.
 
-The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue forms its forced precharge in a register of its own, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. The bank and group masks that the queues read (tRCD, tRC, tRP, tRFCpb, tRAS, tWR, tRTP, tRRD, tFAW, tCCD, tWTR and tRTW, the open and just-activated banks, the forced refresh and the read tag buffer) are registered from the timer, refresh and tag state of the next cycle, after the commands of the current one. Each register therefore holds exactly the mask of the current state, which the bound checker asserts in every cycle, and the queues take them from flops. Its worst path inside the unit runs from the request input to the activate mask register (+437.7 ps).
+The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue forms its forced precharge in a register of its own, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. The bank and group masks that the queues read (tRCD, tRC, tRP, tRFCpb, tRAS, tWR, tRTP, tRRD, tFAW, tCCD, tWTR and tRTW, the open and just-activated banks, the forced refresh and the read tag buffer) are registered from the timer, refresh and tag state of the next cycle, after the commands of the current one. Each register therefore holds exactly the mask of the current state, which the bound checker asserts in every cycle, and the queues take them from flops. Its worst path inside the unit runs from the request input to the activate mask register (+476.0 ps).
 
 Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. The ``keep_hierarchy`` attributes of the lockstep copies are cleared before the parent is flattened, so that a port is followed into a kept instance to the flop or logic that drives it. ``owned`` of every ``glg_be_arb_quad``, for example, comes from the last register of the grant delay line inside the slot scheduler's ``u_main``. A copy of the design with a gate between that register and ``local_grant`` fails on ``owned`` in all eight quadrants, as it must. Every listed port passes the check on this release's RTL: ``glg_mshr`` (16 ports, checked in ``glg_cache`` of one slice), ``glg_cache_ratio`` (2, in ``glg_partition``), ``glg_dram_queue`` (11, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_axi_port`` (11), ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv_req`` (8), ``glg_xbar_rsv_ret`` (1), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5), ``glg_port_rd`` (6) and the ratio and configuration inputs of ``glg_cache`` (2). The check runs on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes. The last `make budget-check` of the twelve other units took 15 minutes, one unit at a time, and ``glg_cache`` and ``glg_cache_ratio`` were checked on the present RTL in 1.3 minutes and 20 seconds. After the later changes to the cache, the quadrant arbiter, the port and the crossbar's request buffers, ``glg_mshr``, ``glg_be_arb_quad``, ``glg_axi_port``, ``glg_xbar_req_part``, ``glg_port_wr`` and ``glg_port_rd`` were checked again, and every listed port passes.
 
