@@ -416,15 +416,11 @@ module glg_mshr
     end
   end
 
+  // the index alone is reset, because its mapped load of zero keeps an unknown old value in
+  // a gate-level run that starts from x or from a random state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seq_entry <= '0;
-      seq_count <= '0;
-      seq_idx   <= '0;
-      seq_out   <= '0;
-      seq_first <= 1'b0;
-      seq_alloc <= 1'b0;
-      seq_pair  <= 1'b0;
+      seq_idx <= '0;
     end else if (pick) begin
       seq_entry <= pick_idx;
       seq_count <= count[pick_idx];
