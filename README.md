@@ -174,7 +174,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 |---|---|---|---|---|---|---|
 | ``glg_axi_port`` | 136,818 | 21,797 | 19,922 | +177.7 ps | 3.5 min | ``make synth-unit-axi_port`` |
 | ``glg_xbar`` | 418,594 | 60,466 | 53,793 | +322.2 ps | 12 min | ``make synth-unit-xbar`` |
-| ``glg_cache``, one slice, with ``glg_tag`` and ``glg_mshr`` | 133,238 | 35,076 | 19,912 | +62.6 ps | 2.7 min | ``make synth-unit-cache`` |
+| ``glg_cache``, one slice, with ``glg_tag`` and ``glg_mshr`` | 132,993 | 35,059 | 19,912 | +66.7 ps | 2.8 min | ``make synth-unit-cache`` |
 | ``glg_cache_ratio``, one a partition | 2,497 | 310 | 154 | +495.3 ps | under 1 min | ``make synth-unit-cache_ratio`` |
 | ``glg_regs`` | 119,919 | 15,870 | 17,994 | +512.7 ps | 2.7 min | ``make synth-unit-regs`` |
 | ``glg_be_arb`` | 97,693 | 18,507 | 18,045 | +371.2 ps | 2 min | ``make synth-unit-be_arb`` |
@@ -182,13 +182,13 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | ``glg_dram_sched``, one a slice | 131,504 | 18,658 | 9,109 | +387.3 ps | 5 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 20,759 | 2,407 | 1,188 | +908.2 ps | 4 min | ``make synth-unit-slot_sched`` |
 
-Every unit but ``glg_bank`` and ``glg_slot_sched`` was synthesized on this release's RTL with the reset cells described below and with the registered DRAM bank masks, one run at a time with ``FLOW_CORES=2``. ``glg_axi_port``, ``glg_regs``, ``glg_dram_sched``, ``glg_cache`` and ``glg_cache_ratio`` were synthesized again on the present RTL and constraints, after the read error events, the hold of a filling read burst, the DRAM start-up wait and the registered ratio flags, on a host shared with a layout. ``glg_xbar`` and ``glg_be_arb`` have not changed since their runs. The rows of ``glg_bank`` and ``glg_slot_sched`` are of release 1.2's runs, before the reset cells. Their RTL has changed since only in the decode of the self-test request, and in two constant bits of the error event that ``glg_bank`` drives. The worst path of each unit run again:
+Every unit but ``glg_bank`` and ``glg_slot_sched`` was synthesized on this release's RTL with the reset cells described below and with the registered DRAM bank masks, one run at a time with ``FLOW_CORES=2``. ``glg_axi_port``, ``glg_regs``, ``glg_dram_sched``, ``glg_cache`` and ``glg_cache_ratio`` were synthesized again on the present RTL and constraints, on a host shared with a layout, ``glg_cache`` last with the reset of the MSHR sequencer index. ``glg_xbar`` and ``glg_be_arb`` have not changed since their runs. The rows of ``glg_bank`` and ``glg_slot_sched`` are of release 1.2's runs, before the reset cells. Their RTL has changed since only in the decode of the self-test request, and in two constant bits of the error event that ``glg_bank`` drives. The worst path of each unit run again:
 
 | unit | worst path at WC |
 |---|---|
 | ``glg_axi_port`` | read pointer of the reserved read front's queue through the booking logic to ``wready``, 29 cells (+177.7 ps). The path from the write front's queue to ``arready`` has +224.4 ps |
 | ``glg_xbar`` | ``dram_rrsp_valid`` to ``dram_rrsp_ready`` of the read response network, 4 cells (+322.2 ps) |
-| ``glg_cache`` | write select of the tag pipeline through the victim choice, the dirty check of the evicted sector and the write-back room to the pipeline's advance and the read enable of the tag RAM, 52 cells (+62.6 ps). The ratio flags, which lay on this path, now leave the slice from flops (+593.4 ps from the write select to the lookup flag). The path had +8.5 ps before that change. |
+| ``glg_cache`` | write select of the tag pipeline through the victim choice, the dirty check of the evicted sector and the write-back room to the pipeline's advance and the read enable of the tag RAM, 50 cells (+66.7 ps). The ratio flags leave the slice from flops. |
 | ``glg_cache_ratio`` | ``interval`` to the miss counter, 24 cells (+495.3 ps) |
 | ``glg_regs`` | a port event input to the error count increment of ``glg_regs_err``, 18 cells (+512.7 ps) |
 | ``glg_be_arb`` | ``bank_ack`` to ``int_ack_valid``, 2 cells (+371.2 ps) |
@@ -293,7 +293,7 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. The thinnest margin is that of the cache slice (+62.6 ps), on a path of 52 cells from the tag pipeline's write select to the pipeline's advance and the read enable of the tag RAM. |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. The thinnest margin is that of the cache slice (+66.7 ps), on a path of 50 cells from the tag pipeline's write select to the pipeline's advance and the read enable of the tag RAM. |
 | Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. ``glg_dram_queue`` (44,550 cells) has never been laid out, and meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``. The layout results of ``glg_tag`` and ``glg_bfp_enc`` are of earlier RTL of those units, before the reset cells and with the earlier minimum port delays. ``glg_be_arb_quad`` failed its first layout by 5.3 ps of hold at BC and ``glg_port_rsv`` by 0.1 ps, because routing used up the flow's 10 ps hold margin, and both pass with a 40 ps margin. |
 | Eight layouts are of the earlier minimum port delays | The constraints now give every input a minimum delay of 22 ps (the clock-to-output of DFFHQNx1 at BC, 32 ps, less 10 ps of skew allowed between units) and every output a minimum delay of -34 ps (the largest hold of the DFFHQN flops at BC), where the earlier layouts had 100 ps and 0. On the present RTL and constraints ``glg_slot_sched``, ``glg_port_rd``, ``glg_port_rsv``, ``glg_regs_err``, ``glg_cache_walk``, ``glg_bank_quad``, ``glg_regs_stream`` and ``glg_regs_dram`` pass. These passed on this release's RTL only with the earlier minimum delays and were not laid out again, because each must run alone on the layout host and the time ran out: ``glg_xbar_req_part``, the read network of ``glg_xbar_rsp``, ``glg_xbar_rsv_req``, ``glg_xbar_rsv_ret``, ``glg_be_arb_quad``, ``glg_mshr``, ``glg_port_wr`` and ``glg_regs_part``. Their BC hold slacks (+9.7 to +53.3 ps) are smaller than the 78 ps by which the minimum input delay fell, so hold on their input paths is not shown. In ``glg_port_rd`` the hold repair inserted 1,847 buffers and in ``glg_port_rsv`` 3,383, against a handful in the units whose inputs meet logic first. |
 | The netlist test runs ten top-level tests | ``make netlist-test`` runs the tests listed under Gate-level checks, ``latency_under_load`` only on request. The other tests of ``dv/top`` and ``dv/top_rsv`` read SRAM arrays, tag state, walk steps or lockstep state inside the units, which the netlist does not keep, or use the lookup monitor's trace for their own checks. ``alloc_writes_beside_reserved`` (7,905 cycles in RTL) reads nothing inside the design but was not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
