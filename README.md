@@ -148,13 +148,12 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | mutants | every one killed, at most two waived | 70 rows, every one run on this release's RTL: 68 killed, 1 waived (m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32, proved again on this release's package). The eight rows of the two channels (m060 to m067) were drawn on the files that the feature changed and committed before their first run, and all were killed. m064 survived that run, because test_port sends no compressed beat, and was killed by test_comp_incr_every_length once the row's test list included the compressed write tests. m005 is now killed by the bank bench, so its waiver was dropped. The rows of the DRAM scheduler and the cache walk (m007 to m011, m032, m033, m061) were run again after the registered bank masks and the walk's fix for queued accesses were merged, and m005, m034, m062 and m063 after the later changes to the quadrant arbiter and the MSHR, and all were killed. The eight rows of the top wiring (m068 to m075) were drawn on the slice and channel links of ``glg_mss`` and ``glg_partition`` and committed before their first run, which took 26 minutes with one top-level build at a time. Each ran against the 12 two-channel tests of ``dv/top`` (the two utilization sweeps left out) until the first failing test, and all were killed. Six were caught at the block's ports. A lane valid or a write response ready taken from the other channel hangs the first burst (m068, m070), a lane ready taken from its own valid hangs ``random_both_slices`` (m069, a watchdog time-out), and a row valid, auto-precharge pin or write data moved to the other channel of the partition shows as DRAM commands, timing violations or DRAM contents that differ from the model (m071 to m073). m074, which feeds each slice the other slice's lane, was caught first by the lookup monitor that follows each slice's tag pipeline, and fails at the ports in ``reset_all_channels_busy``, where 18 sectors of channel 0 hold other data than the model. m075, which gives each slice its own walk state in place of the other slice's, was caught first by the partition checker's assertion that both slices end a hand-over together, and fails at the ports in ``channel_disabled``, where HANDOVER_BUSY clears 283 cycles before the disabled channel is enabled again | ``python3 dv/mutants/run.py --ids`` with the rows named |
 | layout of ``glg_slot_sched`` with its lockstep copy, comparator and check bits (13,863 cells with both copies), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +696.5 ps and hold +16.6 ps (WC), setup +1,117.2 ps and hold +14.6 ps (BC), every one of 1,434 ports with separate minimum and maximum delays; 38 minutes in all beside another layout, detailed routing 30 minutes and 5.1 GB | ``make pnr-slot_sched`` |
 | layout of ``glg_port_rsv``, the reserved engine with ARREADY from flops and the read error events (32,537 cells), present RTL and constraints with a hold margin of 40 ps, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +56.9 ps and hold +60.9 ps (WC), setup +263.8 ps and hold +26.0 ps (BC), every one of 2,223 ports with separate minimum and maximum delays; 42 minutes in all with ``FLOW_CORES=6``, detailed routing 29 minutes and 12.5 GB. Its first run, with the flow's 10 ps hold margin, failed hold at BC by 0.1 ps (setup +58.9 ps at WC) | ``make pnr-port_rsv`` |
-| layout of ``glg_be_arb_quad`` of release 1.2 with the lockstep copy of its decision logic (18,445 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +245.5 ps and hold +43.0 ps (WC), setup +342.8 ps and hold +15.7 ps (BC), every one of 2,116 ports with separate minimum and maximum delays; 45 minutes in all, detailed routing 31 minutes and 7.5 GB | ``make pnr-be_arb_quad`` |
 | layout of ``glg_xbar_req_part`` with six lanes a partition and their lockstep arbiters (15,058 cells, 3,833 pins, core utilization 25%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +24.8 ps and hold +47.2 ps (WC), setup +242.1 ps and hold +14.5 ps (BC), every one of 3,833 ports with separate minimum and maximum delays; 39 minutes in all, detailed routing 31 minutes and 8.9 GB | ``make pnr-xbar_req_part`` |
-| layout of ``glg_be_arb_quad`` with the cache heads of both slices and the skid's held-ways output (22,823 cells), this release's RTL with the reset cells and a hold margin of 40 ps, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +238.3 ps and hold +84.8 ps (WC), setup +343.1 ps and hold +37.8 ps (BC), every one of 2,505 ports with separate minimum and maximum delays; 35 minutes in all, detailed routing 25 minutes and 9.1 GB. Its first run, with the flow's 10 ps hold margin on the RTL before the held-ways output, failed hold at BC by 5.3 ps from the pick's refusal flag to a read response FIFO macro | ``make pnr-be_arb_quad`` |
+| layout of ``glg_be_arb_quad`` with the lockstep copy of its decision logic, the cache heads of both slices and the skid's held-ways output (22,823 cells), present RTL and constraints with a hold margin of 40 ps, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +184.0 ps and hold +66.6 ps (WC), setup +344.9 ps and hold +33.9 ps (BC), every one of 2,505 ports with separate minimum and maximum delays, 4,109 hold buffers; 33 minutes in all with ``FLOW_CORES=6``, detailed routing 21 minutes and 9.8 GB | ``make pnr-be_arb_quad`` |
 | layout of ``glg_bank_quad`` with the ownership check (9,983 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +630.9 ps and hold +35.6 ps (WC), setup +1,083.5 ps and hold +14.2 ps (BC), every one of 2,135 ports with separate minimum and maximum delays; 25 minutes in all beside another layout, detailed routing 18 minutes and 7.0 GB | ``make pnr-bank_quad`` |
 | layout of ``glg_xbar_rsv_req``, the reserved lanes of one partition (4,204 cells, 2,313 pins, core utilization 25%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,256.5 ps and hold +120.5 ps (WC), setup +1,362.2 ps and hold +53.3 ps (BC), every one of 2,313 ports with separate minimum and maximum delays; 19 minutes in all beside another layout, detailed routing 15 minutes and 3.9 GB | ``make pnr-xbar_rsv_req`` |
 | layout of ``glg_xbar_rsv_ret``, the reserved return pipes of every port (9,719 cells, 3,145 ports, core utilization 30%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,282.5 ps and hold +68.1 ps (WC), setup +1,366.3 ps and hold +39.7 ps (BC), every one of 3,145 ports with separate minimum and maximum delays; 28 minutes in all, detailed routing 21 minutes and 7.1 GB | ``make pnr-xbar_rsv_ret`` |
-| layout of the read network of ``glg_xbar_rsp`` with its 24 sources (23,268 cells, 4,399 ports, core utilization 25%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +158.8 ps and hold +55.4 ps (WC), setup +292.4 ps and hold +21.6 ps (BC), every one of 4,399 ports with separate minimum and maximum delays; 86 minutes in all on a loaded host, detailed routing 59 minutes and 14.6 GB | ``make pnr-xbar_rsp`` |
+| layout of the read network of ``glg_xbar_rsp`` with its 24 sources (23,268 cells, 4,399 ports, core utilization 25%), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +161.3 ps and hold +41.2 ps (WC), setup +289.5 ps and hold +17.4 ps (BC), every one of 4,399 ports with separate minimum and maximum delays, 147 hold buffers; 45 minutes in all with ``FLOW_CORES=6``, detailed routing 29 minutes and 14.4 GB | ``make pnr-xbar_rsp`` |
 | layout of ``glg_mshr`` of one slice, with the fill sector written with each DRAM response (30,631 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +11.0 ps and hold +90.2 ps (WC), setup +336.7 ps and hold +9.7 ps (BC), every one of 1,736 ports with separate minimum and maximum delays; the thinnest path runs from the read row flop of the target RAM macros to ``wr_rsp``. 60 minutes in all, detailed routing 39 minutes and 16.7 GB | ``make pnr-mshr`` |
 | layout of ``glg_cache_walk`` with the walk of one slice and its wait for queued accesses (1,633 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +241.8 ps and hold +30.5 ps (WC), setup +353.8 ps and hold +19.1 ps (BC), every one of 123 ports with separate minimum and maximum delays; 4 minutes in all beside another layout, detailed routing 2 minutes and 1.6 GB | ``make pnr-cache_walk`` |
 | layout of ``glg_regs_err`` with the channel error sources and the port error counts (2,627 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +33.3 ps and hold +61.9 ps (WC), setup +251.6 ps and hold +20.0 ps (BC), every one of 630 ports with separate minimum and maximum delays; detailed routing 2.5 minutes and 2.1 GB beside another layout | ``make pnr-regs_err`` |
