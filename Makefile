@@ -225,10 +225,8 @@ GATE_TOP_ARGS = COVERAGE=0 SIM_BUILD=$(GATE_BUILD)/top \
   $(CURDIR)/dv/top/tb_glg.sv" EXTRA_ARGS="+define+GLG_REDUCED +define+GLG_NETLIST --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1"
 COSIM = python3 dv/gate/cosim.py run --dir $(GATE_UNITS) --timeout $(GATE_TIMEOUT)
 COSIM_RUN = $(COSIM) --
-# The top-level tests start every flop at a random value, as a chip powers up. From x, the
-# sequencer index of glg_mshr, which is not reset, stays x when it is loaded with zero,
-# because its next-state logic meets the old value twice (q & ~q), and every cache miss hangs.
-# The reset checks start from x.
+# The top-level tests start every flop at a random value, as a chip powers up, and the
+# reset checks start from x.
 GATE_FLOP_INIT ?= +glg_flop_init=1
 COSIM_TEST_RUN = $(COSIM) $(addprefix --child-arg ,$(GATE_FLOP_INIT)) --
 GATE_FAULT = $(GATE_BUILD)/fault
@@ -344,6 +342,8 @@ PNR_ARGS_xbar_req_part = CORE_UTILIZATION=25
 PNR_ARGS_be_arb_quad = HOLD_SLACK_MARGIN=40
 # hold at BC ended 0.1 ps short after routing with the flow's 10 ps margin
 PNR_ARGS_port_rsv = HOLD_SLACK_MARGIN=40
+# hold at BC ended 4.4 ps short after routing with the flow's 10 ps margin
+PNR_ARGS_port_wr = HOLD_SLACK_MARGIN=40
 PNR_ARGS_xbar_rsv_req = CORE_UTILIZATION=25
 PNR_ARGS_xbar_rsv_ret = CORE_UTILIZATION=30
 PNR_ARGS_xbar_rsp = CORE_UTILIZATION=25
