@@ -159,7 +159,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_regs_err`` with the channel error sources and the port error counts (2,627 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +33.3 ps and hold +61.9 ps (WC), setup +251.6 ps and hold +20.0 ps (BC), every one of 630 ports with separate minimum and maximum delays; detailed routing 2.5 minutes and 2.1 GB beside another layout | ``make pnr-regs_err`` |
 | layout of ``glg_regs_stream`` (1,545 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +28.3 ps and hold +45.5 ps (WC), setup +252.1 ps and hold +19.7 ps (BC), every one of 92 ports with separate minimum and maximum delays; 5 minutes in all beside another layout, detailed routing 2.5 minutes and 1.7 GB | ``make pnr-regs_stream`` |
 | layout of ``glg_port_wr`` with the full-sector flag of its W buffer and the slice in its pairing compare (22,871 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +65.6 ps and hold +79.0 ps (WC), setup +278.7 ps and hold +17.3 ps (BC), every one of 754 ports with separate minimum and maximum delays; 32 minutes in all, detailed routing 16 minutes and 9.3 GB | ``make pnr-port_wr`` |
-| layout of ``glg_regs_part`` (20,501 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +172.0 ps and hold +118.1 ps (WC), setup +317.5 ps and hold +50.5 ps (BC), every one of 1,824 ports with separate minimum and maximum delays; 19 minutes in all, detailed routing 10 minutes and 8.2 GB | ``make pnr-regs_part`` |
+| layout of ``glg_regs_part`` (20,501 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +172.0 ps and hold +85.4 ps (WC), setup +317.5 ps and hold +16.5 ps (BC), every one of 1,824 ports with separate minimum and maximum delays, no hold buffers; 25 minutes in all with ``FLOW_CORES=6``, detailed routing 13 minutes and 8.1 GB | ``make pnr-regs_part`` |
 | layout of ``glg_regs_dram`` (1,124 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +68.0 ps and hold +92.7 ps (WC), setup +245.1 ps and hold +21.7 ps (BC), every one of 254 ports with separate minimum and maximum delays; 4 minutes in all beside another layout, detailed routing 2 minutes and 1.6 GB | ``make pnr-regs_dram`` |
 | layout of ``glg_port_rd`` with the BFP decoder, the read error events and the hold of a filling burst (35,608 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +148.4 ps and hold +31.7 ps (WC), setup +745.7 ps and hold +11.0 ps (BC), every one of 1,141 ports with separate minimum and maximum delays; 1,847 hold buffers inserted after clock-tree synthesis; 63 minutes in all with ``FLOW_CORES=6``, detailed routing 47 minutes and 12.6 GB | ``make pnr-port_rd`` |
 | layout of ``glg_tag`` through its flat wrapper (12,660 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +111.7 ps and hold +82.1 ps (WC), setup +279.6 ps and hold +11.8 ps (BC), every one of 1,697 ports with separate minimum and maximum delays; 118 minutes in all, detailed routing 70 minutes and 5.54 GB | ``make pnr-tag`` |
