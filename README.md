@@ -148,7 +148,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | mutants | every one killed, at most two waived | 70 rows, every one run on this release's RTL: 68 killed, 1 waived (m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32, proved again on this release's package). The eight rows of the two channels (m060 to m067) were drawn on the files that the feature changed and committed before their first run, and all were killed. m064 survived that run, because test_port sends no compressed beat, and was killed by test_comp_incr_every_length once the row's test list included the compressed write tests. m005 is now killed by the bank bench, so its waiver was dropped. The rows of the DRAM scheduler and the cache walk (m007 to m011, m032, m033, m061) were run again after the registered bank masks and the walk's fix for queued accesses were merged, and m005, m034, m062 and m063 after the later changes to the quadrant arbiter and the MSHR, and all were killed. The eight rows of the top wiring (m068 to m075) were drawn on the slice and channel links of ``glg_mss`` and ``glg_partition`` and committed before their first run, which took 26 minutes with one top-level build at a time. Each ran against the 12 two-channel tests of ``dv/top`` (the two utilization sweeps left out) until the first failing test, and all were killed. Six were caught at the block's ports. A lane valid or a write response ready taken from the other channel hangs the first burst (m068, m070), a lane ready taken from its own valid hangs ``random_both_slices`` (m069, a watchdog time-out), and a row valid, auto-precharge pin or write data moved to the other channel of the partition shows as DRAM commands, timing violations or DRAM contents that differ from the model (m071 to m073). m074, which feeds each slice the other slice's lane, was caught first by the lookup monitor that follows each slice's tag pipeline, and fails at the ports in ``reset_all_channels_busy``, where 18 sectors of channel 0 hold other data than the model. m075, which gives each slice its own walk state in place of the other slice's, was caught first by the partition checker's assertion that both slices end a hand-over together, and fails at the ports in ``channel_disabled``, where HANDOVER_BUSY clears 283 cycles before the disabled channel is enabled again | ``python3 dv/mutants/run.py --ids`` with the rows named |
 | layout of ``glg_slot_sched`` with its lockstep copy, comparator and check bits (13,863 cells with both copies), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +696.5 ps and hold +16.6 ps (WC), setup +1,117.2 ps and hold +14.6 ps (BC), every one of 1,434 ports with separate minimum and maximum delays; 38 minutes in all beside another layout, detailed routing 30 minutes and 5.1 GB | ``make pnr-slot_sched`` |
 | layout of ``glg_port_rsv``, the reserved engine with ARREADY from flops and the read error events (32,537 cells), present RTL and constraints with a hold margin of 40 ps, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +56.9 ps and hold +60.9 ps (WC), setup +263.8 ps and hold +26.0 ps (BC), every one of 2,223 ports with separate minimum and maximum delays; 42 minutes in all with ``FLOW_CORES=6``, detailed routing 29 minutes and 12.5 GB. Its first run, with the flow's 10 ps hold margin, failed hold at BC by 0.1 ps (setup +58.9 ps at WC) | ``make pnr-port_rsv`` |
-| layout of ``glg_xbar_req_part`` with six lanes a partition and their lockstep arbiters (15,058 cells, 3,833 pins, core utilization 25%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +24.8 ps and hold +47.2 ps (WC), setup +242.1 ps and hold +14.5 ps (BC), every one of 3,833 ports with separate minimum and maximum delays; 39 minutes in all, detailed routing 31 minutes and 8.9 GB | ``make pnr-xbar_req_part`` |
+| layout of ``glg_xbar_req_part`` with six lanes a partition and their lockstep arbiters (15,058 cells, 3,833 pins, core utilization 25%), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +24.8 ps and hold +47.2 ps (WC), setup +242.1 ps and hold +14.5 ps (BC), every one of 3,833 ports with separate minimum and maximum delays, no hold buffers; 25 minutes in all with ``FLOW_CORES=6``, detailed routing 15 minutes and 9.5 GB | ``make pnr-xbar_req_part`` |
 | layout of ``glg_be_arb_quad`` with the lockstep copy of its decision logic, the cache heads of both slices and the skid's held-ways output (22,823 cells), present RTL and constraints with a hold margin of 40 ps, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +184.0 ps and hold +66.6 ps (WC), setup +344.9 ps and hold +33.9 ps (BC), every one of 2,505 ports with separate minimum and maximum delays, 4,109 hold buffers; 33 minutes in all with ``FLOW_CORES=6``, detailed routing 21 minutes and 9.8 GB | ``make pnr-be_arb_quad`` |
 | layout of ``glg_bank_quad`` with the ownership check (9,983 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +630.9 ps and hold +35.6 ps (WC), setup +1,083.5 ps and hold +14.2 ps (BC), every one of 2,135 ports with separate minimum and maximum delays; 25 minutes in all beside another layout, detailed routing 18 minutes and 7.0 GB | ``make pnr-bank_quad`` |
 | layout of ``glg_xbar_rsv_req``, the reserved lanes of one partition (4,204 cells, 2,313 pins, core utilization 25%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,256.5 ps and hold +120.5 ps (WC), setup +1,362.2 ps and hold +53.3 ps (BC), every one of 2,313 ports with separate minimum and maximum delays; 19 minutes in all beside another layout, detailed routing 15 minutes and 3.9 GB | ``make pnr-xbar_rsv_req`` |
