@@ -255,38 +255,38 @@ The following was not measured in this release:
 
 ## Gate-level checks
 
-`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from the present RTL with the reset cells (see Synthesis), it has 2,246,652 cells and 280,188 flops besides 460 RAM macros, and its synthesis took 34.9 minutes and 4.65 GB on a host shared with two layouts (2,236,415 cells, 278,984 flops and 41.8 minutes before the read error events, the hold of a filling read burst, the DRAM start-up wait and the registered ratio flags; 1,593,431 cells, 207,523 flops and 32.6 minutes for release 1.2). ``glg_mss`` keeps 33 units below it: the four ports, the registers, six networks of the crossbar (the request lanes, the read and write response networks, the reserved lanes of each partition and the reserved return pipes), and in each partition the banks, the cache and DRAM scheduler of each slice, the ratio controller, the slot scheduler and the four quadrant arbiters. ``glg_partition`` and ``glg_be_arb`` are no longer kept, because the gates of the lockstep copies, kept as instances of their own, no longer count towards the size at which the flow keeps a module.
+`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from the present RTL with the reset cells (see Synthesis), it has 2,245,806 cells and 280,188 flops besides 460 RAM macros, and its synthesis took 46.2 minutes and 4.63 GB on a host shared with a layout. ``glg_mss`` keeps 33 units below it: the four ports, the registers, six networks of the crossbar (the request lanes, the read and write response networks, the reserved lanes of each partition and the reserved return pipes), and in each partition the banks, the cache and DRAM scheduler of each slice, the ratio controller, the slot scheduler and the four quadrant arbiters. ``glg_partition`` and ``glg_be_arb`` are not kept, because the gates of the lockstep copies, kept as instances of their own, do not count towards the size at which the flow keeps a module.
 
 Neither simulator holds this netlist in one process on the shared host. Icarus needs about 5 KB of memory a cell to compile it, and Verilator about 7 KB a cell followed by many minutes of C++ compilation per 100,000 cells. The checks therefore simulate it in parts. `syn/gate_netlist.py` puts each standard cell's liberty function in its place: a combinational cell becomes one continuous assignment, and a flop becomes a `reg` with an `always` block and no initial value, so that every flop starts at x. `dv/gate/cosim.py` then makes each unit below ``glg_mss`` an Icarus simulation of its own. The top module stays with the testbench, and a stub stands in for each unit. The stub sends its unit the unit's inputs whenever they change, and every rising clock edge, through a pair of named pipes, and drives the outputs that the unit returns. Values cross as 0, 1, x and z. The reset check runs the testbench and top module in Icarus, and the top-level test runs them in Verilator.
 
-The reset checks start every flop at x. The top-level tests start every flop at a random value from a fixed seed, as a chip powers up, where the RTL tests start from the zeros that Verilator gives. `cosim.py` gives each unit an initial block that loads its flops from the seed in plusarg ``glg_flop_init`` and does nothing without it (``GATE_FLOP_INIT`` in the Makefile). RAM macro contents start at x in both. From x, every cache miss hangs. The sequencer index of ``glg_mshr`` is not reset and is loaded with zero when an entry is picked, but ABC maps bit 0 of its next state so that the old value meets its own inverse (q & ~q). That term is 0 in the hardware for either old value and stays x in simulation, so the target read enable goes x, and within a few cycles so do the slice's read and write response valids, a bank request valid and its DRAM request valid, which reach the two-state testbench as 0.
+The reset checks start every flop at x. The top-level tests start every flop at a random value from a fixed seed, as a chip powers up, where the RTL tests start from the zeros that Verilator gives. `cosim.py` gives each unit an initial block that loads its flops from the seed in plusarg ``glg_flop_init`` and does nothing without it (``GATE_FLOP_INIT`` in the Makefile). RAM macro contents start at x in both. ABC can map the load of a constant into a flop so that the old value meets its own inverse (q & ~q), a term that is 0 in the hardware for either old value and stays x in simulation. Bit 0 of the sequencer index of ``glg_mshr`` is mapped so when an entry is picked, and the index is reset for that reason. Without the reset, an x that reached the index in the first cycle, before reset, survived every later pick, the target read enable went x, and within a few cycles so did the slice's response valids, which reach the two-state testbench as 0, so the first cache miss hung.
 
 `dv/top` runs its tests at gate level with ``GLG_NETLIST=1``. The lookup monitor and the walk steps and hand-over edges of the pin watch, which follow signals inside the units, are left out, and a test that asks for them fails. Every check at the ports stays as in RTL: responses against the reference model, DRAM column commands per sector against the model's fetches and write-backs, DRAM contents and timing, registers and interrupts. No lookup joined a non-allocating miss entry in the RTL runs of the cache tests below, so their DRAM command counts are compared exactly as with the monitor. `dv/top_rsv` reads nothing inside the design in the tests below and runs unchanged. Both suites share one build of the testbench.
 
 | target | what it checks | result | run time | peak memory |
 |---|---|---|---|---|
-| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output, ``safety_alarm`` and every bit of the DRAM interface outputs of all four channels (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | passes on the netlist of the present RTL: every checked output known from the last reset cycle through 200 cycles | 0.5 minutes to simulate after 3.7 minutes to compile the 33 units two at a time (largest 0.86 GB) | 4.89 GB, every unit and the root together |
-| ``make netlist-test`` | the first ten top-level tests below, each checked at the ports as in RTL, with the bench's no-alarm assertion compiled in, on the netlist of the present RTL (33 units) | ``smoke_scratchpad``, ``reset_mid_traffic`` and ``burst_crossing_partition`` pass; ``cache_fill_evict``, ``cached_burst_crossing_channel`` and ``dram_error_second_channel`` fail, each with a DRAM-space transaction that makes no progress for 4,000 cycles (see the known issues); the other four had not finished when this release was handed over. On the netlist before the read error events, the hold of a filling read burst, the DRAM start-up wait and the registered ratio flags all ten passed, and so did ``latency_under_load`` | 4.1 minutes to compile the units two at a time and about 5 to build the testbench; 3 to 4 minutes a test | 4.90 GB |
-| ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle, on the netlist of the present RTL | 1.3 minutes with the units built, the reset check included, on the earlier RTL (not timed in the last run) | 4.87 GB |
+| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output, ``safety_alarm`` and every bit of the DRAM interface outputs of all four channels (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | passes on the netlist of the present RTL: every checked output known from the last reset cycle through 200 cycles | 0.5 minutes to simulate after 6.0 minutes to compile the 33 units two at a time on a host shared with a layout (largest 0.86 GB) | 4.89 GB, every unit and the root together |
+| ``make netlist-test`` | the first ten top-level tests below, each checked at the ports as in RTL, with the bench's no-alarm assertion compiled in, on the netlist of the present RTL (33 units) | all ten pass on the netlist of the present RTL, started from random flop values | 29 minutes for the ten tests with the testbench build, after the units are compiled | 4.90 GB |
+| ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle, on the netlist of the present RTL | 1 minute with the units built, the reset check included | 4.89 GB |
 | ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its eight kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (686,000 bits, 128,934 of them x or z), and with Verilator in place of Icarus as the root, equal wherever the single process is known (557,066 bits) | 2.0 minutes | 0.74 GB |
 
 The tests of `make netlist-test` are the following. Run times are those of each test's simulation with the units and the testbench built. ``latency_under_load`` runs past 15 minutes, so it is left out of the default list and runs with ``make netlist-test NETLIST_TESTS= NETLIST_RSV_TESTS=latency_under_load``.
 
 | test | suite | what it exercises | cycles | run time |
 |---|---|---|---|---|
-| ``smoke_scratchpad`` | ``dv/top`` | single-sector writes and reads in the scratchpad of both partitions | 840 | 1.0 minutes |
+| ``smoke_scratchpad`` | ``dv/top`` | single-sector writes and reads in the scratchpad of both partitions | 840 | 1.3 minutes |
 | ``reset_mid_traffic`` | ``dv/top`` | reset in mid-traffic, then an access in the first cycle after it | 1,084 | 1.5 minutes |
-| ``burst_crossing_partition`` | ``dv/top`` | a burst from channel 1, the second channel of partition 0, into channel 2 | 388 | 0.8 minutes |
-| ``cached_burst_crossing_channel`` | ``dv/top`` | allocating and non-allocating bursts over channels 3 and 2, the two slices of partition 1, with line fills | 1,617 | 2.2 minutes |
-| ``cache_fill_evict`` | ``dv/top`` | hits, sector and line misses, and LRU evictions with write-back on channel 0 | 2,547 | 2.6 minutes |
-| ``dram_error_second_channel`` | ``dv/top`` | DRAM read errors on the second channel of each partition and then on the first, two channels failing in one cycle, and a hand-over that writes every dirty sector back | 3,084 | 2.9 minutes |
-| ``reset_all_channels_busy`` | ``dv/top`` | reset with all four channels busy, an access to every channel in the first cycle after it, and the DRAM contents kept | 5,199 | 5.5 minutes |
-| ``chunk_crossing_burst`` | ``dv/top`` | bursts of one ID from one slice of a partition into the other and on into the other partition, reads and writes, allocating and not, then a hand-over that writes every dirty sector back | 6,029 | 8.6 minutes |
-| ``smoke_reserved`` | ``dv/top_rsv`` | reserved reads and writes of one port at the exact latency | 590 | 0.9 minutes |
-| ``reserved_errors`` | ``dv/top_rsv`` | every disallowed reserved access answered at the exact latency | 662 | 1.0 minutes |
+| ``burst_crossing_partition`` | ``dv/top`` | a burst from channel 1, the second channel of partition 0, into channel 2 | 388 | 0.7 minutes |
+| ``cached_burst_crossing_channel`` | ``dv/top`` | allocating and non-allocating bursts over channels 3 and 2, the two slices of partition 1, with line fills | 1,617 | 2.1 minutes |
+| ``cache_fill_evict`` | ``dv/top`` | hits, sector and line misses, and LRU evictions with write-back on channel 0 | 2,562 | 2.9 minutes |
+| ``dram_error_second_channel`` | ``dv/top`` | DRAM read errors on the second channel of each partition and then on the first, two channels failing in one cycle, and a hand-over that writes every dirty sector back | 3,084 | 3.2 minutes |
+| ``reset_all_channels_busy`` | ``dv/top`` | reset with all four channels busy, an access to every channel in the first cycle after it, and the DRAM contents kept | 5,203 | 4.3 minutes |
+| ``chunk_crossing_burst`` | ``dv/top`` | bursts of one ID from one slice of a partition into the other and on into the other partition, reads and writes, allocating and not, then a hand-over that writes every dirty sector back | 6,029 | 7.9 minutes |
+| ``smoke_reserved`` | ``dv/top_rsv`` | reserved reads and writes of one port at the exact latency | 590 | 1.0 minutes |
+| ``reserved_errors`` | ``dv/top_rsv`` | every disallowed reserved access answered at the exact latency | 662 | 1.2 minutes |
 | ``latency_under_load`` | ``dv/top_rsv`` | exact reserved latencies in both partitions (8,000 reads at 16 cycles, 250 writes at 12) while two best-effort ports load them with scratchpad traffic and cached DRAM traffic that misses (1,777 misses in the model) | 5,928 | 18.2 minutes |
 
-The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size, through the flow's synthesis step with the settings of `make netlist` and run from x in Icarus. Its outputs and all of its 1,156 flops were known after reset with and without the cells (551 of the flops get a cell), so the x of partition 0's slot index does not show in the unit alone.
+Synthesized alone at the reduced size with the settings of `make netlist` and run from x in Icarus, ``glg_slot_sched`` has its outputs and all of its 1,156 flops known after reset with the reset cells and without them (551 of the flops get a cell), so the slot index flop that needs the cells in the whole netlist does not show the fault in the unit alone.
 
 ## Known issues
 
@@ -296,7 +296,6 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. ``glg_dram_queue`` (44,550 cells) has never been laid out, and meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``. The layout results of ``glg_tag`` and ``glg_bfp_enc`` are of earlier RTL of those units, before the reset cells and with the earlier minimum port delays. ``glg_be_arb_quad`` failed its first layout by 5.3 ps of hold at BC and ``glg_port_rsv`` by 0.1 ps, because routing used up the flow's 10 ps hold margin, and both pass with a 40 ps margin. |
 | Eight layouts are of the earlier minimum port delays | The constraints now give every input a minimum delay of 22 ps (the clock-to-output of DFFHQNx1 at BC, 32 ps, less 10 ps of skew allowed between units) and every output a minimum delay of -34 ps (the largest hold of the DFFHQN flops at BC), where the earlier layouts had 100 ps and 0. On the present RTL and constraints ``glg_slot_sched``, ``glg_port_rd``, ``glg_port_rsv``, ``glg_regs_err``, ``glg_cache_walk``, ``glg_bank_quad``, ``glg_regs_stream`` and ``glg_regs_dram`` pass. These passed on this release's RTL only with the earlier minimum delays and were not laid out again, because each must run alone on the layout host and the time ran out: ``glg_xbar_req_part``, the read network of ``glg_xbar_rsp``, ``glg_xbar_rsv_req``, ``glg_xbar_rsv_ret``, ``glg_be_arb_quad``, ``glg_mshr``, ``glg_port_wr`` and ``glg_regs_part``. Their BC hold slacks (+9.7 to +53.3 ps) are smaller than the 78 ps by which the minimum input delay fell, so hold on their input paths is not shown. In ``glg_port_rd`` the hold repair inserted 1,847 buffers and in ``glg_port_rsv`` 3,383, against a handful in the units whose inputs meet logic first. |
 | The netlist test runs ten top-level tests | ``make netlist-test`` runs the tests listed under Gate-level checks, ``latency_under_load`` only on request. The other tests of ``dv/top`` and ``dv/top_rsv`` read SRAM arrays, tag state, walk steps or lockstep state inside the units, which the netlist does not keep, or use the lookup monitor's trace for their own checks. ``alloc_writes_beside_reserved`` (7,905 cycles in RTL) reads nothing inside the design but was not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
-| DRAM-space tests hang on the present netlist | In ``make netlist-test`` on the netlist of the present RTL, started from random flop values, the first DRAM-space transaction of ``cache_fill_evict``, ``cached_burst_crossing_channel`` and ``dram_error_second_channel`` makes no progress for 4,000 cycles, while the scratchpad tests pass. The same tests passed on the netlist before this release's last changes, and ``cache_fill_evict`` in RTL started from random flop values completes. The cause was not traced: it may be an x from a RAM macro, whose contents start at x, that the new mapping no longer masks, or a real difference between the RTL and the netlist in the DRAM scheduler's start-up or the cache slice. |
 | The top-level tests at gate level start from random flop values | Started from x, ``cached_burst_crossing_channel`` and ``cache_fill_evict`` get no response to their first allocating write within 4,000 cycles and fail, because the sequencer index of ``glg_mshr``, which is not reset, stays x when it is loaded with zero (see Gate-level checks). ``make netlist-test GATE_FLOP_INIT=`` runs the tests from x. A reset of that index, once the RTL of ``glg_mshr`` may change again, would let them start from x. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
@@ -305,7 +304,7 @@ The reset cells were first tried on ``glg_slot_sched`` alone at the reduced size
 | Top-level seeds fix the requests of each stream, not their cycles | Stimulus, backpressure and pacing draw from generators of their own, seeded from the test's seed, but a stream that waits for its completions still issues at cycles set by the design. ``scrub_under_traffic`` runs as many rounds of traffic as the scrub needs to fire, and in the random tests a compare-and-swap operand copied from the last read value depends on the order in which racing atomics landed. |
 | An AR held back at 31 open read bursts is accepted within a window | The specification gives the handshake of such an AR only between the continuing and the non-continuing rule, not as one cycle. It arises only while RREADY is held low. The latency counted from the handshake is exact. |
 | Three ``dv/rsv`` tests run without the AR rule | ``test_single_beat_runs_random``, ``test_random_long`` and ``test_enable_and_reset`` drop the reserved engine's enable input, which the specification does not describe, so their AR handshake cycles are not checked. Every other reserved test, in ``dv/rsv`` and ``dv/top_rsv``, checks every AR handshake at one cycle. |
-| State behind valid flags is not reset | Some pipeline and sequencer fields are left without reset where a reset valid flag qualifies them: in ``glg_mshr`` (sequencer and execute stage), ``glg_tag`` (walk flags of the read and compare stages), ``glg_bank_quad`` (RMW context), ``glg_port_burst``, ``glg_port_order``, ``glg_dram_queue``, ``glg_rsv_agu`` and ``glg_rsv_wr_front``. The DRAM interface outputs are reset and held at zero while their valid is low. ``make netlist-reset`` checks every bit of them and every handshake, APB and interrupt output, but not the AXI response fields (BID, BRESP, BUSER, RID, RDATA, RRESP, RLAST, RUSER) or PRDATA. |
+| State behind valid flags is not reset | Some pipeline and sequencer fields are left without reset where a reset valid flag qualifies them: in ``glg_mshr`` (the sequencer fields other than its index, and the execute stage), ``glg_tag`` (walk flags of the read and compare stages), ``glg_bank_quad`` (RMW context), ``glg_port_burst``, ``glg_port_order``, ``glg_dram_queue``, ``glg_rsv_agu`` and ``glg_rsv_wr_front``. The DRAM interface outputs are reset and held at zero while their valid is low. ``make netlist-reset`` checks every bit of them and every handshake, APB and interrupt output, but not the AXI response fields (BID, BRESP, BUSER, RID, RDATA, RRESP, RLAST, RUSER) or PRDATA. |
 | The lockstep checks cover a single fault at a time | A fault that changes two select lines of the table read at once can select an entry whose check bit matches, and is not caught (specification). A fault that hits the main copy and its pipes identically in two cycles two apart is not caught either. Storage (queues, the data array, the tag array) is outside the lockstep, as specified. |
 | The OWNER self-test is checked from its report | The cycle of the next access of a quadrant is not visible at the block's ports, so the top-level self-test takes x from the report and checks every later cycle against the model. The unit and top-level ownership tests with forced grant bits check x exactly. |
 | A reserved R beat can be late after a forced grant window bit | In the top-level test that sets one bit of a port's booking window, the ownership error is reported at the specified cycle, and one R beat of the burst arrives 8 cycles late. The specification gives no latency under a faulty booking. |
