@@ -311,6 +311,7 @@ Synthesized alone at the reduced size with the settings of `make netlist` and ru
 | Unit benches that drive the lockstep flags on purpose turn the no-error assertions off | ``dv/regs`` and ``dv/route/xbar`` run with ``+glg_faults``, because their tests drive or check the flags cycle by cycle. ``dv/bank`` runs its ordinary tests with ``+glg_free_grants``, which turns off only the ownership assertion, because its bench drives reserved accesses and grants independently. The self-test tests of ``dv/route/slot_sched`` and ``dv/bank`` share their simulation with fault tests and keep the plusarg too. Every no-error assertion is on in the top-level suites, self-test runs included, apart from the runs that upset a flop or force a signal. Each checker excuses only the report that a self-test request injects. ``lockstep_fault_beside_self_test`` shows that the SCHED, ARB, XRRSP and OWNER exclusions are no wider than that, and no test shows it for XREQ, XWRSP and PARITY. An OWNER report does not name its quadrant, so the register checker excuses one OWNER report per pending OWNER test of a partition, and the bank checker checks each quadrant exactly. |
 | The reorder buffer's wait for the next slot of a burst on R is not reached | A burst that is still taking reorder slots starts on R only once no older burst waits, and its slots are allocated at most two sectors ahead of the partition's acceptance, so the R walk does not catch up with the allocation of a burst in any test, 64-sector and longer bursts included, and it may be unreachable. The branch is kept, and the checker has no cover point for it. |
 | A reserved read error event carries its sector's address | A port logs its error events with the beat address. A reserved read event is logged with the address of its sector, as the specification states, which differs from the beat address only for a narrow beat. |
+| The read half of a port keeps a second copy of the reorder buffer's per-slot sector state | ``glg_port_rd`` holds its own compressed and half flags for each reorder slot (``slot_comp``, ``slot_half``) to decide which beats of a sector response are reported as SLVERR events, and ``glg_port_rob`` holds the same flags and decides the SLVERR of each beat again when it leaves on R. The two decisions agree in every test, but the copy costs 128 flops and could drift from the reorder buffer's in a later change. One decision in the reorder buffer, with the event flags as its outputs, would need ``glg_port_rd`` laid out again. |
 | Four tiled read streams on one channel reach 81.9% of its bus in set B at the worst of 20 placements at the block's ports | Two streams whose tiles share a bank at different rows take turns at it, and the waiting stream's requests fill the 32-entry read queue, which the partition fills in arrival order with no share per port, so the other streams have no row hit in another bank group and the bus idles for t_ccd_l. Three placements of 20 fall below 85% in set B. Set A meets the target at its 20 placements, but a figure moves by several percent with the cycle at which the streams start. Holding a sequential row open and activating the next chunk's row ahead were tried, and each lowered the worst set B placement (80.0% and 79.7%) and failed ``test_util_sweep_range_b``. A share of the read queue per port in the partition has not been tried. ``tiled_streams_set_b`` is marked expected to fail. |
 | Proof depth | The Murphi message model covers runs of three requests with one slice, and with two slices sharing a quadrant. Two slices with partial writes and atomics finish in 15 to 18 minutes (36,431,031 states), past the five-minute limit, so ``make model`` runs two slices with reads and full writes only, and ``make model-long`` runs every kind of request. No run has four requests, and the two-slice runs have one sector per line, one miss entry and one entry in each DRAM queue per slice, as ``doc/protocol.rst`` states. The MSHR proof is made on two slices of four entries each (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and ``glg_be_arb_quad`` of one quadrant, with its queues, at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
 | The split check is of release 1.2's netlist | ``make netlist-split-check`` compares the split simulation with one Icarus process on the full-size ``glg_axi_port`` of release 1.2 and was not run again, because it needs the full-size port synthesized by ``make synth-unit-axi_port``. The splitting and the stubs are unchanged since, and ``make netlist``, ``make netlist-reset``, ``make netlist-reset-fault`` and ``make netlist-test`` ran on this release's RTL. |
