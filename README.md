@@ -152,7 +152,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_be_arb_quad`` with the lockstep copy of its decision logic, the cache heads of both slices and the skid's held-ways output (22,823 cells), present RTL and constraints with a hold margin of 40 ps, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +184.0 ps and hold +66.6 ps (WC), setup +344.9 ps and hold +33.9 ps (BC), every one of 2,505 ports with separate minimum and maximum delays, 4,109 hold buffers; 33 minutes in all with ``FLOW_CORES=6``, detailed routing 21 minutes and 9.8 GB | ``make pnr-be_arb_quad`` |
 | layout of ``glg_bank_quad`` with the ownership check (9,983 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +630.9 ps and hold +35.6 ps (WC), setup +1,083.5 ps and hold +14.2 ps (BC), every one of 2,135 ports with separate minimum and maximum delays; 25 minutes in all beside another layout, detailed routing 18 minutes and 7.0 GB | ``make pnr-bank_quad`` |
 | layout of ``glg_xbar_rsv_req``, the reserved lanes of one partition (4,204 cells, 2,313 pins, core utilization 25%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,256.5 ps and hold +120.5 ps (WC), setup +1,362.2 ps and hold +53.3 ps (BC), every one of 2,313 ports with separate minimum and maximum delays; 19 minutes in all beside another layout, detailed routing 15 minutes and 3.9 GB | ``make pnr-xbar_rsv_req`` |
-| layout of ``glg_xbar_rsv_ret``, the reserved return pipes of every port (9,719 cells, 3,145 ports, core utilization 30%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,282.5 ps and hold +68.1 ps (WC), setup +1,366.3 ps and hold +39.7 ps (BC), every one of 3,145 ports with separate minimum and maximum delays; 28 minutes in all, detailed routing 21 minutes and 7.1 GB | ``make pnr-xbar_rsv_ret`` |
+| layout of ``glg_xbar_rsv_ret``, the reserved return pipes of every port (9,719 cells, 3,145 ports, core utilization 30%), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,284.1 ps and hold +7.4 ps (WC), setup +1,367.8 ps and hold +6.2 ps (BC), every one of 3,145 ports with separate minimum and maximum delays, 1,261 hold buffers; 27 minutes in all with ``FLOW_CORES=6``, detailed routing 19 minutes and 8.1 GB | ``make pnr-xbar_rsv_ret`` |
 | layout of the read network of ``glg_xbar_rsp`` with its 24 sources (23,268 cells, 4,399 ports, core utilization 25%), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +161.3 ps and hold +41.2 ps (WC), setup +289.5 ps and hold +17.4 ps (BC), every one of 4,399 ports with separate minimum and maximum delays, 147 hold buffers; 45 minutes in all with ``FLOW_CORES=6``, detailed routing 29 minutes and 14.4 GB | ``make pnr-xbar_rsp`` |
 | layout of ``glg_mshr`` of one slice, with the fill sector written with each DRAM response (30,631 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +11.0 ps and hold +90.2 ps (WC), setup +336.7 ps and hold +9.7 ps (BC), every one of 1,736 ports with separate minimum and maximum delays; the thinnest path runs from the read row flop of the target RAM macros to ``wr_rsp``. 60 minutes in all, detailed routing 39 minutes and 16.7 GB | ``make pnr-mshr`` |
 | layout of ``glg_cache_walk`` with the walk of one slice and its wait for queued accesses (1,633 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +241.8 ps and hold +30.5 ps (WC), setup +353.8 ps and hold +19.1 ps (BC), every one of 123 ports with separate minimum and maximum delays; 4 minutes in all beside another layout, detailed routing 2 minutes and 1.6 GB | ``make pnr-cache_walk`` |
