@@ -141,7 +141,7 @@ SYNTH_REPORTS = $(SYN_WORK)/full/reports/asap7/glg_mss_full/base
 # the units that pass layout at the reduced size. A unit over about 40,000
 # cells is laid out as its sub-units, and the README lists those not yet done.
 PNR_UNITS ?= slot_sched bank_quad cache_walk regs_err regs_stream port_wr regs_dram port_rd tag bfp_enc port_rsv be_arb_quad \
-  regs_part xbar_req_part xbar_rsv_req xbar_rsv_ret xbar_rsp mshr
+  regs_part xbar_req_part xbar_rsv_req xbar_rsv_ret xbar_rsp mshr cache_ratio dram_refresh
 
 # The twelve ports alone come to well over a million cells, too many for flat
 # synthesis on one host, so make synth maps and times each unit at full size

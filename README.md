@@ -161,6 +161,8 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_port_wr`` with the full-sector flag of its W buffer and the slice in its pairing compare (22,871 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +65.6 ps and hold +79.0 ps (WC), setup +278.7 ps and hold +17.3 ps (BC), every one of 754 ports with separate minimum and maximum delays; 32 minutes in all, detailed routing 16 minutes and 9.3 GB | ``make pnr-port_wr`` |
 | layout of ``glg_regs_part`` (20,501 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +172.0 ps and hold +85.4 ps (WC), setup +317.5 ps and hold +16.5 ps (BC), every one of 1,824 ports with separate minimum and maximum delays, no hold buffers; 25 minutes in all with ``FLOW_CORES=6``, detailed routing 13 minutes and 8.1 GB | ``make pnr-regs_part`` |
 | layout of ``glg_regs_dram`` (1,124 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +68.0 ps and hold +92.7 ps (WC), setup +245.1 ps and hold +21.7 ps (BC), every one of 254 ports with separate minimum and maximum delays; 4 minutes in all beside another layout, detailed routing 2 minutes and 1.6 GB | ``make pnr-regs_dram`` |
+| layout of ``glg_cache_ratio``, the ratio controller of a partition with the slices' registered flags at its inputs (2,497 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +365.0 ps and hold +31.6 ps (WC), setup +961.4 ps and hold +19.9 ps (BC), every one of 41 ports with separate minimum and maximum delays, no hold buffers; 4 minutes in all beside another layout, detailed routing 2 minutes and 1.8 GB | ``make pnr-cache_ratio`` |
+| layout of ``glg_dram_refresh``, the start-up wait, start-up sequence and per-bank refresh of one DRAM scheduler (331 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +33.0 ps and hold +60.2 ps (WC), setup +254.7 ps and hold +23.4 ps (BC), every one of 210 ports with separate minimum and maximum delays, no hold buffers; 2 minutes in all beside another layout | ``make pnr-dram_refresh`` |
 | layout of ``glg_port_rd`` with the BFP decoder, the read error events and the hold of a filling burst (35,608 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +148.4 ps and hold +31.7 ps (WC), setup +745.7 ps and hold +11.0 ps (BC), every one of 1,141 ports with separate minimum and maximum delays; 1,847 hold buffers inserted after clock-tree synthesis; 63 minutes in all with ``FLOW_CORES=6``, detailed routing 47 minutes and 12.6 GB | ``make pnr-port_rd`` |
 | layout of ``glg_tag`` through its flat wrapper (12,660 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +111.7 ps and hold +82.1 ps (WC), setup +279.6 ps and hold +11.8 ps (BC), every one of 1,697 ports with separate minimum and maximum delays; 118 minutes in all, detailed routing 70 minutes and 5.54 GB | ``make pnr-tag`` |
 | layout of ``glg_bfp_enc`` (4,727 cells), the encoder that each port's best-effort engine holds, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +932.9 ps and hold +89.5 ps (WC), setup +1,198.1 ps and hold +38.8 ps (BC), every one of 389 ports with separate minimum and maximum delays; 30 minutes in all, detailed routing 23 minutes and 2.2 GB | ``make pnr-bfp_enc`` |
@@ -270,7 +272,7 @@ The reset checks start every flop at x. The top-level tests start every flop at 
 | ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle, on the netlist of the present RTL | 1 minute with the units built, the reset check included | 4.89 GB |
 | ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its eight kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (686,000 bits, 128,934 of them x or z), and with Verilator in place of Icarus as the root, equal wherever the single process is known (557,066 bits) | 2.0 minutes | 0.74 GB |
 
-The tests of `make netlist-test` are the following. Run times are those of each test's simulation with the units and the testbench built. ``latency_under_load`` runs past 15 minutes, so it is left out of the default list and runs with ``make netlist-test NETLIST_TESTS= NETLIST_RSV_TESTS=latency_under_load``.
+The tests of `make netlist-test` are the following. Run times are those of each test's simulation with the units and the testbench built. ``latency_under_load`` runs for about 15 minutes, so it is left out of the default list and runs with ``make netlist-test NETLIST_TESTS= NETLIST_RSV_TESTS=latency_under_load``.
 
 | test | suite | what it exercises | cycles | run time |
 |---|---|---|---|---|
@@ -284,7 +286,7 @@ The tests of `make netlist-test` are the following. Run times are those of each 
 | ``chunk_crossing_burst`` | ``dv/top`` | bursts of one ID from one slice of a partition into the other and on into the other partition, reads and writes, allocating and not, then a hand-over that writes every dirty sector back | 6,029 | 7.9 minutes |
 | ``smoke_reserved`` | ``dv/top_rsv`` | reserved reads and writes of one port at the exact latency | 590 | 1.0 minutes |
 | ``reserved_errors`` | ``dv/top_rsv`` | every disallowed reserved access answered at the exact latency | 662 | 1.2 minutes |
-| ``latency_under_load`` | ``dv/top_rsv`` | exact reserved latencies in both partitions (8,000 reads at 16 cycles, 250 writes at 12) while two best-effort ports load them with scratchpad traffic and cached DRAM traffic that misses (1,777 misses in the model) | 5,928 | 18.2 minutes |
+| ``latency_under_load`` | ``dv/top_rsv`` | exact reserved latencies in both partitions (8,000 reads at 16 cycles, 250 writes at 12) while two best-effort ports load them with scratchpad traffic and cached DRAM traffic that misses (1,762 misses in the model) | 6,013 | 14.1 minutes |
 
 Synthesized alone at the reduced size with the settings of `make netlist` and run from x in Icarus, ``glg_slot_sched`` has its outputs and all of its 1,156 flops known after reset with the reset cells and without them (551 of the flops get a cell), so the slot index flop that needs the cells in the whole netlist does not show the fault in the unit alone.
 
