@@ -158,7 +158,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_cache_walk`` with the walk of one slice and its wait for queued accesses (1,633 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +241.8 ps and hold +30.5 ps (WC), setup +353.8 ps and hold +19.1 ps (BC), every one of 123 ports with separate minimum and maximum delays; 4 minutes in all beside another layout, detailed routing 2 minutes and 1.6 GB | ``make pnr-cache_walk`` |
 | layout of ``glg_regs_err`` with the channel error sources and the port error counts (2,627 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +33.3 ps and hold +61.9 ps (WC), setup +251.6 ps and hold +20.0 ps (BC), every one of 630 ports with separate minimum and maximum delays; detailed routing 2.5 minutes and 2.1 GB beside another layout | ``make pnr-regs_err`` |
 | layout of ``glg_regs_stream`` (1,545 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +28.3 ps and hold +45.5 ps (WC), setup +252.1 ps and hold +19.7 ps (BC), every one of 92 ports with separate minimum and maximum delays; 5 minutes in all beside another layout, detailed routing 2.5 minutes and 1.7 GB | ``make pnr-regs_stream`` |
-| layout of ``glg_port_wr`` with the full-sector flag of its W buffer and the slice in its pairing compare (22,871 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +65.6 ps and hold +79.0 ps (WC), setup +278.7 ps and hold +17.3 ps (BC), every one of 754 ports with separate minimum and maximum delays; 32 minutes in all, detailed routing 16 minutes and 9.3 GB | ``make pnr-port_wr`` |
+| layout of ``glg_port_wr`` with the full-sector flag of its W buffer and the slice in its pairing compare (22,871 cells), present RTL and constraints with a hold margin of 40 ps, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +64.2 ps and hold +69.7 ps (WC), setup +278.5 ps and hold +25.0 ps (BC), every one of 754 ports with separate minimum and maximum delays, 1,012 hold buffers; 23 minutes in all with ``FLOW_CORES=6``, detailed routing 14 minutes and 8.9 GB. Its first run, with the flow's 10 ps hold margin, failed hold at BC by 4.4 ps (setup +61.4 ps at WC) | ``make pnr-port_wr`` |
 | layout of ``glg_regs_part`` (20,501 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +172.0 ps and hold +85.4 ps (WC), setup +317.5 ps and hold +16.5 ps (BC), every one of 1,824 ports with separate minimum and maximum delays, no hold buffers; 25 minutes in all with ``FLOW_CORES=6``, detailed routing 13 minutes and 8.1 GB | ``make pnr-regs_part`` |
 | layout of ``glg_regs_dram`` (1,124 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +68.0 ps and hold +92.7 ps (WC), setup +245.1 ps and hold +21.7 ps (BC), every one of 254 ports with separate minimum and maximum delays; 4 minutes in all beside another layout, detailed routing 2 minutes and 1.6 GB | ``make pnr-regs_dram`` |
 | layout of ``glg_cache_ratio``, the ratio controller of a partition with the slices' registered flags at its inputs (2,497 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +365.0 ps and hold +31.6 ps (WC), setup +961.4 ps and hold +19.9 ps (BC), every one of 41 ports with separate minimum and maximum delays, no hold buffers; 4 minutes in all beside another layout, detailed routing 2 minutes and 1.8 GB | ``make pnr-cache_ratio`` |
