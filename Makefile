@@ -344,6 +344,9 @@ PNR_ARGS_be_arb_quad = HOLD_SLACK_MARGIN=40
 PNR_ARGS_port_rsv = HOLD_SLACK_MARGIN=40
 # hold at BC ended 4.4 ps short after routing with the flow's 10 ps margin
 PNR_ARGS_port_wr = HOLD_SLACK_MARGIN=40
+# routing took 85 ps from the setup slack that the repair left after clock tree synthesis, on the
+# fanout of the execute stage's target select, and hold at BC ended 9.6 ps short with a 10 ps margin
+PNR_ARGS_mshr = HOLD_SLACK_MARGIN=40 SETUP_SLACK_MARGIN=100
 PNR_ARGS_xbar_rsv_req = CORE_UTILIZATION=25
 PNR_ARGS_xbar_rsv_ret = CORE_UTILIZATION=30
 PNR_ARGS_xbar_rsp = CORE_UTILIZATION=25
