@@ -5,6 +5,8 @@
 # test marked expect_fail that fails as expected is listed as XFAIL. A test
 # that upsets the design on purpose can name in TRIPS_<test> the assertions it
 # must trip, and it then passes only if exactly those fail and nothing else.
+# A name is taken only with the colon that follows it, because a line of the
+# simulator's can be cut by the testbench's own output in the shared log.
 # The results file of an earlier run is removed first, because cocotb's sim
 # target removes it in a job that a parallel make may run after it has found
 # the file up to date, which skips the simulation.
@@ -22,7 +24,7 @@ $(RUNS): run-%: $(SIM_BUILD)/Vtop
 	  > $(SIM_BUILD)/$*.log 2>&1; \
 	if [ -n "$(TRIPS_$*)" ]; then \
 	  expected=$$(printf '%s\n' $(TRIPS_$*) | sort -u | xargs); \
-	  tripped=$$(grep -o 'Assertion failed in [^ :]*' $(SIM_BUILD)/$*.log | sed 's/.*\.//' | sort -u | xargs); \
+	  tripped=$$(grep -o 'Assertion failed in [^ :]*:' $(SIM_BUILD)/$*.log | sed 's/.*\.//; s/:$$//' | sort -u | xargs); \
 	  others=$$(grep '%Error' $(SIM_BUILD)/$*.log | grep -vc 'Assertion failed in'); \
 	  clean=$$([ "$$tripped" = "$$expected" ] && [ "$$others" = 0 ] && echo 1); \
 	else \
