@@ -151,10 +151,10 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_xbar_req_part`` with six lanes a partition and their lockstep arbiters (15,058 cells, 3,833 pins, core utilization 25%), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +24.8 ps and hold +47.2 ps (WC), setup +242.1 ps and hold +14.5 ps (BC), every one of 3,833 ports with separate minimum and maximum delays, no hold buffers; 25 minutes in all with ``FLOW_CORES=6``, detailed routing 15 minutes and 9.5 GB | ``make pnr-xbar_req_part`` |
 | layout of ``glg_be_arb_quad`` with the lockstep copy of its decision logic, the cache heads of both slices and the skid's held-ways output (22,823 cells), present RTL and constraints with a hold margin of 40 ps, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +184.0 ps and hold +66.6 ps (WC), setup +344.9 ps and hold +33.9 ps (BC), every one of 2,505 ports with separate minimum and maximum delays, 4,109 hold buffers; 33 minutes in all with ``FLOW_CORES=6``, detailed routing 21 minutes and 9.8 GB | ``make pnr-be_arb_quad`` |
 | layout of ``glg_bank_quad`` with the ownership check (9,983 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +630.9 ps and hold +35.6 ps (WC), setup +1,083.5 ps and hold +14.2 ps (BC), every one of 2,135 ports with separate minimum and maximum delays; 25 minutes in all beside another layout, detailed routing 18 minutes and 7.0 GB | ``make pnr-bank_quad`` |
-| layout of ``glg_xbar_rsv_req``, the reserved lanes of one partition (4,204 cells, 2,313 pins, core utilization 25%), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,256.5 ps and hold +120.5 ps (WC), setup +1,362.2 ps and hold +53.3 ps (BC), every one of 2,313 ports with separate minimum and maximum delays; 19 minutes in all beside another layout, detailed routing 15 minutes and 3.9 GB | ``make pnr-xbar_rsv_req`` |
+| layout of ``glg_xbar_rsv_req``, the reserved lanes of one partition (4,204 cells, 2,313 pins, core utilization 25%), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,256.5 ps and hold +42.5 ps (WC), setup +1,362.2 ps and hold +19.3 ps (BC), every one of 2,313 ports with separate minimum and maximum delays, no hold buffers; 29 minutes in all with ``FLOW_CORES=2`` beside another layout, detailed routing 23 minutes and 3.6 GB | ``make pnr-xbar_rsv_req`` |
 | layout of ``glg_xbar_rsv_ret``, the reserved return pipes of every port (9,719 cells, 3,145 ports, core utilization 30%), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,284.1 ps and hold +7.4 ps (WC), setup +1,367.8 ps and hold +6.2 ps (BC), every one of 3,145 ports with separate minimum and maximum delays, 1,261 hold buffers; 27 minutes in all with ``FLOW_CORES=6``, detailed routing 19 minutes and 8.1 GB | ``make pnr-xbar_rsv_ret`` |
 | layout of the read network of ``glg_xbar_rsp`` with its 24 sources (23,268 cells, 4,399 ports, core utilization 25%), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +161.3 ps and hold +41.2 ps (WC), setup +289.5 ps and hold +17.4 ps (BC), every one of 4,399 ports with separate minimum and maximum delays, 147 hold buffers; 45 minutes in all with ``FLOW_CORES=6``, detailed routing 29 minutes and 14.4 GB | ``make pnr-xbar_rsp`` |
-| layout of ``glg_mshr`` of one slice, with the fill sector written with each DRAM response (30,631 cells), this release's RTL with the reset cells, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +11.0 ps and hold +90.2 ps (WC), setup +336.7 ps and hold +9.7 ps (BC), every one of 1,736 ports with separate minimum and maximum delays; the thinnest path runs from the read row flop of the target RAM macros to ``wr_rsp``. 60 minutes in all, detailed routing 39 minutes and 16.7 GB | ``make pnr-mshr`` |
+| layout of ``glg_mshr`` of one slice, with the fill sector written with each DRAM response and the reset sequencer index (30,919 cells), present RTL and constraints with a setup margin of 100 ps and a hold margin of 40 ps, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +7.1 ps and hold +90.0 ps (WC), setup +262.7 ps and hold +36.6 ps (BC), every one of 1,736 ports with separate minimum and maximum delays, 1,460 hold buffers; the thinnest path runs from the execute stage's target flag through its select fanout to ``wr_rsp``. 62 minutes in all with ``FLOW_CORES=6``, beside the layout of ``glg_xbar_rsv_req`` for its first 25 minutes, detailed routing 42 minutes and 16.3 GB. Its first run, with the flow's 10 ps margins, failed setup at WC by 59.7 ps on that path (routing took 85 ps from the slack left after clock tree synthesis) and hold at BC by 9.6 ps | ``make pnr-mshr`` |
 | layout of ``glg_cache_walk`` with the walk of one slice and its wait for queued accesses (1,633 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +241.8 ps and hold +30.5 ps (WC), setup +353.8 ps and hold +19.1 ps (BC), every one of 123 ports with separate minimum and maximum delays; 4 minutes in all beside another layout, detailed routing 2 minutes and 1.6 GB | ``make pnr-cache_walk`` |
 | layout of ``glg_regs_err`` with the channel error sources and the port error counts (2,627 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +33.3 ps and hold +61.9 ps (WC), setup +251.6 ps and hold +20.0 ps (BC), every one of 630 ports with separate minimum and maximum delays; detailed routing 2.5 minutes and 2.1 GB beside another layout | ``make pnr-regs_err`` |
 | layout of ``glg_regs_stream`` (1,545 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +28.3 ps and hold +45.5 ps (WC), setup +252.1 ps and hold +19.7 ps (BC), every one of 92 ports with separate minimum and maximum delays; 5 minutes in all beside another layout, detailed routing 2.5 minutes and 1.7 GB | ``make pnr-regs_stream`` |
@@ -164,8 +164,8 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | layout of ``glg_cache_ratio``, the ratio controller of a partition with the slices' registered flags at its inputs (2,497 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +365.0 ps and hold +31.6 ps (WC), setup +961.4 ps and hold +19.9 ps (BC), every one of 41 ports with separate minimum and maximum delays, no hold buffers; 4 minutes in all beside another layout, detailed routing 2 minutes and 1.8 GB | ``make pnr-cache_ratio`` |
 | layout of ``glg_dram_refresh``, the start-up wait, start-up sequence and per-bank refresh of one DRAM scheduler (331 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +33.0 ps and hold +60.2 ps (WC), setup +254.7 ps and hold +23.4 ps (BC), every one of 210 ports with separate minimum and maximum delays, no hold buffers; 2 minutes in all beside another layout | ``make pnr-dram_refresh`` |
 | layout of ``glg_port_rd`` with the BFP decoder, the read error events and the hold of a filling burst (35,608 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +148.4 ps and hold +31.7 ps (WC), setup +745.7 ps and hold +11.0 ps (BC), every one of 1,141 ports with separate minimum and maximum delays; 1,847 hold buffers inserted after clock-tree synthesis; 63 minutes in all with ``FLOW_CORES=6``, detailed routing 47 minutes and 12.6 GB | ``make pnr-port_rd`` |
-| layout of ``glg_tag`` through its flat wrapper (12,660 cells), reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +111.7 ps and hold +82.1 ps (WC), setup +279.6 ps and hold +11.8 ps (BC), every one of 1,697 ports with separate minimum and maximum delays; 118 minutes in all, detailed routing 70 minutes and 5.54 GB | ``make pnr-tag`` |
-| layout of ``glg_bfp_enc`` (4,727 cells), the encoder that each port's best-effort engine holds, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +932.9 ps and hold +89.5 ps (WC), setup +1,198.1 ps and hold +38.8 ps (BC), every one of 389 ports with separate minimum and maximum delays; 30 minutes in all, detailed routing 23 minutes and 2.2 GB | ``make pnr-bfp_enc`` |
+| layout of ``glg_tag`` through its flat wrapper (12,575 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +129.2 ps and hold +41.0 ps (WC), setup +297.1 ps and hold +15.8 ps (BC), every one of 1,744 ports with separate minimum and maximum delays, 673 hold buffers; 17 minutes in all with ``FLOW_CORES=6``, detailed routing 11 minutes and 6.8 GB | ``make pnr-tag`` |
+| layout of ``glg_bfp_enc`` (4,852 cells), the encoder that each port's best-effort engine holds, present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +925.2 ps and hold +37.3 ps (WC), setup +1,193.7 ps and hold +19.6 ps (BC), every one of 389 ports with separate minimum and maximum delays; 10 minutes in all beside another layout, detailed routing 7 minutes and 2.6 GB | ``make pnr-bfp_enc`` |
 
 ## Synthesis
 
@@ -232,7 +232,7 @@ The timing step reads only the slow-corner libraries and runs on one thread. In 
 
 The DRAM scheduler meets the clock because the queues' search for aged requests is registered, so the hold and forced precharge of a bank use the previous cycle's queue state while every command they allow is still checked against the current bank timers. Each queue forms its forced precharge in a register of its own, the pick of each queue is read by an and-or over its one-hot choice, and every bank and group timer load is formed before the issued command is known. The bank and group masks that the queues read (tRCD, tRC, tRP, tRFCpb, tRAS, tWR, tRTP, tRRD, tFAW, tCCD, tWTR and tRTW, the open and just-activated banks, the forced refresh and the read tag buffer) are registered from the timer, refresh and tag state of the next cycle, after the commands of the current one. Each register therefore holds exactly the mask of the current state, which the bound checker asserts in every cycle, and the queues take them from flops. Its worst path inside the unit runs from the request input to the activate mask register (+476.0 ps).
 
-Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. The ``keep_hierarchy`` attributes of the lockstep copies are cleared before the parent is flattened, so that a port is followed into a kept instance to the flop or logic that drives it. ``owned`` of every ``glg_be_arb_quad``, for example, comes from the last register of the grant delay line inside the slot scheduler's ``u_main``. A copy of the design with a gate between that register and ``local_grant`` fails on ``owned`` in all eight quadrants, as it must. Every listed port passes the check on this release's RTL: ``glg_mshr`` (16 ports, checked in ``glg_cache`` of one slice), ``glg_cache_ratio`` (2, in ``glg_partition``), ``glg_dram_queue`` (11, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_axi_port`` (11), ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv_req`` (8), ``glg_xbar_rsv_ret`` (1), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5), ``glg_port_rd`` (6) and the ratio and configuration inputs of ``glg_cache`` (2). The check runs on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes. The last `make budget-check` of the twelve other units took 15 minutes, one unit at a time, and ``glg_cache`` and ``glg_cache_ratio`` were checked on the present RTL in 1.3 minutes and 20 seconds. After the later changes to the cache, the quadrant arbiter, the port and the crossbar's request buffers, ``glg_mshr``, ``glg_be_arb_quad``, ``glg_axi_port``, ``glg_xbar_req_part``, ``glg_port_wr`` and ``glg_port_rd`` were checked again, and every listed port passes.
+A unit laid out or synthesized alone has a maximum delay of 40% of the period on most ports and a minimum delay of 22 ps on every input and -34 ps on every output, so that hold is checked against the fastest flop beside a port at BC, less 10 ps of skew between units, and against the hold of the flop behind it (`syn/constraints.sdc`). Sub-units laid out alone get the flop budget on every port that meets a flop of their parent with no logic between: such an input gets an input delay of 10% of the period instead of 40%, and such an output an output delay of 60 ps, above the worst setup of the platform's DFFHQNx1 at the slow corner (no output of the present sub-units qualifies). The constraints list these ports per unit, with the flop that faces each. `make budget-check` synthesizes the reduced parent generically in Yosys with only the sub-unit kept, and checks every listed port: an input must be driven by a flop output, and an output may drive only flop D inputs. It fails on a port that does not qualify and on a pattern that matches no port. The ``keep_hierarchy`` attributes of the lockstep copies are cleared before the parent is flattened, so that a port is followed into a kept instance to the flop or logic that drives it. ``owned`` of every ``glg_be_arb_quad``, for example, comes from the last register of the grant delay line inside the slot scheduler's ``u_main``. A copy of the design with a gate between that register and ``local_grant`` fails on ``owned`` in all eight quadrants, as it must. Every listed port passes the check on this release's RTL: ``glg_mshr`` (16 ports, checked in ``glg_cache`` of one slice), ``glg_cache_ratio`` (2, in ``glg_partition``), ``glg_dram_queue`` (11, in ``glg_dram_sched``), and in ``glg_mss`` ``glg_axi_port`` (11), ``glg_xbar_req_part`` (5), ``glg_regs_part`` (2), ``glg_be_arb_quad`` (11), ``glg_xbar_rsv_req`` (8), ``glg_xbar_rsv_ret`` (1), the read network of ``glg_xbar_rsp`` (3), ``glg_port_rsv`` (11), ``glg_port_wr`` (5), ``glg_port_rd`` (6) and the ratio and configuration inputs of ``glg_cache`` (2). The check runs on the reduced build, outside CI, and must be run again when the parent-side logic of a listed port changes. The last `make budget-check` of the twelve other units took 15 minutes, one unit at a time, and ``glg_cache`` and ``glg_cache_ratio`` were checked on the present RTL in 1.3 minutes and 20 seconds. After the later changes to the cache, the quadrant arbiter, the port and the crossbar's request buffers, ``glg_mshr``, ``glg_be_arb_quad``, ``glg_axi_port``, ``glg_xbar_req_part``, ``glg_port_wr`` and ``glg_port_rd`` were checked again, and every listed port passes.
 
 Timed alone after the flow's synthesis step at the reduced size (the first step of ``make pnr-<unit>``, with ``syn/timing.tcl``), at WC before placement:
 
@@ -295,8 +295,7 @@ Synthesized alone at the reduced size with the settings of `make netlist` and ru
 | issue | reason |
 |---|---|
 | Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. The thinnest margin is that of the cache slice (+66.7 ps), on a path of 50 cells from the tag pipeline's write select to the pipeline's advance and the read enable of the tag RAM. |
-| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``). ``make pnr`` runs only the units that pass. ``glg_dram_queue`` (44,550 cells) has never been laid out, and meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``. The layout results of ``glg_tag`` and ``glg_bfp_enc`` are of earlier RTL of those units, before the reset cells and with the earlier minimum port delays. ``glg_be_arb_quad`` failed its first layout by 5.3 ps of hold at BC and ``glg_port_rsv`` by 0.1 ps, because routing used up the flow's 10 ps hold margin, and both pass with a 40 ps margin. |
-| Eight layouts are of the earlier minimum port delays | The constraints now give every input a minimum delay of 22 ps (the clock-to-output of DFFHQNx1 at BC, 32 ps, less 10 ps of skew allowed between units) and every output a minimum delay of -34 ps (the largest hold of the DFFHQN flops at BC), where the earlier layouts had 100 ps and 0. On the present RTL and constraints ``glg_slot_sched``, ``glg_port_rd``, ``glg_port_rsv``, ``glg_regs_err``, ``glg_cache_walk``, ``glg_bank_quad``, ``glg_regs_stream`` and ``glg_regs_dram`` pass. These passed on this release's RTL only with the earlier minimum delays and were not laid out again, because each must run alone on the layout host and the time ran out: ``glg_xbar_req_part``, the read network of ``glg_xbar_rsp``, ``glg_xbar_rsv_req``, ``glg_xbar_rsv_ret``, ``glg_be_arb_quad``, ``glg_mshr``, ``glg_port_wr`` and ``glg_regs_part``. Their BC hold slacks (+9.7 to +53.3 ps) are smaller than the 78 ps by which the minimum input delay fell, so hold on their input paths is not shown. In ``glg_port_rd`` the hold repair inserted 1,847 buffers and in ``glg_port_rsv`` 3,383, against a handful in the units whose inputs meet logic first. |
+| Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``), and ``make pnr`` runs the sub-units listed under Measured results. The rest has no layout and is timed only before placement by ``make synth``: the address decoders (``glg_cube_map``) and the logic around the reserved engine and the two halves in each port, the write response network and the request wrapper of the crossbar, the slice logic of ``glg_cache`` around its tag, walk and MSHR units (victim choice, quadrant queues, response queues, DRAM side and write-back buffer), the logic of ``glg_bank`` and ``glg_be_arb`` around their quadrants, the safety and top logic of ``glg_regs``, and ``glg_dram_sched`` apart from its refresh unit. ``glg_dram_queue`` (44,550 cells) is over the host's size, and meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``. ``glg_be_arb_quad``, ``glg_port_rsv``, ``glg_port_wr`` and ``glg_mshr`` pass with a hold margin of 40 ps, because routing used up the flow's 10 ps margin in their first runs, and ``glg_mshr`` with a setup margin of 100 ps, with which it ends at +7.1 ps at WC. |
 | The netlist test runs ten top-level tests | ``make netlist-test`` runs the tests listed under Gate-level checks, ``latency_under_load`` only on request. The other tests of ``dv/top`` and ``dv/top_rsv`` read SRAM arrays, tag state, walk steps or lockstep state inside the units, which the netlist does not keep, or use the lookup monitor's trace for their own checks. ``alloc_writes_beside_reserved`` (7,905 cycles in RTL) reads nothing inside the design but was not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
 | DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
