@@ -5,8 +5,9 @@
 # test marked expect_fail that fails as expected is listed as XFAIL. A test
 # that upsets the design on purpose can name in TRIPS_<test> the assertions it
 # must trip, and it then passes only if exactly those fail and nothing else.
-# A name is taken only with the colon that follows it, because a line of the
-# simulator's can be cut by the testbench's own output in the shared log.
+# The simulator's output is line-buffered, so that its lines and the
+# testbench's do not cut each other in the shared log, and the checks of the
+# log still count names and messages rather than whole lines.
 # The results file of an earlier run is removed first, because cocotb's sim
 # target removes it in a job that a parallel make may run after it has found
 # the file up to date, which skips the simulation.
@@ -19,13 +20,13 @@ suite: $(RUNS)
 
 $(RUNS): run-%: $(SIM_BUILD)/Vtop
 	@rm -f $(SIM_BUILD)/$*.verdict $(SIM_BUILD)/$*_coverage.dat $(SIM_BUILD)/$*.xml
-	@$(MAKE) --no-print-directory sim -o $(SIM_BUILD)/Vtop.mk -o $(SIM_BUILD)/Vtop \
+	@$(MAKE) --no-print-directory sim -o $(SIM_BUILD)/Vtop.mk -o $(SIM_BUILD)/Vtop SIM_CMD_PREFIX="stdbuf -oL -eL" \
 	  COCOTB_TEST_FILTER="\.$*$$" COCOTB_RESULTS_FILE=$(SIM_BUILD)/$*.xml \
 	  > $(SIM_BUILD)/$*.log 2>&1; \
 	if [ -n "$(TRIPS_$*)" ]; then \
 	  expected=$$(printf '%s\n' $(TRIPS_$*) | sort -u | xargs); \
 	  tripped=$$(grep -o 'Assertion failed in [^ :]*:' $(SIM_BUILD)/$*.log | sed 's/.*\.//; s/:$$//' | sort -u | xargs); \
-	  others=$$(grep '%Error' $(SIM_BUILD)/$*.log | grep -vc 'Assertion failed in'); \
+	  others=$$(( $$(grep -o '%Error' $(SIM_BUILD)/$*.log | wc -l) - $$(grep -o 'Assertion failed in' $(SIM_BUILD)/$*.log | wc -l) )); \
 	  clean=$$([ "$$tripped" = "$$expected" ] && [ "$$others" = 0 ] && echo 1); \
 	else \
 	  clean=$$(grep -q '%Error' $(SIM_BUILD)/$*.log || echo 1); \
