@@ -141,7 +141,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | reset in mid-traffic with every channel busy | every channel's first commands legal, the first access after reset served | all four channels active at reset, first handshake 258 cycles after reset, every DRAM timing check clean, DRAM sectors not written kept | ``make -C dv/top`` (reset_all_channels_busy) |
 | allocating cube writes beside a reserved port owning one rotating slot | at most 75% of the two channels (the specification's array bound) | 0.677 write sectors a cycle (33.8% of the two channels), DRAM buses 67.7% and 67.5%, 4,957 reserved reads all at exactly 16 cycles | ``make -C dv/top_rsv`` (alloc_writes_beside_reserved) |
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical, in the port's own request order | identical on three seeds, each request with the fill and eviction it caused, at the DRAM pins and in the model; with a CPU port missing in both slices and accelerator traffic loading one slice only, 160 requests, 93 fills and 21 evictions (30 sectors) identical, 17 requests overtaken by a later one of the other slice | ``make -C dv/top`` (cpu_isolation, cpu_isolation_request_order), ``make -C dv/cache`` (test_cpu_isolation) |
-| line and branch coverage of the design files, every suite merged | 90% | 99.9% of lines (3,925 of 3,930) and 99.8% of branches (1,601 of 1,604), every checker cover point hit, with 12 points left out in ``dv/coverage/exclusions.txt``, each with its reason (unreachable default arms, a row and a column command to one bank in one cycle, and functions that only elaboration calls). The branches not taken are the clamp of a reserved burst's AxSIZE above the bus width in ``glg_rsv_agu``, which no test drives, and the reorder buffer's wait for the next slot of a burst on R (five lines and two branches, see the known issues) | ``make coverage`` |
+| line and branch coverage of the design files, every suite merged | 90% | 99.9% of lines (3,928 of 3,933) and 99.8% of branches (1,602 of 1,605), every checker cover point hit, with 12 points left out in ``dv/coverage/exclusions.txt``, each with its reason (unreachable default arms, a row and a column command to one bank in one cycle, and functions that only elaboration calls). The branches not taken are the clamp of a reserved burst's AxSIZE above the bus width in ``glg_rsv_agu``, which no test drives, and the reorder buffer's wait for the next slot of a burst on R (five lines and two branches, see the known issues) | ``make coverage`` |
 | formal proofs | | six proved by k-induction, among them the slot scheduler pair (depth 8), ``glg_be_arb_quad`` of one quadrant with its queues and both cache heads (passes at depth 4 of 8) and single MSHR allocation per sector in each of two slices of four entries (depth 10); every cover task reaches its points | ``make formal`` |
 | Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` with two slices sharing a quadrant (reads and full writes, three requests) 2,644,473 states in 81 to 114 s, the same file with one slice at the earlier sizes 2,479,383 states in 89 to 119 s, ``tag_pipe`` 622,018 states in 92 to 122 s on a loaded host, no error; each of the 15 rejected rules fails, among them the five cross-slice rules (a hand-over ended on one walk, a split or a ratio decision taken during one walk, allocation after a slice's own walk, an end with a fill still queued) | ``make model``, ``make -f model/model.mk model-variants`` |
 | Murphi message model with two slices sharing a quadrant and every kind of request, outside ``make model`` | no error, every rejected rule caught, within five minutes | ``partition_msgs_ops`` (reads, full and partial writes and atomics, allocating or not, three requests and two mode changes) 36,431,031 states in 924 to 1,100 s and 3.4 GB at a load of 18 to 22, no error, but past the five minutes, so it runs outside ``make model`` with a limit of 40 minutes; each of the 9 rejected rules set in it fails (the five cross-slice rules, and four rules within a slice, of which the split non-allocating atomic fails first as a deadlock with one write-queue entry), and the two rules that need two write-queue entries or two sectors per line are checked in the one-slice run only; ``model-variants`` runs all 24 variants in 31 minutes | ``make -f model/model.mk model-long``, ``make -f model/model.mk model-variants`` |
