@@ -8,6 +8,10 @@ Requests
 
 The cache slice hands its scheduler sector requests (``dreq_t``) with a valid and ready handshake. ``dsec`` is the channel-local sector address, ``mask`` has one bit per byte, and ``poison`` marks the write data of each 16-byte half as poisoned (bit h for half h, bytes 16h to 16h + 15). The scheduler accepts a request only while the channel is enabled, and never while it is in reset. A write is posted: it has no response and is complete for ordering once accepted. A read is answered by one response (``drsp_t``) carrying its ``tag``, the data and an error flag per half. Responses have no backpressure, because the requester holds a credit for every read it issues, and they return in any order.
 
+Each read also carries the port whose request needed the sector (``req_port`` of ``glg_dreq_if``), which is the port of a non-allocating read or the port whose miss fetches the sector. The scheduler ignores it on writes.
+
+The read queue takes reads in acceptance order, so the reads of a port that wait on a bank held open at another row could fill it and leave the other ports no row hit to issue. Each port therefore has a share of it. A read waits from the cycle after its acceptance until the cycle in which its column command issues, and a read answered from a queued write never waits. When at least 28 reads wait and at least 8 of them are port p's, the scheduler raises ``rd_hold[p]`` in the next cycle, and the crossbar grants no read of port p to the channel's lane while it is high. A read whose RD command is on the pins after edge i has stopped waiting as of edge i, and the hold after edge t + 1 follows the reads waiting as of edge t. The port's writes, its reads of other lanes and the scheduler's own acceptance are never held, so a port can pass its share by the reads already between the crossbar and the queue.
+
 Requests to one sector take effect in acceptance order. A read returns the bytes of every write to that sector accepted before it and of none accepted after it. A read whose sector has queued writes is answered from the youngest of them, without a DRAM access, when that write covers all 32 bytes. Otherwise the queued writes to that sector are promoted and issue next, and the read waits until the last of them has issued. A write to a sector with a queued read waits until that read has issued. Requests to different sectors are performed in any order.
 
 Each DRAM sector holds one poison flag per 16-byte half, so that a compressed block, which fills one half, keeps its own. A write whose mask covers all 16 bytes of a half sets that half's flag to its own ``poison`` bit of the half. A write that covers part of a half merges its bytes and sets the flag if it was set before or if its own bit is set, because the bytes it leaves in place are still bad, and a write that covers none of a half leaves it. The poison of a half is therefore cleared only by a write covering the whole half. The read error flag of a half is set when the half is poisoned, or when the DRAM reports a read error for it. The scheduler needs no extra logic for this rule. It never merges two writes. A write to a sector with a queued write takes an entry of its own, and the writes to one sector issue in acceptance order. A read is forwarded only from the youngest queued write of its sector, and only when that write covers all 32 bytes and so alone decides the poison of both halves, which the response carries as its error flags. A promoted masked write reaches the DRAM with its own mask.

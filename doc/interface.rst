@@ -405,7 +405,7 @@ A best-effort access never touches a quadrant on a bank cycle that has an owner,
 Best-effort class
 -----------------
 
-Each partition has six lanes: one per quadrant for scratchpad and SRAM cube sectors (lanes 0 to 3), and one for the DRAM space of each cache slice (lane 4 for slice 0, lane 5 for slice 1). Best-effort requests are arbitrated round-robin at each lane among the request streams, two per port (reads, and writes with atomics). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later (G = 3 for partial writes and scrub, 4 for atomics), ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. An RMW whose read is on bank cycle r therefore writes no later than bank cycle r + G + n, where n is the longest run of consecutive bank cycles in which the active slot table gives its quadrant an owner, whatever the reserved ports write.
+Each partition has six lanes: one per quadrant for scratchpad and SRAM cube sectors (lanes 0 to 3), and one for the DRAM space of each cache slice (lane 4 for slice 0, lane 5 for slice 1). Best-effort requests are arbitrated round-robin at each lane among the request streams, two per port (reads, and writes with atomics). The read stream of a port is left out at the DRAM lane of a channel while that channel's scheduler holds the port for its share of the read queue (see the DRAM channel section). A best-effort request that loses a bank cycle, or finds its row busy with a read-merge-write, waits in its queue and is replayed. An RMW (a write covering part of a granule, an atomic or a scrub) reads its row and writes it on the first free bank cycle at least G cycles later (G = 3 for partial writes and scrub, 4 for atomics), ahead of other best-effort work on that quadrant, and no other best-effort access touches the row in between. A reserved write to that row in between is merged into the held data first, so it is ordered before the RMW. An RMW whose read is on bank cycle r therefore writes no later than bank cycle r + G + n, where n is the longest run of consecutive bank cycles in which the active slot table gives its quadrant an owner, whatever the reserved ports write.
 
 On a bank cycle without an owner, each quadrant takes one best-effort access from its RMW write, its scrub, the head of its lane and the cache head of each slice (the slice's hits, fills, victim and walk reads, and atomics to that quadrant). When the cache heads of both slices wait, the quadrant alternates between them, so a waiting cache head of one slice is taken before a second access of the other slice's cache head. The two slices never address the same row, because their sets differ in the slice bit, so the order between them is free.
 

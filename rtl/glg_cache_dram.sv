@@ -122,6 +122,8 @@ module glg_cache_dram
   assign head_ok = !queue_empty && !(head.dreq.write && wr_hold);
   assign dram.req_valid = drain_valid || wb_valid || head_ok;
   assign dram.req = drain_valid ? drain_req : wb_valid ? wb_req : head.dreq;
+  // every read comes from the queue, with the port whose request needed it
+  assign dram.req_port = head.port;
   assign drain_ready = dram.req_ready;
   assign wb_ready = dram.req_ready && !drain_valid;
   assign queue_pop = !drain_valid && !wb_valid && head_ok && dram.req_ready;

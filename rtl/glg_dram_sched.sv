@@ -7,12 +7,17 @@ module glg_dram_sched
     input logic rst_n,
     glg_cfg_if.unit cfg,
     glg_dreq_if.sched req,
-    glg_dram_if.ctrl phy
+    glg_dram_if.ctrl phy,
+
+    // ports held at the crossbar for their share of the read queue
+    output logic [NUM_PORTS-1:0] rd_hold
 );
 
   localparam int ENTRIES = 32;
   localparam int IDX_W = $clog2(ENTRIES);
   localparam int FWD_DEPTH = 8;
+  localparam int RD_SHARE = 8;
+  localparam int RD_SHARE_FROM = ENTRIES - 4;
 
   localparam int ROW_LSB = DRAM_COL_W + DRAM_BANK_W;
 
@@ -153,12 +158,13 @@ module glg_dram_sched
   // input register
   logic in_valid;
   dreq_t in_req;
+  logic [PORT_W-1:0] in_port;
   logic accept;
   logic in_read;
   logic in_write;
 
   // queues
-  logic [IDX_W-1:0] rq_free_idx_unused;
+  logic [IDX_W-1:0] rq_free_idx;
   logic [IDX_W:0] rq_used;
   logic rq_alloc;
   logic [ENTRIES-1:0] rq_match;
@@ -181,7 +187,7 @@ module glg_dram_sched
   bank_vec_t rq_hit_two;
   bank_vec_t rq_demand;
   logic rq_any_ready;
-  logic [IDX_W:0] rq_queued_count_unused;
+  logic [IDX_W:0] rq_queued_count;
 
   logic [IDX_W-1:0] wq_free_idx;
   logic [IDX_W:0] wq_used;
@@ -240,7 +246,10 @@ module glg_dram_sched
   end
 
   always_ff @(posedge clk) begin
-    if (accept) in_req <= req.req;
+    if (accept) begin
+      in_req  <= req.req;
+      in_port <= req.req_port;
+    end
   end
 
   assign in_read = in_valid && !in_req.write;
@@ -313,7 +322,7 @@ module glg_dram_sched
       .clk(clk),
       .rst_n(rst_n),
       .age_cap(timing.age_cap),
-      .free_idx(rq_free_idx_unused),
+      .free_idx(rq_free_idx),
       .used(rq_used),
       .alloc(rq_alloc),
       .alloc_dsec(in_req.dsec),
@@ -356,7 +365,7 @@ module glg_dram_sched
       .bank_demand(rq_demand),
       .any_ready(rq_any_ready),
       .any_promoted(rq_any_promoted_unused),
-      .queued_count(rq_queued_count_unused)
+      .queued_count(rq_queued_count)
   );
 
   glg_dram_queue #(
@@ -410,6 +419,38 @@ module glg_dram_sched
       .any_promoted(wq_any_promoted),
       .queued_count(wq_queued_count)
   );
+
+  // Share of the read queue per port. The queue takes reads in arrival order, so the reads
+  // of a port that wait on a bank busy at another row could fill it and leave the other
+  // ports no row hit to issue. Once RD_SHARE_FROM reads wait, a port with RD_SHARE waiting
+  // reads of its own is held at the crossbar until one of them issues. The count is taken
+  // afresh each cycle from the queue, so a hold never outlives the reads behind it.
+  logic [ENTRIES-1:0][PORT_W-1:0] rq_port;
+  logic [NUM_PORTS-1:0][IDX_W:0] rq_port_count;
+
+  always_ff @(posedge clk) begin
+    if (rq_alloc) rq_port[rq_free_idx] <= in_port;
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rq_port_count[p] = '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        rq_port_count[p] += (IDX_W + 1)'(rq_queued[i] && rq_port[i] == PORT_W'(p));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_hold <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        rd_hold[p] <= rq_queued_count >= (IDX_W + 1)'(RD_SHARE_FROM)
+            && rq_port_count[p] >= (IDX_W + 1)'(RD_SHARE);
+      end
+    end
+  end
 
   // requests too recent to have a hit bit yet
   logic [2:0] recent_valid;

@@ -234,6 +234,7 @@ module glg_mss
   safe_test_t safety_test;
   logic [SAFE_XBAR_GROUPS-1:0] xbar_safety;
   logic [NUM_PARTS-1:0][SAFE_PART_GROUPS-1:0] part_safety;
+  logic [NUM_CHANS-1:0][NUM_PORTS-1:0] chan_rd_hold;
 
   glg_xbar u_xbar (
       .clk(clk),
@@ -251,6 +252,7 @@ module glg_mss
       .sp_wrsp(xb_sp_wrsp),
       .dram_rrsp(xb_dram_rrsp),
       .dram_wrsp(xb_dram_wrsp),
+      .dram_rd_hold(chan_rd_hold),
       .rsv_lane(xb_rsv_lane),
       .rsv_rsp(xb_rsv_rsp),
       .part_grant(part_grant),
@@ -347,6 +349,7 @@ module glg_mss
         .inflight(inflight),
         .handover_ways(part_handover_ways[k]),
         .phy(phy),
+        .rd_hold(chan_rd_hold[k*SLICES+:SLICES]),
         .evt(part_evt[k]),
         .chan_evt(chan_evt[k*SLICES+:SLICES]),
         .handover_busy(handover_busy[k]),

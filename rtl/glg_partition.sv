@@ -30,8 +30,9 @@ module glg_partition
     input logic [1:0] inflight,
     output logic [WAYS-1:0] handover_ways,
 
-    // dram channels, one per slice
+    // dram channels, one per slice, and the ports that each channel's read queue holds
     glg_dram_if.ctrl phy[SLICES],
+    output logic [SLICES-1:0][NUM_PORTS-1:0] rd_hold,
 
     // status: events of the bank, and dram read errors of each slice's channel
     output event_t evt,
@@ -205,11 +206,12 @@ module glg_partition
     glg_dram_sched #(
         .CHAN(PART * SLICES + s)
     ) u_dram_sched (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .cfg  (cfg),
-        .req  (dreq[s]),
-        .phy  (phy[s])
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .cfg    (cfg),
+        .req    (dreq[s]),
+        .phy    (phy[s]),
+        .rd_hold(rd_hold[s])
     );
   end
 

@@ -21,6 +21,7 @@ module glg_xbar
     glg_wrsp_if.dst sp_wrsp[NUM_PARTS*QUADS],
     glg_rrsp_if.dst dram_rrsp[NUM_CHANS],
     glg_wrsp_if.dst dram_wrsp[NUM_CHANS],
+    input logic [NUM_CHANS-1:0][NUM_PORTS-1:0] dram_rd_hold,
     glg_rsv_lane_if.src rsv_lane[NUM_PARTS*QUADS],
     glg_rsv_rsp_if.dst rsv_rsp[NUM_PARTS*QUADS],
 
@@ -253,6 +254,7 @@ module glg_xbar
       .out_ready(part_ready),
       .out_head(part_head),
       .out_body(part_body),
+      .rd_hold(dram_rd_hold),
       .inject(inject[0]),
       .inject_index(test_q.index),
       .mismatch(mismatch[0])

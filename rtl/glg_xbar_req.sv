@@ -31,6 +31,9 @@ module glg_xbar_req
     output logic [PARTS-1:0][PART_LANES-1:0][HEAD_W-1:0] out_head,
     output logic [PARTS-1:0][PART_LANES-1:0][BODY_W-1:0] out_body,
 
+    // read streams held for their share of each channel's read queue
+    input logic [PARTS-1:0][SLICES-1:0][PORTS-1:0] rd_hold,
+
     // lockstep arbiter copies
     input logic inject,
     input logic [SAFE_INDEX_W-1:0] inject_index,
@@ -117,6 +120,7 @@ module glg_xbar_req
         .head_head(head_head),
         .head_body(head_body),
         .head_pop(part_pop[k]),
+        .rd_hold(rd_hold[k]),
         .out_valid(out_valid[k]),
         .out_ready(out_ready[k]),
         .out_head(out_head[k]),

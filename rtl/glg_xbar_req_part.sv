@@ -20,6 +20,9 @@ module glg_xbar_req_part
     input logic [PORTS-1:0][BODY_W-1:0] head_body,
     output logic [STREAMS-1:0] head_pop,
 
+    // read streams held for their share of each slice's read queue
+    input logic [SLICES-1:0][PORTS-1:0] rd_hold,
+
     // lanes of this partition, with a zero body for a read
     output logic [LANES-1:0] out_valid,
     input logic [LANES-1:0] out_ready,
@@ -38,9 +41,19 @@ module glg_xbar_req_part
   logic [LANES-1:0] lane_load;
   logic [LANES-1:0] lane_mismatch;
 
+  // the dram lanes of the slices follow the quadrant lanes
+  logic [LANES-1:0][PORTS-1:0] lane_hold;
+
   for (genvar l = 0; l < LANES; l++) begin : g_lane
+    if (l < QUADS) begin : g_quad
+      assign lane_hold[l] = '0;
+    end else begin : g_slice
+      assign lane_hold[l] = rd_hold[l-QUADS];
+    end
+
     for (genvar s = 0; s < STREAMS; s++) begin : g_req
-      assign lane_req[l][s] = head_valid[s] && (head_lane[s] == LANE_W'(l));
+      assign lane_req[l][s] = head_valid[s] && (head_lane[s] == LANE_W'(l))
+          && !(s % 2 == 0 && lane_hold[l][s/2]);
     end
 
     assign lane_load[l] = !out_valid[l] || out_ready[l];

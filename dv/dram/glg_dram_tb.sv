@@ -15,6 +15,8 @@ module glg_dram_tb
     input logic [STRB_W-1:0] req_mask,
     input logic [HALVES-1:0] req_poison,
     input logic [DATA_W-1:0] req_data,
+    input logic [PORT_W-1:0] req_port,
+    output logic [NUM_PORTS-1:0] rd_hold,
     output logic rsp_valid,
     output logic [DRAM_TAG_W-1:0] rsp_tag,
     output logic [HALVES-1:0] rsp_err,
@@ -72,6 +74,7 @@ module glg_dram_tb
   assign dreq.req.mask = req_mask;
   assign dreq.req.poison = req_poison;
   assign dreq.req.data = req_data;
+  assign dreq.req_port = req_port;
   assign req_ready = dreq.req_ready;
   assign rsp_valid = dreq.rsp_valid;
   assign rsp_tag = dreq.rsp.tag;
@@ -81,11 +84,12 @@ module glg_dram_tb
   glg_dram_sched #(
       .CHAN(0)
   ) u_sched (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .req  (dreq),
-      .phy  (phy)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg),
+      .req    (dreq),
+      .phy    (phy),
+      .rd_hold(rd_hold)
   );
 
   assign dram_row_valid = phy.row_valid;

@@ -1,9 +1,10 @@
 import random
-from collections import deque
+from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
 
 from glg_model.dram import dram_pins, dram_sector
 from pkg_layout import TIMING_FIELDS, pack
@@ -77,12 +78,13 @@ class HalfImage:
 
 
 class Request:
-    def __init__(self, write, dsec, data=0, mask=FULL_MASK, poison=0):
+    def __init__(self, write, dsec, data=0, mask=FULL_MASK, poison=0, port=0):
         self.write = write
         self.dsec = dsec
         self.data = data
         self.mask = mask
         self.poison = poison
+        self.port = port
         self.tag = 0
         self.stream = None
         self.accepted_at = None
@@ -123,6 +125,7 @@ class Env:
         dut.req_mask.value = 0
         dut.req_poison.value = 0
         dut.req_data.value = 0
+        dut.req_port.value = 0
         dut.bd_op.value = 0
         dut.bd_dsec.value = 0
         dut.bd_data.value = 0
@@ -184,6 +187,7 @@ class Env:
                 dut.req_mask.value = current.mask
                 dut.req_poison.value = current.poison
                 dut.req_data.value = current.data
+                dut.req_port.value = current.port
             else:
                 dut.req_valid.value = 0
             await ReadOnly()
@@ -856,6 +860,586 @@ async def test_age_cap(dut):
     env.check()
     latency = victim.done_at - victim.accepted_at
     assert latency <= timing["age_cap"] + 80, f"conflicting read waited {latency} cycles"
+
+
+# read-queue share of each port, in the reduced build
+PORT_W = 4
+NUM_PORTS = 4
+RD_SHARE_FROM = 28
+RD_SHARE = 8
+
+# rows of the read pools, of the writes no read touches, and of sectors used once
+POOL_ROWS = 64
+WRITE_ROWS = (256, 512)
+FRESH_ROWS = 512
+
+# A read behind a full write whose WR is on the pins within these many edges of the read's
+# handshake may or may not be forwarded, depending on when the write left the queue, so its
+# RD or its response decides.
+FORWARD_BEFORE = 40
+FORWARD_AFTER = 8
+
+LOST = "lost"
+
+
+def share_hold(total, per_port):
+    """rd_hold bits that the waiting reads call for."""
+    if total < RD_SHARE_FROM:
+        return 0
+    return sum(1 << port for port in range(NUM_PORTS) if per_port[port] >= RD_SHARE)
+
+
+class QueuedWrite:
+    def __init__(self, edge, full):
+        self.edge = edge
+        self.full = full
+        self.issued = None
+
+
+class QueuedRead:
+    def __init__(self, dsec, port, tag, edge, behind):
+        self.dsec = dsec
+        self.port = port
+        self.tag = tag
+        self.edge = edge
+        self.behind = behind
+        self.issued = None
+        self.forwarded = False if behind is None else None
+
+
+class ShareMonitor:
+    """Reads waiting for their RD, taken from the request handshakes, the command pins and the
+    responses, and the rd_hold they call for at every edge. A read behind a queued full write
+    counts only once its RD shows that it was not forwarded, so the check of an edge with such
+    a read waits until its RD or its response."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.edge = 0
+        self.reset_next = True
+        self.open_rows = [None] * BANKS
+        self.queued = {}
+        self.by_tag = {}
+        self.writes = {}
+        self.live = {}
+        self.previous = (0, [0] * NUM_PORTS, [])
+        self.records = deque()
+        self.last_hold = 0
+        self.errors = []
+        self.error_count = 0
+        self.stats = Counter()
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            self._step()
+
+    def error(self, message):
+        self.error_count += 1
+        if len(self.errors) < 20:
+            self.errors.append(f"edge {self.edge} ({get_sim_time(unit='ns'):.1f} ns): {message}")
+
+    def _step(self):
+        dut = self.dut
+        self.edge += 1
+        edge = self.edge
+        in_reset = self.reset_next
+        self.reset_next = not int(dut.rst_n.value)
+        seen = int(dut.rd_hold.value)
+        time = get_sim_time(unit="ns")
+        for port in range(NUM_PORTS):
+            self.stats[f"seen {port}"] += seen >> port & 1
+        if in_reset:
+            self._reset()
+            self.stats["reset edges"] += 1
+            self.records.append((edge, time, seen, 0, [0] * NUM_PORTS, []))
+            self.previous = (0, [0] * NUM_PORTS, [])
+        else:
+            self._row_pins()
+            self._column_pins(edge)
+            self._responses()
+            self.records.append((edge, time, seen) + self.previous)
+            self.previous = self._waiting(edge)
+        while self.records and all(read.forwarded is not None for read in self.records[0][5]):
+            self._evaluate(self.records.popleft())
+        if not self.reset_next and int(dut.req_valid.value) and int(dut.req_ready.value):
+            self._accept(edge + 1)
+
+    def _reset(self):
+        for read in self.queued.values():
+            if read.forwarded is None:
+                read.forwarded = LOST
+            self.live.pop(read.dsec, None)
+        self.queued.clear()
+        self.by_tag.clear()
+        self.writes.clear()
+
+    def _row_pins(self):
+        dut = self.dut
+        if int(dut.dram_row_valid.value) and int(dut.dram_row_cmd.value) == ROW_ACT:
+            self.open_rows[int(dut.dram_row_bank.value)] = int(dut.dram_row_addr.value)
+
+    def _column_pins(self, edge):
+        dut = self.dut
+        if not int(dut.dram_col_valid.value):
+            return
+        bank = int(dut.dram_col_bank.value)
+        column = int(dut.dram_col_addr.value)
+        row = self.open_rows[bank]
+        if row is None:
+            self.error(f"column command to bank {bank} before any ACT")
+            return
+        dsec = dram_sector(row, bank, column)
+        if int(dut.dram_col_write.value):
+            write = next((w for w in self.writes.get(dsec, []) if w.issued is None), None)
+            if write is None:
+                self.error(f"WR of sector {dsec:#x} with no queued write")
+            else:
+                write.issued = edge
+            return
+        read = self.queued.pop(dsec, None)
+        if read is None:
+            self.error(f"RD of sector {dsec:#x} (bank {bank}, row {row}, column {column}) "
+                       f"with no waiting read")
+            return
+        read.issued = edge
+        self.live.pop(dsec, None)
+        if read.forwarded is None:
+            read.forwarded = False
+            self.stats["behind issued"] += 1
+            write = read.behind
+            if write.issued is None or write.issued > read.edge + FORWARD_AFTER:
+                self.error(f"read of sector {dsec:#x} accepted at edge {read.edge} went to the "
+                           f"dram, although a full write of it was queued")
+
+    def _responses(self):
+        dut = self.dut
+        if not int(dut.rsp_valid.value):
+            return
+        read = self.by_tag.pop(int(dut.rsp_tag.value), None)
+        if read is None or read.issued is not None:
+            return
+        if read.forwarded is False:
+            self.error(f"read of sector {read.dsec:#x} answered without a RD, with no full write "
+                       f"of it queued")
+        read.forwarded = True
+        self.stats["forwarded"] += 1
+        self.queued.pop(read.dsec, None)
+        self.live.pop(read.dsec, None)
+
+    def _waiting(self, edge):
+        total = 0
+        per_port = [0] * NUM_PORTS
+        maybe = []
+        for read in self.queued.values():
+            if read.edge >= edge:
+                continue
+            if read.forwarded is None:
+                maybe.append(read)
+            else:
+                total += 1
+                per_port[read.port] += 1
+        return total, per_port, maybe
+
+    def _accept(self, edge):
+        dut = self.dut
+        dsec = int(dut.req_dsec.value)
+        if int(dut.req_write.value):
+            writes = [w for w in self.writes.get(dsec, []) if w.issued is None]
+            writes.append(QueuedWrite(edge, int(dut.req_mask.value) == FULL_MASK))
+            self.writes[dsec] = writes
+            return
+        port = int(dut.req_port.value)
+        if port >= NUM_PORTS:
+            self.error(f"read of port {port}, beyond the {NUM_PORTS} ports of the build")
+            return
+        writes = self.writes.get(dsec, [])
+        youngest = writes[-1] if writes else None
+        behind = None
+        if youngest is not None and youngest.full and \
+                (youngest.issued is None or youngest.issued >= edge - FORWARD_BEFORE):
+            behind = youngest
+        elif youngest is not None and youngest.issued is None:
+            self.stats["promoted"] += 1
+        if dsec in self.queued:
+            self.error(f"two reads of sector {dsec:#x} queued at once")
+        read = QueuedRead(dsec, port, int(dut.req_tag.value), edge, behind)
+        self.queued[dsec] = read
+        self.by_tag[read.tag] = read
+
+    def _evaluate(self, record):
+        edge, time, seen, total, per_port, maybe = record
+        low_total, low = total, list(per_port)
+        high_total, high = total, list(per_port)
+        forwarded = [0] * NUM_PORTS
+        for read in maybe:
+            if read.forwarded is True:
+                forwarded[read.port] += 1
+                continue
+            high_total += 1
+            high[read.port] += 1
+            if read.forwarded is False:
+                low_total += 1
+                low[read.port] += 1
+        low_hold = share_hold(low_total, low)
+        high_hold = share_hold(high_total, high)
+        if seen & ~high_hold or low_hold & ~seen:
+            expected = f"{low_hold:04b}" if low_hold == high_hold else \
+                f"from {low_hold:04b} to {high_hold:04b}"
+            self.error_count += 1
+            if len(self.errors) < 20:
+                self.errors.append(
+                    f"edge {edge} ({time:.1f} ns): rd_hold {seen:04b}, expected {expected}, "
+                    f"with {low_total} reads waiting as of the edge before, per port {low}")
+        stats = self.stats
+        stats["edges"] += 1
+        if low_hold != high_hold:
+            stats["inexact"] += 1
+            return
+        hold = low_hold
+        stats["changes"] += hold != self.last_hold
+        self.last_hold = hold
+        if low_total >= RD_SHARE_FROM:
+            stats["full"] += 1
+            stats["full, none held"] += not hold
+            if hold and any(low[p] and not hold >> p & 1 for p in range(NUM_PORTS)):
+                stats["split"] += 1
+            if hold and any(not low[p] for p in range(NUM_PORTS)):
+                stats["idle port"] += 1
+        elif max(low) >= RD_SHARE:
+            stats["share below"] += 1
+        for port in range(NUM_PORTS):
+            stats[f"held {port}"] += hold >> port & 1
+        counted = [low[p] + forwarded[p] for p in range(NUM_PORTS)]
+        if any(forwarded) and share_hold(low_total + sum(forwarded), counted) != hold:
+            stats["tipping"] += 1
+
+    def check(self):
+        assert not self.error_count, \
+            f"{self.error_count} share errors, first ones:\n" + "\n".join(self.errors)
+
+    def finish(self):
+        while self.records:
+            self._evaluate(self.records.popleft())
+        self.check()
+
+
+class ShareTraffic:
+    """Reads of random ports, each sector read by at most one read that has not had its RD or
+    response, so that every RD names its read."""
+
+    def __init__(self, env, monitor):
+        self.env = env
+        self.rng = env.rng
+        self.monitor = monitor
+        self.used = set()
+
+    def count(self, kind):
+        per_port = [0] * NUM_PORTS
+        for port, read_kind in self.monitor.live.values():
+            if read_kind == kind:
+                per_port[port] += 1
+        return sum(per_port), per_port
+
+    def claim(self, request, kind):
+        self.monitor.live[request.dsec] = (request.port, kind)
+        return request
+
+    def forget(self, requests):
+        for request in requests:
+            if not request.write:
+                self.monitor.live.pop(request.dsec, None)
+
+    def read(self, pool, weights, total_cap=None, port_cap=None, kind="pool"):
+        total, per_port = self.count(kind)
+        if total_cap is not None and total >= total_cap:
+            return None
+        ports = [p for p in range(NUM_PORTS)
+                 if weights[p] and (port_cap is None or per_port[p] < port_cap)]
+        if not ports:
+            return None
+        port = self.rng.choices(ports, [weights[p] for p in ports])[0]
+        for _ in range(20):
+            dsec = self.rng.choice(pool) if isinstance(pool, list) else self.rng.randrange(pool)
+            if dsec not in self.monitor.live:
+                return self.claim(Request(False, dsec, port=port), kind)
+        return None
+
+    def write(self, pool, full_share=0.5):
+        """A write of a random port number to the write pool, which no read touches."""
+        rng = self.rng
+        mask = FULL_MASK if rng.random() < full_share else rng.getrandbits(DATA_BYTES) | 1
+        return Request(True, rng.choice(pool), rng.getrandbits(256), mask,
+                       port=rng.randrange(1 << PORT_W))
+
+    def fresh_sector(self):
+        """A sector of a row that nothing else uses, so its bank needs an ACT for it."""
+        rng = self.rng
+        while True:
+            dsec = dram_sector(rng.randrange(FRESH_ROWS, 1 << (DSEC_W - ROW_SHIFT)),
+                               rng.randrange(BANKS), rng.randrange(64))
+            if dsec not in self.used:
+                self.used.add(dsec)
+                return dsec
+
+    def group(self, port, shape):
+        """Writes of one fresh sector followed by a read of it: the read is forwarded when the
+        youngest write is full and promoted behind the writes otherwise."""
+        rng = self.rng
+        dsec = self.fresh_sector()
+        partial = rng.getrandbits(DATA_BYTES - 1) | 1
+        masks = {"full": [FULL_MASK], "partial": [partial], "full, partial": [FULL_MASK, partial],
+                 "partial, full": [partial, FULL_MASK]}[shape]
+        requests = [Request(True, dsec, rng.getrandbits(256), mask,
+                            port=rng.randrange(1 << PORT_W)) for mask in masks]
+        return requests + [self.claim(Request(False, dsec, port=port), "group")]
+
+
+def bank_rows(rng, banks, rows):
+    """Every sector of a few rows in each of several banks, so that the reads of one row wait
+    while another row of the bank is open."""
+    pool = []
+    for bank in rng.sample(range(BANKS), banks):
+        for row in rng.sample(range(POOL_ROWS), rows):
+            pool += [dram_sector(row, bank, col) for col in range(64)]
+    return pool
+
+
+def write_pool(rng, count):
+    return [dram_sector(rng.randrange(*WRITE_ROWS), rng.randrange(BANKS), rng.randrange(64))
+            for _ in range(count)]
+
+
+def share_weights(rng):
+    """Port weights of one phase: even, one port heavy, one port silent, or two ports."""
+    mode = rng.randrange(4)
+    ports = rng.sample(range(NUM_PORTS), NUM_PORTS)
+    weights = [1] * NUM_PORTS
+    if mode == 1:
+        weights[ports[0]] = 6
+    elif mode == 2:
+        weights[ports[0]] = 0
+    elif mode == 3:
+        weights = [0] * NUM_PORTS
+        weights[ports[0]], weights[ports[1]] = 2, 1
+    return weights
+
+
+async def share_env(dut, seed, pool_banks=6, preloaded=200):
+    """An Env with a share monitor watching from the first reset edge, and a pool of sectors
+    in two rows of several banks, partly preloaded."""
+    env = Env(dut, SET_A, seed)
+    monitor = ShareMonitor(dut)
+    cocotb.start_soon(monitor.run())
+    await env.start()
+    await ClockCycles(dut.clk, 100)
+    traffic = ShareTraffic(env, monitor)
+    pool = bank_rows(env.rng, pool_banks, 2)
+    for dsec in env.rng.sample(pool, preloaded):
+        await env.preload(dsec, env.rng.getrandbits(256))
+    return env, monitor, traffic, pool
+
+
+async def offer(env, make, cycles, rate=1.0):
+    """For a number of cycles, hand the driver the requests of make, at most one group ahead."""
+    for _ in range(cycles):
+        if len(env.pending) < 2 and env.rng.random() < rate:
+            for request in make():
+                env.push(request)
+        await RisingEdge(env.dut.clk)
+
+
+def one(request):
+    return [request] if request is not None else []
+
+
+async def share_done(env, monitor, every_read=True):
+    await env.drain()
+    env.check()
+    monitor.finish()
+    if every_read:
+        assert env.reads_done == env.reads_accepted
+    env.dut._log.info("share checks: %s", dict(sorted(monitor.stats.items())))
+
+
+def phase_stats(monitor, before):
+    monitor.check()
+    stats = Counter(monitor.stats)
+    stats.subtract(before)
+    return stats
+
+
+@cocotb.test()
+async def test_read_share_hold_exact(dut):
+    """rd_hold follows the waiting reads of every port exactly, with random ports, the queue
+    often past the share threshold and reads of held ports still sent."""
+    env, monitor, traffic, pool = await share_env(dut, 51)
+    rng = env.rng
+    writes = write_pool(rng, 64)
+    for _ in range(40):
+        weights = share_weights(rng)
+        total_cap = rng.choice((24, 26, 27, 28, 29, 30, 32, None))
+        anywhere = rng.choice((0.0, 0.1, 0.3))
+        write_share = rng.choice((0.0, 0.0, 0.1))
+
+        def make():
+            if rng.random() < write_share:
+                return [traffic.write(writes)]
+            source = 1 << DSEC_W if rng.random() < anywhere else pool
+            return one(traffic.read(source, weights, total_cap))
+
+        await offer(env, make, rng.randrange(300, 700), rate=rng.choice((0.5, 0.8, 1.0)))
+    await share_done(env, monitor)
+    stats = monitor.stats
+    assert stats["full"] >= 3000 and stats["split"] >= 1000 and stats["share below"] >= 1000 \
+        and stats["changes"] >= 500, dict(stats)
+    assert all(stats[f"held {port}"] >= 200 for port in range(NUM_PORTS)), dict(stats)
+    assert stats["inexact"] <= stats["edges"] // 100, dict(stats)
+
+
+@cocotb.test()
+async def test_read_share_no_hold_below(dut):
+    """No hold below 28 waiting reads or with every port below 8, and never for a port without
+    waiting reads, even when others are held or when it sends writes."""
+    env, monitor, traffic, pool = await share_env(dut, 52)
+    writes = write_pool(env.rng, 64)
+    rng = env.rng
+
+    # fewer than 28 waiting, one port at 8 or more
+    before = Counter(monitor.stats)
+    await offer(env, lambda: one(traffic.read(pool, (6, 1, 1, 1), total_cap=27)), 1500)
+    await ClockCycles(env.dut.clk, 4)
+    stats = phase_stats(monitor, before)
+    assert all(stats[f"seen {p}"] == 0 for p in range(NUM_PORTS)), dict(stats)
+    assert stats["share below"] >= 300, dict(stats)
+
+    # every port at 7 or fewer, up to 28 waiting
+    before = Counter(monitor.stats)
+    await offer(env, lambda: one(traffic.read(pool, (1, 1, 1, 1), port_cap=RD_SHARE - 1)), 6000)
+    await ClockCycles(env.dut.clk, 4)
+    stats = phase_stats(monitor, before)
+    assert all(stats[f"seen {p}"] == 0 for p in range(NUM_PORTS)), dict(stats)
+    assert stats["full"] >= 100, dict(stats)
+
+    # port 3 sends only writes while the other ports are held
+    def reads_and_writes():
+        if rng.random() < 0.2:
+            request = traffic.write(writes)
+            request.port = 3
+            return [request]
+        return one(traffic.read(pool, (1, 1, 1, 0)))
+
+    before = Counter(monitor.stats)
+    await offer(env, reads_and_writes, 1500)
+    await ClockCycles(env.dut.clk, 4)
+    stats = phase_stats(monitor, before)
+    assert stats["seen 3"] == 0, dict(stats)
+    assert stats["idle port"] >= 100, dict(stats)
+
+    # port 3 below its share while the other ports are held
+    def capped():
+        total, per_port = traffic.count("pool")
+        if per_port[3] < RD_SHARE - 1 and rng.random() < 0.5:
+            return one(traffic.read(pool, (0, 0, 0, 1)))
+        return one(traffic.read(pool, (1, 1, 1, 0)))
+
+    before = Counter(monitor.stats)
+    await offer(env, capped, 1500)
+    await ClockCycles(env.dut.clk, 4)
+    stats = phase_stats(monitor, before)
+    assert stats["seen 3"] == 0, dict(stats)
+    assert stats["split"] >= 100, dict(stats)
+    await share_done(env, monitor)
+
+
+@cocotb.test()
+async def test_read_share_forwarded(dut):
+    """Reads answered from queued full writes never count, while promoted reads do."""
+    env, monitor, traffic, pool = await share_env(dut, 53)
+    rng = env.rng
+
+    # 27 waiting reads with port 0 past its share, and port 3 reading its own full writes
+    def tipping():
+        if rng.random() < 0.3:
+            return traffic.group(3, "full")
+        return one(traffic.read(pool, (6, 1, 1, 0), total_cap=RD_SHARE_FROM - 1))
+
+    before = Counter(monitor.stats)
+    await offer(env, tipping, 3000)
+    await ClockCycles(env.dut.clk, 40)
+    stats = phase_stats(monitor, before)
+    assert stats["forwarded"] >= 300 and stats["tipping"] >= 100, dict(stats)
+
+    # around the threshold, with forwarded and promoted reads of every port
+    shapes = ("full", "partial", "full, partial", "partial, full")
+
+    def mixed():
+        if rng.random() < 0.3:
+            return traffic.group(rng.randrange(NUM_PORTS), rng.choice(shapes))
+        return one(traffic.read(pool, (1, 1, 1, 1), total_cap=rng.choice((27, 29, 31))))
+
+    before = Counter(monitor.stats)
+    await offer(env, mixed, 3000)
+    await share_done(env, monitor)
+    stats = phase_stats(monitor, before)
+    assert stats["forwarded"] >= 100 and stats["promoted"] >= 100 and stats["full"] >= 300, \
+        dict(stats)
+    assert stats["inexact"] <= stats["edges"] // 100, dict(stats)
+
+
+@cocotb.test()
+async def test_read_share_reset(dut):
+    """A reset under held traffic clears every hold at its first edge, and the share starts
+    again from an empty queue, with a read in the first cycle after the reset."""
+    env, monitor, traffic, pool = await share_env(dut, 54)
+    clk = dut.clk
+
+    def make():
+        return one(traffic.read(pool, (4, 2, 1, 1)))
+
+    for trial, length in enumerate((1, 2, 5)):
+        feeding = cocotb.start_soon(offer(env, make, 100000))
+        await ClockCycles(clk, 400)
+
+        # some port held with room to spare for one more edge
+        for _ in range(4000):
+            await RisingEdge(clk)
+            await ReadOnly()
+            total, per_port, _ = monitor.previous
+            if total > RD_SHARE_FROM and max(per_port) > RD_SHARE:
+                break
+        else:
+            raise AssertionError("no port reached its share")
+
+        # rst_n low from the next edge on, with a read waiting for the first cycle after it
+        await RisingEdge(clk)
+        feeding.cancel()
+        dut.rst_n.value = 0
+        traffic.forget(env.pending)
+        env.pending.clear()
+        env.push(traffic.read(pool, (1, 1, 1, 1)))
+        before_stats = Counter(monitor.stats)
+        await ReadOnly()
+        before = int(dut.rd_hold.value)
+        for edge in range(length):
+            await RisingEdge(clk)
+            if edge == length - 1:
+                env.drop_reads()
+                dut.rst_n.value = 1
+            if edge == 0:
+                await ReadOnly()
+                after = int(dut.rd_hold.value)
+        await RisingEdge(clk)
+        await ReadOnly()
+        stats = phase_stats(monitor, before_stats)
+        dut._log.info(f"reset {trial} of {length} edges: rd_hold {before:04b} before its first "
+                      f"edge, {after:04b} after it")
+        assert before and not after, \
+            f"rd_hold {before:04b} before the reset edge and {after:04b} after it"
+        assert stats["reset edges"] == length, dict(stats)
+    await offer(env, make, 1500)
+    await share_done(env, monitor, every_read=False)
 
 
 async def bus_share(env, run):

@@ -12,6 +12,7 @@ module glg_dram_sched_flat
     input  logic  req_valid,
     output logic  req_ready,
     input  dreq_t req,
+    input  logic  [PORT_W-1:0] req_port,
     output logic  rsp_valid,
     output drsp_t rsp,
 
@@ -26,7 +27,10 @@ module glg_dram_sched_flat
     output logic [HALVES-1:0] dram_wpoison,
     input logic dram_rvalid,
     input logic [DATA_W-1:0] dram_rdata,
-    input logic [HALVES-1:0] dram_rerr
+    input logic [HALVES-1:0] dram_rerr,
+
+    // crossbar side
+    output logic [NUM_PORTS-1:0] rd_hold
 );
 
   glg_cfg_if cfg ();
@@ -50,6 +54,7 @@ module glg_dram_sched_flat
 
   assign dreq.req_valid = req_valid;
   assign dreq.req = req;
+  assign dreq.req_port = req_port;
   assign req_ready = dreq.req_ready;
   assign rsp_valid = dreq.rsp_valid;
   assign rsp = dreq.rsp;
@@ -69,11 +74,12 @@ module glg_dram_sched_flat
   glg_dram_sched #(
       .CHAN(0)
   ) u_dram_sched (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .req  (dreq),
-      .phy  (phy)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg),
+      .req    (dreq),
+      .phy    (phy),
+      .rd_hold(rd_hold)
   );
 
 endmodule

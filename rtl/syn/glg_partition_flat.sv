@@ -62,6 +62,7 @@ module glg_partition_flat
     input logic [SLICES-1:0] dram_rvalid,
     input logic [SLICES-1:0][DATA_W-1:0] dram_rdata,
     input logic [SLICES-1:0][HALVES-1:0] dram_rerr,
+    output logic [SLICES-1:0][NUM_PORTS-1:0] rd_hold,
 
     // status
     output event_t evt,
@@ -160,6 +161,7 @@ module glg_partition_flat
       .inflight     (inflight),
       .handover_ways(handover_ways),
       .phy          (phy),
+      .rd_hold      (rd_hold),
       .evt          (evt),
       .chan_evt     (chan_evt),
       .handover_busy(handover_busy),

@@ -110,6 +110,8 @@ class Bench:
         # expected xbar_error by cycle, zero elsewhere, unless the check is off
         self.error_due = {}
         self.error_check = True
+        # read holds driven in this cycle, bit c x ports + p for the read stream of port p in channel c
+        self.rd_hold = 0
 
     def clear(self):
         n = self.lanes
@@ -123,6 +125,14 @@ class Bench:
         self.rsv_ret_due = [{}, {}]
         self.grant_due = None
         self.accepted = defaultdict(int)
+        self.taken = defaultdict(int)
+        # accepted requests of each stream not yet loaded into a lane register, oldest first
+        self.waiting = [deque() for _ in range(self.streams)]
+        self.lane_shown = [None] * n
+        self.lane_kept = [None] * n
+        self.hold_prev = 0
+        # reads seen waiting at the head of their stream under a hold, until loaded into their lane
+        self.held_reads = set()
 
     def new_id(self):
         self.next_id += 1
@@ -234,6 +244,8 @@ class Bench:
                 want = queue.popleft()
                 assert req == want, f"cycle {self.cycle}: lane {lane} request {ident:#x} out of order or changed"
                 self.stats["req"] += 1
+                self.taken[(stream, lane)] += 1
+        self.lane_kept = [self.lane_shown[lane] if not (ready >> lane) & 1 else None for lane in range(self.lanes)]
 
     def drive_ports(self):
         dut = self.dut
@@ -258,6 +270,7 @@ class Bench:
             if (valid >> s) & 1 and (ready >> s) & 1:
                 req = self.head[s]
                 self.expect_lane[(s, self.lane_of(req))].append(req)
+                self.waiting[s].append((field(req, REQ_ID_LSB, REQ_ID_BITS), self.lane_of(req)))
                 self.accepted[s] += 1
                 self.head[s] = None
 
@@ -349,6 +362,44 @@ class Bench:
             return self.parts * (QUADS + SLICES) * 2 * self.streams
         return self.ports * 2 * self.lanes
 
+    def held(self, word, chan, port):
+        return (word >> (chan * self.ports + port)) & 1
+
+    def check_grants(self):
+        """Requests loaded into a lane register at the last edge, against their stream's order and the read holds."""
+        dut = self.dut
+        # a lane register loads at the edge that ends its grant's cycle, so a request first shown in
+        # cycle t was granted in cycle t - 1 and under the hold of that cycle
+        valid = int(dut.sp_valid.value) | (int(dut.dram_valid.value) << self.sp_lanes)
+        data = self.read("sp_req", self.sp_lanes, self.lay.req_w) + self.read("dram_req", self.chans, self.lay.req_w)
+        for lane in range(self.lanes):
+            ident = field(data[lane], REQ_ID_LSB, REQ_ID_BITS) if (valid >> lane) & 1 else None
+            self.lane_shown[lane] = ident
+            if ident is None or ident == self.lane_kept[lane]:
+                continue
+            stream = self.id_stream.get(ident)
+            assert stream is not None, f"cycle {self.cycle}: lane {lane} shows request {ident:#x} that no port sent"
+            waiting = self.waiting[stream]
+            assert waiting and waiting[0] == (ident, lane), \
+                f"cycle {self.cycle}: lane {lane} loaded request {ident:#x} of stream {stream} twice or out of order"
+            waiting.popleft()
+            if stream % 2 == 0 and lane >= self.sp_lanes:
+                chan, port = lane - self.sp_lanes, stream // 2
+                assert not self.held(self.hold_prev, chan, port), \
+                    f"cycle {self.cycle - 1}: read {ident:#x} of port {port} granted into channel {chan} while held"
+                self.held_reads.discard(ident)
+
+        # heads that the hold of this cycle keeps out of their lane
+        for port in range(self.ports):
+            if not self.waiting[2 * port]:
+                continue
+            ident, lane = self.waiting[2 * port][0]
+            if lane >= self.sp_lanes and self.held(self.rd_hold, lane - self.sp_lanes, port):
+                self.stats["held_cycles"] += 1
+                if ident not in self.held_reads:
+                    self.held_reads.add(ident)
+                    self.stats["held_reads"] += 1
+
     def check_error(self):
         if self.error_check:
             got = int(self.dut.xbar_error.value)
@@ -384,7 +435,10 @@ class Bench:
         self.check_error()
         self.check_probes()
         self.check_outputs()
+        self.check_grants()
         self.take_lanes()
+        self.dut.dram_rd_hold.value = self.rd_hold
+        self.hold_prev = self.rd_hold
         self.drive_ports()
         self.drive_sources()
         self.drive_reserved()
@@ -423,6 +477,7 @@ async def setup(dut, seed):
     dut.sp_ready.value = 0
     dut.dram_ready.value = 0
     dut.safety_test.value = 0
+    dut.dram_rd_hold.value = 0
     for name in ("sp_rrsp_valid", "sp_wrsp_valid", "dram_rrsp_valid", "dram_wrsp_valid",
                  "rsv_rd_valid", "rsv_wr_valid", "rsv_rsp_valid", "part_grant", "part_owns"):
         getattr(dut, name).value = 0
@@ -752,3 +807,150 @@ async def slice_responses_every_port(dut):
             assert min(counts) > 0, f"{name} source {src} never reached some port: {counts}"
         for src in range(bench.sp_lanes):
             assert all(bench.delivered[(name, src, p)] == 0 for p in range(bench.ports))
+
+
+class HoldPattern:
+    """Random stretches of read hold on a chosen subset of (channel, port) pairs."""
+
+    def __init__(self, bench, share):
+        self.bench = bench
+        rng = bench.rng
+        pairs = [(c, p) for c in range(bench.chans) for p in range(bench.ports)]
+        self.pairs = [pair for pair in pairs if rng.random() < share] or [rng.choice(pairs)]
+        self.high = {pair: False for pair in self.pairs}
+        self.left = {pair: rng.randint(1, 40) for pair in self.pairs}
+
+    def stretch(self, high):
+        rng = self.bench.rng
+        if not high:
+            return rng.randint(1, 60)
+        # single-cycle pulses as well as holds long enough to fill the stream behind them
+        return rng.choice((1, 2, rng.randint(3, 20), rng.randint(20, 150)))
+
+    def next(self):
+        word = 0
+        for pair in self.pairs:
+            self.left[pair] -= 1
+            if self.left[pair] == 0:
+                self.high[pair] = not self.high[pair]
+                self.left[pair] = self.stretch(self.high[pair])
+            if self.high[pair]:
+                chan, port = pair
+                word |= 1 << (chan * self.bench.ports + port)
+        return word
+
+
+@cocotb.test()
+async def held_read_waits(dut):
+    """Reads of every port to the DRAM lanes under random holds: a held read enters no held lane, waits at the
+    head of its stream with the reads behind it, and is delivered once after the release."""
+    bench = await setup(dut, 42)
+    rng = bench.rng
+    dram = list(range(bench.sp_lanes, bench.lanes))
+    # a few reads go to quadrant lanes, to be seen waiting behind a held head
+    bench.target = lambda s: rng.choice(dram) if s % 2 == 0 and rng.random() < 0.85 else rng.randrange(bench.lanes)
+    everything = (1 << (bench.chans * bench.ports)) - 1
+    for ready_rate, req_rate, share, cycles in ((0.9, 0.9, 0.5, 1500), (0.4, 1.0, 0.3, 1500),
+                                                (1.0, 1.0, 0.7, 1500), (0.7, 0.6, 0.5, 1500)):
+        bench.lane_ready_rate = ready_rate
+        bench.req_rate = req_rate
+        pattern = HoldPattern(bench, share)
+        for _ in range(cycles):
+            bench.rd_hold = pattern.next()
+            await bench.step()
+
+        # every read held at once, then all released together
+        bench.rd_hold = everything
+        for _ in range(100):
+            await bench.step()
+        bench.rd_hold = 0
+        for _ in range(50):
+            await bench.step()
+
+    await bench.drain()
+    dut._log.info(f"delivered {dict(bench.stats)}")
+    assert not bench.held_reads, f"held reads never loaded into their lane: {sorted(bench.held_reads)}"
+    assert bench.stats["held_reads"] > 200 and bench.stats["held_cycles"] > 2000, "holds seldom met a waiting read"
+    for c in range(bench.chans):
+        for p in range(bench.ports):
+            assert bench.taken[(2 * p, bench.sp_lanes + c)] > 0, f"no read of port {p} reached channel {c}"
+
+
+async def measure_lane(bench, chan, cycles):
+    """Deliveries by stream and lane over a stretch, with the lane of channel chan valid in every cycle."""
+    before = dict(bench.taken)
+    for _ in range(cycles):
+        await bench.step()
+        assert (int(bench.dut.dram_valid.value) >> chan) & 1, f"cycle {bench.cycle}: channel {chan} lane idle"
+    return {key: count - before.get(key, 0) for key, count in bench.taken.items() if count > before.get(key, 0)}
+
+
+@cocotb.test()
+async def hold_spares_others(dut):
+    """While one port's reads are held in one channel, its writes to that lane, its reads elsewhere and the
+    other ports' reads to that lane keep their full rate, and the lane never idles, also with a held read
+    waiting for it."""
+    bench = await setup(dut, 43)
+    rng = bench.rng
+    bench.req_rate = 1.0
+    cycles = 50 * bench.ports
+    share = cycles // bench.ports
+    for _ in range(4):
+        chan = rng.randrange(bench.chans)
+        port = rng.randrange(bench.ports)
+        hot = bench.sp_lanes + chan
+        quad = rng.randrange(bench.sp_lanes)
+        other = bench.sp_lanes + rng.choice([c for c in range(bench.chans) if c != chan])
+        spare = [lane for lane in range(bench.sp_lanes) if lane != quad]
+        rng.shuffle(spare)
+        write_lane = {p: spare.pop() for p in range(bench.ports) if p != port}
+        reads_of_port = [quad, other]
+
+        # the held port writes to the hot lane and reads alone elsewhere, and every other port reads
+        # from the hot lane and writes alone to a quadrant
+        def target(s, port=port, hot=hot, reads_of_port=reads_of_port, write_lane=write_lane):
+            p, write = divmod(s, 2)
+            if p == port:
+                return hot if write else rng.choice(reads_of_port)
+            return write_lane[p] if write else hot
+
+        # every pair that no read stream uses is held as well
+        hold = 0
+        for c in range(bench.chans):
+            for p in range(bench.ports):
+                used = (p == port and c == other - bench.sp_lanes) or (p != port and c == chan)
+                if not used:
+                    hold |= 1 << (c * bench.ports + p)
+
+        bench.issue = True
+        bench.lane_ready_rate = 1.0
+        bench.target = target
+        bench.rd_hold = hold
+        for _ in range(20):
+            await bench.step()
+        moved = await measure_lane(bench, chan, cycles)
+        dut._log.info(f"port {port} held in channel {chan}, reading elsewhere: {moved}")
+        hot_total = sum(count for (s, lane), count in moved.items() if lane == hot)
+        assert hot_total >= cycles - 2, f"channel {chan} lane moved {hot_total} in {cycles} cycles"
+        reads = moved.get((2 * port, quad), 0) + moved.get((2 * port, other), 0)
+        assert reads >= cycles - 8, f"port {port} reads elsewhere moved {reads} in {cycles} cycles"
+        for p in write_lane:
+            assert moved.get((2 * p + 1, write_lane[p]), 0) >= cycles - 8, f"port {p} writes: {moved}"
+        sharers = [2 * port + 1] + [2 * p for p in write_lane]
+        for s in sharers:
+            assert moved.get((s, hot), 0) >= share - 4, f"stream {s} to channel {chan}: {moved}"
+
+        # a read of the held port now waits for the hot lane, with the rest of its stream behind it
+        reads_of_port[:] = [hot]
+        for _ in range(20):
+            await bench.step()
+        assert bench.held_reads, f"no read of port {port} waits for channel {chan}"
+        moved = await measure_lane(bench, chan, cycles)
+        dut._log.info(f"port {port} held in channel {chan}, reading from it: {moved}")
+        for s in sharers:
+            assert moved.get((s, hot), 0) >= cycles // len(sharers) - 4, f"stream {s} to channel {chan}: {moved}"
+        assert sum(moved.get((s, hot), 0) for s in sharers) >= cycles - 2, f"channel {chan} lane: {moved}"
+
+        bench.rd_hold = 0
+        await bench.drain()
+        assert not bench.held_reads, f"held reads never loaded into their lane: {sorted(bench.held_reads)}"
