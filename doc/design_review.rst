@@ -357,3 +357,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - timing
      - Each slice registers the two flags, so a lookup is counted in the cycle after it leaves the compare stage and a ratio decision whose last lookup is in cycle c takes effect at c + 4.
      - ``make synth-unit-cache_ratio``, ``make budget-check``; ``dv/cache`` test_ratio_two_slices_boundary; ``dv/top`` ratio_decision_at_disable, ratio_walks_three_ratios
+   * - W32
+     - Four best-effort ports read tiles of one channel with 24 sectors outstanding each, and the current tiles of two of them lie in one bank at different rows. The scheduler serves one row at a time, and the waiting stream's reads, which the partition passes on in arrival order, fill the 32-entry read queue. The other two streams then have no row hit queued in another bank group, and the bus reaches 82.5% in set A against the 85% target.
+     - performance
+     - Each read carries its port to the scheduler. Once 28 reads wait, a port with 8 waiting reads is held at the crossbar's DRAM lane of that channel until one of them issues. The architecture's lanes take requests round-robin among the ports and are otherwise unchanged.
+     - ``dv/top`` tiled_streams_bank_conflict_24 and the other tiled stream tests; ``dv/dram`` test_read_share_hold_exact, test_read_share_no_hold_below, test_read_share_forwarded, test_read_share_reset; ``dv/route/xbar`` held_read_waits, hold_spares_others

@@ -238,7 +238,7 @@ The utilization targets hold per channel. They are measured on the scheduler of 
 
 In ``channel_sweep_utilization`` there is one best-effort port per channel. Partition k holds a DRAM cube of 512 range bins of 4 bytes (64 range sectors), 64 chirps and one virtual channel at DRAM base 0x10_0000 x (k + 1), in 64 x 1 x 1 tiles, so that each chirp is one tile and one 2 KiB chunk and consecutive chirps fall in different channels. Port c writes and then reads every tile of the cubes that lies in channel c, through the range-major window and non-allocating, two consecutive tiles at a time in alternating bursts of eight sectors, so that every channel is offered about a sector a cycle. ``make -C dv/top full`` runs the same sweep at full size, with eight ports and eight channels. The same run shows whether the lanes, the response network and the 64 outstanding sectors of each port cover the DRAM latency at full rate.
 
-In ``tiled_streams_set_a`` and ``tiled_streams_set_b`` four best-effort ports read tiles of one channel. Each port reads consecutive 2 KiB chunks of the channel in sector order from a random chunk, in 16-beat non-allocating INCR bursts through DRAM linear space, with RREADY high. A port issues its next burst while fewer than its limit of unreturned sectors, drawn from 8 to 24, are outstanding. Utilization is measured over 6,000 cycles after 600 cycles of warm-up, at 20 placements in each timing set, and the channel moves to the next one at each placement.
+In ``tiled_streams_set_a`` and ``tiled_streams_set_b`` four best-effort ports read tiles of one channel. Each port reads consecutive 2 KiB chunks of the channel in sector order from a random chunk, in 16-beat non-allocating INCR bursts through DRAM linear space, with RREADY high. A port issues its next burst while fewer than its limit of unreturned sectors, drawn from 8 to 24, are outstanding. Utilization is measured over 6,000 cycles after 600 cycles of warm-up, at 20 placements in each timing set, and the channel moves to the next one at each placement. ``tiled_streams_sweep_a`` and ``tiled_streams_sweep_b`` run 16 other placements in each set, each starting at a random cycle of a refresh rotation (16 x ``t_refipb``). ``tiled_streams_bank_conflict_24`` and ``tiled_streams_bank_conflict_9`` run three placements at which two of the four streams take turns at one bank at different rows, two in set A and one in set B, with every port's limit at 24 and at 9 sectors. In ``random_reads_set_a`` and ``random_reads_set_b`` four best-effort ports read single random sectors of channel 2, non-allocating, each with fewer than 60 reads outstanding, over 20,000 cycles after 2,000 of warm-up.
 
 .. list-table::
    :header-rows: 1
@@ -255,13 +255,33 @@ In ``tiled_streams_set_a`` and ``tiled_streams_set_b`` four best-effort ports re
      - 85%
    * - four tiled read streams on one channel, 20 placements
      - ``tiled_streams_set_a``, ``tiled_streams_set_b``
-     - 86.7 to 95.5% (mean 91.7%)
-     - 81.9 to 95.3% (mean 88.6%), below target at three placements
+     - 87.9 to 99.2% (mean 93.1%)
+     - 83.0 to 97.7% (mean 91.2%), below target at one placement
      - 85%
+   * - the same streams at 16 placements each, random start cycle
+     - ``tiled_streams_sweep_a``, ``tiled_streams_sweep_b``
+     - 84.4 to 98.2% (mean 93.7%), below target at one placement
+     - 87.3 to 96.5% (mean 92.6%)
+     - 85%
+   * - four tiled streams, two of them taking turns at one bank, 24 sectors outstanding per port
+     - ``tiled_streams_bank_conflict_24``
+     - 97.9% and 95.0%
+     - 93.5%
+     - 85%
+   * - the same with 9 sectors outstanding per port
+     - ``tiled_streams_bank_conflict_9``
+     - 84.0% and 81.9%, below target
+     - 74.9%, below target
+     - 85%
+   * - four ports reading random sectors of one channel
+     - ``random_reads_set_a``, ``random_reads_set_b``
+     - 47.0%, below target
+     - 30.8%, below target
+     - 50%
 
-At the block's ports the 85% target is met by the cube sweep with one port per channel, and by four tiled streams on one channel in set A at the 20 placements of the test. Four tiled streams on one channel in set B miss it at three placements of 20, and ``tiled_streams_set_b`` is marked expected to fail. The figures of a placement move by several percent when the cycle at which the streams start moves, so a set that meets the target at every placement of the test can miss it at others. When the current tiles of two streams lie in one bank at different rows, the streams take turns at that bank, and the waiting stream's requests hold read-queue entries until the row changes. The partition passes requests to the queue in arrival order and does not limit the entries of a port, so the two streams can fill the queue. The other streams then have no row hit queued in another bank group, and the bus idles for a cycle between column commands to one bank group (``t_ccd_l``).
+At the block's ports the 85% target is met by the cube sweep with one port per channel, and for four tiled streams on one channel it is missed in both timing sets. Over the placements of these tests (40 in set A, 38 in set B), which vary the start cycle and the limit of outstanding sectors from 8 to 24, the worst is 81.9% in set A and 74.9% in set B, both with nine sectors outstanding per port. When the current tiles of two streams lie in one bank at different rows, the streams take turns at that bank. The share of the read queue per port keeps the waiting stream from filling the queue, which lifts the three placements of ``tiled_streams_bank_conflict_24`` from 89.1%, 82.5% and 86.0% without the share to 97.9%, 95.0% and 93.5%. The other two streams must then carry the bus. A port with a limit of 8 or 9 sectors has 8 to 24 sectors in flight, and an unloaded read takes about 45 cycles from the port's AR to its data, so two such streams fall short of the bus while the others wait. At the placements that still miss, the bus idles for a cycle between column commands to one bank group (``t_ccd_l``), because the only queued row hits lie in that group. The figures of a placement move by several percent when the cycle at which the streams start moves.
 
-The figures below are measured by the unit testbench (``make -C dv/dram``) on the reduced build, in the test named in each row, after a 2,000-cycle warm-up. Stream traffic comes from one requester per stream, served round-robin. Each stream may have at most its share of the 32-entry read queue outstanding (8 reads for four streams, 16 for two), counted until its data returns, so a stream that waits on a busy bank never holds back the others. The partition gives no stream such a share, which is why the top-level figures above can be lower. The tiled streams read whole 2 KiB tiles in sector order from four random bases, at four placements of 8,000 cycles each. The channel-major sweep reads two cubes in 8 x 2 x 4 tiles for 20,000 cycles, with each cube's tiles consecutive in the channel. Random reads come from one requester that keeps the queue full, over 20,000 cycles.
+The figures below are measured by the unit testbench (``make -C dv/dram``) on the reduced build, in the test named in each row, after a 2,000-cycle warm-up. Stream traffic comes from one requester per stream, served round-robin. Each stream may have at most its share of the 32-entry read queue outstanding (8 reads for four streams, 16 for two), counted until its data returns, so a stream that waits on a busy bank never holds back the others. At the block's ports a stream's share is held only once 28 reads wait, and its reads in flight are bounded by its port's limit, which is why the top-level figures above can be lower. The tiled streams read whole 2 KiB tiles in sector order from four random bases, at four placements of 8,000 cycles each. The channel-major sweep reads two cubes in 8 x 2 x 4 tiles for 20,000 cycles, with each cube's tiles consecutive in the channel. Random reads come from one requester that keeps the queue full, over 20,000 cycles.
 
 The cube sweeps place two cubes (64 range sectors, 128 chirps and 32 channels) at random DRAM bases and sweep each in one order with its own requester. Every sector is decoded as the DRAM cube window specifies, channel hash included, and those of channel 0 are sent. Each test runs ten placements of 8,000 cycles, and every placement must meet the target.
 

@@ -128,6 +128,9 @@ Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for th
      - ``test_reset_start_up_wait``, ``test_reset_after_write``, ``test_reset_after_activate``, ``test_reset_after_refresh``
      - the wait before the first start-up precharge in sets A and B and in sets where ``t_ras`` or write recovery is the longest term, and a one-cycle reset right after a WR without auto-precharge, an ACT or a REF, each checked by the DRAM model against the command before the reset
    * - ``dv/dram``
+     - ``test_read_share_hold_exact``, ``test_read_share_no_hold_below``, ``test_read_share_forwarded``, ``test_read_share_reset``
+     - the hold of each port against the waiting reads, rebuilt every edge from the handshakes and the RD commands at the pins, with reads of two rows in six banks from random ports; no hold below 28 waiting reads, below 8 of a port or for a port that only writes; forwarded reads left out and promoted ones counted; every hold cleared by a reset of one to five cycles
+   * - ``dv/dram``
      - ``test_util_tiled_a`` to ``test_util_sweep_channel_824_b`` (14 tests)
      - the utilization figures of the DRAM channel section, four of them expected to fail
    * - ``dv/port``
@@ -172,6 +175,9 @@ Each unit testbench runs with ``make -C dv/<suite>`` (``dv/route/<unit>`` for th
    * - ``dv/route/xbar``
      - ``random_traffic``, ``full_rate``, ``hot_lane``, ``shared_lane_mix``, ``stalled_lane_loads``, ``response_full_rate``, ``reset_in_traffic``
      - every port to every lane under lane backpressure, one request a cycle per stream or an even share of a shared lane, round-robin on one hot lane, a port's read and write streams sharing a lane, a full lane output register, one response a cycle per source, and a reset under load
+   * - ``dv/route/xbar``
+     - ``held_read_waits``, ``hold_spares_others``
+     - random read holds per channel and port, from one cycle to 150: no held read enters its lane, a held read stays at the head of its stream and is delivered once after the release; while a port is held at one lane its writes there, its reads elsewhere and the other ports' reads keep their rate and the lane never idles
    * - ``dv/sram_asap7``
      - ``random_access``
      - the ASAP7 RAM wrappers over the flow's macro models, one-port and 1R1W, with random reads and segment writes
@@ -508,7 +514,19 @@ The tests below are in ``dv/top/test_channels.py`` and run on the reduced build 
    * - ``tiled_streams_set_a``, ``tiled_streams_set_b``
      - D1, DRAM utilization of one channel under four tiled streams at the top level
      - four best-effort ports each read tiles of one channel in sector order from a random chunk, in 16-beat non-allocating bursts with 8 to 24 sectors outstanding, at 20 placements in timing set A and 20 in set B; the channel's data-bus utilization must reach 85% at every placement
-     - set A passes; set B is expected to fail (81.9% at its worst placement, see the DRAM channel section of the specification)
+     - set A passes; set B is expected to fail (83.0% at its worst placement of 20, see the DRAM channel section of the specification)
+   * - ``tiled_streams_sweep_a``, ``tiled_streams_sweep_b``
+     - D1, the same streams at other start cycles
+     - the streams of ``tiled_streams_set_a`` at 16 other placements in each set, each starting at a random cycle of a refresh rotation
+     - set B passes; set A is expected to fail (84.4% at its worst placement)
+   * - ``tiled_streams_bank_conflict_24``, ``tiled_streams_bank_conflict_9``
+     - read-queue share per port
+     - four tiled streams at three placements where two of them take turns at one bank at different rows, with 24 and with 9 sectors outstanding per port; each placement must reach 85%
+     - 24 passes (it fails without the share, at 82.5%); 9 is expected to fail (74.9% at worst)
+   * - ``random_reads_set_a``, ``random_reads_set_b``
+     - D1, random sector reads at the top level
+     - four best-effort ports read single random sectors of one channel, each with fewer than 60 reads outstanding; the bus must reach 50% over 20,000 cycles
+     - both expected to fail, 47.0% (A) and 30.8% (B), against ceilings of 49.0% and 31.2%
 
 Reserved-class tests
 --------------------
@@ -688,8 +706,8 @@ Review findings
      - ``lockstep_table_parity``
      - passes
    * - D1 tiled-stream utilization at the top level
-     - ``channel_sweep_utilization`` (both builds), ``tiled_streams_set_a``, ``tiled_streams_set_b``
-     - ``channel_sweep_utilization`` and ``tiled_streams_set_a`` pass, ``tiled_streams_set_b`` is expected to fail
+     - ``channel_sweep_utilization`` (both builds), ``tiled_streams_set_a``, ``tiled_streams_set_b``, ``tiled_streams_sweep_a``, ``tiled_streams_sweep_b``, ``tiled_streams_bank_conflict_24``, ``tiled_streams_bank_conflict_9``
+     - ``channel_sweep_utilization``, ``tiled_streams_set_a``, ``tiled_streams_sweep_b`` and ``tiled_streams_bank_conflict_24`` pass, the other three are expected to fail
    * - D2 CPU isolation in the port's request order
      - ``cpu_isolation_request_order``
      - passes
@@ -792,7 +810,7 @@ Requirements and corner cases
    * - reserved AR handshake cycle, continuing or not, and the wait bound of a non-continuing AR
      - ``mixed_ar_wait_bound``, ``ar_held_by_first_w_beat`` (an AR met in its first valid cycle by the decoded first beat of a write), ``class_change_reserved_reads`` (the first AR after a port becomes reserved), ``class_change_dropped`` (the first AR after a dropped class change), and every AR of every other reserved-class test; ``test_jump_burst_waits``, ``test_ar_rule_random``, ``test_ar_rule_shared_quadrants`` (reads and writes in one quadrant) and ``test_ar_held_by_first_w_beat`` (an AR met in its first valid cycle by the decoded first beat of a write) in ``dv/rsv``
    * - DRAM utilization on tiled and random streams
-     - ``test_util_tiled_a``, ``test_util_tiled_b``, ``test_util_random_a`` and ``test_util_random_b`` in ``dv/dram``; ``channel_sweep_utilization`` for tiled streams on every channel and ``tiled_streams_set_a`` and ``tiled_streams_set_b`` for four tiled streams on one channel at the top level (random reads at unit level only)
+     - ``test_util_tiled_a``, ``test_util_tiled_b``, ``test_util_random_a`` and ``test_util_random_b`` in ``dv/dram``; ``channel_sweep_utilization`` for tiled streams on every channel, the ``tiled_streams`` tests for four tiled streams on one channel, and ``random_reads_set_a`` and ``random_reads_set_b`` at the top level
    * - lockstepped slot scheduler and arbiters: no false alarm, every report at its cycle, self-test
      - ``lockstep_sched_faults``, ``lockstep_arb_faults``, ``lockstep_xbar_faults``, ``lockstep_table_parity``, ``lockstep_active_table_upset``, ``lockstep_frame_starts_four_apart``, ``lockstep_resets_mid_traffic``, ``lockstep_random_state_reset_1`` to ``_20``, ``lockstep_self_test``, ``lockstep_self_test_every_bit``; ``lockstep_grant_pipe_fault`` and ``lockstep_grant_window_fault`` in ``dv/top_rsv``; the no-alarm assertion of ``tb_glg`` in every other top-level test
 

@@ -47,7 +47,7 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   channel_disabled reset_all_channels_busy channel_sweep_utilization channel_sweep_allocating \
   uncached_dram_error_events scratchpad_poison_read_events \
   read_burst_behind_misses \
-  tiled_streams_set_a tiled_streams_set_b \
+  tiled_streams_set_a tiled_streams_set_b tiled_streams_sweep_a tiled_streams_sweep_b tiled_streams_bank_conflict_24 tiled_streams_bank_conflict_9 random_reads_set_a random_reads_set_b \
   read_sectors_past_64_other_id read_sectors_past_64_random dram_error_port_event dram_error_burst_events \
   dram_startup_after_reset dram_timing_across_reset
 

@@ -85,14 +85,46 @@ async def stream(env, port, chan, first_chunk, limit, running):
         await RisingEdge(env.dut.clk)
 
 
-async def placements(dut, name, changes, seed, count):
+async def measure(env, chan, bases, limits, delay=0):
+    """Four best-effort ports each read tiles of one channel from their first chunk, RREADY high,
+    starting together `delay` cycles on; the channel's data-bus share over the window, and the gaps
+    between its column commands."""
+    await env.clocks(delay)
+    watch = BusWatch(env, chan)
+    running = [True]
+    for p, (base, limit) in enumerate(zip(bases, limits)):
+        cocotb.start_soon(stream(env, env.ports[p], chan, base, limit, running))
+    await env.clocks(WARMUP)
+    watch.recording = True
+    await env.clocks(WINDOW)
+    watch.recording = False
+    watch.finished = True
+    running[0] = False
+    await env.drain()
+    return watch.data / WINDOW, watch.gaps()
+
+
+def report(dut, name, lines, shares):
+    """Log the lowest and mean share, and fail on every placement below the target."""
+    dut._log.info("make -C dv/top, %s: lowest %.1f%%, mean %.1f%%", name, 100 * min(shares),
+                  100 * sum(shares) / len(shares))
+    low = [n for n, share in enumerate(shares) if share < TARGET]
+    if low:
+        raise TestFailure("placements %s below the %.0f%% target\n%s" % (low, 100 * TARGET, "\n".join(lines)))
+
+
+async def placements(dut, name, changes, seed, count, delays=False):
     """Four best-effort ports each read tiles of one channel from a random base, RREADY high; the
-    channel's data-bus utilization over the window must reach the target at every placement."""
+    channel's data-bus utilization over the window must reach the target at every placement. With
+    `delays`, the streams start at a random cycle of a refresh rotation after the timing set is
+    loaded."""
     env = await started(dut, seed, backpressure=False)
     b, rng = env.build, env.rng
     if b.ports < 4:
         raise TestFailure("%d ports, four streams needed" % b.ports)
     chunks = 1 << (b.dsec_bits - 6)
+    refipb = unpack(TIMING_FIELDS, int(dut.dram_timing[0].value))["t_refipb"]
+    refipb = changes.get("t_refipb", refipb)
     shares, lines = [], []
     for placement in range(count):
         chan = placement % b.chans
@@ -100,32 +132,26 @@ async def placements(dut, name, changes, seed, count):
         await env.clocks(200)
         bases = [rng.randrange(chunks - 64) for _ in range(4)]
         limits = [rng.randrange(8, 25) for _ in range(4)]
-        watch = BusWatch(env, chan)
-        running = [True]
-        for p in range(4):
-            cocotb.start_soon(stream(env, env.ports[p], chan, bases[p], limits[p], running))
-        await env.clocks(WARMUP)
-        watch.recording = True
-        await env.clocks(WINDOW)
-        watch.recording = False
-        watch.finished = True
-        running[0] = False
-        await env.drain()
-        share = watch.data / WINDOW
-        same_group, other = watch.gaps()
+        delay = rng.randrange(16 * refipb) if delays else 0
+        share, (same_group, other) = await measure(env, chan, bases, limits, delay)
         groups = sorted({(chan_bank(b, base) >> 2) for base in bases})
-        line = ("placement %d, channel %d, bases %s (bank groups of the first tiles %s), outstanding %s: data-bus utilization %.1f%%, "
-                "single gaps within a bank group %d, other idle cycles %d"
-                % (placement, chan, bases, groups, limits, 100 * share, same_group, other))
+        line = ("placement %d, channel %d, bases %s (bank groups of the first tiles %s), outstanding %s, "
+                "start %d cycles on: data-bus utilization %.1f%%, single gaps within a bank group %d, "
+                "other idle cycles %d"
+                % (placement, chan, bases, groups, limits, delay, 100 * share, same_group, other))
         dut._log.info("make -C dv/top, %s: %s", name, line)
         shares.append(share)
         lines.append(line)
     await env.check_dram_model()
-    dut._log.info("make -C dv/top, %s: lowest %.1f%%, mean %.1f%%", name, 100 * min(shares),
-                  100 * sum(shares) / len(shares))
-    low = [n for n, share in enumerate(shares) if share < TARGET]
-    if low:
-        raise TestFailure("placements %s below the %.0f%% target\n%s" % (low, 100 * TARGET, "\n".join(lines)))
+    report(dut, name, lines, shares)
+
+
+def linear_chunk(build, chan, addr):
+    """Channel-local chunk of channel `chan` that holds DRAM linear address `addr`."""
+    for chunk in range(1 << (build.dsec_bits - 6)):
+        if chan_addr(build, chan, TILE_LINES * chunk) == addr:
+            return chunk
+    raise TestFailure("0x%x is not the first byte of a chunk of channel %d" % (addr, chan))
 
 
 def chan_bank(build, chunk):
@@ -147,10 +173,128 @@ async def tiled_streams_set_a(dut):
     await placements(dut, "tiled_streams_set_a", {}, 601, 20)
 
 
-# expected to fail: two streams whose tiles share a bank at different rows take turns at it,
-# and the waiting stream's requests fill the read queue, which the partition fills in arrival
-# order with no share per port, so the other streams run short of row hits (81.9% at worst)
+# expected to fail: at some placements the only queued row hits lie in one bank group while the
+# other streams wait on a row change or on their outstanding limit, and the bus idles for t_ccd_l
+# between column commands (83.0% at worst)
 @cocotb.test(expect_fail=True)
 async def tiled_streams_set_b(dut):
     """the tiled streams of tiled_streams_set_a in timing set B"""
     await placements(dut, "tiled_streams_set_b", SET_B, 602, 20)
+
+
+# expected to fail for the reason of tiled_streams_set_b (84.4% at worst)
+@cocotb.test(expect_fail=True)
+async def tiled_streams_sweep_a(dut):
+    """the tiled streams of tiled_streams_set_a at 16 other placements, each starting at a random cycle of a refresh rotation"""
+    await placements(dut, "tiled_streams_sweep_a", {}, 603, 16, delays=True)
+
+
+@cocotb.test()
+async def tiled_streams_sweep_b(dut):
+    """the tiled streams of tiled_streams_sweep_a in timing set B"""
+    await placements(dut, "tiled_streams_sweep_b", SET_B, 604, 16, delays=True)
+
+
+# Placements at which two streams take turns at one bank at different rows, as DRAM linear
+# addresses of the first chunk of each port
+BANK_CONFLICT = (
+    ({}, 3, (0x549B000, 0x5F21000, 0x2797800, 0x178A800)),
+    ({}, 0, (0x2D4B000, 0x407C000, 0x59A6000, 0x3B82800)),
+    (SET_B, 1, (0x61F000, 0x6C88800, 0x491C800, 0x50DA000)),
+)
+
+
+async def bank_conflict(dut, name, limit, seed):
+    """Four tiled streams with `limit` sectors outstanding per port at each placement of
+    BANK_CONFLICT, every channel in that placement's timing set; each must reach the target."""
+    env = await started(dut, seed, backpressure=False)
+    if env.build.ports < 4 or env.build.chans < 4:
+        raise TestFailure("four ports and four channels needed")
+    shares, lines = [], []
+    for changes, chan, addrs in BANK_CONFLICT:
+        for c in range(env.build.chans):
+            await load_timing(env, c, changes)
+        await env.clocks(200)
+        bases = [linear_chunk(env.build, chan, addr) for addr in addrs]
+        share, (same_group, other) = await measure(env, chan, bases, [limit] * 4)
+        line = ("channel %d, set %s, first chunks %s, outstanding %d: data-bus utilization %.1f%%, single gaps "
+                "within a bank group %d, other idle cycles %d"
+                % (chan, "B" if changes else "A", [hex(a) for a in addrs], limit, 100 * share, same_group, other))
+        dut._log.info("make -C dv/top, %s: %s", name, line)
+        shares.append(share)
+        lines.append(line)
+    await env.check_dram_model()
+    report(dut, name, lines, shares)
+
+
+@cocotb.test()
+async def tiled_streams_bank_conflict_24(dut):
+    """four tiled streams, 24 sectors outstanding per port, at three placements where two streams take turns at one bank; the waiting stream must not take the read queue from the others, and each placement must reach 85% of the channel's data bus"""
+    await bank_conflict(dut, "tiled_streams_bank_conflict_24", 24, 605)
+
+
+# expected to fail: a port with nine sectors outstanding has 8 to 24 sectors in flight, and an
+# unloaded read takes some 45 cycles from AR to R, so the two streams that do not share the bank
+# cannot fill the bus while the other two take turns at it (74.9% at worst)
+@cocotb.test(expect_fail=True)
+async def tiled_streams_bank_conflict_9(dut):
+    """the streams of tiled_streams_bank_conflict_24 with nine sectors outstanding per port"""
+    await bank_conflict(dut, "tiled_streams_bank_conflict_9", 9, 605)
+
+RANDOM_TARGET = 0.50
+RANDOM_WARMUP = 2000
+RANDOM_WINDOW = 20000
+RANDOM_OUTSTANDING = 60
+
+
+async def random_stream(env, port, chan, rng, running):
+    """Single random sectors of one channel, non-allocating, while fewer than RANDOM_OUTSTANDING of
+    the port's reads are unanswered, with IDs drawn from 0 to 15."""
+    lines = 1 << (env.build.dsec_bits - 2)
+    txns = []
+    while running[0]:
+        txns = [t for t in txns if not t.done.is_set()]
+        if len(txns) < RANDOM_OUTSTANDING:
+            addr = chan_addr(env.build, chan, rng.randrange(lines), rng.randrange(4))
+            txns.append(port.read(addr, cache=NO_ALLOC, txid=rng.randrange(16)))
+        await RisingEdge(env.dut.clk)
+
+
+async def random_reads(dut, name, changes, chan, seed):
+    """Four best-effort ports read single random sectors of one channel, RREADY high; the channel's
+    data-bus utilization over the window against the 50% target."""
+    env = await started(dut, seed, backpressure=False)
+    if env.build.ports < 4 or env.build.chans <= chan:
+        raise TestFailure("four ports and channel %d needed" % chan)
+    await load_timing(env, chan, changes)
+    await env.clocks(200)
+    watch = BusWatch(env, chan)
+    running = [True]
+    for p in range(4):
+        cocotb.start_soon(random_stream(env, env.ports[p], chan, env.rng, running))
+    await env.clocks(RANDOM_WARMUP)
+    watch.recording = True
+    await env.clocks(RANDOM_WINDOW)
+    watch.recording = False
+    watch.finished = True
+    running[0] = False
+    await env.drain()
+    await env.check_dram_model()
+    share = watch.data / RANDOM_WINDOW
+    dut._log.info("make -C dv/top, %s: channel %d, data-bus utilization %.1f%%", name, chan, 100 * share)
+    if share < RANDOM_TARGET:
+        raise TestFailure("%.1f%% of the bus, below the %.0f%% target" % (100 * share, 100 * RANDOM_TARGET))
+
+
+# expected to fail: a random sector read needs its own activate, and both timing sets cap the
+# activate rate below what 50% of the bus needs (49.0% in set A, 31.2% in set B)
+@cocotb.test(expect_fail=True)
+async def random_reads_set_a(dut):
+    """four best-effort ports read single random sectors of channel 2 through DRAM linear space, each with fewer than 60 reads outstanding, timing set A; the bus must reach 50% over 20,000 cycles after 2,000 of warm-up"""
+    await random_reads(dut, "random_reads_set_a", {}, 2, 606)
+
+
+@cocotb.test(expect_fail=True)
+async def random_reads_set_b(dut):
+    """the random reads of random_reads_set_a in timing set B"""
+    await random_reads(dut, "random_reads_set_b", SET_B, 2, 607)
