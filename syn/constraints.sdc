@@ -98,8 +98,9 @@ set_output_delay -max [expr {$clk_period * 0.25}] {*}$io_clock \
 
 # glg_xbar_req_part: the head registers of the input skid buffers of
 # glg_xbar_req, which hold the partition of each head as a one-hot valid,
-# and the crossbar's self-test register
-flop_budget glg_xbar_req_part input {head_valid head_lane head_head head_body inject_index}
+# the read-share hold registers of the DRAM schedulers and the crossbar's
+# self-test register
+flop_budget glg_xbar_req_part input {head_valid head_lane head_head head_body rd_hold inject_index}
 
 # glg_mshr: the read and compare stage registers of glg_tag, the write stage
 # registers of glg_cache and the fill return registers of glg_cache_dram
