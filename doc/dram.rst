@@ -10,7 +10,7 @@ The cache slice hands its scheduler sector requests (``dreq_t``) with a valid an
 
 Each read also carries the port whose request needed the sector (``req_port`` of ``glg_dreq_if``), which is the port of a non-allocating read or the port whose miss fetches the sector. The scheduler ignores it on writes.
 
-The read queue takes reads in acceptance order, so the reads of a port that wait on a bank held open at another row could fill it and leave the other ports no row hit to issue. Each port therefore has a share of it. A read waits from the cycle after its acceptance until the cycle in which its column command issues, and a read answered from a queued write never waits. When at least 28 reads wait and at least 8 of them are port p's, the scheduler raises ``rd_hold[p]`` in the next cycle, and the crossbar grants no read of port p to the channel's lane while it is high. A read whose RD command is on the pins after edge i has stopped waiting as of edge i, and the hold after edge t + 1 follows the reads waiting as of edge t. The port's writes, its reads of other lanes and the scheduler's own acceptance are never held, so a port can pass its share by the reads already between the crossbar and the queue.
+The read queue takes reads in acceptance order, so the reads of a port that wait on a bank held open at another row could fill it and leave the other ports no row hit to issue. Each port therefore has a share of it. A read waits from the cycle after its acceptance until the cycle in which its column command issues, and a read answered from a queued write never waits. When at least 28 reads wait and at least 8 of them are port p's, the scheduler raises ``rd_hold[p]`` in the next cycle, and the crossbar grants no read of port p to the channel's lane while it is high. A read whose RD command is on the pins after edge i has stopped waiting as of edge i, and the hold after edge t + 1 follows the reads waiting as of edge t. The port's writes, its reads of other lanes and the scheduler's own acceptance are never held, so a port can pass its share by the reads already between the crossbar and the queue. The write queue has no such share, because writes held below the drain watermark would issue only in gaps of the read traffic.
 
 Requests to one sector take effect in acceptance order. A read returns the bytes of every write to that sector accepted before it and of none accepted after it. A read whose sector has queued writes is answered from the youngest of them, without a DRAM access, when that write covers all 32 bytes. Otherwise the queued writes to that sector are promoted and issue next, and the read waits until the last of them has issued. A write to a sector with a queued read waits until that read has issued. Requests to different sectors are performed in any order.
 

@@ -1,3 +1,5 @@
+from functools import partial
+
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
@@ -85,23 +87,29 @@ async def stream(env, port, chan, first_chunk, limit, running):
         await RisingEdge(env.dut.clk)
 
 
-async def measure(env, chan, bases, limits, delay=0):
-    """Four best-effort ports each read tiles of one channel from their first chunk, RREADY high,
-    starting together `delay` cycles on; the channel's data-bus share over the window, and the gaps
-    between its column commands."""
+async def measure(env, chan, starts, delay=0, warmup=WARMUP, window=WINDOW):
+    """Streams started together `delay` cycles on, each by calling one of `starts` with the flag
+    that keeps it running; the channel's data-bus share over the window after the warm-up, and the
+    gaps between its column commands."""
     await env.clocks(delay)
     watch = BusWatch(env, chan)
     running = [True]
-    for p, (base, limit) in enumerate(zip(bases, limits)):
-        cocotb.start_soon(stream(env, env.ports[p], chan, base, limit, running))
-    await env.clocks(WARMUP)
+    for start in starts:
+        cocotb.start_soon(start(running))
+    await env.clocks(warmup)
     watch.recording = True
-    await env.clocks(WINDOW)
+    await env.clocks(window)
     watch.recording = False
     watch.finished = True
     running[0] = False
     await env.drain()
-    return watch.data / WINDOW, watch.gaps()
+    return watch.data / window, watch.gaps()
+
+
+def tiled(env, chan, bases, limits):
+    """Starts of four tiled streams, port p from chunk bases[p] with limits[p] sectors outstanding."""
+    return [partial(stream, env, env.ports[p], chan, base, limit)
+            for p, (base, limit) in enumerate(zip(bases, limits))]
 
 
 def report(dut, name, lines, shares):
@@ -133,7 +141,7 @@ async def placements(dut, name, changes, seed, count, delays=False):
         bases = [rng.randrange(chunks - 64) for _ in range(4)]
         limits = [rng.randrange(8, 25) for _ in range(4)]
         delay = rng.randrange(16 * refipb) if delays else 0
-        share, (same_group, other) = await measure(env, chan, bases, limits, delay)
+        share, (same_group, other) = await measure(env, chan, tiled(env, chan, bases, limits), delay)
         groups = sorted({(chan_bank(b, base) >> 2) for base in bases})
         line = ("placement %d, channel %d, bases %s (bank groups of the first tiles %s), outstanding %s, "
                 "start %d cycles on: data-bus utilization %.1f%%, single gaps within a bank group %d, "
@@ -216,7 +224,7 @@ async def bank_conflict(dut, name, limit, seed):
             await load_timing(env, c, changes)
         await env.clocks(200)
         bases = [linear_chunk(env.build, chan, addr) for addr in addrs]
-        share, (same_group, other) = await measure(env, chan, bases, [limit] * 4)
+        share, (same_group, other) = await measure(env, chan, tiled(env, chan, bases, [limit] * 4))
         line = ("channel %d, set %s, first chunks %s, outstanding %d: data-bus utilization %.1f%%, single gaps "
                 "within a bank group %d, other idle cycles %d"
                 % (chan, "B" if changes else "A", [hex(a) for a in addrs], limit, 100 * share, same_group, other))
@@ -268,19 +276,9 @@ async def random_reads(dut, name, changes, chan, seed):
         raise TestFailure("four ports and channel %d needed" % chan)
     await load_timing(env, chan, changes)
     await env.clocks(200)
-    watch = BusWatch(env, chan)
-    running = [True]
-    for p in range(4):
-        cocotb.start_soon(random_stream(env, env.ports[p], chan, env.rng, running))
-    await env.clocks(RANDOM_WARMUP)
-    watch.recording = True
-    await env.clocks(RANDOM_WINDOW)
-    watch.recording = False
-    watch.finished = True
-    running[0] = False
-    await env.drain()
+    starts = [partial(random_stream, env, env.ports[p], chan, env.rng) for p in range(4)]
+    share, _ = await measure(env, chan, starts, warmup=RANDOM_WARMUP, window=RANDOM_WINDOW)
     await env.check_dram_model()
-    share = watch.data / RANDOM_WINDOW
     dut._log.info("make -C dv/top, %s: channel %d, data-bus utilization %.1f%%", name, chan, 100 * share)
     if share < RANDOM_TARGET:
         raise TestFailure("%.1f%% of the bus, below the %.0f%% target" % (100 * share, 100 * RANDOM_TARGET))
