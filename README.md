@@ -70,7 +70,7 @@ The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1
 | atomics | add, signed and unsigned min and max, swap, compare-and-swap at 32 and 64 bits, in scratchpad and DRAM space, in arrival order, old value on BUSER, written within a stated bound whatever reserved ports write |
 | DRAM channels | two per partition, channel c in partition c >> 1 as cache slice c[0]; each slice has its own DRAM-space lane, tag pipeline over half the partition's sets, 32 miss entries, 64 direct reads in flight, write-back buffer and DRAM scheduler, and shares the data array and every cache way; the quadrant arbiters take the two slices' cache heads in turn; one ratio controller counts both slices' lookups; a hand-over walks both slices and ends when both walks and every queued access of a walked way are done; DRAM registers, enables and read error events per channel |
 | cache | 16 ways of 128-byte lines in 32-byte sectors, three-stage tag pipeline at one lookup a cycle per slice, true LRU for CPU ports and tree PLRU for accelerators within class masks, 32 miss entries of eight targets, write-back buffer, non-allocating accesses, clean-and-invalidate walk at split and class changes that ends only when every sector bound to the previous modes is done, miss-rate ratio controller |
-| DRAM scheduler | 32-entry read and write queues, 16 banks in four groups, row-hit first with an age cap, auto-precharge when no queued request hits the row, watermark write drain, read-after-write forwarding, per-bank refresh with postponement, every timing parameter a register; command and write data pins reset and zero while their valid is low |
+| DRAM scheduler | 32-entry read and write queues, 16 banks in four groups, a share of the read queue per port (a port with 8 of 28 or more waiting reads is held at the crossbar), row-hit first with an age cap, auto-precharge when no queued request hits the row, watermark write drain, read-after-write forwarding, per-bank refresh with postponement, every timing parameter a register; command and write data pins reset and zero while their valid is low |
 | registers | APB4 shadow and active sets armed per partition, chirp and frame time capture, per-stream byte quotas, error log with first address, hand-over status, SAFETY status, enables, first-error record and self-test, interrupts; C header in `sw/` |
 
 ## Measured results
@@ -109,12 +109,15 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | atomic with a reserved port rewriting its operand before every free cycle | within the bound of the specification | 48 atomics, each written 4 bank cycles after its read | ``make -C dv/top_rsv`` (atomic_progress_under_rewrites) |
 | ECC events, back to back and in several quadrants at once | every event counted | 172 single-bit and 29 double-bit events, equal to the model | ``make -C dv/top`` (ecc_injection) |
 | DRAM bus utilization, four tiled streams, sets A and B, scheduler alone with each stream held to its share of the read queue | 85% | 99.0 to 99.5% (A), 94.5 to 99.0% (B) | ``make -C dv/dram`` (test_util_tiled_a, _b) |
-| DRAM bus utilization of one channel at the block's ports, four best-effort ports each reading whole tiles of the channel in sector order from a random chunk (16-beat non-allocating bursts, 8 to 24 sectors outstanding, RREADY high), 20 placements per set, 6,000 cycles after 600 of warm-up | 85% | 86.7 to 95.5%, mean 91.7% (A); 81.9 to 95.3%, mean 88.6% (B), below target at three placements | ``make -C dv/top`` (tiled_streams_set_a, tiled_streams_set_b expected to fail) |
+| DRAM bus utilization of one channel at the block's ports, four best-effort ports each reading whole tiles of the channel in sector order from a random chunk (16-beat non-allocating bursts, 8 to 24 sectors outstanding, RREADY high), 20 placements per set, 6,000 cycles after 600 of warm-up | 85% | 87.9 to 99.2%, mean 93.1% (A); 83.0 to 97.7%, mean 91.2% (B), below target at one placement | ``make -C dv/top`` (tiled_streams_set_a, tiled_streams_set_b expected to fail) |
+| the same streams at 16 more placements per set, each starting at a random cycle of a refresh rotation | 85% | 84.4 to 98.2%, mean 93.7% (A), below target at one placement; 87.3 to 96.5%, mean 92.6% (B) | ``make -C dv/top`` (tiled_streams_sweep_a expected to fail, tiled_streams_sweep_b) |
+| the same streams at three placements where two of them take turns at one bank, 24 and 9 sectors outstanding per port | 85% | 24 sectors: 97.9% and 95.0% (A), 93.5% (B), against 89.1%, 82.5% and 86.0% without the read-queue share; 9 sectors: 84.0% and 81.9% (A), 74.9% (B), below target | ``make -C dv/top`` (tiled_streams_bank_conflict_24, tiled_streams_bank_conflict_9 expected to fail) |
 | DRAM cube sweeps at ten placements each, range-major 4 x 4 x 4 | 85% | 91.1 to 96.5% (A), 86.1 to 92.8% (B) | ``make -C dv/dram`` (cube sweep tests) |
 | DRAM cube sweeps at ten placements each, chirp-major 4 x 4 x 4 | 85% | 87.9 to 98.3% (A), 80.8 to 95.2% (B), below target in B | ``make -C dv/dram`` (test_util_sweep_chirp_b expected to fail) |
 | DRAM cube sweeps at ten placements each, channel-major 4 x 4 x 4 | 85% | 92.9 to 97.2% (A), 89.5 to 93.2% (B) | ``make -C dv/dram`` (cube sweep tests) |
 | DRAM cube sweeps at ten placements each, channel-major 8 x 2 x 4 | 85% | 86.3 to 96.9% (A), 79.7 to 90.8% (B), below target in B | ``make -C dv/dram`` (test_util_sweep_channel_824_b expected to fail) |
-| DRAM bus utilization, random sector reads | 50% | 47.2% (A), 30.8% (B), below target | ``make -C dv/dram`` (test_util_random_a, _b) |
+| DRAM bus utilization, random sector reads, scheduler alone | 50% | 47.2% (A), 30.8% (B), below target | ``make -C dv/dram`` (test_util_random_a, _b) |
+| DRAM bus utilization of one channel at the block's ports, four best-effort ports reading random sectors, fewer than 60 reads outstanding each, 20,000 cycles after 2,000 of warm-up | 50% | 47.0% (A), 30.8% (B), below target | ``make -C dv/top`` (random_reads_set_a, random_reads_set_b, both expected to fail) |
 | DRAM data-bus utilization of every channel, one port a channel sweeping tiled DRAM cubes, non-allocating, no backpressure | 85% | reads 98.9% and writes 97.0% on each of the four channels (port rates 0.993 and 0.980 sectors a cycle), and 99.8% and 97.6% on each of the eight channels at full size | ``make -C dv/top`` (channel_sweep_utilization), ``make -C dv/top full`` |
 | DRAM data-bus utilization of every channel, the same sweep with allocating reads, each line a miss with a clean victim | 85% | reads 98.9% on each of the four channels (port rate 0.993 sectors a cycle) | ``make -C dv/top`` (channel_sweep_allocating) |
 | DRAM-space sector counts checked against the tag model fed from the tag pipelines, and the class ways of every lookup against the model's mode timeline | every one, DRAM writes exact | 100% in every test with the lookup monitor: 3,778 to 4,144 a run in ``random_mixed``, 4,380 to 4,560 in ``random_modes``, 5,773 to 8,166 in ``random_deferred_split``, 456 a seed in ``handover_drain``, 132 in ``ratio_decision_at_disable``; class ways equal to the model on every lookup and HANDOVER_BUSY in every cycle; every DRAM write exact, the joins to non-allocating miss entries (0 to 30 lookups a run) predicted from the MSHR's open and retire | ``make -C dv/top`` (random_mixed_*, random_modes_*, random_deferred_split_*, handover_drain_seed*, the cache tests of test_top, the walk, atomic and ratio tests of test_modes, ratio_decision_at_disable, the tests of test_protocol) |
@@ -145,10 +148,10 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | formal proofs | | six proved by k-induction, among them the slot scheduler pair (depth 8), ``glg_be_arb_quad`` of one quadrant with its queues and both cache heads (passes at depth 4 of 8) and single MSHR allocation per sector in each of two slices of four entries (depth 10); every cover task reaches its points | ``make formal`` |
 | Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` with two slices sharing a quadrant (reads and full writes, three requests) 2,644,473 states in 81 to 114 s, the same file with one slice at the earlier sizes 2,479,383 states in 89 to 119 s, ``tag_pipe`` 622,018 states in 92 to 122 s on a loaded host, no error; each of the 15 rejected rules fails, among them the five cross-slice rules (a hand-over ended on one walk, a split or a ratio decision taken during one walk, allocation after a slice's own walk, an end with a fill still queued) | ``make model``, ``make -f model/model.mk model-variants`` |
 | Murphi message model with two slices sharing a quadrant and every kind of request, outside ``make model`` | no error, every rejected rule caught, within five minutes | ``partition_msgs_ops`` (reads, full and partial writes and atomics, allocating or not, three requests and two mode changes) 36,431,031 states in 924 to 1,100 s and 3.4 GB at a load of 18 to 22, no error, but past the five minutes, so it runs outside ``make model`` with a limit of 40 minutes; each of the 9 rejected rules set in it fails (the five cross-slice rules, and four rules within a slice, of which the split non-allocating atomic fails first as a deadlock with one write-queue entry), and the two rules that need two write-queue entries or two sectors per line are checked in the one-slice run only; ``model-variants`` runs all 24 variants in 31 minutes | ``make -f model/model.mk model-long``, ``make -f model/model.mk model-variants`` |
-| mutants | every one killed, at most two waived | 70 rows, every one run on this release's RTL: 68 killed, 1 waived (m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32, proved again on this release's package). The eight rows of the two channels (m060 to m067) were drawn on the files that the feature changed and committed before their first run, and all were killed. m064 survived that run, because test_port sends no compressed beat, and was killed by test_comp_incr_every_length once the row's test list included the compressed write tests. m005 is now killed by the bank bench, so its waiver was dropped. The rows of the DRAM scheduler and the cache walk (m007 to m011, m032, m033, m061) were run again after the registered bank masks and the walk's fix for queued accesses were merged, and m005, m034, m062 and m063 after the later changes to the quadrant arbiter and the MSHR, and all were killed. The eight rows of the top wiring (m068 to m075) were drawn on the slice and channel links of ``glg_mss`` and ``glg_partition`` and committed before their first run, which took 26 minutes with one top-level build at a time. Each ran against the 12 two-channel tests of ``dv/top`` (the two utilization sweeps left out) until the first failing test, and all were killed. Six were caught at the block's ports. A lane valid or a write response ready taken from the other channel hangs the first burst (m068, m070), a lane ready taken from its own valid hangs ``random_both_slices`` (m069, a watchdog time-out), and a row valid, auto-precharge pin or write data moved to the other channel of the partition shows as DRAM commands, timing violations or DRAM contents that differ from the model (m071 to m073). m074, which feeds each slice the other slice's lane, was caught first by the lookup monitor that follows each slice's tag pipeline, and fails at the ports in ``reset_all_channels_busy``, where 18 sectors of channel 0 hold other data than the model. m075, which gives each slice its own walk state in place of the other slice's, was caught first by the partition checker's assertion that both slices end a hand-over together, and fails at the ports in ``channel_disabled``, where HANDOVER_BUSY clears 283 cycles before the disabled channel is enabled again | ``python3 dv/mutants/run.py --ids`` with the rows named |
+| mutants | every one killed, at most two waived | 74 rows: 72 killed, 1 waived (m018), 1 proved equivalent by eqy (m055, whose +16 for -16 changes a 3-bit group field by 32, proved again on this release's package). The four rows of the read-queue share (m076 to m079) were drawn on the scheduler, the request network and the slice's DRAM request, committed before their first run, and all were killed: a port taken from the request before the input register and waiting reads counted without their queued flag fail ``test_read_share_hold_exact`` in ``dv/dram``, a hold that also stops the port's writes fails ``hold_spares_others`` in ``dv/route/xbar``, and every read sent as port 0 fails ``tiled_streams_bank_conflict_24`` at two placements. The eight rows of the two channels (m060 to m067) were drawn on the files that the feature changed and committed before their first run, and all were killed. m064 survived that run, because test_port sends no compressed beat, and was killed by test_comp_incr_every_length once the row's test list included the compressed write tests. m005 is now killed by the bank bench, so its waiver was dropped. The rows of the DRAM scheduler and the cache walk (m007 to m011, m032, m033, m061) were run again after the registered bank masks and the walk's fix for queued accesses were merged, and m005, m034, m062 and m063 after the later changes to the quadrant arbiter and the MSHR, and all were killed. The eight rows of the top wiring (m068 to m075) were drawn on the slice and channel links of ``glg_mss`` and ``glg_partition`` and committed before their first run, which took 26 minutes with one top-level build at a time. Each ran against the 12 two-channel tests of ``dv/top`` (the two utilization sweeps left out) until the first failing test, and all were killed. Six were caught at the block's ports. A lane valid or a write response ready taken from the other channel hangs the first burst (m068, m070), a lane ready taken from its own valid hangs ``random_both_slices`` (m069, a watchdog time-out), and a row valid, auto-precharge pin or write data moved to the other channel of the partition shows as DRAM commands, timing violations or DRAM contents that differ from the model (m071 to m073). m074, which feeds each slice the other slice's lane, was caught first by the lookup monitor that follows each slice's tag pipeline, and fails at the ports in ``reset_all_channels_busy``, where 18 sectors of channel 0 hold other data than the model. m075, which gives each slice its own walk state in place of the other slice's, was caught first by the partition checker's assertion that both slices end a hand-over together, and fails at the ports in ``channel_disabled``, where HANDOVER_BUSY clears 283 cycles before the disabled channel is enabled again | ``python3 dv/mutants/run.py --ids`` with the rows named |
 | layout of ``glg_slot_sched`` with its lockstep copy, comparator and check bits (13,863 cells with both copies), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +696.5 ps and hold +16.6 ps (WC), setup +1,117.2 ps and hold +14.6 ps (BC), every one of 1,434 ports with separate minimum and maximum delays; 38 minutes in all beside another layout, detailed routing 30 minutes and 5.1 GB | ``make pnr-slot_sched`` |
 | layout of ``glg_port_rsv``, the reserved engine with ARREADY from flops and the read error events (32,537 cells), present RTL and constraints with a hold margin of 40 ps, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +56.9 ps and hold +60.9 ps (WC), setup +263.8 ps and hold +26.0 ps (BC), every one of 2,223 ports with separate minimum and maximum delays; 42 minutes in all with ``FLOW_CORES=6``, detailed routing 29 minutes and 12.5 GB. Its first run, with the flow's 10 ps hold margin, failed hold at BC by 0.1 ps (setup +58.9 ps at WC) | ``make pnr-port_rsv`` |
-| layout of ``glg_xbar_req_part`` with six lanes a partition and their lockstep arbiters (15,058 cells, 3,833 pins, core utilization 25%), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +24.8 ps and hold +47.2 ps (WC), setup +242.1 ps and hold +14.5 ps (BC), every one of 3,833 ports with separate minimum and maximum delays, no hold buffers; 25 minutes in all with ``FLOW_CORES=6``, detailed routing 15 minutes and 9.5 GB | ``make pnr-xbar_req_part`` |
+| layout of ``glg_xbar_req_part`` with six lanes a partition, their lockstep arbiters and the read-share holds (15,034 cells, 3,841 pins, core utilization 25%), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +40.1 ps and hold +41.4 ps (WC), setup +255.9 ps and hold +11.0 ps (BC), every one of 3,841 ports with separate minimum and maximum delays, no hold buffers; 23 minutes in all with ``FLOW_CORES=6``, detailed routing 13 minutes and 9.3 GB. The first run took the holds at the default input delay and failed WC setup by 45.3 ps from ``rd_hold`` to ``head_pop``; they come from scheduler flops and now have the flop budget | ``make pnr-xbar_req_part`` |
 | layout of ``glg_be_arb_quad`` with the lockstep copy of its decision logic, the cache heads of both slices and the skid's held-ways output (22,823 cells), present RTL and constraints with a hold margin of 40 ps, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +184.0 ps and hold +66.6 ps (WC), setup +344.9 ps and hold +33.9 ps (BC), every one of 2,505 ports with separate minimum and maximum delays, 4,109 hold buffers; 33 minutes in all with ``FLOW_CORES=6``, detailed routing 21 minutes and 9.8 GB | ``make pnr-be_arb_quad`` |
 | layout of ``glg_bank_quad`` with the ownership check (9,983 cells), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +630.9 ps and hold +35.6 ps (WC), setup +1,083.5 ps and hold +14.2 ps (BC), every one of 2,135 ports with separate minimum and maximum delays; 25 minutes in all beside another layout, detailed routing 18 minutes and 7.0 GB | ``make pnr-bank_quad`` |
 | layout of ``glg_xbar_rsv_req``, the reserved lanes of one partition (4,204 cells, 2,313 pins, core utilization 25%), present RTL and constraints, reduced build, 400 MHz | routed, no DRC, no negative slack | routed, 0 DRC, setup +1,256.5 ps and hold +42.5 ps (WC), setup +1,362.2 ps and hold +19.3 ps (BC), every one of 2,313 ports with separate minimum and maximum delays, no hold buffers; 29 minutes in all with ``FLOW_CORES=2`` beside another layout, detailed routing 23 minutes and 3.6 GB | ``make pnr-xbar_rsv_req`` |
@@ -174,26 +177,26 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | unit | cells | area (µm²) | flops | worst slack at WC | run time | make target |
 |---|---|---|---|---|---|---|
 | ``glg_axi_port`` | 136,818 | 21,797 | 19,922 | +177.7 ps | 3.5 min | ``make synth-unit-axi_port`` |
-| ``glg_xbar`` | 418,594 | 60,466 | 53,793 | +322.2 ps | 12 min | ``make synth-unit-xbar`` |
-| ``glg_cache``, one slice, with ``glg_tag`` and ``glg_mshr`` | 132,993 | 35,059 | 19,912 | +66.7 ps | 2.8 min | ``make synth-unit-cache`` |
+| ``glg_xbar`` | 416,584 | 60,289 | 53,793 | +322.2 ps | 12 min | ``make synth-unit-xbar`` |
+| ``glg_cache``, one slice, with ``glg_tag`` and ``glg_mshr`` | 132,978 | 35,065 | 19,912 | +74.1 ps | 2.6 min | ``make synth-unit-cache`` |
 | ``glg_cache_ratio``, one a partition | 2,497 | 310 | 154 | +495.3 ps | under 1 min | ``make synth-unit-cache_ratio`` |
 | ``glg_regs`` | 119,919 | 15,870 | 17,994 | +512.7 ps | 2.7 min | ``make synth-unit-regs`` |
 | ``glg_be_arb`` | 97,693 | 18,507 | 18,045 | +371.2 ps | 2 min | ``make synth-unit-be_arb`` |
 | ``glg_bank`` | 77,948 | 869,032 | 7,379 | +782.9 ps | 5 min | ``make synth-unit-bank`` |
-| ``glg_dram_sched``, one a slice | 131,504 | 18,658 | 9,109 | +387.3 ps | 5 min | ``make synth-unit-dram_sched`` |
+| ``glg_dram_sched``, one a slice | 132,591 | 18,820 | 9,253 | +260.9 ps | 6 min | ``make synth-unit-dram_sched`` |
 | ``glg_slot_sched`` | 20,759 | 2,407 | 1,188 | +908.2 ps | 4 min | ``make synth-unit-slot_sched`` |
 
-Every unit but ``glg_bank`` and ``glg_slot_sched`` was synthesized on this release's RTL with the reset cells described below and with the registered DRAM bank masks, one run at a time with ``FLOW_CORES=2``. ``glg_axi_port``, ``glg_regs``, ``glg_dram_sched``, ``glg_cache`` and ``glg_cache_ratio`` were synthesized again on the present RTL and constraints, on a host shared with a layout, ``glg_cache`` last with the reset of the MSHR sequencer index. ``glg_xbar`` and ``glg_be_arb`` have not changed since their runs. The rows of ``glg_bank`` and ``glg_slot_sched`` are of release 1.2's runs, before the reset cells. Their RTL has changed since only in the decode of the self-test request, and in two constant bits of the error event that ``glg_bank`` drives. The worst path of each unit run again:
+Every unit but ``glg_bank`` and ``glg_slot_sched`` was synthesized on this release's RTL with the reset cells described below and with the registered DRAM bank masks, one run at a time with ``FLOW_CORES=2``. ``glg_axi_port``, ``glg_regs``, ``glg_dram_sched``, ``glg_cache``, ``glg_cache_ratio`` and ``glg_xbar`` were synthesized again on the present RTL and constraints, on a host shared with a layout, ``glg_dram_sched``, ``glg_cache`` and ``glg_xbar`` last with the read-queue share. ``glg_be_arb`` has not changed since its run. The rows of ``glg_bank`` and ``glg_slot_sched`` are of release 1.2's runs, before the reset cells. Their RTL has changed since only in the decode of the self-test request, and in two constant bits of the error event that ``glg_bank`` drives. The worst path of each unit run again:
 
 | unit | worst path at WC |
 |---|---|
 | ``glg_axi_port`` | read pointer of the reserved read front's queue through the booking logic to ``wready``, 29 cells (+177.7 ps). The path from the write front's queue to ``arready`` has +224.4 ps |
 | ``glg_xbar`` | ``dram_rrsp_valid`` to ``dram_rrsp_ready`` of the read response network, 4 cells (+322.2 ps) |
-| ``glg_cache`` | write select of the tag pipeline through the victim choice, the dirty check of the evicted sector and the write-back room to the pipeline's advance and the read enable of the tag RAM, 50 cells (+66.7 ps). The ratio flags leave the slice from flops. |
+| ``glg_cache`` | write select of the tag pipeline through the victim choice, the dirty check of the evicted sector and the write-back room to the pipeline's advance and the read enable of the tag RAM, 51 cells (+74.1 ps). The ratio flags leave the slice from flops. |
 | ``glg_cache_ratio`` | ``interval`` to the miss counter, 24 cells (+495.3 ps) |
 | ``glg_regs`` | a port event input to the error count increment of ``glg_regs_err``, 18 cells (+512.7 ps) |
 | ``glg_be_arb`` | ``bank_ack`` to ``int_ack_valid``, 2 cells (+371.2 ps) |
-| ``glg_dram_sched`` | valid flags of the read queue to ``req_ready``, 23 cells (+387.3 ps) |
+| ``glg_dram_sched`` | valid flags of the read queue to ``req_ready``, 24 cells (+260.9 ps) |
 
 Every flop whose synchronous reset comes from ``rst_n``, alone or combined with other conditions, keeps that reset as a standard cell at its D input, after its hold and next-state logic: an AND2 for a reset to 0 and an OR2 for a reset to 1. `syn/reset_gate.tcl` puts these cells in during the flow's canonicalize step (``SYNTH_CANONICALIZE_TCL`` in `syn/config.mk`), before ABC maps the logic, so `make synth`, `make pnr` and `make netlist` all build them. ABC cannot merge a mapped cell into the logic in front of it. Without the cells it can fold a reset into the hold path of a flop, as q & (~q | ~load) for one slot index flop, which is 0 for either value of q but stays x in a simulation that starts from x. Each reset flop gains one cell on its D path, and the reduced ``glg_mss`` has 30,368 such flops of 207,523. Timed at the reduced size after the flow's synthesis step, with `syn/timing.tcl`:
 
@@ -257,7 +260,7 @@ The following was not measured in this release:
 
 ## Gate-level checks
 
-`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from the present RTL with the reset cells (see Synthesis), it has 2,245,806 cells and 280,188 flops besides 460 RAM macros, and its synthesis took 46.2 minutes and 4.63 GB on a host shared with a layout. ``glg_mss`` keeps 33 units below it: the four ports, the registers, six networks of the crossbar (the request lanes, the read and write response networks, the reserved lanes of each partition and the reserved return pipes), and in each partition the banks, the cache and DRAM scheduler of each slice, the ratio controller, the slot scheduler and the four quadrant arbiters. ``glg_partition`` and ``glg_be_arb`` are not kept, because the gates of the lockstep copies, kept as instances of their own, do not count towards the size at which the flow keeps a module.
+`make netlist` synthesizes the reduced ``glg_mss`` in one hierarchical run with ABC's area script, because the netlist serves only simulation. Built from the present RTL with the reset cells (see Synthesis), it has 2,251,252 cells and 280,732 flops besides 460 RAM macros, and its synthesis took 53.9 minutes and 4.65 GB on a host shared with a layout. ``glg_mss`` keeps 33 units below it: the four ports, the registers, six networks of the crossbar (the request lanes, the read and write response networks, the reserved lanes of each partition and the reserved return pipes), and in each partition the banks, the cache and DRAM scheduler of each slice, the ratio controller, the slot scheduler and the four quadrant arbiters. ``glg_partition`` and ``glg_be_arb`` are not kept, because the gates of the lockstep copies, kept as instances of their own, do not count towards the size at which the flow keeps a module.
 
 Neither simulator holds this netlist in one process on the shared host. Icarus needs about 5 KB of memory a cell to compile it, and Verilator about 7 KB a cell followed by many minutes of C++ compilation per 100,000 cells. The checks therefore simulate it in parts. `syn/gate_netlist.py` puts each standard cell's liberty function in its place: a combinational cell becomes one continuous assignment, and a flop becomes a `reg` with an `always` block and no initial value, so that every flop starts at x. `dv/gate/cosim.py` then makes each unit below ``glg_mss`` an Icarus simulation of its own. The top module stays with the testbench, and a stub stands in for each unit. The stub sends its unit the unit's inputs whenever they change, and every rising clock edge, through a pair of named pipes, and drives the outputs that the unit returns. Values cross as 0, 1, x and z. The reset check runs the testbench and top module in Icarus, and the top-level test runs them in Verilator.
 
@@ -294,10 +297,10 @@ Synthesized alone at the reduced size with the settings of `make netlist` and ru
 
 | issue | reason |
 |---|---|
-| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. The thinnest margin is that of the cache slice (+66.7 ps), on a path of 50 cells from the tag pipeline's write select to the pipeline's advance and the read enable of the tag RAM. |
+| Timing of the full design is not signed off | `make synth` maps and times each unit alone at full size (see Synthesis), never ``glg_mss`` or ``glg_partition`` as a whole, and only before placement. At WC every unit meets the clock in its last run. The thinnest margin is that of the cache slice (+74.1 ps), on a path of 51 cells from the tag pipeline's write select to the pipeline's advance and the read enable of the tag RAM. |
 | Layout covers only some units | At the reduced size ``glg_axi_port``, ``glg_xbar``, ``glg_cache``, ``glg_be_arb`` and ``glg_regs`` are each over the 40,000 cells that the layout host can route, so they are laid out as their sub-units (a sub-unit with interface ports through its flat wrapper in ``rtl/syn``), and ``make pnr`` runs the sub-units listed under Measured results. The rest has no layout and is timed only before placement by ``make synth``: the address decoders (``glg_cube_map``) and the logic around the reserved engine and the two halves in each port, the write response network and the request wrapper of the crossbar, the slice logic of ``glg_cache`` around its tag, walk and MSHR units (victim choice, quadrant queues, response queues, DRAM side and write-back buffer), the logic of ``glg_bank`` and ``glg_be_arb`` around their quadrants, the safety and top logic of ``glg_regs``, and ``glg_dram_sched`` apart from its refresh unit. ``glg_dram_queue`` (44,550 cells) is over the host's size, and meets its port budget before placement at +234.1 ps with the bank masks registered in ``glg_dram_sched``. ``glg_be_arb_quad``, ``glg_port_rsv``, ``glg_port_wr`` and ``glg_mshr`` pass with a hold margin of 40 ps, because routing used up the flow's 10 ps margin in their first runs, and ``glg_mshr`` with a setup margin of 100 ps, with which it ends at +7.1 ps at WC. |
 | The netlist test runs ten top-level tests | ``make netlist-test`` runs the tests listed under Gate-level checks, ``latency_under_load`` only on request. The other tests of ``dv/top`` and ``dv/top_rsv`` read SRAM arrays, tag state, walk steps or lockstep state inside the units, which the netlist does not keep, or use the lookup monitor's trace for their own checks. ``alloc_writes_beside_reserved`` (7,905 cycles in RTL) reads nothing inside the design but was not run at gate level for lack of time. The testbench side is two-state, so an x that a unit sends to the top module arrives there as 0. Only the reset check sees x at the top-level outputs. The gate-level build of ``tb_glg`` keeps its assertions, so a ``safety_alarm`` raised at 1 fails the test. |
-| DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
+| DRAM random sector reads reach 47.2% (set A) and 30.8% (set B) of the bus at the scheduler, and 47.0% and 30.8% at the block's ports, below the 50% target | Both realistic LPDDR5 timing sets cap random reads below 50% (49.0% and 31.2%: four activates per tFAW, and per-bank refresh takes activate slots). The two tests stay in the suite, marked expected to fail. |
 | Chirp-major 4 x 4 x 4 and channel-major 8 x 2 x 4 DRAM cube sweeps reach 80.8% and 79.7% in set B at the worst of ten placements | When two cubes share banks at different rows, every four-sector visit needs its own activate and too few banks are queued. Two attempts at the bank mapping did not raise the worst placements (one lowered set A below 85%). The two tests are marked expected to fail. |
 | Reserved read ARs that do not continue the previous burst wait up to five cycles, and back-to-back single-beat reserved reads run at one every two cycles | The address of a jump is only seen at its AR, and its first sector takes five cycles to decode, so a sweep that jumps after bursts of fewer than six beats leaves gaps (0.768 to 0.818 sectors a cycle with random jumps among bursts of 1 to 8 beats, ``make -C dv/rsv`` test_jump_burst_waits). The test of whether an AR continues the previous burst is registered, so that ARREADY comes from flops, and a continuing AR is accepted from the cycle after it is first valid. Continuing bursts of two or more beats run at one sector a cycle, but back-to-back single-beat reads run at one every two cycles (0.505, ``make -C dv/rsv`` test_continuing_burst_rates), below the port's budget of one sector a cycle each way. Single-beat writes keep one beat a cycle. |
 | Hand-overs wait for every sector bound before the frame start | The drain counts DRAM-space sectors too, and a burst left open for more than one frame period delays every hand-over until it completes. This costs hand-over time only. |
@@ -312,7 +315,8 @@ Synthesized alone at the reduced size with the settings of `make netlist` and ru
 | The reorder buffer's wait for the next slot of a burst on R is not reached | A burst that is still taking reorder slots starts on R only once no older burst waits, and its slots are allocated at most two sectors ahead of the partition's acceptance, so the R walk does not catch up with the allocation of a burst in any test, 64-sector and longer bursts included, and it may be unreachable. The branch is kept, and the checker has no cover point for it. |
 | A reserved read error event carries its sector's address | A port logs its error events with the beat address. A reserved read event is logged with the address of its sector, as the specification states, which differs from the beat address only for a narrow beat. |
 | The read half of a port keeps a second copy of the reorder buffer's per-slot sector state | ``glg_port_rd`` holds its own compressed and half flags for each reorder slot (``slot_comp``, ``slot_half``) to decide which beats of a sector response are reported as SLVERR events, and ``glg_port_rob`` holds the same flags and decides the SLVERR of each beat again when it leaves on R. The two decisions agree in every test, but the copy costs 128 flops and could drift from the reorder buffer's in a later change. One decision in the reorder buffer, with the event flags as its outputs, would need ``glg_port_rd`` laid out again. |
-| Four tiled read streams on one channel reach 81.9% of its bus in set B at the worst of 20 placements at the block's ports | Two streams whose tiles share a bank at different rows take turns at it, and the waiting stream's requests fill the 32-entry read queue, which the partition fills in arrival order with no share per port, so the other streams have no row hit in another bank group and the bus idles for t_ccd_l. Three placements of 20 fall below 85% in set B. Set A meets the target at its 20 placements, but a figure moves by several percent with the cycle at which the streams start. Holding a sequential row open and activating the next chunk's row ahead were tried, and each lowered the worst set B placement (80.0% and 79.7%) and failed ``test_util_sweep_range_b``. A share of the read queue per port in the partition has not been tried. ``tiled_streams_set_b`` is marked expected to fail. |
+| Four tiled read streams on one channel reach 81.9% of its bus in set A at the worst placement at the block's ports | Over the 40 placements of the tiled stream tests in set A, which vary the start cycle and the outstanding limit from 8 to 24, three fall below 85%. The worst, 81.9%, has nine sectors outstanding per port and two streams taking turns at one bank (``tiled_streams_bank_conflict_9``). A port with such a limit has 8 to 24 sectors in flight, and an unloaded read takes about 45 cycles from AR to data, so the two other streams cannot fill the bus alone. Where the streams' queued row hits lie in one bank group, the bus idles for ``t_ccd_l`` between column commands (``tiled_streams_sweep_a``, 84.4%). The read-queue share lifted the placements where the waiting stream filled the queue (82.5% to 95.0%) but not these. Shares from 16 and from 24 waiting reads were measured too and left placements of both sets below 85% as well. ``tiled_streams_sweep_a`` and ``tiled_streams_bank_conflict_9`` are marked expected to fail. |
+| Four tiled read streams on one channel reach 74.9% of its bus in set B at the worst placement at the block's ports | Over the 38 placements of the tiled stream tests in set B, two fall below 85%, for the reasons of the row above. The worst, 74.9%, is the set B placement of ``tiled_streams_bank_conflict_9``, which reached 80.6% before the read-queue share. ``tiled_streams_set_b`` (83.0%) and ``tiled_streams_bank_conflict_9`` are marked expected to fail. |
 | Proof depth | The Murphi message model covers runs of three requests with one slice, and with two slices sharing a quadrant. Two slices with partial writes and atomics finish in 15 to 18 minutes (36,431,031 states), past the five-minute limit, so ``make model`` runs two slices with reads and full writes only, and ``make model-long`` runs every kind of request. No run has four requests, and the two-slice runs have one sector per line, one miss entry and one entry in each DRAM queue per slice, as ``doc/protocol.rst`` states. The MSHR proof is made on two slices of four entries each (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and ``glg_be_arb_quad`` of one quadrant, with its queues, at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
 | The split check is of release 1.2's netlist | ``make netlist-split-check`` compares the split simulation with one Icarus process on the full-size ``glg_axi_port`` of release 1.2 and was not run again, because it needs the full-size port synthesized by ``make synth-unit-axi_port``. The splitting and the stubs are unchanged since, and ``make netlist``, ``make netlist-reset``, ``make netlist-reset-fault`` and ``make netlist-test`` ran on this release's RTL. |
 | The cross-slice cache rules were model-checked after their RTL was written | The hand-over and ratio rules across the two slices were checked against the two-slice Murphi message model once it ran, after their RTL was written. The design review lists what the model found (W28, W29). |
