@@ -144,7 +144,7 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | reset in mid-traffic with every channel busy | every channel's first commands legal, the first access after reset served | all four channels active at reset, first handshake 258 cycles after reset, every DRAM timing check clean, DRAM sectors not written kept | ``make -C dv/top`` (reset_all_channels_busy) |
 | allocating cube writes beside a reserved port owning one rotating slot | at most 75% of the two channels (the specification's array bound) | 0.677 write sectors a cycle (33.8% of the two channels), DRAM buses 67.7% and 67.5%, 4,957 reserved reads all at exactly 16 cycles | ``make -C dv/top_rsv`` (alloc_writes_beside_reserved) |
 | CPU fills and evictions with and without accelerator traffic, fixed masks | identical, in the port's own request order | identical on three seeds, each request with the fill and eviction it caused, at the DRAM pins and in the model; with a CPU port missing in both slices and accelerator traffic loading one slice only, 160 requests, 93 fills and 21 evictions (30 sectors) identical, 17 requests overtaken by a later one of the other slice | ``make -C dv/top`` (cpu_isolation, cpu_isolation_request_order), ``make -C dv/cache`` (test_cpu_isolation) |
-| line and branch coverage of the design files, every suite merged | 90% | 99.9% of lines (3,928 of 3,933) and 99.8% of branches (1,602 of 1,605), every checker cover point hit, with 12 points left out in ``dv/coverage/exclusions.txt``, each with its reason (unreachable default arms, a row and a column command to one bank in one cycle, and functions that only elaboration calls). The branches not taken are the clamp of a reserved burst's AxSIZE above the bus width in ``glg_rsv_agu``, which no test drives, and the reorder buffer's wait for the next slot of a burst on R (five lines and two branches, see the known issues) | ``make coverage`` |
+| line and branch coverage of the design files, every suite merged | 90% | 99.9% of lines (3,944 of 3,949) and 99.8% of branches (1,606 of 1,609), every checker cover point hit, with 12 points left out in ``dv/coverage/exclusions.txt``, each with its reason (unreachable default arms, a row and a column command to one bank in one cycle, and functions that only elaboration calls). The branches not taken are the clamp of a reserved burst's AxSIZE above the bus width in ``glg_rsv_agu``, which no test drives, and the reorder buffer's wait for the next slot of a burst on R (five lines and two branches, see the known issues) | ``make coverage`` |
 | formal proofs | | six proved by k-induction, among them the slot scheduler pair (depth 8), ``glg_be_arb_quad`` of one quadrant with its queues and both cache heads (passes at depth 4 of 8) and single MSHR allocation per sector in each of two slices of four entries (depth 10); every cover task reaches its points | ``make formal`` |
 | Murphi protocol models, each within five minutes | no error, every rejected rule caught | ``partition_msgs`` with two slices sharing a quadrant (reads and full writes, three requests) 2,644,473 states in 81 to 114 s, the same file with one slice at the earlier sizes 2,479,383 states in 89 to 119 s, ``tag_pipe`` 622,018 states in 92 to 122 s on a loaded host, no error; each of the 15 rejected rules fails, among them the five cross-slice rules (a hand-over ended on one walk, a split or a ratio decision taken during one walk, allocation after a slice's own walk, an end with a fill still queued) | ``make model``, ``make -f model/model.mk model-variants`` |
 | Murphi message model with two slices sharing a quadrant and every kind of request, outside ``make model`` | no error, every rejected rule caught, within five minutes | ``partition_msgs_ops`` (reads, full and partial writes and atomics, allocating or not, three requests and two mode changes) 36,431,031 states in 924 to 1,100 s and 3.4 GB at a load of 18 to 22, no error, but past the five minutes, so it runs outside ``make model`` with a limit of 40 minutes; each of the 9 rejected rules set in it fails (the five cross-slice rules, and four rules within a slice, of which the split non-allocating atomic fails first as a deadlock with one write-queue entry), and the two rules that need two write-queue entries or two sectors per line are checked in the one-slice run only; ``model-variants`` runs all 24 variants in 31 minutes | ``make -f model/model.mk model-long``, ``make -f model/model.mk model-variants`` |
@@ -270,8 +270,8 @@ The reset checks start every flop at x. The top-level tests start every flop at 
 
 | target | what it checks | result | run time | peak memory |
 |---|---|---|---|---|
-| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output, ``safety_alarm`` and every bit of the DRAM interface outputs of all four channels (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | passes on the netlist of the present RTL: every checked output known from the last reset cycle through 200 cycles | 0.5 minutes to simulate after 6.0 minutes to compile the 33 units two at a time on a host shared with a layout (largest 0.86 GB) | 4.89 GB, every unit and the root together |
-| ``make netlist-test`` | the first ten top-level tests below, each checked at the ports as in RTL, with the bench's no-alarm assertion compiled in, on the netlist of the present RTL (33 units) | all ten pass on the netlist of the present RTL, started from random flop values, and so does ``latency_under_load``. Started from x (``make netlist-test GATE_FLOP_INIT=``, 23 minutes) all ten pass too | 29 minutes for the ten tests with the testbench build, after the units are compiled | 4.90 GB |
+| ``make netlist-reset`` | ``dv/gate/tb_gate_reset.sv``: 16 reset cycles from x with the inputs idle, then 200 cycles, and every handshake, APB and interrupt output, ``safety_alarm`` and every bit of the DRAM interface outputs of all four channels (command valids and fields, write data, mask and poison) checked for x at each falling edge from the last reset cycle on | passes on the netlist of the present RTL: every checked output known from the last reset cycle through 200 cycles | 0.5 minutes to simulate after 4.5 minutes to compile the 33 units two at a time on a host shared with a CI run (largest 0.86 GB) | 4.89 GB, every unit and the root together |
+| ``make netlist-test`` | the first ten top-level tests below, each checked at the ports as in RTL, with the bench's no-alarm assertion compiled in, on the netlist of the present RTL (33 units) | all ten pass on the netlist of the present RTL, started from random flop values, and so does ``latency_under_load``. Started from x (``make netlist-test GATE_FLOP_INIT=``, 20 minutes) all ten pass too | 20 minutes for the ten tests with the testbench build, after the units are compiled | 4.91 GB |
 | ``make netlist-reset-fault`` | the reset check on a copy in which the flop behind ``pready`` in ``glg_regs`` keeps its value through reset; it passes only if the check fails on ``pready`` | the check fails as it must, on ``pready`` at x in the last reset cycle, on the netlist of the present RTL | 1 minute with the units built, the reset check included | 4.89 GB |
 | ``make netlist-split-check`` | the split simulation against one Icarus process of the same netlist, on the full-size ``glg_axi_port`` of ``make synth-unit-axi_port`` split into its eight kept submodules, over 400 cycles of random inputs with x inputs before reset | every output bit equal in every cycle, x included (686,000 bits, 128,934 of them x or z), and with Verilator in place of Icarus as the root, equal wherever the single process is known (557,066 bits) | 2.0 minutes | 0.74 GB |
 
@@ -279,17 +279,17 @@ The tests of `make netlist-test` are the following. Run times are those of each 
 
 | test | suite | what it exercises | cycles | run time |
 |---|---|---|---|---|
-| ``smoke_scratchpad`` | ``dv/top`` | single-sector writes and reads in the scratchpad of both partitions | 840 | 1.3 minutes |
-| ``reset_mid_traffic`` | ``dv/top`` | reset in mid-traffic, then an access in the first cycle after it | 1,084 | 1.5 minutes |
-| ``burst_crossing_partition`` | ``dv/top`` | a burst from channel 1, the second channel of partition 0, into channel 2 | 388 | 0.7 minutes |
-| ``cached_burst_crossing_channel`` | ``dv/top`` | allocating and non-allocating bursts over channels 3 and 2, the two slices of partition 1, with line fills | 1,617 | 2.1 minutes |
-| ``cache_fill_evict`` | ``dv/top`` | hits, sector and line misses, and LRU evictions with write-back on channel 0 | 2,562 | 2.9 minutes |
-| ``dram_error_second_channel`` | ``dv/top`` | DRAM read errors on the second channel of each partition and then on the first, two channels failing in one cycle, and a hand-over that writes every dirty sector back | 3,084 | 3.2 minutes |
+| ``smoke_scratchpad`` | ``dv/top`` | single-sector writes and reads in the scratchpad of both partitions | 840 | 0.8 minutes |
+| ``reset_mid_traffic`` | ``dv/top`` | reset in mid-traffic, then an access in the first cycle after it | 1,084 | 1.3 minutes |
+| ``burst_crossing_partition`` | ``dv/top`` | a burst from channel 1, the second channel of partition 0, into channel 2 | 388 | 0.6 minutes |
+| ``cached_burst_crossing_channel`` | ``dv/top`` | allocating and non-allocating bursts over channels 3 and 2, the two slices of partition 1, with line fills | 1,617 | 1.5 minutes |
+| ``cache_fill_evict`` | ``dv/top`` | hits, sector and line misses, and LRU evictions with write-back on channel 0 | 2,562 | 2.0 minutes |
+| ``dram_error_second_channel`` | ``dv/top`` | DRAM read errors on the second channel of each partition and then on the first, two channels failing in one cycle, and a hand-over that writes every dirty sector back | 3,084 | 2.4 minutes |
 | ``reset_all_channels_busy`` | ``dv/top`` | reset with all four channels busy, an access to every channel in the first cycle after it, and the DRAM contents kept | 5,203 | 4.3 minutes |
-| ``chunk_crossing_burst`` | ``dv/top`` | bursts of one ID from one slice of a partition into the other and on into the other partition, reads and writes, allocating and not, then a hand-over that writes every dirty sector back | 6,029 | 7.9 minutes |
-| ``smoke_reserved`` | ``dv/top_rsv`` | reserved reads and writes of one port at the exact latency | 590 | 1.0 minutes |
-| ``reserved_errors`` | ``dv/top_rsv`` | every disallowed reserved access answered at the exact latency | 662 | 1.2 minutes |
-| ``latency_under_load`` | ``dv/top_rsv`` | exact reserved latencies in both partitions (8,000 reads at 16 cycles, 250 writes at 12) while two best-effort ports load them with scratchpad traffic and cached DRAM traffic that misses (1,762 misses in the model) | 6,013 | 14.1 minutes |
+| ``chunk_crossing_burst`` | ``dv/top`` | bursts of one ID from one slice of a partition into the other and on into the other partition, reads and writes, allocating and not, then a hand-over that writes every dirty sector back | 6,029 | 5.8 minutes |
+| ``smoke_reserved`` | ``dv/top_rsv`` | reserved reads and writes of one port at the exact latency | 590 | 0.6 minutes |
+| ``reserved_errors`` | ``dv/top_rsv`` | every disallowed reserved access answered at the exact latency | 662 | 0.7 minutes |
+| ``latency_under_load`` | ``dv/top_rsv`` | exact reserved latencies in both partitions (8,000 reads at 16 cycles, 250 writes at 12) while two best-effort ports load them with scratchpad traffic and cached DRAM traffic that misses (1,762 misses in the model) | 6,013 | 13.7 minutes |
 
 Synthesized alone at the reduced size with the settings of `make netlist` and run from x in Icarus, ``glg_slot_sched`` has its outputs and all of its 1,156 flops known after reset with the reset cells and without them (551 of the flops get a cell), so the slot index flop that needs the cells in the whole netlist does not show the fault in the unit alone.
 
