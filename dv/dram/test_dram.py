@@ -1270,6 +1270,14 @@ def phase_stats(monitor, before):
     return stats
 
 
+async def phase(env, monitor, make, cycles, settle=4):
+    """The monitor's counts over `cycles` cycles of offered requests and `settle` cycles after them."""
+    before = Counter(monitor.stats)
+    await offer(env, make, cycles)
+    await ClockCycles(env.dut.clk, settle)
+    return phase_stats(monitor, before)
+
+
 @cocotb.test()
 async def test_read_share_hold_exact(dut):
     """rd_hold follows the waiting reads of every port exactly, with random ports, the queue
@@ -1307,18 +1315,12 @@ async def test_read_share_no_hold_below(dut):
     rng = env.rng
 
     # fewer than 28 waiting, one port at 8 or more
-    before = Counter(monitor.stats)
-    await offer(env, lambda: one(traffic.read(pool, (6, 1, 1, 1), total_cap=27)), 1500)
-    await ClockCycles(env.dut.clk, 4)
-    stats = phase_stats(monitor, before)
+    stats = await phase(env, monitor, lambda: one(traffic.read(pool, (6, 1, 1, 1), total_cap=27)), 1500)
     assert all(stats[f"seen {p}"] == 0 for p in range(NUM_PORTS)), dict(stats)
     assert stats["share below"] >= 300, dict(stats)
 
     # every port at 7 or fewer, up to 28 waiting
-    before = Counter(monitor.stats)
-    await offer(env, lambda: one(traffic.read(pool, (1, 1, 1, 1), port_cap=RD_SHARE - 1)), 6000)
-    await ClockCycles(env.dut.clk, 4)
-    stats = phase_stats(monitor, before)
+    stats = await phase(env, monitor, lambda: one(traffic.read(pool, (1, 1, 1, 1), port_cap=RD_SHARE - 1)), 6000)
     assert all(stats[f"seen {p}"] == 0 for p in range(NUM_PORTS)), dict(stats)
     assert stats["full"] >= 100, dict(stats)
 
@@ -1330,10 +1332,7 @@ async def test_read_share_no_hold_below(dut):
             return [request]
         return one(traffic.read(pool, (1, 1, 1, 0)))
 
-    before = Counter(monitor.stats)
-    await offer(env, reads_and_writes, 1500)
-    await ClockCycles(env.dut.clk, 4)
-    stats = phase_stats(monitor, before)
+    stats = await phase(env, monitor, reads_and_writes, 1500)
     assert stats["seen 3"] == 0, dict(stats)
     assert stats["idle port"] >= 100, dict(stats)
 
@@ -1344,10 +1343,7 @@ async def test_read_share_no_hold_below(dut):
             return one(traffic.read(pool, (0, 0, 0, 1)))
         return one(traffic.read(pool, (1, 1, 1, 0)))
 
-    before = Counter(monitor.stats)
-    await offer(env, capped, 1500)
-    await ClockCycles(env.dut.clk, 4)
-    stats = phase_stats(monitor, before)
+    stats = await phase(env, monitor, capped, 1500)
     assert stats["seen 3"] == 0, dict(stats)
     assert stats["split"] >= 100, dict(stats)
     await share_done(env, monitor)
@@ -1365,10 +1361,7 @@ async def test_read_share_forwarded(dut):
             return traffic.group(3, "full")
         return one(traffic.read(pool, (6, 1, 1, 0), total_cap=RD_SHARE_FROM - 1))
 
-    before = Counter(monitor.stats)
-    await offer(env, tipping, 3000)
-    await ClockCycles(env.dut.clk, 40)
-    stats = phase_stats(monitor, before)
+    stats = await phase(env, monitor, tipping, 3000, settle=40)
     assert stats["forwarded"] >= 300 and stats["tipping"] >= 100, dict(stats)
 
     # around the threshold, with forwarded and promoted reads of every port

@@ -154,12 +154,13 @@ async def placements(dut, name, changes, seed, count, delays=False):
     report(dut, name, lines, shares)
 
 
-def linear_chunk(build, chan, addr):
-    """Channel-local chunk of channel `chan` that holds DRAM linear address `addr`."""
-    for chunk in range(1 << (build.dsec_bits - 6)):
-        if chan_addr(build, chan, TILE_LINES * chunk) == addr:
-            return chunk
-    raise TestFailure("0x%x is not the first byte of a chunk of channel %d" % (addr, chan))
+def linear_chunk(env, chan, addr):
+    """Channel-local chunk of channel `chan` that starts at DRAM linear address `addr`, by the
+    model's address decode."""
+    target = env.model.amap.dram_linear(addr)
+    if not target.dram or target.chan != chan or target.dsec % 64 or addr % 32:
+        raise TestFailure("0x%x is not the first byte of a chunk of channel %d" % (addr, chan))
+    return target.dsec // 64
 
 
 def chan_bank(build, chunk):
@@ -223,7 +224,7 @@ async def bank_conflict(dut, name, limit, seed):
         for c in range(env.build.chans):
             await load_timing(env, c, changes)
         await env.clocks(200)
-        bases = [linear_chunk(env.build, chan, addr) for addr in addrs]
+        bases = [linear_chunk(env, chan, addr) for addr in addrs]
         share, (same_group, other) = await measure(env, chan, tiled(env, chan, bases, [limit] * 4))
         line = ("channel %d, set %s, first chunks %s, outstanding %d: data-bus utilization %.1f%%, single gaps "
                 "within a bank group %d, other idle cycles %d"
@@ -248,6 +249,7 @@ async def tiled_streams_bank_conflict_24(dut):
 async def tiled_streams_bank_conflict_9(dut):
     """the streams of tiled_streams_bank_conflict_24 with nine sectors outstanding per port"""
     await bank_conflict(dut, "tiled_streams_bank_conflict_9", 9, 605)
+
 
 RANDOM_TARGET = 0.50
 RANDOM_WARMUP = 2000
