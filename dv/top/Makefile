@@ -47,7 +47,7 @@ TESTS ?= smoke_scratchpad bursts_every_type decode_errors register_reset_values 
   channel_disabled reset_all_channels_busy channel_sweep_utilization channel_sweep_allocating \
   uncached_dram_error_events scratchpad_poison_read_events \
   read_burst_behind_misses \
-  tiled_streams_set_a tiled_streams_set_b tiled_streams_sweep_a tiled_streams_sweep_b tiled_streams_bank_conflict_24 tiled_streams_bank_conflict_9 random_reads_set_a random_reads_set_b \
+  tiled_streams_set_a tiled_streams_set_b tiled_streams_sweep_a tiled_streams_sweep_b tiled_streams_bank_conflict_24 tiled_streams_bank_conflict_9 tiled_streams_limit_9 random_reads_set_a random_reads_set_b \
   read_sectors_past_64_other_id read_sectors_past_64_random dram_error_port_event dram_error_burst_events \
   dram_startup_after_reset dram_timing_across_reset
 
@@ -73,6 +73,13 @@ include $(ROOT)/dv/common/suite.mk
 # short full-size run
 full:
 	$(MAKE) BUILD_KIND=full SIM_BUILD=$(ROOT)/build/verif2/top_full TESTS="smoke_scratchpad channel_sweep_utilization" suite
+
+# tiled streams with 8 or 9 sectors outstanding per port, 320 placements a timing set, outside CI
+SWEEP_TESTS = $(foreach s,a b,$(foreach k,0 1 2 3 4 5 6 7,tiled_streams_low_limit_$(s)_$(k))) tiled_streams_limit_9
+.PHONY: tiled-sweep
+tiled-sweep:
+	$(MAKE) TESTS="$(SWEEP_TESTS)" suite
+	python3 $(ROOT)/dv/top/tiled_sweep.py $(addprefix $(SIM_BUILD)/,$(addsuffix .log,$(SWEEP_TESTS)))
 
 export PYTHONPATH := $(ROOT)/dv/top:$(ROOT)/dv/common:$(ROOT)/dv/model:$(PYTHONPATH)
 

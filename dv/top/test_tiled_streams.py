@@ -121,11 +121,11 @@ def report(dut, name, lines, shares):
         raise TestFailure("placements %s below the %.0f%% target\n%s" % (low, 100 * TARGET, "\n".join(lines)))
 
 
-async def placements(dut, name, changes, seed, count, delays=False):
-    """Four best-effort ports each read tiles of one channel from a random base, RREADY high; the
-    channel's data-bus utilization over the window must reach the target at every placement. With
-    `delays`, the streams start at a random cycle of a refresh rotation after the timing set is
-    loaded."""
+async def placements(dut, name, changes, seed, count, delays=False, limits=range(8, 25)):
+    """Four best-effort ports each read tiles of one channel from a random base, RREADY high, each
+    with its limit of outstanding sectors drawn from `limits`; the channel's data-bus utilization
+    over the window must reach the target at every placement. With `delays`, the streams start at
+    a random cycle of a refresh rotation after the timing set is loaded."""
     env = await started(dut, seed, backpressure=False)
     b, rng = env.build, env.rng
     if b.ports < 4:
@@ -139,14 +139,15 @@ async def placements(dut, name, changes, seed, count, delays=False):
         await load_timing(env, chan, changes)
         await env.clocks(200)
         bases = [rng.randrange(chunks - 64) for _ in range(4)]
-        limits = [rng.randrange(8, 25) for _ in range(4)]
+        port_limits = [rng.choice(limits) for _ in range(4)]
         delay = rng.randrange(16 * refipb) if delays else 0
-        share, (same_group, other) = await measure(env, chan, tiled(env, chan, bases, limits), delay)
+        share, (same_group, other) = await measure(env, chan, tiled(env, chan, bases, port_limits), delay)
         groups = sorted({(chan_bank(b, base) >> 2) for base in bases})
-        line = ("placement %d, channel %d, bases %s (bank groups of the first tiles %s), outstanding %s, "
+        line = ("placement %d, set %s, channel %d, bases %s (bank groups of the first tiles %s), outstanding %s, "
                 "start %d cycles on: data-bus utilization %.1f%%, single gaps within a bank group %d, "
                 "other idle cycles %d"
-                % (placement, chan, bases, groups, limits, delay, 100 * share, same_group, other))
+                % (placement, "B" if changes else "A", chan, bases, groups, port_limits, delay, 100 * share,
+                   same_group, other))
         dut._log.info("make -C dv/top, %s: %s", name, line)
         shares.append(share)
         lines.append(line)
@@ -249,6 +250,84 @@ async def tiled_streams_bank_conflict_24(dut):
 async def tiled_streams_bank_conflict_9(dut):
     """the streams of tiled_streams_bank_conflict_24 with nine sectors outstanding per port"""
     await bank_conflict(dut, "tiled_streams_bank_conflict_9", 9, 605)
+
+
+# Placements of four streams with nine sectors outstanding per port, as DRAM linear addresses of
+# the first chunk of each port. Each is measured after a reset of four cycles, with the streams'
+# first ARs a fixed number of cycles after the reset ends.
+LIMIT_9 = (
+    ({}, 2, (0x5E7800, 0x78A1000, 0x5BEC800, 0x5EDF800)),
+    ({}, 1, (0x4235800, 0x44CC800, 0x5A55800, 0x7200800)),
+    ({}, 1, (0x7FAD800, 0x2AAD800, 0x3C58000, 0x65A9800)),
+    ({}, 0, (0x610800, 0x1B2D000, 0x7FFF800, 0x6EBB800)),
+    ({}, 0, (0x2D4B000, 0x407C000, 0x59A6000, 0x3B82800)),
+    (SET_B, 0, (0x524B800, 0xBC7000, 0x6081000, 0x511A000)),
+    (SET_B, 1, (0x1B87800, 0x6F1F000, 0x4B8000, 0x4157000)),
+    (SET_B, 3, (0x7D18000, 0x4D27000, 0x31FE000, 0x20C7000)),
+)
+LIMIT_9_START = {"A": 461, "B": 717}
+
+
+# expected to fail: see the reason of the low-limit sweeps below
+@cocotb.test(expect_fail=True)
+async def tiled_streams_limit_9(dut):
+    """four tiled streams with nine sectors outstanding per port at eight placements, each after a reset of its own, set B loaded into every channel after the zero-fill, the first ARs 461 (set A) or 717 (set B) cycles after the reset; each placement must reach 85% of the channel's data bus"""
+    env = await started(dut, 608, backpressure=False)
+    if env.build.ports < 4 or env.build.chans < 4:
+        raise TestFailure("four ports and four channels needed")
+    reset_timing = [int(env.dut.dram_timing[c].value) for c in range(env.build.chans)]
+    shares, lines = [], []
+    for changes, chan, addrs in LIMIT_9:
+        timing_set = "B" if changes else "A"
+        await env.reset(4)
+        for c, value in enumerate(reset_timing):
+            env.dut.dram_timing[c].value = value
+        released = env.cycle
+        await env.wait_init()
+        if changes:
+            for c in range(env.build.chans):
+                await load_timing(env, c, changes)
+        start = released + LIMIT_9_START[timing_set]
+        if env.cycle > start:
+            raise TestFailure("set %s loaded %d cycles after the start cycle" % (timing_set, env.cycle - start))
+        bases = [linear_chunk(env, chan, addr) for addr in addrs]
+        share, (same_group, other) = await measure(env, chan, tiled(env, chan, bases, [9] * 4), start - env.cycle)
+        line = ("placement %d, set %s, channel %d, first chunks %s, outstanding 9: data-bus utilization %.1f%%, "
+                "single gaps within a bank group %d, other idle cycles %d"
+                % (len(lines), timing_set, chan, [hex(a) for a in addrs], 100 * share, same_group, other))
+        dut._log.info("make -C dv/top, tiled_streams_limit_9: %s", line)
+        shares.append(share)
+        lines.append(line)
+    await env.check_dram_model()
+    report(dut, "tiled_streams_limit_9", lines, shares)
+
+
+# Sweeps of four tiled streams with 8 or 9 sectors outstanding per port, run by make -C dv/top
+# tiled-sweep outside CI: 40 placements a test, eight tests a set, each placement starting at a
+# random cycle of a refresh rotation. Expected to fail: such a port has 8 to 24 sectors in flight
+# over a round trip of some 45 cycles, and while the current tiles of three streams lie in one bank
+# group, that group takes a column every other cycle and the fourth port cannot fill the cycles
+# between.
+LOW_LIMIT_TESTS = 8
+LOW_LIMIT_PLACEMENTS = 40
+
+
+def low_limit_sweep(timing_set, part):
+    changes = SET_B if timing_set == "b" else {}
+    name = "tiled_streams_low_limit_%s_%d" % (timing_set, part)
+
+    async def run(dut):
+        await placements(dut, name, changes, 700 + 10 * part + (timing_set == "b"), LOW_LIMIT_PLACEMENTS,
+                         delays=True, limits=(8, 9))
+
+    run.__doc__ = ("four tiled streams in timing set %s, 8 or 9 sectors outstanding per port, at %d placements "
+                   "each starting at a random cycle of a refresh rotation" % (timing_set.upper(), LOW_LIMIT_PLACEMENTS))
+    globals()[name] = cocotb.test(expect_fail=True, name=name)(run)
+
+
+for timing_set in "ab":
+    for part in range(LOW_LIMIT_TESTS):
+        low_limit_sweep(timing_set, part)
 
 
 RANDOM_TARGET = 0.50
