@@ -229,7 +229,7 @@ Utilization ceilings
 
 Data-bus utilization is the fraction of cycles with read or write data on the bus. A random sector read needs its own ACT. ACT and REF share the ``t_rrd`` and ``t_faw`` limits, so random reads are bounded by the activate rate minus one activate slot per refresh. In set A, ``t_rrd_s`` = 2 and ``t_faw`` = 8 both allow 0.5 activates per cycle, and refresh takes 1/97 of a slot per cycle, so the ceiling is 49.0%. In set B, ``t_rrd_s`` = 3 allows 0.333 per cycle and refresh takes 1/48, so the ceiling is 31.2%. The 50% random-read target is therefore above the ceiling of both sets.
 
-Sequential sectors within a row need no activate, and one column command per cycle is possible as long as successive commands alternate between bank groups, because ``t_ccd_l`` = 2. Streams that all sit in one bank group are capped at 50%. The bank hash moves each stream to another bank group at every tile, which keeps such collisions short. Per-bank refresh keeps each bank busy for ``t_rfcpb`` / (16 x ``t_refipb``) of the time (3.6% in set A, 7.3% in set B), and other streams can use the bus meanwhile.
+Sequential sectors within a row need no activate, and one column command per cycle is possible as long as successive commands alternate between bank groups, because ``t_ccd_l`` = 2. Streams that all sit in one bank group are capped at 50%. The bank hash moves each stream to another bank group at every tile, so such a collision lasts until the streams reach their next tiles. Per-bank refresh keeps each bank busy for ``t_rfcpb`` / (16 x ``t_refipb``) of the time (3.6% in set A, 7.3% in set B), and other streams can use the bus meanwhile.
 
 Measured utilization
 ~~~~~~~~~~~~~~~~~~~~
@@ -238,7 +238,7 @@ The utilization targets hold per channel. They are measured on the scheduler of 
 
 In ``channel_sweep_utilization`` there is one best-effort port per channel. Partition k holds a DRAM cube of 512 range bins of 4 bytes (64 range sectors), 64 chirps and one virtual channel at DRAM base 0x10_0000 x (k + 1), in 64 x 1 x 1 tiles, so that each chirp is one tile and one 2 KiB chunk and consecutive chirps fall in different channels. Port c writes and then reads every tile of the cubes that lies in channel c, through the range-major window and non-allocating, two consecutive tiles at a time in alternating bursts of eight sectors, so that every channel is offered about a sector a cycle. ``make -C dv/top full`` runs the same sweep at full size, with eight ports and eight channels. The same run shows whether the lanes, the response network and the 64 outstanding sectors of each port cover the DRAM latency at full rate.
 
-In ``tiled_streams_set_a`` and ``tiled_streams_set_b`` four best-effort ports read tiles of one channel. Each port reads consecutive 2 KiB chunks of the channel in sector order from a random chunk, in 16-beat non-allocating INCR bursts through DRAM linear space, with RREADY high. A port issues its next burst while fewer than its limit of unreturned sectors, drawn from 8 to 24, are outstanding. Utilization is measured over 6,000 cycles after 600 cycles of warm-up, at 20 placements in each timing set, and the channel moves to the next one at each placement. ``tiled_streams_sweep_a`` and ``tiled_streams_sweep_b`` run 16 other placements in each set, each starting at a random cycle of a refresh rotation (16 x ``t_refipb``). ``tiled_streams_bank_conflict_24`` and ``tiled_streams_bank_conflict_9`` run three placements at which two of the four streams take turns at one bank at different rows, two in set A and one in set B, with every port's limit at 24 and at 9 sectors. In ``random_reads_set_a`` and ``random_reads_set_b`` four best-effort ports read single random sectors of channel 2, non-allocating, each with fewer than 60 reads outstanding, over 20,000 cycles after 2,000 of warm-up.
+In ``tiled_streams_set_a`` and ``tiled_streams_set_b`` four best-effort ports read tiles of one channel. Each port reads consecutive 2 KiB chunks of the channel in sector order from a random chunk, in 16-beat non-allocating INCR bursts through DRAM linear space, with RREADY high. A port issues its next burst while fewer than its limit of unreturned sectors, drawn from 8 to 24, are outstanding. Utilization is measured over 6,000 cycles after 600 cycles of warm-up, at 20 placements in each timing set, and the channel moves to the next one at each placement. ``tiled_streams_sweep_a`` and ``tiled_streams_sweep_b`` run 16 other placements in each set, each starting at a random cycle of a refresh rotation (16 x ``t_refipb``). ``tiled_streams_bank_conflict_24`` and ``tiled_streams_bank_conflict_9`` run three placements at which two of the four streams take turns at one bank at different rows, two in set A and one in set B, with every port's limit at 24 and at 9 sectors. ``tiled_streams_limit_9`` runs eight placements with every port's limit at 9 sectors, five in set A and three in set B, each after a reset of four cycles of its own, with set B loaded into every channel after the zero-fill and the streams' first ARs 461 cycles (set A) or 717 cycles (set B) after the reset. ``make -C dv/top tiled-sweep`` runs outside CI 320 more placements in each set, with each port's limit drawn from 8 and 9 and each placement starting at a random cycle of a refresh rotation, and sums them up together with those of ``tiled_streams_limit_9``. In ``random_reads_set_a`` and ``random_reads_set_b`` four best-effort ports read single random sectors of channel 2, non-allocating, each with fewer than 60 reads outstanding, over 20,000 cycles after 2,000 of warm-up.
 
 .. list-table::
    :header-rows: 1
@@ -273,13 +273,25 @@ In ``tiled_streams_set_a`` and ``tiled_streams_set_b`` four best-effort ports re
      - 84.0% and 81.9%, below target
      - 74.9%, below target
      - 85%
+   * - four tiled streams with 9 sectors outstanding per port, eight placements after a reset
+     - ``tiled_streams_limit_9``
+     - 81.7, 83.3, 77.0, 80.7 and 82.4%, below target
+     - 85.1, 74.4 and 82.3%, below target
+     - 85%
+   * - four tiled streams with 8 or 9 sectors outstanding per port, 325 placements in set A and 323 in set B (``make -C dv/top tiled-sweep``)
+     - ``tiled_streams_low_limit_a_0`` to ``_7``, ``tiled_streams_low_limit_b_0`` to ``_7``, ``tiled_streams_limit_9``
+     - 68.2% at worst, mean 85.3%, below target at 131 placements
+     - 71.1% at worst, mean 83.0%, below target at 224 placements
+     - 85%
    * - four ports reading random sectors of one channel
      - ``random_reads_set_a``, ``random_reads_set_b``
      - 47.0%, below target
      - 30.8%, below target
      - 50%
 
-At the block's ports the 85% target is met by the cube sweep with one port per channel, and for four tiled streams on one channel it is missed in both timing sets. Over the placements of these tests (40 in set A, 38 in set B), which vary the start cycle and the limit of outstanding sectors from 8 to 24, the worst is 81.9% in set A and 74.9% in set B, both with nine sectors outstanding per port. When the current tiles of two streams lie in one bank at different rows, the streams take turns at that bank. The share of the read queue per port keeps the waiting stream from filling the queue, which lifts the three placements of ``tiled_streams_bank_conflict_24`` from 89.1%, 82.5% and 86.0% without the share to 97.9%, 95.0% and 93.5%. The other two streams must then carry the bus. A port with a limit of 8 or 9 sectors has 8 to 24 sectors in flight, and an unloaded read takes about 45 cycles from the port's AR to its data, so two such streams fall short of the bus while the others wait. At the placements that still miss, the bus idles for a cycle between column commands to one bank group (``t_ccd_l``), because the only queued row hits lie in that group. The figures of a placement move by several percent when the cycle at which the streams start moves.
+At the block's ports the 85% target is met by the cube sweep with one port per channel, and for four tiled streams on one channel it is missed in both timing sets. How far depends mostly on each port's limit of outstanding sectors. In the tests whose limits are drawn from 8 to 24, two placements miss (``tiled_streams_set_b`` 83.0%, ``tiled_streams_sweep_a`` 84.4%). With 8 or 9 sectors outstanding per port 131 of 325 placements miss in set A and 224 of 323 in set B, the worst at 68.2% and 71.1%. Such a port has 8 to 24 sectors in flight, and an unloaded read takes about 45 cycles from the port's AR to its data, so one port supplies well under half a sector a cycle. Each stream reads one bank, and so one bank group, for the 64 sectors of a tile. While the current tiles of three streams lie in one bank group, that group takes a column command every other cycle (``t_ccd_l``) and the fourth port cannot fill the cycles between, so the bus idles for single cycles between column commands to one bank group. These gaps make up 88% of the idle cycles of the set A sweep and 85% of those of set B. Streams in a crowded group advance slowly and so stay in it longer, and the figures of a placement move by several percent when the cycle at which the streams start moves.
+
+When the current tiles of two streams lie in one bank at different rows, the streams take turns at that bank. The share of the read queue per port keeps the waiting stream from filling the queue, which lifts the three placements of ``tiled_streams_bank_conflict_24`` from 89.1%, 82.5% and 86.0% without the share to 97.9%, 95.0% and 93.5%. With 8 or 9 sectors outstanding per port the share also holds ports whose waiting reads are row hits of a crowded bank group, and it lowers about as many placements as it lifts. Over the placements of ``make -C dv/top tiled-sweep``, run once on a copy of the RTL with ``rd_hold`` tied low, the share lifts 53 placements of set A and 36 of set B above 85% and lowers 34 of each set below it. It raises the means from 85.2% to 85.3% (set A) and from 82.6% to 83.0% (set B), lowers the worst placement of set A from 72.1% to 68.2% and raises that of set B from 68.0% to 71.1%.
 
 The figures below are measured by the unit testbench (``make -C dv/dram``) on the reduced build, in the test named in each row, after a 2,000-cycle warm-up. Stream traffic comes from one requester per stream, served round-robin. Each stream may have at most its share of the 32-entry read queue outstanding (8 reads for four streams, 16 for two), counted until its data returns, so a stream that waits on a busy bank never holds back the others. At the block's ports a stream's share is held only once 28 reads wait, and its reads in flight are bounded by its port's limit, which is why the top-level figures above can be lower. The tiled streams read whole 2 KiB tiles in sector order from four random bases, at four placements of 8,000 cycles each. The channel-major sweep reads two cubes in 8 x 2 x 4 tiles for 20,000 cycles, with each cube's tiles consecutive in the channel. Random reads come from one requester that keeps the queue full, over 20,000 cycles.
 

@@ -523,6 +523,14 @@ The tests below are in ``dv/top/test_channels.py`` and run on the reduced build 
      - read-queue share per port
      - four tiled streams at three placements where two of them take turns at one bank at different rows, with 24 and with 9 sectors outstanding per port; each placement must reach 85%
      - 24 passes (it fails without the share, at 82.5%); 9 is expected to fail (74.9% at worst)
+   * - ``tiled_streams_limit_9``
+     - D1, four tiled streams with nine sectors outstanding per port
+     - eight fixed placements (five in set A, three in set B), each after a reset of four cycles of its own, set B loaded into every channel after the zero-fill, the streams' first ARs 461 (set A) or 717 (set B) cycles after the reset; each placement must reach 85%
+     - expected to fail (74.4% at worst, seven placements below 85%)
+   * - ``tiled_streams_low_limit_a_0`` to ``_7``, ``tiled_streams_low_limit_b_0`` to ``_7``
+     - D1, four tiled streams with 8 or 9 sectors outstanding per port, outside CI
+     - 40 placements a test, each port's limit drawn from 8 and 9, each placement starting at a random cycle of a refresh rotation; ``make -C dv/top tiled-sweep`` runs them with ``tiled_streams_limit_9`` and prints the worst placement, the mean and the placements below 85% of each set
+     - all expected to fail (68.2% at worst in set A, 71.1% in set B)
    * - ``random_reads_set_a``, ``random_reads_set_b``
      - D1, random sector reads at the top level
      - four best-effort ports read single random sectors of one channel, each with fewer than 60 reads outstanding; the bus must reach 50% over 20,000 cycles
@@ -706,8 +714,8 @@ Review findings
      - ``lockstep_table_parity``
      - passes
    * - D1 tiled-stream utilization at the top level
-     - ``channel_sweep_utilization`` (both builds), ``tiled_streams_set_a``, ``tiled_streams_set_b``, ``tiled_streams_sweep_a``, ``tiled_streams_sweep_b``, ``tiled_streams_bank_conflict_24``, ``tiled_streams_bank_conflict_9``
-     - ``channel_sweep_utilization``, ``tiled_streams_set_a``, ``tiled_streams_sweep_b`` and ``tiled_streams_bank_conflict_24`` pass, the other three are expected to fail
+     - ``channel_sweep_utilization`` (both builds), ``tiled_streams_set_a``, ``tiled_streams_set_b``, ``tiled_streams_sweep_a``, ``tiled_streams_sweep_b``, ``tiled_streams_bank_conflict_24``, ``tiled_streams_bank_conflict_9``, ``tiled_streams_limit_9``; outside CI the sixteen ``tiled_streams_low_limit`` tests of ``make -C dv/top tiled-sweep``
+     - ``channel_sweep_utilization``, ``tiled_streams_set_a``, ``tiled_streams_sweep_b`` and ``tiled_streams_bank_conflict_24`` pass, the others are expected to fail
    * - D2 CPU isolation in the port's request order
      - ``cpu_isolation_request_order``
      - passes

@@ -112,6 +112,8 @@ Each figure names the make target (and test) that measured it. Targets are the r
 | DRAM bus utilization of one channel at the block's ports, four best-effort ports each reading whole tiles of the channel in sector order from a random chunk (16-beat non-allocating bursts, 8 to 24 sectors outstanding, RREADY high), 20 placements per set, 6,000 cycles after 600 of warm-up | 85% | 87.9 to 99.2%, mean 93.1% (A); 83.0 to 97.7%, mean 91.2% (B), below target at one placement | ``make -C dv/top`` (tiled_streams_set_a, tiled_streams_set_b expected to fail) |
 | the same streams at 16 more placements per set, each starting at a random cycle of a refresh rotation | 85% | 84.4 to 98.2%, mean 93.7% (A), below target at one placement; 87.3 to 96.5%, mean 92.6% (B) | ``make -C dv/top`` (tiled_streams_sweep_a expected to fail, tiled_streams_sweep_b) |
 | the same streams at three placements where two of them take turns at one bank, 24 and 9 sectors outstanding per port | 85% | 24 sectors: 97.9% and 95.0% (A), 93.5% (B), against 89.1%, 82.5% and 86.0% without the read-queue share; 9 sectors: 84.0% and 81.9% (A), 74.9% (B), below target | ``make -C dv/top`` (tiled_streams_bank_conflict_24, tiled_streams_bank_conflict_9 expected to fail) |
+| the same streams with 9 sectors outstanding per port at eight placements, each after a reset of its own | 85% | 81.7, 83.3, 77.0, 80.7 and 82.4% (A); 85.1, 74.4 and 82.3% (B), below target at seven | ``make -C dv/top`` (tiled_streams_limit_9 expected to fail) |
+| the same streams with 8 or 9 sectors outstanding per port, 320 placements per set each starting at a random cycle of a refresh rotation, and the eight above | 85% | 68.2% at worst, mean 85.3%, 131 of 325 placements below target (A); 71.1% at worst, mean 83.0%, 224 of 323 below target (B). Without the read-queue share (a copy of the RTL with ``rd_hold`` tied low, run once) 72.1%, mean 85.2%, 150 below (A) and 68.0%, mean 82.6%, 226 below (B): the share lifts 53 and 36 placements above the target and lowers 34 in each set below it | ``make -C dv/top tiled-sweep``, outside CI (tiled_streams_low_limit_a_0 to _7 and _b_0 to _7, all expected to fail, and tiled_streams_limit_9) |
 | DRAM cube sweeps at ten placements each, range-major 4 x 4 x 4 | 85% | 91.1 to 96.5% (A), 86.1 to 92.8% (B) | ``make -C dv/dram`` (cube sweep tests) |
 | DRAM cube sweeps at ten placements each, chirp-major 4 x 4 x 4 | 85% | 87.9 to 98.3% (A), 80.8 to 95.2% (B), below target in B | ``make -C dv/dram`` (test_util_sweep_chirp_b expected to fail) |
 | DRAM cube sweeps at ten placements each, channel-major 4 x 4 x 4 | 85% | 92.9 to 97.2% (A), 89.5 to 93.2% (B) | ``make -C dv/dram`` (cube sweep tests) |
@@ -315,8 +317,8 @@ Synthesized alone at the reduced size with the settings of `make netlist` and ru
 | The reorder buffer's wait for the next slot of a burst on R is not reached | A burst that is still taking reorder slots starts on R only once no older burst waits, and its slots are allocated at most two sectors ahead of the partition's acceptance, so the R walk does not catch up with the allocation of a burst in any test, 64-sector and longer bursts included, and it may be unreachable. The branch is kept, and the checker has no cover point for it. |
 | A reserved read error event carries its sector's address | A port logs its error events with the beat address. A reserved read event is logged with the address of its sector, as the specification states, which differs from the beat address only for a narrow beat. |
 | The read half of a port keeps a second copy of the reorder buffer's per-slot sector state | ``glg_port_rd`` holds its own compressed and half flags for each reorder slot (``slot_comp``, ``slot_half``) to decide which beats of a sector response are reported as SLVERR events, and ``glg_port_rob`` holds the same flags and decides the SLVERR of each beat again when it leaves on R. The two decisions agree in every test, but the copy costs 128 flops and could drift from the reorder buffer's in a later change. One decision in the reorder buffer, with the event flags as its outputs, would need ``glg_port_rd`` laid out again. |
-| Four tiled read streams on one channel reach 81.9% of its bus in set A at the worst placement at the block's ports | Over the 40 placements of the tiled stream tests in set A, which vary the start cycle and the outstanding limit from 8 to 24, three fall below 85%. The worst, 81.9%, has nine sectors outstanding per port and two streams taking turns at one bank (``tiled_streams_bank_conflict_9``). A port with such a limit has 8 to 24 sectors in flight, and an unloaded read takes about 45 cycles from AR to data, so the two other streams cannot fill the bus alone. Where the streams' queued row hits lie in one bank group, the bus idles for ``t_ccd_l`` between column commands (``tiled_streams_sweep_a``, 84.4%). The read-queue share lifted the placements where the waiting stream filled the queue (82.5% to 95.0%) but not these. Shares from 16 and from 24 waiting reads were measured too and left placements of both sets below 85% as well. ``tiled_streams_sweep_a`` and ``tiled_streams_bank_conflict_9`` are marked expected to fail. |
-| Four tiled read streams on one channel reach 74.9% of its bus in set B at the worst placement at the block's ports | Over the 38 placements of the tiled stream tests in set B, two fall below 85%, for the reasons of the row above. The worst, 74.9%, is the set B placement of ``tiled_streams_bank_conflict_9``, which reached 80.6% before the read-queue share. ``tiled_streams_set_b`` (83.0%) and ``tiled_streams_bank_conflict_9`` are marked expected to fail. |
+| Four tiled read streams on one channel reach 68.2% of its bus in set A at the worst placement at the block's ports, and 131 of 325 placements miss 85% | With 8 or 9 sectors outstanding per port (``make -C dv/top tiled-sweep``), a port has 8 to 24 sectors in flight over a round trip of about 45 cycles. Each stream reads one bank group for the 64 sectors of a tile, and while the tiles of three streams lie in one group, that group takes a column every other cycle (``t_ccd_l``) and the fourth port cannot fill the cycles between. The read-queue share lifts 53 of these placements above 85% and lowers 34 below it, and the worst placement is 72.1% without it. A cap on the queued reads of each bank group, a share that counts only reads waiting on another row, no share, a bank hash that also folds the bank-in-group bits into the group, and a column pick that prefers the bank each group served last were each measured on 50 placements per set, and none raised the mean or the worst placement. In the tests whose limits are drawn from 8 to 24, one placement of 36 misses (``tiled_streams_sweep_a``, 84.4%). ``tiled_streams_sweep_a``, ``tiled_streams_bank_conflict_9`` (81.9%), ``tiled_streams_limit_9`` and the sweep's tests are marked expected to fail. |
+| Four tiled read streams on one channel reach 71.1% of its bus in set B at the worst placement at the block's ports, and 224 of 323 placements miss 85% | For the reasons of the row above, with 8 or 9 sectors outstanding per port. The share lifts 36 of these placements above 85% and lowers 34 below it, and the worst placement is 68.0% without it. In the tests whose limits are drawn from 8 to 24, one placement of 36 misses (``tiled_streams_set_b``, 83.0%). ``tiled_streams_set_b``, ``tiled_streams_bank_conflict_9`` (74.9%), ``tiled_streams_limit_9`` and the sweep's tests are marked expected to fail. |
 | Proof depth | The Murphi message model covers runs of three requests with one slice, and with two slices sharing a quadrant. Two slices with partial writes and atomics finish in 15 to 18 minutes (36,431,031 states), past the five-minute limit, so ``make model`` runs two slices with reads and full writes only, and ``make model-long`` runs every kind of request. No run has four requests, and the two-slice runs have one sector per line, one miss entry and one entry in each DRAM queue per slice, as ``doc/protocol.rst`` states. The MSHR proof is made on two slices of four entries each (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and ``glg_be_arb_quad`` of one quadrant, with its queues, at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
 | The split check is of release 1.2's netlist | ``make netlist-split-check`` compares the split simulation with one Icarus process on the full-size ``glg_axi_port`` of release 1.2 and was not run again, because it needs the full-size port synthesized by ``make synth-unit-axi_port``. The splitting and the stubs are unchanged since, and ``make netlist``, ``make netlist-reset``, ``make netlist-reset-fault`` and ``make netlist-test`` ran on this release's RTL. |
 | The cross-slice cache rules were model-checked after their RTL was written | The hand-over and ratio rules across the two slices were checked against the two-slice Murphi message model once it ran, after their RTL was written. The design review lists what the model found (W28, W29). |
