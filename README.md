@@ -54,6 +54,7 @@ The test command is `make ci`, which `.ci/run` calls after installing cocotb 2.1
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, the rows of the top wiring against tests of `dv/top`, each test in a simulation of its own |
 | `make model` | Murphi protocol models, outside CI (`make model-long` runs the two-slice message model with every kind of request) |
 | `make synth`, `make pnr`, `make netlist-test`, `make netlist-reset` | ASAP7 synthesis unit by unit at full size, unit layouts at the reduced size, and the gate-level checks (see Gate-level checks), outside CI |
+| `make -C dv/top tiled-sweep` | four tiled read streams on one channel with 8 or 9 sectors outstanding per port at 320 placements per timing set, summed up with ``tiled_streams_limit_9`` per set (outside CI; two runs side by side with `-j 4` each took an hour on eight cores) |
 | `make rtl-reset`, `make rtl-reset-fault` | the gate-level reset check run on the reduced RTL elaborated by Yosys for Icarus, and on a copy whose DRAM write data flops are neither reset nor zeroed, which must fail (outside CI) |
 
 ## Features
