@@ -365,5 +365,5 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - W33
      - Four best-effort ports read tiles of one channel with 8 or 9 sectors outstanding each. Each stream reads one bank group for the 64 sectors of a tile, and while the tiles of three streams lie in one group, that group takes a column every other cycle. The fourth port, with at most 24 sectors in flight over a round trip of about 45 cycles, cannot fill the cycles between, and the bus falls to 68.2% in set A and 71.1% in set B at the worst placements. The read-queue share lowers about as many such placements below 85% as it lifts above.
      - performance
-     - None in the RTL, because the bound comes from the ports' outstanding limits and the read round trip. A cap on the queued reads of each bank group, a share counting only reads that wait on another row, no share, a bank hash that folds the bank-in-group bits into the group, and a column pick that prefers the bank each group served last were each measured on 50 placements per set, and none raised the mean or the worst placement. The share stays, for the placements where a waiting stream fills the queue. The DRAM section gives the figures of a sweep of 320 placements per set and the placements that miss.
+     - None in the RTL, because the bound comes from the ports' outstanding limits and the read round trip. A cap on the queued reads of each bank group, a share counting only reads that wait on another row, no share, a bank hash that folds the bank-in-group bits into the group, a column pick that prefers the bank each group served last, and an activate of the next tile's row ahead of a stream read in order were each measured on 50 placements per set, and none raised the mean or the worst placement. The share stays, for the placements where a waiting stream fills the queue. The DRAM section gives the figures of a sweep of 320 placements per set and the placements that miss.
      - ``dv/top`` tiled_streams_limit_9; ``make -C dv/top tiled-sweep`` (outside CI)

@@ -318,7 +318,7 @@ Synthesized alone at the reduced size with the settings of `make netlist` and ru
 | The reorder buffer's wait for the next slot of a burst on R is not reached | A burst that is still taking reorder slots starts on R only once no older burst waits, and its slots are allocated at most two sectors ahead of the partition's acceptance, so the R walk does not catch up with the allocation of a burst in any test, 64-sector and longer bursts included, and it may be unreachable. The branch is kept, and the checker has no cover point for it. |
 | A reserved read error event carries its sector's address | A port logs its error events with the beat address. A reserved read event is logged with the address of its sector, as the specification states, which differs from the beat address only for a narrow beat. |
 | The read half of a port keeps a second copy of the reorder buffer's per-slot sector state | ``glg_port_rd`` holds its own compressed and half flags for each reorder slot (``slot_comp``, ``slot_half``) to decide which beats of a sector response are reported as SLVERR events, and ``glg_port_rob`` holds the same flags and decides the SLVERR of each beat again when it leaves on R. The two decisions agree in every test, but the copy costs 128 flops and could drift from the reorder buffer's in a later change. One decision in the reorder buffer, with the event flags as its outputs, would need ``glg_port_rd`` laid out again. |
-| Four tiled read streams on one channel reach 68.2% of its bus in set A at the worst placement at the block's ports, and 131 of 325 placements miss 85% | With 8 or 9 sectors outstanding per port (``make -C dv/top tiled-sweep``), a port has 8 to 24 sectors in flight over a round trip of about 45 cycles. Each stream reads one bank group for the 64 sectors of a tile, and while the tiles of three streams lie in one group, that group takes a column every other cycle (``t_ccd_l``) and the fourth port cannot fill the cycles between. The read-queue share lifts 53 of these placements above 85% and lowers 34 below it, and the worst placement is 72.1% without it. A cap on the queued reads of each bank group, a share that counts only reads waiting on another row, no share, a bank hash that also folds the bank-in-group bits into the group, and a column pick that prefers the bank each group served last were each measured on 50 placements per set, and none raised the mean or the worst placement. In the tests whose limits are drawn from 8 to 24, one placement of 36 misses (``tiled_streams_sweep_a``, 84.4%). ``tiled_streams_sweep_a``, ``tiled_streams_bank_conflict_9`` (81.9%), ``tiled_streams_limit_9`` and the sweep's tests are marked expected to fail. |
+| Four tiled read streams on one channel reach 68.2% of its bus in set A at the worst placement at the block's ports, and 131 of 325 placements miss 85% | With 8 or 9 sectors outstanding per port (``make -C dv/top tiled-sweep``), a port has 8 to 24 sectors in flight over a round trip of about 45 cycles. Each stream reads one bank group for the 64 sectors of a tile, and while the tiles of three streams lie in one group, that group takes a column every other cycle (``t_ccd_l``) and the fourth port cannot fill the cycles between. The read-queue share lifts 53 of these placements above 85% and lowers 34 below it, and the worst placement is 72.1% without it. A cap on the queued reads of each bank group, a share that counts only reads waiting on another row, no share, a bank hash that also folds the bank-in-group bits into the group, a column pick that prefers the bank each group served last, and an activate of the next tile's row ahead of a stream read in order were each measured on 50 placements per set, and none raised the mean or the worst placement. In the tests whose limits are drawn from 8 to 24, one placement of 36 misses (``tiled_streams_sweep_a``, 84.4%). ``tiled_streams_sweep_a``, ``tiled_streams_bank_conflict_9`` (81.9%), ``tiled_streams_limit_9`` and the sweep's tests are marked expected to fail. |
 | Four tiled read streams on one channel reach 71.1% of its bus in set B at the worst placement at the block's ports, and 224 of 323 placements miss 85% | For the reasons of the row above, with 8 or 9 sectors outstanding per port. The share lifts 36 of these placements above 85% and lowers 34 below it, and the worst placement is 68.0% without it. In the tests whose limits are drawn from 8 to 24, one placement of 36 misses (``tiled_streams_set_b``, 83.0%). ``tiled_streams_set_b``, ``tiled_streams_bank_conflict_9`` (74.9%), ``tiled_streams_limit_9`` and the sweep's tests are marked expected to fail. |
 | Proof depth | The Murphi message model covers runs of three requests with one slice, and with two slices sharing a quadrant. Two slices with partial writes and atomics finish in 15 to 18 minutes (36,431,031 states), past the five-minute limit, so ``make model`` runs two slices with reads and full writes only, and ``make model-long`` runs every kind of request. No run has four requests, and the two-slice runs have one sector per line, one miss entry and one entry in each DRAM queue per slice, as ``doc/protocol.rst`` states. The MSHR proof is made on two slices of four entries each (32 entries did not converge), and the per-ID order proof on four. The lockstep proofs are made on the reduced build, the slot scheduler pair at depth 8 and ``glg_be_arb_quad`` of one quadrant, with its queues, at depth 8 (proved at step 4). The SVA twins check the full sizes in every simulation. |
 | The split check is of release 1.2's netlist | ``make netlist-split-check`` compares the split simulation with one Icarus process on the full-size ``glg_axi_port`` of release 1.2 and was not run again, because it needs the full-size port synthesized by ``make synth-unit-axi_port``. The splitting and the stubs are unchanged since, and ``make netlist``, ``make netlist-reset``, ``make netlist-reset-fault`` and ``make netlist-test`` ran on this release's RTL. |
