@@ -6,6 +6,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from chan_stim import NO_ALLOC, chan_addr
 from glg_env import TestFailure
 from pkg_layout import TIMING_FIELDS, pack, unpack
+from glg_model.regs import CHAN_RESET_WORDS
+from test_port_rules import dram_timing_handles
 from test_protocol import channel_reg, timing_words
 from test_top import started
 
@@ -275,13 +277,11 @@ async def tiled_streams_limit_9(dut):
     env = await started(dut, 608, backpressure=False)
     if env.build.ports < 4 or env.build.chans < 4:
         raise TestFailure("four ports and four channels needed")
-    reset_timing = [int(env.dut.dram_timing[c].value) for c in range(env.build.chans)]
     shares, lines = [], []
     for changes, chan, addrs in LIMIT_9:
         timing_set = "B" if changes else "A"
         await env.reset(4)
-        for c, value in enumerate(reset_timing):
-            env.dut.dram_timing[c].value = value
+        dram_timing_handles(env, CHAN_RESET_WORDS)
         released = env.cycle
         await env.wait_init()
         if changes:
